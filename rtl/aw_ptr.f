@@ -1,0 +1,21 @@
++incdir+rtl/include
+rtl/common/aw_sync2.v
+rtl/common/aw_rst_sync.v
+rtl/common/aw_fifo.v
+rtl/common/aw_skid.v
+rtl/common/aw_mul32.v
+rtl/common/aw_mul32x16.v
+rtl/common/aw_ram_1rw.v
+rtl/common/aw_ram_1r1w.v
+rtl/feed/aw_line_rx.v
+rtl/feed/aw_pkt_buf.v
+rtl/feed/aw_feed_arb.v
+rtl/feed/aw_gap_rec.v
+rtl/feed/aw_msg_dec.v
+rtl/feed/aw_inst_tbl.v
+rtl/order/aw_stale_wd.v
+rtl/order/aw_ord_parse.v
+rtl/order/aw_risk_pipe.v
+rtl/order/aw_kill_ctl.v
+rtl/ctrl/aw_ctrl.v
+rtl/top/aw_ptr_top.v

@@ -1,0 +1,29 @@
+// Behavioral single-port macro. Read data appears after the clock edge that
+// samples the address and holds until the next read. A write leaves rd_out
+// unchanged.
+module aw_fakeram_model #(
+    parameter integer DEPTH = 256,
+    parameter integer WIDTH = 32,
+    parameter integer ADDR_WIDTH = $clog2(DEPTH)
+) (
+    input wire clk,
+    input wire ce_in,
+    input wire we_in,
+    input wire [ADDR_WIDTH-1:0] addr_in,
+    input wire [WIDTH-1:0] wd_in,
+    output reg [WIDTH-1:0] rd_out
+);
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
