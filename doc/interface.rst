@@ -1,0 +1,879 @@
+Aweigh-PTR interface specification
+==================================
+
+Aweigh-PTR is a pre-trade risk gateway on one clock. It takes three market-data lines (feed A, feed B and a
+recovery line), puts every feed channel's packets back in sequence, applies their messages to an instrument
+table, and gives every order an accept or reject decision exactly 16 cycles after its last beat. This document
+specifies everything that can be seen at the ports and registers of ``aw_ptr_top``. A testbench can be written
+from it without reading the RTL.
+
+Conventions
+-----------
+
+Byte ``k`` of a 64-bit AXI4-Stream beat is ``tdata[8k+7:8k]``. Byte ``n`` of a frame is in beat ``n/8``, lane
+``n%8``. A beat transfers at a rising edge where ``tvalid`` and ``tready`` are both high.
+
+Ethernet, IPv4 and UDP header fields are big-endian, as on the wire. Every house-format field (the feed packet
+header and messages, orders, execution reports, and every message the block sends) is little-endian.
+
+Timing inside a decision is counted in edges. Edge 0 of an order is the rising edge that transfers its last
+beat, and edge ``n`` is the ``n``-th rising edge after it. A register loaded at edge ``n`` presents its value in
+the cycle that ends at edge ``n+1``.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Feed channels
+     - 32 (0 to 31)
+   * - Order sessions, clients
+     - 64, 64
+   * - Instruments (parameter ``N_INST``)
+     - 16,384 by default, 1,024 in the layout build
+   * - Packet buffer cells (parameter ``BUF_CELLS``)
+     - 4,096 cells of 64 bytes by default, 256 in the layout build
+   * - Reorder window
+     - 1,024 sequences per channel
+   * - Gap slots
+     - 8, each up to 4,096 packets
+   * - Instrument classes
+     - 8
+   * - Counters, event ring
+     - 64, 1,024 entries
+
+Clock, reset and initialization
+-------------------------------
+
+The block runs on ``clk`` at 390.625 MHz. ``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer inside the block. The block has a single clock domain and a single reset, so every part of it is
+reset together.
+
+After the reset is released, an initialization pass clears the instrument table and the instrument kill map,
+builds the free list of the packet buffer and clears the held state of every packet descriptor. It takes at most
+``max(N_INST, BUF_CELLS) + 64`` cycles. ``STATUS.INIT_DONE`` then reads 1.
+
+While the block is in reset or initialization:
+
+- every AXI4-Stream input holds ``tready`` low, so no transfer is accepted;
+- every output holds ``tvalid`` low, and ``irq`` is low;
+- an APB access to a register without side effects completes normally, and an access that touches a RAM
+  (``INST_CMD``, ``KILL_INST``), a kill (``KILL_CMD``) or a rearm (``REARM``) waits in ``pready`` until
+  initialization ends. During reset itself ``pready`` is low.
+
+The block leaves initialization with the global kill latched (cause ``RESET``), because exposure restarts at zero
+while the matching engine may still hold orders accepted before the reset. Its first output on ``m_me`` is one
+abort frame followed by the global mass-cancel. Its first output on ``m_ses`` is one abort frame. An abort frame
+is 9 beats of all-ones data with ``tkeep`` = 0xFF and ``tlast`` on the ninth beat. Because a reset can cut a
+message short on either output, a receiver of ``m_me`` or ``m_ses`` must discard any frame whose length is not a
+legal message length (8 beats on ``m_me``, 4 beats on ``m_ses``). The abort frame is illegal on its own and
+makes any partial frame before it illegal too. Software reloads the limits and rearms the global kill.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 390.625 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``s_fa_*``, ``s_fb_*``, ``s_rr_*``
+     - in
+     - 64
+     - feed A, feed B and recovery receive streams: ``tdata[63:0]``, ``tkeep[7:0]``, ``tlast``, ``tuser[0]``
+       (MAC error), ``tvalid``, ``tready`` (out). ``tready`` is high whenever the block is initialized.
+   * - ``s_ord_*``
+     - in
+     - 64
+     - orders: ``tdata``, ``tkeep``, ``tlast``, ``tuser[5:0]`` (session), ``tvalid``, ``tready`` (out)
+   * - ``s_exe_*``
+     - in
+     - 64
+     - execution reports: ``tdata``, ``tkeep``, ``tlast``, ``tvalid``, ``tready`` (out)
+   * - ``ptp_time``
+     - in
+     - 64
+     - time of day in nanoseconds, synchronous to ``clk``
+   * - ``kill_pin``
+     - in
+     - 2
+     - asynchronous kill pins, active high, each through a two-flop synchronizer
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[15:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
+     - in
+     -
+     - APB4 requester signals. ``pstrb`` and ``pprot`` are ignored; every write writes the whole register.
+   * - ``pready``, ``prdata[31:0]``, ``pslverr``
+     - out
+     -
+     - APB4 completer signals
+   * - ``m_me_*``
+     - out
+     - 64
+     - to the matching engine: accepted orders and mass-cancels on one ordered stream: ``tdata``, ``tkeep``,
+       ``tlast``, ``tvalid``, ``tready`` (in)
+   * - ``m_ses_*``
+     - out
+     - 64
+     - to the session layer: rejects: ``tdata``, ``tkeep``, ``tlast``, ``tuser[5:0]`` (session), ``tvalid``,
+       ``tready`` (in)
+   * - ``m_rtx_*``
+     - out
+     - 64
+     - retransmission request frames to a MAC: ``tdata``, ``tkeep``, ``tlast``, ``tvalid``, ``tready`` (in)
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Every output holds its payload stable while ``tvalid`` is high and ``tready`` is low.
+
+Feed frames
+-----------
+
+A feed frame is an Ethernet II frame without FCS (the MAC strips it and flags a bad FCS or PHY error with
+``tuser[0]`` on any beat). It carries IPv4 and UDP, with an optional single 802.1Q tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes (untagged)
+     - Bytes (tagged)
+     - Field
+   * - 0 to 5
+     - 0 to 5
+     - destination MAC (not checked)
+   * - 6 to 11
+     - 6 to 11
+     - source MAC (not checked)
+   * - 12, 13
+     - 12 to 17
+     - ethertype 0x0800, or 0x8100, tag control and ethertype 0x0800
+   * - 14 to 33
+     - 18 to 37
+     - IPv4 header, IHL 5, no options
+   * - 34 to 41
+     - 38 to 45
+     - UDP header
+   * - 42 to 57
+     - 46 to 61
+     - feed packet header
+   * - 58 on
+     - 62 on
+     - messages, 32 bytes each
+
+The feed packet header is 16 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0
+     - 1
+     - version, must be 1
+   * - 1
+     - 1
+     - channel, 0 to 31
+   * - 2
+     - 2
+     - message count
+   * - 4
+     - 4
+     - session
+   * - 8
+     - 8
+     - sequence number, counting packets
+
+A packet may carry no message, so the smallest frame (60 bytes, 8 beats) is a header-only packet padded by two
+bytes. The smallest frame with one message is 90 bytes (12 beats), and a frame carries at most 45 messages.
+
+Every message is 32 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0
+     - 1
+     - type: 1 quote, 2 status, 3 snapshot, 4 heartbeat
+   * - 1
+     - 1
+     - length, must be 32
+   * - 2
+     - 2
+     - instrument id
+   * - 4
+     - 1
+     - trading status (status and snapshot): 0 trading, 1 halted
+   * - 5
+     - 3
+     - reserved, ignored
+   * - 8
+     - 4
+     - bid price (quote and snapshot)
+   * - 12
+     - 4
+     - bid quantity (quote and snapshot)
+   * - 16
+     - 4
+     - ask price (quote and snapshot)
+   * - 20
+     - 4
+     - ask quantity (quote and snapshot)
+   * - 24
+     - 8
+     - reserved, ignored
+
+Fields that a type does not use are ignored. Prices and quantities are unsigned.
+
+Receiver checks
+~~~~~~~~~~~~~~~
+
+Each line's receiver takes one beat per cycle and never stalls, so it takes a new frame every 8 cycles
+indefinitely. It judges the whole frame before any of it is used. A frame that fails a check is dropped whole
+and counted under the first failing check in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Cause
+     - Fails when
+   * - 1
+     - MAC
+     - ``tuser[0]`` is set on any beat
+   * - 2
+     - KEEP
+     - ``tkeep`` is not 0xFF on a beat before the last, or the last beat's ``tkeep`` is not 0x01, 0x03, 0x07,
+       0x0F, 0x1F, 0x3F, 0x7F or 0xFF
+   * - 3
+     - LENGTH
+     - the frame is shorter than 60 bytes or longer than 1,514 bytes (1,518 tagged); the IPv4 total length is
+       below 28 or the frame is shorter than the Ethernet header plus the total length (truncation); the frame is
+       longer than that and is not exactly 60 bytes (only minimum-size padding is allowed); the UDP length is
+       not the total length minus 20
+   * - 4
+     - PROTO
+     - the ethertype is not IPv4 after at most one 802.1Q tag; the IP version is not 4; IHL is not 5; the MF
+       flag is set or the fragment offset is not zero; the protocol is not UDP
+   * - 5
+     - IP_CSUM
+     - the IPv4 header checksum is wrong
+   * - 6
+     - UDP_CSUM
+     - the UDP checksum is zero or wrong
+   * - 7
+     - NO_MAP
+     - the destination address and destination port match no enabled entry of the line's channel map
+   * - 8
+     - CHAN
+     - the header's channel differs from the channel the map gives
+   * - 9
+     - HEADER
+     - the version is not 1, or the UDP payload length is not 16 plus 32 times the message count
+   * - 10
+     - MSG
+     - a message has a type outside 1 to 4 or a length other than 32, or a status or snapshot carries a trading
+       status above 1
+   * - 11
+     - NO_CELL
+     - the packet buffer had no free cell for the packet
+
+Entry ``c`` of a line's channel map (registers ``MAP_GROUP`` and ``MAP_PORT``) maps an IPv4 destination address
+and UDP destination port to channel ``c``. The ingress time of a packet is ``ptp_time`` at the edge that takes
+its last beat. All three receivers have the same fixed latency, so packets reach the arbiter in ingress-time
+order.
+
+Feed sequencing
+---------------
+
+The block keeps, per channel, an expected sequence ``E``, the session, and a 4-bit epoch. A packet is applied
+when all its messages are sent to the instrument table. Per channel and epoch, packets are applied strictly in
+sequence and each exactly once. A packet that fails any check is never applied, in whole or in part.
+
+Descriptors are judged in ingress-time order. Two packets with the same ingress time are judged in the order
+feed A, feed B, recovery.
+
+After reset every channel is unsynchronized. The first packet of the channel from feed A or feed B sets the
+channel's session and is applied, and ``E`` becomes its sequence plus one. A later packet from feed A or feed B
+with sequence ``S`` and the channel's session is classified against ``E``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - ``S < E``
+     - duplicate: dropped and counted, unless it is the next awaited sequence of one of the channel's open gaps,
+       which it fills
+   * - ``S = E``
+     - applied, and ``E`` advances over every held successor, each applied in turn
+   * - ``E < S < E + 1024``
+     - held in the reorder window, or dropped as a duplicate when that sequence is already held
+   * - ``S >= E + 1024``
+     - forward jump: dropped, counted and recorded as the line's claim
+   * - other session
+     - session change: dropped, counted and recorded as the line's session claim
+
+A claim is confirmed when the other feed line presents a packet of the same channel and claimed session that is
+also beyond the window and within 1,024 of the claim. When the other line is down, the claim is accepted after
+the claiming line has delivered 16 consecutive successors of it. A claim that neither line contradicts is
+accepted at the first successor that arrives after the line timeout, and until then the channel counts as having
+a gap open since the claim's first packet. A packet of the current session below ``E + 1024`` on the claiming
+line contradicts and clears the claim. An accepted jump declares the hole at ``E`` as a gap and moves ``E``. An
+accepted session claim resynchronizes the channel. A single forged packet therefore changes nothing but a
+counter. If every live feed line delivers only packets below ``E`` for the line timeout, the channel resyncs to
+the lowest of them.
+
+A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
+other recovery packet is dropped and counted.
+
+Holes and gaps
+~~~~~~~~~~~~~~
+
+A hole is revealed when a packet arrives beyond the highest sequence seen plus one. Its reveal time is the
+revealing packet's ingress time. The block keeps at least 32 hole records per channel, and a channel that needs
+another resyncs. A record is split when the other line fills a sequence inside it, so a record always covers
+missing sequences only.
+
+The hole at ``E`` is declared a gap when the other feed line delivers a packet whose ingress time is later than
+the reveal time plus ``GAP_TIMER`` (20 µs by default), or when ``ptp_time`` passes the reveal time plus
+``GAP_TIMER`` plus 1 µs, whatever the other line's state. The second rule bounds the loss when the other line has
+stopped but is not yet down. A declared gap takes one of 8 gap slots and sends a retransmission request for its
+range on ``m_rtx``. ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
+they are applied. A fill from the recovery line or a late feed line that carries the gap's next awaited sequence
+joins the gap. When a gap is not complete ``RETRY_TIMER`` (250 µs by default) after a request, the remaining range
+is requested again, at most three times.
+
+Resync
+~~~~~~
+
+A channel resyncs when its retries are exhausted, a gap is larger than 4,096 packets or finds no free slot, it
+needs a 33rd hole record, its session changes, or the packet buffer crosses seven eighths of its cells (the
+channel with the oldest open gap, one channel at a time). A resync cancels the channel's gaps, drops its queued
+and gap packets, drops its held packets too when ``E`` moves, and advances its epoch by one (modulo 16). It raises
+``IRQ_STATUS.RESYNC`` and logs an event. Later packets carry the new epoch.
+
+A channel's epoch may advance only while fewer than 15 advances have been made since the start of the last
+completed table sweep pass. The sweep visits every table entry and marks stale every entry whose epoch lags its
+channel's. So an entry can never show a current epoch after 16 advances.
+
+Recovery limits
+~~~~~~~~~~~~~~~
+
+A gapped channel's later packets wait in the packet buffer. When one channel carries a full line of
+minimum-size packets (one per 20.48 ns), the buffer reaches seven eighths of 4,096 cells about 73 µs after the
+gap, so a gap is recoverable only when the request's round trip ends before that. With the default gap timer
+and a 50 µs round trip, that is a gap of about 160 packets, and a retry at 250 µs is reached only on a channel
+below about a quarter of line rate. Other channels keep draining meanwhile.
+
+Instrument table
+----------------
+
+Each instrument entry is 160 bits. Software configures an entry (channel and class) through ``INST_CMD``. The
+feed writes its quote and status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - configured
+   * - 1
+     - halted
+   * - 2
+     - quote valid: both prices and both quantities non-zero and bid price below ask price
+   * - 3
+     - stale: written with an epoch that lagged the channel's
+   * - 7:4
+     - epoch of the last quote or snapshot
+   * - 12:8
+     - channel
+   * - 15:13
+     - class
+   * - 31:16
+     - zero
+   * - 63:32
+     - bid price
+   * - 95:64
+     - ask price
+   * - 127:96
+     - collar band low
+   * - 159:128
+     - collar band high
+
+A message whose instrument id is at or above ``N_INST``, whose entry is not configured, or whose entry's channel
+differs from the packet's channel is unknown. It is dropped and counted. A quote or snapshot sets the bid and ask
+prices, the quote-valid flag and the band, sets the entry's epoch to the packet's, and sets the stale flag when
+the packet's epoch differs from its channel's current epoch (clearing it otherwise). The band is computed from
+the midpoint ``mid = (bid + ask) >> 1`` and the class's band fraction ``f`` (``CLASS_BAND``, in units of
+1/65,536): ``band = (mid * f) >> 16``, ``low = max(mid - band, 0)``, ``high = min(mid + band, 2^32 - 1)``.
+A status or snapshot sets the halted flag from the trading status. A heartbeat keeps the channel alive and
+writes nothing.
+
+Feed commit interface
+~~~~~~~~~~~~~~~~~~~~~
+
+The applied message stream is observed at the table's commit interface, signals ``tbl_cm_*`` of the instance
+``u_inst_tbl``. It carries one record per table operation in application order: a record per message of every
+applied packet, or one record of op NONE for a packet without messages. Its fields are ``chan``, ``seq``,
+``epoch``, ``inst`` (the raw 16-bit id), ``op`` (0 NONE, 1 QUOTE, 2 STATUS, 3 SNAPSHOT, 4 HEARTBEAT),
+``unknown`` and ``last`` (set on the last record of each packet). The record of an operation that writes the
+table at edge ``W`` is presented in the cycle after edge ``W``.
+
+Orders
+------
+
+An order is exactly 8 beats (64 bytes). ``tuser[5:0]`` on the last beat is the session.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0
+     - 1
+     - type: 1 new, 2 cancel, 3 replace
+   * - 1
+     - 1
+     - length, must be 64
+   * - 2
+     - 1
+     - side: 0 buy, 1 sell
+   * - 3
+     - 1
+     - reserved, must be 0
+   * - 4
+     - 4
+     - instrument id
+   * - 8
+     - 8
+     - client order id
+   * - 16
+     - 8
+     - original client order id (cancel and replace)
+   * - 24
+     - 4
+     - limit price
+   * - 28
+     - 4
+     - quantity
+   * - 32
+     - 32
+     - ignored
+
+An order is malformed when it is not exactly 8 beats, a beat's ``tkeep`` is not 0xFF, the type is not 1 to 3,
+the length is not 64, the side is above 1, byte 3 is not zero, the instrument id is at or above ``N_INST``, or a
+new or replace order has a zero price or quantity. A frame longer than 8 beats is taken to its ``tlast`` and
+rejected 16 cycles after it.
+
+The block keeps order last beats at least 8 cycles apart. After a frame whose last beat came sooner, ``tready``
+is held low. ``tready`` also drops while the output FIFOs could not take every order in flight, and for one
+8-cycle slot when a mass-cancel must be sent. ``tready`` is the only throttle on orders.
+
+Decision
+~~~~~~~~
+
+Every order produces exactly one message: the accepted order on ``m_me`` or a reject on ``m_ses``. Nothing is
+dropped or reordered on either output. The reject reason is the lowest-numbered check that fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Fails when
+   * - 0x01
+     - MALFORMED
+     - the frame or a field is malformed
+   * - 0x02
+     - SESSION
+     - the session is not enabled in ``SESS_MAP``
+   * - 0x03
+     - KILLED
+     - a latched kill covers the order: global, its client, its instrument's channel, or its instrument
+   * - 0x04
+     - UNKNOWN
+     - the instrument entry is not configured
+   * - 0x05
+     - HALTED
+     - the instrument is halted
+   * - 0x06
+     - QUOTE
+     - the quote is not valid (crossed, locked or zero)
+   * - 0x07
+     - EPOCH
+     - the entry's epoch differs from its channel's, or the entry is stale
+   * - 0x08
+     - STALE
+     - the channel is dark, or has a gap open for at least the class's ``CLASS_THRESH``
+   * - 0x09
+     - COLLAR
+     - the limit price is outside [band low, band high]
+   * - 0x0A
+     - MAX_QTY
+     - the quantity is above the class's ``MAX_QTY``
+   * - 0x0B
+     - RATE
+     - the client's token bucket is empty
+   * - 0x0C
+     - EXPOSURE
+     - the reservation would take the client's open exposure above its limit
+
+A cancel is checked for MALFORMED, SESSION and KILLED only. For the channel and instrument scopes of a cancel's
+kill check, the channel is its instrument entry's channel. A replace is checked like a new order. Only an
+accepted order reserves exposure and consumes a token.
+
+Decision timing
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Event
+   * - 0
+     - the order's last beat transfers
+   * - 4
+     - sample point: the table entry, the channel epochs, the watchdog state and ``ptp_time`` are all taken
+       here. A feed write at edge 4 or earlier is visible, a later one is not; on the commit interface these are
+       the records presented in cycles up to and including the one ending at edge 5.
+   * - 12
+     - decision point: kills, the token bucket and exposure are taken here. A kill written by an APB access that
+       completes at edge ``P`` covers every order whose decision point is ``P + 2`` or later and no earlier one.
+   * - 16
+     - the first output beat is valid in the cycle that ends at edge 16, and transfers there when the output is
+       ready
+
+The latency is exactly 16 cycles on every order while the outputs are ready, under any feed, recovery and
+execution-report load. Under back-pressure, output FIFOs hold the messages in order.
+
+Output messages
+~~~~~~~~~~~~~~~
+
+An accepted order on ``m_me`` is 8 beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Field
+   * - 0
+     - 1
+     - order type (1, 2 or 3)
+   * - 1
+     - 1
+     - length, 64
+   * - 2
+     - 1
+     - side
+   * - 3
+     - 1
+     - session
+   * - 4
+     - 4
+     - instrument id
+   * - 8
+     - 8
+     - client order id
+   * - 16
+     - 8
+     - original client order id
+   * - 24
+     - 4
+     - limit price
+   * - 28
+     - 4
+     - quantity
+   * - 32
+     - 1
+     - client
+   * - 33
+     - 7
+     - zero
+   * - 40
+     - 8
+     - decision time, ``ptp_time`` at edge 4
+   * - 48
+     - 8
+     - notional, price times quantity (zero for a cancel)
+   * - 56
+     - 8
+     - zero
+
+A mass-cancel on ``m_me`` is 8 beats: byte 0 type 0x10, byte 1 length 64, byte 2 scope (0 global, 1 client,
+2 channel, 3 instrument), byte 3 cause (1 APB, 2 pin 0, 3 pin 1, 4 all lines down, 5 reject rate, 6 reset),
+bytes 4 to 7 target (client, channel or instrument number, zero for global), bytes 8 to 15 the kill time
+(``ptp_time`` when the kill latched), and zero to the end. A mass-cancel follows every order accepted with a
+decision point before its kill latched. Its place relative to orders decided at or after that point is free.
+
+A reject on ``m_ses`` is 4 beats, with ``tuser`` set to the order's session on every beat: byte 0 type 0x20,
+byte 1 length 32, byte 2 reason code, byte 3 the order's type byte as received, bytes 4 to 7 the instrument id
+as received, bytes 8 to 15 the client order id as received (zero where not received), bytes 16 to 23 the
+decision time, and zero to the end.
+
+Every output message has ``tkeep`` = 0xFF on every beat and ``tlast`` on its last beat.
+
+Execution reports
+-----------------
+
+An execution report is 4 beats: byte 0 type 0x30, byte 1 length 32, byte 2 client, bytes 3 to 7 zero, bytes 8
+to 15 the exposure to release, bytes 16 to 23 the report id, bytes 24 to 31 ignored. A malformed report, or one
+that would take the client's exposure below zero, is not applied and is counted and logged. Execution reports
+arrive at most one per 4 cycles. ``s_exe_tready`` is high whenever the block is initialized.
+
+Retransmission requests
+-----------------------
+
+A request on ``m_rtx`` is a 60-byte frame (8 beats, last ``tkeep`` 0x0F): Ethernet with addresses from
+registers and ethertype 0x0800, IPv4 (IHL 5, total length 44, DF set, TTL 64, protocol 17, computed header
+checksum, addresses from registers), UDP (ports from registers, length 24, checksum zero), and a 16-byte payload
+laid out like a packet header: version 1, channel, packet count, session and first sequence, then two bytes of
+padding.
+
+Kill
+----
+
+The kill state has a global bit, 64 client bits, 32 channel bits and one bit per instrument. A kill latches.
+Sources are:
+
+- an APB write to ``KILL_CMD`` naming a scope and target;
+- ``kill_pin[i]`` going high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default);
+- all feed lines down (global), and a client's reject rate over its threshold (client scope);
+- leaving initialization (global, cause ``RESET``).
+
+Each new latch produces exactly one mass-cancel on ``m_me`` and sets ``IRQ_STATUS.KILL``. A kill that is
+already latched produces no second mass-cancel when its source fires again.
+
+A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
+same scope and target. The second write clears the kill when its cause was absent at both writes. Otherwise the
+rearm is refused, counted and logged. A pin's cause is present while the synchronized pin is high. An APB or
+reset kill has no lasting cause.
+
+Staleness watchdog
+------------------
+
+A channel is dark when, for each feed line, no packet of the channel has passed the receiver checks on that line
+for ``LINE_TIMEOUT`` nanoseconds of ``ptp_time``. Every channel starts dark after reset. An order for an
+instrument on a dark channel is rejected STALE.
+
+A channel has a gap open from the reveal time of its oldest open hole. A hole closes when the table has
+committed the sequence just before the channel's next open hole, or the highest sequence seen when there is
+none, as that was when the hole was filled. A resync removes only the holes below the ``E`` from which the new
+epoch continues. An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its
+channel's oldest open hole is at least the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
+
+Contention
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - a feed write and an order read of one table entry at the same edge
+     - the order sees the written value
+   * - an APB table command and feed updates
+     - the command travels through the feed pipeline between updates; their order is free, and each is whole
+   * - a kill and an order's decision point
+     - a kill written at APB edge ``P`` covers decision points at ``P + 2`` or later
+   * - a mass-cancel and accepted orders on ``m_me``
+     - the mass-cancel follows every order accepted before its kill latched; the order among later ones is free
+   * - an execution-report release and an order reservation of one client in one cycle
+     - the release is applied before the reservation is checked
+   * - events of one cycle for the event ring
+     - all are logged, in a fixed order; a lost event is counted
+   * - several counter increments in one cycle
+     - every increment counts
+
+Registers
+---------
+
+The APB4 interface is 32-bit with a 16-bit byte address. ``pstrb`` is ignored. An access to an unmapped address
+completes with ``pslverr`` high and reads zero. A write to a read-only register is ignored without error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 0x41575054
+     - block identifier
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     - version
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - [0] INIT_DONE, [1] global kill, [2] buffer watermark, [6:4] line up (A, B, recovery)
+   * - 0x000C
+     - PARAMS
+     - RO
+     -
+     - [7:0] log2 ``N_INST``, [15:8] log2 ``BUF_CELLS``
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] KILL, [1] RESYNC, [2] LINE_DOWN
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits
+   * - 0x0020
+     - LINE_TIMEOUT
+     - RW
+     - 1,000,000
+     - line silence timeout, ns
+   * - 0x0024
+     - GAP_TIMER
+     - RW
+     - 20,000
+     - gap timer, ns
+   * - 0x0028
+     - RETRY_TIMER
+     - RW
+     - 250,000
+     - request retry timer, ns
+   * - 0x002C
+     - BUF_USED
+     - RO
+     - 0
+     - occupied packet buffer cells
+   * - 0x0040
+     - KILL_CMD
+     - WO
+     -
+     - [17:16] scope, [15:0] target; latches a kill
+   * - 0x0044
+     - REARM
+     - WO
+     -
+     - [17:16] scope, [15:0] target; two consecutive writes rearm
+   * - 0x0048, 0x004C
+     - PIN0_MAP, PIN1_MAP
+     - RW
+     - 0
+     - [17:16] scope, [15:0] target of each kill pin
+   * - 0x0050
+     - KILL_GLOBAL
+     - RO
+     - 0
+     - [0] global kill latched
+   * - 0x0054, 0x0058
+     - KILL_CLIENT_LO, KILL_CLIENT_HI
+     - RO
+     - 0
+     - client kills 31:0 and 63:32
+   * - 0x005C
+     - KILL_CHAN
+     - RO
+     - 0
+     - channel kills
+   * - 0x0060
+     - KILL_INST_SEL
+     - RW
+     - 0
+     - instrument for ``KILL_INST``
+   * - 0x0064
+     - KILL_INST
+     - RO
+     - 0
+     - [0] kill of the selected instrument (wait states)
+   * - 0x0068
+     - REARM_STATUS
+     - RO
+     - 0
+     - [0] last rearm refused, [1] last rearm accepted
+   * - 0x0080
+     - INST_ADDR
+     - RW
+     - 0
+     - instrument for ``INST_CMD``
+   * - 0x0084 to 0x0094
+     - INST_DATA0 to INST_DATA4
+     - RO
+     - 0
+     - entry bits 31:0 to 159:128 from the last read command
+   * - 0x0098
+     - INST_CFG
+     - RW
+     - 0
+     - [4:0] channel, [10:8] class for the configure command
+   * - 0x009C
+     - INST_CMD
+     - WO
+     -
+     - 1 read, 2 configure, 3 remove; the write waits in ``pready`` until the command is done
+   * - 0x0100 + 4k
+     - COUNTER[k]
+     - RO
+     - 0
+     - counter ``k``, 0 to 63, wrapping 32-bit
+   * - 0x0200
+     - COUNTER_CLEAR
+     - WO
+     -
+     - any write clears every counter
+   * - 0x0400 + 16k
+     - CLASS_BAND[k]
+     - RW
+     - 0
+     - [15:0] band fraction of class ``k``, 0 to 7, in units of 1/65,536
+   * - 0x0404 + 16k
+     - MAX_QTY[k]
+     - RW
+     - 0
+     - largest quantity of class ``k``
+   * - 0x0408 + 16k
+     - CLASS_THRESH[k]
+     - RW
+     - 1,000,000
+     - gap threshold of class ``k``, ns
+   * - 0x0800 + 4s
+     - SESS_MAP[s]
+     - RW
+     - 0
+     - [5:0] client of session ``s``, [31] enable
+   * - 0x1000 + 0x100r + 8c
+     - MAP_GROUP[r][c]
+     - RW
+     - 0
+     - IPv4 destination address of channel ``c`` on line ``r`` (0 A, 1 B, 2 recovery)
+   * - 0x1004 + 0x100r + 8c
+     - MAP_PORT[r][c]
+     - RW
+     - 0
+     - [15:0] UDP destination port, [31] enable
+
+A configure command sets the entry's configured flag, channel and class, clears the quote, halted and stale
+flags, and sets its epoch to its channel's current epoch. A remove command clears the entry.

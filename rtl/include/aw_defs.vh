@@ -1,0 +1,239 @@
+// block sizes
+localparam integer AW_N_CHAN = 32;
+localparam integer AW_CHAN_W = 5;
+localparam integer AW_N_LINE = 3;
+localparam integer AW_LINE_W = 2;
+localparam integer AW_N_SESS = 64;
+localparam integer AW_SESS_W = 6;
+localparam integer AW_N_CLIENT = 64;
+localparam integer AW_CLIENT_W = 6;
+localparam integer AW_N_CLASS = 8;
+localparam integer AW_CLASS_W = 3;
+localparam integer AW_N_GAP = 8;
+localparam integer AW_GAP_W = 3;
+localparam integer AW_N_CNT = 64;
+localparam integer AW_CNT_IDX_W = 6;
+localparam integer AW_EVT_DEPTH = 1024;
+localparam integer AW_EVT_IDX_W = 10;
+
+// line numbers
+localparam [1:0] AW_LINE_A = 2'd0;
+localparam [1:0] AW_LINE_B = 2'd1;
+localparam [1:0] AW_LINE_R = 2'd2;
+
+// common field widths
+localparam integer AW_TIME_W = 64;
+localparam integer AW_SEQ_W = 64;
+localparam integer AW_FSESS_W = 32;
+localparam integer AW_EPOCH_W = 4;
+localparam integer AW_MCNT_W = 6;
+localparam integer AW_INST_ID_W = 16;
+localparam integer AW_PRICE_W = 32;
+localparam integer AW_QTY_W = 32;
+localparam integer AW_NOTIONAL_W = 64;
+localparam integer AW_BAND_W = 16;
+localparam integer AW_HOLD_GEN_W = 8;
+localparam integer AW_STATUS_W = 8;
+
+// stream widths
+localparam integer AW_DATA_W = 64;
+localparam integer AW_KEEP_W = 8;
+localparam integer AW_CELL_BITS = 512;
+localparam integer AW_CELL_BYTES = 64;
+
+// reorder window and gap limits
+localparam integer AW_WINDOW = 1024;
+localparam integer AW_WINDOW_W = 10;
+localparam integer AW_GAP_MAX = 4096;
+localparam integer AW_HOLE_PER_CHAN = 32;
+localparam integer AW_HOLE_OFS_W = 11;
+localparam integer AW_JUMP_SUCC = 16;
+localparam integer AW_RETRY_MAX = 3;
+
+// ethernet, ipv4 and udp
+localparam [15:0] AW_ETYPE_IPV4 = 16'h0800;
+localparam [15:0] AW_ETYPE_VLAN = 16'h8100;
+localparam [7:0] AW_IP_PROTO_UDP = 8'd17;
+localparam integer AW_L2_HDR_BYTES = 14;
+localparam integer AW_VLAN_TAG_BYTES = 4;
+localparam integer AW_IP_HDR_BYTES = 20;
+localparam integer AW_UDP_HDR_BYTES = 8;
+localparam integer AW_FRAME_MIN_BYTES = 60;
+localparam integer AW_FRAME_MAX_BYTES = 1514;
+localparam integer AW_FRAME_MAX_VLAN_BYTES = 1518;
+
+// feed packet header
+localparam [7:0] AW_FEED_VERSION = 8'd1;
+localparam integer AW_PKT_HDR_BYTES = 16;
+localparam integer AW_MSG_BYTES = 32;
+localparam integer AW_MSG_BITS = 256;
+localparam integer AW_MSG_MAX = 45;
+localparam integer AW_PKT_HDR_VER_OFS = 0;
+localparam integer AW_PKT_HDR_CHAN_OFS = 1;
+localparam integer AW_PKT_HDR_MCNT_OFS = 2;
+localparam integer AW_PKT_HDR_SESS_OFS = 4;
+localparam integer AW_PKT_HDR_SEQ_OFS = 8;
+
+// feed message types
+localparam [7:0] AW_MSG_QUOTE = 8'd1;
+localparam [7:0] AW_MSG_STATUS = 8'd2;
+localparam [7:0] AW_MSG_SNAPSHOT = 8'd3;
+localparam [7:0] AW_MSG_HEARTBEAT = 8'd4;
+
+// feed message fields, bit offsets within the 256-bit message
+localparam integer AW_MSG_TYPE_LSB = 0;
+localparam integer AW_MSG_LEN_LSB = 8;
+localparam integer AW_MSG_INST_LSB = 16;
+localparam integer AW_MSG_STATUS_LSB = 32;
+localparam integer AW_MSG_BID_PX_LSB = 64;
+localparam integer AW_MSG_BID_QTY_LSB = 96;
+localparam integer AW_MSG_ASK_PX_LSB = 128;
+localparam integer AW_MSG_ASK_QTY_LSB = 160;
+
+// trading status values
+localparam [7:0] AW_STATUS_TRADING = 8'd0;
+localparam [7:0] AW_STATUS_HALTED = 8'd1;
+
+// update ops to the instrument table and on the commit interface
+localparam integer AW_OP_W = 3;
+localparam [2:0] AW_OP_NONE = 3'd0;
+localparam [2:0] AW_OP_QUOTE = 3'd1;
+localparam [2:0] AW_OP_STATUS = 3'd2;
+localparam [2:0] AW_OP_SNAPSHOT = 3'd3;
+localparam [2:0] AW_OP_HEARTBEAT = 3'd4;
+
+// instrument table entry, 160 bits
+localparam integer AW_ENTRY_W = 160;
+localparam integer AW_ENT_CONFIGURED = 0;
+localparam integer AW_ENT_HALTED = 1;
+localparam integer AW_ENT_QUOTE_VALID = 2;
+localparam integer AW_ENT_STALE = 3;
+localparam integer AW_ENT_EPOCH_LSB = 4;
+localparam integer AW_ENT_CHAN_LSB = 8;
+localparam integer AW_ENT_CLASS_LSB = 13;
+localparam integer AW_ENT_SPARE_LSB = 16;
+localparam integer AW_ENT_BID_LSB = 32;
+localparam integer AW_ENT_ASK_LSB = 64;
+localparam integer AW_ENT_BAND_LO_LSB = 96;
+localparam integer AW_ENT_BAND_HI_LSB = 128;
+
+// line receiver drop causes
+localparam integer AW_RXERR_W = 4;
+localparam [3:0] AW_RXERR_NONE = 4'd0;
+localparam [3:0] AW_RXERR_MAC = 4'd1;
+localparam [3:0] AW_RXERR_KEEP = 4'd2;
+localparam [3:0] AW_RXERR_LENGTH = 4'd3;
+localparam [3:0] AW_RXERR_PROTO = 4'd4;
+localparam [3:0] AW_RXERR_IP_CSUM = 4'd5;
+localparam [3:0] AW_RXERR_UDP_CSUM = 4'd6;
+localparam [3:0] AW_RXERR_NO_MAP = 4'd7;
+localparam [3:0] AW_RXERR_CHAN = 4'd8;
+localparam [3:0] AW_RXERR_HEADER = 4'd9;
+localparam [3:0] AW_RXERR_MSG = 4'd10;
+localparam [3:0] AW_RXERR_NO_CELL = 4'd11;
+
+// arbiter verdicts
+localparam integer AW_VERDICT_W = 3;
+localparam [2:0] AW_VERDICT_APPLY = 3'd0;
+localparam [2:0] AW_VERDICT_HOLD = 3'd1;
+localparam [2:0] AW_VERDICT_DUP = 3'd2;
+localparam [2:0] AW_VERDICT_JUMP = 3'd3;
+localparam [2:0] AW_VERDICT_SESSION = 3'd4;
+localparam [2:0] AW_VERDICT_REC_DROP = 3'd5;
+localparam [2:0] AW_VERDICT_FILL = 3'd6;
+localparam [2:0] AW_VERDICT_START = 3'd7;
+
+// packet list operations
+localparam integer AW_LOP_W = 3;
+localparam [2:0] AW_LOP_FREE_PKT = 3'd0;
+localparam [2:0] AW_LOP_HOLD = 3'd1;
+localparam [2:0] AW_LOP_APPLY = 3'd2;
+localparam [2:0] AW_LOP_MOVE_HELD = 3'd3;
+localparam [2:0] AW_LOP_FREE_HELD = 3'd4;
+localparam [2:0] AW_LOP_FREE_APPLY = 3'd5;
+localparam [2:0] AW_LOP_GAP_APPEND = 3'd6;
+localparam [2:0] AW_LOP_FREE_GAP = 3'd7;
+
+// orders
+localparam integer AW_ORD_BEATS = 8;
+localparam [7:0] AW_ORD_NEW = 8'd1;
+localparam [7:0] AW_ORD_CANCEL = 8'd2;
+localparam [7:0] AW_ORD_REPLACE = 8'd3;
+localparam [7:0] AW_ORD_LEN = 8'd64;
+localparam [7:0] AW_SIDE_BUY = 8'd0;
+localparam [7:0] AW_SIDE_SELL = 8'd1;
+
+// messages on m_me and m_ses
+localparam integer AW_ME_BEATS = 8;
+localparam integer AW_SES_BEATS = 4;
+localparam integer AW_ABORT_BEATS = 9;
+localparam [7:0] AW_ME_MASS_CANCEL = 8'h10;
+localparam [7:0] AW_SES_REJECT = 8'h20;
+localparam [7:0] AW_SES_REJECT_LEN = 8'd32;
+localparam [63:0] AW_ABORT_WORD = 64'hffff_ffff_ffff_ffff;
+
+// execution reports
+localparam integer AW_EXE_BEATS = 4;
+localparam [7:0] AW_EXE_REPORT = 8'h30;
+localparam [7:0] AW_EXE_LEN = 8'd32;
+
+// reject reasons, lowest value wins
+localparam integer AW_REASON_W = 8;
+localparam [7:0] AW_RSN_NONE = 8'h00;
+localparam [7:0] AW_RSN_MALFORMED = 8'h01;
+localparam [7:0] AW_RSN_SESSION = 8'h02;
+localparam [7:0] AW_RSN_KILLED = 8'h03;
+localparam [7:0] AW_RSN_UNKNOWN = 8'h04;
+localparam [7:0] AW_RSN_HALTED = 8'h05;
+localparam [7:0] AW_RSN_QUOTE = 8'h06;
+localparam [7:0] AW_RSN_EPOCH = 8'h07;
+localparam [7:0] AW_RSN_STALE = 8'h08;
+localparam [7:0] AW_RSN_COLLAR = 8'h09;
+localparam [7:0] AW_RSN_MAX_QTY = 8'h0a;
+localparam [7:0] AW_RSN_RATE = 8'h0b;
+localparam [7:0] AW_RSN_EXPOSURE = 8'h0c;
+localparam integer AW_N_REASON = 12;
+
+// kill scopes and causes
+localparam integer AW_SCOPE_W = 2;
+localparam [1:0] AW_SCOPE_GLOBAL = 2'd0;
+localparam [1:0] AW_SCOPE_CLIENT = 2'd1;
+localparam [1:0] AW_SCOPE_CHANNEL = 2'd2;
+localparam [1:0] AW_SCOPE_INST = 2'd3;
+localparam integer AW_KILL_TARGET_W = 16;
+localparam integer AW_CAUSE_W = 8;
+localparam [7:0] AW_CAUSE_APB = 8'd1;
+localparam [7:0] AW_CAUSE_PIN0 = 8'd2;
+localparam [7:0] AW_CAUSE_PIN1 = 8'd3;
+localparam [7:0] AW_CAUSE_LINES_DOWN = 8'd4;
+localparam [7:0] AW_CAUSE_REJECT_RATE = 8'd5;
+localparam [7:0] AW_CAUSE_RESET = 8'd6;
+
+// order pipeline timing, in cycles after the edge that takes the last beat
+localparam integer AW_RP_SAMPLE_EDGE = 4;
+localparam integer AW_RP_KILL_EDGE = 12;
+localparam integer AW_RP_LATENCY = 16;
+localparam integer AW_ORD_SPACING = 8;
+
+// receiver timing, in cycles after the edge that takes the last beat
+localparam integer AW_RX_DESC_LATENCY = 6;
+
+// timer defaults in nanoseconds
+localparam [31:0] AW_LINE_TIMEOUT_NS = 32'd1_000_000;
+localparam [31:0] AW_GAP_TIMER_NS = 32'd20_000;
+localparam [31:0] AW_RETRY_TIMER_NS = 32'd250_000;
+localparam [31:0] AW_STALE_MIN_NS = 32'd1_000;
+
+// event codes
+localparam integer AW_EVT_CODE_W = 8;
+localparam [7:0] AW_EVT_KILL = 8'h01;
+localparam [7:0] AW_EVT_REARM = 8'h02;
+localparam [7:0] AW_EVT_REARM_REFUSED = 8'h03;
+localparam [7:0] AW_EVT_RESYNC = 8'h04;
+localparam [7:0] AW_EVT_LINE_DOWN = 8'h05;
+localparam [7:0] AW_EVT_LINE_UP = 8'h06;
+localparam [7:0] AW_EVT_GAP_DECLARED = 8'h07;
+localparam [7:0] AW_EVT_GAP_CLOSED = 8'h08;
+localparam [7:0] AW_EVT_EXE_REFUSED = 8'h09;
+localparam [7:0] AW_EVT_MASS_CANCEL = 8'h0a;
+
