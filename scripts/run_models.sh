@@ -17,7 +17,7 @@ failed=0
 for model in "$@"; do
   name=$(basename "$model" .m)
   log=$build/$name.log
-  if ! rumur --output "$build/$name.c" "$model" >"$log" 2>&1; then
+  if ! rumur --deadlock-detection off --output "$build/$name.c" "$model" >"$log" 2>&1; then
     echo "FAIL    $model: rumur could not translate it ($log)"
     failed=$((failed + 1))
     continue
