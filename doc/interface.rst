@@ -333,13 +333,16 @@ with sequence ``S`` and the channel's session is classified against ``E``:
 
 A claim is confirmed when the other feed line presents a packet of the same channel and claimed session that is
 also beyond the window and within 1,024 of the claim. When the other line is down, the claim is accepted after
-the claiming line has delivered 16 consecutive successors of it. A claim that neither line contradicts is
-accepted at the first successor that arrives after the line timeout, and until then the channel counts as having
-a gap open since the claim's first packet. A packet of the current session below ``E + 1024`` on the claiming
-line contradicts and clears the claim. An accepted jump declares the hole at ``E`` as a gap and moves ``E``. An
-accepted session claim resynchronizes the channel. A single forged packet therefore changes nothing but a
-counter. If every live feed line delivers only packets below ``E`` for the line timeout, the channel resyncs to
-the lowest of them.
+the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
+the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
+having a gap open since the claim's ingress time. A packet of the current session below ``E + 1024`` on either
+feed line contradicts and clears the claim.
+
+An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
+and the dropped claim packet is recovered like any other missing packet. An accepted session claim resyncs the
+channel to the new session, and every hole record of the old session is removed. A single forged packet
+therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the line
+timeout, the channel resyncs to the lowest of them.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.
@@ -357,18 +360,38 @@ the reveal time plus ``GAP_TIMER`` (20 µs by default), or when ``ptp_time`` pas
 ``GAP_TIMER`` plus 1 µs, whatever the other line's state. The second rule bounds the loss when the other line has
 stopped but is not yet down. A declared gap takes one of 8 gap slots and sends a retransmission request for its
 range on ``m_rtx``. ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
-they are applied. A fill from the recovery line or a late feed line that carries the gap's next awaited sequence
-joins the gap. When a gap is not complete ``RETRY_TIMER`` (250 µs by default) after a request, the remaining range
-is requested again, at most three times.
+they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
+beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the channel lies before
+the gap's first sequence, so the applied stream stays in order. When a gap is not complete ``RETRY_TIMER``
+(250 µs by default) after a request, the remaining range is requested again, at most three times.
 
 Resync
 ~~~~~~
 
 A channel resyncs when its retries are exhausted, a gap is larger than 4,096 packets or finds no free slot, it
-needs a 33rd hole record, its session changes, or the packet buffer crosses seven eighths of its cells (the
-channel with the oldest open gap, one channel at a time). A resync cancels the channel's gaps, drops its queued
-and gap packets, drops its held packets too when ``E`` moves, and advances its epoch by one (modulo 16). It raises
-``IRQ_STATUS.RESYNC`` and logs an event. Later packets carry the new epoch.
+needs a 33rd hole record, a claim is accepted, or the packet buffer crosses seven eighths of its cells (the
+channel with the oldest open gap, one channel at a time). Every resync cancels the channel's gaps, drops its
+queued and gap packets, advances its epoch by one (modulo 16), raises ``IRQ_STATUS.RESYNC`` and logs an event.
+Later packets carry the new epoch. What happens to ``E`` and the held packets depends on the cause:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - ``E``
+     - Held packets
+   * - retries exhausted, watermark
+     - kept
+     - kept
+   * - gap too large, no free gap slot
+     - moves past the hole
+     - kept
+   * - 33rd hole record
+     - the revealing packet's sequence
+     - dropped
+   * - accepted jump or session claim
+     - the claimed sequence
+     - dropped
 
 A channel's epoch may advance only while fewer than 15 advances have been made since the start of the last
 completed table sweep pass. The sweep visits every table entry and marks stale every entry whose epoch lags its
@@ -485,8 +508,9 @@ the length is not 64, the side is above 1, byte 3 is not zero, the instrument id
 new or replace order has a zero price or quantity. A frame longer than 8 beats is taken to its ``tlast`` and
 rejected 16 cycles after it.
 
-The block keeps order last beats at least 8 cycles apart. After a frame whose last beat came sooner, ``tready``
-is held low. ``tready`` also drops while the output FIFOs could not take every order in flight, and for one
+A well-formed order takes 8 cycles, so well-formed orders are at least 8 cycles apart. After a frame shorter
+than 8 beats, ``tready`` is held low for 7 cycles after its last beat. A malformed frame is rejected at the
+fixed latency whatever its spacing. ``tready`` also drops while the output FIFOs could not take every order in flight, and for one
 8-cycle slot when a mass-cancel must be sent. ``tready`` is the only throttle on orders.
 
 Decision
@@ -538,8 +562,9 @@ dropped or reordered on either output. The reject reason is the lowest-numbered 
      - EXPOSURE
      - the reservation would take the client's open exposure above its limit
 
-A cancel is checked for MALFORMED, SESSION and KILLED only. For the channel and instrument scopes of a cancel's
-kill check, the channel is its instrument entry's channel. A replace is checked like a new order. Only an
+A cancel is checked for MALFORMED, SESSION and KILLED only. The channel scope of a kill covers an order whose
+instrument entry is configured on that channel. An order for an unconfigured instrument is covered only by the
+global, client and instrument scopes. A replace is checked like a new order. Only an
 accepted order reserves exposure and consumes a token.
 
 Decision timing
@@ -626,7 +651,8 @@ bytes 4 to 7 target (client, channel or instrument number, zero for global), byt
 (``ptp_time`` when the kill latched), and zero to the end. A mass-cancel follows every order accepted with a
 decision point before its kill latched. Its place relative to orders decided at or after that point is free.
 
-A reject on ``m_ses`` is 4 beats, with ``tuser`` set to the order's session on every beat: byte 0 type 0x20,
+A reject on ``m_ses`` is 4 beats, with ``tuser`` set to the order's session on every beat (zero on the abort
+frame): byte 0 type 0x20,
 byte 1 length 32, byte 2 reason code, byte 3 the order's type byte as received, bytes 4 to 7 the instrument id
 as received, bytes 8 to 15 the client order id as received (zero where not received), bytes 16 to 23 the
 decision time, and zero to the end.

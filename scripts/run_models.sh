@@ -35,8 +35,11 @@ for model in "$@"; do
   elif [ "$code" -ne 0 ]; then
     echo "FAIL    $model: exit code $code ($log)"
     failed=$((failed + 1))
+  elif ! grep -q 'No error found' "$log"; then
+    echo "FAIL    $model: no verdict in the checker's output ($log)"
+    failed=$((failed + 1))
   else
-    echo "PASS    $model: $(grep -m1 'states' "$log" || echo 'no state count printed')"
+    echo "PASS    $model: $(grep -A2 'State Space Explored' "$log" | tail -n 1 | sed 's/^[[:space:]]*//')"
   fi
 done
 
