@@ -1,0 +1,108 @@
+module aw_msg_dec_chk #(
+    parameter int N_CHAN = 32,
+    parameter int CHAN_W = 5,
+    parameter int MCNT_W = 6,
+    parameter int OP_W = 3,
+    parameter int INST_ID_W = 16,
+    parameter int MQ_COUNT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [N_CHAN-1:0] pb_chan_ready,
+    input logic dec_pop_valid,
+    input logic pb_pop_ready,
+    input logic [CHAN_W-1:0] dec_pop_chan,
+    input logic pb_cell_valid,
+    input logic dec_cell_ready,
+    input logic pb_cell_first,
+    input logic pb_cell_last,
+    input logic [MCNT_W-1:0] pb_cell_mcnt,
+    input logic dec_op_valid,
+    input logic tbl_op_ready,
+    input logic [OP_W-1:0] dec_op_type,
+    input logic [INST_ID_W-1:0] dec_op_inst,
+    input logic [63:0] dec_op_seq,
+    input logic dec_op_last,
+    input logic [MQ_COUNT_W-1:0] dec_mq_count_q
+);
+
+  // message queue and op register
+  localparam int MQ_DEPTH = 4;
+  localparam int MAX_OPEN_LASTS = MQ_DEPTH + 1;
+
+  logic pop_open;
+  int unsigned packets_open;
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {dec_pop_valid, dec_cell_ready, dec_op_valid}
+  ));
+
+  // pop handshake
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_pop_valid && !pb_pop_ready) |=> dec_pop_valid && $stable(
+      dec_pop_chan
+  ));
+
+  a_pop_ready_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_pop_valid |-> pb_chan_ready[dec_pop_chan]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_open <= 1'b0;
+      packets_open <= 0;
+    end else begin
+      if (dec_pop_valid && pb_pop_ready) begin
+        pop_open <= 1'b1;
+      end else if (pb_cell_valid && dec_cell_ready && pb_cell_last) begin
+        pop_open <= 1'b0;
+      end
+      packets_open <= packets_open + int'(pb_cell_valid && dec_cell_ready && pb_cell_last) -
+          int'(dec_op_valid && tbl_op_ready && dec_op_last);
+    end
+  end
+
+  a_one_pop_open :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_pop_valid |-> !pop_open);
+
+  a_cells_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_cell_valid |-> pop_open);
+
+  // cell count agrees with the message count
+  a_cell_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pb_cell_valid && pb_cell_first && pb_cell_last) |-> (pb_cell_mcnt <= 2));
+
+  // op handshake
+  a_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_op_valid && !tbl_op_ready) |=> dec_op_valid &&
+      $stable(
+      {dec_op_type, dec_op_inst, dec_op_seq, dec_op_last}
+  ));
+
+  // queue room for a whole cell
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_mq_count_q <= MQ_COUNT_W'(MQ_DEPTH));
+
+  a_cell_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pb_cell_valid && dec_cell_ready) |-> (dec_mq_count_q <= MQ_COUNT_W'(MQ_DEPTH - 2)));
+
+  // every packet ends in one op marked last
+  a_last_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) packets_open <= MAX_OPEN_LASTS);
+
+  a_last_after_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_op_valid && tbl_op_ready && dec_op_last) |-> (packets_open != 0));
+
+  c_pop_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_pop_valid && !pb_pop_ready);
+
+  c_op_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_op_valid && !tbl_op_ready);
+
+endmodule

@@ -1,0 +1,13 @@
+TESTS += msg_dec_random msg_dec_throughput
+
+msg_dec_random_F := dv/unit/msg_dec/files.f
+msg_dec_random_TOP := tb_aw_msg_dec
+msg_dec_random_DUT := aw_msg_dec
+msg_dec_random_SEEDS := 1 2 3
+msg_dec_random_ARGS := +test=random +packets=3000
+
+msg_dec_throughput_F := dv/unit/msg_dec/files.f
+msg_dec_throughput_TOP := tb_aw_msg_dec
+msg_dec_throughput_DUT := aw_msg_dec
+msg_dec_throughput_SEEDS := 1
+msg_dec_throughput_ARGS := +test=throughput
