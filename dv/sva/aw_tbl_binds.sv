@@ -1,0 +1,52 @@
+bind aw_inst_tbl aw_inst_tbl_chk #(
+    .N_INST(N_INST)
+) u_aw_inst_tbl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tbl_init_done(tbl_init_done),
+    .dec_op_valid(dec_op_valid),
+    .tbl_op_ready(tbl_op_ready),
+    .dec_op_type(dec_op_type),
+    .dec_op_chan(dec_op_chan),
+    .dec_op_inst(dec_op_inst),
+    .dec_op_seq(dec_op_seq),
+    .dec_op_last(dec_op_last),
+    .rp_tbl_rd_valid(rp_tbl_rd_valid),
+    .ctl_tbl_req_valid(ctl_tbl_req_valid),
+    .tbl_ctl_req_ready(tbl_ctl_req_ready),
+    .ctl_tbl_cmd(ctl_tbl_cmd),
+    .tbl_ctl_rsp_valid(tbl_ctl_rsp_valid),
+    .tbl_cm_valid(tbl_cm_valid),
+    .tbl_sweep_pass(tbl_sweep_pass),
+    .tbl_issue_s0(tbl_issue_s0),
+    .tbl_read_s0(tbl_read_s0),
+    .tbl_wr_en(tbl_wr_en),
+    .tbl_wr_data(tbl_wr_data),
+    .tbl_valid_s6(tbl_valid_s6),
+    .tbl_unknown_s6(tbl_unknown_s6),
+    .tbl_write_s6(tbl_write_s6),
+    .tbl_rp_hit_s0(tbl_rp_hit_s0),
+    .tbl_hit_s0(tbl_hit_s0),
+    .tbl_hit_s5(tbl_hit_s5)
+);
+
+bind aw_msg_dec aw_msg_dec_chk u_aw_msg_dec_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pb_chan_ready(pb_chan_ready),
+    .dec_pop_valid(dec_pop_valid),
+    .pb_pop_ready(pb_pop_ready),
+    .dec_pop_chan(dec_pop_chan),
+    .pb_cell_valid(pb_cell_valid),
+    .dec_cell_ready(dec_cell_ready),
+    .pb_cell_first(pb_cell_first),
+    .pb_cell_last(pb_cell_last),
+    .pb_cell_mcnt(pb_cell_mcnt),
+    .dec_op_valid(dec_op_valid),
+    .tbl_op_ready(tbl_op_ready),
+    .dec_op_type(dec_op_type),
+    .dec_op_inst(dec_op_inst),
+    .dec_op_seq(dec_op_seq),
+    .dec_op_last(dec_op_last),
+    .dec_mq_count_q(dec_mq_count_q)
+);
