@@ -1,0 +1,431 @@
+// directed and random sequences of tb_risk_pipe
+
+function automatic rp_frame with_act(rp_frame f, int rel, int kind, int index, bit [159:0] value,
+                                     bit [63:0] value2 = 0);
+  rp_action a;
+  a = new(rel, kind, index, value, value2);
+  f.acts.push_back(a);
+  return f;
+endfunction
+
+task automatic clear_kills();
+  @(negedge clk);
+  w.kill_global = 0;
+  w.kill_client = 0;
+  w.kill_chan   = 0;
+  foreach (w.inst_kill[i]) w.inst_kill[i] = 0;
+endtask
+
+task automatic test_directed();
+  rp_frame f;
+  bit [159:0] good;
+  bit [159:0] halted;
+
+  // plain accepts of each type
+  send(order(1, 1, 1500, 10), R_NONE);
+  send(order(3, 2, 1500, 10), R_NONE);
+  send(order(2, 3, 0, 0), R_NONE);
+  send(order(2, 100, 5, 5), R_NONE);
+  drain();
+
+  // malformed fields
+  f = order(0, 1, 1500, 10);
+  send(f, R_MALFORMED);
+  f = order(4, 1, 1500, 10);
+  send(f, R_MALFORMED);
+  f = order(1, 1, 1500, 10);
+  f.bytes[1] = 63;
+  send(f, R_MALFORMED);
+  f = order(1, 1, 1500, 10);
+  f.bytes[2] = 2;
+  send(f, R_MALFORMED);
+  f = order(1, 1, 1500, 10);
+  f.bytes[3] = 1;
+  send(f, R_MALFORMED);
+  send(order(1, N_INST, 1500, 10), R_MALFORMED);
+  send(order(2, 32'hffff_ffff, 1500, 10), R_MALFORMED);
+  send(order(1, 1, 0, 10), R_MALFORMED);
+  send(order(1, 1, 1500, 0), R_MALFORMED);
+  send(order(3, 1, 1500, 0), R_MALFORMED);
+  send(order(3, 1, 0, 10), R_MALFORMED);
+  drain();
+
+  // framing: short, long, bad keep, at fixed latency
+  for (int n = 1; n <= 7; n++) begin
+    f = order(1, 1, 1500, 10);
+    f.nbeats = n;
+    f.gap_before = 4;
+    send(f, R_MALFORMED);
+    send(order(1, 2, 1500, 10), R_NONE);
+  end
+  for (int n = 9; n <= 12; n += 3) begin
+    f = order(1, 1, 1500, 10);
+    f.nbeats = n;
+    send(f, R_MALFORMED);
+    send(order(1, 2, 1500, 10), R_NONE);
+  end
+  f = order(1, 1, 1500, 10);
+  f.bad_keep_beat = 0;
+  send(f, R_MALFORMED);
+  f = order(1, 1, 1500, 10);
+  f.bad_keep_beat = 7;
+  send(f, R_MALFORMED);
+  f = order(2, 1, 1500, 10);
+  f.bad_keep_beat = 5;
+  send(f, R_MALFORMED);
+  drain();
+
+  // back-to-back short frames: the parser holds tready after a short one
+  strict = 0;
+  for (int n = 0; n < 6; n++) begin
+    f = order(1, 1, 1500, 10);
+    f.nbeats = 1;
+    send(f, R_MALFORMED);
+  end
+  send(order(1, 2, 1500, 10), R_NONE);
+  f = order(1, 1, 1500, 10);
+  f.nbeats = 2;
+  send(f, R_MALFORMED);
+  drain();
+  strict = 1;
+
+  // session
+  send(order(1, 1, 1500, 10, 61), R_SESSION);
+  send(order(2, 1, 1500, 10, 63), R_SESSION);
+  drain();
+
+  // instrument gate, one reason at a time
+  @(negedge clk);
+  w.tbl[4]  = make_entry(1, 1, 1, 0, 0, 4, 4, 1000, 2000);
+  w.tbl[5]  = make_entry(1, 0, 0, 0, 0, 5, 5, 1000, 2000);
+  w.tbl[6]  = make_entry(1, 0, 1, 0, 1, 6, 6, 1000, 2000);
+  w.tbl[7]  = make_entry(1, 0, 1, 1, 0, 7, 7, 1000, 2000);
+  w.dark[8] = 1;
+  send(order(1, 100, 1500, 10), R_UNKNOWN);
+  send(order(1, 4, 1500, 10), R_HALTED);
+  send(order(1, 5, 1500, 10), R_QUOTE);
+  send(order(1, 6, 1500, 10), R_EPOCH);
+  send(order(1, 7, 1500, 10), R_EPOCH);
+  send(order(1, 8, 1500, 10), R_STALE);
+  send(order(2, 4, 1500, 10), R_NONE);
+  send(order(2, 100, 1500, 10), R_NONE);
+  drain();
+  @(negedge clk);
+  w.dark[8] = 0;
+
+  // collar and maximum quantity boundaries (class 1: 2000)
+  send(order(1, 9, 1000, 10), R_NONE);
+  send(order(1, 9, 2000, 10), R_NONE);
+  send(order(1, 9, 999, 10), R_COLLAR);
+  send(order(1, 9, 2001, 10), R_COLLAR);
+  send(order(3, 9, 32'hffff_ffff, 10), R_COLLAR);
+  send(order(1, 9, 1500, 2000), R_NONE);
+  send(order(1, 9, 1500, 2001), R_MAX_QTY);
+  send(order(3, 9, 1500, 2001), R_MAX_QTY);
+  drain();
+
+  // gap age against the class threshold (channel and class follow the instrument)
+  f = with_act(order(1, 10, 1500, 10), 3, ACT_OPEN, 10, 1, 64'd4000);
+  send(f, R_STALE);
+  f = with_act(order(1, 10, 1500, 10), 3, ACT_OPEN, 10, 1, 64'd3999);
+  send(f, R_NONE);
+  f = with_act(order(1, 8, 1500, 10), 3, ACT_OPEN, 8, 1, 64'd1000);
+  send(f, R_STALE);
+  f = with_act(order(1, 8, 1500, 10), 3, ACT_OPEN, 8, 1, 64'd999);
+  send(f, R_NONE);
+  f = with_act(order(1, 9, 1500, 10), 3, ACT_OPEN, 9, 1, 64'hffff_ffff_ffff_fff0);
+  send(f, R_STALE);
+  f = with_act(order(1, 9, 1500, 10), 3, ACT_OPEN, 9, 1, 64'h1_0000_0000);
+  send(f, R_STALE);
+  f = with_act(order(1, 9, 1500, 10), 3, ACT_OPEN, 9, 0, 64'h1_0000_0000);
+  send(f, R_NONE);
+  drain();
+  @(negedge clk);
+  w.thresh[0] = 0;
+  f = with_act(order(1, 8, 1500, 10), 3, ACT_OPEN, 8, 1, 64'd1000);
+  send(f, R_STALE);
+  f = with_act(order(1, 8, 1500, 10), 3, ACT_OPEN, 8, 1, 64'd999);
+  send(f, R_NONE);
+  drain();
+  @(negedge clk);
+  w.thresh[0] = 500;
+  w.open_gap[8] = 0;
+  w.open_gap[9] = 0;
+  w.open_gap[10] = 0;
+
+  // priority of combined reasons
+  @(negedge clk);
+  w.tbl[11]  = make_entry(1, 1, 0, 1, 3, 11, 3, 1000, 2000);
+  w.dark[11] = 1;
+  send(order(1, 11, 5, 99999), R_HALTED);
+  send(order(1, 100, 5, 99999, 62), R_SESSION);
+  f = order(1, 11, 5, 99999, 62);
+  f.bytes[3] = 9;
+  send(f, R_MALFORMED);
+  @(negedge clk);
+  w.tbl[12]  = make_entry(1, 0, 0, 1, 0, 12, 4, 1000, 2000);
+  w.tbl[13]  = make_entry(1, 0, 1, 1, 0, 13, 5, 1000, 2000);
+  w.tbl[14]  = make_entry(1, 0, 1, 0, 0, 14, 6, 1000, 2000);
+  w.dark[13] = 1;
+  w.dark[14] = 1;
+  send(order(1, 12, 5, 99999), R_QUOTE);
+  send(order(1, 13, 5, 99999), R_EPOCH);
+  send(order(1, 14, 5, 99999), R_STALE);
+  send(order(1, 15, 5, 99999), R_COLLAR);
+  drain();
+  @(negedge clk);
+  w.dark[11] = 0;
+  w.dark[13] = 0;
+  w.dark[14] = 0;
+
+  // kill scopes, one at a time
+  @(negedge clk);
+  latch_kill(SC_CLIENT, 16'(2 ^ 5), CAUSE_APB, edge_n + 1);
+  send(order(1, 1, 1500, 10, 2), R_KILLED);
+  send(order(2, 1, 1500, 10, 2), R_KILLED);
+  send(order(1, 1, 1500, 10, 3), R_NONE);
+  send(order(1, 100, 1500, 10, 2), R_KILLED);
+  send(order(1, 1, 1500, 10, 61), R_SESSION);
+  drain();
+  clear_kills();
+  latch_kill(SC_CHAN, 16'd16, CAUSE_APB, edge_n + 1);
+  send(order(1, 16, 1500, 10), R_KILLED);
+  send(order(2, 16, 1500, 10), R_KILLED);
+  send(order(1, 17, 1500, 10), R_NONE);
+  drain();
+  clear_kills();
+  latch_kill(SC_CHAN, 16'd0, CAUSE_APB, edge_n + 1);
+  send(order(2, 100, 1500, 10), R_NONE);
+  send(order(1, 100, 1500, 10), R_UNKNOWN);
+  send(order(2, 0, 1500, 10), R_KILLED);
+  drain();
+  clear_kills();
+  latch_kill(SC_INST, 16'd18, CAUSE_APB, edge_n + 1);
+  send(order(1, 18, 1500, 10), R_KILLED);
+  send(order(2, 18, 1500, 10), R_KILLED);
+  send(order(1, 19, 1500, 10), R_NONE);
+  drain();
+  clear_kills();
+  latch_kill(SC_GLOBAL, 16'd0, CAUSE_APB, edge_n + 1);
+  send(order(1, 1, 1500, 10), R_KILLED);
+  send(order(2, 100, 1500, 10), R_KILLED);
+  f = order(1, 1, 1500, 10);
+  f.nbeats = 3;
+  send(f, R_MALFORMED);
+  drain();
+  clear_kills();
+
+  // a kill landing just before, at and after the decision edge
+  send(with_act(order(1, 1, 1500, 10), 11, ACT_KILL, 0, SC_GLOBAL, 0), R_KILLED);
+  drain();
+  clear_kills();
+  send(with_act(order(1, 1, 1500, 10), 12, ACT_KILL, 0, SC_GLOBAL, 0), R_NONE);
+  drain();
+  clear_kills();
+  send(with_act(order(1, 1, 1500, 10), 13, ACT_KILL, 0, SC_GLOBAL, 0), R_NONE);
+  drain();
+  clear_kills();
+  for (int rel = 11; rel <= 13; rel++) begin
+    send(with_act(order(1, 1, 1500, 10, 7), rel, ACT_KILL, 0, SC_CLIENT, 7 ^ 5),
+         (rel == 11) ? R_KILLED : R_NONE);
+    drain();
+    clear_kills();
+    send(with_act(order(2, 20, 1500, 10), rel, ACT_KILL, 0, SC_CHAN, 20),
+         (rel == 11) ? R_KILLED : R_NONE);
+    drain();
+    clear_kills();
+  end
+  for (int rel = 10; rel <= 12; rel++) begin
+    send(with_act(order(1, 21, 1500, 10), rel, ACT_MAP, 21, 1), (rel <= 11) ? R_KILLED : R_NONE);
+    drain();
+    clear_kills();
+  end
+
+  // the entry, epoch and watchdog changing around the read edge
+  good   = make_entry(1, 0, 1, 0, 0, 22, 6, 1000, 2000);
+  halted = make_entry(1, 1, 1, 0, 0, 22, 6, 1000, 2000);
+  for (int rel = 3; rel <= 5; rel++) begin
+    send(with_act(order(1, 22, 1500, 10), rel, ACT_TBL, 22, halted),
+         (rel <= 4) ? R_HALTED : R_NONE);
+    drain();
+    @(negedge clk);
+    w.tbl[22] = good;
+    send(with_act(order(1, 23, 1500, 10), rel, ACT_EPOCH, 23, 2), (rel <= 3) ? R_EPOCH : R_NONE);
+    drain();
+    @(negedge clk);
+    w.epoch[23] = 0;
+    send(with_act(order(1, 24, 1500, 10), rel, ACT_DARK, 24, 1), (rel <= 3) ? R_STALE : R_NONE);
+    drain();
+    @(negedge clk);
+    w.dark[24] = 0;
+  end
+  @(negedge clk);
+  w.tbl[22] = halted;
+  for (int rel = 3; rel <= 5; rel++) begin
+    send(with_act(order(1, 22, 1500, 10), rel, ACT_TBL, 22, good), (rel <= 4) ? R_NONE : R_HALTED);
+    drain();
+    @(negedge clk);
+    w.tbl[22] = halted;
+  end
+
+  // mass-cancels with orders in flight on both outputs
+  for (int n = 0; n < 40; n++) begin
+    f = order(
+        ($urandom_range(
+            2
+        ) == 0) ? 2 : 1,
+        $urandom_range(
+            31
+        ),
+        1500,
+        10,
+        $urandom_range(
+            3) == 0 ? 61 : 1
+    );
+    if (n % 10 == 3) f = with_act(f, 5, ACT_KILL, 0, SC_CLIENT, 40 + n);
+    send(f);
+  end
+  drain();
+  clear_kills();
+endtask
+
+// random traffic, world changes, backpressure and resets
+task automatic test_random();
+  rp_frame f;
+  int typ;
+  int inst;
+  int kind;
+  strict = 0;
+  world_noise = 20;
+  for (int phase = 0; phase < 6; phase++) begin
+    case (phase)
+      0: begin
+        me_ready_pct  = 100;
+        ses_ready_pct = 100;
+      end
+      1: begin
+        me_ready_pct  = 70;
+        ses_ready_pct = 40;
+      end
+      2: begin
+        me_ready_pct  = 20;
+        ses_ready_pct = 90;
+      end
+      3: begin
+        me_ready_pct  = 50;
+        ses_ready_pct = 50;
+      end
+      4: begin
+        me_ready_pct  = 5;
+        ses_ready_pct = 5;
+      end
+      default: begin
+        me_ready_pct  = 100;
+        ses_ready_pct = 100;
+      end
+    endcase
+    if (phase == 5) drain();
+    strict = (phase == 0) || (phase == 5);
+    for (int n = 0; n < ((phase == 4) ? 60 : 500); n++) begin
+      typ = $urandom_range(99);
+      typ = (typ < 50) ? 1 : (typ < 75) ? 3 : (typ < 97) ? 2 : $urandom_range(255);
+      inst = ($urandom_range(19) == 0) ? $urandom_range(N_INST + 3) : $urandom_range(33);
+      f = order(typ, inst, 990 + $urandom_range(1020), $urandom_range(9000), $urandom_range(63));
+      kind = $urandom_range(99);
+      if (kind < 4) f.nbeats = $urandom_range(7, 1);
+      else if (kind < 6) f.nbeats = $urandom_range(12, 9);
+      else if (kind < 8) f.bad_keep_beat = $urandom_range(7);
+      else if (kind < 10) f.bytes[$urandom_range(3)] = 8'($urandom);
+      else if (kind < 12) f.bytes[24+$urandom_range(7)] = 0;
+      f.gap_before = ($urandom_range(3) == 0) ? $urandom_range(12) : 0;
+      f.stall_pct  = ($urandom_range(4) == 0) ? 20 : 0;
+      if ($urandom_range(49) == 0) begin
+        f = with_act(f, $urandom_range(14), ACT_KILL, 0, 2'($urandom_range(3)),
+                     16'($urandom_range(63)));
+      end
+      if ($urandom_range(29) == 0) begin
+        f = with_act(
+            f,
+            $urandom_range(
+                2, 6
+            ),
+            ACT_TBL,
+            inst % N_INST,
+            make_entry(
+                $urandom_range(
+                    3
+                ) != 0,
+                $urandom_range(
+                    3
+                ) == 0,
+                1,
+                0,
+                0,
+                5'(inst),
+                3'(inst),
+                1000,
+                2000)
+        );
+      end
+      send(f);
+      if (phase == 3 && n == 250) begin
+        while (drv_q.size() >= 3) @(negedge clk);
+        reset_now(2 + $urandom_range(5));
+      end
+      while (drv_q.size() > 40) @(negedge clk);
+    end
+    if (phase == 2) begin
+      while (drv_q.size() >= 20) @(negedge clk);
+      repeat ($urandom_range(20)) @(negedge clk);
+      reset_now(3);
+    end
+    world_noise = (phase == 4) ? 0 : 20;
+  end
+  world_noise = 0;
+  strict = 0;
+  me_ready_pct = 100;
+  ses_ready_pct = 100;
+  drain();
+  clear_kills();
+endtask
+
+// one order per 8 cycles, every one accepted, with mass-cancels under load
+task automatic test_load();
+  rp_frame f;
+  int typ;
+  need16 = 1;
+  for (int n = 0; n < 10000; n++) begin
+    typ = $urandom_range(2) + 1;
+    f = order(
+        typ,
+        $urandom_range(
+            31
+        ),
+        1000 + $urandom_range(
+            1000
+        ),
+        1 + $urandom_range(
+            999
+        ),
+        $urandom_range(
+            59)
+    );
+    if (n % 250 == 100) begin
+      f = with_act(f, $urandom_range(15), ACT_KILL, 0, SC_CLIENT, 63 ^ 5);
+    end
+    if (n % 250 == 200) begin
+      f = with_act(f, $urandom_range(15), ACT_MAP, 1000, 1);
+      f = with_act(f, $urandom_range(15), ACT_KILL, 0, SC_INST, 1001);
+    end
+    if (n % 250 == 150) begin
+      f = with_act(f, 0, ACT_MAP, 1001, 0);
+    end
+    send(f, R_NONE);
+    while (drv_q.size() > 64) @(negedge clk);
+    if (n % 250 == 120) begin
+      @(negedge clk);
+      w.kill_client[63^5] = 0;
+    end
+  end
+  drain();
+endtask
