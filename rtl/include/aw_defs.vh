@@ -1,3 +1,5 @@
+// every includer uses only some of these
+/* verilator lint_off UNUSEDPARAM */
 // block sizes
 localparam integer AW_N_CHAN = 32;
 localparam integer AW_CHAN_W = 5;
@@ -236,4 +238,4 @@ localparam [7:0] AW_EVT_GAP_DECLARED = 8'h07;
 localparam [7:0] AW_EVT_GAP_CLOSED = 8'h08;
 localparam [7:0] AW_EVT_EXE_REFUSED = 8'h09;
 localparam [7:0] AW_EVT_MASS_CANCEL = 8'h0a;
-
+/* verilator lint_on UNUSEDPARAM */
