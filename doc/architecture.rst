@@ -1,0 +1,106 @@
+Aweigh-PTR architecture
+=======================
+
+Aweigh-PTR is one synchronous block on a 390.625 MHz clock. Its feed half receives three market-data lines,
+puts every channel's packets back in sequence and applies their messages to the instrument table. Its order
+half parses each order, reads the table, the watchdog and the kill state, and emits one decision exactly 16
+cycles after the order's last beat. The two halves meet at the instrument table. A control unit holds the
+configuration, the counters and the interrupt behind APB4.
+
+Block diagram
+-------------
+
+::
+
+   s_fa ──► aw_line_rx (A) ──┐ cells        ┌──────────────┐  cells   ┌────────────┐  ops   ┌─────────────┐
+   s_fb ──► aw_line_rx (B) ──┼────────────► │  aw_pkt_buf  │ ───────► │ aw_msg_dec │ ─────► │ aw_inst_tbl │
+   s_rr ──► aw_line_rx (R) ──┤              └──────────────┘          └────────────┘        └─────┬───────┘
+                             │ descriptors        ▲ list ops                                      │ commits
+                             └──────────► ┌──────────────┐                                        ▼
+                                          │ aw_feed_seq  │ ──► m_rtx              ┌─────────────┐
+                                          │ (arb, gaps)  │ ── events, epochs ───► │ aw_stale_wd │
+                                          └──────────────┘                        └─────┬───────┘
+                                                                                        │ verdict state
+   s_ord ──► aw_ord_parse ──► aw_risk_pipe (16 stages) ◄── table read ── aw_inst_tbl     │
+                                   ▲   │  ◄─────────────────────────────────────────────┘
+                    aw_kill_ctl ───┘   ├──► m_me (accepted orders, mass-cancels)
+                     ▲  kill_pin       └──► m_ses (rejects)
+   APB4 ──► aw_ctrl ─┘ (registers, table access, counters, irq)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Holds
+   * - Line receiver (three instances)
+     - ``aw_line_rx``
+     - frame parse and checks, channel map, cell writes, descriptor or drop report
+   * - Packet buffer and list manager
+     - ``aw_pkt_buf``
+     - cell RAM, link and descriptor RAMs, free list, held lists, apply queues, gap lists, occupancy
+   * - Feed sequencer
+     - ``aw_feed_seq`` (``aw_feed_arb``, ``aw_gap_rec``)
+     - per-channel sequence state, reorder ring, line timers, channel epochs, list operations
+   * - Message decoder
+     - ``aw_msg_dec``
+     - channel scheduling, cell reads, message split, update operations
+   * - Instrument table
+     - ``aw_inst_tbl``
+     - table RAM, feed read-modify-write pipeline, band multiply, order read port, commit records
+   * - Staleness watchdog
+     - ``aw_stale_wd``
+     - per-channel line state and gap-open time
+   * - Order parser
+     - ``aw_ord_parse``
+     - order framing and field checks, session map, ingress spacing
+   * - Risk pipeline
+     - ``aw_risk_pipe``
+     - the 16 decision stages, notional multiply, output formatting and FIFOs
+   * - Kill controller
+     - ``aw_kill_ctl``
+     - kill state of every scope, sources, rearm, mass-cancel requests
+   * - Control
+     - ``aw_ctrl``
+     - APB4 completer, registers, indirect table access, counters, interrupt
+
+The top level ``aw_ptr_top`` only instantiates and connects. Every unit output is registered, so no
+combinational path crosses a unit boundary. RAMs are instantiated through ``aw_ram_1rw`` and ``aw_ram_1r1w``,
+which use flops up to 4,096 bits and tile the ASAP7 SRAM macros above that.
+
+Feed path
+---------
+
+Each receiver parses and checks a frame at one beat per cycle and writes its messages, realigned to offset zero,
+into 64-byte cells taken from the packet buffer as they fill. At a fixed latency after the last beat it either
+commits a descriptor or returns the cells. The descriptor goes both to the packet buffer, which stores it at the
+packet's first cell, and to the sequencer.
+
+The sequencer judges descriptors in arrival order against the channel's expected sequence and tells the packet
+buffer what to do with each packet: hold it, queue it for application, move a held packet to the apply queue, or
+free it. Every list operation takes a fixed number of cycles, and whole lists are freed by one splice, so no
+operation walks a list. A held packet is found again through the reorder ring, an entry of which counts only
+when the descriptor's held state, channel, session, sequence and the channel's hold generation all match.
+
+The decoder takes apply-queue heads round robin and sends one update per message to the table. The table reads,
+merges and writes one update per cycle, forwarding in-flight writes, and reports each update on its commit
+interface.
+
+Order path
+----------
+
+The parser checks the frame and fields and maps the session to a client. The risk pipeline samples the table
+entry, channel epochs, watchdog state and time at one edge, evaluates the instrument gate, collar and quantity
+checks, computes the notional in a three-stage multiply, takes the kill state at the decision edge and formats
+the result. Output FIFOs absorb back-pressure. The parser throttles ``tready`` when the FIFOs could not take the
+orders in flight and leaves one slot free when the kill controller has a mass-cancel to send.
+
+Reset and initialization
+------------------------
+
+Every unit with a RAM runs its own initialization pass after reset and reports it done. The control unit
+combines these into ``sys_ready``, which opens the stream inputs and the APB accesses that touch a RAM, a kill
+or a rearm.
