@@ -1,0 +1,831 @@
+`timescale 1ns / 1ps
+
+module tb_aw_kill_ctl;
+
+  import aw_common_tb_pkg::*;
+  import aw_kill_tb_pkg::*;
+
+  localparam realtime HALF_PERIOD = 1.28ns;
+  localparam int N_INST = 16384;
+  localparam int INST_W = $clog2(N_INST);
+  localparam int PIN_SLACK = 32;
+  localparam int MC_THROTTLE = 10;
+  localparam int CMD_GAP = 4;
+  localparam int RP_GAP = 8;
+
+  localparam int CMD_KILL = 0;
+  localparam int CMD_REARM = 1;
+  localparam int CMD_OTHER = 2;
+  localparam int CMD_QUERY = 3;
+  localparam int CMD_IDLE = 4;
+
+  typedef struct {
+    int kind;
+    bit [1:0] scope;
+    bit [15:0] target;
+  } apb_cmd_t;
+
+  typedef struct {
+    int pin;
+    bit [1:0] scope;
+    bit [15:0] target;
+    longint unsigned close_edge;
+  } pin_window_t;
+
+  // dut ports
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic sys_ready = 1'b0;
+  logic kc_init_done;
+  logic [63:0] ptp_time = '0;
+  logic [1:0] kill_pin = '0;
+  logic [3:0] cfg_pin_scope = '0;
+  logic [31:0] cfg_pin_target = '0;
+  logic [2:0] seq_line_up = '0;
+  logic ctl_kill_valid = 1'b0;
+  logic [1:0] ctl_kill_scope = '0;
+  logic [15:0] ctl_kill_target = '0;
+  logic ctl_rearm_valid = 1'b0;
+  logic [1:0] ctl_rearm_scope = '0;
+  logic [15:0] ctl_rearm_target = '0;
+  logic ctl_apb_write = 1'b0;
+  logic ctl_kq_req = 1'b0;
+  logic [INST_W-1:0] ctl_kq_inst = '0;
+  logic kc_kq_valid;
+  logic kc_kq_hit;
+  logic kc_kill_global;
+  logic [63:0] kc_kill_client;
+  logic [31:0] kc_kill_chan;
+  logic rp_kc_rd_valid = 1'b0;
+  logic [INST_W-1:0] rp_kc_rd_inst = '0;
+  logic kc_rp_inst_kill;
+  logic kc_mc_valid;
+  logic rp_mc_ready = 1'b0;
+  logic [1:0] kc_mc_scope;
+  logic [15:0] kc_mc_target;
+  logic [7:0] kc_mc_cause;
+  logic [63:0] kc_mc_time;
+  logic kc_kill_evt;
+  logic kc_rearm_ok;
+  logic kc_rearm_refused;
+  logic kc_kill_room;
+
+  // bench state
+  kill_model model;
+  aw_flow_gate mc_gate;
+  longint unsigned edge_count = 0;
+  int unsigned errors = 0;
+  apb_cmd_t apb_q[$];
+  apb_cmd_t apb_sched[longint unsigned];
+  bit [INST_W-1:0] rp_sched[longint unsigned];
+  int cmd_gap = 100;
+  int cmd_gap_min = CMD_GAP;
+  int rp_gap = 100;
+  bit random_rp = 0;
+  bit kq_wait = 0;
+  bit [15:0] hot_inst[32];
+  bit [15:0] last_inst = '0;
+  bit hold_reset = 1'b1;
+  int mc_percent = 100;
+
+  // monitor state
+  bit ready_seen = 0;
+  bit first_mc_pending = 0;
+  bit [1:0] sync_hist1 = '0;
+  bit [1:0] sync_hist2 = '0;
+  pin_window_t windows[$];
+  bit rp_expect[longint unsigned];
+  bit rp_skip[longint unsigned];
+  bit kq_expect;
+  bit kq_skip;
+  bit [15:0] kq_target;
+  int unsigned kill_evt_count = 0;
+  int unsigned checked_reads = 0;
+  int unsigned checked_mcs = 0;
+  int unsigned checked_results = 0;
+  int unsigned checked_queries = 0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+
+  aw_kill_ctl #(
+      .N_INST(N_INST)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sys_ready       (sys_ready),
+      .kc_init_done    (kc_init_done),
+      .ptp_time        (ptp_time),
+      .kill_pin        (kill_pin),
+      .cfg_pin_scope   (cfg_pin_scope),
+      .cfg_pin_target  (cfg_pin_target),
+      .seq_line_up     (seq_line_up),
+      .ctl_kill_valid  (ctl_kill_valid),
+      .ctl_kill_scope  (ctl_kill_scope),
+      .ctl_kill_target (ctl_kill_target),
+      .ctl_rearm_valid (ctl_rearm_valid),
+      .ctl_rearm_scope (ctl_rearm_scope),
+      .ctl_rearm_target(ctl_rearm_target),
+      .ctl_apb_write   (ctl_apb_write),
+      .ctl_kq_req      (ctl_kq_req),
+      .ctl_kq_inst     (ctl_kq_inst),
+      .kc_kq_valid     (kc_kq_valid),
+      .kc_kq_hit       (kc_kq_hit),
+      .kc_kill_global  (kc_kill_global),
+      .kc_kill_client  (kc_kill_client),
+      .kc_kill_chan    (kc_kill_chan),
+      .rp_kc_rd_valid  (rp_kc_rd_valid),
+      .rp_kc_rd_inst   (rp_kc_rd_inst),
+      .kc_rp_inst_kill (kc_rp_inst_kill),
+      .kc_mc_valid     (kc_mc_valid),
+      .rp_mc_ready     (rp_mc_ready),
+      .kc_mc_scope     (kc_mc_scope),
+      .kc_mc_target    (kc_mc_target),
+      .kc_mc_cause     (kc_mc_cause),
+      .kc_mc_time      (kc_mc_time),
+      .kc_kill_evt     (kc_kill_evt),
+      .kc_rearm_ok     (kc_rearm_ok),
+      .kc_rearm_refused(kc_rearm_refused),
+      .kc_kill_room    (kc_kill_room)
+  );
+
+  function automatic void fail(string text);
+    errors++;
+    $error("tb_aw_kill_ctl: edge %0d: %s", edge_count, text);
+  endfunction
+
+  function automatic bit [1:0] pin_scope(int pin);
+    return cfg_pin_scope[pin*2+:2];
+  endfunction
+
+  function automatic bit [15:0] pin_target(int pin);
+    return cfg_pin_target[pin*16+:16];
+  endfunction
+
+  function automatic bit window_open(bit [1:0] scope, bit [15:0] target);
+    foreach (windows[index]) begin
+      if ((windows[index].scope == scope) &&
+          ((scope == SCOPE_GLOBAL) || (windows[index].target == target))) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // cause present: a synchronized pin that is asserted and mapped to the scope
+  function automatic bit cause_now(bit [1:0] scope, bit [15:0] target);
+    for (int pin = 0; pin < 2; pin++) begin
+      if (sync_hist2[pin] && (pin_scope(
+              pin
+          ) == scope) && ((scope == SCOPE_GLOBAL) || (pin_target(
+              pin
+          ) == target))) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // stimulus, changed between edges
+  always @(negedge clk) begin
+    apb_cmd_t cmd;
+    bit have_cmd;
+    longint unsigned next_edge;
+    next_edge = edge_count + 1;
+
+    ctl_kill_valid  <= 1'b0;
+    ctl_rearm_valid <= 1'b0;
+    ctl_apb_write   <= 1'b0;
+    ctl_kq_req      <= 1'b0;
+    rp_kc_rd_valid  <= 1'b0;
+    ptp_time        <= ptp_time + 64'($urandom_range(3, 2));
+    mc_gate.percent = mc_percent;
+    rp_mc_ready <= mc_gate.next();
+    cmd_gap++;
+    rp_gap++;
+
+    if (!rst_n) begin
+      apb_q.delete();
+      apb_sched.delete();
+      rp_sched.delete();
+      kq_wait = 0;
+    end else if (ready_seen) begin
+      // apb commands
+      have_cmd = 0;
+      if (apb_sched.exists(next_edge)) begin
+        cmd = apb_sched[next_edge];
+        apb_sched.delete(next_edge);
+        have_cmd = 1;
+      end else if ((apb_q.size() != 0) && (cmd_gap >= cmd_gap_min) && !kq_wait) begin
+        if ((apb_q[0].kind != CMD_KILL) || (model.mcs.size() < MC_THROTTLE)) begin
+          cmd = apb_q.pop_front();
+          have_cmd = 1;
+        end
+      end
+      if (have_cmd) begin
+        case (cmd.kind)
+          CMD_KILL: begin
+            ctl_kill_valid <= 1'b1;
+            ctl_apb_write <= 1'b1;
+            ctl_kill_scope <= cmd.scope;
+            ctl_kill_target <= cmd.target;
+            ctl_rearm_scope <= cmd.scope;
+            ctl_rearm_target <= cmd.target;
+            if (cmd.scope == SCOPE_INST) last_inst = cmd.target;
+            cmd_gap = 0;
+          end
+          CMD_REARM: begin
+            ctl_rearm_valid <= 1'b1;
+            ctl_apb_write <= 1'b1;
+            ctl_kill_scope <= cmd.scope;
+            ctl_kill_target <= cmd.target;
+            ctl_rearm_scope <= cmd.scope;
+            ctl_rearm_target <= cmd.target;
+            if (cmd.scope == SCOPE_INST) last_inst = cmd.target;
+            cmd_gap = 0;
+          end
+          CMD_OTHER: begin
+            ctl_apb_write <= 1'b1;
+            ctl_kill_scope <= 2'($urandom());
+            ctl_kill_target <= 16'($urandom());
+            ctl_rearm_scope <= 2'($urandom());
+            ctl_rearm_target <= 16'($urandom());
+            cmd_gap = 0;
+          end
+          CMD_QUERY: begin
+            ctl_kq_req  <= 1'b1;
+            ctl_kq_inst <= cmd.target[INST_W-1:0];
+            kq_wait = 1;
+          end
+          default: cmd_gap = cmd_gap_min - int'(cmd.target);
+        endcase
+      end
+
+      // risk pipe reads
+      if (rp_sched.exists(next_edge)) begin
+        rp_kc_rd_valid <= 1'b1;
+        rp_kc_rd_inst  <= rp_sched[next_edge];
+        rp_sched.delete(next_edge);
+        rp_gap = 0;
+      end else if (random_rp && (rp_gap >= RP_GAP) && ($urandom_range(3) == 0)) begin
+        rp_kc_rd_valid <= 1'b1;
+        case ($urandom_range(
+            9
+        ))
+          0, 1, 2, 3, 4: rp_kc_rd_inst <= last_inst[INST_W-1:0];
+          5, 6, 7, 8: rp_kc_rd_inst <= hot_inst[$urandom_range(31)][INST_W-1:0];
+          default: rp_kc_rd_inst <= INST_W'($urandom());
+        endcase
+        rp_gap = 0;
+      end
+    end
+  end
+
+  // sys_ready follows init done after a few cycles, as the control unit's would
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      sys_ready <= 1'b0;
+    end else if (kc_init_done && !hold_reset && !sys_ready && ($urandom_range(3) == 0)) begin
+      sys_ready <= 1'b1;
+    end
+  end
+
+  // checks against the model, then the model takes this edge's inputs
+  always @(posedge clk) begin
+    edge_count++;
+    if (!rst_n) begin
+      model.reset();
+      windows.delete();
+      rp_expect.delete();
+      rp_skip.delete();
+      sync_hist1 = '0;
+      sync_hist2 = '0;
+      ready_seen = 0;
+      first_mc_pending = 1;
+      kill_evt_count = 0;
+    end else begin
+      check_outputs();
+      take_inputs();
+    end
+  end
+
+  task automatic check_outputs();
+    int index;
+    // scalar kill state, skipping targets a pin may be latching now
+    if ((kc_kill_global !== model.global_kill) && !window_open(SCOPE_GLOBAL, 0)) begin
+      fail($sformatf("global %b, model %b", kc_kill_global, model.global_kill));
+    end
+    for (int target = 0; target < 64; target++) begin
+      if ((kc_kill_client[target] !== model.client[target]) && !window_open(
+              SCOPE_CLIENT, 16'(target)
+          )) begin
+        fail($sformatf(
+             "client %0d kill %b, model %b", target, kc_kill_client[target], model.client[target]));
+      end
+    end
+    for (int target = 0; target < 32; target++) begin
+      if ((kc_kill_chan[target] !== model.chan[target]) && !window_open(
+              SCOPE_CHANNEL, 16'(target)
+          )) begin
+        fail($sformatf(
+             "channel %0d kill %b, model %b", target, kc_kill_chan[target], model.chan[target]));
+      end
+    end
+
+    // instrument map reads, two edges after their sample edge
+    if (rp_expect.exists(edge_count)) begin
+      if (!rp_skip[edge_count]) begin
+        checked_reads++;
+        if (kc_rp_inst_kill !== rp_expect[edge_count]) begin
+          fail($sformatf("map read %b, model %b", kc_rp_inst_kill, rp_expect[edge_count]));
+        end
+      end
+      rp_expect.delete(edge_count);
+      rp_skip.delete(edge_count);
+    end
+
+    // kill map query
+    if (kc_kq_valid === 1'b1) begin
+      if (!kq_wait) fail("query response without a request");
+      if (!kq_skip) begin
+        checked_queries++;
+        if (kc_kq_hit !== kq_expect) begin
+          fail($sformatf("query %0d hit %b, model %b", kq_target, kc_kq_hit, kq_expect));
+        end
+      end
+      kq_wait = 0;
+    end
+
+    // mass-cancel requests in any order, the reset one first
+    if ((kc_mc_valid === 1'b1) && (rp_mc_ready === 1'b1)) begin
+      checked_mcs++;
+      if (first_mc_pending && (kc_mc_cause != CAUSE_RESET)) begin
+        fail($sformatf("first mass-cancel after reset has cause %0d", kc_mc_cause));
+      end
+      first_mc_pending = 0;
+      index = model.find_mc(kc_mc_scope, kc_mc_target, kc_mc_cause, kc_mc_time);
+      if (index < 0) begin
+        fail($sformatf(
+             "unexpected mass-cancel scope %0d target %0d cause %0d time %0d",
+             kc_mc_scope,
+             kc_mc_target,
+             kc_mc_cause,
+             kc_mc_time
+             ));
+        foreach (model.mcs[pending]) $display("  expected %s", model.mcs[pending].show());
+      end else begin
+        model.mcs.delete(index);
+      end
+    end
+    if (kc_kill_evt === 1'b1) kill_evt_count++;
+
+    // rearm results in order
+    if ((kc_rearm_ok === 1'b1) || (kc_rearm_refused === 1'b1)) begin
+      checked_results++;
+      if (model.results.size() == 0) begin
+        fail($sformatf("rearm result ok %b refused %b not expected", kc_rearm_ok, kc_rearm_refused
+             ));
+      end else begin
+        if ((kc_rearm_ok !== model.results[0].ok) || (kc_rearm_refused !== !model.results[0].ok))
+        begin
+          fail($sformatf(
+               "rearm ok %b refused %b, model ok %b",
+               kc_rearm_ok,
+               kc_rearm_refused,
+               model.results[0].ok
+               ));
+        end
+        void'(model.results.pop_front());
+      end
+    end
+    if ((model.results.size() != 0) && (model.results[0].deadline < edge_count)) begin
+      fail("rearm result overdue");
+      void'(model.results.pop_front());
+    end
+  endtask
+
+  task automatic take_inputs();
+    bit [1:0] scope;
+    bit [15:0] target;
+    kill_mc mc;
+    bit both;
+
+    // the reset kill
+    if (sys_ready && !ready_seen) begin
+      ready_seen = 1;
+      model.kill(SCOPE_GLOBAL, 0, CAUSE_RESET, ptp_time);
+    end
+
+    // apb commands
+    if (ctl_kill_valid) begin
+      model.kill(ctl_kill_scope, ctl_kill_target, CAUSE_APB, ptp_time);
+    end
+    if (ctl_apb_write) begin
+      model.apb_write(ctl_rearm_valid, ctl_rearm_scope, ctl_rearm_target, cause_now(
+                      ctl_rearm_scope, ctl_rearm_target), edge_count);
+    end
+
+    // pin windows close, then asserted pins open new ones
+    for (int index = windows.size() - 1; index >= 0; index--) begin
+      if (windows[index].close_edge <= edge_count) begin
+        model.put(windows[index].scope, windows[index].target, 1);
+        windows.delete(index);
+      end
+    end
+    if (ready_seen) begin
+      for (int pin = 0; pin < 2; pin++) begin
+        scope  = pin_scope(pin);
+        target = (scope == SCOPE_GLOBAL) ? 16'd0 : pin_target(pin);
+        if (sync_hist2[pin] && model.target_valid(
+                scope, target
+            ) && !model.latched(
+                scope, target
+            ) && !window_open(
+                scope, target
+            )) begin
+          windows.push_back('{pin, scope, target, edge_count + PIN_SLACK});
+          mc = new(
+              scope,
+              target,
+              (pin == 0) ? CAUSE_PIN0 : CAUSE_PIN1,
+              ptp_time,
+              ptp_time + 3 * PIN_SLACK
+          );
+          both = (pin == 0) && sync_hist2[1] && (pin_scope(1) == scope) &&
+              ((scope == SCOPE_GLOBAL) || (pin_target(1) == target));
+          if (both) mc.causes.push_back(CAUSE_PIN1);
+          model.mcs.push_back(mc);
+          model.mc_total++;
+        end
+      end
+    end
+    sync_hist2 = sync_hist1;
+    sync_hist1 = kill_pin;
+
+    // reads see every map change up to and including their sample edge
+    if (rp_kc_rd_valid) begin
+      rp_expect[edge_count+2] = model.inst_map[rp_kc_rd_inst];
+      rp_skip[edge_count+2]   = window_open(SCOPE_INST, 16'(rp_kc_rd_inst));
+    end
+    if (ctl_kq_req) begin
+      kq_target = 16'(ctl_kq_inst);
+      kq_expect = model.inst_map[ctl_kq_inst];
+      kq_skip   = window_open(SCOPE_INST, kq_target);
+    end else if (kq_wait && window_open(SCOPE_INST, kq_target)) begin
+      kq_skip = 1;
+    end
+  endtask
+
+  // sequencing helpers
+  task automatic wait_edges(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic push_cmd(int kind, bit [1:0] scope, bit [15:0] target);
+    apb_q.push_back('{kind, scope, target});
+  endtask
+
+  task automatic push_rearm(bit [1:0] scope, bit [15:0] target);
+    push_cmd(CMD_REARM, scope, target);
+    push_cmd(CMD_REARM, scope, target);
+  endtask
+
+  task automatic drain_cmds();
+    while ((apb_q.size() != 0) || kq_wait) @(posedge clk);
+    wait_edges(12);
+  endtask
+
+  task automatic quiet(int count);
+    drain_cmds();
+    while ((windows.size() != 0) || (model.results.size() != 0)) @(posedge clk);
+    wait_edges(count);
+  endtask
+
+  task automatic set_pin_map(int pin, bit [1:0] scope, bit [15:0] target);
+    @(negedge clk);
+    cfg_pin_scope[pin*2+:2] = scope;
+    cfg_pin_target[pin*16+:16] = target;
+  endtask
+
+  task automatic set_pin(int pin, bit level);
+    @(negedge clk);
+    kill_pin[pin] = level;
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    hold_reset = 1'b1;
+    wait_edges(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_edges($urandom_range(8));
+    hold_reset = 1'b0;
+    while (!ready_seen) @(posedge clk);
+    wait_edges(4);
+  endtask
+
+  // directed: every scope from apb, re-latch, rearm ok and refused
+  task automatic test_scopes();
+    push_cmd(CMD_KILL, SCOPE_GLOBAL, 0);
+    push_rearm(SCOPE_GLOBAL, 0);
+    push_cmd(CMD_KILL, SCOPE_GLOBAL, 16'h1234);
+    push_cmd(CMD_KILL, SCOPE_CLIENT, 5);
+    push_cmd(CMD_KILL, SCOPE_CHANNEL, 7);
+    push_cmd(CMD_KILL, SCOPE_INST, 1234);
+    push_cmd(CMD_KILL, SCOPE_CLIENT, 5);
+    push_cmd(CMD_KILL, SCOPE_CHANNEL, 7);
+    push_cmd(CMD_KILL, SCOPE_INST, 1234);
+    push_cmd(CMD_KILL, SCOPE_CLIENT, 64);
+    push_cmd(CMD_KILL, SCOPE_CHANNEL, 40);
+    push_cmd(CMD_KILL, SCOPE_INST, 16'hffff);
+    push_cmd(CMD_QUERY, SCOPE_INST, 1234);
+    push_cmd(CMD_QUERY, SCOPE_INST, 1235);
+    for (int scope = 0; scope < 4; scope++) begin
+      push_rearm(2'(scope), (scope == 1) ? 16'd5 : (scope == 2) ? 16'd7 : 16'd1234);
+      push_rearm(2'(scope), (scope == 1) ? 16'd5 : (scope == 2) ? 16'd7 : 16'd1234);
+    end
+    push_cmd(CMD_QUERY, SCOPE_INST, 1234);
+    quiet(20);
+  endtask
+
+  // directed: map reads at fixed distances from a kill and a rearm
+  task automatic test_map_edges();
+    longint unsigned base;
+    bit [15:0] inst;
+    for (int distance = -2; distance <= 7; distance++) begin
+      inst = 16'(2000 + 16 * (distance + 2));
+      base = edge_count + 20;
+      apb_sched[base] = '{CMD_KILL, SCOPE_INST, inst};
+      rp_sched[base+distance] = inst[INST_W-1:0];
+      wait_edges(30);
+      base = edge_count + 20;
+      apb_sched[base] = '{CMD_REARM, SCOPE_INST, inst};
+      apb_sched[base+5] = '{CMD_REARM, SCOPE_INST, inst};
+      rp_sched[base+5+distance] = inst[INST_W-1:0];
+      wait_edges(40);
+    end
+    // same word, neighbouring bits, kills four cycles apart under reads
+    base = edge_count + 20;
+    for (int step = 0; step < 6; step++) begin
+      apb_sched[base+4*step]  = '{CMD_KILL, SCOPE_INST, 16'(3000 + step)};
+      rp_sched[base+4*step+1] = 14'(3000 + step);
+      rp_sched[base+4*step+3] = 14'(3000 + step - 1);
+    end
+    wait_edges(60);
+    quiet(10);
+  endtask
+
+  // directed: each pin on each scope, then rearm once released
+  task automatic test_pins();
+    bit [15:0] target;
+    for (int pin = 0; pin < 2; pin++) begin
+      for (int scope = 0; scope < 4; scope++) begin
+        target = (scope == 1) ? 16'(10 + pin) : (scope == 2) ? 16'(20 + pin) : 16'(4000 + pin);
+        set_pin_map(pin, 2'(scope), target);
+        wait_edges(4);
+        set_pin(pin, 1'b1);
+        wait_edges(PIN_SLACK + 8);
+        // a rearm while the pin holds is refused
+        push_rearm(2'(scope), target);
+        quiet(4);
+        set_pin(pin, 1'b0);
+        wait_edges(6);
+        push_rearm(2'(scope), target);
+        quiet(4);
+      end
+      set_pin_map(pin, SCOPE_GLOBAL, 0);
+    end
+  endtask
+
+  // directed: cause present at the first or only at the second write
+  task automatic test_rearm_cause();
+    set_pin_map(0, SCOPE_CLIENT, 9);
+    wait_edges(4);
+    set_pin(0, 1'b1);
+    wait_edges(PIN_SLACK + 8);
+    push_cmd(CMD_REARM, SCOPE_CLIENT, 9);
+    drain_cmds();
+    set_pin(0, 1'b0);
+    wait_edges(6);
+    push_cmd(CMD_REARM, SCOPE_CLIENT, 9);
+    quiet(4);
+    push_rearm(SCOPE_CLIENT, 9);
+    quiet(4);
+
+    set_pin_map(1, SCOPE_CHANNEL, 3);
+    push_cmd(CMD_KILL, SCOPE_CHANNEL, 3);
+    push_cmd(CMD_REARM, SCOPE_CHANNEL, 3);
+    drain_cmds();
+    set_pin(1, 1'b1);
+    wait_edges(6);
+    push_cmd(CMD_REARM, SCOPE_CHANNEL, 3);
+    quiet(4);
+    set_pin(1, 1'b0);
+    wait_edges(6);
+    push_rearm(SCOPE_CHANNEL, 3);
+    quiet(4);
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
+  // directed: a one-cycle pin pulse that meets an apb kill in the intake
+  task automatic test_pin_pulse();
+    longint unsigned base;
+    for (int pin = 0; pin < 2; pin++) begin
+      set_pin_map(pin, SCOPE_CLIENT, 16'(33 + pin));
+      base = edge_count + 20;
+      apb_sched[base] = '{CMD_KILL, SCOPE_CLIENT, 16'(40 + pin)};
+      while (edge_count != base - 3) @(negedge clk);
+      kill_pin[pin] = 1'b1;
+      @(negedge clk);
+      kill_pin[pin] = 1'b0;
+      quiet(4);
+      push_rearm(SCOPE_CLIENT, 16'(33 + pin));
+      push_rearm(SCOPE_CLIENT, 16'(40 + pin));
+      quiet(4);
+      set_pin_map(pin, SCOPE_GLOBAL, 0);
+    end
+  endtask
+
+  // directed: another write between the two rearm writes
+  task automatic test_rearm_broken();
+    push_cmd(CMD_KILL, SCOPE_CLIENT, 11);
+    push_cmd(CMD_KILL, SCOPE_INST, 777);
+    push_cmd(CMD_REARM, SCOPE_CLIENT, 11);
+    push_cmd(CMD_OTHER, 0, 0);
+    push_cmd(CMD_REARM, SCOPE_CLIENT, 11);
+    push_cmd(CMD_REARM, SCOPE_CLIENT, 11);
+    push_cmd(CMD_REARM, SCOPE_INST, 777);
+    push_cmd(CMD_KILL, SCOPE_INST, 778);
+    push_cmd(CMD_REARM, SCOPE_INST, 777);
+    push_cmd(CMD_REARM, SCOPE_INST, 777);
+    push_cmd(CMD_REARM, SCOPE_CLIENT, 12);
+    push_cmd(CMD_REARM, SCOPE_INST, 777);
+    push_cmd(CMD_REARM, SCOPE_INST, 777);
+    quiet(10);
+  endtask
+
+  // random apb traffic with reads, pins held
+  task automatic random_apb(int commands);
+    bit [ 1:0] scope;
+    bit [15:0] target;
+    random_rp = 1;
+    repeat (commands) begin
+      scope = 2'($urandom_range(3));
+      case (scope)
+        SCOPE_GLOBAL: target = 16'($urandom_range(3));
+        SCOPE_CLIENT:
+        target = ($urandom_range(19) == 0) ? 16'($urandom_range(65535, 64)) :
+            16'($urandom_range(63));
+        SCOPE_CHANNEL:
+        target = ($urandom_range(19) == 0) ? 16'($urandom_range(65535, 32)) :
+            16'($urandom_range(31));
+        default: begin
+          case ($urandom_range(
+              19
+          ))
+            0: target = 16'($urandom_range(65535, N_INST));
+            1, 2: target = 16'($urandom_range(N_INST - 1));
+            default: target = hot_inst[$urandom_range(31)];
+          endcase
+        end
+      endcase
+      case ($urandom_range(
+          19
+      ))
+        0, 1, 2, 3, 4, 5, 6: push_cmd(CMD_KILL, scope, target);
+        7, 8, 9, 10, 11: push_rearm(scope, target);
+        12: begin
+          push_cmd(CMD_REARM, scope, target);
+          push_cmd(CMD_OTHER, 0, 0);
+          push_cmd(CMD_REARM, scope, target);
+        end
+        13: push_cmd(CMD_REARM, scope, target);
+        14, 15: push_cmd(CMD_OTHER, 0, 0);
+        16, 17: push_cmd(CMD_QUERY, SCOPE_INST, hot_inst[$urandom_range(31)]);
+        default: push_cmd(CMD_IDLE, 0, 16'($urandom_range(20)));
+      endcase
+      while (apb_q.size() > 4) @(posedge clk);
+    end
+    drain_cmds();
+    random_rp = 0;
+  endtask
+
+  // random pin traffic, no apb
+  task automatic random_pins(int steps);
+    bit [1:0] scope;
+    bit [15:0] target;
+    int pin;
+    random_rp = 1;
+    repeat (steps) begin
+      pin = $urandom_range(1);
+      case ($urandom_range(
+          3
+      ))
+        0: begin
+          // maps change only once every pin kill is settled
+          @(negedge clk);
+          while (windows.size() != 0) @(negedge clk);
+          scope = 2'($urandom_range(3));
+          case (scope)
+            SCOPE_CLIENT: target = 16'($urandom_range(70));
+            SCOPE_CHANNEL: target = 16'($urandom_range(35));
+            SCOPE_INST: target = hot_inst[$urandom_range(31)];
+            default: target = 16'($urandom());
+          endcase
+          cfg_pin_scope[pin*2+:2] = scope;
+          cfg_pin_target[pin*16+:16] = target;
+        end
+        default: set_pin(pin, 1'($urandom_range(1)));
+      endcase
+      wait_edges($urandom_range(12, 1));
+    end
+    random_rp = 0;
+  endtask
+
+  // release every pin and rearm whatever they latched
+  task automatic release_pins();
+    set_pin(0, 1'b0);
+    set_pin(1, 1'b0);
+    quiet(8);
+  endtask
+
+  task automatic finish_checks();
+    drain_cmds();
+    mc_percent = 100;
+    quiet(100);
+    if (model.mcs.size() != 0) begin
+      foreach (model.mcs[index]) $display("  missing %s", model.mcs[index].show());
+      fail($sformatf("%0d mass-cancel requests never came", model.mcs.size()));
+    end
+    if (kill_evt_count != model.mc_total) begin
+      fail($sformatf("%0d kill events, model %0d new latches", kill_evt_count, model.mc_total));
+    end
+  endtask
+
+  // mid-traffic reset
+  task automatic reset_in_traffic();
+    fork
+      random_apb(40);
+      begin
+        wait_edges($urandom_range(150, 20));
+        do_reset($urandom_range(6, 1));
+      end
+    join_any
+    disable fork;
+    random_rp = 0;
+    // the reset bench state follows the dut
+    while (!ready_seen) @(posedge clk);
+    quiet(20);
+  endtask
+
+  // cycle watchdog
+  initial begin
+    int unsigned limit;
+    limit = plusarg_or("max_cycles", 400000);
+    repeat (limit) @(posedge clk);
+    $fatal(1, "tb_aw_kill_ctl: watchdog expired after %0d cycles", limit);
+  end
+
+  initial begin
+    int unsigned rounds;
+    model   = new(N_INST);
+    mc_gate = new(100);
+    rounds  = plusarg_or("rounds", 4);
+    foreach (hot_inst[index]) hot_inst[index] = 16'($urandom_range(N_INST - 1));
+    hot_inst[0] = 16'(N_INST - 1);
+    hot_inst[1] = 16'd0;
+    hot_inst[2] = 16'd63;
+    hot_inst[3] = 16'd64;
+
+    do_reset(5);
+    test_scopes();
+    test_map_edges();
+    test_pins();
+    test_rearm_cause();
+    test_pin_pulse();
+    test_rearm_broken();
+    finish_checks();
+
+    for (int round = 0; round < rounds; round++) begin
+      mc_percent  = $urandom_range(100, 30);
+      cmd_gap_min = CMD_GAP + $urandom_range(4);
+      random_apb(300);
+      random_pins(60);
+      quiet(8);
+      random_apb(100);
+      release_pins();
+      reset_in_traffic();
+      finish_checks();
+    end
+
+    $display("tb_aw_kill_ctl: %0d reads, %0d mass-cancels, %0d rearm results, %0d queries checked",
+             checked_reads, checked_mcs, checked_results, checked_queries);
+    if (errors != 0) begin
+      $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
