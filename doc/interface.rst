@@ -688,12 +688,15 @@ Sources are:
 - leaving initialization (global, cause ``RESET``).
 
 Each new latch produces exactly one mass-cancel on ``m_me`` and sets ``IRQ_STATUS.KILL``. A kill that is
-already latched produces no second mass-cancel when its source fires again.
+already latched produces no second mass-cancel when its source fires again. A target outside its scope's range
+(a client above 63, a channel above 31, an instrument at or above ``N_INST``) latches nothing. A write to
+``KILL_CMD`` waits in ``pready`` while the queue of mass-cancels waiting for ``m_me`` is nearly full, so no kill
+is ever lost under back-pressure.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
 same scope and target. The second write clears the kill when its cause was absent at both writes. Otherwise the
-rearm is refused, counted and logged. A pin's cause is present while the synchronized pin is high. An APB or
-reset kill has no lasting cause.
+rearm is refused, counted and logged. A pin's cause is present while the synchronized pin is high and its
+``PIN_MAP`` names the scope and target being rearmed. An APB or reset kill has no lasting cause.
 
 Staleness watchdog
 ------------------
@@ -901,5 +904,54 @@ completes with ``pslverr`` high and reads zero. A write to a read-only register 
      - 0
      - [15:0] UDP destination port, [31] enable
 
+``INST_ADDR`` and ``KILL_INST_SEL`` hold log2 ``N_INST`` bits. ``INST_CMD`` values other than 1 to 3 complete
+without effect. ``CLASS_THRESH`` reads back as written.
+
 A configure command sets the entry's configured flag, channel and class, clears the quote, halted and stale
 flags, and sets its epoch to its channel's current epoch. A remove command clears the entry.
+
+Counters
+--------
+
+Each counter is 32 bits and wraps. Every increment counts, however many meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counts
+   * - 0 to 2
+     - frames received on feed A, feed B and the recovery line
+   * - 3 to 13
+     - frames dropped by the receivers, summed over the lines, by cause: MAC, KEEP, LENGTH, PROTO, IP_CSUM,
+       UDP_CSUM, NO_MAP, CHAN, HEADER, MSG, NO_CELL
+   * - 14
+     - quote, status and snapshot messages applied to the table
+   * - 15
+     - messages dropped for an unknown instrument
+   * - 16
+     - heartbeats
+   * - 17
+     - packets applied
+   * - 18, 19
+     - orders accepted, orders rejected
+   * - 20 to 31
+     - rejects by reason code 1 to 12
+   * - 32 + 8 line + outcome
+     - packets judged by the sequencer, by line (0 A, 1 B, 2 recovery) and outcome: 0 applied, 1 held,
+       2 duplicate, 3 forward jump, 4 session change, 5 recovery packet dropped, 6 gap fill, 7 first packet of the
+       channel
+   * - 56
+     - kills latched
+   * - 57, 58
+     - rearms accepted, rearms refused
+   * - 59
+     - resyncs
+   * - 60
+     - line-down events
+   * - 61
+     - execution reports refused
+   * - 62
+     - retransmission requests sent
+   * - 63
+     - events lost from the event log

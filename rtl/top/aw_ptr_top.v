@@ -249,6 +249,7 @@ module aw_ptr_top #(
   wire                               kc_kill_evt;
   wire                               kc_rearm_ok;
   wire                               kc_rearm_refused;
+  wire                               kc_kill_room;
   wire                               kc_kq_valid;
   wire                               kc_kq_hit;
 
@@ -728,7 +729,8 @@ module aw_ptr_top #(
       .kc_mc_time      (kc_mc_time),
       .kc_kill_evt     (kc_kill_evt),
       .kc_rearm_ok     (kc_rearm_ok),
-      .kc_rearm_refused(kc_rearm_refused)
+      .kc_rearm_refused(kc_rearm_refused),
+      .kc_kill_room    (kc_kill_room)
   );
 
   // control, registers and interrupt
@@ -792,6 +794,7 @@ module aw_ptr_top #(
       .kc_kill_evt      (kc_kill_evt),
       .kc_rearm_ok      (kc_rearm_ok),
       .kc_rearm_refused (kc_rearm_refused),
+      .kc_kill_room     (kc_kill_room),
       .seq_line_up      (seq_line_up),
       .seq_line_down_evt(seq_line_down_evt),
       .seq_line_up_evt  (seq_line_up_evt),

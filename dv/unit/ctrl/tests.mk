@@ -1,0 +1,19 @@
+TESTS += ctrl_kill ctrl_regs ctrl_wd
+
+ctrl_kill_F := dv/unit/ctrl/kill.f
+ctrl_kill_TOP := tb_aw_kill_ctl
+ctrl_kill_DUT := aw_kill_ctl aw_fifo aw_sync2 aw_fakeregfile_model
+ctrl_kill_SEEDS := 1 2 3 4
+ctrl_kill_ARGS := +rounds=4
+
+ctrl_regs_F := dv/unit/ctrl/ctrl.f
+ctrl_regs_TOP := tb_aw_ctrl
+ctrl_regs_DUT := aw_ctrl aw_ctrl_cfg aw_ctrl_cnt
+ctrl_regs_SEEDS := 1 2 3
+ctrl_regs_ARGS := +transfers=1500
+
+ctrl_wd_F := dv/unit/ctrl/wd.f
+ctrl_wd_TOP := tb_aw_stale_wd
+ctrl_wd_DUT := aw_stale_wd
+ctrl_wd_SEEDS := 1 2
+ctrl_wd_ARGS :=

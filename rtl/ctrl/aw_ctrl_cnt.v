@@ -1,0 +1,175 @@
+module aw_ctrl_cnt (
+    input wire clk,
+    input wire rst_n,
+    input wire [15:0] reg_addr,
+    input wire reg_wr,
+    output reg [31:0] reg_rdata,
+    output reg reg_hit,
+    input wire [2:0] rx_frame,
+    input wire [2:0] rx_drop_valid,
+    input wire [11:0] rx_drop_cause,
+    input wire seq_ev_valid,
+    input wire [2:0] seq_ev_code,
+    input wire [1:0] seq_ev_line,
+    input wire tbl_cm_valid,
+    input wire tbl_cm_unknown,
+    input wire [2:0] tbl_cm_op,
+    input wire tbl_cm_last,
+    input wire rp_dec_valid,
+    input wire rp_dec_accept,
+    input wire [7:0] rp_dec_reason,
+    input wire kc_kill_evt,
+    input wire kc_rearm_ok,
+    input wire kc_rearm_refused,
+    input wire seq_resync_evt,
+    input wire seq_line_down_evt
+);
+
+  `include "aw_defs.vh"
+  `include "aw_regs.vh"
+
+  localparam integer INC_W = 2;
+
+  // counters not fed in this build read 0
+  localparam [AW_N_CNT-1:0] CNT_IMPL = {3'b000, {61{1'b1}}};
+
+  integer k;
+  integer line;
+
+  reg [INC_W-1:0] inc;
+  reg [INC_W-1:0] inc_next[0:AW_N_CNT-1];
+  reg [AW_CNT_IDX_W-1:0] idx;
+  reg [INC_W-1:0] inc_q[0:AW_N_CNT-1];
+  reg [31:0] cnt_q[0:AW_N_CNT-1];
+  wire clear;
+  wire in_cnt;
+  wire [AW_CNT_IDX_W-1:0] rd_idx;
+  wire tbl_write_op;
+
+  assign tbl_write_op = (tbl_cm_op == AW_OP_QUOTE) || (tbl_cm_op == AW_OP_STATUS) ||
+      (tbl_cm_op == AW_OP_SNAPSHOT);
+
+  // Increment amounts are registered first, one per counter. Receiver drops
+  // of one cause on several lines in the same cycle add up to three.
+  always @(*) begin
+    for (k = 0; k < AW_N_CNT; k = k + 1) begin
+      inc = {INC_W{1'b0}};
+      idx = k[AW_CNT_IDX_W-1:0];
+
+      // receivers
+      if (idx <= AW_CNT_RX_FRAMES_R) begin
+        inc = {1'b0, rx_frame[idx[AW_LINE_W-1:0]]};
+      end
+      if ((idx >= AW_CNT_RX_DROP_MAC) && (idx <= AW_CNT_RX_DROP_NO_CELL)) begin
+        for (line = 0; line < AW_N_LINE; line = line + 1) begin
+          if (rx_drop_valid[line] &&
+              ({2'b00, rx_drop_cause[line*AW_RXERR_W+:AW_RXERR_W]} == idx - AW_CNT_RX_DROP_BASE))
+          begin
+            inc = inc + 1'b1;
+          end
+        end
+      end
+
+      // table commits
+      if (idx == AW_CNT_TBL_APPLIED) begin
+        inc = {1'b0, tbl_cm_valid && !tbl_cm_unknown && tbl_write_op};
+      end
+      if (idx == AW_CNT_TBL_UNKNOWN) begin
+        inc = {1'b0, tbl_cm_valid && tbl_cm_unknown && tbl_write_op};
+      end
+      if (idx == AW_CNT_TBL_HEARTBEAT) begin
+        inc = {1'b0, tbl_cm_valid && (tbl_cm_op == AW_OP_HEARTBEAT)};
+      end
+      if (idx == AW_CNT_TBL_PACKETS) begin
+        inc = {1'b0, tbl_cm_valid && tbl_cm_last};
+      end
+
+      // decisions
+      if (idx == AW_CNT_ORD_ACCEPTED) begin
+        inc = {1'b0, rp_dec_valid && rp_dec_accept};
+      end
+      if (idx == AW_CNT_ORD_REJECTED) begin
+        inc = {1'b0, rp_dec_valid && !rp_dec_accept};
+      end
+      if ((idx >= AW_CNT_RSN_MALFORMED) && (idx <= AW_CNT_RSN_EXPOSURE)) begin
+        inc = {
+          1'b0, rp_dec_valid && !rp_dec_accept && (rp_dec_reason == {2'b00, idx - AW_CNT_RSN_BASE})
+        };
+      end
+
+      // sequencer verdicts
+      if ((idx >= AW_CNT_VERDICT_BASE) && (idx < AW_CNT_KILLS)) begin
+        inc = {
+          1'b0, seq_ev_valid && ({1'b0, seq_ev_line, seq_ev_code} == idx - AW_CNT_VERDICT_BASE)
+        };
+      end
+
+      // kill controller and line events
+      if (idx == AW_CNT_KILLS) begin
+        inc = {1'b0, kc_kill_evt};
+      end
+      if (idx == AW_CNT_REARM_OK) begin
+        inc = {1'b0, kc_rearm_ok};
+      end
+      if (idx == AW_CNT_REARM_REFUSED) begin
+        inc = {1'b0, kc_rearm_refused};
+      end
+      if (idx == AW_CNT_RESYNCS) begin
+        inc = {1'b0, seq_resync_evt};
+      end
+      if (idx == AW_CNT_LINE_DOWN) begin
+        inc = {1'b0, seq_line_down_evt};
+      end
+
+      inc_next[k] = CNT_IMPL[k] ? inc : {INC_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < AW_N_CNT; k = k + 1) begin
+        inc_q[k] <= {INC_W{1'b0}};
+      end
+    end else begin
+      for (k = 0; k < AW_N_CNT; k = k + 1) begin
+        inc_q[k] <= inc_next[k];
+      end
+    end
+  end
+
+  // A clear drops the increments still in flight, so every event sampled at
+  // or after the clear's completion edge is counted.
+  assign clear = reg_wr && (reg_addr == AW_REG_COUNTER_CLEAR);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < AW_N_CNT; k = k + 1) begin
+        cnt_q[k] <= 32'd0;
+      end
+    end else begin
+      for (k = 0; k < AW_N_CNT; k = k + 1) begin
+        if (!CNT_IMPL[k] || clear) begin
+          cnt_q[k] <= 32'd0;
+        end else begin
+          cnt_q[k] <= cnt_q[k] + {{(32 - INC_W) {1'b0}}, inc_q[k]};
+        end
+      end
+    end
+  end
+
+  // read mux
+  assign in_cnt = (reg_addr[15:8] == AW_REG_COUNTER_BASE[15:8]) && (reg_addr[1:0] == 2'b00);
+  assign rd_idx = reg_addr[7:2];
+
+  always @(*) begin
+    reg_rdata = 32'd0;
+    reg_hit   = 1'b0;
+    if (in_cnt) begin
+      reg_rdata = cnt_q[rd_idx];
+      reg_hit   = 1'b1;
+    end else if (reg_addr == AW_REG_COUNTER_CLEAR) begin
+      reg_hit = 1'b1;
+    end
+  end
+
+endmodule
