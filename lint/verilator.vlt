@@ -6,3 +6,5 @@
 // commit record fields that only the testbench observes
 lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*tbl_cm_epoch*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*tbl_cm_inst*"
+// the three receivers share one logic; the line number only names the instance
+lint_off -rule UNUSEDPARAM -file "*aw_line_rx.v" -match "*'LINE'*"
