@@ -296,7 +296,8 @@ and counted under the first failing check in this order:
      - the packet buffer had no free cell for the packet
 
 Entry ``c`` of a line's channel map (registers ``MAP_GROUP`` and ``MAP_PORT``) maps an IPv4 destination address
-and UDP destination port to channel ``c``. The ingress time of a packet is ``ptp_time`` at the edge that takes
+and UDP destination port to channel ``c``. When several enabled entries match, the lowest-numbered one gives
+the channel. The map is sampled once per frame, at its eighth beat. The ingress time of a packet is ``ptp_time`` at the edge that takes
 its last beat. All three receivers have the same fixed latency, so packets reach the arbiter in ingress-time
 order.
 

@@ -7,15 +7,30 @@ rtl/common/aw_mul32.v
 rtl/common/aw_mul32x16.v
 rtl/common/aw_ram_1rw.v
 rtl/common/aw_ram_1r1w.v
-rtl/feed/aw_line_rx.v
-rtl/feed/aw_pkt_buf.v
-rtl/feed/aw_feed_arb.v
-rtl/feed/aw_gap_rec.v
-rtl/feed/aw_msg_dec.v
-rtl/feed/aw_inst_tbl.v
-rtl/order/aw_stale_wd.v
-rtl/order/aw_ord_parse.v
-rtl/order/aw_risk_pipe.v
-rtl/order/aw_kill_ctl.v
 rtl/ctrl/aw_ctrl.v
+rtl/ctrl/aw_ctrl_cfg.v
+rtl/ctrl/aw_ctrl_cnt.v
+rtl/feed/aw_feed_arb.v
+rtl/feed/aw_feed_arb_line.v
+rtl/feed/aw_feed_arb_walk.v
+rtl/feed/aw_feed_seq.v
+rtl/feed/aw_gap_rec.v
+rtl/feed/aw_inst_tbl.v
+rtl/feed/aw_inst_tbl_band.v
+rtl/feed/aw_line_rx.v
+rtl/feed/aw_line_rx_cell.v
+rtl/feed/aw_line_rx_csum.v
+rtl/feed/aw_msg_dec.v
+rtl/feed/aw_pkt_buf.v
+rtl/feed/aw_pkt_free.v
+rtl/feed/aw_pkt_lists.v
+rtl/feed/aw_pkt_rx.v
+rtl/feed/aw_pkt_stream.v
+rtl/order/aw_kill_ctl.v
+rtl/order/aw_ord_parse.v
+rtl/order/aw_risk_gate.v
+rtl/order/aw_risk_out.v
+rtl/order/aw_risk_pipe.v
+rtl/order/aw_risk_ser.v
+rtl/order/aw_stale_wd.v
 rtl/top/aw_ptr_top.v
