@@ -1,0 +1,482 @@
+module aw_pkt_buf_chk #(
+    parameter int BUF_CELLS = 4096,
+    parameter int CELL_W = $clog2(BUF_CELLS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic pb_init_done,
+
+    // receivers
+    input logic [2:0] pb_rx_free_valid,
+    input logic [3*CELL_W-1:0] pb_rx_free_cell,
+    input logic [2:0] rx_free_take,
+    input logic [2:0] rx_cw_valid,
+    input logic [3*CELL_W-1:0] rx_cw_cell,
+    input logic [2:0] rx_cw_link,
+    input logic [3*CELL_W-1:0] rx_cw_prev,
+    input logic [2:0] rx_desc_valid,
+    input logic [3*6-1:0] rx_desc_mcnt,
+    input logic [3*CELL_W-1:0] rx_desc_first,
+    input logic [3*CELL_W-1:0] rx_desc_last,
+    input logic [2:0] rx_drop_valid,
+    input logic [2:0] rx_drop_free,
+    input logic [3*CELL_W-1:0] rx_drop_first,
+    input logic [3*CELL_W-1:0] rx_drop_last,
+
+    // list ops
+    input logic seq_lop_valid,
+    input logic pb_lop_ready,
+    input logic [2:0] seq_lop_code,
+    input logic [CELL_W-1:0] seq_lop_pkt,
+    input logic [4:0] seq_lop_chan,
+    input logic [3:0] seq_lop_epoch,
+    input logic [2:0] seq_lop_slot,
+
+    // decoder
+    input logic [31:0] pb_chan_ready,
+    input logic dec_pop_valid,
+    input logic pb_pop_ready,
+    input logic [4:0] dec_pop_chan,
+    input logic pb_cell_valid,
+    input logic dec_cell_ready,
+    input logic [511:0] pb_cell_data,
+    input logic pb_cell_first,
+    input logic pb_cell_last,
+    input logic [4:0] pb_cell_chan,
+    input logic [63:0] pb_cell_seq,
+    input logic [3:0] pb_cell_epoch,
+    input logic [5:0] pb_cell_mcnt,
+
+    // occupancy
+    input logic [CELL_W:0] pb_used_cells,
+    input logic pb_watermark,
+
+    // internal: the splice onto the free list
+    input logic spl_fire,
+    input logic [CELL_W-1:0] spl_head_first,
+    input logic [CELL_W:0] spl_cells,
+    input logic [2:0] cw_pending,
+    input logic op_spl_push,
+    input logic op_spl_in_ready
+);
+
+  localparam logic [2:0] LOP_FREE_PKT = 3'd0;
+  localparam logic [2:0] LOP_HOLD = 3'd1;
+  localparam logic [2:0] LOP_APPLY = 3'd2;
+  localparam logic [2:0] LOP_MOVE_HELD = 3'd3;
+  localparam logic [2:0] LOP_FREE_HELD = 3'd4;
+  localparam logic [2:0] LOP_FREE_APPLY = 3'd5;
+  localparam logic [2:0] LOP_GAP_APPEND = 3'd6;
+  localparam logic [2:0] LOP_FREE_GAP = 3'd7;
+  localparam int WATERMARK = BUF_CELLS - BUF_CELLS / 8;
+
+  // where a cid is
+  typedef enum logic [2:0] {
+    P_FREE,
+    P_OPEN,
+    P_PKT,
+    P_HELD,
+    P_APPLY,
+    P_GAP,
+    P_STREAM,
+    P_FREEING
+  } place_e;
+
+  place_e place[BUF_CELLS];
+  int owner[BUF_CELLS];
+  int slink[BUF_CELLS];
+  longint desc_cycle[BUF_CELLS];
+  int pkt_cells[int][$];
+  int held_q[32][$];
+  int apply_q[32][$];
+  int gap_q[8][$];
+  int stream_q[$];
+  int freeing[int][$];
+  int place_count[8];
+  longint cycle;
+  int errors;
+  longint flush_until[32];
+  int stream_pos;
+
+  function automatic int cells_of(int mcnt);
+    return (mcnt == 0) ? 1 : (mcnt + 1) / 2;
+  endfunction
+
+  function automatic void move_cell(int cid, place_e from, place_e to, int own, string what);
+    if (place[cid] != from) begin
+      begin
+        errors++;
+        $error("aw_pkt_buf_chk: %s: cell %0d is in place %s, expected %s", what, cid,
+               place[cid].name(), from.name());
+      end
+    end
+    place_count[place[cid]]--;
+    place[cid] = to;
+    place_count[to]++;
+    owner[cid] = own;
+  endfunction
+
+  function automatic void move_pkt(int first, place_e from, place_e to, string what);
+    if (!pkt_cells.exists(first)) begin
+      begin
+        errors++;
+        $error("aw_pkt_buf_chk: %s: no delivered packet at cell %0d", what, first);
+      end
+      return;
+    end
+    foreach (pkt_cells[first][k]) move_cell(pkt_cells[first][k], from, to, -1, what);
+  endfunction
+
+  function automatic void free_list(input int q[$], input place_e from, input string what);
+    int cells[$];
+    if (q.size() == 0) return;
+    foreach (q[k]) begin
+      move_pkt(q[k], from, P_FREEING, what);
+      cells = {cells, pkt_cells[q[k]]};
+      pkt_cells.delete(q[k]);
+    end
+    freeing[q[0]] = cells;
+  endfunction
+
+  function automatic void remove_held(input int c, input int first);
+    int idx[$];
+    idx = held_q[c].find_first_index(x) with (x == first);
+    if (idx.size() == 0) begin
+      begin
+        errors++;
+        $error("aw_pkt_buf_chk: MOVE_HELD: packet %0d is not on held list %0d", first, c);
+      end
+    end else begin
+      held_q[c].delete(idx[0]);
+    end
+  endfunction
+
+  function automatic void reset_shadow();
+    for (int c = 0; c < BUF_CELLS; c++) begin
+      place[c] = P_FREE;
+      owner[c] = -1;
+      slink[c] = -1;
+      desc_cycle[c] = -100;
+    end
+    foreach (place_count[k]) place_count[k] = 0;
+    place_count[P_FREE] = BUF_CELLS;
+    pkt_cells.delete();
+    freeing.delete();
+    foreach (held_q[k]) held_q[k].delete();
+    foreach (apply_q[k]) apply_q[k].delete();
+    foreach (gap_q[k]) gap_q[k].delete();
+    stream_q.delete();
+    stream_pos = 0;
+    foreach (flush_until[k]) flush_until[k] = 0;
+  endfunction
+
+  initial begin
+    errors = 0;
+    reset_shadow();
+  end
+
+  // shadow update, one edge at a time
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_shadow();
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // occupancy before this edge
+      a_used_matches :
+      assert (int'(pb_used_cells) == BUF_CELLS - place_count[P_FREE])
+      else begin
+        errors++;
+        $error("aw_pkt_buf_chk: used %0d, shadow holds %0d free cells", pb_used_cells,
+               place_count[P_FREE]);
+      end
+
+      // channel ready is never stale-high
+      for (int c = 0; c < 32; c++) begin
+        a_chan_ready_stale :
+        assert (!pb_chan_ready[c] || apply_q[c].size() > 0 || cycle < flush_until[c])
+        else begin
+          errors++;
+          $error("aw_pkt_buf_chk: channel %0d ready with an empty apply queue", c);
+        end
+      end
+
+      // splice onto the free list
+      if (spl_fire) begin
+        if (!freeing.exists(int'(spl_head_first))) begin
+          begin
+            errors++;
+            $error("aw_pkt_buf_chk: splice of %0d, which is not being freed", spl_head_first);
+          end
+        end else begin
+          a_splice_cells :
+          assert (freeing[int'(spl_head_first)].size() == int'(spl_cells))
+          else begin
+            errors++;
+            $error("aw_pkt_buf_chk: splice of %0d counts %0d cells, chain has %0d", spl_head_first,
+                   spl_cells, freeing[int'(spl_head_first)].size());
+          end
+          foreach (freeing[int'(spl_head_first)][k])
+          move_cell(freeing[int'(spl_head_first)][k], P_FREEING, P_FREE, -1, "splice");
+          freeing.delete(int'(spl_head_first));
+        end
+      end
+
+      // offers and takes
+      for (int i = 0; i < 3; i++) begin
+        int cid;
+        cid = int'(pb_rx_free_cell[i*CELL_W+:CELL_W]);
+        if (pb_rx_free_valid[i]) begin
+          a_offer_free :
+          assert (place[cid] == P_FREE)
+          else begin
+            errors++;
+            $error("aw_pkt_buf_chk: offer %0d of cell %0d in place %s", i, cid, place[cid].name());
+          end
+          for (int j = 0; j < i; j++) begin
+            a_offer_distinct :
+            assert (!(pb_rx_free_valid[j] && (pb_rx_free_cell[j*CELL_W+:CELL_W] == cid[CELL_W-1:0])))
+            else begin
+              errors++;
+              $error("aw_pkt_buf_chk: cell %0d offered twice", cid);
+            end
+          end
+        end
+        if (pb_rx_free_valid[i] && rx_free_take[i]) begin
+          move_cell(cid, P_FREE, P_OPEN, i, "take");
+        end
+      end
+
+      // receiver writes, descriptors and drops
+      for (int i = 0; i < 3; i++) begin
+        if (rx_cw_valid[i]) begin
+          int cid;
+          cid = int'(rx_cw_cell[i*CELL_W+:CELL_W]);
+          a_cw_owner :
+          assert (place[cid] == P_OPEN && owner[cid] == i)
+          else begin
+            errors++;
+            $error("aw_pkt_buf_chk: receiver %0d writes cell %0d it does not hold", i, cid);
+          end
+          if (rx_cw_link[i]) begin
+            int prev;
+            prev = int'(rx_cw_prev[i*CELL_W+:CELL_W]);
+            a_link_owner :
+            assert (place[prev] == P_OPEN && owner[prev] == i)
+            else begin
+              errors++;
+              $error("aw_pkt_buf_chk: receiver %0d links from cell %0d it does not hold", i, prev);
+            end
+            slink[prev] = cid;
+          end
+        end
+        if (rx_desc_valid[i] || (rx_drop_valid[i] && rx_drop_free[i])) begin
+          int first, last, cid, n;
+          int cells[$];
+          first = rx_desc_valid[i] ? int'(rx_desc_first[i*CELL_W+:CELL_W]) :
+              int'(rx_drop_first[i*CELL_W+:CELL_W]);
+          last = rx_desc_valid[i] ? int'(rx_desc_last[i*CELL_W+:CELL_W]) :
+              int'(rx_drop_last[i*CELL_W+:CELL_W]);
+          cid = first;
+          n = 0;
+          cells.delete();
+          while (1) begin
+            cells.push_back(cid);
+            if (place[cid] != P_OPEN || owner[cid] != i) begin
+              begin
+                errors++;
+                $error("aw_pkt_buf_chk: receiver %0d delivers cell %0d it does not hold", i, cid);
+              end
+              break;
+            end
+            if (cid == last) break;
+            cid = slink[cid];
+            n++;
+            if (cid < 0 || n > 64) begin
+              begin
+                errors++;
+                $error("aw_pkt_buf_chk: receiver %0d chain from %0d does not reach %0d", i, first,
+                       last);
+              end
+              break;
+            end
+          end
+          if (rx_desc_valid[i]) begin
+            a_desc_cells :
+            assert (cells.size() == cells_of(int'(rx_desc_mcnt[i*6+:6])))
+            else begin
+              errors++;
+              $error("aw_pkt_buf_chk: descriptor at %0d has %0d cells for %0d messages", first,
+                     cells.size(), rx_desc_mcnt[i*6+:6]);
+            end
+            foreach (cells[k]) move_cell(cells[k], P_OPEN, P_PKT, -1, "descriptor");
+            pkt_cells[first]  = cells;
+            desc_cycle[first] = cycle;
+          end else begin
+            foreach (cells[k]) move_cell(cells[k], P_OPEN, P_FREEING, -1, "drop");
+            freeing[first] = cells;
+          end
+        end
+      end
+
+      // pop, ahead of an op in the same cycle
+      if (dec_pop_valid && pb_pop_ready) begin
+        a_pop_ready_chan :
+        assert (pb_chan_ready[dec_pop_chan])
+        else begin
+          errors++;
+          $error("aw_pkt_buf_chk: pop of channel %0d, which is not ready", dec_pop_chan);
+        end
+        if (apply_q[dec_pop_chan].size() == 0) begin
+          begin
+            errors++;
+            $error("aw_pkt_buf_chk: pop of empty channel %0d", dec_pop_chan);
+          end
+        end else begin
+          int p;
+          p = apply_q[dec_pop_chan].pop_front();
+          move_pkt(p, P_APPLY, P_STREAM, "pop");
+          stream_q.push_back(p);
+        end
+      end
+
+      // list ops
+      if (seq_lop_valid && pb_lop_ready) begin
+        int p, c, s;
+        p = int'(seq_lop_pkt);
+        c = int'(seq_lop_chan);
+        s = int'(seq_lop_slot);
+        if (seq_lop_code inside {LOP_FREE_PKT, LOP_HOLD, LOP_APPLY, LOP_GAP_APPEND}) begin
+          a_desc_before_op :
+          assert (cycle >= desc_cycle[p] + 2)
+          else begin
+            errors++;
+            $error("aw_pkt_buf_chk: op on packet %0d less than 2 cycles after its descriptor", p);
+          end
+        end
+        case (seq_lop_code)
+          LOP_FREE_PKT: begin
+            int q[$];
+            q.delete();
+            q.push_back(p);
+            free_list(q, P_PKT, "FREE_PKT");
+          end
+          LOP_HOLD: begin
+            move_pkt(p, P_PKT, P_HELD, "HOLD");
+            held_q[c].push_back(p);
+          end
+          LOP_APPLY: begin
+            move_pkt(p, P_PKT, P_APPLY, "APPLY");
+            apply_q[c].push_back(p);
+          end
+          LOP_MOVE_HELD: begin
+            remove_held(c, p);
+            move_pkt(p, P_HELD, P_APPLY, "MOVE_HELD");
+            apply_q[c].push_back(p);
+          end
+          LOP_FREE_HELD: begin
+            free_list(held_q[c], P_HELD, "FREE_HELD");
+            held_q[c].delete();
+          end
+          LOP_FREE_APPLY: begin
+            // the queue empties in the buffer three edges later, with pops held off
+            free_list(apply_q[c], P_APPLY, "FREE_APPLY");
+            apply_q[c].delete();
+            flush_until[c] = cycle + 3;
+          end
+          LOP_GAP_APPEND: begin
+            move_pkt(p, P_PKT, P_GAP, "GAP_APPEND");
+            gap_q[s].push_back(p);
+          end
+          default: begin
+            free_list(gap_q[s], P_GAP, "FREE_GAP");
+            gap_q[s].delete();
+          end
+        endcase
+      end
+
+      // stream
+      if (pb_cell_valid && dec_cell_ready) begin
+        if (stream_q.size() == 0) begin
+          begin
+            errors++;
+            $error("aw_pkt_buf_chk: cell streamed with no packet popped");
+          end
+        end else begin
+          int p, n;
+          p = stream_q[0];
+          n = pkt_cells[p].size();
+          a_cell_first :
+          assert (pb_cell_first == (stream_pos == 0))
+          else begin
+            errors++;
+            $error("aw_pkt_buf_chk: first mark wrong at cell %0d of packet %0d", stream_pos, p);
+          end
+          a_cell_last :
+          assert (pb_cell_last == (stream_pos == n - 1))
+          else begin
+            errors++;
+            $error("aw_pkt_buf_chk: last mark wrong at cell %0d of packet %0d", stream_pos, p);
+          end
+          if (stream_pos == n - 1) begin
+            int q[$];
+            q.delete();
+            void'(stream_q.pop_front());
+            q.push_back(p);
+            free_list(q, P_STREAM, "stream");
+            stream_pos = 0;
+          end else begin
+            stream_pos++;
+          end
+        end
+      end
+    end
+  end
+
+  // stream handshake
+  a_cell_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_cell_valid && !dec_cell_ready |=>
+      pb_cell_valid && $stable(
+      {pb_cell_data, pb_cell_first, pb_cell_last, pb_cell_chan, pb_cell_seq, pb_cell_epoch, pb_cell_mcnt}
+  ));
+
+  // the decoder pops only ready channels, the sequencer holds its op
+  a_pop_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_pop_valid && pb_pop_ready |->
+      pb_chan_ready[dec_pop_chan]);
+
+  a_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_lop_valid && !pb_lop_ready |=>
+      seq_lop_valid && $stable(
+      {seq_lop_code, seq_lop_pkt, seq_lop_chan, seq_lop_epoch, seq_lop_slot}
+  ));
+
+  // receiver write rate: one pending write per receiver
+  for (genvar g = 0; g < 3; g++) begin : g_rx
+    a_cw_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_cw_valid[g] |=> !rx_cw_valid[g] [* 3]);
+    a_cw_served :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_cw_valid[g] |-> ##[2:4] !cw_pending[g]);
+  end
+
+  // init, watermark, op free queue
+  a_init_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) pb_init_done |=> pb_init_done);
+
+  a_watermark :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> pb_watermark == ($past(
+      pb_used_cells
+  ) >= WATERMARK));
+
+  a_free_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) op_spl_push |-> op_spl_in_ready);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pb_rx_free_valid, pb_lop_ready, pb_pop_ready, pb_chan_ready, pb_cell_valid, pb_used_cells}
+  ));
+
+endmodule

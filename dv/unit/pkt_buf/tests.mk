@@ -1,0 +1,13 @@
+TESTS += pkt_buf pkt_buf_4k
+
+pkt_buf_F := dv/unit/pkt_buf/files.f
+pkt_buf_TOP := tb_pkt_buf
+pkt_buf_DUT := aw_pkt_buf aw_pkt_rx aw_pkt_lists aw_pkt_stream aw_pkt_free aw_fifo
+pkt_buf_SEEDS := 1 2 3 4
+pkt_buf_ARGS :=
+
+pkt_buf_4k_F := dv/unit/pkt_buf/files.f
+pkt_buf_4k_TOP := tb_pkt_buf_4k
+pkt_buf_4k_DUT := aw_pkt_buf aw_pkt_rx aw_pkt_lists aw_pkt_stream aw_pkt_free aw_fifo
+pkt_buf_4k_SEEDS := 1 2
+pkt_buf_4k_ARGS :=
