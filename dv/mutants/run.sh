@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# apply each mutant of the table to a copy of the tree and run its test
+# usage: run.sh [ID...]   (default: every row)
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+waivers=$root/dv/mutants/waivers.tsv
+work=$root/build/mutants
+mkdir -p "$work"
+
+[ -s "$table" ] || { echo "mutants: no table"; exit 1; }
+
+ids=("$@")
+if [ ${#ids[@]} -eq 0 ]; then
+  mapfile -t ids < <(grep '^M' "$table" | cut -f1)
+fi
+
+run_one() {
+  local id=$1 row unit file line old new test_name copy current indent
+  row=$(grep -P "^$id\t" "$table")
+  IFS=$'\t' read -r _ unit _ file line old new test_name <<<"$row"
+  copy=$work/$id
+  rm -rf "$copy" && mkdir -p "$copy"
+  cp -r "$root"/{Makefile,rtl,dv,scripts,tools,lint} "$copy"/
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [ "$(printf '%s' "$current" | sed 's/^[[:space:]]*//')" != "$old" ]; then
+    echo "$id $unit line-gone $file:$line"
+    return
+  fi
+  indent=$(printf '%s' "$current" | sed 's/[^[:space:]].*//')
+  NEW_LINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
+      --top-module aw_ptr_top -f rtl/aw_ptr.f -f rtl/aw_ptr_models.f) >"$copy/build.log" 2>&1; then
+    echo "$id $unit no-build $file:$line"
+    return
+  fi
+  if (cd "$copy" && make --no-print-directory test T="$test_name" KNOWN_ISSUES=/dev/null) \
+      >"$copy/test.log" 2>&1; then
+    if grep -qP "^$id\t" "$waivers" 2>/dev/null; then
+      echo "$id $unit waived $file:$line"
+    else
+      echo "$id $unit survived $file:$line"
+    fi
+  else
+    echo "$id $unit killed $file:$line"
+  fi
+}
+
+export -f run_one
+export table waivers work root
+printf '%s\n' "${ids[@]}" | xargs -P "$(nproc)" -I{} bash -c 'run_one {}' | sort | tee "$work/summary"
+
+killed=$(grep -c ' killed ' "$work/summary")
+survived=$(grep -c ' survived ' "$work/summary")
+waived=$(grep -c ' waived ' "$work/summary")
+broken=$(grep -cE ' (no-build|line-gone) ' "$work/summary")
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken not run"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$killed" -gt 0 ]
