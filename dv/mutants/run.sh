@@ -30,8 +30,12 @@ run_one() {
   fi
   indent=$(printf '%s' "$current" | sed 's/[^[:space:]].*//')
   NEW_LINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
-  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
-      --top-module aw_ptr_top -f rtl/aw_ptr.f -f rtl/aw_ptr_models.f) >"$copy/build.log" 2>&1; then
+  # the copy builds when Verilator can elaborate the first test's testbench
+  first_test=${test_name%% *}
+  list=$(cd "$copy" && make -pq 2>/dev/null | sed -n "s/^${first_test}_F := //p" | head -n 1)
+  bench=$(cd "$copy" && make -pq 2>/dev/null | sed -n "s/^${first_test}_TOP := //p" | head -n 1)
+  if [ -z "$list" ] || [ -z "$bench" ] || ! (cd "$copy" && verilator --lint-only --timing -Wno-fatal \
+      -Wno-lint -Wno-style --top-module "$bench" -f "$list") >"$copy/build.log" 2>&1; then
     echo "$id $unit no-build $file:$line"
     return
   fi
