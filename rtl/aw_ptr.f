@@ -12,6 +12,7 @@ rtl/ctrl/aw_ctrl_cfg.v
 rtl/ctrl/aw_ctrl_cnt.v
 rtl/feed/aw_feed_arb.v
 rtl/feed/aw_feed_arb_line.v
+rtl/feed/aw_feed_arb_look.v
 rtl/feed/aw_feed_arb_walk.v
 rtl/feed/aw_feed_seq.v
 rtl/feed/aw_gap_rec.v

@@ -1,0 +1,143 @@
+module aw_feed_arb_chk #(
+    parameter int BUF_CELLS = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic odd,
+    input logic [2:0] rx_desc_valid,
+    input logic [2:0] in_ready,
+    input logic ord_in_ready,
+    input logic op_push,
+    input logic op_in_ready,
+    input logic wq_push,
+    input logic wq_in_ready,
+    input logic acc_s2,
+    input logic [2:0] verdict_s2,
+    input logic check_s2,
+    input logic [4:0] c_s2,
+    input logic [63:0] s_s2,
+    input logic v_s4,
+    input logic check_s4,
+    input logic v_s8,
+    input logic wk_hit,
+    input logic wk_miss_known,
+    input logic [4:0] wk_chan,
+    input logic [63:0] wk_hit_seq,
+    input logic wk_r_dec,
+    input logic wk_e_we,
+    input logic [63:0] wk_e_value,
+    input logic [63:0] ch_e_wk,
+    input logic ring_en,
+    input logic ring_we,
+    input logic v_s3,
+    input logic wk_ring_re,
+    input logic meta_we_s4,
+    input logic v_s5,
+    input logic wk_meta_re,
+    input logic [31:0] ch_sess_s2,
+    input logic [63:0] ch_e_s2,
+    input logic [2:0] lop_code,
+    input logic lop_valid,
+    input logic lop_ready,
+    input logic [4:0] lop_chan,
+    input logic [63:0] lop_seq
+);
+
+  localparam logic [2:0] VERDICT_APPLY = 3'd0;
+  localparam logic [2:0] LOP_APPLY = 3'd2;
+  localparam logic [2:0] LOP_MOVE_HELD = 3'd3;
+
+  // shadow of the last sequence sent to each apply queue
+  logic [63:0] next_apply[32];
+  logic started[32];
+  logic [63:0] e_seen[32];
+  logic [31:0] sess_seen[32];
+  logic e_valid[32];
+
+  // queues never overflow: receivers cannot be stalled
+  a_in_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_desc_valid & ~in_ready) == 3'b000);
+  a_order_room :
+  assert property (@(posedge clk) disable iff (!rst_n) |rx_desc_valid |-> ord_in_ready);
+  a_op_room :
+  assert property (@(posedge clk) disable iff (!rst_n) op_push |-> op_in_ready);
+  a_walk_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> wq_in_ready);
+
+  // one user per port per cycle
+  a_intake_even :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_s2 |-> odd);
+  a_walk_ring_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_ring_re |-> (odd && !v_s3 && !v_s8));
+  a_walk_op_even :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_hit |-> !odd);
+  a_s4_s8_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) v_s8 |-> !v_s4);
+  a_meta_read_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(v_s5 && wk_meta_re));
+
+  // a known advance position is always held
+  a_known_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) !wk_miss_known);
+
+  // intake APPLY only at E
+  a_apply_at_e :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acc_s2 && !check_s2 && (verdict_s2 == VERDICT_APPLY)) |-> (s_s2 == ch_e_s2));
+
+  // an unknown-phase advance step sits exactly at E
+  a_walk_at_e :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_e_we |-> (wk_e_value == ch_e_wk + 64'd1));
+
+  // list op handshake
+  a_lop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lop_valid && !lop_ready) |=> (lop_valid && $stable(
+      {lop_code, lop_chan, lop_seq}
+  )));
+
+  // apply queue order per channel, and E only increases within a session
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 32; c++) begin
+        started[c] = 1'b0;
+        e_valid[c] = 1'b0;
+      end
+    end else begin
+      if (lop_valid && lop_ready && ((lop_code == LOP_APPLY) || (lop_code == LOP_MOVE_HELD))) begin
+        if (started[lop_chan]) begin
+          a_apply_order :
+          assert (lop_seq == next_apply[lop_chan])
+          else
+            $error(
+                "aw_feed_arb_chk: channel %0d applied %0d, expected %0d",
+                lop_chan,
+                lop_seq,
+                next_apply[lop_chan]
+            );
+        end
+        started[lop_chan] = 1'b1;
+        next_apply[lop_chan] = lop_seq + 64'd1;
+      end
+      if (acc_s2) begin
+        if (e_valid[c_s2] && (sess_seen[c_s2] == ch_sess_s2)) begin
+          a_e_monotonic :
+          assert (ch_e_s2 >= e_seen[c_s2])
+          else $error("aw_feed_arb_chk: channel %0d E went back to %0d", c_s2, ch_e_s2);
+        end
+        e_valid[c_s2] = 1'b1;
+        e_seen[c_s2] = ch_e_s2;
+        sess_seen[c_s2] = ch_sess_s2;
+      end
+    end
+  end
+
+  // the advance engine only moves sequences in order from where it started
+  a_walk_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wk_hit && wk_r_dec) |-> (wk_hit_seq < ch_e_wk));
+
+  wire unused_ok = &{1'b0, init_done, ring_en, ring_we, meta_we_s4};
+
+endmodule

@@ -1,0 +1,23 @@
+# feed sequencing: arbiter, reorder ring, advance and list ops
+FEED_SEQ_F := dv/unit/feed_seq/files.f
+FEED_SEQ_DUT := aw_feed_seq aw_feed_arb aw_feed_arb_walk aw_feed_arb_line aw_gap_rec \
+  aw_fifo aw_skid aw_ram_1rw aw_ram_1r1w aw_fakeram_model aw_fakeregfile_model
+
+define feed_seq_test
+TESTS += feed_seq_$(1)
+feed_seq_$(1)_F := $(FEED_SEQ_F)
+feed_seq_$(1)_TOP := tb_feed_seq
+feed_seq_$(1)_DUT := $(FEED_SEQ_DUT)
+feed_seq_$(1)_SEEDS := $(2)
+feed_seq_$(1)_ARGS := +TEST=$(1)
+endef
+
+$(eval $(call feed_seq_test,inorder,1 2))
+$(eval $(call feed_seq_test,dual_skew,1 2 3))
+$(eval $(call feed_seq_test,dual_random,1 2 3 4))
+$(eval $(call feed_seq_test,reorder,1 2 3))
+$(eval $(call feed_seq_test,rate,1))
+$(eval $(call feed_seq_test,special,1 2))
+$(eval $(call feed_seq_test,reset_mid,1 2 3))
+$(eval $(call feed_seq_test,silence,1))
+$(eval $(call feed_seq_test,backpressure,1 2 3))

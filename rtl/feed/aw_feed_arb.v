@@ -1,0 +1,917 @@
+module aw_feed_arb #(
+    parameter integer BUF_CELLS = 4096
+) (
+    input wire clk,
+    input wire rst_n,
+    output wire arb_init_done,
+    input wire [63:0] ptp_time,
+    input wire [31:0] cfg_line_timeout,
+    input wire [2:0] rx_desc_valid,
+    input wire [14:0] rx_desc_chan,
+    input wire [95:0] rx_desc_sess,
+    input wire [191:0] rx_desc_seq,
+    input wire [3*$clog2(BUF_CELLS)-1:0] rx_desc_first,
+    input wire [191:0] rx_desc_time,
+    output wire arb_lop_valid,
+    input wire rec_lop_ready,
+    output wire [2:0] arb_lop_code,
+    output wire [$clog2(BUF_CELLS)-1:0] arb_lop_pkt,
+    output wire [4:0] arb_lop_chan,
+    output wire [63:0] arb_lop_seq,
+    output wire [2:0] seq_line_up,
+    output wire seq_line_down_evt,
+    output wire seq_line_up_evt,
+    output wire seq_ev_valid,
+    output wire [2:0] seq_ev_code,
+    output wire [1:0] seq_ev_line,
+    output wire [4:0] seq_ev_chan,
+    output wire [63:0] seq_ev_time
+);
+
+  `include "aw_defs.vh"
+
+  localparam integer CELL_W = $clog2(BUF_CELLS);
+  localparam integer NL = AW_N_LINE;
+  localparam integer NC = AW_N_CHAN;
+  localparam integer RING_DEPTH = AW_N_CHAN * AW_WINDOW;
+  localparam integer RING_AW = AW_CHAN_W + AW_WINDOW_W;
+  localparam integer CNT_W = AW_WINDOW_W + 1;
+
+  // meta entry, one per first cell
+  localparam integer META_HELD = 0;
+  localparam integer META_DIRECT = 1;
+  localparam integer META_CHAN_LSB = 2;
+  localparam integer META_SESS_LSB = META_CHAN_LSB + AW_CHAN_W;
+  localparam integer META_SEQ_LSB = META_SESS_LSB + AW_FSESS_W;
+  localparam integer META_GEN_LSB = META_SEQ_LSB + AW_SEQ_W;
+  localparam integer META_W = META_GEN_LSB + AW_HOLD_GEN_W;
+
+  // input descriptor
+  localparam integer D_CHAN_LSB = 0;
+  localparam integer D_SESS_LSB = D_CHAN_LSB + AW_CHAN_W;
+  localparam integer D_SEQ_LSB = D_SESS_LSB + AW_FSESS_W;
+  localparam integer D_CELL_LSB = D_SEQ_LSB + AW_SEQ_W;
+  localparam integer D_TIME_LSB = D_CELL_LSB + CELL_W;
+  localparam integer DESC_W = D_TIME_LSB + AW_TIME_W;
+
+  // queues
+  localparam integer IN_DEPTH = 8;
+  localparam integer ORD_DEPTH = 3 * IN_DEPTH;
+  localparam integer OP_DEPTH = 16;
+  localparam integer OP_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_SEQ_W;
+  localparam integer OP_CNT_W = $clog2(OP_DEPTH + 1);
+  localparam integer WQ_CNT_W = $clog2(NC + 1);
+  localparam integer IN_CNT_W = $clog2(IN_DEPTH + 1);
+  localparam integer ORD_CNT_W = $clog2(ORD_DEPTH + 1);
+  localparam integer INIT_LAST_INT = BUF_CELLS - 1;
+  localparam [CELL_W:0] INIT_LAST = INIT_LAST_INT[CELL_W:0];
+
+  // Four intake descriptors and three advance steps can be in flight, each
+  // with one op to push, so new work starts only with that much room.
+  localparam integer OP_ROOM_INT = OP_DEPTH - 8;
+  localparam [OP_CNT_W-1:0] OP_ROOM = OP_ROOM_INT[OP_CNT_W-1:0];
+
+  integer i;
+
+  // cycle parity and init
+  reg odd_q;
+  reg init_done_q;
+  reg [CELL_W:0] init_cnt_q;
+
+  // channel state
+  reg [NC-1:0] ch_synced;
+  reg [AW_FSESS_W-1:0] ch_sess[0:NC-1];
+  reg [AW_SEQ_W-1:0] ch_e[0:NC-1];
+  reg [AW_SEQ_W-1:0] ch_h[0:NC-1];
+  reg [CNT_W-1:0] ch_miss[0:NC-1];
+  reg [CNT_W-1:0] ch_r[0:NC-1];
+  reg [AW_HOLD_GEN_W-1:0] ch_gen[0:NC-1];
+  reg [NC-1:0] ch_walk;
+  reg [NC-1:0] ch_exact;
+  reg [NC-1:0] ch_busy;
+
+  // input queues
+  wire [NL-1:0] in_ready;
+  wire [NL-1:0] in_head_valid;
+  wire [NL*DESC_W-1:0] in_head_data;
+  wire [NL-1:0] in_pop;
+  wire [NL*IN_CNT_W-1:0] in_count;
+  wire [ORD_CNT_W-1:0] ord_count;
+  wire ord_in_ready;
+  wire ord_valid;
+  wire [NL-1:0] ord_mask;
+  wire ord_pop;
+  reg [NL-1:0] served_q;
+  wire [NL-1:0] remain;
+  wire [NL-1:0] pick;
+  wire [1:0] pick_line;
+  wire pick_last;
+  wire [DESC_W-1:0] head;
+
+  // op queue
+  wire op_push;
+  wire [OP_W-1:0] op_push_data;
+  wire op_in_ready;
+  wire [OP_W-1:0] op_out_data;
+  wire [OP_CNT_W-1:0] op_count;
+  wire op_room;
+
+  // walk queue
+  wire wq_push;
+  wire wq_in_ready;
+  wire wq_valid;
+  wire [AW_CHAN_W-1:0] wq_chan;
+  wire wq_ready;
+  wire [WQ_CNT_W-1:0] wq_count;
+
+  // rams
+  reg ring_en;
+  reg ring_we;
+  reg [RING_AW-1:0] ring_addr;
+  reg [CELL_W-1:0] ring_wdata;
+  wire [CELL_W-1:0] ring_rdata;
+  reg meta_re;
+  reg [CELL_W-1:0] meta_raddr;
+  wire [META_W-1:0] meta_rdata;
+  reg meta_we;
+  reg [CELL_W-1:0] meta_waddr;
+  reg [META_W-1:0] meta_wdata;
+
+  // s1: pick and subtract halves
+  wire issue_s1;
+  wire [AW_CHAN_W-1:0] c_s1;
+  wire [AW_SEQ_W-1:0] s_s1;
+  wire [AW_SEQ_W-1:0] e_s1;
+  wire [AW_SEQ_W-1:0] h_s1;
+
+  reg v_s2;
+  reg [1:0] line_s2;
+  reg [AW_CHAN_W-1:0] c_s2;
+  reg [AW_FSESS_W-1:0] sess_s2;
+  reg [AW_SEQ_W-1:0] s_s2;
+  reg [CELL_W-1:0] cell_s2;
+  reg [AW_TIME_W-1:0] time_s2;
+  reg synced_s2;
+  reg sess_eq_s2;
+  reg [CNT_W-1:0] miss_s2;
+  reg [AW_HOLD_GEN_W-1:0] gen_s2;
+  reg [32:0] de_lo_s2;
+  reg [32:0] de_hi_s2;
+  reg [32:0] dh_lo_s2;
+  reg [32:0] dh_hi_s2;
+  reg [32:0] s_inc_lo_s2;
+  reg [32:0] h_inc_lo_s2;
+  reg [31:0] h_hi_s2;
+
+  // s2: verdict
+  wire below_s2;
+  wire inwin_s2;
+  wire eq_e_s2;
+  wire below_h_s2;
+  wire eq_h_s2;
+  wire near_h_s2;
+  wire above_h_s2;
+  wire far_h_s2;
+  wire is_rec_s2;
+  wire normal_s2;
+  wire walk_s2;
+  wire exact_s2;
+  wire busy_s2;
+  wire [CNT_W-1:0] r_s2;
+  wire stall_s2;
+  wire unknown_s2;
+  wire acc_s2;
+  wire [AW_SEQ_W-1:0] s_next_s2;
+  wire [AW_SEQ_W-1:0] h_next_s2;
+  wire [CNT_W-1:0] gap_s2;
+  wire [CNT_W-1:0] span_s2;
+  wire [CNT_W-1:0] miss_dec_s2;
+  wire miss_last_s2;
+  reg [2:0] verdict_s2;
+  reg check_s2;
+  reg ext_s2;
+  reg trig_s2;
+  reg probe_s2;
+  reg upd_busy_s2;
+  reg upd_sync_s2;
+  reg upd_e_s2;
+  reg upd_h_s2;
+  reg upd_miss_s2;
+  reg upd_r_s2;
+  reg upd_walk_s2;
+  reg [AW_SEQ_W-1:0] e_new_s2;
+  reg [CNT_W-1:0] miss_new_s2;
+  reg [CNT_W-1:0] r_new_s2;
+  reg exact_new_s2;
+
+  // s3 to s8
+  reg v_s3;
+  reg v_s4;
+  reg check_s3;
+  reg check_s4;
+  reg ext_s3;
+  reg ext_s4;
+  reg trig_s3;
+  reg trig_s4;
+  reg probe_s3;
+  reg probe_s4;
+  reg [AW_SEQ_W-1:0] pseq_s3;
+  reg [AW_SEQ_W-1:0] pseq_s4;
+  reg [2:0] verdict_s3;
+  reg [2:0] verdict_s4;
+  reg [1:0] line_s3;
+  reg [1:0] line_s4;
+  reg [AW_CHAN_W-1:0] c_s3;
+  reg [AW_CHAN_W-1:0] c_s4;
+  reg [AW_FSESS_W-1:0] sess_s3;
+  reg [AW_FSESS_W-1:0] sess_s4;
+  reg [AW_SEQ_W-1:0] s_s3;
+  reg [AW_SEQ_W-1:0] s_s4;
+  reg [CELL_W-1:0] cell_s3;
+  reg [CELL_W-1:0] cell_s4;
+  reg [AW_TIME_W-1:0] time_s3;
+  reg [AW_TIME_W-1:0] time_s4;
+  reg [AW_HOLD_GEN_W-1:0] gen_s3;
+  reg [AW_HOLD_GEN_W-1:0] gen_s4;
+  // lookup stages s5 to s8
+  wire v_s5;
+  wire [CELL_W-1:0] found_s5;
+  wire v_s8;
+  wire probe_s8;
+  wire [1:0] line_s8;
+  wire [AW_CHAN_W-1:0] c_s8;
+  wire [AW_FSESS_W-1:0] sess_s8;
+  wire [AW_SEQ_W-1:0] s_s8;
+  wire [CELL_W-1:0] cell_s8;
+  wire [AW_TIME_W-1:0] time_s8;
+  wire [AW_HOLD_GEN_W-1:0] gen_s8;
+  wire hit_s8;
+  wire look_s8;
+  wire past_s8;
+  wire [AW_CHAN_W-1:0] c_s7;
+  wire [AW_WINDOW_W:0] e_low_s7;
+  wire dup_s8;
+  wire miss_dec_s8;
+  wire [2:0] op_code_s4;
+  wire op_s4;
+  wire meta_held_s4;
+
+  // advance engine
+  localparam integer RECENT = 6;
+  wire walk_issue_ok;
+  wire [AW_CHAN_W-1:0] ring_wr_chan;
+  wire ring_wr_now;
+  reg [RECENT-1:0] recent_valid_q;
+  reg [RECENT*AW_CHAN_W-1:0] recent_chan_q;
+  reg wk_hold_off;
+  wire [AW_CHAN_W-1:0] wk_chan;
+  wire wk_ring_re;
+  wire [RING_AW-1:0] wk_ring_addr;
+  wire wk_meta_re;
+  wire [CELL_W-1:0] wk_meta_addr;
+  wire wk_hit;
+  wire wk_hit_direct;
+  wire [CELL_W-1:0] wk_hit_cell;
+  wire [AW_SEQ_W-1:0] wk_hit_seq;
+  wire wk_r_dec;
+  wire wk_e_we;
+  wire [AW_SEQ_W-1:0] wk_e_value;
+  wire wk_done;
+  wire wk_miss_known;
+  wire wk_busy;
+
+  // events
+  reg ev_valid_q;
+  reg [2:0] ev_code_q;
+  reg [1:0] ev_line_q;
+  reg [AW_CHAN_W-1:0] ev_chan_q;
+  reg [AW_TIME_W-1:0] ev_time_q;
+
+  // Intake takes a descriptor on even cycles only and the advance engine
+  // issues on odd ones, so the ring, each meta port, the op queue and every
+  // channel field have a single user in any cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      odd_q <= 1'b0;
+      init_done_q <= 1'b0;
+      init_cnt_q <= {(CELL_W + 1) {1'b0}};
+    end else begin
+      odd_q <= !odd_q;
+      if (!init_done_q) begin
+        init_cnt_q  <= init_cnt_q + 1'b1;
+        init_done_q <= (init_cnt_q == INIT_LAST);
+      end
+    end
+  end
+
+  assign arb_init_done = init_done_q;
+
+  // input queues, one per line, and the arrival order of lines
+  genvar line;
+  generate
+    for (line = 0; line < NL; line = line + 1) begin : g_in
+      aw_fifo #(
+          .DEPTH(IN_DEPTH),
+          .WIDTH(DESC_W)
+      ) u_in_fifo (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(rx_desc_valid[line]),
+          .in_ready(in_ready[line]),
+          .in_data({
+            rx_desc_time[line*AW_TIME_W+:AW_TIME_W],
+            rx_desc_first[line*CELL_W+:CELL_W],
+            rx_desc_seq[line*AW_SEQ_W+:AW_SEQ_W],
+            rx_desc_sess[line*AW_FSESS_W+:AW_FSESS_W],
+            rx_desc_chan[line*AW_CHAN_W+:AW_CHAN_W]
+          }),
+          .out_valid(in_head_valid[line]),
+          .out_ready(in_pop[line]),
+          .out_data(in_head_data[line*DESC_W+:DESC_W]),
+          .count(in_count[line*IN_CNT_W+:IN_CNT_W])
+      );
+    end
+  endgenerate
+
+  aw_fifo #(
+      .DEPTH(ORD_DEPTH),
+      .WIDTH(NL)
+  ) u_order_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(|rx_desc_valid),
+      .in_ready(ord_in_ready),
+      .in_data(rx_desc_valid),
+      .out_valid(ord_valid),
+      .out_ready(ord_pop),
+      .out_data(ord_mask),
+      .count(ord_count)
+  );
+
+  // same-cycle arrivals are taken in line order
+  assign remain = ord_mask & ~served_q;
+  assign pick = remain & (~remain + 1'b1);
+  assign pick_line = pick[0] ? AW_LINE_A : (pick[1] ? AW_LINE_B : AW_LINE_R);
+  assign pick_last = ((remain & ~pick) == {NL{1'b0}});
+  assign head = pick[0] ? in_head_data[0+:DESC_W] :
+      (pick[1] ? in_head_data[DESC_W+:DESC_W] : in_head_data[2*DESC_W+:DESC_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      served_q <= {NL{1'b0}};
+    end else if (acc_s2) begin
+      served_q <= pick_last ? {NL{1'b0}} : (served_q | pick);
+    end
+  end
+
+  assign ord_pop = acc_s2 && pick_last;
+  assign in_pop = acc_s2 ? pick : {NL{1'b0}};
+
+  // s1: one descriptor every two cycles
+  assign op_room = (op_count <= OP_ROOM);
+  assign issue_s1 = init_done_q && !odd_q && ord_valid && op_room && !(v_s5);
+  assign c_s1 = head[D_CHAN_LSB+:AW_CHAN_W];
+  assign s_s1 = head[D_SEQ_LSB+:AW_SEQ_W];
+  assign e_s1 = ch_e[c_s1];
+  assign h_s1 = ch_h[c_s1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s2 <= 1'b0;
+    end else begin
+      v_s2 <= issue_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    line_s2 <= pick_line;
+    c_s2 <= c_s1;
+    sess_s2 <= head[D_SESS_LSB+:AW_FSESS_W];
+    s_s2 <= s_s1;
+    cell_s2 <= head[D_CELL_LSB+:CELL_W];
+    time_s2 <= head[D_TIME_LSB+:AW_TIME_W];
+    synced_s2 <= ch_synced[c_s1];
+    sess_eq_s2 <= (head[D_SESS_LSB+:AW_FSESS_W] == ch_sess[c_s1]);
+    miss_s2 <= ch_miss[c_s1];
+    gen_s2 <= ch_gen[c_s1];
+    de_lo_s2 <= {1'b0, s_s1[31:0]} - {1'b0, e_s1[31:0]};
+    de_hi_s2 <= {1'b0, s_s1[63:32]} - {1'b0, e_s1[63:32]};
+    dh_lo_s2 <= {1'b0, s_s1[31:0]} - {1'b0, h_s1[31:0]};
+    dh_hi_s2 <= {1'b0, s_s1[63:32]} - {1'b0, h_s1[63:32]};
+    s_inc_lo_s2 <= {1'b0, s_s1[31:0]} + 33'd1;
+    h_inc_lo_s2 <= {1'b0, h_s1[31:0]} + 33'd1;
+    h_hi_s2 <= h_s1[63:32];
+  end
+
+  // s2: high halves, window and verdict
+  assign below_s2 = de_hi_s2[32] || ((de_hi_s2 == 33'd0) && de_lo_s2[32]);
+  assign eq_e_s2 = (de_hi_s2 == 33'd0) && (de_lo_s2 == 33'd0);
+  assign inwin_s2 = !below_s2 && (de_lo_s2[31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}}) &&
+      (((de_hi_s2 == 33'd0) && !de_lo_s2[32]) || ((de_hi_s2 == 33'd1) && de_lo_s2[32]));
+  assign below_h_s2 = dh_hi_s2[32] || ((dh_hi_s2 == 33'd0) && dh_lo_s2[32]);
+  assign eq_h_s2 = (dh_hi_s2 == 33'd0) && (dh_lo_s2 == 33'd0);
+  assign near_h_s2 = (dh_lo_s2[31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}}) &&
+      (((dh_hi_s2 == 33'd0) && !dh_lo_s2[32]) || ((dh_hi_s2 == 33'd1) && dh_lo_s2[32]));
+  assign above_h_s2 = !below_h_s2 && !eq_h_s2;
+  assign far_h_s2 = !below_h_s2 && !near_h_s2;
+
+  assign s_next_s2 = {s_s2[63:32] + {31'd0, s_inc_lo_s2[32]}, s_inc_lo_s2[31:0]};
+  assign h_next_s2 = {h_hi_s2 + {31'd0, h_inc_lo_s2[32]}, h_inc_lo_s2[31:0]};
+  assign gap_s2 = dh_lo_s2[CNT_W-1:0] - {{(CNT_W - 1) {1'b0}}, 1'b1};
+  assign span_s2 = {CNT_W{1'b0}} - dh_lo_s2[CNT_W-1:0];
+  assign miss_dec_s2 = miss_s2 - {{(CNT_W - 1) {1'b0}}, 1'b1};
+  assign miss_last_s2 = (miss_s2 == {{(CNT_W - 1) {1'b0}}, 1'b1});
+
+  // walk and lookup state is read live: the advance engine writes it on even cycles
+  assign is_rec_s2 = (line_s2 == AW_LINE_R);
+  assign normal_s2 = !is_rec_s2 && synced_s2 && sess_eq_s2;
+  assign walk_s2 = ch_walk[c_s2];
+  assign exact_s2 = ch_exact[c_s2];
+  assign busy_s2 = ch_busy[c_s2];
+  assign r_s2 = ch_r[c_s2];
+
+  // While a lookup is open, a sequence between E and H waits for it. While the
+  // end of an advance is unknown, so does one whose window test depends on it.
+  assign unknown_s2 = walk_s2 && !exact_s2;
+  assign stall_s2 = normal_s2 && !below_s2 && ((busy_s2 && !above_h_s2) ||
+      (unknown_s2 && !inwin_s2 && !far_h_s2));
+  assign acc_s2 = v_s2 && !stall_s2;
+
+  always @(*) begin
+    verdict_s2 = AW_VERDICT_DUP;
+    check_s2 = 1'b0;
+    ext_s2 = 1'b0;
+    trig_s2 = 1'b0;
+    probe_s2 = 1'b0;
+    upd_busy_s2 = 1'b0;
+    upd_sync_s2 = 1'b0;
+    upd_e_s2 = 1'b0;
+    upd_h_s2 = 1'b0;
+    upd_miss_s2 = 1'b0;
+    upd_r_s2 = 1'b0;
+    upd_walk_s2 = 1'b0;
+    e_new_s2 = s_next_s2;
+    miss_new_s2 = {CNT_W{1'b0}};
+    r_new_s2 = r_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1};
+    exact_new_s2 = 1'b1;
+    if (is_rec_s2) begin
+      verdict_s2 = AW_VERDICT_REC_DROP;
+    end else if (!synced_s2) begin
+      verdict_s2 = AW_VERDICT_START;
+      upd_sync_s2 = 1'b1;
+      upd_e_s2 = 1'b1;
+      upd_h_s2 = 1'b1;
+      upd_miss_s2 = 1'b1;
+    end else if (!sess_eq_s2) begin
+      verdict_s2 = AW_VERDICT_SESSION;
+    end else if (below_s2) begin
+      verdict_s2 = AW_VERDICT_DUP;
+    end else if (!inwin_s2) begin
+      verdict_s2 = AW_VERDICT_JUMP;
+    end else if (eq_e_s2 && !unknown_s2) begin
+      verdict_s2 = AW_VERDICT_APPLY;
+      upd_e_s2 = 1'b1;
+      upd_miss_s2 = 1'b1;
+      if (above_h_s2) begin
+        // nothing held beyond E
+        upd_h_s2 = 1'b1;
+        ext_s2   = walk_s2;
+        upd_r_s2 = walk_s2;
+      end else begin
+        // held successors: advance over them, or first look up S+1 when
+        // the end of the advance is unknown
+        miss_new_s2 = miss_dec_s2;
+        ext_s2 = walk_s2;
+        upd_r_s2 = 1'b1;
+        upd_walk_s2 = 1'b1;
+        if (miss_last_s2) begin
+          trig_s2  = !walk_s2;
+          e_new_s2 = h_next_s2;
+          r_new_s2 = walk_s2 ? (r_s2 + span_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1}) : span_s2;
+        end else begin
+          probe_s2 = !walk_s2;
+          upd_busy_s2 = !walk_s2;
+          exact_new_s2 = 1'b0;
+          r_new_s2 = walk_s2 ? (r_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1}) : {CNT_W{1'b0}};
+        end
+      end
+    end else if (above_h_s2) begin
+      verdict_s2 = AW_VERDICT_HOLD;
+      upd_h_s2 = 1'b1;
+      upd_miss_s2 = 1'b1;
+      miss_new_s2 = miss_s2 + gap_s2;
+    end else begin
+      verdict_s2 = AW_VERDICT_HOLD;
+      check_s2 = 1'b1;
+      upd_busy_s2 = 1'b1;
+    end
+  end
+
+  // channel state: intake writes on odd cycles, the advance engine on even ones
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_synced <= {NC{1'b0}};
+      ch_walk   <= {NC{1'b0}};
+      ch_exact  <= {NC{1'b1}};
+      ch_busy   <= {NC{1'b0}};
+      for (i = 0; i < NC; i = i + 1) begin
+        ch_sess[i] <= {AW_FSESS_W{1'b0}};
+        ch_e[i] <= {AW_SEQ_W{1'b0}};
+        ch_h[i] <= {AW_SEQ_W{1'b0}};
+        ch_miss[i] <= {CNT_W{1'b0}};
+        ch_r[i] <= {CNT_W{1'b0}};
+        ch_gen[i] <= {AW_HOLD_GEN_W{1'b0}};
+      end
+    end else begin
+      // intake
+      if (acc_s2) begin
+        if (upd_sync_s2) begin
+          ch_synced[c_s2] <= 1'b1;
+          ch_sess[c_s2]   <= sess_s2;
+        end
+        if (upd_e_s2) begin
+          ch_e[c_s2] <= e_new_s2;
+        end
+        if (upd_h_s2) begin
+          ch_h[c_s2] <= s_s2;
+        end
+        if (upd_miss_s2) begin
+          ch_miss[c_s2] <= (miss_dec_s8 && (c_s8 == c_s2)) ?
+              (miss_new_s2 - {{(CNT_W - 1) {1'b0}}, 1'b1}) : miss_new_s2;
+        end
+        if (upd_r_s2) begin
+          ch_r[c_s2] <= r_new_s2;
+        end
+        if (upd_walk_s2) begin
+          ch_walk[c_s2]  <= 1'b1;
+          ch_exact[c_s2] <= exact_new_s2;
+        end
+        if (upd_busy_s2) begin
+          ch_busy[c_s2] <= 1'b1;
+        end
+      end
+
+      // lookup result
+      if (v_s8) begin
+        ch_busy[c_s8] <= 1'b0;
+      end
+      if (miss_dec_s8 && !(acc_s2 && upd_miss_s2 && (c_s2 == c_s8))) begin
+        ch_miss[c_s8] <= ch_miss[c_s8] - {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (v_s8 && probe_s8 && !hit_s8) begin
+        ch_walk[c_s8]  <= 1'b0;
+        ch_exact[c_s8] <= 1'b1;
+      end
+
+      // advance engine
+      if (wk_r_dec) begin
+        ch_r[wk_chan] <= ch_r[wk_chan] - {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+      if (wk_e_we) begin
+        ch_e[wk_chan] <= wk_e_value;
+      end
+      if (wk_done) begin
+        ch_walk[wk_chan]  <= 1'b0;
+        ch_exact[wk_chan] <= 1'b1;
+      end
+    end
+  end
+
+  // s3 to s8
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_s3 <= 1'b0;
+      v_s4 <= 1'b0;
+    end else begin
+      v_s3 <= acc_s2;
+      v_s4 <= v_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    check_s3 <= check_s2;
+    ext_s3 <= ext_s2;
+    trig_s3 <= trig_s2;
+    probe_s3 <= probe_s2;
+    pseq_s3 <= s_next_s2;
+    verdict_s3 <= verdict_s2;
+    line_s3 <= line_s2;
+    c_s3 <= c_s2;
+    sess_s3 <= sess_s2;
+    s_s3 <= s_s2;
+    cell_s3 <= cell_s2;
+    time_s3 <= time_s2;
+    gen_s3 <= gen_s2;
+
+    check_s4 <= check_s3;
+    ext_s4 <= ext_s3;
+    trig_s4 <= trig_s3;
+    probe_s4 <= probe_s3;
+    pseq_s4 <= pseq_s3;
+    verdict_s4 <= verdict_s3;
+    line_s4 <= line_s3;
+    c_s4 <= c_s3;
+    sess_s4 <= sess_s3;
+    s_s4 <= s_s3;
+    cell_s4 <= cell_s3;
+    time_s4 <= time_s3;
+    gen_s4 <= gen_s3;
+  end
+
+  // lookups: ring data, then the meta entry it names, then the compare
+  aw_feed_arb_look #(
+      .CELL_W(CELL_W),
+      .META_W(META_W),
+      .META_HELD(META_HELD),
+      .META_CHAN_LSB(META_CHAN_LSB),
+      .META_SESS_LSB(META_SESS_LSB),
+      .META_SEQ_LSB(META_SEQ_LSB),
+      .META_GEN_LSB(META_GEN_LSB)
+  ) u_look (
+      .clk(clk),
+      .rst_n(rst_n),
+      .look_in(v_s4 && (check_s4 || probe_s4)),
+      .probe_in(probe_s4),
+      .line_in(line_s4),
+      .chan_in(c_s4),
+      .sess_in(sess_s4),
+      .seq_in(probe_s4 ? pseq_s4 : s_s4),
+      .cell_in(cell_s4),
+      .time_in(time_s4),
+      .gen_in(gen_s4),
+      .ring_rdata(ring_rdata),
+      .meta_rdata(meta_rdata),
+      .c_s7(c_s7),
+      .e_low_s7(e_low_s7),
+      .v_s5(v_s5),
+      .found_s5(found_s5),
+      .v_s8(v_s8),
+      .probe_s8(probe_s8),
+      .line_s8(line_s8),
+      .c_s8(c_s8),
+      .sess_s8(sess_s8),
+      .s_s8(s_s8),
+      .cell_s8(cell_s8),
+      .time_s8(time_s8),
+      .gen_s8(gen_s8),
+      .hit_s8(hit_s8),
+      .past_s8(past_s8)
+  );
+
+  assign look_s8 = v_s8 && !probe_s8;
+  assign e_low_s7 = ch_e[c_s7][AW_WINDOW_W:0];
+  assign dup_s8 = hit_s8 || past_s8;
+  assign miss_dec_s8 = look_s8 && !dup_s8;
+
+  // s4 list op of a verdict that needed no lookup
+  assign op_s4 = v_s4 && !check_s4 && !ext_s4;
+  assign op_code_s4 = ((verdict_s4 == AW_VERDICT_APPLY) || (verdict_s4 == AW_VERDICT_START)) ?
+      AW_LOP_APPLY : ((verdict_s4 == AW_VERDICT_HOLD) ? AW_LOP_HOLD : AW_LOP_FREE_PKT);
+  assign meta_held_s4 = (verdict_s4 == AW_VERDICT_HOLD) || ext_s4;
+
+  // reorder ring: s3 on even cycles, s8 and the advance engine on odd ones
+  assign walk_issue_ok = init_done_q && odd_q && !v_s8 && op_room;
+
+  // An advance read may predate a ring or meta write of its channel made in
+  // the last few cycles, or one still in a lookup. A miss then is retried
+  // instead of ending the advance.
+  assign ring_wr_chan = v_s3 ? c_s3 : c_s8;
+  assign ring_wr_now = (v_s3 && !check_s3 && !probe_s3 && (ext_s3 || (verdict_s3 == AW_VERDICT_HOLD))) ||
+      (look_s8 && !dup_s8);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_valid_q <= {RECENT{1'b0}};
+    end else begin
+      recent_valid_q <= {recent_valid_q[RECENT-2:0], ring_wr_now};
+    end
+  end
+
+  always @(posedge clk) begin
+    recent_chan_q <= {recent_chan_q[(RECENT-1)*AW_CHAN_W-1:0], ring_wr_chan};
+  end
+
+  always @(*) begin
+    wk_hold_off = ch_busy[wk_chan] || (ring_wr_now && (ring_wr_chan == wk_chan));
+    for (i = 0; i < RECENT; i = i + 1) begin
+      if (recent_valid_q[i] && (recent_chan_q[i*AW_CHAN_W+:AW_CHAN_W] == wk_chan)) begin
+        wk_hold_off = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    ring_en = 1'b0;
+    ring_we = 1'b0;
+    ring_addr = {c_s3, (probe_s3 ? pseq_s3[AW_WINDOW_W-1:0] : s_s3[AW_WINDOW_W-1:0])};
+    ring_wdata = cell_s3;
+    if (v_s3) begin
+      ring_en = check_s3 || probe_s3 || ext_s3 || (verdict_s3 == AW_VERDICT_HOLD);
+      ring_we = !check_s3 && !probe_s3;
+    end else if (look_s8) begin
+      ring_en = !dup_s8;
+      ring_we = 1'b1;
+      ring_addr = {c_s8, s_s8[AW_WINDOW_W-1:0]};
+      ring_wdata = cell_s8;
+    end else if (wk_ring_re) begin
+      ring_en   = 1'b1;
+      ring_addr = wk_ring_addr;
+    end
+  end
+
+  aw_ram_1rw #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(CELL_W)
+  ) u_ring (
+      .clk(clk),
+      .en(ring_en),
+      .we(ring_we),
+      .addr(ring_addr),
+      .wdata(ring_wdata),
+      .rdata(ring_rdata)
+  );
+
+  // meta ram: reads at s5 (even) and by the advance engine (odd); writes by
+  // init, at s4 and s8 (odd) and by the advance engine (even)
+  always @(*) begin
+    meta_re = v_s5 || wk_meta_re;
+    meta_raddr = v_s5 ? found_s5 : wk_meta_addr;
+    meta_we = 1'b0;
+    meta_waddr = cell_s4;
+    meta_wdata = {gen_s4, s_s4, sess_s4, c_s4, ext_s4, meta_held_s4};
+    if (!init_done_q) begin
+      meta_we = 1'b1;
+      meta_waddr = init_cnt_q[CELL_W-1:0];
+      meta_wdata = {META_W{1'b0}};
+    end else if (v_s4 && !check_s4) begin
+      meta_we = 1'b1;
+    end else if (look_s8) begin
+      meta_we = 1'b1;
+      meta_waddr = cell_s8;
+      meta_wdata = {gen_s8, s_s8, sess_s8, c_s8, 1'b0, !dup_s8};
+    end else if (wk_hit) begin
+      meta_we = 1'b1;
+      meta_waddr = wk_hit_cell;
+      meta_wdata = {META_W{1'b0}};
+    end
+  end
+
+  aw_ram_1r1w #(
+      .DEPTH(BUF_CELLS),
+      .WIDTH(META_W)
+  ) u_meta (
+      .clk(clk),
+      .rd_en(meta_re),
+      .rd_addr(meta_raddr),
+      .rd_data(meta_rdata),
+      .wr_en(meta_we),
+      .wr_addr(meta_waddr),
+      .wr_data(meta_wdata)
+  );
+
+  // advance engine
+  aw_feed_arb_walk #(
+      .CELL_W(CELL_W),
+      .META_W(META_W),
+      .META_HELD(META_HELD),
+      .META_DIRECT(META_DIRECT),
+      .META_CHAN_LSB(META_CHAN_LSB),
+      .META_SESS_LSB(META_SESS_LSB),
+      .META_SEQ_LSB(META_SEQ_LSB),
+      .META_GEN_LSB(META_GEN_LSB)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .walk_enable(init_done_q),
+      .walk_issue_ok(walk_issue_ok),
+      .walk_hold_off(wk_hold_off),
+      .wq_valid(wq_valid),
+      .wq_chan(wq_chan),
+      .wq_ready(wq_ready),
+      .wk_chan(wk_chan),
+      .wk_ch_e(ch_e[wk_chan]),
+      .wk_ch_r(ch_r[wk_chan]),
+      .wk_ch_exact(ch_exact[wk_chan]),
+      .wk_ch_sess(ch_sess[wk_chan]),
+      .wk_ch_gen(ch_gen[wk_chan]),
+      .wk_ring_re(wk_ring_re),
+      .wk_ring_addr(wk_ring_addr),
+      .ring_rdata(ring_rdata),
+      .wk_meta_re(wk_meta_re),
+      .wk_meta_addr(wk_meta_addr),
+      .meta_rdata(meta_rdata),
+      .wk_hit(wk_hit),
+      .wk_hit_direct(wk_hit_direct),
+      .wk_hit_cell(wk_hit_cell),
+      .wk_hit_seq(wk_hit_seq),
+      .wk_r_dec(wk_r_dec),
+      .wk_e_we(wk_e_we),
+      .wk_e_value(wk_e_value),
+      .wk_done(wk_done),
+      .wk_miss_known(wk_miss_known),
+      .wk_busy(wk_busy)
+  );
+
+  assign wq_push = (v_s4 && trig_s4) || (v_s8 && probe_s8 && hit_s8);
+
+  aw_fifo #(
+      .DEPTH(NC),
+      .WIDTH(AW_CHAN_W)
+  ) u_walk_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(wq_push),
+      .in_ready(wq_in_ready),
+      .in_data(v_s8 ? c_s8 : c_s4),
+      .out_valid(wq_valid),
+      .out_ready(wq_ready),
+      .out_data(wq_chan),
+      .count(wq_count)
+  );
+
+  // list ops: s4 and s8 on odd cycles, the advance engine on even ones
+  assign op_push = op_s4 || look_s8 || wk_hit;
+  assign op_push_data = op_s4 ? {op_code_s4, cell_s4, c_s4, s_s4} :
+      (look_s8 ? {(dup_s8 ? AW_LOP_FREE_PKT : AW_LOP_HOLD), cell_s8, c_s8, s_s8} :
+      {(wk_hit_direct ? AW_LOP_APPLY : AW_LOP_MOVE_HELD), wk_hit_cell, wk_chan, wk_hit_seq});
+
+  aw_fifo #(
+      .DEPTH(OP_DEPTH),
+      .WIDTH(OP_W)
+  ) u_op_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(op_push),
+      .in_ready(op_in_ready),
+      .in_data(op_push_data),
+      .out_valid(arb_lop_valid),
+      .out_ready(rec_lop_ready),
+      .out_data(op_out_data),
+      .count(op_count)
+  );
+
+  assign arb_lop_code = op_out_data[OP_W-1-:AW_LOP_W];
+  assign arb_lop_pkt  = op_out_data[AW_CHAN_W+AW_SEQ_W+:CELL_W];
+  assign arb_lop_chan = op_out_data[AW_SEQ_W+:AW_CHAN_W];
+  assign arb_lop_seq  = op_out_data[AW_SEQ_W-1:0];
+
+  // one event per classified descriptor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_valid_q <= 1'b0;
+      ev_code_q  <= 3'd0;
+      ev_line_q  <= 2'd0;
+      ev_chan_q  <= {AW_CHAN_W{1'b0}};
+      ev_time_q  <= {AW_TIME_W{1'b0}};
+    end else begin
+      ev_valid_q <= (v_s4 && !check_s4) || look_s8;
+      if (look_s8) begin
+        ev_code_q <= dup_s8 ? AW_VERDICT_DUP : AW_VERDICT_HOLD;
+        ev_line_q <= line_s8;
+        ev_chan_q <= c_s8;
+        ev_time_q <= time_s8;
+      end else if (v_s4) begin
+        ev_code_q <= verdict_s4;
+        ev_line_q <= line_s4;
+        ev_chan_q <= c_s4;
+        ev_time_q <= time_s4;
+      end
+    end
+  end
+
+  assign seq_ev_valid = ev_valid_q;
+  assign seq_ev_code  = ev_code_q;
+  assign seq_ev_line  = ev_line_q;
+  assign seq_ev_chan  = ev_chan_q;
+  assign seq_ev_time  = ev_time_q;
+
+  // queue status is read only by the bound checker
+  wire unused_status;
+  assign unused_status = &{
+    1'b0,
+    in_ready,
+    in_head_valid,
+    in_count,
+    ord_count,
+    ord_in_ready,
+    op_in_ready,
+    wq_in_ready,
+    wq_count,
+    wk_miss_known,
+    wk_busy
+  };
+
+  // line silence
+  aw_feed_arb_line u_line (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ptp_time(ptp_time),
+      .cfg_line_timeout(cfg_line_timeout),
+      .rx_desc_valid(rx_desc_valid),
+      .rx_desc_time(rx_desc_time),
+      .seq_line_up(seq_line_up),
+      .seq_line_down_evt(seq_line_down_evt),
+      .seq_line_up_evt(seq_line_up_evt)
+  );
+
+endmodule
