@@ -8,3 +8,15 @@ lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*tbl_cm_epoch*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*tbl_cm_inst*"
 // the three receivers share one logic; the line number only names the instance
 lint_off -rule UNUSEDPARAM -file "*aw_line_rx.v" -match "*'LINE'*"
+// the specification ignores the write strobes and protection bits
+lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'pstrb'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'pprot'*"
+// inputs for the event log, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'seq_line_up_evt'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'seq_resync_chan'*"
+// input for the all-lines-down kill trigger, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*aw_kill_ctl.v" -match "*'seq_line_up'*"
+// inputs for the watchdog's hole tracking, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'seq_line_up'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'seq_ev_code'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'tbl_cm_*"
