@@ -20,3 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*aw_kill_ctl.v" -match "*'seq_line_up'*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'seq_line_up'*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'seq_ev_code'*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'tbl_cm_*"
+// the macro models fill whole 32-bit words of random power-up data and keep the macro's width
+lint_off -rule UNUSEDSIGNAL -file "*aw_fakeram_model.v" -match "*'fill'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_fakeregfile_model.v" -match "*'fill'*"

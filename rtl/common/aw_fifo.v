@@ -23,7 +23,9 @@ module aw_fifo #(
   localparam [COUNT_WIDTH-1:0] COUNT_FULL = DEPTH[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = {{(COUNT_WIDTH - 1) {1'b0}}, 1'b1};
 
-  reg [WIDTH-1:0] ring[0:RING_DEPTH-1];
+  // the array spans every pointer value, so no read index is out of range;
+  // entries past RING_LAST are never written and are trimmed by synthesis
+  reg [WIDTH-1:0] ring[0:(1<<PTR_WIDTH)-1];
   reg [PTR_WIDTH-1:0] wr_ptr_q;
   reg [PTR_WIDTH-1:0] rd_ptr_q;
   reg [COUNT_WIDTH-1:0] ring_count_q;

@@ -16,6 +16,21 @@ module aw_fakeram_model #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
+  // An SRAM powers up holding arbitrary data, never unknown values, so the
+  // model starts from random contents.
+  localparam integer FILL_WIDTH = ((WIDTH + 31) / 32) * 32;
+  reg [FILL_WIDTH-1:0] fill;
+  integer word;
+  integer part;
+  initial begin
+    for (word = 0; word < DEPTH; word = word + 1) begin
+      for (part = 0; part < FILL_WIDTH; part = part + 32) begin
+        fill[part+:32] = $urandom;
+      end
+      mem[word] = fill[WIDTH-1:0];
+    end
+  end
+
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
