@@ -27,9 +27,19 @@ module aw_skid_chk #(
       out_data
   ));
 
-  // full throughput: a ready sink keeps the input open
+  // full throughput: a ready sink keeps the input open; in_ready resets low,
+  // so the first cycle after reset is left out
+  reg out_of_reset_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   a_throughput :
-  assert property (@(posedge clk) disable iff (!rst_n) out_ready |=> in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (out_of_reset_q && out_ready) |=> in_ready);
 
   // order and capacity against a queue
   always @(posedge clk or negedge rst_n) begin
