@@ -6,6 +6,7 @@ module tb_aw_msg_dec;
 
   localparam realtime HALF_PERIOD = 1.28ns;
   localparam int QUEUE_CAP = 6;
+  localparam int IDLE_LIMIT = 16;
 
   typedef struct {
     logic [AW_CHAN_W-1:0] chan;
@@ -197,6 +198,7 @@ module tb_aw_msg_dec;
   longint unsigned ops_seen = 0;
   longint unsigned cells_taken = 0;
   longint unsigned resets_done = 0;
+  int unsigned idle_cycles = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -287,6 +289,7 @@ module tb_aw_msg_dec;
       tbl_op_ready  <= 1'b0;
       rr_next = '0;
       pop_valid_last_edge = 1'b0;
+      idle_cycles = 0;
     end else begin
       edge_count++;
       step();
@@ -348,6 +351,17 @@ module tb_aw_msg_dec;
         stream_wait = 0;
         present_cell();
       end
+    end
+
+    // a ready channel is popped once the previous packet has streamed
+    if ((pb_chan_ready != 0) && !streaming && !dec_pop_valid) begin
+      idle_cycles++;
+      if (idle_cycles == IDLE_LIMIT) begin
+        fail($sformatf("no pop for %0d cycles with channels ready (%h)", IDLE_LIMIT, pb_chan_ready));
+        $fatal(1, "tb_aw_msg_dec: decoder stalled");
+      end
+    end else begin
+      idle_cycles = 0;
     end
 
     // arrivals
@@ -415,7 +429,14 @@ module tb_aw_msg_dec;
     while (packets_popped < packets_target) begin
       repeat (300) @(posedge clk);
       phase++;
-      arrive_percent = $urandom_range(60, 5);
+      // every third phase starts empty and stays sparse, so the decoder often
+      // waits with no channel ready before the next arrival
+      if (phase % 3 == 0) begin
+        drain();
+        arrive_percent = 1;
+      end else begin
+        arrive_percent = $urandom_range(60, 5);
+      end
       op_ready_percent = (phase % 4 == 0) ? 100 : $urandom_range(100, 20);
       pop_ready_percent = $urandom_range(100, 30);
       cell_gap_min = 1;

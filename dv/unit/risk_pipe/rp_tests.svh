@@ -268,6 +268,21 @@ task automatic test_directed();
     w.tbl[22] = halted;
   end
 
+  // a mass-cancel requested around an accepted order, with the next order 8 to 15
+  // cycles behind: the next order still leaves at exactly 16
+  need16 = 1;
+  for (int rel = 10; rel <= 14; rel++) begin
+    for (int gap = 0; gap <= 7; gap++) begin
+      send(with_act(order(1, 1, 1500, 10), rel, ACT_KILL, 0, SC_CLIENT, 50), R_NONE);
+      f = order(1, 2, 1500, 10);
+      f.gap_before = gap;
+      send(f, R_NONE);
+      drain();
+      clear_kills();
+    end
+  end
+  need16 = 0;
+
   // mass-cancels with orders in flight on both outputs
   for (int n = 0; n < 40; n++) begin
     f = order(

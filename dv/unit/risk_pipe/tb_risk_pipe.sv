@@ -211,6 +211,13 @@ module tb_risk_pipe;
   bit kq_bit;
   bit kq_v;
 
+  // ingress throttle: tready may only be low for the reasons the order spec lists
+  bit sys_ready_prev;
+  bit room_prev;
+  bit slot_pend;
+  longint slot_excuse_until = -100;
+  int n_throttle_err = 0;
+
   // output monitors
   bit [63:0] me_beats[$];
   bit [63:0] ses_beats[$];
@@ -372,6 +379,24 @@ module tb_risk_pipe;
       w.inst_kill[$urandom_range(63)] = 0;
     end
   endfunction
+
+  // tready low only before sys_ready, without output room, in the hold after a short
+  // frame, or in the slot skipped for a mass-cancel (taken at the end of the frame in progress)
+  task automatic watch_throttle();
+    if (!s_ord_tready && sys_ready_prev && room_prev && (edge_n > short_hold_until) &&
+        (edge_n > slot_excuse_until) && !slot_pend) begin
+      n_throttle_err++;
+      if (n_throttle_err <= 10) fail("s_ord tready low with no reason to throttle");
+      else n_errors++;
+    end
+    if (slot_pend && (s_ord_tvalid && s_ord_tready ? s_ord_tlast : rx_ord == null)) begin
+      slot_pend = 0;
+      slot_excuse_until = edge_n + 10;
+    end
+    if (rp_hold_slot) slot_pend = 1;
+    sys_ready_prev = sys_ready;
+    room_prev = rp_ord_room;
+  endtask
 
   // observe s_ord transfers
   task automatic watch_input();
@@ -729,6 +754,7 @@ module tb_risk_pipe;
     if (!rst_n) begin
       reset_model();
     end else begin
+      watch_throttle();
       watch_input();
       watch_outputs();
       watch_decisions();
@@ -768,6 +794,10 @@ module tb_risk_pipe;
     kc_mc_valid <= 0;
     prev_last_edge   = -100;
     short_hold_until = -100;
+    sys_ready_prev = 0;
+    room_prev = 0;
+    slot_pend = 0;
+    slot_excuse_until = -100;
   endfunction
 
   // sequences, run at falling edges so that the edge block sees settled state
