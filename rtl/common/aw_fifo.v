@@ -14,7 +14,7 @@ module aw_fifo #(
     output wire [COUNT_WIDTH-1:0] count
 );
 
-  // The head entry sits in the output register and the rest in a ring of
+  // the head entry sits in the output register and the rest in a ring of
   // DEPTH-1 words, so DEPTH must be at least 2.
   localparam integer RING_DEPTH = DEPTH - 1;
   localparam integer PTR_WIDTH = (RING_DEPTH > 1) ? $clog2(RING_DEPTH) : 1;

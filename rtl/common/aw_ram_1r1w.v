@@ -1,5 +1,3 @@
-// A read and a write of the same address in one cycle return the old data.
-// Callers that need the new data forward it themselves.
 module aw_ram_1r1w #(
     parameter integer DEPTH = 256,
     parameter integer WIDTH = 32,
@@ -13,6 +11,9 @@ module aw_ram_1r1w #(
     input wire [ADDR_WIDTH-1:0] wr_addr,
     input wire [WIDTH-1:0] wr_data
 );
+
+  // a read and a write of the same address in one cycle return the old data.
+  // callers that need the new data forward it themselves.
 
   `include "aw_common.vh"
 
@@ -72,7 +73,7 @@ module aw_ram_1r1w #(
     end
   endfunction
 
-  // The macros cost about the same area per bit, so the choice mostly
+  // the macros cost about the same area per bit, so the choice mostly
   // minimizes unused rows and columns. Ties go to fewer tiles.
   function integer best_macro;
     input integer depth;

@@ -105,7 +105,7 @@ module aw_ram_1rw #(
     end
   endfunction
 
-  // The macros cost about the same area per bit, so the choice mostly
+  // the macros cost about the same area per bit, so the choice mostly
   // minimizes unused rows and columns. Ties go to fewer tiles.
   function integer best_macro;
     input integer depth;

@@ -8,7 +8,7 @@ module aw_sync2 #(
     output wire [WIDTH-1:0] q
 );
 
-  // Each bit is synchronized on its own, so a multi-bit input must be
+  // each bit is synchronized on its own, so a multi-bit input must be
   // gray coded or held stable across the crossing.
   reg [WIDTH-1:0] meta_q;
   reg [WIDTH-1:0] sync_q;

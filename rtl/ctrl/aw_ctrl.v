@@ -148,7 +148,7 @@ module aw_ctrl #(
   reg tbl_req_q;
   reg [1:0] tbl_cmd_q;
 
-  // Accesses that reach a ram, a kill or a rearm wait for sys_ready, so
+  // accesses that reach a ram, a kill or a rearm wait for sys_ready, so
   // nothing written during init can be erased by the init pass.
   assign gated = (addr_q == AW_REG_KILL_CMD) || (addr_q == AW_REG_REARM) ||
       (addr_q == AW_REG_KILL_INST) || (addr_q == AW_REG_INST_CMD);

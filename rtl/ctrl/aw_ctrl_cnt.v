@@ -49,7 +49,7 @@ module aw_ctrl_cnt (
   assign tbl_write_op = (tbl_cm_op == AW_OP_QUOTE) || (tbl_cm_op == AW_OP_STATUS) ||
       (tbl_cm_op == AW_OP_SNAPSHOT);
 
-  // Increment amounts are registered first, one per counter. Receiver drops
+  // increment amounts are registered first, one per counter. Receiver drops
   // of one cause on several lines in the same cycle add up to three.
   always @(*) begin
     for (k = 0; k < AW_N_CNT; k = k + 1) begin
@@ -137,7 +137,7 @@ module aw_ctrl_cnt (
     end
   end
 
-  // A clear drops the increments still in flight, so every event sampled at
+  // a clear drops the increments still in flight, so every event sampled at
   // or after the clear's completion edge is counted.
   assign clear = reg_wr && (reg_addr == AW_REG_COUNTER_CLEAR);
 

@@ -66,7 +66,7 @@ module aw_feed_arb #(
   localparam integer INIT_LAST_INT = BUF_CELLS - 1;
   localparam [CELL_W:0] INIT_LAST = INIT_LAST_INT[CELL_W:0];
 
-  // Four intake descriptors and three advance steps can be in flight, each
+  // four intake descriptors and three advance steps can be in flight, each
   // with one op to push, so new work starts only with that much room.
   localparam integer OP_ROOM_INT = OP_DEPTH - 8;
   localparam [OP_CNT_W-1:0] OP_ROOM = OP_ROOM_INT[OP_CNT_W-1:0];
@@ -287,7 +287,7 @@ module aw_feed_arb #(
   reg [AW_CHAN_W-1:0] ev_chan_q;
   reg [AW_TIME_W-1:0] ev_time_q;
 
-  // Intake takes a descriptor on even cycles only and the advance engine
+  // intake takes a descriptor on even cycles only and the advance engine
   // issues on odd ones, so the ring, each meta port, the op queue and every
   // channel field have a single user in any cycle.
   always @(posedge clk or negedge rst_n) begin
@@ -430,7 +430,7 @@ module aw_feed_arb #(
   assign busy_s2 = ch_busy[c_s2];
   assign r_s2 = ch_r[c_s2];
 
-  // While a lookup is open, a sequence between E and H waits for it. While the
+  // while a lookup is open, a sequence between E and H waits for it. While the
   // end of an advance is unknown, so does one whose window test depends on it.
   assign unknown_s2 = walk_s2 && !exact_s2;
   assign stall_s2 = normal_s2 && !below_s2 && ((busy_s2 && !above_h_s2) ||
@@ -672,7 +672,7 @@ module aw_feed_arb #(
   // reorder ring: s3 on even cycles, s8 and the advance engine on odd ones
   assign walk_issue_ok = init_done_q && odd_q && !v_s8 && op_room;
 
-  // An advance read may predate a ring or meta write of its channel made in
+  // an advance read may predate a ring or meta write of its channel made in
   // the last few cycles, or one still in a lookup. A miss then is retried
   // instead of ending the advance.
   assign ring_wr_chan = v_s3 ? c_s3 : c_s8;

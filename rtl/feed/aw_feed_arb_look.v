@@ -103,7 +103,7 @@ module aw_feed_arb_look #(
     past_q <= past_diff[10];
   end
 
-  // An advance that cleared the entry before the meta read at s5 had moved E
+  // an advance that cleared the entry before the meta read at s5 had moved E
   // past it by s7, so E is sampled there.
   assign c_s7 = chan_q[2];
   assign past_diff = seq_q[2][10:0] - e_low_s7;

@@ -108,7 +108,7 @@ module aw_feed_arb_walk #(
       (known_room || !room_exact_q);
   assign issue_inc = issue_lo_q + 32'd1;
 
-  // Below the known count every position is a certain hit. Past it the walk
+  // below the known count every position is a certain hit. Past it the walk
   // ends at the first position not held, unless a recent write may hide it.
   assign hit_w5 = held_w5 && chan_eq_w5 && sess_eq_w5 && seq_lo_eq_w5 && seq_hi_eq_w5 && gen_eq_w5;
   assign known_phase = (wk_ch_r != 11'd0);
@@ -155,7 +155,7 @@ module aw_feed_arb_walk #(
     end
   end
 
-  // Issue looks at the known count one cycle late, with this cycle's step
+  // issue looks at the known count one cycle late, with this cycle's step
   // taken off, to keep the channel mux off the ring address path. A count
   // raised by intake in the same cycle is seen one issue later.
   always @(posedge clk) begin

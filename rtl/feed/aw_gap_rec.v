@@ -36,7 +36,7 @@ module aw_gap_rec #(
   wire [AW_EPOCH_W-1:0] stamp;
   wire [LOP_W-1:0] lop_data;
 
-  // Gap slots, requests, retries and resync are not in this build, so the
+  // gap slots, requests, retries and resync are not in this build, so the
   // epochs keep their reset value and m_rtx stays idle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

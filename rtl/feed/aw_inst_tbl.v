@@ -65,7 +65,7 @@ module aw_inst_tbl #(
   localparam integer OPQ_DEPTH = 3;
   localparam integer OPQ_COUNT_W = $clog2(OPQ_DEPTH + 1);
 
-  // A configure or remove holds back the next read until its own write
+  // a configure or remove holds back the next read until its own write
   // edge, so that no later op computes with a stale channel or class.
   localparam integer CFG_BLOCK = 5;
   localparam integer BLOCK_W = 3;
@@ -642,7 +642,7 @@ module aw_inst_tbl #(
     tbl_set_stale_s6 <= tbl_quote_s5;
   end
 
-  // Epoch and stale flag use the channel epoch of the write cycle itself.
+  // epoch and stale flag use the channel epoch of the write cycle itself.
   assign tbl_entry_chan_s6 = tbl_entry_s6[AW_ENT_CHAN_LSB+:AW_CHAN_W];
   assign tbl_chan_epoch_s6 = seq_chan_epoch[tbl_entry_chan_s6*AW_EPOCH_W+:AW_EPOCH_W];
 

@@ -45,7 +45,7 @@ module aw_msg_dec (
   localparam integer MQ_LAST = MQ_TYPE_LSB + AW_OP_W;
   localparam integer MQ_W = MQ_LAST + 1;
 
-  // Four slots give a registered cell ready that still takes one cell per
+  // four slots give a registered cell ready that still takes one cell per
   // two cycles while the table drains one op per cycle.
   localparam integer MQ_DEPTH = 4;
   localparam integer MQ_PTR_W = 2;
@@ -192,7 +192,7 @@ module aw_msg_dec (
     end
   end
 
-  // A new pop waits for the last cell of the previous one. The pick may be
+  // a new pop waits for the last cell of the previous one. The pick may be
   // made in the cycle that takes that last cell.
   assign dec_pick_allowed = !dec_pop_valid && (!dec_busy_q || dec_cell_end);
 
@@ -225,7 +225,7 @@ module aw_msg_dec (
   assign dec_lo_present = ({1'b0, pb_cell_mcnt} > dec_msg_base);
   assign dec_hi_present = ({1'b0, pb_cell_mcnt} > (dec_msg_base + 1'b1));
 
-  // A last cell without a message still yields one op, so that the packet
+  // a last cell without a message still yields one op, so that the packet
   // ends in exactly one op marked last.
   assign dec_lo_push = dec_cell_fire && (dec_lo_present || pb_cell_last);
   assign dec_hi_push = dec_cell_fire && dec_hi_present;

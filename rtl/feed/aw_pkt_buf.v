@@ -104,7 +104,7 @@ module aw_pkt_buf (
   output wire [CELL_W:0] pb_used_cells;
   output wire pb_watermark;
 
-  // The free list starts as one sequential segment over every cell, so the
+  // the free list starts as one sequential segment over every cell, so the
   // init pass is the reset itself and done follows a cycle later.
   reg init_done_q;
 

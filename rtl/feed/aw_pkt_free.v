@@ -147,7 +147,7 @@ module aw_pkt_free (
   assign rd_spl_grant = rd_grant;
   assign op_spl_ready = op_grant;
 
-  // Walker over the free list. A chain's packet link is read as the walk
+  // walker over the free list. A chain's packet link is read as the walk
   // enters the chain, because its first cell leaves the list then and may be
   // reused and relinked before the walk reaches the chain's last cell.
   reg wk_valid_q;

@@ -229,7 +229,7 @@ module aw_pkt_lists (
     end
   end
 
-  // Ops one and two cycles ahead may have written the held links after
+  // ops one and two cycles ahead may have written the held links after
   // this op read them, so their writes are forwarded here.
   reg hn_w1_en_q;
   reg [CELL_W-1:0] hn_w1_addr_q;
@@ -640,7 +640,7 @@ module aw_pkt_lists (
   assign op_spl_tail_last = spl_out_data[LC_W+:CELL_W];
   assign op_spl_cells = spl_out_data[0+:LC_W];
 
-  // Ops are never stalled once accepted, so ready is withheld while the
+  // ops are never stalled once accepted, so ready is withheld while the
   // free queue could not take every free op in flight.
   reg [2:0] free_inflight;
 
@@ -657,7 +657,7 @@ module aw_pkt_lists (
     end
   end
 
-  // A FREE_APPLY reads its queue head in stage c, so pops pause while one
+  // a FREE_APPLY reads its queue head in stage c, so pops pause while one
   // is in stages b and c.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

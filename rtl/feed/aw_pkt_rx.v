@@ -229,7 +229,7 @@ module aw_pkt_rx (
   assign dw_seq  = dw_seq_sel;
   assign dw_mcnt = dw_mcnt_sel;
 
-  // A descriptor still pending (or being written this cycle) is not yet
+  // a descriptor still pending (or being written this cycle) is not yet
   // readable from the RAM, so an op on it takes the pending copy.
   always @(*) begin
     fw_hit  = 1'b0;

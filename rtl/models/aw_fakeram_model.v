@@ -1,6 +1,3 @@
-// Behavioral single-port macro. Read data appears after the clock edge that
-// samples the address and holds until the next read. A write leaves rd_out
-// unchanged.
 module aw_fakeram_model #(
     parameter integer DEPTH = 256,
     parameter integer WIDTH = 32,
@@ -14,9 +11,13 @@ module aw_fakeram_model #(
     output reg [WIDTH-1:0] rd_out
 );
 
+  // behavioral single-port macro. Read data appears after the clock edge that
+  // samples the address and holds until the next read. A write leaves rd_out
+  // unchanged.
+
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  // An SRAM powers up holding arbitrary data, never unknown values, so the
+  // an SRAM powers up holding arbitrary data, never unknown values, so the
   // model starts from random contents.
   localparam integer FILL_WIDTH = ((WIDTH + 31) / 32) * 32;
   reg [FILL_WIDTH-1:0] fill;

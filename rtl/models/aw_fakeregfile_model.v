@@ -1,5 +1,3 @@
-// Behavioral register file macro with one read and one masked write port.
-// A read of the address being written returns the old word.
 module aw_fakeregfile_model #(
     parameter integer DEPTH = 64,
     parameter integer WIDTH = 64,
@@ -16,9 +14,12 @@ module aw_fakeregfile_model #(
     input wire [WIDTH-1:0] wmask_in
 );
 
+  // behavioral register file macro with one read and one masked write port.
+  // a read of the address being written returns the old word.
+
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
-  // An SRAM powers up holding arbitrary data, never unknown values, so the
+  // an SRAM powers up holding arbitrary data, never unknown values, so the
   // model starts from random contents.
   localparam integer FILL_WIDTH = ((WIDTH + 31) / 32) * 32;
   reg [FILL_WIDTH-1:0] fill;

@@ -240,7 +240,7 @@ module aw_kill_ctl #(
     end
   end
 
-  // Pins wait for a free intake cycle. They are also held off while the map
+  // pins wait for a free intake cycle. They are also held off while the map
   // queue or the mass-cancel fifo is nearly full, because an APB command must
   // always find room in the cycle it arrives.
   assign pin_slot = ready_seen_q && !reset_kill && !apb_kill && !apb_rearm && !hold_valid_q &&
@@ -250,7 +250,7 @@ module aw_kill_ctl #(
   assign pin_take[0] = pin_req[0] && pin_slot;
   assign pin_take[1] = pin_req[1] && pin_slot && !pin_req[0];
 
-  // An asserted pin arms a request with the map of that cycle, once per
+  // an asserted pin arms a request with the map of that cycle, once per
   // assertion and again whenever its map changes. The request stays pending
   // until an intake cycle takes it, so a short pulse is never lost.
   always @(posedge clk or negedge rst_n) begin
@@ -346,7 +346,7 @@ module aw_kill_ctl #(
     endcase
   end
 
-  // An instrument rearm is judged by its map read, so its result comes later.
+  // an instrument rearm is judged by its map read, so its result comes later.
   assign rearm_scalar = rearm_pair && (ctl_rearm_scope != AW_SCOPE_INST);
   assign rearm_inst_push = rearm_pair && (ctl_rearm_scope == AW_SCOPE_INST) && rearm_absent &&
       rearm_inst_ok;
@@ -447,7 +447,7 @@ module aw_kill_ctl #(
     end
   end
 
-  // The risk pipe owns the read port in its sample cycle, then the queue
+  // the risk pipe owns the read port in its sample cycle, then the queue
   // head, then an APB query.
   assign rmw_issue = (rmw_state_q == RMW_IDLE) && q_valid_q[0] && !hold_valid_q && !rr_valid_q &&
       !rp_kc_rd_valid;
@@ -490,7 +490,7 @@ module aw_kill_ctl #(
     end
   end
 
-  // Map reads resolve the bit right off the ram, because the risk pipe wants
+  // map reads resolve the bit right off the ram, because the risk pipe wants
   // its answer one edge after its sample edge. Queue ops not yet written
   // override it, the youngest first.
   always @(*) begin
@@ -658,8 +658,8 @@ module aw_kill_ctl #(
     end
   end
 
-  // An APB kill waits in pready while the mass-cancel fifo is nearly full.
-  // The margin covers the kill the APB command itself adds and one request
+  // an APB kill waits in pready while the mass-cancel fifo is nearly full.
+  // the margin covers the kill the APB command itself adds and one request
   // from each pin taken before the command arrives.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

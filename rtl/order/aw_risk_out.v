@@ -54,7 +54,7 @@ module aw_risk_out (
   localparam [QUIET_W-1:0] QUIET_ONE = 1;
   localparam integer SUM_W = 5;
 
-  // Orders not yet counted in ord_inflight when a room decision reaches the
+  // orders not yet counted in ord_inflight when a room decision reaches the
   // parser, and one mass-cancel pushed on the same stale view.
   localparam [SUM_W-1:0] ORDER_MARGIN = 2;
   localparam [SUM_W-1:0] MC_MARGIN = 1;
@@ -249,7 +249,7 @@ module aw_risk_out (
   assign ses_demand = {{(SUM_W - SES_COUNT_W) {1'b0}}, ses_count} +
       {{(SUM_W - 4) {1'b0}}, ord_inflight} + ORDER_MARGIN;
 
-  // A mass-cancel goes in only where no order message can start within
+  // a mass-cancel goes in only where no order message can start within
   // eight cycles either side, so order latency is not disturbed.
   assign me_quiet_next = me_in_valid ? QUIET_ONE :
       (me_quiet_q == QUIET_FULL) ? QUIET_FULL : me_quiet_q + 1'b1;

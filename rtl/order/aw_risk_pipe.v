@@ -265,7 +265,7 @@ module aw_risk_pipe #(
       reason_s12 <= AW_RSN_NONE;
     end
 
-    // The channel scope uses the entry's channel, which an entry that is not
+    // the channel scope uses the entry's channel, which an entry that is not
     // configured does not have.
     kill_s12 <= kc_kill_global || kc_kill_client[pay_q[KILL-1][P_CLIENT+:AW_CLIENT_W]] ||
         (cfg_s11 && kc_kill_chan[chan_s11]);

@@ -67,7 +67,7 @@ module aw_stale_wd (
     timeout_s1 <= cfg_line_timeout;
   end
 
-  // Both halves of now - last are taken in one stage. The high half is
+  // both halves of now - last are taken in one stage. The high half is
   // compared against the low half's borrow in the next stage, so the 64-bit
   // age never needs a full-width carry chain.
   always @(posedge clk or negedge rst_n) begin
@@ -93,7 +93,7 @@ module aw_stale_wd (
     end
   end
 
-  // A line is silent once its age reaches the timeout. The age is unsigned,
+  // a line is silent once its age reaches the timeout. The age is unsigned,
   // so a backward step of ptp_time makes it huge and the line silent.
   always @(*) begin
     for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
