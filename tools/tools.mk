@@ -25,3 +25,5 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # version lines for the tool table
 TOOL_VERSIONS = poppy --version; gatesyn --version; eqcheck --version; laypnr -version
+
+include tools/synth.mk
