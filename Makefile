@@ -17,6 +17,12 @@ KNOWN_ISSUES := dv/known_issues.txt
 # Murphi models
 MODEL_TIMEOUT ?= 300
 
+# synthesis: full size at the top's default parameters unless SYNTH_PARAMS
+# gives others, such as "N_INST=1024 BUF_CELLS=256"
+SYNTH_SDC := syn/aw_ptr.sdc
+SYNTH_PARAMS ?=
+SYNTH_DIR ?= $(BUILD)/synth
+
 include tools/tools.mk
 
 # source files named in a file list, without options and comments
@@ -47,7 +53,7 @@ run_command = $(if $(filter verilator,$(TEST_SIM)),\
   bash -c '$(call VERILATOR_CMD,$($(2)_F),$($(2)_TOP),$(3),$(4),$($(2)_ARGS))',\
   $(call SIM_CMD,$($(2)_F),$($(2)_TOP),$(3),$($(2)_DUT),$(4),$($(2)_ARGS)))
 
-.PHONY: lint test test-verilator test-runs elab model mutants clean FORCE
+.PHONY: lint test test-verilator test-runs elab synth model mutants clean FORCE
 
 lint:
 	@status=0; \
@@ -80,6 +86,9 @@ $(TEST_DIR)/%/result: FORCE
 
 elab:
 	$(call ELAB_CMD,$(TOP),$(RTL_F),$(MODEL_FILES))
+
+synth:
+	@$(call SYNTH_CMD,$(TOP),$(RTL_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
 
 model:
 	@scripts/run_models.sh $(BUILD)/model $(MODEL_TIMEOUT) $(wildcard model/*.m)
