@@ -25,8 +25,14 @@ run_one() {
   cp -r "$root"/{Makefile,rtl,dv,scripts,tools,lint} "$copy"/
   current=$(sed -n "${line}p" "$copy/$file")
   if [ "$(printf '%s' "$current" | sed 's/^[[:space:]]*//')" != "$old" ]; then
-    echo "$id $unit line-gone $file:$line"
-    return
+    # the line may have moved: take the one line that still holds the text
+    moved=$(OLD_TEXT="$old" perl -ne 'chomp; s/^\s+//; print "$.\n" if $_ eq $ENV{OLD_TEXT}' "$copy/$file")
+    if [ "$(printf '%s\n' "$moved" | grep -c .)" -ne 1 ]; then
+      echo "$id $unit line-gone $file:$line"
+      return
+    fi
+    line=$moved
+    current=$(sed -n "${line}p" "$copy/$file")
   fi
   indent=$(printf '%s' "$current" | sed 's/[^[:space:]].*//')
   NEW_LINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
