@@ -98,6 +98,80 @@ checks, computes the notional in a three-stage multiply, takes the kill state at
 the result. Output FIFOs absorb back-pressure. The parser throttles ``tready`` when the FIFOs could not take the
 orders in flight and leaves one slot free when the kill controller has a mass-cancel to send.
 
+Order pipeline stages
+~~~~~~~~~~~~~~~~~~~~~
+
+Edge ``n`` is the ``n``-th edge after the one that takes the order's last beat. A register loaded at edge ``n``
+belongs to stage ``n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered
+   * - 0
+     - parser beat registers, beat count, ``tkeep`` flag, session
+   * - 1
+     - parsed order: field checks, malformed flag, session map
+   * - 2
+     - order fields enter the pipeline and travel with it; multiplier operands
+   * - 3
+     - table read request; multiplier stage 1
+   * - 4
+     - ``ptp_time``, channel epochs and watchdog state (the sample point); the table samples the read address
+   * - 5
+     - notional product
+   * - 6
+     - table entry (loaded by the table); notional captured
+   * - 7
+     - entry flags; epoch, dark and gap state of the entry's channel; class threshold and maximum quantity;
+       collar compares
+   * - 8
+     - low half of the gap age, threshold floor, quantity compare
+   * - 9
+     - high half of the gap age, threshold compare
+   * - 10
+     - gate reason; instrument kill map read request
+   * - 11
+     - rate slot
+   * - 12
+     - exposure slot; kill scopes (the decision point)
+   * - 13
+     - final reason and the decision
+   * - 14
+     - message queue push
+   * - 15
+     - first output beat, valid in the cycle that ends at edge 16
+
+Instrument table pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A feed operation accepted at edge ``A`` reads the RAM at ``R0`` (at the earliest ``A + 1``) and writes it at
+``R0 + 6``, where its commit record is also loaded. Every write between its read and its own write is forwarded
+to it, so back-to-back operations on one instrument behave as if sequential. The stale flag and a configured
+entry's epoch take the channel epoch at the write edge. An order read takes the read port in its cycle, and the
+feed loses that one read slot. An APB command is issued at the first free slot and holds later reads back until
+its own write, so no later operation uses a stale channel or class.
+
+Packet buffer
+~~~~~~~~~~~~~
+
+Lists are kept in registers (head, tail and count per held list, apply queue and gap list) over link RAMs, and
+every list operation takes three stages: accept and read, register, update. The free list is a chain of
+segments, so a packet, a whole list or the initial set of cells is freed by one write. Reset makes the free list
+one segment over every cell, so the buffer is ready one cycle after reset. A walker returns one free cell every
+two cycles into a prefetch that keeps each receiver's offer full. Each receiver keeps one free cell in hand, taken
+ahead of need.
+
+Feed sequencer
+~~~~~~~~~~~~~~
+
+Intake takes a descriptor on even cycles and the advance engine steps on odd ones, so the ring, the descriptor
+meta RAM and every channel field have one user in any cycle. Every ring and meta write is forwarded to the reads
+in flight for the same slot. A descriptor beyond the window waits while its channel's advance is running, so it is
+never judged against an ``E`` that is still moving. The meta RAM's held state is cleared by an init pass of
+``BUF_CELLS`` cycles.
+
 Reset and initialization
 ------------------------
 
