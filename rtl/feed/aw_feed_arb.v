@@ -125,17 +125,34 @@ module aw_feed_arb #(
   wire [WQ_CNT_W-1:0] wq_count;
 
   // rams
-  reg ring_en;
-  reg ring_we;
-  reg [RING_AW-1:0] ring_addr;
-  reg [CELL_W-1:0] ring_wdata;
+  wire ring_en;
+  wire ring_we;
+  wire [RING_AW-1:0] ring_addr;
+  wire [CELL_W-1:0] ring_wdata;
   wire [CELL_W-1:0] ring_rdata;
-  reg meta_re;
-  reg [CELL_W-1:0] meta_raddr;
+  wire meta_re;
+  wire [CELL_W-1:0] meta_raddr;
   wire [META_W-1:0] meta_rdata;
-  reg meta_we;
-  reg [CELL_W-1:0] meta_waddr;
-  reg [META_W-1:0] meta_wdata;
+  wire meta_we;
+  wire [CELL_W-1:0] meta_waddr;
+  wire [META_W-1:0] meta_wdata;
+
+  // ram ports of the next cycle and their registers
+  reg ring_en_next;
+  reg ring_we_next;
+  reg [RING_AW-1:0] ring_addr_next;
+  reg [CELL_W-1:0] ring_wdata_next;
+  reg ring_en_q;
+  reg ring_we_q;
+  reg [RING_AW-1:0] ring_addr_q;
+  reg [CELL_W-1:0] ring_wdata_q;
+  reg meta_we_next;
+  reg [CELL_W-1:0] meta_waddr_next;
+  reg [META_W-1:0] meta_wdata_next;
+  reg meta_we_q;
+  reg [CELL_W-1:0] meta_waddr_q;
+  reg [META_W-1:0] meta_wdata_q;
+  wire init_next;
 
   // s1: pick and subtract halves
   wire issue_s1;
@@ -247,14 +264,18 @@ module aw_feed_arb #(
   wire [AW_HOLD_GEN_W-1:0] gen_s8;
   wire hit_s8;
   wire look_s8;
-  wire past_s8;
+  wire look_s7;
   wire [AW_CHAN_W-1:0] c_s7;
+  wire [AW_FSESS_W-1:0] sess_s7;
+  wire [AW_SEQ_W-1:0] s_s7;
+  wire [CELL_W-1:0] cell_s7;
+  wire [AW_HOLD_GEN_W-1:0] gen_s7;
+  wire dup_s7;
   wire [AW_WINDOW_W:0] e_low_s7;
   wire dup_s8;
   wire miss_dec_s8;
   wire [2:0] op_code_s4;
   wire op_s4;
-  wire meta_held_s4;
 
   // advance engine
   localparam integer RECENT = 6;
@@ -266,12 +287,12 @@ module aw_feed_arb #(
   reg wk_hold_off;
   wire [AW_CHAN_W-1:0] wk_chan;
   wire wk_ring_re;
-  wire [RING_AW-1:0] wk_ring_addr;
+  wire [RING_AW-1:0] wk_ring_addr_next;
   wire wk_meta_re;
-  wire [CELL_W-1:0] wk_meta_addr;
   wire wk_hit;
   wire wk_hit_direct;
   wire [CELL_W-1:0] wk_hit_cell;
+  wire [CELL_W-1:0] wk_hit_cell_next;
   wire [AW_SEQ_W-1:0] wk_hit_seq;
   wire wk_r_dec;
   wire wk_e_we;
@@ -641,7 +662,13 @@ module aw_feed_arb #(
       .gen_in(gen_s4),
       .ring_rdata(ring_rdata),
       .meta_rdata(meta_rdata),
+      .look_s7(look_s7),
       .c_s7(c_s7),
+      .sess_s7(sess_s7),
+      .s_s7(s_s7),
+      .cell_s7(cell_s7),
+      .gen_s7(gen_s7),
+      .dup_s7(dup_s7),
       .e_low_s7(e_low_s7),
       .v_s5(v_s5),
       .found_s5(found_s5),
@@ -655,19 +682,17 @@ module aw_feed_arb #(
       .time_s8(time_s8),
       .gen_s8(gen_s8),
       .hit_s8(hit_s8),
-      .past_s8(past_s8)
+      .dup_s8(dup_s8)
   );
 
   assign look_s8 = v_s8 && !probe_s8;
   assign e_low_s7 = ch_e[c_s7][AW_WINDOW_W:0];
-  assign dup_s8 = hit_s8 || past_s8;
   assign miss_dec_s8 = look_s8 && !dup_s8;
 
   // s4 list op of a verdict that needed no lookup
   assign op_s4 = v_s4 && !check_s4 && !ext_s4;
   assign op_code_s4 = ((verdict_s4 == AW_VERDICT_APPLY) || (verdict_s4 == AW_VERDICT_START)) ?
       AW_LOP_APPLY : ((verdict_s4 == AW_VERDICT_HOLD) ? AW_LOP_HOLD : AW_LOP_FREE_PKT);
-  assign meta_held_s4 = (verdict_s4 == AW_VERDICT_HOLD) || ext_s4;
 
   // reorder ring: s3 on even cycles, s8 and the advance engine on odd ones
   assign walk_issue_ok = init_done_q && odd_q && !v_s8 && op_room;
@@ -700,24 +725,46 @@ module aw_feed_arb #(
     end
   end
 
+  // ring port, registered a cycle ahead so that no logic sits in front of the
+  // ring macros. The s3 and s8 uses come from s2 and s7, and a walk read takes
+  // the address left when neither is due. Walk reads fall on odd cycles
+  // without s8, so they never meet an s3 or s8 use.
   always @(*) begin
-    ring_en = 1'b0;
-    ring_we = 1'b0;
-    ring_addr = {c_s3, (probe_s3 ? pseq_s3[AW_WINDOW_W-1:0] : s_s3[AW_WINDOW_W-1:0])};
-    ring_wdata = cell_s3;
-    if (v_s3) begin
-      ring_en = check_s3 || probe_s3 || ext_s3 || (verdict_s3 == AW_VERDICT_HOLD);
-      ring_we = !check_s3 && !probe_s3;
-    end else if (look_s8) begin
-      ring_en = !dup_s8;
-      ring_we = 1'b1;
-      ring_addr = {c_s8, s_s8[AW_WINDOW_W-1:0]};
-      ring_wdata = cell_s8;
-    end else if (wk_ring_re) begin
-      ring_en   = 1'b1;
-      ring_addr = wk_ring_addr;
+    ring_en_next = 1'b0;
+    ring_we_next = 1'b0;
+    ring_addr_next = wk_ring_addr_next;
+    ring_wdata_next = cell_s7;
+    if (acc_s2) begin
+      ring_en_next = check_s2 || probe_s2 || ext_s2 || (verdict_s2 == AW_VERDICT_HOLD);
+      ring_we_next = !check_s2 && !probe_s2;
+      ring_addr_next = {c_s2, (probe_s2 ? s_inc_lo_s2[AW_WINDOW_W-1:0] : s_s2[AW_WINDOW_W-1:0])};
+      ring_wdata_next = cell_s2;
+    end else if (look_s7) begin
+      ring_en_next   = !dup_s7;
+      ring_we_next   = 1'b1;
+      ring_addr_next = {c_s7, s_s7[AW_WINDOW_W-1:0]};
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_en_q <= 1'b0;
+      ring_we_q <= 1'b0;
+    end else begin
+      ring_en_q <= ring_en_next;
+      ring_we_q <= ring_we_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    ring_addr_q  <= ring_addr_next;
+    ring_wdata_q <= ring_wdata_next;
+  end
+
+  assign ring_en = ring_en_q || wk_ring_re;
+  assign ring_we = ring_we_q;
+  assign ring_addr = ring_addr_q;
+  assign ring_wdata = ring_wdata_q;
 
   aw_ram_1rw #(
       .DEPTH(RING_DEPTH),
@@ -733,28 +780,54 @@ module aw_feed_arb #(
 
   // meta ram: reads at s5 (even) and by the advance engine (odd); writes by
   // init, at s4 and s8 (odd) and by the advance engine (even)
+  // meta ram: reads at s5 (even) and by the advance engine (odd); writes by
+  // init, at s4 and s8 (odd) and by the advance engine (even). Both readers
+  // take the ring data of the cycle before as the address, so found_s5 serves
+  // as the read address of either.
+  assign meta_re = v_s5 || wk_meta_re;
+  assign meta_raddr = found_s5;
+
+  // the write port is registered a cycle ahead, from init, s3, s7 and the
+  // advance engine's w4. An advance hit, known only from its w5 compare,
+  // writes zero at the address left when nothing else is due.
+  assign init_next = !init_done_q && (init_cnt_q != INIT_LAST);
+
   always @(*) begin
-    meta_re = v_s5 || wk_meta_re;
-    meta_raddr = v_s5 ? found_s5 : wk_meta_addr;
-    meta_we = 1'b0;
-    meta_waddr = cell_s4;
-    meta_wdata = {gen_s4, s_s4, sess_s4, c_s4, ext_s4, meta_held_s4};
-    if (!init_done_q) begin
-      meta_we = 1'b1;
-      meta_waddr = init_cnt_q[CELL_W-1:0];
-      meta_wdata = {META_W{1'b0}};
-    end else if (v_s4 && !check_s4) begin
-      meta_we = 1'b1;
-    end else if (look_s8) begin
-      meta_we = 1'b1;
-      meta_waddr = cell_s8;
-      meta_wdata = {gen_s8, s_s8, sess_s8, c_s8, 1'b0, !dup_s8};
-    end else if (wk_hit) begin
-      meta_we = 1'b1;
-      meta_waddr = wk_hit_cell;
-      meta_wdata = {META_W{1'b0}};
+    meta_we_next = 1'b0;
+    meta_waddr_next = wk_hit_cell_next;
+    meta_wdata_next = {META_W{1'b0}};
+    if (init_next) begin
+      meta_we_next = 1'b1;
+      meta_waddr_next = init_cnt_q[CELL_W-1:0] + 1'b1;
+    end else if (v_s3 && !check_s3) begin
+      meta_we_next = 1'b1;
+      meta_waddr_next = cell_s3;
+      meta_wdata_next = {
+        gen_s3, s_s3, sess_s3, c_s3, ext_s3, ((verdict_s3 == AW_VERDICT_HOLD) || ext_s3)
+      };
+    end else if (look_s7) begin
+      meta_we_next = 1'b1;
+      meta_waddr_next = cell_s7;
+      meta_wdata_next = {gen_s7, s_s7, sess_s7, c_s7, 1'b0, !dup_s7};
     end
   end
+
+  // reset leaves the port on the first init write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_we_q <= 1'b1;
+      meta_waddr_q <= {CELL_W{1'b0}};
+      meta_wdata_q <= {META_W{1'b0}};
+    end else begin
+      meta_we_q <= meta_we_next;
+      meta_waddr_q <= meta_waddr_next;
+      meta_wdata_q <= meta_wdata_next;
+    end
+  end
+
+  assign meta_we = meta_we_q || wk_hit;
+  assign meta_waddr = meta_waddr_q;
+  assign meta_wdata = meta_wdata_q;
 
   aw_ram_1r1w #(
       .DEPTH(BUF_CELLS),
@@ -795,14 +868,14 @@ module aw_feed_arb #(
       .wk_ch_sess(ch_sess[wk_chan]),
       .wk_ch_gen(ch_gen[wk_chan]),
       .wk_ring_re(wk_ring_re),
-      .wk_ring_addr(wk_ring_addr),
+      .wk_ring_addr_next(wk_ring_addr_next),
       .ring_rdata(ring_rdata),
       .wk_meta_re(wk_meta_re),
-      .wk_meta_addr(wk_meta_addr),
       .meta_rdata(meta_rdata),
       .wk_hit(wk_hit),
       .wk_hit_direct(wk_hit_direct),
       .wk_hit_cell(wk_hit_cell),
+      .wk_hit_cell_next(wk_hit_cell_next),
       .wk_hit_seq(wk_hit_seq),
       .wk_r_dec(wk_r_dec),
       .wk_e_we(wk_e_we),
@@ -900,6 +973,11 @@ module aw_feed_arb #(
     wk_miss_known,
     wk_busy
   };
+
+  // session and generation reach s8 for the look checker only, since the s8
+  // meta write is taken from s7
+  wire unused_s8;
+  assign unused_s8 = &{1'b0, sess_s8, gen_s8};
 
   // line silence
   aw_feed_arb_line u_line (

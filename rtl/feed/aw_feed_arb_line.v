@@ -14,6 +14,7 @@ module aw_feed_arb_line (
 
   localparam integer NL = AW_N_LINE;
 
+  reg [63:0] time_q;
   reg [NL-1:0] seen_q;
   reg [63:0] last_q[0:NL-1];
   reg [32:0] age_lo_q[0:NL-1];
@@ -29,6 +30,16 @@ module aw_feed_arb_line (
   wire [NL-1:0] turn_sel;
   wire turn_alive;
   wire turn_up;
+
+  // the time port arrives late in the cycle, so it is registered before the
+  // subtract. Ages are one cycle old, well inside the timeout resolution.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q <= 64'd0;
+    end else begin
+      time_q <= ptp_time;
+    end
+  end
 
   genvar line;
   generate
@@ -54,8 +65,8 @@ module aw_feed_arb_line (
           seen_age_q[line] <= 1'b0;
           alive_q[line] <= 1'b0;
         end else begin
-          age_lo_q[line] <= {1'b0, ptp_time[31:0]} - {1'b0, last_q[line][31:0]};
-          age_hi_q[line] <= {1'b0, ptp_time[63:32]} - {1'b0, last_q[line][63:32]};
+          age_lo_q[line] <= {1'b0, time_q[31:0]} - {1'b0, last_q[line][31:0]};
+          age_hi_q[line] <= {1'b0, time_q[63:32]} - {1'b0, last_q[line][63:32]};
           seen_age_q[line] <= seen_q[line];
           alive_q[line] <= alive_next[line];
         end

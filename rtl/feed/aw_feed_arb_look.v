@@ -20,7 +20,13 @@ module aw_feed_arb_look #(
     input wire [7:0] gen_in,
     input wire [CELL_W-1:0] ring_rdata,
     input wire [META_W-1:0] meta_rdata,
+    output wire look_s7,
     output wire [4:0] c_s7,
+    output wire [31:0] sess_s7,
+    output wire [63:0] s_s7,
+    output wire [CELL_W-1:0] cell_s7,
+    output wire [7:0] gen_s7,
+    output wire dup_s7,
     input wire [10:0] e_low_s7,
     output wire v_s5,
     output wire [CELL_W-1:0] found_s5,
@@ -34,7 +40,7 @@ module aw_feed_arb_look #(
     output wire [63:0] time_s8,
     output wire [7:0] gen_s8,
     output wire hit_s8,
-    output wire past_s8
+    output wire dup_s8
 );
 
   `include "aw_defs.vh"
@@ -51,13 +57,9 @@ module aw_feed_arb_look #(
   reg [AW_HOLD_GEN_W-1:0] gen_q[0:3];
   reg [CELL_W-1:0] found_q;
   reg [META_W-1:0] meta_s7;
-  reg held_s8;
-  reg chan_eq_s8;
-  reg sess_eq_s8;
-  reg seq_lo_eq_s8;
-  reg seq_hi_eq_s8;
-  reg gen_eq_s8;
-  reg past_q;
+  reg hit_q;
+  reg dup_q;
+  wire hit_s7;
   wire [10:0] past_diff;
 
   integer i;
@@ -93,21 +95,29 @@ module aw_feed_arb_look #(
     found_q <= ring_rdata;
     meta_s7 <= meta_rdata;
 
-    // compare in 32-bit parts
-    held_s8 <= meta_s7[META_HELD];
-    chan_eq_s8 <= (meta_s7[META_CHAN_LSB+:AW_CHAN_W] == chan_q[2]);
-    sess_eq_s8 <= (meta_s7[META_SESS_LSB+:AW_FSESS_W] == sess_q[2]);
-    seq_lo_eq_s8 <= (meta_s7[META_SEQ_LSB+:32] == seq_q[2][31:0]);
-    seq_hi_eq_s8 <= (meta_s7[META_SEQ_LSB+32+:32] == seq_q[2][63:32]);
-    gen_eq_s8 <= (meta_s7[META_GEN_LSB+:AW_HOLD_GEN_W] == gen_q[2]);
-    past_q <= past_diff[10];
+    hit_q   <= hit_s7;
+    dup_q   <= dup_s7;
   end
+
+  // ring hit: held, and channel, session, full sequence and generation match.
+  // the compare is made at s7 so that the ring and meta writes of s8 can be
+  // registered a cycle ahead.
+  assign hit_s7 = meta_s7[META_HELD] && (meta_s7[META_CHAN_LSB+:AW_CHAN_W] == chan_q[2]) &&
+      (meta_s7[META_SESS_LSB+:AW_FSESS_W] == sess_q[2]) &&
+      (meta_s7[META_SEQ_LSB+:AW_SEQ_W] == seq_q[2]) &&
+      (meta_s7[META_GEN_LSB+:AW_HOLD_GEN_W] == gen_q[2]);
 
   // an advance that cleared the entry before the meta read at s5 had moved E
   // past it by s7, so E is sampled there.
-  assign c_s7 = chan_q[2];
   assign past_diff = seq_q[2][10:0] - e_low_s7;
-  assign past_s8 = past_q;
+  assign dup_s7 = hit_s7 || past_diff[10];
+
+  assign look_s7 = valid_q[2] && !probe_q[2];
+  assign c_s7 = chan_q[2];
+  assign sess_s7 = sess_q[2];
+  assign s_s7 = seq_q[2];
+  assign cell_s7 = cell_q[2];
+  assign gen_s7 = gen_q[2];
 
   wire unused_diff;
   assign unused_diff = &{1'b0, past_diff[9:0]};
@@ -123,8 +133,7 @@ module aw_feed_arb_look #(
   assign cell_s8 = cell_q[3];
   assign time_s8 = time_q[3];
   assign gen_s8 = gen_q[3];
-
-  // ring hit: held, and channel, session, full sequence and generation match
-  assign hit_s8 = held_s8 && chan_eq_s8 && sess_eq_s8 && seq_lo_eq_s8 && seq_hi_eq_s8 && gen_eq_s8;
+  assign hit_s8 = hit_q;
+  assign dup_s8 = dup_q;
 
 endmodule

@@ -23,14 +23,14 @@ module aw_feed_arb_walk #(
     input wire [31:0] wk_ch_sess,
     input wire [7:0] wk_ch_gen,
     output wire wk_ring_re,
-    output wire [14:0] wk_ring_addr,
+    output wire [14:0] wk_ring_addr_next,
     input wire [CELL_W-1:0] ring_rdata,
     output wire wk_meta_re,
-    output wire [CELL_W-1:0] wk_meta_addr,
     input wire [META_W-1:0] meta_rdata,
     output wire wk_hit,
     output wire wk_hit_direct,
     output wire [CELL_W-1:0] wk_hit_cell,
+    output wire [CELL_W-1:0] wk_hit_cell_next,
     output wire [63:0] wk_hit_seq,
     output wire wk_r_dec,
     output wire wk_e_we,
@@ -94,6 +94,7 @@ module aw_feed_arb_walk #(
   wire retry;
   wire [32:0] start_sub;
   wire [31:0] issue_inc;
+  wire [AW_WINDOW_W-1:0] issue_low_next;
 
   // activation
   assign wq_ready = walk_enable && (state_q == ST_IDLE);
@@ -210,13 +211,20 @@ module aw_feed_arb_walk #(
 
   assign wk_chan = chan_q;
   assign wk_ring_re = issue;
-  assign wk_ring_addr = {chan_q, issue_lo_q[AW_WINDOW_W-1:0]};
+
+  // ring address of the next cycle, for the registered ring port. The channel
+  // is loaded two cycles before the first issue.
+  assign issue_low_next = (state_q == ST_START) ? start_lo_q[AW_WINDOW_W-1:0] :
+      (retry ? seq_w5[AW_WINDOW_W-1:0] :
+      (issue ? issue_inc[AW_WINDOW_W-1:0] : issue_lo_q[AW_WINDOW_W-1:0]));
+  assign wk_ring_addr_next = {chan_q, issue_low_next};
+
   assign wk_meta_re = v_w2;
-  assign wk_meta_addr = cell_w2;
 
   assign wk_hit = v_w5 && hit_w5;
   assign wk_hit_direct = direct_w5;
   assign wk_hit_cell = cell_w5;
+  assign wk_hit_cell_next = cell_w4;
   assign wk_hit_seq = seq_w5;
   assign wk_r_dec = v_w5 && hit_w5 && known_phase;
   assign wk_e_we = v_w5 && hit_w5 && !known_phase;
