@@ -46,5 +46,15 @@ bind aw_pkt_buf aw_pkt_buf_chk #(
     .spl_cells       (u_free.spl_cells),
     .cw_pending      (u_rx.cp_valid_q),
     .op_spl_push     (u_lists.spl_push),
-    .op_spl_in_ready (u_lists.spl_in_ready)
+    .op_spl_in_ready (u_lists.spl_in_ready),
+    .ap_valid_q      (u_lists.ap_valid_q),
+    .ap_pend_q       (u_lists.ap_pend_q),
+    .ap_single_q     (u_lists.ap_single_q),
+    .ap_head_first_q (u_lists.ap_head_first_q),
+    .ap_tail_first_q (u_lists.ap_tail_first_q),
+    .wk_valid_q      (u_free.wk_valid_q),
+    .wk_wait_q       (u_free.wk_wait_q),
+    .wk_more_q       (u_free.wk_more_q),
+    .wk_seg_last_q   (u_free.wk_seg_last_q),
+    .fl_tail_q       (u_free.fl_tail_q)
 );

@@ -57,7 +57,19 @@ module aw_pkt_buf_chk #(
     input logic [CELL_W:0] spl_cells,
     input logic [2:0] cw_pending,
     input logic op_spl_push,
-    input logic op_spl_in_ready
+    input logic op_spl_in_ready,
+
+    // internal: flags kept ahead of the compares they replace
+    input logic [31:0] ap_valid_q,
+    input logic [31:0] ap_pend_q,
+    input logic [31:0] ap_single_q,
+    input logic [32*CELL_W-1:0] ap_head_first_q,
+    input logic [32*CELL_W-1:0] ap_tail_first_q,
+    input logic wk_valid_q,
+    input logic wk_wait_q,
+    input logic wk_more_q,
+    input logic [CELL_W-1:0] wk_seg_last_q,
+    input logic [CELL_W-1:0] fl_tail_q
 );
 
   localparam logic [2:0] LOP_FREE_PKT = 3'd0;
@@ -473,6 +485,19 @@ module aw_pkt_buf_chk #(
 
   a_free_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) op_spl_push |-> op_spl_in_ready);
+
+  // a pop takes its empty test from the single flag, the walker its end
+  // test from the segment count
+  for (genvar g = 0; g < 32; g++) begin : g_chan
+    a_single_flag :
+    assert property (@(posedge clk) disable iff (!rst_n) !ap_pend_q[g] |->
+        ap_single_q[g] == (ap_valid_q[g] &&
+        (ap_head_first_q[g*CELL_W+:CELL_W] == ap_tail_first_q[g*CELL_W+:CELL_W])));
+  end
+
+  a_walk_more :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_valid_q && !wk_wait_q |->
+      wk_more_q == (wk_seg_last_q != fl_tail_q));
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -130,10 +130,11 @@ module aw_pkt_buf (
   wire [AW_CHAN_W-1:0] dw_chan;
   wire [AW_SEQ_W-1:0] dw_seq;
   wire [AW_MCNT_W-1:0] dw_mcnt;
+  wire [CNT_W-1:0] dw_cells;
   wire [CELL_W-1:0] dw_last;
   wire [CELL_W-1:0] fw_pkt;
   wire fw_hit;
-  wire [AW_MCNT_W-1:0] fw_mcnt;
+  wire [CNT_W-1:0] fw_cells;
   wire [CELL_W-1:0] fw_last;
   wire [NL-1:0] rd_spl_valid;
   wire [NL*CELL_W-1:0] rd_spl_first;
@@ -172,10 +173,11 @@ module aw_pkt_buf (
       .dw_chan      (dw_chan),
       .dw_seq       (dw_seq),
       .dw_mcnt      (dw_mcnt),
+      .dw_cells     (dw_cells),
       .dw_last      (dw_last),
       .fw_pkt       (fw_pkt),
       .fw_hit       (fw_hit),
-      .fw_mcnt      (fw_mcnt),
+      .fw_cells     (fw_cells),
       .fw_last      (fw_last),
       .rd_spl_valid (rd_spl_valid),
       .rd_spl_first (rd_spl_first),
@@ -221,13 +223,14 @@ module aw_pkt_buf (
       .seq_lop_slot     (seq_lop_slot),
       .fw_pkt           (fw_pkt),
       .fw_hit           (fw_hit),
-      .fw_mcnt          (fw_mcnt),
+      .fw_cells         (fw_cells),
       .fw_last          (fw_last),
       .dw_en            (dw_en),
       .dw_addr          (dw_addr),
       .dw_chan          (dw_chan),
       .dw_seq           (dw_seq),
       .dw_mcnt          (dw_mcnt),
+      .dw_cells         (dw_cells),
       .dw_last          (dw_last),
       .pb_chan_ready    (pb_chan_ready),
       .dec_pop_valid    (dec_pop_valid),
@@ -338,16 +341,40 @@ module aw_pkt_buf (
       .pb_watermark     (pb_watermark)
   );
 
-  // cell ram: receiver writes first, stream reads in the other cycles
+  // cell ram: receiver writes first, stream reads in the other cycles.
+  // The port is registered because its address fans out to every macro.
+  reg cram_en_q;
+  reg cram_we_q;
+  reg [CELL_W-1:0] cram_addr_q;
+  reg [AW_CELL_BITS-1:0] cram_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cram_en_q   <= 1'b0;
+      cram_we_q   <= 1'b0;
+      cram_addr_q <= {CELL_W{1'b0}};
+    end else begin
+      cram_en_q   <= cw_en || cr_en;
+      cram_we_q   <= cw_en;
+      cram_addr_q <= cw_en ? cw_cell : cr_cell;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cw_en) begin
+      cram_wdata_q <= cw_data;
+    end
+  end
+
   aw_ram_1rw #(
       .DEPTH(BUF_CELLS),
       .WIDTH(AW_CELL_BITS)
   ) u_cell_ram (
       .clk  (clk),
-      .en   (cw_en || cr_en),
-      .we   (cw_en),
-      .addr (cw_en ? cw_cell : cr_cell),
-      .wdata(cw_data),
+      .en   (cram_en_q),
+      .we   (cram_we_q),
+      .addr (cram_addr_q),
+      .wdata(cram_wdata_q),
       .rdata(cr_data)
   );
 

@@ -163,6 +163,8 @@ module aw_pkt_free (
   reg rd_link_q;
   reg rd_pnext_q;
   reg rd_fnext_q;
+  reg [CELL_W:0] wk_segs_q;
+  reg wk_more_q;
 
   wire pf_in_ready;
   wire emit;
@@ -185,7 +187,7 @@ module aw_pkt_free (
   assign kind_seq = (wk_kind_q == SEG_SEQ);
   assign at_chain_end = (wk_cur_q == wk_chain_last_q);
   assign at_seg_end = (wk_cur_q == wk_seg_last_q);
-  assign more_segs = (wk_seg_last_q != fl_tail_q);
+  assign more_segs = wk_more_q;
   assign rd_link = emit && !at_chain_end && !kind_seq;
   assign rd_pnext = emit && wk_first_q && !kind_seq && (wk_chain_last_q != wk_seg_last_q);
   assign rd_fnext = emit && at_seg_end && more_segs;
@@ -262,6 +264,31 @@ module aw_pkt_free (
           wk_seg_last_q <= spl_tail_last;
         end
       end
+    end
+  end
+
+  // segments on the list behind the walker's own, counted so that the test
+  // for more segments is a register rather than a compare with the tail
+  reg [CELL_W:0] wk_segs_n;
+
+  always @(*) begin
+    wk_segs_n = wk_segs_q;
+    if (spl_fire && (!wk_valid_q || going_empty)) begin
+      wk_segs_n = {(CELL_W + 1) {1'b0}};
+    end else if (spl_fire && !rd_fnext) begin
+      wk_segs_n = wk_segs_q + 1'b1;
+    end else if (!spl_fire && rd_fnext) begin
+      wk_segs_n = wk_segs_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_segs_q <= {(CELL_W + 1) {1'b0}};
+      wk_more_q <= 1'b0;
+    end else begin
+      wk_segs_q <= wk_segs_n;
+      wk_more_q <= (wk_segs_n != {(CELL_W + 1) {1'b0}});
     end
   end
 

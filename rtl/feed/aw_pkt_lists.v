@@ -10,13 +10,14 @@ module aw_pkt_lists (
     seq_lop_slot,
     fw_pkt,
     fw_hit,
-    fw_mcnt,
+    fw_cells,
     fw_last,
     dw_en,
     dw_addr,
     dw_chan,
     dw_seq,
     dw_mcnt,
+    dw_cells,
     dw_last,
     pb_chan_ready,
     dec_pop_valid,
@@ -71,7 +72,7 @@ module aw_pkt_lists (
   // pending descriptor lookup
   output wire [CELL_W-1:0] fw_pkt;
   input wire fw_hit;
-  input wire [AW_MCNT_W-1:0] fw_mcnt;
+  input wire [CNT_W-1:0] fw_cells;
   input wire [CELL_W-1:0] fw_last;
 
   // descriptor writes
@@ -80,6 +81,7 @@ module aw_pkt_lists (
   input wire [AW_CHAN_W-1:0] dw_chan;
   input wire [AW_SEQ_W-1:0] dw_seq;
   input wire [AW_MCNT_W-1:0] dw_mcnt;
+  input wire [CNT_W-1:0] dw_cells;
   input wire [CELL_W-1:0] dw_last;
 
   // decoder pops
@@ -99,9 +101,9 @@ module aw_pkt_lists (
   input wire [2:0] job_count;
 
   // packet link writes, copied by the free list
-  output reg hn_wr_en;
-  output reg [CELL_W-1:0] hn_wr_addr;
-  output reg [2*CELL_W-1:0] hn_wr_data;
+  output wire hn_wr_en;
+  output wire [CELL_W-1:0] hn_wr_addr;
+  output wire [2*CELL_W-1:0] hn_wr_data;
   output reg an_wr_en;
   output reg [CELL_W-1:0] an_wr_addr;
   output wire [2*CELL_W-1:0] an_wr_data;
@@ -121,17 +123,6 @@ module aw_pkt_lists (
   localparam integer LC_W = CELL_W + 1;
   localparam [3:0] JOB_CREDIT = JOB_DEPTH[3:0];
   localparam [2:0] SPL_CREDIT = SPL_DEPTH[2:0];
-
-  function [CNT_W-1:0] cells_of;
-    input [AW_MCNT_W-1:0] mcnt;
-    begin
-      if (mcnt == {AW_MCNT_W{1'b0}}) begin
-        cells_of = 1;
-      end else begin
-        cells_of = {1'b0, mcnt[AW_MCNT_W-1:1]} + {{(AW_MCNT_W - 1) {1'b0}}, mcnt[0]};
-      end
-    end
-  endfunction
 
   function is_free_op;
     input [AW_LOP_W-1:0] code;
@@ -160,7 +151,7 @@ module aw_pkt_lists (
   reg [AW_EPOCH_W-1:0] b_epoch_q;
   reg [AW_GAP_W-1:0] b_slot_q;
   reg b_fw_hit_q;
-  reg [AW_MCNT_W-1:0] b_fw_mcnt_q;
+  reg [CNT_W-1:0] b_fw_cells_q;
   reg [CELL_W-1:0] b_fw_last_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -172,7 +163,7 @@ module aw_pkt_lists (
       b_epoch_q <= {AW_EPOCH_W{1'b0}};
       b_slot_q <= {AW_GAP_W{1'b0}};
       b_fw_hit_q <= 1'b0;
-      b_fw_mcnt_q <= {AW_MCNT_W{1'b0}};
+      b_fw_cells_q <= {CNT_W{1'b0}};
       b_fw_last_q <= {CELL_W{1'b0}};
     end else begin
       b_valid_q <= lop_accept;
@@ -183,7 +174,7 @@ module aw_pkt_lists (
         b_epoch_q <= seq_lop_epoch;
         b_slot_q <= seq_lop_slot;
         b_fw_hit_q <= fw_hit;
-        b_fw_mcnt_q <= fw_mcnt;
+        b_fw_cells_q <= fw_cells;
         b_fw_last_q <= fw_last;
       end
     end
@@ -196,7 +187,7 @@ module aw_pkt_lists (
   reg [AW_CHAN_W-1:0] c_chan_q;
   reg [AW_EPOCH_W-1:0] c_epoch_q;
   reg [AW_GAP_W-1:0] c_slot_q;
-  reg [AW_MCNT_W-1:0] c_mcnt_q;
+  reg [CNT_W-1:0] c_cells_q;
   reg [CELL_W-1:0] c_last_q;
   reg [2*CELL_W-1:0] c_hn_raw_q;
   reg [2*CELL_W-1:0] c_hp_raw_q;
@@ -209,7 +200,7 @@ module aw_pkt_lists (
       c_chan_q <= {AW_CHAN_W{1'b0}};
       c_epoch_q <= {AW_EPOCH_W{1'b0}};
       c_slot_q <= {AW_GAP_W{1'b0}};
-      c_mcnt_q <= {AW_MCNT_W{1'b0}};
+      c_cells_q <= {CNT_W{1'b0}};
       c_last_q <= {CELL_W{1'b0}};
       c_hn_raw_q <= {(2 * CELL_W) {1'b0}};
       c_hp_raw_q <= {(2 * CELL_W) {1'b0}};
@@ -221,7 +212,7 @@ module aw_pkt_lists (
         c_chan_q <= b_chan_q;
         c_epoch_q <= b_epoch_q;
         c_slot_q <= b_slot_q;
-        c_mcnt_q <= b_fw_hit_q ? b_fw_mcnt_q : dl_rdata[CELL_W+:CNT_W];
+        c_cells_q <= b_fw_hit_q ? b_fw_cells_q : dl_rdata[CELL_W+:CNT_W];
         c_last_q <= b_fw_hit_q ? b_fw_last_q : dl_rdata[0+:CELL_W];
         c_hn_raw_q <= hn_rdata;
         c_hp_raw_q <= hp_rdata;
@@ -229,20 +220,27 @@ module aw_pkt_lists (
     end
   end
 
-  // ops one and two cycles ahead may have written the held links after
-  // this op read them, so their writes are forwarded here.
+  // held link writes leave from the w1 registers a cycle after stage c, so
+  // the writes of the three ops ahead may land after this op read the links
+  // and are forwarded here.
   reg hn_w1_en_q;
   reg [CELL_W-1:0] hn_w1_addr_q;
   reg [2*CELL_W-1:0] hn_w1_data_q;
   reg hn_w2_en_q;
   reg [CELL_W-1:0] hn_w2_addr_q;
   reg [2*CELL_W-1:0] hn_w2_data_q;
+  reg hn_w3_en_q;
+  reg [CELL_W-1:0] hn_w3_addr_q;
+  reg [2*CELL_W-1:0] hn_w3_data_q;
   reg hp_w1_en_q;
   reg [CELL_W-1:0] hp_w1_addr_q;
   reg [2*CELL_W-1:0] hp_w1_data_q;
   reg hp_w2_en_q;
   reg [CELL_W-1:0] hp_w2_addr_q;
   reg [2*CELL_W-1:0] hp_w2_data_q;
+  reg hp_w3_en_q;
+  reg [CELL_W-1:0] hp_w3_addr_q;
+  reg [2*CELL_W-1:0] hp_w3_data_q;
   reg [2*CELL_W-1:0] c_hn;
   reg [2*CELL_W-1:0] c_hp;
 
@@ -252,12 +250,16 @@ module aw_pkt_lists (
       c_hn = hn_w1_data_q;
     end else if (hn_w2_en_q && (hn_w2_addr_q == c_pkt_q)) begin
       c_hn = hn_w2_data_q;
+    end else if (hn_w3_en_q && (hn_w3_addr_q == c_pkt_q)) begin
+      c_hn = hn_w3_data_q;
     end
     c_hp = c_hp_raw_q;
     if (hp_w1_en_q && (hp_w1_addr_q == c_pkt_q)) begin
       c_hp = hp_w1_data_q;
     end else if (hp_w2_en_q && (hp_w2_addr_q == c_pkt_q)) begin
       c_hp = hp_w2_data_q;
+    end else if (hp_w3_en_q && (hp_w3_addr_q == c_pkt_q)) begin
+      c_hp = hp_w3_data_q;
     end
   end
 
@@ -305,6 +307,7 @@ module aw_pkt_lists (
   reg [AW_N_GAP*LC_W-1:0] gp_cells_n;
 
   // pop, first cycle
+  reg [AW_N_CHAN-1:0] ap_single_q;
   reg pop_ready_q;
   wire pop_fire;
   wire [CELL_W-1:0] pop_head_first;
@@ -314,7 +317,7 @@ module aw_pkt_lists (
   assign pop_fire = dec_pop_valid && pop_ready_q;
   assign pop_head_first = ap_head_first_q[dec_pop_chan*CELL_W+:CELL_W];
   assign pop_head_last = ap_head_last_q[dec_pop_chan*CELL_W+:CELL_W];
-  assign pop_single = (pop_head_first == ap_tail_first_q[dec_pop_chan*CELL_W+:CELL_W]);
+  assign pop_single = ap_single_q[dec_pop_chan];
 
   // pop, second cycle
   reg p1_valid_q;
@@ -322,27 +325,38 @@ module aw_pkt_lists (
   reg [AW_CHAN_W-1:0] p1_chan_q;
   reg [CELL_W-1:0] p1_first_q;
   reg [CELL_W-1:0] p1_last_q;
+  reg p1_fwd_q;
+  reg [2*CELL_W+CNT_W-1:0] an_wr_word;
+  reg [2*CELL_W+CNT_W-1:0] p1_fwd_word_q;
   wire [2*CELL_W+CNT_W-1:0] an_rdata;
+  wire [2*CELL_W+CNT_W-1:0] p1_next;
   wire [AW_CHAN_W+AW_SEQ_W+AW_MCNT_W-1:0] di_rdata;
   wire [AW_EPOCH_W-1:0] ep_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
-      p1_more_q  <= 1'b0;
-      p1_chan_q  <= {AW_CHAN_W{1'b0}};
+      p1_more_q <= 1'b0;
+      p1_chan_q <= {AW_CHAN_W{1'b0}};
       p1_first_q <= {CELL_W{1'b0}};
-      p1_last_q  <= {CELL_W{1'b0}};
+      p1_last_q <= {CELL_W{1'b0}};
+      p1_fwd_q <= 1'b0;
+      p1_fwd_word_q <= {(2 * CELL_W + CNT_W) {1'b0}};
     end else begin
       p1_valid_q <= pop_fire;
       if (pop_fire) begin
-        p1_more_q  <= !pop_single;
-        p1_chan_q  <= dec_pop_chan;
+        p1_more_q <= !pop_single;
+        p1_chan_q <= dec_pop_chan;
         p1_first_q <= pop_head_first;
-        p1_last_q  <= pop_head_last;
+        p1_last_q <= pop_head_last;
+        p1_fwd_q <= an_wr_en && (an_wr_addr == pop_head_first);
+        p1_fwd_word_q <= an_wr_word;
       end
     end
   end
+
+  // the head's link may be in the write register while the pop reads it
+  assign p1_next   = p1_fwd_q ? p1_fwd_word_q : an_rdata;
 
   assign job_valid = p1_valid_q;
   assign job_first = p1_first_q;
@@ -358,17 +372,22 @@ module aw_pkt_lists (
   reg [CNT_W-1:0] c_cells;
   reg [LC_W-1:0] c_cells_ext;
   reg ep_wr_en;
-  reg [2*CELL_W+CNT_W-1:0] an_wr_word;
-  reg hp_wr_en;
-  reg [CELL_W-1:0] hp_wr_addr;
-  reg [2*CELL_W-1:0] hp_wr_data;
+  reg an_c_en;
+  reg [CELL_W-1:0] an_c_addr;
+  reg [2*CELL_W+CNT_W-1:0] an_c_word;
+  reg hn_c_en;
+  reg [CELL_W-1:0] hn_c_addr;
+  reg [2*CELL_W-1:0] hn_c_data;
+  reg hp_c_en;
+  reg [CELL_W-1:0] hp_c_addr;
+  reg [2*CELL_W-1:0] hp_c_data;
   reg spl_push;
   reg [SPL_W-1:0] spl_in_data;
 
   always @(*) begin
     ch = c_chan_q;
     sl = c_slot_q;
-    c_cells = cells_of(c_mcnt_q);
+    c_cells = c_cells_q;
     c_cells_ext = {{(LC_W - CNT_W) {1'b0}}, c_cells};
     hd_valid_n = hd_valid_q;
     hd_head_first_n = hd_head_first_q;
@@ -390,15 +409,15 @@ module aw_pkt_lists (
     gp_tail_first_n = gp_tail_first_q;
     gp_tail_last_n = gp_tail_last_q;
     gp_cells_n = gp_cells_q;
-    hn_wr_en = 1'b0;
-    hn_wr_addr = c_pkt_q;
-    hn_wr_data = {c_pkt_q, c_last_q};
-    hp_wr_en = 1'b0;
-    hp_wr_addr = c_pkt_q;
-    hp_wr_data = c_hp;
-    an_wr_en = 1'b0;
-    an_wr_addr = c_pkt_q;
-    an_wr_word = {c_pkt_q, c_last_q, c_cells};
+    hn_c_en = 1'b0;
+    hn_c_addr = c_pkt_q;
+    hn_c_data = {c_pkt_q, c_last_q};
+    hp_c_en = 1'b0;
+    hp_c_addr = c_pkt_q;
+    hp_c_data = c_hp;
+    an_c_en = 1'b0;
+    an_c_addr = ap_tail_first_q[ch*CELL_W+:CELL_W];
+    an_c_word = {c_pkt_q, c_last_q, c_cells};
     ep_wr_en = 1'b0;
     spl_push = 1'b0;
     spl_in_data = {SEG_APPLY, c_pkt_q, c_last_q, c_last_q, c_cells_ext};
@@ -415,9 +434,9 @@ module aw_pkt_lists (
     end
     if (p1_valid_q && p1_more_q) begin
       ap_pend_n[p1_chan_q] = 1'b0;
-      ap_head_first_n[p1_chan_q*CELL_W+:CELL_W] = an_rdata[CNT_W+CELL_W+:CELL_W];
-      ap_head_last_n[p1_chan_q*CELL_W+:CELL_W] = an_rdata[CNT_W+:CELL_W];
-      ap_head_cells_n[p1_chan_q*CNT_W+:CNT_W] = an_rdata[0+:CNT_W];
+      ap_head_first_n[p1_chan_q*CELL_W+:CELL_W] = p1_next[CNT_W+CELL_W+:CELL_W];
+      ap_head_last_n[p1_chan_q*CELL_W+:CELL_W] = p1_next[CNT_W+:CELL_W];
+      ap_head_cells_n[p1_chan_q*CNT_W+:CNT_W] = p1_next[0+:CNT_W];
     end
 
     if (c_valid_q) begin
@@ -427,10 +446,10 @@ module aw_pkt_lists (
         end
         AW_LOP_HOLD: begin
           if (hd_valid_q[ch]) begin
-            hn_wr_en   = 1'b1;
-            hn_wr_addr = hd_tail_first_q[ch*CELL_W+:CELL_W];
-            hp_wr_en   = 1'b1;
-            hp_wr_data = {hd_tail_first_q[ch*CELL_W+:CELL_W], hd_tail_last_q[ch*CELL_W+:CELL_W]};
+            hn_c_en   = 1'b1;
+            hn_c_addr = hd_tail_first_q[ch*CELL_W+:CELL_W];
+            hp_c_en   = 1'b1;
+            hp_c_data = {hd_tail_first_q[ch*CELL_W+:CELL_W], hd_tail_last_q[ch*CELL_W+:CELL_W]};
           end else begin
             hd_head_first_n[ch*CELL_W+:CELL_W] = c_pkt_q;
             hd_head_last_n[ch*CELL_W+:CELL_W]  = c_last_q;
@@ -452,12 +471,12 @@ module aw_pkt_lists (
             hd_tail_first_n[ch*CELL_W+:CELL_W] = c_hp[CELL_W+:CELL_W];
             hd_tail_last_n[ch*CELL_W+:CELL_W]  = c_hp[0+:CELL_W];
           end else begin
-            hn_wr_en   = 1'b1;
-            hn_wr_addr = c_hp[CELL_W+:CELL_W];
-            hn_wr_data = c_hn;
-            hp_wr_en   = 1'b1;
-            hp_wr_addr = c_hn[CELL_W+:CELL_W];
-            hp_wr_data = c_hp;
+            hn_c_en   = 1'b1;
+            hn_c_addr = c_hp[CELL_W+:CELL_W];
+            hn_c_data = c_hn;
+            hp_c_en   = 1'b1;
+            hp_c_addr = c_hn[CELL_W+:CELL_W];
+            hp_c_data = c_hp;
           end
           hd_cells_n[ch*LC_W+:LC_W] = hd_cells_q[ch*LC_W+:LC_W] - c_cells_ext;
         end
@@ -505,8 +524,7 @@ module aw_pkt_lists (
       if ((c_code_q == AW_LOP_APPLY) || (c_code_q == AW_LOP_MOVE_HELD)) begin
         ep_wr_en = 1'b1;
         if (ap_valid_n[ch]) begin
-          an_wr_en   = 1'b1;
-          an_wr_addr = ap_tail_first_q[ch*CELL_W+:CELL_W];
+          an_c_en = 1'b1;
         end else begin
           ap_head_first_n[ch*CELL_W+:CELL_W] = c_pkt_q;
           ap_head_last_n[ch*CELL_W+:CELL_W]  = c_last_q;
@@ -522,8 +540,8 @@ module aw_pkt_lists (
       if (c_code_q == AW_LOP_GAP_APPEND) begin
         ep_wr_en = 1'b1;
         if (gp_valid_q[sl]) begin
-          an_wr_en   = 1'b1;
-          an_wr_addr = gp_tail_first_q[sl*CELL_W+:CELL_W];
+          an_c_en   = 1'b1;
+          an_c_addr = gp_tail_first_q[sl*CELL_W+:CELL_W];
         end else begin
           gp_head_first_n[sl*CELL_W+:CELL_W] = c_pkt_q;
           gp_head_last_n[sl*CELL_W+:CELL_W]  = c_last_q;
@@ -591,27 +609,43 @@ module aw_pkt_lists (
       hn_w2_en_q   <= 1'b0;
       hn_w2_addr_q <= {CELL_W{1'b0}};
       hn_w2_data_q <= {(2 * CELL_W) {1'b0}};
+      hn_w3_en_q   <= 1'b0;
+      hn_w3_addr_q <= {CELL_W{1'b0}};
+      hn_w3_data_q <= {(2 * CELL_W) {1'b0}};
       hp_w1_en_q   <= 1'b0;
       hp_w1_addr_q <= {CELL_W{1'b0}};
       hp_w1_data_q <= {(2 * CELL_W) {1'b0}};
       hp_w2_en_q   <= 1'b0;
       hp_w2_addr_q <= {CELL_W{1'b0}};
       hp_w2_data_q <= {(2 * CELL_W) {1'b0}};
+      hp_w3_en_q   <= 1'b0;
+      hp_w3_addr_q <= {CELL_W{1'b0}};
+      hp_w3_data_q <= {(2 * CELL_W) {1'b0}};
     end else begin
-      hn_w1_en_q   <= hn_wr_en;
-      hn_w1_addr_q <= hn_wr_addr;
-      hn_w1_data_q <= hn_wr_data;
+      hn_w1_en_q   <= hn_c_en;
+      hn_w1_addr_q <= hn_c_addr;
+      hn_w1_data_q <= hn_c_data;
       hn_w2_en_q   <= hn_w1_en_q;
       hn_w2_addr_q <= hn_w1_addr_q;
       hn_w2_data_q <= hn_w1_data_q;
-      hp_w1_en_q   <= hp_wr_en;
-      hp_w1_addr_q <= hp_wr_addr;
-      hp_w1_data_q <= hp_wr_data;
+      hn_w3_en_q   <= hn_w2_en_q;
+      hn_w3_addr_q <= hn_w2_addr_q;
+      hn_w3_data_q <= hn_w2_data_q;
+      hp_w1_en_q   <= hp_c_en;
+      hp_w1_addr_q <= hp_c_addr;
+      hp_w1_data_q <= hp_c_data;
       hp_w2_en_q   <= hp_w1_en_q;
       hp_w2_addr_q <= hp_w1_addr_q;
       hp_w2_data_q <= hp_w1_data_q;
+      hp_w3_en_q   <= hp_w2_en_q;
+      hp_w3_addr_q <= hp_w2_addr_q;
+      hp_w3_data_q <= hp_w2_data_q;
     end
   end
+
+  assign hn_wr_en   = hn_w1_en_q;
+  assign hn_wr_addr = hn_w1_addr_q;
+  assign hn_wr_data = hn_w1_data_q;
 
   // list frees
   wire spl_in_ready;
@@ -672,7 +706,62 @@ module aw_pkt_lists (
   end
 
   assign pb_pop_ready = pop_ready_q;
-  assign an_wr_data   = an_wr_word[CNT_W+:2*CELL_W];
+  // apply link writes leave from a register, a cycle after stage c
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      an_wr_en   <= 1'b0;
+      an_wr_addr <= {CELL_W{1'b0}};
+      an_wr_word <= {(2 * CELL_W + CNT_W) {1'b0}};
+    end else begin
+      an_wr_en <= an_c_en;
+      if (an_c_en) begin
+        an_wr_addr <= an_c_addr;
+        an_wr_word <= an_c_word;
+      end
+    end
+  end
+
+  assign an_wr_data = an_wr_word[CNT_W+:2*CELL_W];
+
+  // packets per apply queue, so a pop knows ahead whether it empties one
+  reg [AW_N_CHAN*LC_W-1:0] ap_npkt_q;
+  reg [AW_N_CHAN*LC_W-1:0] ap_npkt_n;
+  reg [AW_N_CHAN-1:0] ap_single_n;
+  reg [AW_N_CHAN-1:0] pop_dec;
+  reg [AW_N_CHAN-1:0] app_inc;
+  reg [AW_N_CHAN-1:0] app_clr;
+  integer k;
+
+  always @(*) begin
+    pop_dec = {AW_N_CHAN{1'b0}};
+    app_inc = {AW_N_CHAN{1'b0}};
+    app_clr = {AW_N_CHAN{1'b0}};
+    pop_dec[dec_pop_chan] = pop_fire;
+    app_inc[c_chan_q] = c_valid_q && ((c_code_q == AW_LOP_APPLY) || (c_code_q == AW_LOP_MOVE_HELD));
+    app_clr[c_chan_q] = c_valid_q && (c_code_q == AW_LOP_FREE_APPLY);
+    ap_npkt_n = ap_npkt_q;
+    for (k = 0; k < AW_N_CHAN; k = k + 1) begin
+      if (app_clr[k]) begin
+        ap_npkt_n[k*LC_W+:LC_W] = {LC_W{1'b0}};
+      end else if (app_inc[k] && !pop_dec[k]) begin
+        ap_npkt_n[k*LC_W+:LC_W] = ap_npkt_q[k*LC_W+:LC_W] + 1'b1;
+      end else if (pop_dec[k] && !app_inc[k]) begin
+        ap_npkt_n[k*LC_W+:LC_W] = ap_npkt_q[k*LC_W+:LC_W] - 1'b1;
+      end
+      ap_single_n[k] = (ap_npkt_n[k*LC_W+:LC_W] == {{(LC_W - 1) {1'b0}}, 1'b1});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_npkt_q   <= {(AW_N_CHAN * LC_W) {1'b0}};
+      ap_single_q <= {AW_N_CHAN{1'b0}};
+    end else begin
+      ap_npkt_q   <= ap_npkt_n;
+      ap_single_q <= ap_single_n;
+    end
+  end
 
   reg [AW_N_CHAN-1:0] chan_ready_q;
 
@@ -697,7 +786,7 @@ module aw_pkt_lists (
       .rd_data(dl_rdata),
       .wr_en  (dw_en),
       .wr_addr(dw_addr),
-      .wr_data({dw_mcnt, dw_last})
+      .wr_data({dw_cells, dw_last})
   );
 
   aw_ram_1r1w #(
@@ -735,9 +824,9 @@ module aw_pkt_lists (
       .rd_en  (lop_accept),
       .rd_addr(seq_lop_pkt),
       .rd_data(hn_rdata),
-      .wr_en  (hn_wr_en),
-      .wr_addr(hn_wr_addr),
-      .wr_data(hn_wr_data)
+      .wr_en  (hn_w1_en_q),
+      .wr_addr(hn_w1_addr_q),
+      .wr_data(hn_w1_data_q)
   );
 
   aw_ram_1r1w #(
@@ -748,9 +837,9 @@ module aw_pkt_lists (
       .rd_en  (lop_accept),
       .rd_addr(seq_lop_pkt),
       .rd_data(hp_rdata),
-      .wr_en  (hp_wr_en),
-      .wr_addr(hp_wr_addr),
-      .wr_data(hp_wr_data)
+      .wr_en  (hp_w1_en_q),
+      .wr_addr(hp_w1_addr_q),
+      .wr_data(hp_w1_data_q)
   );
 
   aw_ram_1r1w #(

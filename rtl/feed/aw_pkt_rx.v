@@ -27,10 +27,11 @@ module aw_pkt_rx (
     dw_chan,
     dw_seq,
     dw_mcnt,
+    dw_cells,
     dw_last,
     fw_pkt,
     fw_hit,
-    fw_mcnt,
+    fw_cells,
     fw_last,
     rd_spl_valid,
     rd_spl_first,
@@ -45,6 +46,7 @@ module aw_pkt_rx (
 
   localparam integer CELL_W = $clog2(BUF_CELLS);
   localparam integer NL = AW_N_LINE;
+  localparam integer CNT_W = AW_MCNT_W;
 
   input wire clk;
   input wire rst_n;
@@ -72,22 +74,23 @@ module aw_pkt_rx (
   output wire cw_en;
   output wire [CELL_W-1:0] cw_cell;
   output wire [AW_CELL_BITS-1:0] cw_data;
-  output wire lk_wr_en;
-  output wire [CELL_W-1:0] lk_wr_addr;
-  output wire [CELL_W-1:0] lk_wr_data;
+  output reg lk_wr_en;
+  output reg [CELL_W-1:0] lk_wr_addr;
+  output reg [CELL_W-1:0] lk_wr_data;
 
   // descriptor writes
-  output wire dw_en;
-  output wire [CELL_W-1:0] dw_addr;
-  output wire [AW_CHAN_W-1:0] dw_chan;
-  output wire [AW_SEQ_W-1:0] dw_seq;
-  output wire [AW_MCNT_W-1:0] dw_mcnt;
-  output wire [CELL_W-1:0] dw_last;
+  output reg dw_en;
+  output reg [CELL_W-1:0] dw_addr;
+  output reg [AW_CHAN_W-1:0] dw_chan;
+  output reg [AW_SEQ_W-1:0] dw_seq;
+  output reg [AW_MCNT_W-1:0] dw_mcnt;
+  output reg [CNT_W-1:0] dw_cells;
+  output reg [CELL_W-1:0] dw_last;
 
   // pending descriptor lookup for the op pipeline
   input wire [CELL_W-1:0] fw_pkt;
   output reg fw_hit;
-  output reg [AW_MCNT_W-1:0] fw_mcnt;
+  output reg [CNT_W-1:0] fw_cells;
   output reg [CELL_W-1:0] fw_last;
 
   // drop chains to the free list
@@ -98,6 +101,17 @@ module aw_pkt_rx (
   input wire [NL-1:0] rd_spl_grant;
 
   integer i;
+
+  function [CNT_W-1:0] cells_of;
+    input [AW_MCNT_W-1:0] mcnt;
+    begin
+      if (mcnt == {AW_MCNT_W{1'b0}}) begin
+        cells_of = 1;
+      end else begin
+        cells_of = {1'b0, mcnt[AW_MCNT_W-1:1]} + {{(AW_MCNT_W - 1) {1'b0}}, mcnt[0]};
+      end
+    end
+  endfunction
 
   // pending cell writes, one per receiver
   reg [NL-1:0] cp_valid_q;
@@ -157,12 +171,26 @@ module aw_pkt_rx (
     end
   end
 
-  assign cw_en = |cp_valid_q;
+  assign cw_en   = |cp_valid_q;
   assign cw_cell = cw_cell_sel;
   assign cw_data = cw_data_sel;
-  assign lk_wr_en = lk_en_sel;
-  assign lk_wr_addr = lk_addr_sel;
-  assign lk_wr_data = cw_cell_sel;
+
+  // link writes leave from a register, a cycle after the grant
+  reg [NL-1:0] cw_grant_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_grant_q <= {NL{1'b0}};
+      lk_wr_en   <= 1'b0;
+      lk_wr_addr <= {CELL_W{1'b0}};
+      lk_wr_data <= {CELL_W{1'b0}};
+    end else begin
+      cw_grant_q <= cp_grant;
+      lk_wr_en   <= cw_en && lk_en_sel;
+      lk_wr_addr <= lk_addr_sel;
+      lk_wr_data <= cw_cell_sel;
+    end
+  end
 
   // pending descriptors, one per receiver
   reg [NL-1:0] dp_valid_q;
@@ -171,12 +199,14 @@ module aw_pkt_rx (
   reg [NL*AW_CHAN_W-1:0] dp_chan_q;
   reg [NL*AW_SEQ_W-1:0] dp_seq_q;
   reg [NL*AW_MCNT_W-1:0] dp_mcnt_q;
+  reg [NL*CNT_W-1:0] dp_cells_q;
   reg [NL-1:0] dp_grant;
   reg [CELL_W-1:0] dw_addr_sel;
   reg [CELL_W-1:0] dw_last_sel;
   reg [AW_CHAN_W-1:0] dw_chan_sel;
   reg [AW_SEQ_W-1:0] dw_seq_sel;
   reg [AW_MCNT_W-1:0] dw_mcnt_sel;
+  reg [CNT_W-1:0] dw_cells_sel;
 
   always @(*) begin
     dp_grant = {NL{1'b0}};
@@ -185,6 +215,7 @@ module aw_pkt_rx (
     dw_chan_sel = dp_chan_q[0+:AW_CHAN_W];
     dw_seq_sel = dp_seq_q[0+:AW_SEQ_W];
     dw_mcnt_sel = dp_mcnt_q[0+:AW_MCNT_W];
+    dw_cells_sel = dp_cells_q[0+:CNT_W];
     for (i = NL - 1; i >= 0; i = i - 1) begin
       if (dp_valid_q[i]) begin
         dp_grant = {NL{1'b0}};
@@ -194,6 +225,7 @@ module aw_pkt_rx (
         dw_chan_sel = dp_chan_q[i*AW_CHAN_W+:AW_CHAN_W];
         dw_seq_sel = dp_seq_q[i*AW_SEQ_W+:AW_SEQ_W];
         dw_mcnt_sel = dp_mcnt_q[i*AW_MCNT_W+:AW_MCNT_W];
+        dw_cells_sel = dp_cells_q[i*CNT_W+:CNT_W];
       end
     end
   end
@@ -206,6 +238,7 @@ module aw_pkt_rx (
       dp_chan_q  <= {(NL * AW_CHAN_W) {1'b0}};
       dp_seq_q   <= {(NL * AW_SEQ_W) {1'b0}};
       dp_mcnt_q  <= {(NL * AW_MCNT_W) {1'b0}};
+      dp_cells_q <= {(NL * CNT_W) {1'b0}};
     end else begin
       for (i = 0; i < NL; i = i + 1) begin
         if (rx_desc_valid[i]) begin
@@ -215,6 +248,7 @@ module aw_pkt_rx (
           dp_chan_q[i*AW_CHAN_W+:AW_CHAN_W] <= rx_desc_chan[i*AW_CHAN_W+:AW_CHAN_W];
           dp_seq_q[i*AW_SEQ_W+:AW_SEQ_W] <= rx_desc_seq[i*AW_SEQ_W+:AW_SEQ_W];
           dp_mcnt_q[i*AW_MCNT_W+:AW_MCNT_W] <= rx_desc_mcnt[i*AW_MCNT_W+:AW_MCNT_W];
+          dp_cells_q[i*CNT_W+:CNT_W] <= cells_of(rx_desc_mcnt[i*AW_MCNT_W+:AW_MCNT_W]);
         end else if (dp_grant[i]) begin
           dp_valid_q[i] <= 1'b0;
         end
@@ -222,24 +256,43 @@ module aw_pkt_rx (
     end
   end
 
-  assign dw_en   = |dp_valid_q;
-  assign dw_addr = dw_addr_sel;
-  assign dw_last = dw_last_sel;
-  assign dw_chan = dw_chan_sel;
-  assign dw_seq  = dw_seq_sel;
-  assign dw_mcnt = dw_mcnt_sel;
+  // descriptor writes leave from a register, a cycle after the grant
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dw_en    <= 1'b0;
+      dw_addr  <= {CELL_W{1'b0}};
+      dw_last  <= {CELL_W{1'b0}};
+      dw_chan  <= {AW_CHAN_W{1'b0}};
+      dw_seq   <= {AW_SEQ_W{1'b0}};
+      dw_mcnt  <= {AW_MCNT_W{1'b0}};
+      dw_cells <= {CNT_W{1'b0}};
+    end else begin
+      dw_en <= |dp_valid_q;
+      if (|dp_valid_q) begin
+        dw_addr  <= dw_addr_sel;
+        dw_last  <= dw_last_sel;
+        dw_chan  <= dw_chan_sel;
+        dw_seq   <= dw_seq_sel;
+        dw_mcnt  <= dw_mcnt_sel;
+        dw_cells <= dw_cells_sel;
+      end
+    end
+  end
 
   // a descriptor still pending (or being written this cycle) is not yet
   // readable from the RAM, so an op on it takes the pending copy.
   always @(*) begin
-    fw_hit  = 1'b0;
-    fw_mcnt = dp_mcnt_q[0+:AW_MCNT_W];
-    fw_last = dp_last_q[0+:CELL_W];
+    fw_hit   = 1'b0;
+    fw_cells = dw_cells;
+    fw_last  = dw_last;
+    if (dw_en && (dw_addr == fw_pkt)) begin
+      fw_hit = 1'b1;
+    end
     for (i = 0; i < NL; i = i + 1) begin
       if (dp_valid_q[i] && (dp_first_q[i*CELL_W+:CELL_W] == fw_pkt)) begin
-        fw_hit  = 1'b1;
-        fw_mcnt = dp_mcnt_q[i*AW_MCNT_W+:AW_MCNT_W];
-        fw_last = dp_last_q[i*CELL_W+:CELL_W];
+        fw_hit   = 1'b1;
+        fw_cells = dp_cells_q[i*CNT_W+:CNT_W];
+        fw_last  = dp_last_q[i*CELL_W+:CELL_W];
       end
     end
   end
@@ -325,7 +378,7 @@ module aw_pkt_rx (
     end
   end
 
-  assign rd_spl_valid = dr_valid_q & ~cp_valid_q;
+  assign rd_spl_valid = dr_valid_q & ~cp_valid_q & ~cw_grant_q;
   assign rd_spl_first = dr_first_q;
   assign rd_spl_last  = dr_last_q;
   assign rd_spl_cells = dr_cells_q;

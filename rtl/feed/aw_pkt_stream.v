@@ -187,7 +187,8 @@ module aw_pkt_stream (
       .wr_data(lk_wr_data)
   );
 
-  // cell reads in cycles the receivers leave free
+  // cell reads in cycles the receivers leave free. The cell RAM port is
+  // registered, so read data returns two cycles after the request.
   wire rq_valid;
   wire [REQ_W-1:0] rq_data;
   wire [2:0] rq_count;
@@ -198,6 +199,8 @@ module aw_pkt_stream (
   wire [OUT_W-1:0] out_data;
   reg rd_valid_q;
   reg [REQ_W-CELL_W-1:0] rd_meta_q;
+  reg rd_valid2_q;
+  reg [REQ_W-CELL_W-1:0] rd_meta2_q;
   wire rd_go;
 
   aw_fifo #(
@@ -215,18 +218,25 @@ module aw_pkt_stream (
       .count    (rq_count)
   );
 
-  assign rd_go = rq_valid && !cw_busy && (({1'b0, out_count} + {3'b000, rd_valid_q}) < OUT_CREDIT);
+  assign rd_go = rq_valid && !cw_busy &&
+      (({1'b0, out_count} + {3'b000, rd_valid_q} + {3'b000, rd_valid2_q}) < OUT_CREDIT);
   assign cr_en = rd_go;
   assign cr_cell = rq_data[REQ_W-1-:CELL_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_q <= 1'b0;
-      rd_meta_q  <= {(REQ_W - CELL_W) {1'b0}};
+      rd_valid_q  <= 1'b0;
+      rd_meta_q   <= {(REQ_W - CELL_W) {1'b0}};
+      rd_valid2_q <= 1'b0;
+      rd_meta2_q  <= {(REQ_W - CELL_W) {1'b0}};
     end else begin
-      rd_valid_q <= rd_go;
+      rd_valid_q  <= rd_go;
+      rd_valid2_q <= rd_valid_q;
       if (rd_go) begin
         rd_meta_q <= rq_data[0+:REQ_W-CELL_W];
+      end
+      if (rd_valid_q) begin
+        rd_meta2_q <= rd_meta_q;
       end
     end
   end
@@ -237,9 +247,9 @@ module aw_pkt_stream (
   ) u_out_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rd_valid_q),
+      .in_valid (rd_valid2_q),
       .in_ready (out_in_ready),
-      .in_data  ({cr_data, rd_meta_q}),
+      .in_data  ({cr_data, rd_meta2_q}),
       .out_valid(out_valid),
       .out_ready(dec_cell_ready),
       .out_data (out_data),
