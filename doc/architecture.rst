@@ -129,11 +129,11 @@ belongs to stage ``n``.
    * - 8
      - low half of the gap age, threshold floor, quantity compare
    * - 9
-     - high half of the gap age, threshold compare
+     - high half of the gap age, threshold compare; instrument kill map read request
    * - 10
-     - gate reason; instrument kill map read request
+     - gate reason; the kill controller samples the map address
    * - 11
-     - rate slot
+     - rate slot; the kill controller registers the map word
    * - 12
      - exposure slot; kill scopes (the decision point)
    * - 13

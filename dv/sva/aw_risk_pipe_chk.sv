@@ -40,7 +40,7 @@ module aw_risk_pipe_chk (
 
   a_kill_read_edge :
   assert property (@(posedge clk) disable iff (!rst_n || !history) rp_kc_rd_valid == $past(
-      rp_tbl_rd_valid, 7
+      rp_tbl_rd_valid, 6
   ));
 
   // one decision per order, twelve cycles after its record

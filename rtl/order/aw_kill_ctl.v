@@ -64,6 +64,7 @@ module aw_kill_ctl #(
   localparam integer MC_W = AW_SCOPE_W + AW_KILL_TARGET_W + AW_CAUSE_W + AW_TIME_W;
   localparam integer MC_SAFE = MC_DEPTH - 2;
   localparam integer MC_ROOM = MC_DEPTH - 4;
+  localparam integer MC_PIN_ROOM = MC_SAFE - 1;
 
   // rmw states
   localparam [1:0] RMW_IDLE = 2'd0;
@@ -157,13 +158,18 @@ module aw_kill_ctl #(
   reg [INST_W-1:0] rd_inst_q;
   reg kq_pend_q;
   reg [INST_W-1:0] kq_inst_q;
-  reg [MAP_WORD_W-1:0] rd_word;
-  reg rd_bit;
+  reg [MAP_WORD_W-1:0] rd_word_s1;
+  reg rd_rp_s2;
+  reg rd_kq_s2;
+  reg [INST_W-1:0] rd_inst_s2;
+  reg [MAP_WORD_W-1:0] rd_word_s2;
+  reg rd_bit_s2;
   reg rp_inst_kill_q;
   reg kq_valid_q;
   reg kq_hit_q;
 
-  // last write, seen by reads sampled at the write edge
+  // last write, seen by reads sampled at the write edge, forwarded at the
+  // edge after
   reg lw_valid_q;
   reg [MAP_ADDR_W-1:0] lw_addr_q;
   reg [MAP_WORD_W-1:0] lw_data_q;
@@ -190,6 +196,7 @@ module aw_kill_ctl #(
   wire [MC_W-1:0] mc_in_data;
   wire [MC_W-1:0] mc_out_data;
   wire [MC_CNT_W-1:0] mc_count;
+  reg mc_pin_room_q;
 
   // event pulses
   reg kill_evt_q;
@@ -244,7 +251,7 @@ module aw_kill_ctl #(
   // queue or the mass-cancel fifo is nearly full, because an APB command must
   // always find room in the cycle it arrives.
   assign pin_slot = ready_seen_q && !reset_kill && !apb_kill && !apb_rearm && !hold_valid_q &&
-      (q_count_q <= Q_SAFE[Q_CNT_W-1:0]) && (mc_count < MC_SAFE[MC_CNT_W-1:0]);
+      (q_count_q <= Q_SAFE[Q_CNT_W-1:0]) && mc_pin_room_q;
   assign pin_arm = pin_level & (~pin_done_q | pin_map_change) & ~pin_pend_q;
   assign pin_req = pin_pend_q;
   assign pin_take[0] = pin_req[0] && pin_slot;
@@ -490,18 +497,44 @@ module aw_kill_ctl #(
     end
   end
 
-  // map reads resolve the bit right off the ram, because the risk pipe wants
-  // its answer one edge after its sample edge. Queue ops not yet written
-  // override it, the youngest first.
+  // a map read sampled at edge E registers the ram word at E + 1, with the
+  // writes of edges E and E + 1 forwarded (the ram returns the old word for a
+  // write at its own read edge), and loads its bit at E + 2. The risk pipe
+  // samples at edge 10 and takes its answer at edge 12.
   always @(*) begin
-    rd_word = map_rd_data;
+    rd_word_s1 = map_rd_data;
     if (lw_valid_q && (lw_addr_q == rd_inst_q[INST_W-1:MAP_BIT_W])) begin
-      rd_word = lw_data_q;
+      rd_word_s1 = lw_data_q;
     end
-    rd_bit = rd_word[rd_inst_q[MAP_BIT_W-1:0]];
+    if (map_wr_en && (map_wr_addr == rd_inst_q[INST_W-1:MAP_BIT_W])) begin
+      rd_word_s1 = map_wr_data;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_rp_s2 <= 1'b0;
+      rd_kq_s2 <= 1'b0;
+    end else begin
+      rd_rp_s2 <= rd_rp_q;
+      rd_kq_s2 <= rd_kq_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_rp_q || rd_kq_q) begin
+      rd_inst_s2 <= rd_inst_q;
+      rd_word_s2 <= rd_word_s1;
+    end
+  end
+
+  // every op written at E + 1 or earlier is in the word. Queue ops not yet
+  // written override it, the youngest first.
+  always @(*) begin
+    rd_bit_s2 = rd_word_s2[rd_inst_s2[MAP_BIT_W-1:0]];
     for (i = 0; i < Q_DEPTH; i = i + 1) begin
-      if (q_valid_q[i] && (q_inst_q[i] == rd_inst_q)) begin
-        rd_bit = (q_kind_q[i] == OP_KILL);
+      if (q_valid_q[i] && (q_inst_q[i] == rd_inst_s2)) begin
+        rd_bit_s2 = (q_kind_q[i] == OP_KILL);
       end
     end
   end
@@ -512,12 +545,12 @@ module aw_kill_ctl #(
       kq_valid_q <= 1'b0;
       kq_hit_q <= 1'b0;
     end else begin
-      if (rd_rp_q) begin
-        rp_inst_kill_q <= rd_bit;
+      if (rd_rp_s2) begin
+        rp_inst_kill_q <= rd_bit_s2;
       end
-      kq_valid_q <= rd_kq_q;
-      if (rd_kq_q) begin
-        kq_hit_q <= rd_bit;
+      kq_valid_q <= rd_kq_s2;
+      if (rd_kq_s2) begin
+        kq_hit_q <= rd_bit_s2;
       end
     end
   end
@@ -655,6 +688,16 @@ module aw_kill_ctl #(
       kill_evt_q      <= mc_in_valid && mc_in_ready;
       rearm_ok_q      <= scalar_ok || (rr_emit && rr_ok_q);
       rearm_refused_q <= scalar_refused || (rr_emit && !rr_ok_q);
+    end
+  end
+
+  // the fifo grows by at most one entry a cycle, so a room flag taken one
+  // count early keeps the fifo's count compare off the pin intake path
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mc_pin_room_q <= 1'b0;
+    end else begin
+      mc_pin_room_q <= (mc_count < MC_PIN_ROOM[MC_CNT_W-1:0]);
     end
   end
 

@@ -229,17 +229,18 @@ module aw_risk_pipe #(
       .gate_cfg_s10     (gate_cfg_s10)
   );
 
-  // stage 10: instrument kill read, sampled at edge 11
+  // stage 9: instrument kill read, sampled at edge 10. The kill controller
+  // registers the map word at edge 11 and loads the kill bit at edge 12.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rp_kc_rd_valid <= 1'b0;
     end else begin
-      rp_kc_rd_valid <= live[KILL-3];
+      rp_kc_rd_valid <= live[KILL-4];
     end
   end
 
   always @(posedge clk) begin
-    rp_kc_rd_inst <= pay_q[KILL-3][P_INST+:INST_W];
+    rp_kc_rd_inst <= pay_q[KILL-4][P_INST+:INST_W];
   end
 
   // stage 11: rate slot; stage 12: exposure slot and kill scopes at edge D

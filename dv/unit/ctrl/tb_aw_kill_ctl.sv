@@ -94,6 +94,7 @@ module tb_aw_kill_ctl;
   bit [1:0] sync_hist1 = '0;
   bit [1:0] sync_hist2 = '0;
   pin_window_t windows[$];
+  bit [INST_W-1:0] rp_pend[longint unsigned];
   bit rp_expect[longint unsigned];
   bit rp_skip[longint unsigned];
   bit kq_expect;
@@ -295,6 +296,7 @@ module tb_aw_kill_ctl;
     if (!rst_n) begin
       model.reset();
       windows.delete();
+      rp_pend.delete();
       rp_expect.delete();
       rp_skip.delete();
       sync_hist1 = '0;
@@ -331,7 +333,7 @@ module tb_aw_kill_ctl;
       end
     end
 
-    // instrument map reads, two edges after their sample edge
+    // instrument map reads, loaded two edges after their sample edge
     if (rp_expect.exists(edge_count)) begin
       if (!rp_skip[edge_count]) begin
         checked_reads++;
@@ -461,10 +463,15 @@ module tb_aw_kill_ctl;
     sync_hist2 = sync_hist1;
     sync_hist1 = kill_pin;
 
-    // reads see every map change up to and including their sample edge
+    // reads see every map change up to and including the edge after their
+    // sample edge, and load their bit at the edge after that
+    if (rp_pend.exists(edge_count)) begin
+      rp_expect[edge_count+2] = model.inst_map[rp_pend[edge_count]];
+      rp_skip[edge_count+2]   = window_open(SCOPE_INST, 16'(rp_pend[edge_count]));
+      rp_pend.delete(edge_count);
+    end
     if (rp_kc_rd_valid) begin
-      rp_expect[edge_count+2] = model.inst_map[rp_kc_rd_inst];
-      rp_skip[edge_count+2]   = window_open(SCOPE_INST, 16'(rp_kc_rd_inst));
+      rp_pend[edge_count+1] = rp_kc_rd_inst;
     end
     if (ctl_kq_req) begin
       kq_target = 16'(ctl_kq_inst);
@@ -548,7 +555,9 @@ module tb_aw_kill_ctl;
     quiet(20);
   endtask
 
-  // directed: map reads at fixed distances from a kill and a rearm
+  // directed: map reads at fixed distances from a kill and a rearm. A read
+  // sampled at edge S sees the map of edge S + 1, so distances count from
+  // that edge.
   task automatic test_map_edges();
     longint unsigned base;
     bit [15:0] inst;
@@ -556,20 +565,20 @@ module tb_aw_kill_ctl;
       inst = 16'(2000 + 16 * (distance + 2));
       base = edge_count + 20;
       apb_sched[base] = '{CMD_KILL, SCOPE_INST, inst};
-      rp_sched[base+distance] = inst[INST_W-1:0];
+      rp_sched[base+distance-1] = inst[INST_W-1:0];
       wait_edges(30);
       base = edge_count + 20;
       apb_sched[base] = '{CMD_REARM, SCOPE_INST, inst};
       apb_sched[base+5] = '{CMD_REARM, SCOPE_INST, inst};
-      rp_sched[base+5+distance] = inst[INST_W-1:0];
+      rp_sched[base+5+distance-1] = inst[INST_W-1:0];
       wait_edges(40);
     end
     // same word, neighbouring bits, kills four cycles apart under reads
     base = edge_count + 20;
     for (int step = 0; step < 6; step++) begin
       apb_sched[base+4*step]  = '{CMD_KILL, SCOPE_INST, 16'(3000 + step)};
-      rp_sched[base+4*step+1] = 14'(3000 + step);
-      rp_sched[base+4*step+3] = 14'(3000 + step - 1);
+      rp_sched[base+4*step]   = 14'(3000 + step);
+      rp_sched[base+4*step+2] = 14'(3000 + step - 1);
     end
     wait_edges(60);
     quiet(10);

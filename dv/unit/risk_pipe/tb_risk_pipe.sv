@@ -210,6 +210,8 @@ module tb_risk_pipe;
   bit rd_stage1_v;
   bit kq_bit;
   bit kq_v;
+  bit kq_v0;
+  bit [INST_W-1:0] kq_inst0;
 
   // ingress throttle: tready may only be low for the reasons the order spec lists
   bit sys_ready_prev;
@@ -661,16 +663,18 @@ module tb_risk_pipe;
           fail($sformatf("order %0d table read missing at edge 4", o.id));
         end
       end
-      if (rel == 11 && !o.malformed) begin
-        o.ikill = w.inst_kill[o.inst()];
+      if (rel == 10 && !o.malformed) begin
         kq_seen = 1;
         if (!rp_kc_rd_valid || rp_kc_rd_inst != o.inst()) begin
-          fail($sformatf("order %0d kill map read missing at edge 11", o.id));
+          fail($sformatf("order %0d kill map read missing at edge 10", o.id));
         end
+      end
+      if (rel == 11 && !o.malformed) begin
+        o.ikill = w.inst_kill[o.inst()];
       end
     end
     if (rp_tbl_rd_valid && !rd_seen) fail("table read without an order at edge 4");
-    if (rp_kc_rd_valid && !kq_seen) fail("kill map read without an order at edge 11");
+    if (rp_kc_rd_valid && !kq_seen) fail("kill map read without an order at edge 10");
 
     // read stubs
     tbl_rp_rd_data <= rd_stage1_v ? rd_stage1 : {$urandom, $urandom, $urandom, $urandom, $urandom};
@@ -678,9 +682,12 @@ module tb_risk_pipe;
     rd_stage1_v = rd_stage0_v;
     rd_stage0_v = rp_tbl_rd_valid;
     rd_stage0   = w.tbl[rp_tbl_rd_inst];
+    // the kill map stub: sampled at edge 10, map of edge 11, loaded at edge 12
     kc_rp_inst_kill <= kq_v ? kq_bit : 1'($urandom);
-    kq_v   = rp_kc_rd_valid;
-    kq_bit = w.inst_kill[rp_kc_rd_inst];
+    kq_v     = kq_v0;
+    kq_bit   = w.inst_kill[kq_inst0];
+    kq_v0    = rp_kc_rd_valid;
+    kq_inst0 = rp_kc_rd_inst;
 
     // decisions
     while (pending.size() != 0 && edge_n - pending[0].last_edge >= 12) begin
@@ -787,12 +794,13 @@ module tb_risk_pipe;
     rd_stage0_v = 0;
     rd_stage1_v = 0;
     kq_v = 0;
+    kq_v0 = 0;
     w.kill_global = 0;
     w.kill_client = 0;
     w.kill_chan = 0;
     foreach (w.inst_kill[i]) w.inst_kill[i] = 0;
     kc_mc_valid <= 0;
-    prev_last_edge   = -100;
+    prev_last_edge = -100;
     short_hold_until = -100;
     sys_ready_prev = 0;
     room_prev = 0;
