@@ -295,7 +295,8 @@ and counted under the first failing check in this order:
      - NO_CELL
      - the packet buffer had no free cell for the packet
 
-Entry ``c`` of a line's channel map (registers ``MAP_GROUP`` and ``MAP_PORT``) maps an IPv4 destination address
+Entry ``c`` of a line's channel map (registers ``MAP_GROUP``, with the address's first octet in bits 31:24,
+and ``MAP_PORT``) maps an IPv4 destination address
 and UDP destination port to channel ``c``. When several enabled entries match, the lowest-numbered one gives
 the channel. The map is sampled once per frame, at its eighth beat. The ingress time of a packet is ``ptp_time`` at the edge that takes
 its last beat. All three receivers have the same fixed latency, so packets reach the arbiter in ingress-time
@@ -311,7 +312,7 @@ sequence and each exactly once. A packet that fails any check is never applied, 
 Descriptors are judged in ingress-time order. Two packets with the same ingress time are judged in the order
 feed A, feed B, recovery.
 
-After reset every channel is unsynchronized. The first packet of the channel from feed A or feed B sets the
+After reset every channel is unsynchronized and at epoch 0, and every line is down until it delivers a packet. The first packet of the channel from feed A or feed B sets the
 channel's session and is applied, and ``E`` becomes its sequence plus one. A later packet from feed A or feed B
 with sequence ``S`` and the channel's session is classified against ``E``:
 
@@ -351,7 +352,8 @@ other recovery packet is dropped and counted.
 Holes and gaps
 ~~~~~~~~~~~~~~
 
-A hole is revealed when a packet arrives beyond the highest sequence seen plus one. Its reveal time is the
+A hole is revealed when a packet arrives beyond the highest sequence seen plus one. A packet dropped as a
+forward jump or a session change does not raise the highest sequence seen. Its reveal time is the
 revealing packet's ingress time. The block keeps at least 32 hole records per channel, and a channel that needs
 another resyncs. A record is split when the other line fills a sequence inside it, so a record always covers
 missing sequences only.
@@ -443,8 +445,9 @@ feed writes its quote and status.
    * - 159:128
      - collar band high
 
-A message whose instrument id is at or above ``N_INST``, whose entry is not configured, or whose entry's channel
-differs from the packet's channel is unknown. It is dropped and counted. A quote or snapshot sets the bid and ask
+A quote, status or snapshot whose instrument id is at or above ``N_INST``, whose entry is not configured, or
+whose entry's channel differs from the packet's channel is unknown. It is dropped and counted. A heartbeat
+names no instrument and is never unknown. A quote or snapshot sets the bid and ask
 prices, the quote-valid flag and the band, sets the entry's epoch to the packet's, and sets the stale flag when
 the packet's epoch differs from its channel's current epoch (clearing it otherwise). The band is computed from
 the midpoint ``mid = (bid + ask) >> 1`` and the class's band fraction ``f`` (``CLASS_BAND``, in units of
@@ -459,7 +462,8 @@ The applied message stream is observed at the table's commit interface, signals 
 ``u_inst_tbl``. It carries one record per table operation in application order: a record per message of every
 applied packet, or one record of op NONE for a packet without messages. Its fields are ``chan``, ``seq``,
 ``epoch``, ``inst`` (the raw 16-bit id), ``op`` (0 NONE, 1 QUOTE, 2 STATUS, 3 SNAPSHOT, 4 HEARTBEAT),
-``unknown`` and ``last`` (set on the last record of each packet). The record of an operation that writes the
+``unknown`` and ``last`` (set on the last record of each packet). A NONE record carries zero in ``inst`` and
+``unknown``. The record of an operation that writes the
 table at edge ``W`` is presented in the cycle after edge ``W``.
 
 Orders
@@ -922,7 +926,7 @@ Each counter is 32 bits and wraps. Every increment counts, however many meet in 
    * - Index
      - Counts
    * - 0 to 2
-     - frames received on feed A, feed B and the recovery line
+     - frames received on feed A, feed B and the recovery line, whatever their outcome
    * - 3 to 13
      - frames dropped by the receivers, summed over the lines, by cause: MAC, KEEP, LENGTH, PROTO, IP_CSUM,
        UDP_CSUM, NO_MAP, CHAN, HEADER, MSG, NO_CELL
@@ -949,7 +953,7 @@ Each counter is 32 bits and wraps. Every increment counts, however many meet in 
    * - 59
      - resyncs
    * - 60
-     - line-down events
+     - line-down events (a line that was up going down)
    * - 61
      - execution reports refused
    * - 62

@@ -1,0 +1,950 @@
+package aw_feed_pkg;
+
+  `include "aw_feed_model.sv"
+
+  // register addresses used by the feed tests
+  localparam bit [15:0] AW_FEED_STATUS = 16'h0008;
+  localparam bit [15:0] AW_FEED_INST_ADDR = 16'h0080;
+  localparam bit [15:0] AW_FEED_INST_CFG = 16'h0098;
+  localparam bit [15:0] AW_FEED_INST_CMD = 16'h009C;
+  localparam bit [15:0] AW_FEED_MAP_GROUP = 16'h1000;
+  localparam bit [15:0] AW_FEED_MAP_PORT = 16'h1004;
+  localparam bit [15:0] AW_FEED_COUNTER = 16'h0100;
+
+  // counter indices
+  localparam int AW_CNT_RX_FRAMES = 0;
+  localparam int AW_CNT_RX_DROP = 2;
+  localparam int AW_CNT_TABLE_MSGS = 14;
+  localparam int AW_CNT_UNKNOWN = 15;
+  localparam int AW_CNT_HEARTBEATS = 16;
+  localparam int AW_CNT_APPLIED = 17;
+  localparam int AW_CNT_SEQ = 32;
+  localparam int AW_CNT_RESYNCS = 59;
+  localparam int AW_CNT_EXE_REFUSED = 61;
+  localparam int AW_CNT_RTX = 62;
+
+  // cause that the receiver must give each corpus kind
+  function automatic int aw_kind_cause(string kind);
+    case (kind)
+      "good", "forged", "forged_edge", "session": return AW_RX_PASS;
+      "mac": return AW_RX_MAC;
+      "keep_mid", "keep_last": return AW_RX_KEEP;
+      "trunc", "extra", "ip_len", "udp_len", "short_ip", "oversize": return AW_RX_LENGTH;
+      "ethertype", "ip_version", "ihl", "mf", "frag", "proto": return AW_RX_PROTO;
+      "ip_csum": return AW_RX_IP_CSUM;
+      "udp_csum", "udp_zero": return AW_RX_UDP_CSUM;
+      "no_map_group", "no_map_port", "cross_line": return AW_RX_NO_MAP;
+      "chan": return AW_RX_CHAN;
+      "version", "count", "count_max": return AW_RX_HEADER;
+      "msg_type", "msg_len", "msg_status": return AW_RX_MSG;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit aw_kind_is_claim(string kind);
+    return kind == "forged" || kind == "forged_edge" || kind == "session";
+  endfunction
+
+  // one frame on a feed line
+  class aw_feed_frame;
+    static bit junk_lanes = 1;
+    bit [7:0] data[];
+    bit [7:0] keep[];
+    bit user[];
+    int line;
+    string kind;
+    int chan;
+    longint unsigned seq;
+    longint due;
+
+    static function bit [3:0] nibble(byte c);
+      if (c >= "a") return 4'(c - "a" + 10);
+      if (c >= "A") return 4'(c - "A" + 10);
+      return 4'(c - "0");
+    endfunction
+
+    function void set_hex(string hex);
+      int n = hex.len() / 2;
+      int beats = (n + 7) / 8;
+      data = new[n];
+      for (int i = 0; i < n; i++) data[i] = {nibble(hex[2*i]), nibble(hex[2*i+1])};
+      keep = new[beats];
+      user = new[beats];
+      foreach (keep[b]) begin
+        keep[b] = 8'hFF;
+        user[b] = 0;
+      end
+      if (n % 8 != 0) keep[beats-1] = 8'((1 << (n % 8)) - 1);
+    endfunction
+
+    function aw_feed_frame copy();
+      aw_feed_frame f = new();
+      f.data = data;
+      f.keep = keep;
+      f.user = user;
+      f.line = line;
+      f.kind = kind;
+      f.chan = chan;
+      f.seq = seq;
+      f.due = due;
+      return f;
+    endfunction
+
+    function int beats();
+      return keep.size();
+    endfunction
+
+    // lanes past the frame carry junk, which the receiver must ignore
+    function bit [63:0] beat(int b);
+      bit [63:0] v = junk_lanes ? {$urandom, $urandom} : 64'd0;
+      for (int i = 0; i < 8; i++) if (8 * b + i < data.size()) v[8*i+:8] = data[8*b+i];
+      return v;
+    endfunction
+
+    // sideband corruptions of the corpus kinds mac, keep_mid and keep_last
+    function void apply_sideband();
+      bit [7:0] bad_last[7] = '{8'h00, 8'h02, 8'h05, 8'h0E, 8'h80, 8'hFE, 8'h55};
+      case (kind)
+        "mac": user[$urandom_range(0, beats() - 1)] = 1;
+        "keep_mid": keep[$urandom_range(0, beats() - 2)] = 8'($urandom_range(0, 254));
+        "keep_last": keep[beats()-1] = bad_last[$urandom_range(0, 6)];
+        default: ;
+      endcase
+    endfunction
+  endclass
+
+  // one packet of the corpus with its copies
+  class aw_feed_packet;
+    int chan;
+    longint unsigned seq;
+    bit [31:0] session;
+    aw_feed_frame good[3];
+    aw_feed_frame variant[$];
+
+    function int slot();
+      int n = 0;
+      for (int l = 0; l < 2; l++) if (good[l] != null && good[l].beats() > n) n = good[l].beats();
+      return n;
+    endfunction
+  endclass
+
+  // corpus file of gen_corpus.py, one queue of packets per phase
+  class aw_feed_corpus;
+    aw_feed_packet phase[$][$];
+
+    function bit load(string path);
+      int fd;
+      string text;
+      aw_feed_packet pkt;
+      aw_feed_packet cur[$];
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        $error("feed corpus: cannot open %s (built by dv/scripts/gen_corpus.py)", path);
+        return 0;
+      end
+      while ($fgets(text, fd) > 0) begin
+        string tag;
+        int chan;
+        int line;
+        longint unsigned seq;
+        bit [31:0] session;
+        string kind;
+        string hex;
+        aw_feed_frame f;
+        if (text.len() < 1 || text[0] == "#" || text[0] == "\n") continue;
+        case (text[0])
+          "r": begin
+            phase.push_back(cur);
+            cur.delete();
+            pkt = null;
+          end
+          "p": begin
+            if ($sscanf(text, "%s %d %h %h", tag, chan, seq, session) != 4) begin
+              $error("feed corpus: bad line in %s: %s", path, text);
+              return 0;
+            end
+            pkt = new();
+            pkt.chan = chan;
+            pkt.seq = seq;
+            pkt.session = session;
+            cur.push_back(pkt);
+          end
+          "g", "v": begin
+            if (pkt == null || $sscanf(text, "%s %d %s %s", tag, line, kind, hex) != 4) begin
+              $error("feed corpus: bad line in %s: %s", path, text.substr(0, 40));
+              return 0;
+            end
+            f = new();
+            f.set_hex(hex);
+            f.line = line;
+            f.kind = kind;
+            f.chan = pkt.chan;
+            f.seq = pkt.seq;
+            if (aw_kind_cause(kind) < 0) begin
+              $error("feed corpus: unknown kind %s", kind);
+              return 0;
+            end
+            if (tag == "g") pkt.good[line] = f;
+            else pkt.variant.push_back(f);
+          end
+          default: begin
+            $error("feed corpus: bad line in %s: %s", path, text.substr(0, 40));
+            return 0;
+          end
+        endcase
+      end
+      $fclose(fd);
+      phase.push_back(cur);
+      return 1;
+    endfunction
+  endclass
+
+  typedef class aw_feed_env;
+
+  // one line: sends each frame at its due cycle or as soon as the line is free
+  class aw_feed_line_drv;
+    virtual aw_axis_if #(1) vif;
+    aw_feed_env env;
+    int line;
+    aw_feed_frame q[$];
+    bit busy;
+    int unsigned frames;
+    int unsigned beats;
+    int unsigned aborted;
+
+    function new(int line, virtual aw_axis_if #(1) vif, aw_feed_env env);
+      this.line = line;
+      this.vif = vif;
+      this.env = env;
+    endfunction
+
+    function void idle();
+      vif.tvalid = 0;
+      vif.tlast = 0;
+      vif.tuser = 0;
+      vif.tkeep = 0;
+    endfunction
+
+    task run();
+      idle();
+      forever begin
+        aw_feed_frame f;
+        bit cut;
+        @(negedge vif.clk);
+        if (env.in_reset) q.delete();
+        if (q.size() == 0 || q[0].due > env.cycle) begin
+          busy = q.size() != 0;
+          idle();
+          continue;
+        end
+        busy = 1;
+        f = q.pop_front();
+        cut = 0;
+        for (int b = 0; b < f.beats(); b++) begin
+          if (b != 0) @(negedge vif.clk);
+          if (env.in_reset) begin
+            cut = 1;
+            break;
+          end
+          vif.tvalid = 1;
+          vif.tdata = f.beat(b);
+          vif.tkeep = f.keep[b];
+          vif.tlast = b == f.beats() - 1;
+          vif.tuser = f.user[b];
+          do @(posedge vif.clk); while (!vif.tready && !env.in_reset);
+          if (env.in_reset) begin
+            cut = 1;
+            break;
+          end
+          beats++;
+        end
+        if (cut) begin
+          aborted++;
+          idle();
+          continue;
+        end
+        frames++;
+        env.arrive(line, f);
+      end
+    endtask
+  endclass
+
+  // apb4 requester for the feed tests
+  class aw_feed_apb;
+    virtual aw_apb_if vif;
+
+    function new(virtual aw_apb_if vif);
+      this.vif = vif;
+    endfunction
+
+    task access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata);
+      @(negedge vif.clk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      vif.pstrb = 4'hF;
+      vif.pprot = 0;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      do @(posedge vif.clk); while (!vif.pready);
+      rdata = vif.prdata;
+      if (vif.pslverr) $error("feed apb: pslverr on %s 0x%04x", write ? "write" : "read", addr);
+      @(negedge vif.clk);
+      vif.psel = 0;
+      vif.penable = 0;
+    endtask
+
+    task write(bit [15:0] addr, bit [31:0] data);
+      bit [31:0] unused;
+      access(1, addr, data, unused);
+    endtask
+
+    task read(bit [15:0] addr, output bit [31:0] data);
+      access(0, addr, 0, data);
+    endtask
+  endclass
+
+  class aw_feed_arrival;
+    int line;
+    longint cycle;
+    aw_feed_frame f;
+  endclass
+
+  class aw_feed_env;
+    virtual aw_axis_if #(1) vif[3];
+    virtual aw_commit_if cm;
+    // set by the testbench for the feed tests and for the m_rtx check
+    virtual aw_apb_if apb_vif;
+    virtual aw_ctl_if ctl;
+    virtual aw_axis_if #(1) rtx;
+
+    // knobs
+    string corpus_path = "build/corpus/msgs.txt";
+    int max_packets = 0;
+    real loss[2] = '{0.01, 0.01};
+    bit independent_loss = 0;
+    int skew_cycles = 0;
+    int lead = 0;
+    int load_percent = 100;
+    real corrupt_use = 0.5;
+    real dup_rate = 0.0;
+    int dup_slots = 64;
+    real reorder_rate = 0.0;
+    int reorder_span = 16;
+    real recovery_rate = 0.0;
+    int claim_after_cycles = 0;
+    int drain_cycles = 40000;
+    int n_inst = 16384;
+    int n_configured = 1024;
+
+    aw_feed_corpus corpus;
+    aw_feed_rx_model rx;
+    aw_feed_seq_model seq;
+    aw_feed_line_drv drv[3];
+    aw_feed_arrival arrivals[$];
+
+    longint cycle;
+    longint phase_start;
+    bit in_reset;
+    bit started;
+    bit trace;
+
+    // counts
+    int unsigned sent[3];
+    longint first_seen[3] = '{-1, -1, -1};
+    longint last_seen[3];
+    int unsigned lost[2];
+    int unsigned dups_sent[2];
+    int unsigned swaps[3];
+    int unsigned variants_sent[string];
+    int unsigned rx_drops[3][AW_RX_CAUSES];
+    int unsigned passed[3];
+    int unsigned seen_records;
+    int unsigned mismatches;
+    int unsigned heartbeat_unknown_mismatches;
+    int unsigned unexpected;
+    int unsigned rtx_beats;
+    int unsigned errors;
+
+    function new(virtual aw_axis_if #(1) vif_a, virtual aw_axis_if #(1) vif_b, virtual aw_axis_if #(1) vif_r,
+                 virtual aw_commit_if cm);
+      vif[0] = vif_a;
+      vif[1] = vif_b;
+      vif[2] = vif_r;
+      this.cm = cm;
+      rx = new();
+      rx.set_default_maps();
+      seq = new();
+      for (int l = 0; l < 3; l++) drv[l] = new(l, vif[l], this);
+      for (int l = 0; l < 3; l++) begin
+        vif[l].tvalid = 0;
+        vif[l].tlast = 0;
+        vif[l].tkeep = 0;
+        vif[l].tuser = 0;
+        vif[l].tdata = 0;
+      end
+    endfunction
+
+    // counts restart with the block's counters at a reset
+    function void clear_counts();
+      foreach (sent[l]) sent[l] = 0;
+      foreach (rx_drops[l, c]) rx_drops[l][c] = 0;
+      foreach (passed[l]) passed[l] = 0;
+      foreach (first_seen[l]) first_seen[l] = -1;
+      seq.reset();
+    endfunction
+
+    // counter values that the model predicts
+    function void expected_counters(ref longint unsigned value[int]);
+      value.delete();
+      for (int l = 0; l < 3; l++) value[AW_CNT_RX_FRAMES+l] = sent[l];
+      for (int c = 1; c < AW_RX_CAUSES; c++) value[AW_CNT_RX_DROP+c] = rx_drops[0][c] + rx_drops[1][c] + rx_drops[2][c];
+      value[AW_CNT_TABLE_MSGS] = seq.table_msgs;
+      value[AW_CNT_UNKNOWN] = seq.unknown_msgs;
+      value[AW_CNT_HEARTBEATS] = seq.heartbeats;
+      value[AW_CNT_APPLIED] = seq.applied;
+      for (int k = 18; k < 32; k++) value[k] = 0;
+      for (int l = 0; l < 3; l++) for (int o = 0; o < 8; o++) value[AW_CNT_SEQ+8*l+o] = seq.outcome[l][o];
+      value[AW_CNT_RESYNCS] = 0;
+      value[AW_CNT_EXE_REFUSED] = 0;
+      value[AW_CNT_RTX] = 0;
+    endfunction
+
+    function void fail(string what);
+      errors++;
+      $error("feed: %s", what);
+    endfunction
+
+    // the last beat of a frame transferred at this edge
+    function void arrive(int line, aw_feed_frame f);
+      aw_feed_arrival a = new();
+      a.line = line;
+      a.cycle = cycle;
+      a.f = f;
+      arrivals.push_back(a);
+      sent[line]++;
+      if (first_seen[line] < 0) first_seen[line] = cycle;
+      last_seen[line] = cycle;
+    endfunction
+
+    // judges arrivals in ingress order, A before B before recovery within one edge
+    function void judge_arrivals();
+      arrivals.sort() with (item.cycle * 4 + item.line);
+      foreach (arrivals[i]) begin
+        aw_feed_arrival a = arrivals[i];
+        aw_feed_pkt p;
+        int cause = rx.judge(a.line, a.f.data, a.f.keep, a.f.user, p);
+        if (trace)
+          $display("feed trace: cycle %0d line %0d frame %s chan %0d seq 0x%0h beats %0d: %s", a.cycle, a.line,
+                   a.f.kind, a.f.chan, a.f.seq, a.f.beats(), aw_rx_cause_name(cause));
+        if (cause != aw_kind_cause(a.f.kind))
+          fail($sformatf("corpus frame of kind %s judged %s by the model (line %0d channel %0d)", a.f.kind,
+                         aw_rx_cause_name(cause), a.line, a.f.chan));
+        if (cause != AW_RX_PASS) begin
+          rx_drops[a.line][cause]++;
+          continue;
+        end
+        passed[a.line]++;
+        p.ingress = a.cycle;
+        seq.packet(p);
+      end
+      arrivals.delete();
+    endfunction
+
+    function void compare(aw_feed_rec r);
+      aw_feed_rec e;
+      bit same;
+      seen_records++;
+      if (trace) $display("feed trace: cycle %0d commit %s", cycle, r.text());
+      if (seq.expected[r.chan].size() == 0) begin
+        unexpected++;
+        if (unexpected <= 10) fail($sformatf("applied record not in the model's stream: %s", r.text()));
+        else errors++;
+        return;
+      end
+      e = seq.expected[r.chan].pop_front();
+      same = e.seq == r.seq && e.epoch == r.epoch && e.op == r.op && e.last == r.last;
+      if (e.op != 0) same = same && e.inst == r.inst && e.unknown == r.unknown;
+      if (!same) begin
+        // a heartbeat whose only difference is its unknown flag is counted apart, so that
+        // other mismatches stay visible past the first few
+        bit heartbeat_only = e.op == 4 && r.op == 4 && e.seq == r.seq && e.epoch == r.epoch && e.inst == r.inst &&
+            e.last == r.last && e.unknown != r.unknown;
+        if (heartbeat_only) begin
+          heartbeat_unknown_mismatches++;
+          if (heartbeat_unknown_mismatches <= 3) fail($sformatf("applied %s, model %s", r.text(), e.text()));
+          else errors++;
+        end else begin
+          mismatches++;
+          if (mismatches <= 10) fail($sformatf("applied %s, model %s", r.text(), e.text()));
+          else errors++;
+        end
+      end
+    endfunction
+
+    task watch();
+      forever begin
+        @(negedge vif[0].clk);
+        judge_arrivals();
+        if (cm.valid === 1'b1) begin
+          aw_feed_rec r = new();
+          r.chan = cm.chan;
+          r.seq = cm.seq;
+          r.epoch = cm.epoch;
+          r.inst = cm.inst;
+          r.op = cm.op;
+          r.unknown = cm.unknown;
+          r.last = cm.last;
+          if (in_reset) begin
+            fail($sformatf("commit during reset or initialization: %s", r.text()));
+          end else compare(r);
+        end
+        if (rtx != null && rtx.tvalid === 1'b1 && rtx.tready === 1'b1) begin
+          rtx_beats++;
+          if (rtx_beats == 1) fail($sformatf("retransmission request on m_rtx, first beat 0x%016h", rtx.tdata));
+        end
+      end
+    endtask
+
+    // Counted at the falling edge, so every driver that sees a transfer at a rising edge reads
+    // the same cycle number.
+    // beat log of line A for short cases
+    task trace_beats();
+      forever begin
+        @(posedge vif[0].clk);
+        if (vif[0].tvalid === 1'b1)
+          $display("feed beat: cycle %0d line 0 tready %b tdata %016h tkeep %02h tlast %b tuser %b", cycle,
+                   vif[0].tready, vif[0].tdata, vif[0].tkeep, vif[0].tlast, vif[0].tuser);
+      end
+    endtask
+
+    task count_cycles();
+      forever begin
+        @(negedge vif[0].clk);
+        cycle++;
+      end
+    endtask
+
+    // for a testbench that resets the block itself: call at the assertion and after initialization
+    task enter_reset();
+      in_reset = 1;
+      repeat (2) @(negedge vif[0].clk);
+      clear_counts();
+    endtask
+
+    function void leave_reset();
+      in_reset = 0;
+    endfunction
+
+    task start();
+      if (started) return;
+      started = 1;
+      if (rtx != null) rtx.tready = 1;
+      seq.n_inst = n_inst;
+      seq.n_configured = n_configured;
+      if ($test$plusargs("feed_beats"))
+        fork
+          trace_beats();
+        join_none
+      fork
+        count_cycles();
+        watch();
+        drv[0].run();
+        drv[1].run();
+        drv[2].run();
+      join_none
+    endtask
+
+    function bit load();
+      corpus = new();
+      return corpus.load(corpus_path);
+    endfunction
+
+    function void place(int line, aw_feed_frame f, longint due);
+      aw_feed_frame c = f.copy();
+      c.due = due;
+      c.apply_sideband();
+      drv[line].q.push_back(c);
+    endfunction
+
+    // lays one phase of the corpus onto the lines, starting at cycle 'start'
+    function void schedule(int phase, longint start);
+      longint t = start;
+      int lag = 1 - lead;
+      int base[2];
+      int n = corpus.phase[phase].size();
+      base[lead] = 0;
+      base[lag] = skew_cycles;
+      if (max_packets > 0 && max_packets < n) n = max_packets;
+      seq.n_inst = n_inst;
+      seq.n_configured = n_configured;
+      for (int i = 0; i < n; i++) begin
+        aw_feed_packet p = corpus.phase[phase][i];
+        aw_feed_frame chosen = null;
+        bit gone[2];
+        int slot = p.slot();
+
+        foreach (p.variant[k]) begin
+          aw_feed_frame v = p.variant[k];
+          if (chosen != null || v.line > 1) continue;
+          if (aw_kind_is_claim(v.kind)) begin
+            if (t - start >= claim_after_cycles && (v.kind != "forged_edge" || v.line == lead)) chosen = v;
+          end else if ($urandom_range(0, 9999) < int'(corrupt_use * 10000)) chosen = v;
+        end
+
+        for (int l = 0; l < 2; l++) gone[l] = $urandom_range(0, 99999) < int'(loss[l] * 100000);
+        if (gone[0] && gone[1] && !independent_loss) gone[$urandom_range(0, 1)] = 0;
+        if (chosen != null) begin
+          gone[0] = 0;
+          gone[1] = 0;
+        end
+
+        for (int l = 0; l < 2; l++) begin
+          if (gone[l]) begin
+            lost[l]++;
+            continue;
+          end
+          if (chosen != null && chosen.line == l) begin
+            place(l, chosen, t + base[l]);
+            if (!variants_sent.exists(chosen.kind)) variants_sent[chosen.kind] = 0;
+            variants_sent[chosen.kind]++;
+          end else place(l, p.good[l], t + base[l]);
+        end
+
+        if (dup_rate > 0 && $urandom_range(0, 99999) < int'(dup_rate * 100000)) begin
+          int l = $urandom_range(0, 1);
+          if (!gone[l]) begin
+            place(l, p.good[l], t + base[l] + slot * $urandom_range(1, dup_slots));
+            dups_sent[l]++;
+          end
+        end
+
+        if (p.good[2] != null && $urandom_range(0, 99999) < int'(recovery_rate * 100000))
+          place(2, p.good[2], t + $urandom_range(0, 4 * skew_cycles + 4000));
+
+        t += slot;
+        if (load_percent < 100) t += $urandom_range(0, 2 * slot * (100 - load_percent) / load_percent);
+      end
+
+      for (int l = 0; l < 3; l++) begin
+        drv[l].q.sort() with (item.due);
+        if (reorder_rate > 0 && l < 2)
+          for (int i = 0; i + 1 < drv[l].q.size(); i++)
+            if ($urandom_range(0, 99999) < int'(reorder_rate * 100000)) begin
+              int j = i + $urandom_range(1, reorder_span);
+              aw_feed_frame f;
+              longint due;
+              if (j >= drv[l].q.size()) continue;
+              due = drv[l].q[i].due;
+              drv[l].q[i].due = drv[l].q[j].due;
+              drv[l].q[j].due = due;
+              f = drv[l].q[i];
+              drv[l].q[i] = drv[l].q[j];
+              drv[l].q[j] = f;
+              swaps[l]++;
+            end
+      end
+    endfunction
+
+    function bit lines_busy();
+      for (int l = 0; l < 3; l++) if (drv[l].q.size() != 0 || drv[l].busy) return 1;
+      return 0;
+    endfunction
+
+    function int pending_records();
+      int n = 0;
+      for (int c = 0; c < AW_FEED_CHANNELS; c++) n += seq.expected[c].size();
+      return n;
+    endfunction
+
+    // sends one phase and waits until the model's records are all seen
+    task run_phase(int phase);
+      start();
+      phase_start = cycle + 16;
+      schedule(phase, phase_start);
+      do @(negedge vif[0].clk); while (lines_busy());
+      drain();
+    endtask
+
+    task drain();
+      int waited = 0;
+      while (pending_records() != 0 && waited < drain_cycles) begin
+        @(negedge vif[0].clk);
+        waited++;
+      end
+      // late extra records show up here
+      repeat (200) @(negedge vif[0].clk);
+    endtask
+
+    task run();
+      if (corpus == null && !load()) begin
+        errors++;
+        return;
+      end
+      run_phase(0);
+    endtask
+
+    // the model's stream is fully seen, with nothing left held
+    function void final_check();
+      for (int c = 0; c < AW_FEED_CHANNELS; c++)
+        if (seq.expected[c].size() != 0)
+          fail($sformatf("channel %0d: %0d records of the model never applied, first %s", c,
+                         seq.expected[c].size(), seq.expected[c][0].text()));
+      if (seq.held_total() != 0)
+        fail($sformatf("model still holds %0d packets: a hole was never filled", seq.held_total()));
+      if (seq.outside != 0) fail($sformatf("%0d stimulus events outside the model", seq.outside));
+    endfunction
+
+    function void measure(string prefix);
+      int unsigned drops[3];
+      $display("MEASURE %s_packets_a %0d", prefix, sent[0]);
+      $display("MEASURE %s_packets_b %0d", prefix, sent[1]);
+      $display("MEASURE %s_packets_recovery %0d", prefix, sent[2]);
+      for (int l = 0; l < 2; l++)
+        $display("MEASURE %s_traffic_ns_%s %0d", prefix, l == 0 ? "a" : "b",
+                 longint'((last_seen[l] - first_seen[l]) * 2.56));
+      $display("MEASURE %s_losses_a %0d", prefix, lost[0]);
+      $display("MEASURE %s_losses_b %0d", prefix, lost[1]);
+      $display("MEASURE %s_skew_ns %0d", prefix, longint'(skew_cycles * 2.56));
+      $display("MEASURE %s_duplicates_sent %0d", prefix, dups_sent[0] + dups_sent[1]);
+      $display("MEASURE %s_reorders_sent %0d", prefix, swaps[0] + swaps[1]);
+      $display("MEASURE %s_frames_cut_by_reset %0d", prefix, drv[0].aborted + drv[1].aborted + drv[2].aborted);
+      $display("MEASURE %s_applied %0d", prefix, seq.applied);
+      $display("MEASURE %s_records %0d", prefix, seen_records);
+      $display("MEASURE %s_duplicates %0d", prefix, seq.duplicates);
+      $display("MEASURE %s_held %0d", prefix, seq.held_count);
+      $display("MEASURE %s_fill_latest_ns %0d", prefix, seq.late_fill_max);
+      for (int l = 0; l < 3; l++)
+        for (int c = 1; c < AW_RX_CAUSES; c++) drops[l] += rx_drops[l][c];
+      $display("MEASURE %s_rx_drops_a %0d", prefix, drops[0]);
+      $display("MEASURE %s_rx_drops_b %0d", prefix, drops[1]);
+      $display("MEASURE %s_rtx_beats %0d", prefix, rtx_beats);
+      $display("MEASURE %s_record_mismatches %0d", prefix, mismatches);
+      $display("MEASURE %s_heartbeat_unknown_mismatches %0d", prefix, heartbeat_unknown_mismatches);
+      $display("MEASURE %s_unexpected_records %0d", prefix, unexpected);
+    endfunction
+  endclass
+
+  // top-level feed tests; the testbench hands over the environment with apb_vif, ctl and rtx set
+  class aw_feed_tests;
+    static aw_feed_apb apb;
+
+    static task wait_cycles(aw_feed_env env, int n);
+      repeat (n) @(negedge env.vif[0].clk);
+    endtask
+
+    // releases the reset, waits for initialization and programs maps and instruments
+    static task bring_up(aw_feed_env env);
+      bit [31:0] status;
+      int polls = 0;
+      env.in_reset = 1;
+      wait_cycles(env, 20);
+      for (int l = 0; l < 3; l++)
+        if (env.vif[l].tready !== 1'b0) env.fail($sformatf("line %0d tready high during reset", l));
+      env.ctl.rst_n = 1;
+      do begin
+        wait_cycles(env, 64);
+        apb.read(AW_FEED_STATUS, status);
+        polls++;
+      end while (!status[0] && polls < 2000);
+      if (!status[0]) begin
+        env.fail("STATUS.INIT_DONE never set");
+        return;
+      end
+      wait_cycles(env, 2);
+      if (env.vif[0].tready !== 1'b1 || env.vif[1].tready !== 1'b1 || env.vif[2].tready !== 1'b1)
+        env.fail("feed tready low after initialization");
+      env.in_reset = 0;
+      for (int r = 0; r < 3; r++)
+        for (int c = 0; c < AW_FEED_CHANNELS; c++) begin
+          apb.write(AW_FEED_MAP_GROUP + 16'(256 * r + 8 * c), env.rx.group[r][c]);
+          apb.write(AW_FEED_MAP_PORT + 16'(256 * r + 8 * c), {env.rx.enable[r][c], 15'd0, env.rx.port[r][c]});
+        end
+      for (int i = 0; i < env.n_configured; i++) begin
+        apb.write(AW_FEED_INST_ADDR, i);
+        apb.write(AW_FEED_INST_CFG, {21'd0, 3'((i / 32) % 8), 3'd0, 5'(i % 32)});
+        apb.write(AW_FEED_INST_CMD, 2);
+      end
+    endtask
+
+    // asserts the reset in mid-traffic and brings the block up again
+    // The reset is asserted 1 ns after a rising edge, so the sample at the following falling edge
+    // already sees the block in reset.
+    static task reset_block(aw_feed_env env, int cycles);
+      @(posedge env.vif[0].clk);
+      #1;
+      env.ctl.rst_n = 0;
+      env.enter_reset();
+      wait_cycles(env, cycles);
+      bring_up(env);
+    endtask
+
+    static function string corpus_dir();
+      string dir;
+      if (!$value$plusargs("corpus=%s", dir)) dir = "build/corpus";
+      return dir;
+    endfunction
+
+    static task run(string name, aw_feed_env env);
+      int packets;
+      apb = new(env.apb_vif);
+      if (env.ctl == null || env.apb_vif == null) begin
+        env.fail("feed tests need ctl and apb_vif in the environment");
+        return;
+      end
+      if ($value$plusargs("feed_packets=%d", packets)) env.max_packets = packets;
+      env.trace = $test$plusargs("feed_trace");
+      env.start();
+      case (name)
+        "feed_arb_target": begin
+          env.corpus_path = {corpus_dir(), "/arb.txt"};
+          env.lead = $urandom_range(0, 1);
+          // 7,812 cycles is 19.999 us, the largest skew the gap timer allows
+          env.skew_cycles = $urandom_range(0, 1) ? 7812 : $urandom_range(5000, 7812);
+          env.loss = '{0.01, 0.01};
+          env.load_percent = 100;
+        end
+        "feed_msgs": begin
+          env.corpus_path = {corpus_dir(), "/msgs.txt"};
+          env.lead = $urandom_range(0, 1);
+          env.skew_cycles = $urandom_range(0, 3900);
+          env.dup_rate = 0.005;
+          env.reorder_rate = 0.005;
+          env.recovery_rate = 1.0;
+          env.load_percent = 90;
+        end
+        "feed_corrupt": begin
+          env.corpus_path = {corpus_dir(), "/corrupt.txt"};
+          env.lead = $urandom_range(0, 1);
+          env.skew_cycles = $urandom_range(0, 3900);
+          env.corrupt_use = 0.5;
+          env.dup_rate = 0.005;
+          env.recovery_rate = 1.0;
+          env.load_percent = 85;
+        end
+        "feed_forged": begin
+          env.corpus_path = {corpus_dir(), "/forged.txt"};
+          env.lead = $urandom_range(0, 1);
+          env.skew_cycles = $urandom_range(0, 3900);
+          env.load_percent = 90;
+        end
+        "feed_session": begin
+          env.corpus_path = {corpus_dir(), "/session.txt"};
+          env.lead = $urandom_range(0, 1);
+          env.skew_cycles = $urandom_range(0, 3900);
+          env.load_percent = 90;
+        end
+        "feed_dr01": begin
+          env.corpus_path = {corpus_dir(), "/dr01.txt"};
+          env.lead = $urandom_range(0, 1);
+          env.skew_cycles = $urandom_range(2000, 3900);
+          env.loss[env.lead] = 0.03;
+          env.loss[1-env.lead] = 0.01;
+          env.load_percent = 95;
+        end
+        default: begin
+          env.fail($sformatf("no feed test %s", name));
+          return;
+        end
+      endcase
+      if ($value$plusargs("feed_corrupt_use=%f", env.corrupt_use)) $display("feed: corrupt_use %f", env.corrupt_use);
+      void'($value$plusargs("feed_load=%d", env.load_percent));
+      if ($value$plusargs("feed_skew_cycles=%d", env.skew_cycles)) $display("feed: skew %0d cycles", env.skew_cycles);
+      if ($test$plusargs("feed_zero_lanes")) aw_feed_frame::junk_lanes = 0;
+      void'($value$plusargs("feed_configured=%d", env.n_configured));
+      if ($test$plusargs("feed_heartbeat_id_checked")) env.seq.heartbeat_id_checked = 1;
+      if ($test$plusargs("feed_only_a")) env.loss = '{0.0, 1.0};
+      if ($test$plusargs("feed_clean")) begin
+        env.loss = '{0.0, 0.0};
+        env.skew_cycles = 0;
+        env.dup_rate = 0;
+        env.reorder_rate = 0;
+        env.recovery_rate = 0;
+        env.corrupt_use = 0;
+        if ($test$plusargs("feed_only_a")) env.loss = '{0.0, 1.0};
+      end
+      // claims only once both lines have delivered
+      if (name == "feed_forged" || name == "feed_session") env.claim_after_cycles = env.skew_cycles + 2000;
+      if (!env.load()) begin
+        env.errors++;
+        return;
+      end
+      bring_up(env);
+
+      if (env.trace) begin
+        bit [31:0] v;
+        apb.read(AW_FEED_MAP_GROUP + 16'(8 * 2), v);
+        $display("feed trace: MAP_GROUP[0][2] 0x%08h", v);
+        apb.read(AW_FEED_MAP_PORT + 16'(8 * 2), v);
+        $display("feed trace: MAP_PORT[0][2] 0x%08h", v);
+        apb.read(AW_FEED_STATUS, v);
+        $display("feed trace: STATUS 0x%08h", v);
+      end
+      if (name == "feed_dr01") run_dr01(env);
+      else env.run_phase(0);
+
+      if (env.trace) begin
+        bit [31:0] v;
+        apb.read(AW_FEED_STATUS, v);
+        $display("feed trace: STATUS 0x%08h", v);
+      end
+      env.final_check();
+      check_counters(env, name);
+      env.measure(name);
+      if (name == "feed_corrupt") measure_corrupt(env);
+      if (name == "feed_forged") begin
+        $display("MEASURE %s_jumps %0d", name, env.seq.jumps);
+        if (env.variants_sent.exists("forged_edge"))
+          $display("MEASURE %s_jumps_at_window_edge %0d", name, env.variants_sent["forged_edge"]);
+      end
+      if (name == "feed_session")
+        $display("MEASURE %s_session_claims %0d", name, env.seq.session_claims);
+      if (env.errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d feed errors", env.errors);
+    endtask
+
+    static task check_counters(aw_feed_env env, string name);
+      longint unsigned value[int];
+      bit [31:0] seen;
+      int wrong = 0;
+      env.expected_counters(value);
+      foreach (value[k]) begin
+        apb.read(AW_FEED_COUNTER + 16'(4 * k), seen);
+        if (seen != 32'(value[k])) begin
+          wrong++;
+          env.fail($sformatf("COUNTER[%0d] reads %0d, model %0d", k, seen, value[k]));
+        end
+      end
+      $display("MEASURE %s_counters_checked %0d", name, value.num());
+      $display("MEASURE %s_counters_wrong %0d", name, wrong);
+    endtask
+
+    static function void measure_corrupt(aw_feed_env env);
+      foreach (env.variants_sent[kind]) $display("MEASURE feed_corrupt_kind_%s %0d", kind, env.variants_sent[kind]);
+      for (int c = 1; c < AW_RX_CAUSES; c++)
+        $display("MEASURE feed_corrupt_cause_%s %0d", aw_rx_cause_name(c),
+                 env.rx_drops[0][c] + env.rx_drops[1][c] + env.rx_drops[2][c]);
+    endfunction
+
+    // traffic with held packets, a reset, then traffic whose sequences recur
+    static task run_dr01(aw_feed_env env);
+      int held;
+      longint reset_at;
+      env.start();
+      env.phase_start = env.cycle + 16;
+      env.schedule(0, env.phase_start);
+      reset_at = env.phase_start + env.skew_cycles + $urandom_range(8000, 14000);
+      while (env.cycle < reset_at) @(negedge env.vif[0].clk);
+      held = env.seq.held_total();
+      $display("MEASURE feed_dr01_held_at_reset %0d", held);
+      $display("MEASURE feed_dr01_applied_before_reset %0d", env.seq.applied);
+      if (held == 0) env.fail("no packet held at the reset; the test did not reach its case");
+      // records already due before the reset may appear or not; the rest must never appear
+      reset_block(env, $urandom_range(4, 40));
+      env.run_phase(1);
+    endtask
+  endclass
+
+endpackage
