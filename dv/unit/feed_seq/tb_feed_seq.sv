@@ -225,6 +225,7 @@ module tb_feed_seq;
     int errors;
     bit late[int];
     int late_holds;
+    bit old_cell[int];
 
     function void reset(int order[$]);
       free_pool = order;
@@ -245,6 +246,8 @@ module tb_feed_seq;
       chan_ref r;
       ops++;
       r = model.ch[chan];
+      if (old_cell.exists(pcell))
+        fail($sformatf("op %0d names pcell %0d, handed out before the reset", code, pcell));
       if (slot != 0) fail($sformatf("slot %0d on op %0d", slot, code));
       case (code)
         AW_LOP_FREE_PKT: begin
@@ -702,6 +705,78 @@ module tb_feed_seq;
     end
   endtask
 
+  // held packets left in the ring and meta by a reset in mid traffic: after
+  // it, the same channels sync just below them and advance across their ring
+  // slots, on cells never used before the reset
+  task automatic sc_reset_stale();
+    longint unsigned t;
+    longint unsigned limit;
+    packet p;
+    packet stale[$];
+    bit used[int];
+    int pool[$];
+    int queued;
+    bit all_held;
+    t = cycle;
+    for (int k = 0; k < 1200; k++) begin
+      p = new(AW_LINE_A, k % 4, 32'hd0, 64'd3000 + k / 4, t + 8 * k);
+      sched.add(p);
+    end
+    for (int s = 7000; s <= 7016; s++) begin
+      for (int c = 9; c <= 10; c++) begin
+        if (s != 7010) begin
+          p = new(AW_LINE_B, c, 32'hd0 + c, s, t + 16 * (s - 7000) + 8 * (c - 9));
+          sched.add(p);
+          if (s > 7010) stale.push_back(p);
+        end
+      end
+    end
+
+    // reset once every stale packet is held, line A still busy
+    limit = cycle + 20_000;
+    do begin
+      @(posedge clk);
+      all_held = sched.q[AW_LINE_B].size() == 0;
+      foreach (stale[i]) if (all_held && !stub.in_held.exists(stale[i].pcell)) all_held = 1'b0;
+    end while (!all_held && cycle < limit);
+    if (!all_held) tb_fail("stale packets never held before the reset");
+    queued = sched.q[AW_LINE_A].size();
+    if (queued == 0) tb_fail("line A idle at the reset");
+    foreach (stub.cell_seq[i]) used[i] = 1'b1;
+    $display("reset with %0d packets held on channels 9 and 10, %0d queued on line A",
+             stale.size(), queued);
+    do_reset();
+
+    // cells used before the reset stay out of use, so their stale meta is kept
+    stub.old_cell = used;
+    foreach (stub.free_pool[i]) begin
+      if (!used.exists(stub.free_pool[i])) pool.push_back(stub.free_pool[i]);
+    end
+    stub.free_pool = pool;
+
+    t = cycle;
+    for (int k = 0; k < 400; k++) begin
+      p = new(AW_LINE_A, k % 4, 32'hd0, 64'd5000 + k / 4, t + 8 * k);
+      sched.add(p);
+    end
+    // channel 9: sync at 7009, hold 7020, then 7010 (lost before the reset)
+    // makes E reach 7011 with 7012..7019 still missing
+    // channel 10: the same, then 7011..7019 in order on new cells, so E
+    // passes every stale slot and moves 7020
+    for (int c = 9; c <= 10; c++) begin
+      p = new(AW_LINE_B, c, 32'hd0 + c, 64'd7009, t + 8 * (c - 9));
+      sched.add(p);
+      p = new(AW_LINE_B, c, 32'hd0 + c, 64'd7020, t + 16 + 8 * (c - 9));
+      sched.add(p);
+      p = new(AW_LINE_B, c, 32'hd0 + c, 64'd7010, t + 32 + 8 * (c - 9));
+      sched.add(p);
+    end
+    for (int s = 7011; s <= 7019; s++) begin
+      p = new(AW_LINE_B, 10, 32'hda, s, t + 48 + 8 * (s - 7011));
+      sched.add(p);
+    end
+  endtask
+
   task automatic sc_silence();
     longint unsigned t;
     packet p;
@@ -809,6 +884,9 @@ module tb_feed_seq;
       end
       "reset_mid": begin
         sc_reset_mid();
+      end
+      "reset_stale": begin
+        sc_reset_stale();
       end
       "silence": begin
         sc_silence();
