@@ -692,7 +692,8 @@ Sources are:
 - all feed lines down (global), and a client's reject rate over its threshold (client scope);
 - leaving initialization (global, cause ``RESET``).
 
-Each new latch produces exactly one mass-cancel on ``m_me`` and sets ``IRQ_STATUS.KILL``. A kill that is
+Each new latch produces exactly one mass-cancel on ``m_me`` and sets ``IRQ_STATUS.KILL``, so ``IRQ_STATUS``
+reads 1 (KILL) once initialization has ended. A kill that is
 already latched produces no second mass-cancel when its source fires again. A target outside its scope's range
 (a client above 63, a channel above 31, an instrument at or above ``N_INST``) latches nothing. A write to
 ``KILL_CMD`` waits in ``pready`` while the queue of mass-cancels waiting for ``m_me`` is nearly full, so no kill
@@ -700,7 +701,9 @@ is ever lost under back-pressure.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
 same scope and target. The second write clears the kill when its cause was absent at both writes. Otherwise the
-rearm is refused, counted and logged. A pin's cause is present while the synchronized pin is high and its
+rearm is refused, counted and logged. A rearm accepted at APB edge ``P`` clears the kill for decision points at
+``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
+and passes a two-flop synchronizer. A pin's cause is present while the synchronized pin is high and its
 ``PIN_MAP`` names the scope and target being rearmed. An APB or reset kill has no lasting cause.
 
 Staleness watchdog
@@ -802,7 +805,8 @@ completes with ``pslverr`` high and reads zero. A write to a read-only register 
      - BUF_USED
      - RO
      - 0
-     - occupied packet buffer cells
+     - packet buffer cells taken from the free list, including the one cell each receiver holds ahead of need
+       once initialized (an idle block reads 3)
    * - 0x0040
      - KILL_CMD
      - WO

@@ -1,0 +1,209 @@
+localparam int AW_CAUSE_APB = 1;
+localparam int AW_CAUSE_PIN0 = 2;
+localparam int AW_CAUSE_PIN1 = 3;
+localparam int AW_CAUSE_LINES = 4;
+localparam int AW_CAUSE_RATE = 5;
+localparam int AW_CAUSE_RESET = 6;
+localparam longint AW_NEVER = 64'sh3FFF_FFFF_FFFF_FFFF;
+
+function automatic int unsigned aw_kill_key(bit [1:0] scope, bit [15:0] target);
+  return (scope == 0) ? 0 : {scope, target};
+endfunction
+
+class aw_mc_exp;
+  bit [1:0] scope;
+  bit [7:0] cause;
+  bit [31:0] target;
+  longint unsigned time_lo;
+  longint unsigned time_hi;
+  // accepted orders with a decision point below this edge come first
+  longint before_edge;
+  longint latch_edge;
+  bit seen;
+endclass
+
+// decision points from start to end are covered, each bound known within lo..hi
+class aw_kill_span;
+  longint start_lo;
+  longint start_hi;
+  longint end_lo;
+  longint end_hi;
+  int cause;
+endclass
+
+class aw_kill_model;
+  aw_cfg_model cfg;
+  aw_kill_span spans[int unsigned][$];
+  aw_mc_exp mc_q[$];
+  int unsigned mc_count;
+
+  bit pin_level[2];
+  longint pin_change[2];
+
+  bit pend_valid;
+  bit [17:0] pend_data;
+  int pend_present;
+  bit [1:0] rearm_status;
+  int rearm_accepted;
+  int rearm_refused;
+  int rearm_unsure;
+
+  // irq KILL bit, unsure until the edge given
+  bit irq_kill;
+  longint irq_unsure_until;
+  longint last_latch;
+
+  function new(aw_cfg_model cfg);
+    this.cfg = cfg;
+    reset();
+  endfunction
+
+  function void reset();
+    spans.delete();
+    mc_q.delete();
+    pend_valid = 0;
+    rearm_status = 0;
+    irq_kill = 0;
+    irq_unsure_until = 0;
+    for (int i = 0; i < 2; i++) pin_change[i] = -100;
+  endfunction
+
+  function bit latched(int unsigned key);
+    if (!spans.exists(key) || spans[key].size() == 0) return 0;
+    return spans[key][$].end_lo == AW_NEVER;
+  endfunction
+
+  function aw_mc_exp latch(bit [1:0] scope, bit [15:0] target, int cause, longint start_lo, longint start_hi,
+                           longint time_lo_edge, longint time_hi_edge);
+    int unsigned key = aw_kill_key(scope, target);
+    aw_kill_span s;
+    aw_mc_exp m;
+    if (latched(key)) return null;
+    s = new();
+    s.start_lo = start_lo;
+    s.start_hi = start_hi;
+    s.end_lo = AW_NEVER;
+    s.end_hi = AW_NEVER;
+    s.cause = cause;
+    spans[key].push_back(s);
+    m = new();
+    m.scope = scope;
+    m.cause = cause;
+    m.target = (scope == 0) ? 0 : target;
+    m.time_lo = aw_time::ptp(time_lo_edge);
+    m.time_hi = aw_time::ptp(time_hi_edge);
+    m.before_edge = start_lo;
+    m.latch_edge = start_lo;
+    mc_q.push_back(m);
+    mc_count++;
+    irq_kill   = 1;
+    last_latch = start_lo;
+    if (start_hi + 8 > irq_unsure_until) irq_unsure_until = start_hi + 8;
+    return m;
+  endfunction
+
+  // 0 not covered, 1 covered, 2 undecided
+  function int covers(int unsigned key, longint d);
+    int r = 0;
+    if (!spans.exists(key)) return 0;
+    for (int i = 0; i < spans[key].size(); i++) begin
+      aw_kill_span s = spans[key][i];
+      if (d >= s.start_hi && d < s.end_lo) return 1;
+      if (d >= s.start_lo && d < s.end_hi) r = 2;
+    end
+    return r;
+  endfunction
+
+  // an entry that is not configured has no channel, so no channel kill covers it
+  function int order_killed(bit [5:0] client, bit [4:0] chan, bit has_chan, int unsigned inst, longint d);
+    int r[4];
+    r[0] = covers(aw_kill_key(0, 0), d);
+    r[1] = covers(aw_kill_key(1, client), d);
+    r[2] = has_chan ? covers(aw_kill_key(2, chan), d) : 0;
+    r[3] = covers(aw_kill_key(3, inst[15:0]), d);
+    foreach (r[i]) if (r[i] == 1) return 1;
+    foreach (r[i]) if (r[i] == 2) return 2;
+    return 0;
+  endfunction
+
+  // synchronized level of a pin at edge e: 0, 1 or 2 when it moved too recently
+  function int pin_sync(int i, longint e);
+    if (e - pin_change[i] <= 8) return 2;
+    return pin_level[i];
+  endfunction
+
+  function int cause_present(int unsigned key, longint e);
+    aw_kill_span s;
+    if (!latched(key)) return 0;
+    s = spans[key][$];
+    if (s.cause == AW_CAUSE_PIN0) return pin_sync(0, e);
+    if (s.cause == AW_CAUSE_PIN1) return pin_sync(1, e);
+    return 0;
+  endfunction
+
+  function void pin_sample(bit [1:0] pins, longint e);
+    for (int i = 0; i < 2; i++) begin
+      if (pins[i] == pin_level[i]) continue;
+      pin_level[i]  = pins[i];
+      pin_change[i] = e;
+      if (pins[i]) begin
+        bit [31:0] map = cfg.pin_map[i];
+        void'(latch(map[17:16], map[15:0], AW_CAUSE_PIN0 + i, e + 3, e + 7, e + 1, e + 7));
+      end
+    end
+  endfunction
+
+  function void apb_write(bit [15:0] addr, bit [31:0] data, longint p);
+    if (addr == 16'h0040) begin
+      void'(latch(data[17:16], data[15:0], AW_CAUSE_APB, p + 2, p + 2, p, p + 2));
+      pend_valid = 0;
+    end else if (addr == 16'h0044) begin
+      int unsigned key = aw_kill_key(data[17:16], data[15:0]);
+      int now = cause_present(key, p);
+      if (pend_valid && pend_data == data[17:0]) begin
+        pend_valid = 0;
+        if (pend_present == 2 || now == 2) begin
+          rearm_unsure++;
+          rearm_status = 2'b11;
+        end else if (pend_present == 1 || now == 1) begin
+          rearm_refused++;
+          rearm_status = 2'b01;
+        end else begin
+          rearm_accepted++;
+          rearm_status = 2'b10;
+          if (latched(key)) begin
+            spans[key][$].end_lo = p + 1;
+            spans[key][$].end_hi = p + 3;
+          end
+        end
+      end else begin
+        pend_valid = 1;
+        pend_data = data[17:0];
+        pend_present = now;
+      end
+    end else begin
+      pend_valid = 0;
+      if (addr == 16'h0010 && data[0]) begin
+        irq_kill = 0;
+        if (p + 3 > irq_unsure_until) irq_unsure_until = p + 3;
+      end
+      if (addr == 16'h0014 && p + 3 > irq_unsure_until) irq_unsure_until = p + 3;
+    end
+  endfunction
+
+  function bit global_latched();
+    return latched(0);
+  endfunction
+
+  function bit [31:0] client_bits(int half);
+    bit [31:0] v = '0;
+    for (int i = 0; i < 32; i++) v[i] = latched(aw_kill_key(1, 16'(half * 32 + i)));
+    return v;
+  endfunction
+
+  function bit [31:0] chan_bits();
+    bit [31:0] v = '0;
+    for (int i = 0; i < 32; i++) v[i] = latched(aw_kill_key(2, 16'(i)));
+    return v;
+  endfunction
+endclass

@@ -1,0 +1,382 @@
+// feed message fields, byte k of a message at bits 8k+7:8k
+function automatic bit [7:0] aw_msg_type(bit [255:0] m);
+  return m[7:0];
+endfunction
+
+function automatic bit [15:0] aw_msg_inst(bit [255:0] m);
+  return m[31:16];
+endfunction
+
+function automatic bit [255:0] aw_make_msg(bit [7:0] kind, bit [15:0] inst, bit [7:0] status, bit [31:0] bid,
+                                           bit [31:0] bid_qty, bit [31:0] ask, bit [31:0] ask_qty);
+  bit [255:0] m = '0;
+  m[7:0] = kind;
+  m[15:8] = 8'd32;
+  m[31:16] = inst;
+  m[39:32] = status;
+  m[95:64] = bid;
+  m[127:96] = bid_qty;
+  m[159:128] = ask;
+  m[191:160] = ask_qty;
+  return m;
+endfunction
+
+class aw_entry;
+  bit configured;
+  bit halted;
+  bit qvalid;
+  bit stale;
+  bit [3:0] epoch;
+  bit [4:0] chan;
+  bit [2:0] cls;
+  bit [31:0] bid;
+  bit [31:0] ask;
+  bit [31:0] low;
+  bit [31:0] high;
+
+  function aw_entry copy();
+    aw_entry e = new();
+    e.configured = configured;
+    e.halted = halted;
+    e.qvalid = qvalid;
+    e.stale = stale;
+    e.epoch = epoch;
+    e.chan = chan;
+    e.cls = cls;
+    e.bid = bid;
+    e.ask = ask;
+    e.low = low;
+    e.high = high;
+    return e;
+  endfunction
+
+  function bit [159:0] bits();
+    bit [159:0] b = '0;
+    b[0] = configured;
+    b[1] = halted;
+    b[2] = qvalid;
+    b[3] = stale;
+    b[7:4] = epoch;
+    b[12:8] = chan;
+    b[15:13] = cls;
+    b[63:32] = bid;
+    b[95:64] = ask;
+    b[127:96] = low;
+    b[159:128] = high;
+    return b;
+  endfunction
+endclass
+
+class aw_commit_rec;
+  longint edge_index;
+  bit [4:0] chan;
+  bit [63:0] seq;
+  bit [3:0] epoch;
+  bit [15:0] inst;
+  bit [2:0] op;
+  bit unknown;
+  bit last;
+endclass
+
+// message contents of every packet sent, by channel and sequence
+class aw_msg_store;
+  bit [255:0] packets[longint unsigned][$];
+
+  static function longint unsigned key(bit [4:0] chan, bit [63:0] seq);
+    return {chan, seq[58:0]};
+  endfunction
+
+  function void put(bit [4:0] chan, bit [63:0] seq, bit [255:0] msgs[$]);
+    packets[key(chan, seq)] = msgs;
+  endfunction
+
+  function bit get(bit [4:0] chan, bit [63:0] seq, int index, output bit [255:0] m);
+    longint unsigned k = key(chan, seq);
+    m = '0;
+    if (!packets.exists(k)) return 0;
+    if (index >= packets[k].size()) return 0;
+    m = packets[k][index];
+    return 1;
+  endfunction
+endclass
+
+class aw_hole;
+  longint lo;
+  longint hi;
+  longint unsigned reveal;
+  longint target;
+endclass
+
+// watchdog state per channel: dark evidence and open holes
+class aw_chan_watch;
+  // receiver pass assumed within this many cycles of a frame's last beat
+  static int RX_MAX = 1024;
+  // a committed packet assumed to have passed its receiver at most this long before
+  static longint unsigned HOLD_NS = 100000;
+
+  longint ingress[32][$];
+  longint last_commit[32];
+  bit synced[32];
+  longint highest[32];
+  aw_hole open[32][$];
+  aw_hole closing[32][$];
+  int unsure_count;
+  // frames count only once the channel maps are programmed
+  bit enabled;
+  bit trace;
+  bit [31:0] session[32];
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    enabled = 0;
+    for (int c = 0; c < 32; c++) begin
+      ingress[c].delete();
+      last_commit[c] = -1;
+      synced[c] = 0;
+      highest[c] = 0;
+      open[c].delete();
+      closing[c].delete();
+    end
+  endfunction
+
+  // a frame of channel ch with sequence seq took its last beat at edge e on line A or B
+  function void frame_in(int ch, longint seq, bit [31:0] sess, longint e);
+    aw_hole h;
+    if (!enabled) return;
+    ingress[ch].push_back(e);
+    if (!synced[ch] || sess != session[ch]) begin
+      synced[ch]  = 1;
+      session[ch] = sess;
+      highest[ch] = seq;
+      open[ch].delete();
+      closing[ch].delete();
+      return;
+    end
+    if (seq > highest[ch] + 1) begin
+      h = new();
+      h.lo = highest[ch] + 1;
+      h.hi = seq - 1;
+      h.reveal = aw_time::ptp(e);
+      open[ch].push_back(h);
+      highest[ch] = seq;
+      return;
+    end
+    if (seq == highest[ch] + 1) begin
+      highest[ch] = seq;
+      return;
+    end
+    for (int i = 0; i < open[ch].size(); i++) begin
+      h = open[ch][i];
+      if (seq < h.lo || seq > h.hi) continue;
+      if (h.lo == h.hi) begin
+        h.target = (i + 1 < open[ch].size()) ? open[ch][i+1].lo - 1 : highest[ch];
+        closing[ch].push_back(h);
+        open[ch].delete(i);
+      end else if (seq == h.lo) begin
+        h.lo++;
+      end else if (seq == h.hi) begin
+        h.hi--;
+      end else begin
+        aw_hole upper = new();
+        upper.lo = seq + 1;
+        upper.hi = h.hi;
+        upper.reveal = h.reveal;
+        h.hi = seq - 1;
+        open[ch].insert(i + 1, upper);
+      end
+      break;
+    end
+  endfunction
+
+  function void commit(int ch, longint seq, longint e);
+    last_commit[ch] = e;
+    for (int i = closing[ch].size() - 1; i >= 0; i--) if (seq >= closing[ch][i].target) closing[ch].delete(i);
+  endfunction
+
+  // 0 live, 1 dark, 2 undecided
+  function int dark(int ch, longint s, longint unsigned timeout_ns);
+    longint unsigned ts = aw_time::ptp(s);
+    longint latest;
+    longint bound;
+    while (ingress[ch].size() >= 2 && ingress[ch][1] + RX_MAX <= s) void'(ingress[ch].pop_front());
+    if (ingress[ch].size() > 0 && ingress[ch][0] + RX_MAX <= s && ts - aw_time::ptp(ingress[ch][0]) < timeout_ns)
+      return 0;
+    if (last_commit[ch] >= 0 && last_commit[ch] <= s + 1 && ts - aw_time::ptp(last_commit[ch]) + HOLD_NS < timeout_ns)
+      return 0;
+    latest = -1;
+    for (int i = 0; i < ingress[ch].size(); i++) if (ingress[ch][i] <= s) latest = ingress[ch][i];
+    if (latest < 0) begin
+      if (last_commit[ch] < 0) return 1;
+      unsure_count++;
+      return 2;
+    end
+    bound = latest + RX_MAX;
+    if (bound > s) bound = s;
+    if (ts - aw_time::ptp(bound) >= timeout_ns) return 1;
+    unsure_count++;
+    if (trace)
+      $display(
+          "watchdog undecided: chan %0d sample edge %0d, last frame edge %0d, first kept %0d",
+          ch,
+          s,
+          latest,
+          ingress[ch][0]
+      );
+    return 2;
+  endfunction
+
+  // open time of the channel's oldest open hole
+  function bit gap_open(int ch, output longint unsigned t);
+    bit any = 0;
+    t = '1;
+    for (int i = 0; i < open[ch].size(); i++) begin
+      any = 1;
+      if (open[ch][i].reveal < t) t = open[ch][i].reveal;
+    end
+    for (int i = 0; i < closing[ch].size(); i++) begin
+      any = 1;
+      if (closing[ch][i].reveal < t) t = closing[ch][i].reveal;
+    end
+    return any;
+  endfunction
+endclass
+
+class aw_tbl_model;
+  int unsigned n_inst;
+  aw_entry entry[int unsigned];
+  bit [3:0] chan_epoch[32];
+  int rec_index[32];
+  aw_msg_store store;
+  aw_cfg_model cfg;
+  aw_chan_watch watch;
+  bit need_content = 1;
+  int unsigned records;
+  int unsigned writes;
+  int unsigned unknowns;
+  int unsigned epoch_changes;
+  int unsigned heartbeat_unknown_differs;
+
+  function new(int unsigned n_inst, aw_cfg_model cfg, aw_msg_store store);
+    this.n_inst = n_inst;
+    this.cfg = cfg;
+    this.store = store;
+    watch = new();
+    reset();
+  endfunction
+
+  function void reset();
+    entry.delete();
+    for (int c = 0; c < 32; c++) begin
+      chan_epoch[c] = 0;
+      rec_index[c]  = 0;
+    end
+    watch.reset();
+  endfunction
+
+  function aw_entry get(int unsigned inst);
+    aw_entry e;
+    if (entry.exists(inst)) return entry[inst].copy();
+    e = new();
+    return e;
+  endfunction
+
+  function void configure(int unsigned inst, bit [4:0] chan, bit [2:0] cls);
+    aw_entry e = new();
+    if (inst >= n_inst) return;
+    e.configured = 1;
+    e.chan = chan;
+    e.cls = cls;
+    e.epoch = chan_epoch[chan];
+    entry[inst] = e;
+  endfunction
+
+  function void remove(int unsigned inst);
+    if (entry.exists(inst)) entry.delete(inst);
+  endfunction
+
+  function void apply(aw_commit_rec r);
+    int k;
+    bit [255:0] m;
+    bit expect_unknown;
+    aw_entry e;
+    bit [32:0] sum;
+    bit [31:0] mid;
+    bit [63:0] product;
+    bit [31:0] band;
+    bit [32:0] top;
+
+    records++;
+    k = rec_index[r.chan];
+    rec_index[r.chan] = r.last ? 0 : k + 1;
+    watch.commit(r.chan, r.seq, r.edge_index);
+    if (r.epoch != chan_epoch[r.chan]) begin
+      epoch_changes++;
+      chan_epoch[r.chan] = r.epoch;
+    end
+    if (r.op == 0) begin
+      if (!r.last) aw_report::fail("commit", $sformatf("op NONE without last, chan %0d seq %0d", r.chan, r.seq));
+      return;
+    end
+    if (!store.get(r.chan, r.seq, k, m)) begin
+      if (need_content)
+        aw_report::fail("commit", $sformatf("no sent message for chan %0d seq %0d index %0d", r.chan, r.seq, k));
+      return;
+    end
+    if (aw_msg_type(m) != r.op || aw_msg_inst(m) != r.inst)
+      aw_report::fail("commit", $sformatf(
+                      "chan %0d seq %0d index %0d: record op %0d inst %0d, sent type %0d inst %0d",
+                      r.chan,
+                      r.seq,
+                      k,
+                      r.op,
+                      r.inst,
+                      aw_msg_type(
+                          m
+                      ),
+                      aw_msg_inst(
+                          m
+                      )
+                      ));
+    expect_unknown = r.inst >= n_inst || !entry.exists(r.inst);
+    if (!expect_unknown) expect_unknown = entry[r.inst].chan != r.chan;
+    // a heartbeat writes nothing, so a difference in its unknown flag is only counted
+    if (r.op == 4 && expect_unknown != r.unknown) heartbeat_unknown_differs++;
+    else if (expect_unknown != r.unknown)
+      aw_report::fail("commit", $sformatf(
+                      "chan %0d seq %0d op %0d inst %0d: unknown flag %0d, expected %0d",
+                      r.chan,
+                      r.seq,
+                      r.op,
+                      r.inst,
+                      r.unknown,
+                      expect_unknown
+                      ));
+    if (expect_unknown) begin
+      unknowns++;
+      return;
+    end
+    e = entry[r.inst];
+    if (r.op == 1 || r.op == 3) begin
+      e.bid = m[95:64];
+      e.ask = m[159:128];
+      e.qvalid = m[95:64] != 0 && m[127:96] != 0 && m[159:128] != 0 && m[191:160] != 0 && m[95:64] < m[159:128];
+      sum = {1'b0, e.bid} + {1'b0, e.ask};
+      mid = sum[32:1];
+      product = mid * cfg.class_band[e.cls][15:0];
+      band = product[47:16];
+      e.low = (mid > band) ? mid - band : 32'd0;
+      top = {1'b0, mid} + {1'b0, band};
+      e.high = top[32] ? 32'hFFFF_FFFF : top[31:0];
+      e.epoch = r.epoch;
+      e.stale = r.epoch != chan_epoch[r.chan];
+      writes++;
+    end
+    if (r.op == 2 || r.op == 3) begin
+      e.halted = m[32];
+      writes++;
+    end
+  endfunction
+endclass

@@ -1,0 +1,22 @@
+dv/sva/aw_axis_chk.sv
+dv/sva/aw_ctrl_chk.sv
+dv/sva/aw_feed_arb_chk.sv
+dv/sva/aw_feed_arb_look_chk.sv
+dv/sva/aw_feed_arb_walk_chk.sv
+dv/sva/aw_feed_seq_chk.sv
+dv/sva/aw_fifo_chk.sv
+dv/sva/aw_inst_tbl_chk.sv
+dv/sva/aw_kill_ctl_chk.sv
+dv/sva/aw_line_rx_chk.sv
+dv/sva/aw_msg_dec_chk.sv
+dv/sva/aw_ord_parse_chk.sv
+dv/sva/aw_pkt_buf_chk.sv
+dv/sva/aw_risk_pipe_chk.sv
+dv/sva/aw_skid_chk.sv
+dv/sva/aw_common_binds.sv
+dv/sva/aw_ctrl_binds.sv
+dv/sva/aw_feed_seq_binds.sv
+dv/sva/aw_line_rx_binds.sv
+dv/sva/aw_order_binds.sv
+dv/sva/aw_pkt_buf_binds.sv
+dv/sva/aw_tbl_binds.sv

@@ -1,0 +1,14 @@
+package aw_top_pkg;
+  typedef class aw_entry;
+  typedef class aw_chan_watch;
+  typedef class aw_tbl_model;
+  typedef class aw_kill_model;
+
+  `include "aw_order_model.sv"
+  `include "aw_tbl_model.sv"
+  `include "aw_kill_model.sv"
+  `include "aw_top_agents.sv"
+  `include "aw_top_sb.sv"
+  `include "aw_top_env.sv"
+  `include "aw_top_tests.sv"
+endpackage

@@ -1,0 +1,109 @@
+TESTS += top_smoke top_apb_regs top_order_gate top_gap_threshold top_order_rate top_order_rate_feed top_kills top_backpressure \
+  top_reset_mid
+
+# verilator stops at the first $error unless told otherwise
+TOP_ARGS := +verilator+error+limit+1000
+
+top_smoke_F := dv/top/top.f
+top_smoke_TOP := tb_top
+top_smoke_DUT := aw_ptr_top
+top_smoke_SEEDS := 1 2 3
+top_smoke_ARGS := +test=smoke +max_cycles=200000 $(TOP_ARGS)
+
+top_apb_regs_F := dv/top/top.f
+top_apb_regs_TOP := tb_top
+top_apb_regs_DUT := aw_ptr_top
+top_apb_regs_SEEDS := 1 2 3
+top_apb_regs_ARGS := +test=apb_regs +max_cycles=200000 $(TOP_ARGS)
+
+top_order_gate_F := dv/top/top.f
+top_order_gate_TOP := tb_top
+top_order_gate_DUT := aw_ptr_top
+top_order_gate_SEEDS := 1 2 3
+top_order_gate_ARGS := +test=order_gate +max_cycles=400000 $(TOP_ARGS)
+
+top_gap_threshold_F := dv/top/top.f
+top_gap_threshold_TOP := tb_top
+top_gap_threshold_DUT := aw_ptr_top
+top_gap_threshold_SEEDS := 1
+top_gap_threshold_ARGS := +test=order_gate +gate_gaps +max_cycles=400000 $(TOP_ARGS)
+
+top_order_rate_F := dv/top/top.f
+top_order_rate_TOP := tb_top
+top_order_rate_DUT := aw_ptr_top
+top_order_rate_SEEDS := 1 2 3
+top_order_rate_ARGS := +test=order_rate +max_cycles=400000 $(TOP_ARGS)
+top_order_rate_TIMEOUT := 900
+
+top_order_rate_feed_F := dv/top/top.f
+top_order_rate_feed_TOP := tb_top
+top_order_rate_feed_DUT := aw_ptr_top
+top_order_rate_feed_SEEDS := 1
+top_order_rate_feed_ARGS := +test=order_rate_feed +corpus=$(BUILD)/corpus +max_cycles=1500000 $(TOP_ARGS)
+top_order_rate_feed_TIMEOUT := 1200
+
+top_kills_F := dv/top/top.f
+top_kills_TOP := tb_top
+top_kills_DUT := aw_ptr_top
+top_kills_SEEDS := 1 2 3
+top_kills_ARGS := +test=kills +max_cycles=400000 $(TOP_ARGS)
+
+top_backpressure_F := dv/top/top.f
+top_backpressure_TOP := tb_top
+top_backpressure_DUT := aw_ptr_top
+top_backpressure_SEEDS := 1 2 3
+top_backpressure_ARGS := +test=backpressure +max_cycles=400000 $(TOP_ARGS)
+
+top_reset_mid_F := dv/top/top.f
+top_reset_mid_TOP := tb_top
+top_reset_mid_DUT := aw_ptr_top
+top_reset_mid_SEEDS := 1 2 3
+top_reset_mid_ARGS := +test=reset_mid +max_cycles=400000 $(TOP_ARGS)
+
+# feed tests; their corpora come from dv/top/feed/corpus.mk
+TESTS += feed_arb_target feed_msgs feed_corrupt feed_forged feed_session feed_dr01
+
+FEED_ARGS := +corpus=$(BUILD)/corpus $(TOP_ARGS)
+
+feed_arb_target_F := dv/top/top.f
+feed_arb_target_TOP := tb_top
+feed_arb_target_DUT := aw_ptr_top
+feed_arb_target_SEEDS := 1 2 3
+feed_arb_target_ARGS := +test=feed_arb_target +max_cycles=400000 $(FEED_ARGS)
+
+feed_msgs_F := dv/top/top.f
+feed_msgs_TOP := tb_top
+feed_msgs_DUT := aw_ptr_top
+feed_msgs_SEEDS := 1 2 3
+feed_msgs_ARGS := +test=feed_msgs +max_cycles=400000 $(FEED_ARGS)
+
+feed_corrupt_F := dv/top/top.f
+feed_corrupt_TOP := tb_top
+feed_corrupt_DUT := aw_ptr_top
+feed_corrupt_SEEDS := 1 2 3
+feed_corrupt_ARGS := +test=feed_corrupt +max_cycles=400000 $(FEED_ARGS)
+
+feed_forged_F := dv/top/top.f
+feed_forged_TOP := tb_top
+feed_forged_DUT := aw_ptr_top
+feed_forged_SEEDS := 1 2 3
+feed_forged_ARGS := +test=feed_forged +max_cycles=300000 $(FEED_ARGS)
+
+feed_session_F := dv/top/top.f
+feed_session_TOP := tb_top
+feed_session_DUT := aw_ptr_top
+feed_session_SEEDS := 1 2 3
+feed_session_ARGS := +test=feed_session +max_cycles=300000 $(FEED_ARGS)
+
+feed_dr01_F := dv/top/top.f
+feed_dr01_TOP := tb_top
+feed_dr01_DUT := aw_ptr_top
+feed_dr01_SEEDS := 1 2 3
+feed_dr01_ARGS := +test=feed_dr01 +max_cycles=400000 $(FEED_ARGS)
+
+# after the seeds above, because it makes each run depend on its corpus
+include dv/top/feed/corpus.mk
+
+# the feed corpus is built before any run that replays it
+$(foreach seed,$(top_order_rate_feed_SEEDS),$(BUILD)/test/top_order_rate_feed/$(seed)/result \
+  $(BUILD)/vtest/top_order_rate_feed/$(seed)/result): $(BUILD)/corpus/msgs.txt
