@@ -44,6 +44,7 @@ RUNS := $(foreach test,$(SELECTED_TESTS),\
 VERILATOR := verilator
 VERILATOR_CMD = $(VERILATOR) --binary --assert --timing --timescale 1ns/1ps \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style -j 1 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -f $(1) --top-module $(2) -Mdir $(4)/obj -o sim >$(4)/build.log 2>&1 \
   && $(4)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(5)
 
