@@ -90,6 +90,10 @@ module aw_feed_arb_chk #(
   a_walk_at_e :
   assert property (@(posedge clk) disable iff (!rst_n) wk_e_we |-> (wk_e_value == ch_e_wk + 64'd1));
 
+  // the step lands in the advancing channel's own E
+  a_walk_e_written :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_e_we |=> (ch_e_wk == $past(wk_e_value)));
+
   // list op handshake
   a_lop_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

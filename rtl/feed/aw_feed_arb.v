@@ -71,7 +71,32 @@ module aw_feed_arb #(
   localparam integer OP_ROOM_INT = OP_DEPTH - 8;
   localparam [OP_CNT_W-1:0] OP_ROOM = OP_ROOM_INT[OP_CNT_W-1:0];
 
+  // 33-bit difference whose borrow is formed by a prefix tree rather than a
+  // ripple chain, since it follows the 32:1 channel select in the same cycle
+  function [32:0] sub_fast;
+    input [31:0] a;
+    input [31:0] b;
+    reg [32:0] gen;
+    reg [32:0] prop;
+    reg [31:0] half;
+    integer bit_index;
+    integer span;
+    begin
+      half = a ^ ~b;
+      gen  = {a & ~b, 1'b1};
+      prop = {half, 1'b0};
+      for (span = 1; span < 33; span = span * 2) begin
+        for (bit_index = 32; bit_index >= span; bit_index = bit_index - 1) begin
+          gen[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
+          prop[bit_index] = prop[bit_index] & prop[bit_index-span];
+        end
+      end
+      sub_fast = {!gen[32], half ^ gen[31:0]};
+    end
+  endfunction
+
   integer i;
+  integer ch;
 
   // cycle parity and init
   reg odd_q;
@@ -160,6 +185,7 @@ module aw_feed_arb #(
   wire [AW_SEQ_W-1:0] s_s1;
   wire [AW_SEQ_W-1:0] e_s1;
   wire [AW_SEQ_W-1:0] h_s1;
+  wire [CNT_W-1:0] r_s1;
 
   reg v_s2;
   reg [1:0] line_s2;
@@ -194,7 +220,7 @@ module aw_feed_arb #(
   wire walk_s2;
   wire exact_s2;
   wire busy_s2;
-  wire [CNT_W-1:0] r_s2;
+  reg [CNT_W-1:0] r_s2;
   wire stall_s2;
   wire unknown_s2;
   wire acc_s2;
@@ -286,6 +312,17 @@ module aw_feed_arb #(
   reg [RECENT*AW_CHAN_W-1:0] recent_chan_q;
   reg wk_hold_off;
   wire [AW_CHAN_W-1:0] wk_chan;
+  wire [NC-1:0] wk_chan_sel;
+  wire [NC-1:0] ch_r_known;
+  wire [NC-1:0] ch_r_last;
+  reg [AW_SEQ_W-1:0] wk_sel_e;
+  reg [CNT_W-1:0] wk_sel_r;
+  reg [AW_FSESS_W-1:0] wk_sel_sess;
+  reg [AW_HOLD_GEN_W-1:0] wk_sel_gen;
+  reg wk_sel_known;
+  reg wk_sel_last;
+  reg wk_sel_exact;
+  reg wk_sel_busy;
   wire wk_ring_re;
   wire [RING_AW-1:0] wk_ring_addr_next;
   wire wk_meta_re;
@@ -329,6 +366,7 @@ module aw_feed_arb #(
 
   // input queues, one per line, and the arrival order of lines
   genvar line;
+  genvar chan;
   generate
     for (line = 0; line < NL; line = line + 1) begin : g_in
       aw_fifo #(
@@ -395,6 +433,7 @@ module aw_feed_arb #(
   assign s_s1 = head[D_SEQ_LSB+:AW_SEQ_W];
   assign e_s1 = ch_e[c_s1];
   assign h_s1 = ch_h[c_s1];
+  assign r_s1 = ch_r[c_s1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,13 +454,14 @@ module aw_feed_arb #(
     sess_eq_s2 <= (head[D_SESS_LSB+:AW_FSESS_W] == ch_sess[c_s1]);
     miss_s2 <= ch_miss[c_s1];
     gen_s2 <= ch_gen[c_s1];
-    de_lo_s2 <= {1'b0, s_s1[31:0]} - {1'b0, e_s1[31:0]};
-    de_hi_s2 <= {1'b0, s_s1[63:32]} - {1'b0, e_s1[63:32]};
-    dh_lo_s2 <= {1'b0, s_s1[31:0]} - {1'b0, h_s1[31:0]};
-    dh_hi_s2 <= {1'b0, s_s1[63:32]} - {1'b0, h_s1[63:32]};
+    de_lo_s2 <= sub_fast(s_s1[31:0], e_s1[31:0]);
+    de_hi_s2 <= sub_fast(s_s1[63:32], e_s1[63:32]);
+    dh_lo_s2 <= sub_fast(s_s1[31:0], h_s1[31:0]);
+    dh_hi_s2 <= sub_fast(s_s1[63:32], h_s1[63:32]);
     s_inc_lo_s2 <= {1'b0, s_s1[31:0]} + 33'd1;
     h_inc_lo_s2 <= {1'b0, h_s1[31:0]} + 33'd1;
     h_hi_s2 <= h_s1[63:32];
+    r_s2 <= (wk_r_dec && (wk_chan == c_s1)) ? (r_s1 - {{(CNT_W - 1) {1'b0}}, 1'b1}) : r_s1;
   end
 
   // s2: high halves, window and verdict
@@ -443,13 +483,14 @@ module aw_feed_arb #(
   assign miss_dec_s2 = miss_s2 - {{(CNT_W - 1) {1'b0}}, 1'b1};
   assign miss_last_s2 = (miss_s2 == {{(CNT_W - 1) {1'b0}}, 1'b1});
 
-  // walk and lookup state is read live: the advance engine writes it on even cycles
+  // walk and lookup state is read live: the advance engine writes it on even
+  // cycles. The known count is read at s1 instead, with the advance step of
+  // that same cycle taken off, to keep the channel select off its adders.
   assign is_rec_s2 = (line_s2 == AW_LINE_R);
   assign normal_s2 = !is_rec_s2 && synced_s2 && sess_eq_s2;
   assign walk_s2 = ch_walk[c_s2];
   assign exact_s2 = ch_exact[c_s2];
   assign busy_s2 = ch_busy[c_s2];
-  assign r_s2 = ch_r[c_s2];
 
   // while a lookup is open, a sequence between E and H waits for it. While the
   // end of an advance is unknown, so does one whose window test depends on it.
@@ -585,15 +626,19 @@ module aw_feed_arb #(
       end
 
       // advance engine
-      if (wk_r_dec) begin
-        ch_r[wk_chan] <= ch_r[wk_chan] - {{(CNT_W - 1) {1'b0}}, 1'b1};
-      end
-      if (wk_e_we) begin
-        ch_e[wk_chan] <= wk_e_value;
-      end
-      if (wk_done) begin
-        ch_walk[wk_chan]  <= 1'b0;
-        ch_exact[wk_chan] <= 1'b1;
+      for (i = 0; i < NC; i = i + 1) begin
+        if (wk_chan_sel[i]) begin
+          if (wk_r_dec) begin
+            ch_r[i] <= wk_sel_r - {{(CNT_W - 1) {1'b0}}, 1'b1};
+          end
+          if (wk_e_we) begin
+            ch_e[i] <= wk_e_value;
+          end
+          if (wk_done) begin
+            ch_walk[i]  <= 1'b0;
+            ch_exact[i] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -716,8 +761,33 @@ module aw_feed_arb #(
     recent_chan_q <= {recent_chan_q[(RECENT-1)*AW_CHAN_W-1:0], ring_wr_chan};
   end
 
+  // fields of the advancing channel, selected by its one-hot register
+  generate
+    for (chan = 0; chan < NC; chan = chan + 1) begin : g_r_flags
+      assign ch_r_known[chan] = (ch_r[chan] != {CNT_W{1'b0}});
+      assign ch_r_last[chan]  = (ch_r[chan] == {{(CNT_W - 1) {1'b0}}, 1'b1});
+    end
+  endgenerate
+
   always @(*) begin
-    wk_hold_off = ch_busy[wk_chan] || (ring_wr_now && (ring_wr_chan == wk_chan));
+    wk_sel_e = {AW_SEQ_W{1'b0}};
+    wk_sel_r = {CNT_W{1'b0}};
+    wk_sel_sess = {AW_FSESS_W{1'b0}};
+    wk_sel_gen = {AW_HOLD_GEN_W{1'b0}};
+    for (ch = 0; ch < NC; ch = ch + 1) begin
+      wk_sel_e = wk_sel_e | (ch_e[ch] & {AW_SEQ_W{wk_chan_sel[ch]}});
+      wk_sel_r = wk_sel_r | (ch_r[ch] & {CNT_W{wk_chan_sel[ch]}});
+      wk_sel_sess = wk_sel_sess | (ch_sess[ch] & {AW_FSESS_W{wk_chan_sel[ch]}});
+      wk_sel_gen = wk_sel_gen | (ch_gen[ch] & {AW_HOLD_GEN_W{wk_chan_sel[ch]}});
+    end
+    wk_sel_known = |(ch_r_known & wk_chan_sel);
+    wk_sel_last  = |(ch_r_last & wk_chan_sel);
+    wk_sel_exact = |(ch_exact & wk_chan_sel);
+    wk_sel_busy  = |(ch_busy & wk_chan_sel);
+  end
+
+  always @(*) begin
+    wk_hold_off = wk_sel_busy || (ring_wr_now && (ring_wr_chan == wk_chan));
     for (i = 0; i < RECENT; i = i + 1) begin
       if (recent_valid_q[i] && (recent_chan_q[i*AW_CHAN_W+:AW_CHAN_W] == wk_chan)) begin
         wk_hold_off = 1'b1;
@@ -862,11 +932,14 @@ module aw_feed_arb #(
       .wq_chan(wq_chan),
       .wq_ready(wq_ready),
       .wk_chan(wk_chan),
-      .wk_ch_e(ch_e[wk_chan]),
-      .wk_ch_r(ch_r[wk_chan]),
-      .wk_ch_exact(ch_exact[wk_chan]),
-      .wk_ch_sess(ch_sess[wk_chan]),
-      .wk_ch_gen(ch_gen[wk_chan]),
+      .wk_chan_sel(wk_chan_sel),
+      .wk_ch_e(wk_sel_e),
+      .wk_ch_r(wk_sel_r),
+      .wk_ch_known(wk_sel_known),
+      .wk_ch_last(wk_sel_last),
+      .wk_ch_exact(wk_sel_exact),
+      .wk_ch_sess(wk_sel_sess),
+      .wk_ch_gen(wk_sel_gen),
       .wk_ring_re(wk_ring_re),
       .wk_ring_addr_next(wk_ring_addr_next),
       .ring_rdata(ring_rdata),

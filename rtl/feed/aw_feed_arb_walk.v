@@ -17,8 +17,11 @@ module aw_feed_arb_walk #(
     input wire [4:0] wq_chan,
     output wire wq_ready,
     output wire [4:0] wk_chan,
+    output wire [31:0] wk_chan_sel,
     input wire [63:0] wk_ch_e,
     input wire [10:0] wk_ch_r,
+    input wire wk_ch_known,
+    input wire wk_ch_last,
     input wire wk_ch_exact,
     input wire [31:0] wk_ch_sess,
     input wire [7:0] wk_ch_gen,
@@ -50,8 +53,9 @@ module aw_feed_arb_walk #(
 
   reg [1:0] state_q;
   reg [4:0] chan_q;
-  reg [32:0] start_lo_q;
-  reg [31:0] start_hi_q;
+  reg [AW_N_CHAN-1:0] chan_sel_q;
+  reg [63:0] start_e_q;
+  reg [10:0] start_r_q;
   reg [31:0] issue_lo_q;
   reg [31:0] issue_hi_q;
   reg issue_lo_max_q;
@@ -93,12 +97,14 @@ module aw_feed_arb_walk #(
   wire done;
   wire retry;
   wire [32:0] start_sub;
+  wire [31:0] start_hi_dec;
   wire [31:0] issue_inc;
   wire [AW_WINDOW_W-1:0] issue_low_next;
 
   // activation
   assign wq_ready = walk_enable && (state_q == ST_IDLE);
-  assign start_sub = {1'b0, wk_ch_e[31:0]} - {22'd0, wk_ch_r};
+  assign start_sub = {1'b0, start_e_q[31:0]} - {22'd0, start_r_q};
+  assign start_hi_dec = start_e_q[63:32] - 32'd1;
 
   // issue on odd cycles while the ring port is free
   assign in_flight = {1'b0, v_w1} + {1'b0, v_w2} + {1'b0, v_w3} + {1'b0, v_w4};
@@ -112,8 +118,8 @@ module aw_feed_arb_walk #(
   // below the known count every position is a certain hit. Past it the walk
   // ends at the first position not held, unless a recent write may hide it.
   assign hit_w5 = held_w5 && chan_eq_w5 && sess_eq_w5 && seq_lo_eq_w5 && seq_hi_eq_w5 && gen_eq_w5;
-  assign known_phase = (wk_ch_r != 11'd0);
-  assign last_known = (wk_ch_r == 11'd1);
+  assign known_phase = wk_ch_known;
+  assign last_known = wk_ch_last;
   assign retry = v_w5 && !hit_w5 && !known_phase && walk_hold_off;
   assign done = v_w5 && !retry && (!hit_w5 || (known_phase && last_known && wk_ch_exact));
   assign flush = done || retry;
@@ -122,6 +128,7 @@ module aw_feed_arb_walk #(
     if (!rst_n) begin
       state_q <= ST_IDLE;
       chan_q <= 5'd0;
+      chan_sel_q <= {{(AW_N_CHAN - 1) {1'b0}}, 1'b1};
       v_w1 <= 1'b0;
       v_w2 <= 1'b0;
       v_w3 <= 1'b0;
@@ -131,7 +138,8 @@ module aw_feed_arb_walk #(
       case (state_q)
         ST_IDLE: begin
           if (wq_valid && wq_ready) begin
-            chan_q  <= wq_chan;
+            chan_q <= wq_chan;
+            chan_sel_q <= {{(AW_N_CHAN - 1) {1'b0}}, 1'b1} << wq_chan;
             state_q <= ST_LOAD;
           end
         end
@@ -164,16 +172,18 @@ module aw_feed_arb_walk #(
     room_exact_q <= wk_ch_exact;
   end
 
-  // start position: next undecided sequence is E minus the known count
+  // start position: next undecided sequence is E minus the known count. E
+  // and the count are taken in one cycle and subtracted in the next, to keep
+  // the channel select and the borrow chain in separate cycles.
   always @(posedge clk) begin
     if (state_q == ST_LOAD) begin
-      start_lo_q <= start_sub;
-      start_hi_q <= wk_ch_e[63:32];
+      start_e_q <= wk_ch_e;
+      start_r_q <= wk_ch_r;
     end
     if (state_q == ST_START) begin
-      issue_lo_q <= start_lo_q[31:0];
-      issue_hi_q <= start_hi_q - {31'd0, start_lo_q[32]};
-      issue_lo_max_q <= (start_lo_q[31:0] == 32'hffff_ffff);
+      issue_lo_q <= start_sub[31:0];
+      issue_hi_q <= start_sub[32] ? start_hi_dec : start_e_q[63:32];
+      issue_lo_max_q <= (start_sub[31:0] == 32'hffff_ffff);
     end else if (retry) begin
       issue_lo_q <= seq_w5[31:0];
       issue_hi_q <= seq_w5[63:32];
@@ -210,11 +220,12 @@ module aw_feed_arb_walk #(
   end
 
   assign wk_chan = chan_q;
+  assign wk_chan_sel = chan_sel_q;
   assign wk_ring_re = issue;
 
   // ring address of the next cycle, for the registered ring port. The channel
   // is loaded two cycles before the first issue.
-  assign issue_low_next = (state_q == ST_START) ? start_lo_q[AW_WINDOW_W-1:0] :
+  assign issue_low_next = (state_q == ST_START) ? start_sub[AW_WINDOW_W-1:0] :
       (retry ? seq_w5[AW_WINDOW_W-1:0] :
       (issue ? issue_inc[AW_WINDOW_W-1:0] : issue_lo_q[AW_WINDOW_W-1:0]));
   assign wk_ring_addr_next = {chan_q, issue_low_next};
