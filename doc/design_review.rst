@@ -1,0 +1,192 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it, and a second set of cases was
+found later by reading the plan against the requirements. Each row gives the failing case, its severity, the
+fix or the reason for none, and the test or run that covers it. A row whose part is not built yet says so, and
+its rule stands in the specification (doc/interface.rst) until then.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A session change or a reset frees held packets by splice, and a later packet with the same sequence finds
+       the freed descriptor through the reorder ring, so a freed packet is applied and its cells freed twice.
+     - high
+     - A ring hit needs held state, channel, session, full sequence and the channel's hold generation to match.
+       The generation advances on every held-list splice, and the init pass clears every descriptor's held state.
+     - ``feed_seq_reset_mid`` (reset with 177 held packets, then the same sequences on the same cells),
+       ``feed_seq_reset_stale`` (after a reset, the advance crosses ring slots of packets held before it);
+       ``feed_dr01``; the ``RING_MATCH`` variant of ``model/feed_msgs.m``. The session-change half waits
+       for claim acceptance, which is not built.
+   * - DR-02
+     - Sixteen resyncs of one channel within one sweep pass bring the epoch back to an entry's old value, and a
+       quote sixteen resyncs old passes the epoch check.
+     - high
+     - An epoch may advance only while fewer than 15 advances have been made since the start of the last
+       completed sweep pass, and a write whose epoch lags its channel's sets the stale flag.
+     - Stale flag on lagging writes: ``inst_tbl_random``. The resync and the sweeper are not built; no test yet.
+   * - DR-03
+     - With feed B down, one forged far-future packet on feed A is accepted, and every real packet is then
+       dropped as a duplicate forever.
+     - high
+     - A one-line jump needs 16 consecutive successors, a claim clears on its line's next in-window packet and
+       expires after the line timeout, and a channel fed only packets below ``E`` for the line timeout resyncs.
+     - This build drops every jump and counts it: ``feed_seq_special``, ``feed_forged``. Claim acceptance is
+       not built.
+   * - DR-04
+     - A reset clears exposure while the matching engine still holds orders, so after the reset a client can
+       open its whole limit again on top of them.
+     - high
+     - The block leaves init with the global kill latched (cause reset) and sends a global mass-cancel as the
+       first message on ``m_me``.
+     - ``ctrl_kill`` (reset kill first), ``risk_pipe_directed`` (abort frames and reset mass-cancel),
+       ``top_reset_mid``.
+   * - DR-05
+     - An instrument kill written in the first cycles after reset is erased by the init pass, and orders for the
+       instrument are then accepted.
+     - high
+     - Every APB access that touches a RAM, a kill or a rearm waits in ``pready`` until init completes.
+     - ``ctrl_regs`` (accesses during init and in the first cycle of ``sys_ready``), ``top_reset_mid``.
+   * - DR-06
+     - The watchdog keeps one gap per channel, so a later hole that is still open is forgotten when the first
+       one is filled, and an order is accepted against an old quote.
+     - high
+     - The watchdog keeps every open hole of a channel, at least 32.
+     - Hole tracking is not built. ``model/feed_msgs.m`` checks that every missing sequence is covered by a
+       hole record.
+   * - DR-07
+     - A gap whose revealing packet is freed by a resync, or whose last message is dropped as unknown, never
+       sees a commit and blocks the channel until reset.
+     - high
+     - A resync clears the channel's holes, and every packet ends in exactly one operation with the
+       last-of-packet mark, even when its last message is dropped.
+     - Last-of-packet mark: ``msg_dec_random``, ``inst_tbl_random``, ``feed_msgs``. The resync half is not
+       built.
+   * - DR-08
+     - The table entry is read before the revealing packet commits and the watchdog is asked two cycles later,
+       so the order passes against the pre-gap quote.
+     - high
+     - The table entry, the watchdog state, the channel epochs and ``ptp_time`` are all taken at one edge, with
+       same-edge table writes visible.
+     - ``inst_tbl_dr08`` (writes at the read edge and either side), ``risk_pipe_directed`` (entry, epoch and
+       dark state changing at edges 3, 4 and 5), ``top_order_gate`` (a quote crossing the instrument at the
+       sample edge and either side). The gap-threshold half, ``top_gap_threshold``, fails until the watchdog
+       tracks holes and is listed as a known issue.
+   * - DR-09
+     - Feed A leads by 20 µs and loses a packet, and feed B's copy arrives just before the gap timer expires but
+       is classified after it, so a needless request is sent.
+     - high
+     - Hole age is measured against the other line's ingress times, and descriptors are judged in
+       ingress-time order.
+     - Ingress-time order: ``feed_seq_dual_skew``. Gap declaration is not built.
+   * - DR-10
+     - Independent 1% losses drop the same packet on both lines about every 205 µs, and only a request can
+       recover it.
+     - medium
+     - The arbitration target is run without joint losses (no request allowed) and with independent losses
+       (requests for exactly the joint losses).
+     - ``feed_arb_target`` runs without joint losses. The independent-loss run waits for recovery.
+   * - DR-11
+     - One channel at full line rate fills the buffer to the watermark 73 µs after a gap, so only about 160
+       packets can be recovered and the 250 µs retry is never reached.
+     - medium
+     - The specification states the recovery limits as a function of channel rate, and other channels keep
+       draining.
+     - Not built; no test yet.
+   * - DR-12
+     - A gap closes when its revealing packet commits while a backlog of 72 µs is still queued behind it, and
+       orders pass against old quotes.
+     - high
+     - A filled hole closes only when the table has committed the sequence the rule names.
+     - Not built. ``model/feed_msgs.m`` (``FIX_CLOSE_SEQ``).
+   * - DR-13
+     - At 1% loss and 20 µs of skew more than 25 holes are open on a channel several times a second, so a pool
+       sized like the gap slots overflows.
+     - high
+     - At least 32 hole records per channel with 11-bit offsets, and overflow resyncs the channel.
+     - Not built; no test yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - Feed B stops carrying a channel while staying up, feed A loses 1,100 packets, and its jump claim is never
+       confirmed. The claim expires and renews forever while orders pass on frozen quotes.
+     - high
+     - An uncontradicted claim is accepted at its line's first later packet after the line timeout and counts as
+       a gap until then.
+     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_CLAIM``). Claim acceptance is not built.
+   * - SR-2
+     - A watermark resync clears every watchdog hole although ``E`` does not move, and a hole still open in the
+       new epoch goes unseen.
+     - high
+     - A resync removes only the holes below the ``E`` from which the new epoch continues.
+     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_RESYNC_HOLES``). Not built.
+   * - SR-3
+     - A reset cuts an ``m_me`` message short, and the matching engine joins the partial message to the
+       mass-cancel that follows, so the mass-cancel is lost.
+     - high
+     - After init each output first sends an abort frame of 9 beats, which is longer than any legal message, and
+       receivers discard frames of illegal length.
+     - ``risk_pipe_directed``, ``top_reset_mid`` (a message cut short by reset).
+   * - SR-4
+     - Feed B dies and feed A loses one packet. No rule declares the hole until B is down at 1 ms, so about
+       47,000 packets are dropped as jumps and the channel resyncs.
+     - high
+     - The hole is also declared when ``ptp_time`` passes its reveal time plus the gap timer plus 1 µs,
+       whatever the other line's state.
+     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_PTP_DECLARE``). Not built.
+   * - SR-5
+     - Watchdog holes close only when the highest sequence seen at fill time commits, so they last about twice
+       as long as the arbiter's, 32 records overflow, and healthy feeds are blocked.
+     - high
+     - A filled hole closes at the sequence just before the next open hole, or the highest seen when there is
+       none.
+     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_CLOSE_SEQ``). Not built.
+
+Protocol model findings
+-----------------------
+
+The Murphi models in ``model/`` settled these rules, now in the specification. Each counterexample is listed in
+the top-level test plan (dv/top/README.rst).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 50
+
+   * - ID
+     - Failing case
+     - Rule
+   * - MF-1
+     - The decoder drains a gap list while an earlier queued packet of the channel is still waiting, and the
+       applied stream leaves sequence order.
+     - A gap's packets are applied only when no queued packet of the channel lies before the gap's first
+       sequence.
+   * - MF-2
+     - A late copy of a gap's last sequence passes the fill check a second time.
+     - A fill counts only when its sequence equals the gap's next awaited sequence and is not beyond the gap's
+       last sequence.
+   * - MF-3
+     - In the arbiter pipeline, a descriptor beyond the window is judged against an ``E`` that an advance in
+       progress is still moving.
+     - Such a descriptor waits while its channel's advance is pending or running (``feed_seq_rate`` and
+       ``feed_seq_dual_skew`` run this case).
