@@ -49,7 +49,7 @@ run_one() {
     echo "$id $unit no-build $file:$line"
     return
   fi
-  if (cd "$copy" && make --no-print-directory test T="$test_name" KNOWN_ISSUES=/dev/null) \
+  if (cd "$copy" && make --no-print-directory test T="$test_name" KNOWN_ISSUES=/dev/null NPROC=2) \
       >"$copy/test.log" 2>&1; then
     if [ -f "$root/dv/mutants/proofs/$id.sby" ] && (cd "$root/dv/mutants/proofs" && \
         timeout 900 sby -f "$id.sby" -d "$work/proof_$id") >"$copy/proof.log" 2>&1 && \
