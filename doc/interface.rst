@@ -902,6 +902,51 @@ completes with ``pslverr`` high and reads zero. A write to a read-only register 
      - RW
      - 0
      - [5:0] client of session ``s``, [31] enable
+   * - 0x0900, 0x0904
+     - RTX_DST_MAC_LO, RTX_DST_MAC_HI
+     - RW
+     - 0
+     - destination MAC of request frames, bits 31:0 and 47:32
+   * - 0x0908, 0x090C
+     - RTX_SRC_MAC_LO, RTX_SRC_MAC_HI
+     - RW
+     - 0
+     - source MAC of request frames
+   * - 0x0910, 0x0914
+     - RTX_SRC_IP, RTX_DST_IP
+     - RW
+     - 0
+     - IPv4 addresses of request frames, first octet in bits 31:24
+   * - 0x0918
+     - RTX_PORTS
+     - RW
+     - 0
+     - [31:16] UDP source port, [15:0] UDP destination port of request frames
+   * - 0x0A00
+     - EVT_COUNT
+     - RO
+     - 0
+     - entries waiting in the event ring
+   * - 0x0A04, 0x0A08
+     - EVT_TIME_LO, EVT_TIME_HI
+     - RO
+     - 0
+     - ``ptp_time`` of the oldest entry
+   * - 0x0A0C
+     - EVT_CODE
+     - RO
+     - 0
+     - [7:0] event code of the oldest entry
+   * - 0x0A10
+     - EVT_DATA
+     - RO
+     - 0
+     - data of the oldest entry
+   * - 0x0A14
+     - EVT_POP
+     - WO
+     -
+     - any write removes the oldest entry
    * - 0x1000 + 0x100r + 8c
      - MAP_GROUP[r][c]
      - RW
@@ -912,6 +957,28 @@ completes with ``pslverr`` high and reads zero. A write to a read-only register 
      - RW
      - 0
      - [15:0] UDP destination port, [31] enable
+   * - 0x2000 + 16c, 0x2004 + 16c
+     - LIMIT_LO[c], LIMIT_HI[c]
+     - RW
+     - 0
+     - exposure limit of client ``c``, 0 to 63, bits 31:0 and 63:32
+   * - 0x2008 + 16c
+     - RATE[c]
+     - RW
+     - 0
+     - token bucket of client ``c``: [15:0] tokens added per microsecond of ``ptp_time`` in units of 1/256,
+       [31:16] bucket size; 0 disables the check
+   * - 0x200C + 16c
+     - REJECT_RATE[c]
+     - RW
+     - 0
+     - reject-rate kill of client ``c``: [15:0] rejects leaked per millisecond, [31:16] bucket size; 0 disables
+       the trigger
+   * - 0x3000 + 8c, 0x3004 + 8c
+     - EXPOSURE_LO[c], EXPOSURE_HI[c]
+     - RO
+     - 0
+     - open exposure of client ``c``
 
 ``INST_ADDR`` and ``KILL_INST_SEL`` hold log2 ``N_INST`` bits. ``INST_CMD`` values other than 1 to 3 complete
 without effect. ``CLASS_THRESH`` reads back as written.
@@ -964,3 +1031,58 @@ Each counter is 32 bits and wraps. Every increment counts, however many meet in 
      - retransmission requests sent
    * - 63
      - events lost from the event log
+
+Event log
+---------
+
+The event ring holds 1,024 entries, each stamped with ``ptp_time`` at the event's cycle. Software reads the
+oldest entry through ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DATA`` and removes it with a write
+to ``EVT_POP``. Events of one cycle are all logged, in the order of their codes. When the ring is full, the
+oldest entry is overwritten and counter 63 counts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - EVT_DATA
+   * - 0x01
+     - kill latched
+     - [31:24] cause, [17:16] scope, [15:0] target
+   * - 0x02
+     - rearm accepted
+     - [17:16] scope, [15:0] target
+   * - 0x03
+     - rearm refused
+     - [17:16] scope, [15:0] target
+   * - 0x04
+     - resync
+     - [15:8] cause (1 retries exhausted, 2 gap too large, 3 no gap slot, 4 hole records, 5 accepted claim,
+       6 watermark, 7 lines below ``E``), [4:0] channel
+   * - 0x05
+     - line down
+     - [1:0] line
+   * - 0x06
+     - line up
+     - [1:0] line
+   * - 0x07
+     - gap declared
+     - [10:8] gap slot, [4:0] channel
+   * - 0x08
+     - gap closed
+     - [10:8] gap slot, [4:0] channel
+   * - 0x09
+     - execution report refused
+     - [15:8] reason (1 malformed, 2 exposure below zero), [5:0] client
+   * - 0x0A
+     - mass-cancel sent
+     - [17:16] scope, [15:0] target
+
+Credit and rate
+---------------
+
+An accepted new or replace order reserves its notional in its client's open exposure, and is rejected EXPOSURE
+when the reservation would take the exposure above ``LIMIT``. An execution report releases its amount. An
+accepted order consumes one token of its client's bucket, which refills at ``RATE`` up to its size, and is
+rejected RATE when the bucket is empty. A client whose rejects overflow its ``REJECT_RATE`` bucket is killed
+with cause 5. Exposure, tokens and the reject bucket are taken at the decision point.
