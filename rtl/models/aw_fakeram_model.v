@@ -17,6 +17,7 @@ module aw_fakeram_model #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
+`ifndef SYNTHESIS
   // an SRAM powers up holding arbitrary data, never unknown values, so the
   // model starts from random contents.
   localparam integer FILL_WIDTH = ((WIDTH + 31) / 32) * 32;
@@ -31,6 +32,7 @@ module aw_fakeram_model #(
       mem[word] = fill[WIDTH-1:0];
     end
   end
+`endif
 
   always @(posedge clk) begin
     if (ce_in) begin

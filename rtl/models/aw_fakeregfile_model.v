@@ -19,6 +19,7 @@ module aw_fakeregfile_model #(
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
+`ifndef SYNTHESIS
   // an SRAM powers up holding arbitrary data, never unknown values, so the
   // model starts from random contents.
   localparam integer FILL_WIDTH = ((WIDTH + 31) / 32) * 32;
@@ -33,6 +34,7 @@ module aw_fakeregfile_model #(
       mem[word] = fill[WIDTH-1:0];
     end
   end
+`endif
 
   always @(posedge wclk) begin
     if (wen_in) begin
