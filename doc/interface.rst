@@ -295,6 +295,9 @@ and counted under the first failing check in this order:
      - NO_CELL
      - the packet buffer had no free cell for the packet
 
+The checks are applied in this order to every frame. A frame that is not IPv4 is judged on the bytes where the
+IPv4 header would stand, so it is usually counted under LENGTH rather than PROTO.
+
 Entry ``c`` of a line's channel map (registers ``MAP_GROUP``, with the address's first octet in bits 31:24,
 and ``MAP_PORT``) maps an IPv4 destination address
 and UDP destination port to channel ``c``. When several enabled entries match, the lowest-numbered one gives
@@ -311,6 +314,9 @@ sequence and each exactly once. A packet that fails any check is never applied, 
 
 Descriptors are judged in ingress-time order. Two packets with the same ingress time are judged in the order
 feed A, feed B, recovery.
+
+Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A channel that reaches sequence
+2^64 - 1 continues only through a session change.
 
 After reset every channel is unsynchronized and at epoch 0, and every line is down until it delivers a packet. The first packet of the channel from feed A or feed B sets the
 channel's session and is applied, and ``E`` becomes its sequence plus one. A later packet from feed A or feed B
