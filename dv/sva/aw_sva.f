@@ -13,10 +13,12 @@ dv/sva/aw_ord_parse_chk.sv
 dv/sva/aw_pkt_buf_chk.sv
 dv/sva/aw_risk_pipe_chk.sv
 dv/sva/aw_skid_chk.sv
+dv/sva/aw_stale_wd_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_ctrl_binds.sv
 dv/sva/aw_feed_seq_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv
 dv/sva/aw_pkt_buf_binds.sv
+dv/sva/aw_stale_wd_binds.sv
 dv/sva/aw_tbl_binds.sv

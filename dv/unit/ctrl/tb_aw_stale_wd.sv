@@ -6,6 +6,7 @@ module tb_aw_stale_wd;
 
   localparam realtime HALF_PERIOD = 1.28ns;
   localparam int N_CHAN = 32;
+  localparam int LATENCY = 3;
 
   // Reference of the dark rule: a channel is dark while neither feed line
   // has delivered one of its descriptors within the line timeout.
@@ -60,6 +61,7 @@ module tb_aw_stale_wd;
   int unsigned checked = 0;
   int unsigned dark_edges = 0;
   int event_percent = 20;
+  int stamp_lead = 0;
   bit [31:0] hot_chans = '1;
 
   always #(HALF_PERIOD) clk = ~clk;
@@ -85,23 +87,24 @@ module tb_aw_stale_wd;
       .wd_since        (wd_since)
   );
 
-  // events carry an ingress time a little behind ptp_time
+  // events carry an ingress time a little behind ptp_time, and in some rounds
+  // up to a few hundred ns ahead of it
   always @(negedge clk) begin
     int chan;
-    ptp_time <= ptp_time + 64'($urandom_range(3, 2));
+    ptp_time <= ptp_time + 64'($urandom_range(3, 1));
     seq_ev_valid <= ($urandom_range(99) < event_percent);
     do chan = $urandom_range(N_CHAN - 1); while (!hot_chans[chan]);
     seq_ev_chan <= 5'(chan);
     seq_ev_line <= 2'($urandom_range(2));
     seq_ev_code <= 3'($urandom());
-    seq_ev_time <= ptp_time - 64'($urandom_range(60));
+    seq_ev_time <= ptp_time - 64'($urandom_range(60)) + 64'($urandom_range(stamp_lead));
     seq_line_up <= 3'($urandom());
     tbl_cm_valid <= 1'($urandom());
     tbl_cm_chan <= 5'($urandom());
     tbl_cm_op <= 3'($urandom());
   end
 
-  // dark at edge n reflects events, ptp_time and the timeout sampled two edges before
+  // dark at edge n reflects events, ptp_time and the timeout sampled three edges before
   always @(posedge clk) begin
     edge_count++;
     if (!rst_n) begin
@@ -109,15 +112,15 @@ module tb_aw_stale_wd;
       expect_dark.delete();
       last_reset_edge = edge_count;
     end else begin
-      if (expect_dark.exists(edge_count - 3)) begin
+      if (expect_dark.exists(edge_count - LATENCY - 1)) begin
         checked++;
-        if (wd_dark !== expect_dark[edge_count-3]) begin
+        if (wd_dark !== expect_dark[edge_count-LATENCY-1]) begin
           errors++;
           $error("tb_aw_stale_wd: edge %0d: dark %h, model %h", edge_count, wd_dark,
-                 expect_dark[edge_count-3]);
+                 expect_dark[edge_count-LATENCY-1]);
         end
-        expect_dark.delete(edge_count - 3);
-      end else if ((edge_count - last_reset_edge <= 3) && (wd_dark !== '1)) begin
+        expect_dark.delete(edge_count - LATENCY - 1);
+      end else if ((edge_count - last_reset_edge <= LATENCY + 1) && (wd_dark !== '1)) begin
         errors++;
         $error("tb_aw_stale_wd: edge %0d: dark %h after reset", edge_count, wd_dark);
       end
@@ -149,24 +152,28 @@ module tb_aw_stale_wd;
     rst_n = 1'b1;
     for (int round = 0; round < 40; round++) begin
       event_percent = $urandom_range(40);
+      stamp_lead = ($urandom_range(3) == 0) ? 300 : 0;
       hot_chans = ($urandom_range(1)) ? '1 : $urandom();
       if (hot_chans == 0) hot_chans = 1;
       @(negedge clk);
       case ($urandom_range(
-          5
+          6
       ))
         0: cfg_line_timeout = $urandom_range(2000);
-        1: cfg_line_timeout = 32'hffff_ffff;
+        1: cfg_line_timeout = 32'hffff_ffff - 32'($urandom_range(1) * $urandom_range(255));
         2: cfg_line_timeout = 0;
+        3: cfg_line_timeout = $urandom_range(200000, 60000);
         default: cfg_line_timeout = $urandom_range(600, 50);
       endcase
-      // ptp steps: back, far forward past 2^32, and across a low-half wrap
+      // ptp steps: back, far forward past 2^32, and across word and half-word wraps
       case ($urandom_range(
-          7
+          9
       ))
         0: ptp_time = ptp_time - 64'($urandom_range(500));
         1: ptp_time = ptp_time + 64'h1_0000_0000;
         2: ptp_time = {ptp_time[63:32], 32'hffff_ff00};
+        3: ptp_time = {16'($urandom()), 16'hffff, 32'hffff_ff00};
+        4: ptp_time = {ptp_time[63:16], 16'hff00};
         default: ;
       endcase
       phase($urandom_range(800, 100));

@@ -15,5 +15,5 @@ ctrl_regs_ARGS := +transfers=1500
 ctrl_wd_F := dv/unit/ctrl/wd.f
 ctrl_wd_TOP := tb_aw_stale_wd
 ctrl_wd_DUT := aw_stale_wd
-ctrl_wd_SEEDS := 1 2
+ctrl_wd_SEEDS := 1 2 3
 ctrl_wd_ARGS :=
