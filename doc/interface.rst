@@ -519,9 +519,11 @@ the length is not 64, the side is above 1, byte 3 is not zero, the instrument id
 new or replace order has a zero price or quantity. A frame longer than 8 beats is taken to its ``tlast`` and
 rejected 16 cycles after it.
 
-A well-formed order takes 8 cycles, so well-formed orders are at least 8 cycles apart. After a frame shorter
-than 8 beats, ``tready`` is held low for 7 cycles after its last beat. A malformed frame is rejected at the
-fixed latency whatever its spacing. ``tready`` also drops while the output FIFOs could not take every order in flight, and for one
+A well-formed order takes 8 cycles, so well-formed orders are at least 8 cycles apart. After a frame that is
+not exactly 8 beats, ``tready`` is held low for 7 cycles after its last beat. A well-formed order is answered
+exactly 16 cycles after its last beat. A frame whose last beat follows the previous frame's last beat by fewer
+than 8 cycles breaks the sender's one-order-per-8-cycles contract, and is answered in order as soon as its output
+allows, 16 cycles or more after its last beat. Every other frame is answered at exactly 16 cycles. ``tready`` also drops while the output FIFOs could not take every order in flight, and for one
 8-cycle slot when a mass-cancel must be sent. ``tready`` is the only throttle on orders.
 
 Decision
