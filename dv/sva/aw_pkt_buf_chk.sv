@@ -109,6 +109,8 @@ module aw_pkt_buf_chk #(
   int errors;
   longint flush_until[32];
   int stream_pos;
+  int last_write[3];
+  int first_write[3][2];
 
   function automatic int cells_of(int mcnt);
     return (mcnt == 0) ? 1 : (mcnt + 1) / 2;
@@ -180,6 +182,11 @@ module aw_pkt_buf_chk #(
     stream_q.delete();
     stream_pos = 0;
     foreach (flush_until[k]) flush_until[k] = 0;
+    for (int i = 0; i < 3; i++) begin
+      last_write[i] = -1;
+      first_write[i][0] = -1;
+      first_write[i][1] = -1;
+    end
   endfunction
 
   initial begin
@@ -281,6 +288,32 @@ module aw_pkt_buf_chk #(
               $error("aw_pkt_buf_chk: receiver %0d links from cell %0d it does not hold", i, prev);
             end
             slink[prev] = cid;
+
+            // a link write continues the receiver's own last write
+            a_link_follows :
+            assert (prev == last_write[i])
+            else begin
+              errors++;
+              $error("aw_pkt_buf_chk: receiver %0d links from cell %0d, last written %0d", i, prev,
+                     last_write[i]);
+            end
+          end else begin
+            first_write[i][1] = first_write[i][0];
+            first_write[i][0] = cid;
+          end
+          last_write[i] = cid;
+        end
+
+        // the drop count is looked up among the receiver's last two chains
+        if (rx_drop_valid[i] && rx_drop_free[i] &&
+            (rx_drop_first[i*CELL_W+:CELL_W] != rx_drop_last[i*CELL_W+:CELL_W])) begin
+          a_drop_recent :
+          assert (int'(rx_drop_first[i*CELL_W+:CELL_W]) == first_write[i][0] ||
+                  int'(rx_drop_first[i*CELL_W+:CELL_W]) == first_write[i][1])
+          else begin
+            errors++;
+            $error("aw_pkt_buf_chk: receiver %0d drops chain %0d, not one of its last two", i,
+                   rx_drop_first[i*CELL_W+:CELL_W]);
           end
         end
         if (rx_desc_valid[i] || (rx_drop_valid[i] && rx_drop_free[i])) begin

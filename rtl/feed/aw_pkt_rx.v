@@ -297,11 +297,11 @@ module aw_pkt_rx (
     end
   end
 
-  // chain tracker: the cell count of each receiver's last two chains,
-  // followed through its link writes
+  // chain tracker: the cell count of each receiver's last two chains.
+  // every first write (rx_cw_link low) opens a new chain, since a freed cell
+  // can return to the same receiver as a later packet's first cell.
   reg [NL-1:0] tr_valid_q;
   reg [NL*CELL_W-1:0] tr_first_q;
-  reg [NL*CELL_W-1:0] tr_last_q;
   reg [NL*(CELL_W+1)-1:0] tr_count_q;
   reg [NL-1:0] hs_valid_q;
   reg [NL*CELL_W-1:0] hs_first_q;
@@ -311,7 +311,6 @@ module aw_pkt_rx (
     if (!rst_n) begin
       tr_valid_q <= {NL{1'b0}};
       tr_first_q <= {(NL * CELL_W) {1'b0}};
-      tr_last_q  <= {(NL * CELL_W) {1'b0}};
       tr_count_q <= {(NL * (CELL_W + 1)) {1'b0}};
       hs_valid_q <= {NL{1'b0}};
       hs_first_q <= {(NL * CELL_W) {1'b0}};
@@ -319,17 +318,14 @@ module aw_pkt_rx (
     end else begin
       for (i = 0; i < NL; i = i + 1) begin
         if (rx_cw_valid[i] && rx_cw_link[i]) begin
-          tr_last_q[i*CELL_W+:CELL_W] <= rx_cw_cell[i*CELL_W+:CELL_W];
-          if (tr_valid_q[i] && (tr_last_q[i*CELL_W+:CELL_W] == rx_cw_prev[i*CELL_W+:CELL_W])) begin
-            tr_count_q[i*(CELL_W+1)+:CELL_W+1] <= tr_count_q[i*(CELL_W+1)+:CELL_W+1] + 1'b1;
-          end else begin
-            tr_valid_q[i] <= 1'b1;
-            tr_first_q[i*CELL_W+:CELL_W] <= rx_cw_prev[i*CELL_W+:CELL_W];
-            tr_count_q[i*(CELL_W+1)+:CELL_W+1] <= 2;
-            hs_valid_q[i] <= tr_valid_q[i];
-            hs_first_q[i*CELL_W+:CELL_W] <= tr_first_q[i*CELL_W+:CELL_W];
-            hs_count_q[i*(CELL_W+1)+:CELL_W+1] <= tr_count_q[i*(CELL_W+1)+:CELL_W+1];
-          end
+          tr_count_q[i*(CELL_W+1)+:CELL_W+1] <= tr_count_q[i*(CELL_W+1)+:CELL_W+1] + 1'b1;
+        end else if (rx_cw_valid[i]) begin
+          tr_valid_q[i] <= 1'b1;
+          tr_first_q[i*CELL_W+:CELL_W] <= rx_cw_cell[i*CELL_W+:CELL_W];
+          tr_count_q[i*(CELL_W+1)+:CELL_W+1] <= 1;
+          hs_valid_q[i] <= tr_valid_q[i];
+          hs_first_q[i*CELL_W+:CELL_W] <= tr_first_q[i*CELL_W+:CELL_W];
+          hs_count_q[i*(CELL_W+1)+:CELL_W+1] <= tr_count_q[i*(CELL_W+1)+:CELL_W+1];
         end
       end
     end
@@ -342,6 +338,7 @@ module aw_pkt_rx (
   reg [NL*(CELL_W+1)-1:0] dr_cells_q;
   reg [NL*(CELL_W+1)-1:0] drop_cells;
 
+  // a one-cell chain may never have been written, so it does not look up
   always @(*) begin
     for (i = 0; i < NL; i = i + 1) begin
       if (rx_drop_first[i*CELL_W+:CELL_W] == rx_drop_last[i*CELL_W+:CELL_W]) begin

@@ -512,6 +512,171 @@ module tb_pkt_buf #(
     if (pb_used_cells != 0) model.fail("used cells not zero after init");
   endtask
 
+  // directed receiver steps on one line, with the write spacing of a receiver
+  task automatic line_take(int i, output int cell_id);
+    while (!pb_rx_free_valid[i]) @(negedge clk);
+    cell_id   = int'(pb_rx_free_cell[i*CW+:CW]);
+    take_l[i] = 1'b1;
+    model.used++;
+    @(negedge clk);
+    take_l[i] = 1'b0;
+  endtask
+
+  task automatic line_write(int i, int cell_id, bit link, int prev);
+    cw_valid_l[i] = 1'b1;
+    cw_cell_l[i]  = CW'(cell_id);
+    cw_data_l[i]  = random_cell();
+    cw_link_l[i]  = link;
+    cw_prev_l[i]  = CW'(prev);
+    @(negedge clk);
+    cw_valid_l[i] = 1'b0;
+    cw_link_l[i]  = 1'b0;
+    wait_cycles(3);
+  endtask
+
+  task automatic line_drop(int i, int cells[$]);
+    drop_valid_l[i] = 1'b1;
+    drop_free_l[i]  = 1'b1;
+    drop_first_l[i] = CW'(cells[0]);
+    drop_last_l[i]  = CW'(cells[cells.size()-1]);
+    model.used -= cells.size();
+    @(negedge clk);
+    drop_valid_l[i] = 1'b0;
+    drop_free_l[i]  = 1'b0;
+    wait_cycles(3);
+  endtask
+
+  // writes and drops one-cell packets on line i until its offer is the
+  // given cell; the other lines keep their offers, so the cell comes here
+  task automatic cycle_to(int i, int target, string where);
+    int prev[$];
+    int cur[$];
+    int guard;
+    guard = 0;
+    while (1) begin
+      while (!pb_rx_free_valid[i]) @(negedge clk);
+      if (int'(pb_rx_free_cell[i*CW+:CW]) == target) break;
+      guard++;
+      if (guard > BUF_CELLS + 16)
+        $fatal(1, "%s: cell %0d never offered to line %0d", where, target, i);
+      cur.delete();
+      cur.push_back(int'(pb_rx_free_cell[i*CW+:CW]));
+      take_l[i] = 1'b1;
+      model.used++;
+      if (prev.size() > 0) begin
+        drop_valid_l[i] = 1'b1;
+        drop_free_l[i]  = 1'b1;
+        drop_first_l[i] = CW'(prev[0]);
+        drop_last_l[i]  = CW'(prev[0]);
+        model.used--;
+      end
+      @(negedge clk);
+      take_l[i] = 1'b0;
+      drop_valid_l[i] = 1'b0;
+      drop_free_l[i] = 1'b0;
+      cw_valid_l[i] = 1'b1;
+      cw_cell_l[i] = CW'(cur[0]);
+      cw_data_l[i] = random_cell();
+      cw_link_l[i] = 1'b0;
+      @(negedge clk);
+      cw_valid_l[i] = 1'b0;
+      wait_cycles(2);
+      prev = cur;
+    end
+    if (prev.size() > 0) line_drop(i, prev);
+  endtask
+
+  // a packet's last cell comes back to the same line as the first cell of a
+  // later packet, which is dropped
+  task automatic reuse_tail(int i);
+    string where;
+    int p[$];
+    int q[$];
+    int taken;
+    where = $sformatf("reuse line %0d", i);
+    line_take(i, taken);
+    p.push_back(taken);
+    line_write(i, p[0], 1'b0, 0);
+    line_take(i, taken);
+    p.push_back(taken);
+    line_write(i, p[1], 1'b1, p[0]);
+    line_drop(i, p);
+    cycle_to(i, p[1], where);
+    line_take(i, taken);
+    q.push_back(taken);
+    if (q[0] != p[1]) model.fail($sformatf("%s: took %0d, not %0d", where, q[0], p[1]));
+    line_write(i, q[0], 1'b0, 0);
+    line_take(i, taken);
+    q.push_back(taken);
+    line_write(i, q[1], 1'b1, q[0]);
+    line_drop(i, q);
+    wait_cycles(30);
+    check_quiet(where);
+  endtask
+
+  // as above with three cells, a drop after two writes while the third cell
+  // is held over, and the next packet's first write ahead of that drop
+  task automatic reuse_partial(int i);
+    string where;
+    int p[$];
+    int q[$];
+    int r[$];
+    int taken;
+    where = $sformatf("reuse partial line %0d", i);
+    for (int k = 0; k < 3; k++) begin
+      line_take(i, taken);
+      p.push_back(taken);
+      line_write(i, p[k], k > 0, k > 0 ? p[k-1] : 0);
+    end
+    line_drop(i, p);
+    cycle_to(i, p[2], where);
+    line_take(i, taken);
+    q.push_back(taken);
+    if (q[0] != p[2]) model.fail($sformatf("%s: took %0d, not %0d", where, q[0], p[2]));
+    line_write(i, q[0], 1'b0, 0);
+    line_take(i, taken);
+    q.push_back(taken);
+    line_write(i, q[1], 1'b1, q[0]);
+    line_take(i, taken);
+    r.push_back(taken);
+    line_write(i, r[0], 1'b0, 0);
+    line_drop(i, q);
+    line_take(i, taken);
+    r.push_back(taken);
+    line_write(i, r[1], 1'b1, r[0]);
+    line_drop(i, r);
+    wait_cycles(30);
+    check_quiet(where);
+  endtask
+
+  // reset with a chain open on every line, then a dropped chain per line
+  task automatic reset_open_chains();
+    int open[3][$];
+    int p[$];
+    int taken;
+    for (int i = 0; i < 3; i++) begin
+      line_take(i, taken);
+      open[i].push_back(taken);
+      line_write(i, open[i][0], 1'b0, 0);
+      line_take(i, taken);
+      open[i].push_back(taken);
+      line_write(i, open[i][1], 1'b1, open[i][0]);
+    end
+    reset_now(3);
+    for (int i = 0; i < 3; i++) begin
+      p.delete();
+      line_take(i, taken);
+      p.push_back(taken);
+      line_write(i, p[0], 1'b0, 0);
+      line_take(i, taken);
+      p.push_back(taken);
+      line_write(i, p[1], 1'b1, p[0]);
+      line_drop(i, p);
+    end
+    wait_cycles(30);
+    check_quiet("reuse reset");
+  endtask
+
   task automatic traffic(int cycles, int mode, int sizes, int gap, int drops, int pops, int ready);
     op_mode = mode;
     size_mode = sizes;
@@ -678,6 +843,16 @@ module tb_pkt_buf #(
     drain("starved");
     take_all("starved");
 
+    // cell reuse on one line: every drop chain counted exactly
+    wait_rx_idle();
+    op_mode = 0;
+    wait_cycles(10);
+    if (pb_rx_free_valid != 3'b111) model.fail("reuse: offers not all valid");
+    for (int i = 0; i < 3; i++) reuse_tail(i);
+    reuse_partial(0);
+    reset_open_chains();
+    take_all("reuse");
+
     // reset in mid-traffic, then init and a full leak check
     traffic(700 + $urandom_range(300), 1, 1, 8, 10, 60, 70);
     reset_now(3);
@@ -689,8 +864,8 @@ module tb_pkt_buf #(
     if (model.errors != 0) $fatal(1, "%0d model errors", model.errors);
     if (u_dut.u_aw_pkt_buf_chk.errors != 0)
       $fatal(1, "%0d checker errors", u_dut.u_aw_pkt_buf_chk.errors);
-    $display("cells streamed %0d, packets %0d, ops %0d", model.cells_streamed, model.pkts_streamed,
-             model.ops_done);
+    $display("cells streamed %0d, packets %0d, ops %0d, cycles %0d", model.cells_streamed,
+             model.pkts_streamed, model.ops_done, cycle);
     $display("TEST PASSED");
     $finish;
   end
