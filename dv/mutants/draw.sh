@@ -40,7 +40,8 @@ done
 # the draw is repeatable: shuf reads a fixed byte stream seeded by the unit name
 seed_stream() { yes "aw-mutant-$unit-$1" | head -c 1048576; }
 control_pattern='(if \(|case|state|valid|ready|_en\b|take|busy|done|kill|hold|grant|pop|push)'
-next_id=$(($(grep -c '^M' "$table" 2>/dev/null || true) + 1))
+last_id=$(grep -o '^M[0-9]*' "$table" 2>/dev/null | tr -d M | sort -n | tail -n 1)
+next_id=$((10#${last_id:-0} + 1))
 
 # half the draw from control lines, the rest from data lines
 control_count=$(((count + 1) / 2))
