@@ -10,6 +10,16 @@ module aw_feed_arb_chk #(
     input logic ord_in_ready,
     input logic op_push,
     input logic op_in_ready,
+    input logic [1:0] op_bank_push,
+    input logic [1:0] op_bank_in_ready,
+    input logic [3:0] op_bank_count_0,
+    input logic [3:0] op_bank_count_1,
+    input logic ev_s4,
+    input logic look_s8,
+    input logic ev_spill,
+    input logic wq_trig,
+    input logic wq_probe_hit,
+    input logic wq_spill,
     input logic wq_push,
     input logic wq_in_ready,
     input logic acc_s2,
@@ -72,8 +82,17 @@ module aw_feed_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wk_ring_re |-> (odd && !v_s3 && !v_s8));
   a_walk_op_even :
   assert property (@(posedge clk) disable iff (!rst_n) wk_hit |-> !odd);
-  a_s4_s8_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) v_s8 |-> !v_s4);
+  a_op_bank_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (op_bank_push & ~op_bank_in_ready) == 2'b00);
+  a_op_bank_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (op_bank_count_0 <= op_bank_count_1 + 4'd1) && (op_bank_count_1 <= op_bank_count_0 + 4'd1));
+
+  // an s4 event or walk trigger put off by an s8 one goes out in a free cycle
+  a_ev_spill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_spill |-> !(ev_s4 || look_s8));
+  a_wq_spill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_spill |-> !(wq_trig || wq_probe_hit));
   a_meta_read_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(v_s5 && wk_meta_re));
 
@@ -142,6 +161,6 @@ module aw_feed_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (wk_hit && wk_r_dec) |-> (wk_hit_seq < ch_e_wk));
 
-  wire unused_ok = &{1'b0, init_done, ring_en, ring_we, meta_we_s4};
+  wire unused_ok = &{1'b0, init_done, ring_en, ring_we, meta_we_s4, v_s4, check_s4, v_s8};
 
 endmodule

@@ -37,6 +37,10 @@ module aw_feed_arb #(
   localparam integer RING_AW = AW_CHAN_W + AW_WINDOW_W;
   localparam integer CNT_W = AW_WINDOW_W + 1;
 
+  // a ring entry names the first cell and the meta bank that holds its entry
+  localparam integer RING_W = CELL_W + 1;
+  localparam integer RING_BANK = CELL_W;
+
   // meta entry, one per first cell
   localparam integer META_HELD = 0;
   localparam integer META_DIRECT = 1;
@@ -58,6 +62,8 @@ module aw_feed_arb #(
   localparam integer IN_DEPTH = 8;
   localparam integer ORD_DEPTH = 3 * IN_DEPTH;
   localparam integer OP_DEPTH = 16;
+  localparam integer OP_BANK_DEPTH = OP_DEPTH / 2;
+  localparam integer OP_BANK_CNT_W = $clog2(OP_BANK_DEPTH + 1);
   localparam integer OP_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_SEQ_W;
   localparam integer OP_CNT_W = $clog2(OP_DEPTH + 1);
   localparam integer WQ_CNT_W = $clog2(NC + 1);
@@ -92,6 +98,24 @@ module aw_feed_arb #(
         end
       end
       sub_fast = {!gen[32], half ^ gen[31:0]};
+    end
+  endfunction
+
+  // 33-bit increment with the carries formed by a prefix tree, for the same
+  // reason
+  function [32:0] inc_fast;
+    input [31:0] a;
+    reg [32:0] all_ones;
+    integer bit_index;
+    integer span;
+    begin
+      all_ones = {a, 1'b1};
+      for (span = 1; span < 33; span = span * 2) begin
+        for (bit_index = 32; bit_index >= span; bit_index = bit_index - 1) begin
+          all_ones[bit_index] = all_ones[bit_index] & all_ones[bit_index-span];
+        end
+      end
+      inc_fast = {all_ones[32], a ^ all_ones[31:0]};
     end
   endfunction
 
@@ -133,9 +157,22 @@ module aw_feed_arb #(
   wire pick_last;
   wire [DESC_W-1:0] head;
 
-  // op queue
+  // op queue, two banks written in turn
   wire op_push;
-  wire [OP_W-1:0] op_push_data;
+  wire op_push_two;
+  wire [OP_W-1:0] op_first_data;
+  wire [OP_W-1:0] op_look_data;
+  wire [OP_W-1:0] op_s4_data;
+  wire [OP_W-1:0] op_walk_data;
+  reg op_wr_bank_q;
+  reg op_rd_bank_q;
+  wire [1:0] op_bank_push;
+  wire [2*OP_W-1:0] op_bank_in_data;
+  wire [1:0] op_bank_in_ready;
+  wire [1:0] op_bank_valid;
+  wire [1:0] op_bank_pop;
+  wire [2*OP_W-1:0] op_bank_out_data;
+  wire [2*OP_BANK_CNT_W-1:0] op_bank_count;
   wire op_in_ready;
   wire [OP_W-1:0] op_out_data;
   wire [OP_CNT_W-1:0] op_count;
@@ -143,6 +180,10 @@ module aw_feed_arb #(
 
   // walk queue
   wire wq_push;
+  wire wq_trig;
+  wire wq_probe_hit;
+  reg wq_spill_q;
+  reg [AW_CHAN_W-1:0] wq_spill_chan_q;
   wire wq_in_ready;
   wire wq_valid;
   wire [AW_CHAN_W-1:0] wq_chan;
@@ -153,30 +194,39 @@ module aw_feed_arb #(
   wire ring_en;
   wire ring_we;
   wire [RING_AW-1:0] ring_addr;
-  wire [CELL_W-1:0] ring_wdata;
-  wire [CELL_W-1:0] ring_rdata;
+  wire [RING_W-1:0] ring_wdata;
+  wire [RING_W-1:0] ring_rdata;
   wire meta_re;
   wire [CELL_W-1:0] meta_raddr;
+  reg found_bank_q;
+  reg meta_bank_q;
   wire [META_W-1:0] meta_rdata;
-  wire meta_we;
-  wire [CELL_W-1:0] meta_waddr;
-  wire [META_W-1:0] meta_wdata;
+  wire [META_W-1:0] meta_a_rdata;
+  wire [META_W-1:0] meta_b_rdata;
+  wire meta_a_we;
+  wire meta_b_we;
 
   // ram ports of the next cycle and their registers
   reg ring_en_next;
   reg ring_we_next;
   reg [RING_AW-1:0] ring_addr_next;
-  reg [CELL_W-1:0] ring_wdata_next;
+  reg [RING_W-1:0] ring_wdata_next;
   reg ring_en_q;
   reg ring_we_q;
   reg [RING_AW-1:0] ring_addr_q;
-  reg [CELL_W-1:0] ring_wdata_q;
-  reg meta_we_next;
-  reg [CELL_W-1:0] meta_waddr_next;
-  reg [META_W-1:0] meta_wdata_next;
-  reg meta_we_q;
-  reg [CELL_W-1:0] meta_waddr_q;
-  reg [META_W-1:0] meta_wdata_q;
+  reg [RING_W-1:0] ring_wdata_q;
+  reg meta_a_we_next;
+  reg [CELL_W-1:0] meta_a_waddr_next;
+  reg [META_W-1:0] meta_a_wdata_next;
+  reg meta_a_we_q;
+  reg [CELL_W-1:0] meta_a_waddr_q;
+  reg [META_W-1:0] meta_a_wdata_q;
+  reg meta_b_we_next;
+  reg [CELL_W-1:0] meta_b_waddr_next;
+  reg [META_W-1:0] meta_b_wdata_next;
+  reg meta_b_we_q;
+  reg [CELL_W-1:0] meta_b_waddr_q;
+  reg [META_W-1:0] meta_b_wdata_q;
   wire init_next;
 
   // s1: pick and subtract halves
@@ -328,8 +378,8 @@ module aw_feed_arb #(
   wire wk_meta_re;
   wire wk_hit;
   wire wk_hit_direct;
-  wire [CELL_W-1:0] wk_hit_cell;
-  wire [CELL_W-1:0] wk_hit_cell_next;
+  wire [RING_W-1:0] wk_hit_entry;
+  wire [RING_W-1:0] wk_hit_entry_next;
   wire [AW_SEQ_W-1:0] wk_hit_seq;
   wire wk_r_dec;
   wire wk_e_we;
@@ -344,6 +394,12 @@ module aw_feed_arb #(
   reg [1:0] ev_line_q;
   reg [AW_CHAN_W-1:0] ev_chan_q;
   reg [AW_TIME_W-1:0] ev_time_q;
+  wire ev_s4;
+  reg ev_spill_q;
+  reg [2:0] ev_spill_code_q;
+  reg [1:0] ev_spill_line_q;
+  reg [AW_CHAN_W-1:0] ev_spill_chan_q;
+  reg [AW_TIME_W-1:0] ev_spill_time_q;
 
   // intake takes a descriptor on even cycles only and the advance engine
   // issues on odd ones, so the ring, each meta port, the op queue and every
@@ -426,9 +482,11 @@ module aw_feed_arb #(
   assign ord_pop = acc_s2 && pick_last;
   assign in_pop = acc_s2 ? pick : {NL{1'b0}};
 
-  // s1: one descriptor every two cycles
+  // s1: one descriptor every two cycles. A lookup ends at s8, in the odd
+  // cycle of the s4 of the descriptor taken four cycles after it, so meta
+  // writes, list ops and events of the two share that cycle.
   assign op_room = (op_count <= OP_ROOM);
-  assign issue_s1 = init_done_q && !odd_q && ord_valid && op_room && !(v_s5);
+  assign issue_s1 = init_done_q && !odd_q && ord_valid && op_room;
   assign c_s1 = head[D_CHAN_LSB+:AW_CHAN_W];
   assign s_s1 = head[D_SEQ_LSB+:AW_SEQ_W];
   assign e_s1 = ch_e[c_s1];
@@ -458,8 +516,8 @@ module aw_feed_arb #(
     de_hi_s2 <= sub_fast(s_s1[63:32], e_s1[63:32]);
     dh_lo_s2 <= sub_fast(s_s1[31:0], h_s1[31:0]);
     dh_hi_s2 <= sub_fast(s_s1[63:32], h_s1[63:32]);
-    s_inc_lo_s2 <= {1'b0, s_s1[31:0]} + 33'd1;
-    h_inc_lo_s2 <= {1'b0, h_s1[31:0]} + 33'd1;
+    s_inc_lo_s2 <= inc_fast(s_s1[31:0]);
+    h_inc_lo_s2 <= inc_fast(h_s1[31:0]);
     h_hi_s2 <= h_s1[63:32];
     r_s2 <= (wk_r_dec && (wk_chan == c_s1)) ? (r_s1 - {{(CNT_W - 1) {1'b0}}, 1'b1}) : r_s1;
   end
@@ -705,7 +763,7 @@ module aw_feed_arb #(
       .cell_in(cell_s4),
       .time_in(time_s4),
       .gen_in(gen_s4),
-      .ring_rdata(ring_rdata),
+      .ring_rdata(ring_rdata[CELL_W-1:0]),
       .meta_rdata(meta_rdata),
       .look_s7(look_s7),
       .c_s7(c_s7),
@@ -803,12 +861,12 @@ module aw_feed_arb #(
     ring_en_next = 1'b0;
     ring_we_next = 1'b0;
     ring_addr_next = wk_ring_addr_next;
-    ring_wdata_next = cell_s7;
+    ring_wdata_next = {1'b1, cell_s7};
     if (acc_s2) begin
       ring_en_next = check_s2 || probe_s2 || ext_s2 || (verdict_s2 == AW_VERDICT_HOLD);
       ring_we_next = !check_s2 && !probe_s2;
       ring_addr_next = {c_s2, (probe_s2 ? s_inc_lo_s2[AW_WINDOW_W-1:0] : s_s2[AW_WINDOW_W-1:0])};
-      ring_wdata_next = cell_s2;
+      ring_wdata_next = {1'b0, cell_s2};
     end else if (look_s7) begin
       ring_en_next   = !dup_s7;
       ring_we_next   = 1'b1;
@@ -838,7 +896,7 @@ module aw_feed_arb #(
 
   aw_ram_1rw #(
       .DEPTH(RING_DEPTH),
-      .WIDTH(CELL_W)
+      .WIDTH(RING_W)
   ) u_ring (
       .clk(clk),
       .en(ring_en),
@@ -848,73 +906,109 @@ module aw_feed_arb #(
       .rdata(ring_rdata)
   );
 
-  // meta ram: reads at s5 (even) and by the advance engine (odd); writes by
-  // init, at s4 and s8 (odd) and by the advance engine (even)
-  // meta ram: reads at s5 (even) and by the advance engine (odd); writes by
-  // init, at s4 and s8 (odd) and by the advance engine (even). Both readers
-  // take the ring data of the cycle before as the address, so found_s5 serves
-  // as the read address of either.
+  // meta rams: bank A takes the entries written at s4, bank B those written
+  // at s8, so that an s8 write and the s4 write of the descriptor taken four
+  // cycles later land in the same cycle. Every ring entry names the bank of
+  // its cell, and readers come through the ring, so each reads the bank that
+  // holds the entry. Reads are at s5 (even) and by the advance engine (odd),
+  // both with the ring data of the cycle before as the address.
   assign meta_re = v_s5 || wk_meta_re;
   assign meta_raddr = found_s5;
 
-  // the write port is registered a cycle ahead, from init, s3, s7 and the
-  // advance engine's w4. An advance hit, known only from its w5 compare,
-  // writes zero at the address left when nothing else is due.
-  assign init_next = !init_done_q && (init_cnt_q != INIT_LAST);
+  always @(posedge clk) begin
+    found_bank_q <= ring_rdata[RING_BANK];
+    meta_bank_q  <= found_bank_q;
+  end
+
+  assign meta_rdata = meta_bank_q ? meta_b_rdata : meta_a_rdata;
+
+  // write ports registered a cycle ahead: bank A from init, s3 and the advance
+  // engine's w4, bank B from init, s7 and w4. An advance hit, known only from
+  // its w5 compare, writes zero in its entry's bank at the address left when
+  // nothing else is due.
+  assign init_next  = !init_done_q && (init_cnt_q != INIT_LAST);
 
   always @(*) begin
-    meta_we_next = 1'b0;
-    meta_waddr_next = wk_hit_cell_next;
-    meta_wdata_next = {META_W{1'b0}};
+    meta_a_we_next = 1'b0;
+    meta_a_waddr_next = wk_hit_entry_next[CELL_W-1:0];
+    meta_a_wdata_next = {META_W{1'b0}};
     if (init_next) begin
-      meta_we_next = 1'b1;
-      meta_waddr_next = init_cnt_q[CELL_W-1:0] + 1'b1;
+      meta_a_we_next = 1'b1;
+      meta_a_waddr_next = init_cnt_q[CELL_W-1:0] + 1'b1;
     end else if (v_s3 && !check_s3) begin
-      meta_we_next = 1'b1;
-      meta_waddr_next = cell_s3;
-      meta_wdata_next = {
+      meta_a_we_next = 1'b1;
+      meta_a_waddr_next = cell_s3;
+      meta_a_wdata_next = {
         gen_s3, s_s3, sess_s3, c_s3, ext_s3, ((verdict_s3 == AW_VERDICT_HOLD) || ext_s3)
       };
-    end else if (look_s7) begin
-      meta_we_next = 1'b1;
-      meta_waddr_next = cell_s7;
-      meta_wdata_next = {gen_s7, s_s7, sess_s7, c_s7, 1'b0, !dup_s7};
     end
   end
 
-  // reset leaves the port on the first init write
+  always @(*) begin
+    meta_b_we_next = 1'b0;
+    meta_b_waddr_next = wk_hit_entry_next[CELL_W-1:0];
+    meta_b_wdata_next = {META_W{1'b0}};
+    if (init_next) begin
+      meta_b_we_next = 1'b1;
+      meta_b_waddr_next = init_cnt_q[CELL_W-1:0] + 1'b1;
+    end else if (look_s7) begin
+      meta_b_we_next = 1'b1;
+      meta_b_waddr_next = cell_s7;
+      meta_b_wdata_next = {gen_s7, s_s7, sess_s7, c_s7, 1'b0, !dup_s7};
+    end
+  end
+
+  // reset leaves the ports on the first init write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_we_q <= 1'b1;
-      meta_waddr_q <= {CELL_W{1'b0}};
-      meta_wdata_q <= {META_W{1'b0}};
+      meta_a_we_q <= 1'b1;
+      meta_a_waddr_q <= {CELL_W{1'b0}};
+      meta_a_wdata_q <= {META_W{1'b0}};
+      meta_b_we_q <= 1'b1;
+      meta_b_waddr_q <= {CELL_W{1'b0}};
+      meta_b_wdata_q <= {META_W{1'b0}};
     end else begin
-      meta_we_q <= meta_we_next;
-      meta_waddr_q <= meta_waddr_next;
-      meta_wdata_q <= meta_wdata_next;
+      meta_a_we_q <= meta_a_we_next;
+      meta_a_waddr_q <= meta_a_waddr_next;
+      meta_a_wdata_q <= meta_a_wdata_next;
+      meta_b_we_q <= meta_b_we_next;
+      meta_b_waddr_q <= meta_b_waddr_next;
+      meta_b_wdata_q <= meta_b_wdata_next;
     end
   end
 
-  assign meta_we = meta_we_q || wk_hit;
-  assign meta_waddr = meta_waddr_q;
-  assign meta_wdata = meta_wdata_q;
+  assign meta_a_we = meta_a_we_q || (wk_hit && !wk_hit_entry[RING_BANK]);
+  assign meta_b_we = meta_b_we_q || (wk_hit && wk_hit_entry[RING_BANK]);
 
   aw_ram_1r1w #(
       .DEPTH(BUF_CELLS),
       .WIDTH(META_W)
   ) u_meta (
       .clk(clk),
-      .rd_en(meta_re),
+      .rd_en(meta_re && !found_bank_q),
       .rd_addr(meta_raddr),
-      .rd_data(meta_rdata),
-      .wr_en(meta_we),
-      .wr_addr(meta_waddr),
-      .wr_data(meta_wdata)
+      .rd_data(meta_a_rdata),
+      .wr_en(meta_a_we),
+      .wr_addr(meta_a_waddr_q),
+      .wr_data(meta_a_wdata_q)
   );
 
-  // advance engine
+  aw_ram_1r1w #(
+      .DEPTH(BUF_CELLS),
+      .WIDTH(META_W)
+  ) u_meta_b (
+      .clk(clk),
+      .rd_en(meta_re && found_bank_q),
+      .rd_addr(meta_raddr),
+      .rd_data(meta_b_rdata),
+      .wr_en(meta_b_we),
+      .wr_addr(meta_b_waddr_q),
+      .wr_data(meta_b_wdata_q)
+  );
+
+  // advance engine, which carries whole ring entries as its cells
   aw_feed_arb_walk #(
-      .CELL_W(CELL_W),
+      .CELL_W(RING_W),
       .META_W(META_W),
       .META_HELD(META_HELD),
       .META_DIRECT(META_DIRECT),
@@ -947,8 +1041,8 @@ module aw_feed_arb #(
       .meta_rdata(meta_rdata),
       .wk_hit(wk_hit),
       .wk_hit_direct(wk_hit_direct),
-      .wk_hit_cell(wk_hit_cell),
-      .wk_hit_cell_next(wk_hit_cell_next),
+      .wk_hit_cell(wk_hit_entry),
+      .wk_hit_cell_next(wk_hit_entry_next),
       .wk_hit_seq(wk_hit_seq),
       .wk_r_dec(wk_r_dec),
       .wk_e_we(wk_e_we),
@@ -958,7 +1052,23 @@ module aw_feed_arb #(
       .wk_busy(wk_busy)
   );
 
-  assign wq_push = (v_s4 && trig_s4) || (v_s8 && probe_s8 && hit_s8);
+  // a trigger at s4 that meets a probe hit at s8 is pushed in the next cycle,
+  // which has neither
+  assign wq_trig = v_s4 && trig_s4;
+  assign wq_probe_hit = v_s8 && probe_s8 && hit_s8;
+  assign wq_push = wq_trig || wq_probe_hit || wq_spill_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_spill_q <= 1'b0;
+    end else begin
+      wq_spill_q <= wq_trig && wq_probe_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    wq_spill_chan_q <= c_s4;
+  end
 
   aw_fifo #(
       .DEPTH(NC),
@@ -968,40 +1078,74 @@ module aw_feed_arb #(
       .rst_n(rst_n),
       .in_valid(wq_push),
       .in_ready(wq_in_ready),
-      .in_data(v_s8 ? c_s8 : c_s4),
+      .in_data(wq_probe_hit ? c_s8 : (wq_trig ? c_s4 : wq_spill_chan_q)),
       .out_valid(wq_valid),
       .out_ready(wq_ready),
       .out_data(wq_chan),
       .count(wq_count)
   );
 
-  // list ops: s4 and s8 on odd cycles, the advance engine on even ones
+  // list ops: s4 and s8 on odd cycles, the advance engine on even ones. Both
+  // of an odd cycle are pushed, the older (s8) first, into two banks filled
+  // and drained in turn.
+  assign op_look_data = {(dup_s8 ? AW_LOP_FREE_PKT : AW_LOP_HOLD), cell_s8, c_s8, s_s8};
+  assign op_s4_data = {op_code_s4, cell_s4, c_s4, s_s4};
+  assign op_walk_data = {
+    (wk_hit_direct ? AW_LOP_APPLY : AW_LOP_MOVE_HELD), wk_hit_entry[CELL_W-1:0], wk_chan, wk_hit_seq
+  };
   assign op_push = op_s4 || look_s8 || wk_hit;
-  assign op_push_data = op_s4 ? {op_code_s4, cell_s4, c_s4, s_s4} :
-      (look_s8 ? {(dup_s8 ? AW_LOP_FREE_PKT : AW_LOP_HOLD), cell_s8, c_s8, s_s8} :
-      {(wk_hit_direct ? AW_LOP_APPLY : AW_LOP_MOVE_HELD), wk_hit_cell, wk_chan, wk_hit_seq});
+  assign op_push_two = op_s4 && look_s8;
+  assign op_first_data = look_s8 ? op_look_data : (op_s4 ? op_s4_data : op_walk_data);
 
-  aw_fifo #(
-      .DEPTH(OP_DEPTH),
-      .WIDTH(OP_W)
-  ) u_op_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(op_push),
-      .in_ready(op_in_ready),
-      .in_data(op_push_data),
-      .out_valid(arb_lop_valid),
-      .out_ready(rec_lop_ready),
-      .out_data(op_out_data),
-      .count(op_count)
-  );
+  assign op_bank_push = op_wr_bank_q ? {op_push, op_push_two} : {op_push_two, op_push};
+  assign op_bank_in_data = op_wr_bank_q ? {op_first_data, op_s4_data} : {op_s4_data, op_first_data};
+  assign op_bank_pop = {op_rd_bank_q, !op_rd_bank_q} & {2{rec_lop_ready}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_wr_bank_q <= 1'b0;
+      op_rd_bank_q <= 1'b0;
+    end else begin
+      op_wr_bank_q <= op_wr_bank_q ^ (op_push && !op_push_two);
+      op_rd_bank_q <= op_rd_bank_q ^ (arb_lop_valid && rec_lop_ready);
+    end
+  end
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_op
+      aw_fifo #(
+          .DEPTH(OP_BANK_DEPTH),
+          .WIDTH(OP_W)
+      ) u_op_fifo (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(op_bank_push[bank]),
+          .in_ready(op_bank_in_ready[bank]),
+          .in_data(op_bank_in_data[bank*OP_W+:OP_W]),
+          .out_valid(op_bank_valid[bank]),
+          .out_ready(op_bank_pop[bank]),
+          .out_data(op_bank_out_data[bank*OP_W+:OP_W]),
+          .count(op_bank_count[bank*OP_BANK_CNT_W+:OP_BANK_CNT_W])
+      );
+    end
+  endgenerate
+
+  assign op_in_ready = &op_bank_in_ready;
+  assign op_count = {{(OP_CNT_W - OP_BANK_CNT_W) {1'b0}}, op_bank_count[0+:OP_BANK_CNT_W]} +
+      {{(OP_CNT_W - OP_BANK_CNT_W) {1'b0}}, op_bank_count[OP_BANK_CNT_W+:OP_BANK_CNT_W]};
+  assign arb_lop_valid = op_rd_bank_q ? op_bank_valid[1] : op_bank_valid[0];
+  assign op_out_data = op_rd_bank_q ? op_bank_out_data[OP_W+:OP_W] : op_bank_out_data[0+:OP_W];
 
   assign arb_lop_code = op_out_data[OP_W-1-:AW_LOP_W];
-  assign arb_lop_pkt  = op_out_data[AW_CHAN_W+AW_SEQ_W+:CELL_W];
+  assign arb_lop_pkt = op_out_data[AW_CHAN_W+AW_SEQ_W+:CELL_W];
   assign arb_lop_chan = op_out_data[AW_SEQ_W+:AW_CHAN_W];
-  assign arb_lop_seq  = op_out_data[AW_SEQ_W-1:0];
+  assign arb_lop_seq = op_out_data[AW_SEQ_W-1:0];
 
-  // one event per classified descriptor
+  // one event per classified descriptor. An s4 event that meets an s8 one
+  // goes out in the next cycle, which has none of its own.
+  assign ev_s4 = v_s4 && !check_s4;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid_q <= 1'b0;
@@ -1009,8 +1153,10 @@ module aw_feed_arb #(
       ev_line_q  <= 2'd0;
       ev_chan_q  <= {AW_CHAN_W{1'b0}};
       ev_time_q  <= {AW_TIME_W{1'b0}};
+      ev_spill_q <= 1'b0;
     end else begin
-      ev_valid_q <= (v_s4 && !check_s4) || look_s8;
+      ev_valid_q <= ev_s4 || look_s8 || ev_spill_q;
+      ev_spill_q <= ev_s4 && look_s8;
       if (look_s8) begin
         ev_code_q <= dup_s8 ? AW_VERDICT_DUP : AW_VERDICT_HOLD;
         ev_line_q <= line_s8;
@@ -1021,8 +1167,20 @@ module aw_feed_arb #(
         ev_line_q <= line_s4;
         ev_chan_q <= c_s4;
         ev_time_q <= time_s4;
+      end else if (ev_spill_q) begin
+        ev_code_q <= ev_spill_code_q;
+        ev_line_q <= ev_spill_line_q;
+        ev_chan_q <= ev_spill_chan_q;
+        ev_time_q <= ev_spill_time_q;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    ev_spill_code_q <= verdict_s4;
+    ev_spill_line_q <= line_s4;
+    ev_spill_chan_q <= c_s4;
+    ev_spill_time_q <= time_s4;
   end
 
   assign seq_ev_valid = ev_valid_q;
@@ -1051,6 +1209,10 @@ module aw_feed_arb #(
   // meta write is taken from s7
   wire unused_s8;
   assign unused_s8 = &{1'b0, sess_s8, gen_s8};
+
+  // the bank of an advance hit's zero write is taken at w5, with the hit
+  wire unused_bank;
+  assign unused_bank = &{1'b0, wk_hit_entry_next[RING_BANK]};
 
   // line silence
   aw_feed_arb_line u_line (

@@ -355,6 +355,7 @@ module tb_feed_seq;
   int up_events[NL];
   int down_events[NL];
   longint unsigned last_send_cycle = 0;
+  longint unsigned late_sends = 0;
   logic [NL-1:0] line_up_prev = '0;
 
   // measurement of the advance
@@ -363,6 +364,7 @@ module tb_feed_seq;
   longint unsigned walk_steps = 0;
   longint unsigned total_intake = 0;
   longint unsigned busy_cycles = 0;
+  longint unsigned paired_ops = 0;
   int max_fill[NL];
 
   // drive receivers on the falling edge, in line order A, B, R
@@ -375,6 +377,17 @@ module tb_feed_seq;
             cycle >= sched.last_send[l] + sched.gap[l] && stub.free_pool.size() > 0) begin
           packet p;
           p = sched.q[l].pop_front();
+          if (cycle > p.at) begin
+            late_sends++;
+            if (late_sends <= 4)
+              $display(
+                  "line %0d frame for %0d sent at %0d, pool %0d",
+                  l,
+                  p.at,
+                  cycle,
+                  stub.free_pool.size()
+              );
+          end
           p.pcell = stub.free_pool.pop_front();
           p.time_ns = ptp_time - 64'd15;
           stub.cell_seq[p.pcell] = p.seq;
@@ -440,6 +453,7 @@ module tb_feed_seq;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.u_arb.acc_s2) total_intake++;
+      if (dut.u_arb.op_push_two) paired_ops++;
       if (dut.u_arb.u_walk.wk_busy) begin
         busy_cycles++;
         if (!was_busy) begin
@@ -777,6 +791,99 @@ module tb_feed_seq;
     end
   endtask
 
+  // two channels with a hole at E on both lines; the leader's copies are held,
+  // then the lagging copies (checks that find a held duplicate) come on A and
+  // B at full rate while the recovery line also runs at full rate
+  task automatic sc_starve(int n);
+    longint unsigned t;
+    packet p;
+    t = cycle + 4;
+    p = new(AW_LINE_A, 1, 32'hab01, 64'd100, t);
+    sched.add(p);
+    p = new(AW_LINE_B, 2, 32'hab02, 64'd100, t);
+    sched.add(p);
+    for (int k = 0; k < n; k++) begin
+      p = new(AW_LINE_B, 1, 32'hab01, 64'd102 + k, t + 16 + 8 * k);
+      sched.add(p);
+      p = new(AW_LINE_A, 2, 32'hab02, 64'd102 + k, t + 16 + 8 * k);
+      sched.add(p);
+    end
+    t = t + 16 + 8 * n + 200;
+    for (int k = 0; k < n; k++) begin
+      p = new(AW_LINE_A, 1, 32'hab01, 64'd102 + k, t + 8 * k);
+      sched.add(p);
+      p = new(AW_LINE_B, 2, 32'hab02, 64'd102 + k, t + 8 * k);
+      sched.add(p);
+      p = new(AW_LINE_R, 5, 32'hab05, 64'd7 + k, t + 8 * k);
+      sched.add(p);
+    end
+  endtask
+
+  // every line at one frame per 8 cycles with B four cycles behind A, so each
+  // lookup ends in the cycle of the next line's s4: checks that hold (A on
+  // channel 1, B on channel 2) and checks that find a duplicate (A on channel
+  // 2) against holds above H (A on 8, B on 7) and recovery drops, all while a
+  // long advance runs on channel 3. The holes are filled at the end.
+  task automatic sc_worst(int n, int run);
+    longint unsigned t;
+    longint unsigned a1;
+    longint unsigned a8;
+    longint unsigned b2;
+    longint unsigned b7;
+    packet p;
+    t = cycle + 4;
+    p = new(AW_LINE_A, 3, 32'hc3, 64'd10, t);
+    sched.add(p);
+    for (int k = 0; k < run; k++) begin
+      p = new(AW_LINE_A, 3, 32'hc3, 64'd12 + k, t + 8 + 8 * k);
+      sched.add(p);
+    end
+    p = new(AW_LINE_A, 8, 32'hc8, 64'd50, t + 8 + 8 * run);
+    sched.add(p);
+    p = new(AW_LINE_B, 1, 32'hc1, 64'd100, t);
+    sched.add(p);
+    p = new(AW_LINE_B, 1, 32'hc1, 64'd1000, t + 8);
+    sched.add(p);
+    p = new(AW_LINE_B, 2, 32'hc2, 64'd100, t + 16);
+    sched.add(p);
+    p = new(AW_LINE_B, 2, 32'hc2, 64'd1000, t + 24);
+    sched.add(p);
+    p = new(AW_LINE_B, 7, 32'hc7, 64'd50, t + 32);
+    sched.add(p);
+
+    t  = t + 8 * run + 64;
+    a1 = 102;
+    a8 = 52;
+    b2 = 102;
+    b7 = 52;
+    for (int k = 0; k < n; k++) begin
+      if (k == 0) begin
+        p = new(AW_LINE_A, 3, 32'hc3, 64'd11, t);
+      end else if (k % 3 == 0) begin
+        p = new(AW_LINE_A, 1, 32'hc1, a1++, t + 8 * k);
+      end else if (k % 3 == 1 && b2 > 104) begin
+        p = new(AW_LINE_A, 2, 32'hc2, b2 - 2 - $urandom_range(1), t + 8 * k);
+      end else begin
+        p = new(AW_LINE_A, 8, 32'hc8, a8++, t + 8 * k);
+      end
+      sched.add(p);
+      if (k % 2 == 0) p = new(AW_LINE_B, 2, 32'hc2, b2++, t + 4 + 8 * k);
+      else p = new(AW_LINE_B, 7, 32'hc7, b7++, t + 4 + 8 * k);
+      sched.add(p);
+      p = new(AW_LINE_R, 9, 32'hc9, 64'd5 + k, t + 2 + 8 * k);
+      sched.add(p);
+    end
+    t = t + 8 * n;
+    p = new(AW_LINE_A, 1, 32'hc1, 64'd101, t);
+    sched.add(p);
+    p = new(AW_LINE_A, 8, 32'hc8, 64'd51, t + 8);
+    sched.add(p);
+    p = new(AW_LINE_B, 2, 32'hc2, 64'd101, t + 4);
+    sched.add(p);
+    p = new(AW_LINE_B, 7, 32'hc7, 64'd51, t + 12);
+    sched.add(p);
+  endtask
+
   task automatic sc_silence();
     longint unsigned t;
     packet p;
@@ -888,6 +995,12 @@ module tb_feed_seq;
       "reset_stale": begin
         sc_reset_stale();
       end
+      "starve": begin
+        sc_starve(600);
+      end
+      "worst": begin
+        sc_worst(1200, 980);
+      end
       "silence": begin
         sc_silence();
         drain(100);
@@ -922,6 +1035,10 @@ module tb_feed_seq;
     endcase
 
     drain(200);
+    if (test_name == "starve" || test_name == "worst") begin
+      $display("frames sent after their slot: %0d", late_sends);
+      if (late_sends != 0) tb_fail("a line was held back from one frame per 8 cycles");
+    end
     check_done();
     report_counts();
     if (test_name == "dual_skew" || test_name == "dual_random") begin
@@ -929,7 +1046,8 @@ module tb_feed_seq;
         tb_fail($sformatf("%0d sequences sent, %0d applied", dual_unique, stub.applied));
       else $display("all %0d sequences applied once, in order", dual_unique);
     end
-    $display("intake %0d descriptors; advance engine busy %0d cycles", total_intake, busy_cycles);
+    $display("intake %0d descriptors; advance engine busy %0d cycles; %0d cycles with two list ops",
+             total_intake, busy_cycles, paired_ops);
     if (best_cycles > 0)
       $display(
           "longest advance: %0d steps in %0d cycles, %0.3f steps/cycle, intake %0.3f descriptors/cycle",

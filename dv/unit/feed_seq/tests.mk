@@ -1,6 +1,6 @@
 # feed sequencing: arbiter, reorder ring, advance and list ops
 FEED_SEQ_F := dv/unit/feed_seq/files.f
-FEED_SEQ_DUT := aw_feed_seq aw_feed_arb aw_feed_arb_walk aw_feed_arb_line aw_gap_rec \
+FEED_SEQ_DUT := aw_feed_seq aw_feed_arb aw_feed_arb_walk aw_feed_arb_look aw_feed_arb_line aw_gap_rec \
   aw_fifo aw_skid aw_ram_1rw aw_ram_1r1w aw_fakeram_model aw_fakeregfile_model
 
 define feed_seq_test
@@ -22,3 +22,5 @@ $(eval $(call feed_seq_test,reset_mid,1 2 3))
 $(eval $(call feed_seq_test,reset_stale,1 2 3))
 $(eval $(call feed_seq_test,silence,1))
 $(eval $(call feed_seq_test,backpressure,1 2 3))
+$(eval $(call feed_seq_test,starve,1 2 3))
+$(eval $(call feed_seq_test,worst,1 2 3))
