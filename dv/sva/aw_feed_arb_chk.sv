@@ -29,6 +29,11 @@ module aw_feed_arb_chk #(
     input logic [63:0] s_s2,
     input logic v_s4,
     input logic check_s4,
+    input logic [4:0] c_s4,
+    input logic [63:0] s_s4,
+    input logic [1:0] open_s2,
+    input logic open_add,
+    input logic open_end_s2,
     input logic v_s8,
     input logic wk_hit,
     input logic wk_miss_known,
@@ -95,6 +100,15 @@ module aw_feed_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) wq_spill |-> !(wq_trig || wq_probe_hit));
   a_meta_read_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(v_s5 && wk_meta_re));
+
+  // open lookups of a channel never exceed the count, and a check never
+  // overlaps the one just before it on the same sequence
+  a_open_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_add |-> ((open_s2 != 2'd3) || open_end_s2));
+  a_check_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acc_s2 && check_s2 && v_s4 && check_s4 && (c_s4 == c_s2)) |-> (s_s4 != s_s2));
 
   // a known advance position is always held
   a_known_hit :

@@ -37,6 +37,9 @@ module aw_feed_arb #(
   localparam integer RING_AW = AW_CHAN_W + AW_WINDOW_W;
   localparam integer CNT_W = AW_WINDOW_W + 1;
 
+  // lookups open on one channel: at most three overlap, taken two cycles apart
+  localparam integer OPEN_W = 2;
+
   // a ring entry names the first cell and the meta bank that holds its entry
   localparam integer RING_W = CELL_W + 1;
   localparam integer RING_BANK = CELL_W;
@@ -138,6 +141,9 @@ module aw_feed_arb #(
   reg [NC-1:0] ch_walk;
   reg [NC-1:0] ch_exact;
   reg [NC-1:0] ch_busy;
+  reg [OPEN_W-1:0] ch_open[0:NC-1];
+  wire [NC*OPEN_W-1:0] open_next;
+  wire [NC-1:0] busy_next;
 
   // input queues
   wire [NL-1:0] in_ready;
@@ -270,6 +276,7 @@ module aw_feed_arb #(
   wire walk_s2;
   wire exact_s2;
   wire busy_s2;
+  wire same_s2;
   reg [CNT_W-1:0] r_s2;
   wire stall_s2;
   wire unknown_s2;
@@ -328,6 +335,13 @@ module aw_feed_arb #(
   reg [AW_HOLD_GEN_W-1:0] gen_s4;
   // lookup stages s5 to s8
   wire v_s5;
+  wire probe_s5;
+  wire [AW_CHAN_W-1:0] c_s5;
+  wire [AW_SEQ_W-1:0] s_s5;
+  wire v_s6;
+  wire probe_s6;
+  wire [AW_CHAN_W-1:0] c_s6;
+  wire [AW_SEQ_W-1:0] s_s6;
   wire [CELL_W-1:0] found_s5;
   wire v_s8;
   wire probe_s8;
@@ -357,9 +371,12 @@ module aw_feed_arb #(
   localparam integer RECENT = 6;
   wire walk_issue_ok;
   wire [AW_CHAN_W-1:0] ring_wr_chan;
+  wire [AW_WINDOW_W-1:0] ring_wr_slot;
   wire ring_wr_now;
   reg [RECENT-1:0] recent_valid_q;
   reg [RECENT*AW_CHAN_W-1:0] recent_chan_q;
+  reg [RECENT*AW_WINDOW_W-1:0] recent_slot_q;
+  wire [AW_WINDOW_W-1:0] wk_slot;
   reg wk_hold_off;
   wire [AW_CHAN_W-1:0] wk_chan;
   wire [NC-1:0] wk_chan_sel;
@@ -372,7 +389,6 @@ module aw_feed_arb #(
   reg wk_sel_known;
   reg wk_sel_last;
   reg wk_sel_exact;
-  reg wk_sel_busy;
   wire wk_ring_re;
   wire [RING_AW-1:0] wk_ring_addr_next;
   wire wk_meta_re;
@@ -550,10 +566,17 @@ module aw_feed_arb #(
   assign exact_s2 = ch_exact[c_s2];
   assign busy_s2 = ch_busy[c_s2];
 
-  // while a lookup is open, a sequence between E and H waits for it. While the
-  // end of an advance is unknown, so does one whose window test depends on it.
+  // a sequence at E with held successors waits while a lookup of its channel
+  // is open, because the advance and a probe read what that lookup writes.
+  // While the end of an advance is unknown, so does one whose window test
+  // depends on it. Checks of other sequences go ahead.
   assign unknown_s2 = walk_s2 && !exact_s2;
-  assign stall_s2 = normal_s2 && !below_s2 && ((busy_s2 && !above_h_s2) ||
+
+  // checks still open at s2 sit at s4 and s6; the one at s8 writes the ring
+  // before this one reads it
+  assign same_s2 = (v_s4 && check_s4 && (c_s4 == c_s2) && (s_s4 == s_s2)) ||
+      (v_s6 && !probe_s6 && (c_s6 == c_s2) && (s_s6 == s_s2));
+  assign stall_s2 = normal_s2 && !below_s2 && ((busy_s2 && eq_e_s2 && !above_h_s2) ||
       (unknown_s2 && !inwin_s2 && !far_h_s2));
   assign acc_s2 = v_s2 && !stall_s2;
 
@@ -620,6 +643,9 @@ module aw_feed_arb #(
       upd_h_s2 = 1'b1;
       upd_miss_s2 = 1'b1;
       miss_new_s2 = miss_s2 + gap_s2;
+    end else if (same_s2) begin
+      // the open lookup of the same sequence holds it or finds it held
+      verdict_s2 = AW_VERDICT_DUP;
     end else begin
       verdict_s2 = AW_VERDICT_HOLD;
       check_s2 = 1'b1;
@@ -633,7 +659,6 @@ module aw_feed_arb #(
       ch_synced <= {NC{1'b0}};
       ch_walk   <= {NC{1'b0}};
       ch_exact  <= {NC{1'b1}};
-      ch_busy   <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         ch_sess[i] <= {AW_FSESS_W{1'b0}};
         ch_e[i] <= {AW_SEQ_W{1'b0}};
@@ -666,15 +691,9 @@ module aw_feed_arb #(
           ch_walk[c_s2]  <= 1'b1;
           ch_exact[c_s2] <= exact_new_s2;
         end
-        if (upd_busy_s2) begin
-          ch_busy[c_s2] <= 1'b1;
-        end
       end
 
       // lookup result
-      if (v_s8) begin
-        ch_busy[c_s8] <= 1'b0;
-      end
       if (miss_dec_s8 && !(acc_s2 && upd_miss_s2 && (c_s2 == c_s8))) begin
         ch_miss[c_s8] <= ch_miss[c_s8] - {{(CNT_W - 1) {1'b0}}, 1'b1};
       end
@@ -697,6 +716,34 @@ module aw_feed_arb #(
             ch_exact[i] <= 1'b1;
           end
         end
+      end
+    end
+  end
+
+  // open lookups per channel, counted from s2 to s8. The busy flag is formed
+  // from the count left after s8, so that acc_s2 only gates its last OR.
+  generate
+    for (chan = 0; chan < NC; chan = chan + 1) begin : g_open
+      wire [OPEN_W-1:0] open_left;
+      wire open_add;
+
+      assign open_left = ch_open[chan] - {{(OPEN_W - 1) {1'b0}}, (v_s8 && (c_s8 == chan))};
+      assign open_add = acc_s2 && upd_busy_s2 && (c_s2 == chan);
+      assign open_next[chan*OPEN_W+:OPEN_W] = open_left + {{(OPEN_W - 1) {1'b0}}, open_add};
+      assign busy_next[chan] = open_add || (open_left != {OPEN_W{1'b0}});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_busy <= {NC{1'b0}};
+      for (i = 0; i < NC; i = i + 1) begin
+        ch_open[i] <= {OPEN_W{1'b0}};
+      end
+    end else begin
+      ch_busy <= busy_next;
+      for (i = 0; i < NC; i = i + 1) begin
+        ch_open[i] <= open_next[i*OPEN_W+:OPEN_W];
       end
     end
   end
@@ -774,6 +821,13 @@ module aw_feed_arb #(
       .dup_s7(dup_s7),
       .e_low_s7(e_low_s7),
       .v_s5(v_s5),
+      .probe_s5(probe_s5),
+      .c_s5(c_s5),
+      .s_s5(s_s5),
+      .v_s6(v_s6),
+      .probe_s6(probe_s6),
+      .c_s6(c_s6),
+      .s_s6(s_s6),
       .found_s5(found_s5),
       .v_s8(v_s8),
       .probe_s8(probe_s8),
@@ -804,6 +858,7 @@ module aw_feed_arb #(
   // the last few cycles, or one still in a lookup. A miss then is retried
   // instead of ending the advance.
   assign ring_wr_chan = v_s3 ? c_s3 : c_s8;
+  assign ring_wr_slot = v_s3 ? s_s3[AW_WINDOW_W-1:0] : s_s8[AW_WINDOW_W-1:0];
   assign ring_wr_now = (v_s3 && !check_s3 && !probe_s3 && (ext_s3 || (verdict_s3 == AW_VERDICT_HOLD))) ||
       (look_s8 && !dup_s8);
 
@@ -817,6 +872,7 @@ module aw_feed_arb #(
 
   always @(posedge clk) begin
     recent_chan_q <= {recent_chan_q[(RECENT-1)*AW_CHAN_W-1:0], ring_wr_chan};
+    recent_slot_q <= {recent_slot_q[(RECENT-1)*AW_WINDOW_W-1:0], ring_wr_slot};
   end
 
   // fields of the advancing channel, selected by its one-hot register
@@ -841,13 +897,20 @@ module aw_feed_arb #(
     wk_sel_known = |(ch_r_known & wk_chan_sel);
     wk_sel_last  = |(ch_r_last & wk_chan_sel);
     wk_sel_exact = |(ch_exact & wk_chan_sel);
-    wk_sel_busy  = |(ch_busy & wk_chan_sel);
   end
 
+  // only writes of the slot the advance decides on matter. Decisions fall on
+  // even cycles, when open checks sit at s3, s5 and s7.
+  assign wk_slot = wk_hit_seq[AW_WINDOW_W-1:0];
+
   always @(*) begin
-    wk_hold_off = wk_sel_busy || (ring_wr_now && (ring_wr_chan == wk_chan));
+    wk_hold_off = (ring_wr_now && (ring_wr_chan == wk_chan) && (ring_wr_slot == wk_slot)) ||
+        (v_s3 && check_s3 && (c_s3 == wk_chan) && (s_s3[AW_WINDOW_W-1:0] == wk_slot)) ||
+        (v_s5 && !probe_s5 && (c_s5 == wk_chan) && (s_s5[AW_WINDOW_W-1:0] == wk_slot)) ||
+        (look_s7 && (c_s7 == wk_chan) && (s_s7[AW_WINDOW_W-1:0] == wk_slot));
     for (i = 0; i < RECENT; i = i + 1) begin
-      if (recent_valid_q[i] && (recent_chan_q[i*AW_CHAN_W+:AW_CHAN_W] == wk_chan)) begin
+      if (recent_valid_q[i] && (recent_chan_q[i*AW_CHAN_W+:AW_CHAN_W] == wk_chan) &&
+          (recent_slot_q[i*AW_WINDOW_W+:AW_WINDOW_W] == wk_slot)) begin
         wk_hold_off = 1'b1;
       end
     end
@@ -1209,6 +1272,10 @@ module aw_feed_arb #(
   // meta write is taken from s7
   wire unused_s8;
   assign unused_s8 = &{1'b0, sess_s8, gen_s8};
+
+  // the advance compares only the ring slot of an open check at s5
+  wire unused_s5;
+  assign unused_s5 = &{1'b0, s_s5[AW_SEQ_W-1:AW_WINDOW_W]};
 
   // the bank of an advance hit's zero write is taken at w5, with the hit
   wire unused_bank;

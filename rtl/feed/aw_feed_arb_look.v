@@ -29,6 +29,13 @@ module aw_feed_arb_look #(
     output wire dup_s7,
     input wire [10:0] e_low_s7,
     output wire v_s5,
+    output wire probe_s5,
+    output wire [4:0] c_s5,
+    output wire [63:0] s_s5,
+    output wire v_s6,
+    output wire probe_s6,
+    output wire [4:0] c_s6,
+    output wire [63:0] s_s6,
     output wire [CELL_W-1:0] found_s5,
     output wire v_s8,
     output wire probe_s8,
@@ -123,6 +130,13 @@ module aw_feed_arb_look #(
   assign unused_diff = &{1'b0, past_diff[9:0]};
 
   assign v_s5 = valid_q[0];
+  assign probe_s5 = probe_q[0];
+  assign c_s5 = chan_q[0];
+  assign s_s5 = seq_q[0];
+  assign v_s6 = valid_q[1];
+  assign probe_s6 = probe_q[1];
+  assign c_s6 = chan_q[1];
+  assign s_s6 = seq_q[1];
   assign found_s5 = found_q;
   assign v_s8 = valid_q[3];
   assign probe_s8 = probe_q[3];

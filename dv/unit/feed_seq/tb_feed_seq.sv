@@ -884,6 +884,42 @@ module tb_feed_seq;
     sched.add(p);
   endtask
 
+  // E stays behind a hole at 101 with H at 1000, and A and B send checks of
+  // distinct sequences on channel 1, so a lookup of that channel is nearly
+  // always open. In two frames of four B repeats A's sequence of that frame,
+  // four or two cycles behind, while the first check is still open. R runs
+  // alongside.
+  // The hole is filled at the end and the advance moves over every hold.
+  task automatic sc_same(int n);
+    longint unsigned t;
+    packet p;
+    t = cycle + 4;
+    p = new(AW_LINE_A, 1, 32'h11, 64'd100, t);
+    sched.add(p);
+    p = new(AW_LINE_A, 1, 32'h11, 64'd1000, t + 8);
+    sched.add(p);
+    t = t + 64;
+    for (int k = 0; k < n; k++) begin
+      p = new(AW_LINE_A, 1, 32'h11, 64'd102 + 2 * k, t + 8 * k);
+      sched.add(p);
+      if (k % 4 == 0) begin
+        p = new(AW_LINE_B, 1, 32'h11, 64'd103 + 2 * k, t + 4 + 8 * k);
+        sched.add(p);
+      end else if (k % 4 == 1) begin
+        p = new(AW_LINE_B, 1, 32'h11, 64'd102 + 2 * k, t + 4 + 8 * k);
+        sched.add(p);
+      end else if (k % 4 == 3) begin
+        p = new(AW_LINE_B, 1, 32'h11, 64'd102 + 2 * k, t + 2 + 8 * k);
+        sched.add(p);
+      end
+      p = new(AW_LINE_R, 6, 32'h66, 64'd20 + k, t + 6 + 8 * k);
+      sched.add(p);
+    end
+    t = t + 8 * n + 8;
+    p = new(AW_LINE_A, 1, 32'h11, 64'd101, t);
+    sched.add(p);
+  endtask
+
   task automatic sc_silence();
     longint unsigned t;
     packet p;
@@ -998,6 +1034,9 @@ module tb_feed_seq;
       "starve": begin
         sc_starve(600);
       end
+      "same": begin
+        sc_same(300);
+      end
       "worst": begin
         sc_worst(1200, 980);
       end
@@ -1035,7 +1074,7 @@ module tb_feed_seq;
     endcase
 
     drain(200);
-    if (test_name == "starve" || test_name == "worst") begin
+    if (test_name == "starve" || test_name == "worst" || test_name == "same") begin
       $display("frames sent after their slot: %0d", late_sends);
       if (late_sends != 0) tb_fail("a line was held back from one frame per 8 cycles");
     end
