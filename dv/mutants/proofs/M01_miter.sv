@@ -1,7 +1,5 @@
-module M01_miter #(
-    parameter integer LINE      = 0,
-    parameter integer BUF_CELLS = 4096
-) (
+// generated from the RTL by dv/mutants/proofs/gen_miter.py with 'python3 gen_miter.py M01' in that folder, do not edit
+module M01_miter (
     input wire clk,
     input wire rst_n,
     input wire sys_ready,
@@ -9,13 +7,13 @@ module M01_miter #(
     input wire [63:0] s_tdata,
     input wire [7:0] s_tkeep,
     input wire s_tlast,
-    input wire [0:0] s_tuser,
+    input wire s_tuser,
     input wire s_tvalid,
     input wire [1023:0] cfg_map_group,
     input wire [511:0] cfg_map_port,
     input wire [31:0] cfg_map_en,
     input wire pb_rx_free_valid,
-    input wire [$clog2(BUF_CELLS)-1:0] pb_rx_free_cell
+    input wire [11:0] pb_rx_free_cell
 );
 
   // outputs of both copies
@@ -25,14 +23,14 @@ module M01_miter #(
   wire rx_free_take_mut;
   wire rx_cw_valid_orig;
   wire rx_cw_valid_mut;
-  wire [$clog2(BUF_CELLS)-1:0] rx_cw_cell_orig;
-  wire [$clog2(BUF_CELLS)-1:0] rx_cw_cell_mut;
+  wire [11:0] rx_cw_cell_orig;
+  wire [11:0] rx_cw_cell_mut;
   wire [511:0] rx_cw_data_orig;
   wire [511:0] rx_cw_data_mut;
   wire rx_cw_link_orig;
   wire rx_cw_link_mut;
-  wire [$clog2(BUF_CELLS)-1:0] rx_cw_prev_orig;
-  wire [$clog2(BUF_CELLS)-1:0] rx_cw_prev_mut;
+  wire [11:0] rx_cw_prev_orig;
+  wire [11:0] rx_cw_prev_mut;
   wire rx_desc_valid_orig;
   wire rx_desc_valid_mut;
   wire [4:0] rx_desc_chan_orig;
@@ -43,10 +41,10 @@ module M01_miter #(
   wire [63:0] rx_desc_seq_mut;
   wire [5:0] rx_desc_mcnt_orig;
   wire [5:0] rx_desc_mcnt_mut;
-  wire [$clog2(BUF_CELLS)-1:0] rx_desc_first_orig;
-  wire [$clog2(BUF_CELLS)-1:0] rx_desc_first_mut;
-  wire [$clog2(BUF_CELLS)-1:0] rx_desc_last_orig;
-  wire [$clog2(BUF_CELLS)-1:0] rx_desc_last_mut;
+  wire [11:0] rx_desc_first_orig;
+  wire [11:0] rx_desc_first_mut;
+  wire [11:0] rx_desc_last_orig;
+  wire [11:0] rx_desc_last_mut;
   wire [63:0] rx_desc_time_orig;
   wire [63:0] rx_desc_time_mut;
   wire rx_drop_valid_orig;
@@ -55,16 +53,16 @@ module M01_miter #(
   wire [3:0] rx_drop_cause_mut;
   wire rx_drop_free_orig;
   wire rx_drop_free_mut;
-  wire [$clog2(BUF_CELLS)-1:0] rx_drop_first_orig;
-  wire [$clog2(BUF_CELLS)-1:0] rx_drop_first_mut;
-  wire [$clog2(BUF_CELLS)-1:0] rx_drop_last_orig;
-  wire [$clog2(BUF_CELLS)-1:0] rx_drop_last_mut;
+  wire [11:0] rx_drop_first_orig;
+  wire [11:0] rx_drop_first_mut;
+  wire [11:0] rx_drop_last_orig;
+  wire [11:0] rx_drop_last_mut;
   wire rx_frame_orig;
   wire rx_frame_mut;
 
   aw_line_rx #(
-      .LINE(LINE),
-      .BUF_CELLS(BUF_CELLS)
+      .LINE(0),
+      .BUF_CELLS(4096)
   ) u_orig (
       .clk(clk),
       .rst_n(rst_n),
@@ -104,8 +102,8 @@ module M01_miter #(
   );
 
   aw_line_rx_m01 #(
-      .LINE(LINE),
-      .BUF_CELLS(BUF_CELLS)
+      .LINE(0),
+      .BUF_CELLS(4096)
   ) u_mut (
       .clk(clk),
       .rst_n(rst_n),
@@ -158,6 +156,7 @@ module M01_miter #(
       assume (u_orig.rx_al_s2 == u_mut.rx_al_s2);
       assume (u_orig.rx_al_vld_s2 == u_mut.rx_al_vld_s2);
       assume (u_orig.rx_al_wr_s2 == u_mut.rx_al_wr_s2);
+      assume (u_orig.rx_any_e2 == u_mut.rx_any_e2);
       assume (u_orig.rx_any_e3 == u_mut.rx_any_e3);
       assume (u_orig.rx_any_e4 == u_mut.rx_any_e4);
       assume (u_orig.rx_any_e5 == u_mut.rx_any_e5);
@@ -183,16 +182,19 @@ module M01_miter #(
       assume (u_orig.rx_end_e1 == u_mut.rx_end_e1);
       assume (u_orig.rx_end_q == u_mut.rx_end_q);
       assume (u_orig.rx_etype_e1 == u_mut.rx_etype_e1);
+      assume (u_orig.rx_first_e2 == u_mut.rx_first_e2);
       assume (u_orig.rx_first_s2 == u_mut.rx_first_s2);
       assume (u_orig.rx_frag_e1 == u_mut.rx_frag_e1);
       assume (u_orig.rx_frame == u_mut.rx_frame);
       assume (u_orig.rx_hdr_bad_e2 == u_mut.rx_hdr_bad_e2);
       assume (u_orig.rx_hdr_q == u_mut.rx_hdr_q);
+      assume (u_orig.rx_ip_sum_s6 == u_mut.rx_ip_sum_s6);
       assume (u_orig.rx_ipb0_e1 == u_mut.rx_ipb0_e1);
       assume (u_orig.rx_keep_bad_e1 == u_mut.rx_keep_bad_e1);
       assume (u_orig.rx_keep_bad_e2 == u_mut.rx_keep_bad_e2);
       assume (u_orig.rx_keep_bad_q == u_mut.rx_keep_bad_q);
       assume (u_orig.rx_keep_s1 == u_mut.rx_keep_s1);
+      assume (u_orig.rx_last_e2 == u_mut.rx_last_e2);
       assume (u_orig.rx_last_s1 == u_mut.rx_last_s1);
       assume (u_orig.rx_last_s2 == u_mut.rx_last_s2);
       assume (u_orig.rx_late_e3 == u_mut.rx_late_e3);
@@ -213,6 +215,7 @@ module M01_miter #(
       assume (u_orig.rx_msg_bad_q == u_mut.rx_msg_bad_q);
       assume (u_orig.rx_msg_bad_s2 == u_mut.rx_msg_bad_s2);
       assume (u_orig.rx_msg_last_q == u_mut.rx_msg_last_q);
+      assume (u_orig.rx_nocell_e2 == u_mut.rx_nocell_e2);
       assume (u_orig.rx_prev_q == u_mut.rx_prev_q);
       assume (u_orig.rx_proto_bad_e2 == u_mut.rx_proto_bad_e2);
       assume (u_orig.rx_proto_e1 == u_mut.rx_proto_e1);
@@ -225,6 +228,7 @@ module M01_miter #(
       assume (u_orig.rx_ucsum_zero_e3 == u_mut.rx_ucsum_zero_e3);
       assume (u_orig.rx_ucsum_zero_e4 == u_mut.rx_ucsum_zero_e4);
       assume (u_orig.rx_ucsum_zero_e5 == u_mut.rx_ucsum_zero_e5);
+      assume (u_orig.rx_udp_sum_s6 == u_mut.rx_udp_sum_s6);
       assume (u_orig.rx_ulen_e1 == u_mut.rx_ulen_e1);
       assume (u_orig.rx_ulen_ip_e1 == u_mut.rx_ulen_ip_e1);
       assume (u_orig.rx_user_s1 == u_mut.rx_user_s1);
@@ -243,10 +247,6 @@ module M01_miter #(
       assume (u_orig.u_cell.cl_held_q == u_mut.u_cell.cl_held_q);
       assume (u_orig.u_cell.cl_nocell_q == u_mut.u_cell.cl_nocell_q);
       assume (u_orig.u_cell.cl_tail_q == u_mut.u_cell.cl_tail_q);
-      assume (u_orig.u_cell.out_first == u_mut.u_cell.out_first);
-      assume (u_orig.u_cell.out_last == u_mut.u_cell.out_last);
-      assume (u_orig.u_cell.out_no_cell == u_mut.u_cell.out_no_cell);
-      assume (u_orig.u_cell.out_owned == u_mut.u_cell.out_owned);
       assume (u_orig.u_cell.rx_cw_cell == u_mut.u_cell.rx_cw_cell);
       assume (u_orig.u_cell.rx_cw_data == u_mut.u_cell.rx_cw_data);
       assume (u_orig.u_cell.rx_cw_link == u_mut.u_cell.rx_cw_link);
@@ -268,8 +268,6 @@ module M01_miter #(
       assume (u_orig.u_csum.cs_udp_pair1_s3 == u_mut.u_csum.cs_udp_pair1_s3);
       assume (u_orig.u_csum.cs_udp_s2 == u_mut.u_csum.cs_udp_s2);
       assume (u_orig.u_csum.cs_udp_tot_s5 == u_mut.u_csum.cs_udp_tot_s5);
-      assume (u_orig.u_csum.out_ip_sum == u_mut.u_csum.out_ip_sum);
-      assume (u_orig.u_csum.out_udp_sum == u_mut.u_csum.out_udp_sum);
     end
   end
 
@@ -300,18 +298,13 @@ module M01_miter #(
     end
   end
 
-  // induction helpers: the state of the copies is equal except the last
-  // message index, which the mutant also loads on the other beats. From the
-  // count beat on it holds the value of the header, which no later beat of
-  // the frame changes, and it is read only from beat 8 on.
-  wire [7:0] msg_last_hdr = {u_orig.rx_f_mcnt[5:0], 2'b00} - 1'b1;
-  wire in_frame = (u_orig.rx_beat_q != 8'd0) || u_orig.rx_vld_s1;
-
+  // induction helpers: equal state apart from rx_msg_last_q
   always @(*) begin
     assert (u_orig.rx_al_lane_s2 == u_mut.rx_al_lane_s2);
     assert (u_orig.rx_al_s2 == u_mut.rx_al_s2);
     assert (u_orig.rx_al_vld_s2 == u_mut.rx_al_vld_s2);
     assert (u_orig.rx_al_wr_s2 == u_mut.rx_al_wr_s2);
+    assert (u_orig.rx_any_e2 == u_mut.rx_any_e2);
     assert (u_orig.rx_any_e3 == u_mut.rx_any_e3);
     assert (u_orig.rx_any_e4 == u_mut.rx_any_e4);
     assert (u_orig.rx_any_e5 == u_mut.rx_any_e5);
@@ -337,16 +330,19 @@ module M01_miter #(
     assert (u_orig.rx_end_e1 == u_mut.rx_end_e1);
     assert (u_orig.rx_end_q == u_mut.rx_end_q);
     assert (u_orig.rx_etype_e1 == u_mut.rx_etype_e1);
+    assert (u_orig.rx_first_e2 == u_mut.rx_first_e2);
     assert (u_orig.rx_first_s2 == u_mut.rx_first_s2);
     assert (u_orig.rx_frag_e1 == u_mut.rx_frag_e1);
     assert (u_orig.rx_frame == u_mut.rx_frame);
     assert (u_orig.rx_hdr_bad_e2 == u_mut.rx_hdr_bad_e2);
     assert (u_orig.rx_hdr_q == u_mut.rx_hdr_q);
+    assert (u_orig.rx_ip_sum_s6 == u_mut.rx_ip_sum_s6);
     assert (u_orig.rx_ipb0_e1 == u_mut.rx_ipb0_e1);
     assert (u_orig.rx_keep_bad_e1 == u_mut.rx_keep_bad_e1);
     assert (u_orig.rx_keep_bad_e2 == u_mut.rx_keep_bad_e2);
     assert (u_orig.rx_keep_bad_q == u_mut.rx_keep_bad_q);
     assert (u_orig.rx_keep_s1 == u_mut.rx_keep_s1);
+    assert (u_orig.rx_last_e2 == u_mut.rx_last_e2);
     assert (u_orig.rx_last_s1 == u_mut.rx_last_s1);
     assert (u_orig.rx_last_s2 == u_mut.rx_last_s2);
     assert (u_orig.rx_late_e3 == u_mut.rx_late_e3);
@@ -366,6 +362,7 @@ module M01_miter #(
     assert (u_orig.rx_msg_bad_e2 == u_mut.rx_msg_bad_e2);
     assert (u_orig.rx_msg_bad_q == u_mut.rx_msg_bad_q);
     assert (u_orig.rx_msg_bad_s2 == u_mut.rx_msg_bad_s2);
+    assert (u_orig.rx_nocell_e2 == u_mut.rx_nocell_e2);
     assert (u_orig.rx_prev_q == u_mut.rx_prev_q);
     assert (u_orig.rx_proto_bad_e2 == u_mut.rx_proto_bad_e2);
     assert (u_orig.rx_proto_e1 == u_mut.rx_proto_e1);
@@ -378,6 +375,7 @@ module M01_miter #(
     assert (u_orig.rx_ucsum_zero_e3 == u_mut.rx_ucsum_zero_e3);
     assert (u_orig.rx_ucsum_zero_e4 == u_mut.rx_ucsum_zero_e4);
     assert (u_orig.rx_ucsum_zero_e5 == u_mut.rx_ucsum_zero_e5);
+    assert (u_orig.rx_udp_sum_s6 == u_mut.rx_udp_sum_s6);
     assert (u_orig.rx_ulen_e1 == u_mut.rx_ulen_e1);
     assert (u_orig.rx_ulen_ip_e1 == u_mut.rx_ulen_ip_e1);
     assert (u_orig.rx_user_s1 == u_mut.rx_user_s1);
@@ -396,10 +394,6 @@ module M01_miter #(
     assert (u_orig.u_cell.cl_held_q == u_mut.u_cell.cl_held_q);
     assert (u_orig.u_cell.cl_nocell_q == u_mut.u_cell.cl_nocell_q);
     assert (u_orig.u_cell.cl_tail_q == u_mut.u_cell.cl_tail_q);
-    assert (u_orig.u_cell.out_first == u_mut.u_cell.out_first);
-    assert (u_orig.u_cell.out_last == u_mut.u_cell.out_last);
-    assert (u_orig.u_cell.out_no_cell == u_mut.u_cell.out_no_cell);
-    assert (u_orig.u_cell.out_owned == u_mut.u_cell.out_owned);
     assert (u_orig.u_cell.rx_cw_cell == u_mut.u_cell.rx_cw_cell);
     assert (u_orig.u_cell.rx_cw_data == u_mut.u_cell.rx_cw_data);
     assert (u_orig.u_cell.rx_cw_link == u_mut.u_cell.rx_cw_link);
@@ -421,16 +415,26 @@ module M01_miter #(
     assert (u_orig.u_csum.cs_udp_pair1_s3 == u_mut.u_csum.cs_udp_pair1_s3);
     assert (u_orig.u_csum.cs_udp_s2 == u_mut.u_csum.cs_udp_s2);
     assert (u_orig.u_csum.cs_udp_tot_s5 == u_mut.u_csum.cs_udp_tot_s5);
-    assert (u_orig.u_csum.out_ip_sum == u_mut.u_csum.out_ip_sum);
-    assert (u_orig.u_csum.out_udp_sum == u_mut.u_csum.out_udp_sum);
+  end
+
+  // the mutant loads the last message index on every beat but the count
+  // beat, where the original loads it only on the count beat. From the
+  // count beat on both hold the value of the header's count field, which no
+  // later beat of the frame changes, and the index is read only from beat 8
+  // on. The beat counter relation lets the induction tell the beats apart.
+  wire [7:0] msg_last_hdr = {u_orig.rx_f_mcnt[5:0], 2'b00} - 1'b1;
+  wire in_frame = (u_orig.rx_beat_q != 8'd0) || u_orig.rx_vld_s1;
+  wire past_count = in_frame && (u_orig.rx_beat_s1 >= 8'd8 ||
+      (u_orig.rx_beat_s1 == 8'd7 && !u_orig.rx_vld_s1));
+
+  always @(*) begin
     assert (u_orig.rx_beat_q == 8'd0 || u_orig.rx_beat_q == u_orig.rx_beat_s1 + 8'd1 ||
             (u_orig.rx_beat_q == 8'hff && u_orig.rx_beat_s1 == 8'hff));
-    assert (!(in_frame && u_orig.rx_beat_s1 >= 8'd7) || u_mut.rx_msg_last_q == msg_last_hdr);
+    assert (!(in_frame && u_orig.rx_beat_s1 >= 8'd7) ||
+            u_mut.rx_msg_last_q == msg_last_hdr);
     assert (!(in_frame && u_orig.rx_beat_q == 8'd7 && !u_orig.rx_vld_s1) ||
             u_mut.rx_msg_last_q == msg_last_hdr);
-    assert (!(in_frame && (u_orig.rx_beat_s1 >= 8'd8 ||
-              (u_orig.rx_beat_s1 == 8'd7 && !u_orig.rx_vld_s1))) ||
-            u_orig.rx_msg_last_q == msg_last_hdr);
+    assert (!past_count || u_orig.rx_msg_last_q == msg_last_hdr);
   end
 
 endmodule

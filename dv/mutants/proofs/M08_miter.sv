@@ -1,108 +1,79 @@
+// generated from the RTL by dv/mutants/proofs/gen_miter.py with 'python3 gen_miter.py M08' in that folder, do not edit
 module M08_miter (
-    clk,
-    rst_n,
-    seq_lop_valid,
-    seq_lop_code,
-    seq_lop_pkt,
-    seq_lop_chan,
-    seq_lop_epoch,
-    seq_lop_slot,
-    fw_hit,
-    fw_cells,
-    fw_last,
-    dw_en,
-    dw_addr,
-    dw_chan,
-    dw_seq,
-    dw_mcnt,
-    dw_cells,
-    dw_last,
-    dec_pop_valid,
-    dec_pop_chan,
-    job_count,
-    op_spl_ready
+    input wire clk,
+    input wire rst_n,
+    input wire seq_lop_valid,
+    input wire [2:0] seq_lop_code,
+    input wire [11:0] seq_lop_pkt,
+    input wire [4:0] seq_lop_chan,
+    input wire [3:0] seq_lop_epoch,
+    input wire [2:0] seq_lop_slot,
+    input wire fw_hit,
+    input wire [5:0] fw_cells,
+    input wire [11:0] fw_last,
+    input wire dw_en,
+    input wire [11:0] dw_addr,
+    input wire [4:0] dw_chan,
+    input wire [63:0] dw_seq,
+    input wire [5:0] dw_mcnt,
+    input wire [5:0] dw_cells,
+    input wire [11:0] dw_last,
+    input wire dec_pop_valid,
+    input wire [4:0] dec_pop_chan,
+    input wire [2:0] job_count,
+    input wire op_spl_ready
 );
-
-  parameter integer BUF_CELLS = 4096;
-
-  `include "aw_defs.vh"
-
-  localparam integer CELL_W = $clog2(BUF_CELLS);
-  localparam integer CNT_W = AW_MCNT_W;
-
-  input wire clk;
-  input wire rst_n;
-  input wire seq_lop_valid;
-  input wire [AW_LOP_W-1:0] seq_lop_code;
-  input wire [CELL_W-1:0] seq_lop_pkt;
-  input wire [AW_CHAN_W-1:0] seq_lop_chan;
-  input wire [AW_EPOCH_W-1:0] seq_lop_epoch;
-  input wire [AW_GAP_W-1:0] seq_lop_slot;
-  input wire fw_hit;
-  input wire [CNT_W-1:0] fw_cells;
-  input wire [CELL_W-1:0] fw_last;
-  input wire dw_en;
-  input wire [CELL_W-1:0] dw_addr;
-  input wire [AW_CHAN_W-1:0] dw_chan;
-  input wire [AW_SEQ_W-1:0] dw_seq;
-  input wire [AW_MCNT_W-1:0] dw_mcnt;
-  input wire [CNT_W-1:0] dw_cells;
-  input wire [CELL_W-1:0] dw_last;
-  input wire dec_pop_valid;
-  input wire [AW_CHAN_W-1:0] dec_pop_chan;
-  input wire [2:0] job_count;
-  input wire op_spl_ready;
 
   // outputs of both copies
   wire pb_lop_ready_orig;
   wire pb_lop_ready_mut;
-  wire [CELL_W-1:0] fw_pkt_orig;
-  wire [CELL_W-1:0] fw_pkt_mut;
-  wire [AW_N_CHAN-1:0] pb_chan_ready_orig;
-  wire [AW_N_CHAN-1:0] pb_chan_ready_mut;
+  wire [11:0] fw_pkt_orig;
+  wire [11:0] fw_pkt_mut;
+  wire [31:0] pb_chan_ready_orig;
+  wire [31:0] pb_chan_ready_mut;
   wire pb_pop_ready_orig;
   wire pb_pop_ready_mut;
   wire job_valid_orig;
   wire job_valid_mut;
-  wire [CELL_W-1:0] job_first_orig;
-  wire [CELL_W-1:0] job_first_mut;
-  wire [CELL_W-1:0] job_last_orig;
-  wire [CELL_W-1:0] job_last_mut;
-  wire [AW_CHAN_W-1:0] job_chan_orig;
-  wire [AW_CHAN_W-1:0] job_chan_mut;
-  wire [AW_SEQ_W-1:0] job_seq_orig;
-  wire [AW_SEQ_W-1:0] job_seq_mut;
-  wire [AW_MCNT_W-1:0] job_mcnt_orig;
-  wire [AW_MCNT_W-1:0] job_mcnt_mut;
-  wire [AW_EPOCH_W-1:0] job_epoch_orig;
-  wire [AW_EPOCH_W-1:0] job_epoch_mut;
+  wire [11:0] job_first_orig;
+  wire [11:0] job_first_mut;
+  wire [11:0] job_last_orig;
+  wire [11:0] job_last_mut;
+  wire [4:0] job_chan_orig;
+  wire [4:0] job_chan_mut;
+  wire [63:0] job_seq_orig;
+  wire [63:0] job_seq_mut;
+  wire [5:0] job_mcnt_orig;
+  wire [5:0] job_mcnt_mut;
+  wire [3:0] job_epoch_orig;
+  wire [3:0] job_epoch_mut;
   wire hn_wr_en_orig;
   wire hn_wr_en_mut;
-  wire [CELL_W-1:0] hn_wr_addr_orig;
-  wire [CELL_W-1:0] hn_wr_addr_mut;
-  wire [2*CELL_W-1:0] hn_wr_data_orig;
-  wire [2*CELL_W-1:0] hn_wr_data_mut;
+  wire [11:0] hn_wr_addr_orig;
+  wire [11:0] hn_wr_addr_mut;
+  wire [23:0] hn_wr_data_orig;
+  wire [23:0] hn_wr_data_mut;
   wire an_wr_en_orig;
   wire an_wr_en_mut;
-  wire [CELL_W-1:0] an_wr_addr_orig;
-  wire [CELL_W-1:0] an_wr_addr_mut;
-  wire [2*CELL_W-1:0] an_wr_data_orig;
-  wire [2*CELL_W-1:0] an_wr_data_mut;
+  wire [11:0] an_wr_addr_orig;
+  wire [11:0] an_wr_addr_mut;
+  wire [23:0] an_wr_data_orig;
+  wire [23:0] an_wr_data_mut;
   wire op_spl_valid_orig;
   wire op_spl_valid_mut;
   wire [1:0] op_spl_kind_orig;
   wire [1:0] op_spl_kind_mut;
-  wire [CELL_W-1:0] op_spl_head_first_orig;
-  wire [CELL_W-1:0] op_spl_head_first_mut;
-  wire [CELL_W-1:0] op_spl_head_last_orig;
-  wire [CELL_W-1:0] op_spl_head_last_mut;
-  wire [CELL_W-1:0] op_spl_tail_last_orig;
-  wire [CELL_W-1:0] op_spl_tail_last_mut;
-  wire [CELL_W:0] op_spl_cells_orig;
-  wire [CELL_W:0] op_spl_cells_mut;
+  wire [11:0] op_spl_head_first_orig;
+  wire [11:0] op_spl_head_first_mut;
+  wire [11:0] op_spl_head_last_orig;
+  wire [11:0] op_spl_head_last_mut;
+  wire [11:0] op_spl_tail_last_orig;
+  wire [11:0] op_spl_tail_last_mut;
+  wire [12:0] op_spl_cells_orig;
+  wire [12:0] op_spl_cells_mut;
 
   aw_pkt_lists #(
-      .BUF_CELLS(BUF_CELLS)
+      .BUF_CELLS(4096)
   ) u_orig (
       .clk(clk),
       .rst_n(rst_n),
@@ -152,7 +123,7 @@ module M08_miter (
   );
 
   aw_pkt_lists_m08 #(
-      .BUF_CELLS(BUF_CELLS)
+      .BUF_CELLS(4096)
   ) u_mut (
       .clk(clk),
       .rst_n(rst_n),
@@ -201,8 +172,8 @@ module M08_miter (
       .op_spl_cells(op_spl_cells_mut)
   );
 
-  // reset in the first cycle, and the same power-up state in both copies,
-  // ram contents included; the mutated register shows its reset value
+  // reset in the first cycle, and the same power-up state in both copies
+  // apart from p1_chan_q, which shows its own reset value there
   reg first_q = 1'b1;
   integer i;
 
@@ -297,15 +268,15 @@ module M08_miter (
     end
   end
 
-  // ram read data: free, and the same in both copies, which the helpers
-  // below justify by asserting that both copies issue the same requests
+  // ram read data is free and the same in both copies, which is sound
+  // because the helpers below prove that both copies issue the same requests
   always @(*) begin
-    assume (u_orig.u_desc_last_ram.rd_data == u_mut.u_desc_last_ram.rd_data);
+    assume (u_orig.u_apply_next_ram.rd_data == u_mut.u_apply_next_ram.rd_data);
     assume (u_orig.u_desc_info_ram.rd_data == u_mut.u_desc_info_ram.rd_data);
+    assume (u_orig.u_desc_last_ram.rd_data == u_mut.u_desc_last_ram.rd_data);
     assume (u_orig.u_epoch_ram.rd_data == u_mut.u_epoch_ram.rd_data);
     assume (u_orig.u_held_next_ram.rd_data == u_mut.u_held_next_ram.rd_data);
     assume (u_orig.u_held_prev_ram.rd_data == u_mut.u_held_prev_ram.rd_data);
-    assume (u_orig.u_apply_next_ram.rd_data == u_mut.u_apply_next_ram.rd_data);
   end
 
   // every output after the first cycle
@@ -337,8 +308,7 @@ module M08_miter (
     end
   end
 
-  // induction helpers: the state of the copies and their ram requests are
-  // equal, except the channel of the second pop cycle while no pop is in it
+  // induction helpers: equal state apart from p1_chan_q
   always @(*) begin
     assert (u_orig.an_wr_addr == u_mut.an_wr_addr);
     assert (u_orig.an_wr_en == u_mut.an_wr_en);
@@ -404,7 +374,6 @@ module M08_miter (
     assert (u_orig.hp_w3_data_q == u_mut.hp_w3_data_q);
     assert (u_orig.hp_w3_en_q == u_mut.hp_w3_en_q);
     assert (u_orig.lop_ready_q == u_mut.lop_ready_q);
-    assert (!u_orig.p1_valid_q || u_orig.p1_chan_q == u_mut.p1_chan_q);
     assert (u_orig.p1_first_q == u_mut.p1_first_q);
     assert (u_orig.p1_fwd_q == u_mut.p1_fwd_q);
     assert (u_orig.p1_fwd_word_q == u_mut.p1_fwd_word_q);
@@ -422,16 +391,21 @@ module M08_miter (
     for (i = 0; i < 4; i = i + 1) begin
       assert (u_orig.u_free_queue.ring[i] == u_mut.u_free_queue.ring[i]);
     end
-    assert (u_orig.u_desc_last_ram.rd_en == u_mut.u_desc_last_ram.rd_en);
-    assert (!u_orig.u_desc_last_ram.rd_en || u_orig.u_desc_last_ram.rd_addr == u_mut.u_desc_last_ram.rd_addr);
-    assert (u_orig.u_desc_last_ram.wr_en == u_mut.u_desc_last_ram.wr_en);
-    assert (!u_orig.u_desc_last_ram.wr_en || u_orig.u_desc_last_ram.wr_addr == u_mut.u_desc_last_ram.wr_addr);
-    assert (!u_orig.u_desc_last_ram.wr_en || u_orig.u_desc_last_ram.wr_data == u_mut.u_desc_last_ram.wr_data);
+    assert (u_orig.u_apply_next_ram.rd_en == u_mut.u_apply_next_ram.rd_en);
+    assert (!u_orig.u_apply_next_ram.rd_en || u_orig.u_apply_next_ram.rd_addr == u_mut.u_apply_next_ram.rd_addr);
+    assert (u_orig.u_apply_next_ram.wr_en == u_mut.u_apply_next_ram.wr_en);
+    assert (!u_orig.u_apply_next_ram.wr_en || u_orig.u_apply_next_ram.wr_addr == u_mut.u_apply_next_ram.wr_addr);
+    assert (!u_orig.u_apply_next_ram.wr_en || u_orig.u_apply_next_ram.wr_data == u_mut.u_apply_next_ram.wr_data);
     assert (u_orig.u_desc_info_ram.rd_en == u_mut.u_desc_info_ram.rd_en);
     assert (!u_orig.u_desc_info_ram.rd_en || u_orig.u_desc_info_ram.rd_addr == u_mut.u_desc_info_ram.rd_addr);
     assert (u_orig.u_desc_info_ram.wr_en == u_mut.u_desc_info_ram.wr_en);
     assert (!u_orig.u_desc_info_ram.wr_en || u_orig.u_desc_info_ram.wr_addr == u_mut.u_desc_info_ram.wr_addr);
     assert (!u_orig.u_desc_info_ram.wr_en || u_orig.u_desc_info_ram.wr_data == u_mut.u_desc_info_ram.wr_data);
+    assert (u_orig.u_desc_last_ram.rd_en == u_mut.u_desc_last_ram.rd_en);
+    assert (!u_orig.u_desc_last_ram.rd_en || u_orig.u_desc_last_ram.rd_addr == u_mut.u_desc_last_ram.rd_addr);
+    assert (u_orig.u_desc_last_ram.wr_en == u_mut.u_desc_last_ram.wr_en);
+    assert (!u_orig.u_desc_last_ram.wr_en || u_orig.u_desc_last_ram.wr_addr == u_mut.u_desc_last_ram.wr_addr);
+    assert (!u_orig.u_desc_last_ram.wr_en || u_orig.u_desc_last_ram.wr_data == u_mut.u_desc_last_ram.wr_data);
     assert (u_orig.u_epoch_ram.rd_en == u_mut.u_epoch_ram.rd_en);
     assert (!u_orig.u_epoch_ram.rd_en || u_orig.u_epoch_ram.rd_addr == u_mut.u_epoch_ram.rd_addr);
     assert (u_orig.u_epoch_ram.wr_en == u_mut.u_epoch_ram.wr_en);
@@ -447,17 +421,18 @@ module M08_miter (
     assert (u_orig.u_held_prev_ram.wr_en == u_mut.u_held_prev_ram.wr_en);
     assert (!u_orig.u_held_prev_ram.wr_en || u_orig.u_held_prev_ram.wr_addr == u_mut.u_held_prev_ram.wr_addr);
     assert (!u_orig.u_held_prev_ram.wr_en || u_orig.u_held_prev_ram.wr_data == u_mut.u_held_prev_ram.wr_data);
-    assert (u_orig.u_apply_next_ram.rd_en == u_mut.u_apply_next_ram.rd_en);
-    assert (!u_orig.u_apply_next_ram.rd_en || u_orig.u_apply_next_ram.rd_addr == u_mut.u_apply_next_ram.rd_addr);
-    assert (u_orig.u_apply_next_ram.wr_en == u_mut.u_apply_next_ram.wr_en);
-    assert (!u_orig.u_apply_next_ram.wr_en || u_orig.u_apply_next_ram.wr_addr == u_mut.u_apply_next_ram.wr_addr);
-    assert (!u_orig.u_apply_next_ram.wr_en || u_orig.u_apply_next_ram.wr_data == u_mut.u_apply_next_ram.wr_data);
+  end
+
+  // the mutant resets the channel of the second pop cycle to all ones.
+  // The channel is loaded with every pop and read only while p1_valid_q is
+  // set, so the copies agree on it whenever it is read.
+  always @(*) begin
+    assert (!u_orig.p1_valid_q || u_orig.p1_chan_q == u_mut.p1_chan_q);
   end
 
 endmodule
 
-// the ram wrapper without contents: its read data is left free, and the
-// miter gives both copies the same
+// the ram wrapper without contents, whose read data the solver leaves free
 module aw_ram_1r1w #(
     parameter integer DEPTH = 256,
     parameter integer WIDTH = 32,
