@@ -28,6 +28,7 @@ rtl/feed/aw_pkt_lists.v
 rtl/feed/aw_pkt_rx.v
 rtl/feed/aw_pkt_stream.v
 rtl/order/aw_kill_ctl.v
+rtl/order/aw_kill_map.v
 rtl/order/aw_ord_parse.v
 rtl/order/aw_risk_gate.v
 rtl/order/aw_risk_out.v

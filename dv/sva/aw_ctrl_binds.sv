@@ -28,16 +28,20 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .kc_rearm_refused(kc_rearm_refused),
     .reset_kill      (reset_kill),
     .q_push          (q_push),
-    .q_pop           (q_pop),
+    .q_pop           (rmw_write),
     .q_count_q       (q_count_q),
     .mc_in_valid     (mc_in_valid),
     .mc_in_ready     (mc_in_ready),
-    .kq_pend_q       (kq_pend_q),
     .rmw_write       (rmw_write),
+    .res_src         (res_src),
     .hold_valid_q    (hold_valid_q),
     .hold_emit       (hold_emit),
     .rr_valid_q      (rr_valid_q),
-    .rr_emit         (rr_emit)
+    .rr_emit         (rr_emit),
+    .owe_scalar_q    (owe_scalar_q),
+    .owe_inst_q      (owe_inst_q),
+    .pin_take        (pin_take),
+    .pin_pend_q      (pin_pend_q)
 );
 
 bind aw_ctrl aw_ctrl_chk #(

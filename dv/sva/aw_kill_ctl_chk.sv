@@ -32,13 +32,25 @@ module aw_kill_ctl_chk #(
     input logic [Q_CNT_W-1:0] q_count_q,
     input logic mc_in_valid,
     input logic mc_in_ready,
-    input logic kq_pend_q,
     input logic rmw_write,
+    input logic [1:0] res_src,
     input logic hold_valid_q,
     input logic hold_emit,
     input logic rr_valid_q,
-    input logic rr_emit
+    input logic rr_emit,
+    input logic [1:0] owe_scalar_q,
+    input logic [1:0] owe_inst_q,
+    input logic [1:0] pin_take,
+    input logic [1:0] pin_pend_q
 );
+
+  // a query is outstanding from its request to its answer
+  logic query_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) query_open <= 1'b0;
+    else if (ctl_kq_req) query_open <= 1'b1;
+    else if (kc_kq_valid) query_open <= 1'b0;
+  end
 
   // outputs known out of reset
   a_known :
@@ -89,7 +101,7 @@ module aw_kill_ctl_chk #(
       reset_kill |-> !ctl_kill_valid && !ctl_rearm_valid);
 
   a_one_query :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_kq_req |-> !kq_pend_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_kq_req |-> !query_open);
 
   // map op queue and result holds
   a_queue_room :
@@ -100,7 +112,22 @@ module aw_kill_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(q_count_q) <= Q_DEPTH);
 
   a_hold_free :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_write |-> !hold_valid_q && !rr_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rmw_write && (res_src == 2'd0)) |-> !hold_valid_q && !rr_valid_q);
+
+  a_owe_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rmw_write && (res_src != 2'd0)) |-> !owe_inst_q[res_src[1]]);
+
+  a_pin_src :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_write |-> (res_src != 2'd3));
+
+  // a pending pin is taken within three cycles unless its own earlier
+  // mass-cancel is still owed or the map queue is full
+  a_pin_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sys_ready && pin_pend_q[0] && !owe_scalar_q[0] && (q_count_q <= 1)) [* 3] |->
+      pin_take[0] || !pin_pend_q[0]);
 
   // a kill bit only falls with a rearm
   a_global_clear :
@@ -115,6 +142,12 @@ module aw_kill_ctl_chk #(
 
   a_rearm_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) !(kc_rearm_ok && kc_rearm_refused));
+
+  c_owed_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) (owe_scalar_q != 2'b00) && !mc_in_ready);
+
+  c_owed_inst :
+  cover property (@(posedge clk) disable iff (!rst_n) owe_inst_q != 2'b00);
 
   c_hold_waits :
   cover property (@(posedge clk) disable iff (!rst_n) hold_valid_q && !hold_emit);

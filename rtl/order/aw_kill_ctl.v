@@ -43,13 +43,6 @@ module aw_kill_ctl #(
 
   localparam integer INST_W = $clog2(N_INST);
 
-  // instrument map words of 64 kill bits
-  localparam integer MAP_BIT_W = 6;
-  localparam integer MAP_WORD_W = 64;
-  localparam integer MAP_DEPTH = N_INST / MAP_WORD_W;
-  localparam integer MAP_ADDR_W = INST_W - MAP_BIT_W;
-  localparam integer MAP_LAST = MAP_DEPTH - 1;
-
   // map op queue
   localparam integer Q_DEPTH = 4;
   localparam integer Q_IDX_W = 2;
@@ -58,6 +51,11 @@ module aw_kill_ctl #(
   localparam OP_KILL = 1'b0;
   localparam OP_REARM = 1'b1;
 
+  // sources of map ops
+  localparam [1:0] SRC_APB = 2'd0;
+  localparam [1:0] SRC_PIN0 = 2'd1;
+  localparam [1:0] SRC_PIN1 = 2'd2;
+
   // mass-cancel request fifo, sized so that its ring is a power of two
   localparam integer MC_DEPTH = 17;
   localparam integer MC_CNT_W = 5;
@@ -65,11 +63,6 @@ module aw_kill_ctl #(
   localparam integer MC_SAFE = MC_DEPTH - 2;
   localparam integer MC_ROOM = MC_DEPTH - 4;
   localparam integer MC_PIN_ROOM = MC_SAFE - 1;
-
-  // rmw states
-  localparam [1:0] RMW_IDLE = 2'd0;
-  localparam [1:0] RMW_DATA = 2'd1;
-  localparam [1:0] RMW_WRITE = 2'd2;
 
   integer i;
 
@@ -83,14 +76,12 @@ module aw_kill_ctl #(
   wire [AW_KILL_TARGET_W-1:0] pin_target[0:1];
   wire [1:0] pin_map_change;
   wire [1:0] pin_arm;
-  wire [1:0] pin_req;
-  wire [1:0] pin_take;
+  wire [1:0] pin_ready;
+  reg pin_q_room_q;
   wire pin_slot;
+  wire [1:0] pin_take;
 
-  // init and reset kill
-  reg init_busy_q;
-  reg init_done_q;
-  reg [MAP_ADDR_W-1:0] init_addr_q;
+  // reset kill
   reg ready_seen_q;
   wire reset_kill;
   wire apb_kill;
@@ -106,11 +97,14 @@ module aw_kill_ctl #(
   reg [AW_SCOPE_W-1:0] kill_scope;
   reg [AW_KILL_TARGET_W-1:0] kill_target;
   reg [AW_CAUSE_W-1:0] kill_cause;
+  reg [1:0] kill_src;
   wire target_client_ok;
   wire target_chan_ok;
   wire target_inst_ok;
   reg scalar_new;
   wire kill_inst_push;
+  wire [AW_KILL_TARGET_W-1:0] kill_mc_target;
+  wire [MC_W-1:0] kill_mc_data;
 
   // rearm pairing
   reg rearm_first_q;
@@ -130,58 +124,27 @@ module aw_kill_ctl #(
   wire scalar_refused;
 
   // map op queue
-  reg [Q_DEPTH-1:0] q_valid_q;
-  reg [Q_DEPTH-1:0] q_kind_q;
-  reg [INST_W-1:0] q_inst_q[0:Q_DEPTH-1];
-  reg [AW_CAUSE_W-1:0] q_cause_q[0:Q_DEPTH-1];
-  reg [AW_TIME_W-1:0] q_time_q[0:Q_DEPTH-1];
-  reg [Q_CNT_W-1:0] q_count_q;
   wire q_push;
   wire q_push_kind;
+  wire [1:0] q_push_src;
   wire [INST_W-1:0] q_push_inst;
-  wire q_pop;
-  wire [Q_IDX_W-1:0] q_push_index;
+  wire [Q_CNT_W-1:0] q_count_q;
+  wire [1:0] head_src;
+  reg head_free;
+  wire map_init_done;
 
-  // map ram
-  reg map_rd_en;
-  reg [MAP_ADDR_W-1:0] map_rd_addr;
-  wire [MAP_WORD_W-1:0] map_rd_data;
-  reg map_wr_en;
-  reg [MAP_ADDR_W-1:0] map_wr_addr;
-  reg [MAP_WORD_W-1:0] map_wr_data;
-
-  // read port users
-  wire rmw_issue;
-  wire kq_issue;
-  reg rd_rp_q;
-  reg rd_kq_q;
-  reg [INST_W-1:0] rd_inst_q;
-  reg kq_pend_q;
-  reg [INST_W-1:0] kq_inst_q;
-  reg [MAP_WORD_W-1:0] rd_word_s1;
-  reg rd_rp_s2;
-  reg rd_kq_s2;
-  reg [INST_W-1:0] rd_inst_s2;
-  reg [MAP_WORD_W-1:0] rd_word_s2;
-  reg rd_bit_s2;
-  reg rp_inst_kill_q;
-  reg kq_valid_q;
-  reg kq_hit_q;
-
-  // last write, seen by reads sampled at the write edge, forwarded at the
-  // edge after
-  reg lw_valid_q;
-  reg [MAP_ADDR_W-1:0] lw_addr_q;
-  reg [MAP_WORD_W-1:0] lw_data_q;
-
-  // read-modify-write of the queue head
-  reg [1:0] rmw_state_q;
-  reg [MAP_WORD_W-1:0] rmw_word_q;
-  wire rmw_old;
+  // map results
   wire rmw_write;
-  wire [MAP_WORD_W-1:0] rmw_mask;
+  wire res_kind;
+  wire res_old;
+  wire [1:0] res_src;
+  wire [INST_W-1:0] res_inst;
+  wire [AW_CAUSE_W-1:0] res_cause;
+  wire [AW_TIME_W-1:0] res_time;
+  wire res_new_kill;
+  wire [MC_W-1:0] res_mc_data;
 
-  // instrument results
+  // apb instrument results
   reg hold_valid_q;
   reg [MC_W-1:0] hold_data_q;
   reg rr_valid_q;
@@ -189,11 +152,23 @@ module aw_kill_ctl #(
   wire hold_emit;
   wire rr_emit;
 
+  // mass-cancels owed to each pin: one for its scalar kills, one for its
+  // instrument kills
+  reg [1:0] owe_scalar_q;
+  reg [1:0] owe_inst_q;
+  reg [MC_W-1:0] owe_scalar_data_q[0:1];
+  reg [MC_W-1:0] owe_inst_data_q[0:1];
+  reg [3:0] owe_emit;
+
   // mass-cancel fifo
-  wire mc_in_valid;
-  wire [AW_KILL_TARGET_W-1:0] mc_target;
+  reg apb_mc;
+  reg apb_mc_q;
+  reg [MC_W-1:0] apb_mc_data_q;
+  wire [AW_KILL_TARGET_W-1:0] apb_mc_target;
+  wire [MC_W-1:0] apb_mc_data;
+  reg mc_in_valid;
+  reg [MC_W-1:0] mc_in_data;
   wire mc_in_ready;
-  wire [MC_W-1:0] mc_in_data;
   wire [MC_W-1:0] mc_out_data;
   wire [MC_CNT_W-1:0] mc_count;
   reg mc_pin_room_q;
@@ -222,40 +197,29 @@ module aw_kill_ctl #(
   assign pin_map_change[0] = (pin_scope[0] != pin_scope_q[0]) || (pin_target[0] != pin_target_q[0]);
   assign pin_map_change[1] = (pin_scope[1] != pin_scope_q[1]) || (pin_target[1] != pin_target_q[1]);
 
-  // init pass and the reset kill
+  // the reset kill
   assign reset_kill = sys_ready && !ready_seen_q;
   assign apb_kill = ctl_kill_valid && ready_seen_q;
   assign apb_rearm = ctl_rearm_valid && ready_seen_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_busy_q  <= 1'b1;
-      init_done_q  <= 1'b0;
-      init_addr_q  <= {MAP_ADDR_W{1'b0}};
       ready_seen_q <= 1'b0;
-    end else begin
-      if (init_busy_q) begin
-        init_addr_q <= init_addr_q + 1'b1;
-        if (init_addr_q == MAP_LAST[MAP_ADDR_W-1:0]) begin
-          init_busy_q <= 1'b0;
-          init_done_q <= 1'b1;
-        end
-      end
-      if (sys_ready) begin
-        ready_seen_q <= 1'b1;
-      end
+    end else if (sys_ready) begin
+      ready_seen_q <= 1'b1;
     end
   end
 
-  // pins wait for a free intake cycle. They are also held off while the map
-  // queue or the mass-cancel fifo is nearly full, because an APB command must
-  // always find room in the cycle it arrives.
-  assign pin_slot = ready_seen_q && !reset_kill && !apb_kill && !apb_rearm && !hold_valid_q &&
-      (q_count_q <= Q_SAFE[Q_CNT_W-1:0]) && mc_pin_room_q;
+  // a pin takes a free intake cycle and latches its kill there, whatever the
+  // mass-cancel fifo holds, because its mass-cancel is owed in a register of
+  // its own until the fifo has room. An instrument kill needs room in the map
+  // queue, which keeps draining while its mass-cancel is owed.
+  assign pin_ready[0] = (pin_scope_q[0] == AW_SCOPE_INST) ? pin_q_room_q : !owe_scalar_q[0];
+  assign pin_ready[1] = (pin_scope_q[1] == AW_SCOPE_INST) ? pin_q_room_q : !owe_scalar_q[1];
+  assign pin_slot = ready_seen_q && !reset_kill && !apb_kill && !apb_rearm;
+  assign pin_take[0] = pin_pend_q[0] && pin_ready[0] && pin_slot;
+  assign pin_take[1] = pin_pend_q[1] && pin_ready[1] && pin_slot && !pin_take[0];
   assign pin_arm = pin_level & (~pin_done_q | pin_map_change) & ~pin_pend_q;
-  assign pin_req = pin_pend_q;
-  assign pin_take[0] = pin_req[0] && pin_slot;
-  assign pin_take[1] = pin_req[1] && pin_slot && !pin_req[0];
 
   // an asserted pin arms a request with the map of that cycle, once per
   // assertion and again whenever its map changes. The request stays pending
@@ -293,6 +257,7 @@ module aw_kill_ctl #(
     kill_scope  = AW_SCOPE_GLOBAL;
     kill_target = {AW_KILL_TARGET_W{1'b0}};
     kill_cause  = AW_CAUSE_RESET;
+    kill_src    = SRC_APB;
     if (reset_kill) begin
       kill_cause = AW_CAUSE_RESET;
     end else if (apb_kill) begin
@@ -303,10 +268,12 @@ module aw_kill_ctl #(
       kill_scope  = pin_scope_q[0];
       kill_target = pin_target_q[0];
       kill_cause  = AW_CAUSE_PIN0;
+      kill_src    = SRC_PIN0;
     end else if (pin_take[1]) begin
       kill_scope  = pin_scope_q[1];
       kill_target = pin_target_q[1];
       kill_cause  = AW_CAUSE_PIN1;
+      kill_src    = SRC_PIN1;
     end else begin
       kill_valid = 1'b0;
     end
@@ -329,6 +296,8 @@ module aw_kill_ctl #(
   end
 
   assign kill_inst_push = kill_valid && (kill_scope == AW_SCOPE_INST) && target_inst_ok;
+  assign kill_mc_target = (kill_scope == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} : kill_target;
+  assign kill_mc_data = {kill_scope, kill_mc_target, kill_cause, ptp_time};
 
   // rearm pairing and cause check
   assign rearm_cause_now =
@@ -411,224 +380,75 @@ module aw_kill_ctl #(
     end
   end
 
-  // map op queue, oldest at index 0
+  // instrument map
   assign q_push = kill_inst_push || rearm_inst_push;
   assign q_push_kind = rearm_inst_push ? OP_REARM : OP_KILL;
+  assign q_push_src = rearm_inst_push ? SRC_APB : kill_src;
   assign q_push_inst = rearm_inst_push ? ctl_rearm_target[INST_W-1:0] : kill_target[INST_W-1:0];
-  assign q_pop = (rmw_state_q == RMW_WRITE);
-  assign q_push_index = q_pop ? q_count_q[Q_IDX_W-1:0] - 1'b1 : q_count_q[Q_IDX_W-1:0];
 
+  // room in the map queue for a pin, taken a cycle early: the queue grows by
+  // at most one op a cycle, so the count this cycle is at most Q_SAFE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_valid_q <= {Q_DEPTH{1'b0}};
-      q_count_q <= {Q_CNT_W{1'b0}};
+      pin_q_room_q <= 1'b0;
     end else begin
-      if (q_pop) begin
-        q_valid_q <= {1'b0, q_valid_q[Q_DEPTH-1:1]};
-      end
-      if (q_push) begin
-        q_valid_q[q_push_index] <= 1'b1;
-      end
-      if (q_push && !q_pop) begin
-        q_count_q <= q_count_q + 1'b1;
-      end else if (q_pop && !q_push) begin
-        q_count_q <= q_count_q - 1'b1;
-      end
+      pin_q_room_q <= (q_count_q < Q_SAFE[Q_CNT_W-1:0]) ||
+          ((q_count_q == Q_SAFE[Q_CNT_W-1:0]) && !q_push);
     end
   end
 
-  always @(posedge clk) begin
-    if (q_pop) begin
-      for (i = 0; i < Q_DEPTH - 1; i = i + 1) begin
-        q_kind_q[i]  <= q_kind_q[i+1];
-        q_inst_q[i]  <= q_inst_q[i+1];
-        q_cause_q[i] <= q_cause_q[i+1];
-        q_time_q[i]  <= q_time_q[i+1];
-      end
-    end
-    if (q_push) begin
-      q_kind_q[q_push_index]  <= q_push_kind;
-      q_inst_q[q_push_index]  <= q_push_inst;
-      q_cause_q[q_push_index] <= kill_cause;
-      q_time_q[q_push_index]  <= ptp_time;
-    end
-  end
-
-  // the risk pipe owns the read port in its sample cycle, then the queue
-  // head, then an APB query.
-  assign rmw_issue = (rmw_state_q == RMW_IDLE) && q_valid_q[0] && !hold_valid_q && !rr_valid_q &&
-      !rp_kc_rd_valid;
-  assign kq_issue = kq_pend_q && !rp_kc_rd_valid && !rmw_issue;
-
+  // the queue head starts its read-modify-write once its result has a free
+  // register
   always @(*) begin
-    map_rd_en   = rp_kc_rd_valid || rmw_issue || kq_issue;
-    map_rd_addr = kq_inst_q[INST_W-1:MAP_BIT_W];
-    if (rp_kc_rd_valid) begin
-      map_rd_addr = rp_kc_rd_inst[INST_W-1:MAP_BIT_W];
-    end else if (rmw_issue) begin
-      map_rd_addr = q_inst_q[0][INST_W-1:MAP_BIT_W];
-    end
+    case (head_src)
+      SRC_PIN0: head_free = !owe_inst_q[0];
+      SRC_PIN1: head_free = !owe_inst_q[1];
+      default:  head_free = !hold_valid_q && !rr_valid_q;
+    endcase
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_rp_q   <= 1'b0;
-      rd_kq_q   <= 1'b0;
-      kq_pend_q <= 1'b0;
-    end else begin
-      rd_rp_q <= rp_kc_rd_valid;
-      rd_kq_q <= kq_issue;
-      if (ctl_kq_req) begin
-        kq_pend_q <= 1'b1;
-      end else if (kq_issue) begin
-        kq_pend_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rp_kc_rd_valid) begin
-      rd_inst_q <= rp_kc_rd_inst;
-    end else if (kq_issue) begin
-      rd_inst_q <= kq_inst_q;
-    end
-    if (ctl_kq_req) begin
-      kq_inst_q <= ctl_kq_inst;
-    end
-  end
-
-  // a map read sampled at edge E registers the ram word at E + 1, with the
-  // writes of edges E and E + 1 forwarded (the ram returns the old word for a
-  // write at its own read edge), and loads its bit at E + 2. The risk pipe
-  // samples at edge 10 and takes its answer at edge 12.
-  always @(*) begin
-    rd_word_s1 = map_rd_data;
-    if (lw_valid_q && (lw_addr_q == rd_inst_q[INST_W-1:MAP_BIT_W])) begin
-      rd_word_s1 = lw_data_q;
-    end
-    if (map_wr_en && (map_wr_addr == rd_inst_q[INST_W-1:MAP_BIT_W])) begin
-      rd_word_s1 = map_wr_data;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_rp_s2 <= 1'b0;
-      rd_kq_s2 <= 1'b0;
-    end else begin
-      rd_rp_s2 <= rd_rp_q;
-      rd_kq_s2 <= rd_kq_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_rp_q || rd_kq_q) begin
-      rd_inst_s2 <= rd_inst_q;
-      rd_word_s2 <= rd_word_s1;
-    end
-  end
-
-  // every op written at E + 1 or earlier is in the word. Queue ops not yet
-  // written override it, the youngest first.
-  always @(*) begin
-    rd_bit_s2 = rd_word_s2[rd_inst_s2[MAP_BIT_W-1:0]];
-    for (i = 0; i < Q_DEPTH; i = i + 1) begin
-      if (q_valid_q[i] && (q_inst_q[i] == rd_inst_s2)) begin
-        rd_bit_s2 = (q_kind_q[i] == OP_KILL);
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rp_inst_kill_q <= 1'b0;
-      kq_valid_q <= 1'b0;
-      kq_hit_q <= 1'b0;
-    end else begin
-      if (rd_rp_s2) begin
-        rp_inst_kill_q <= rd_bit_s2;
-      end
-      kq_valid_q <= rd_kq_s2;
-      if (rd_kq_s2) begin
-        kq_hit_q <= rd_bit_s2;
-      end
-    end
-  end
-
-  // read-modify-write of the queue head
-  assign rmw_old   = rmw_word_q[q_inst_q[0][MAP_BIT_W-1:0]];
-  assign rmw_mask  = {{(MAP_WORD_W - 1) {1'b0}}, 1'b1} << q_inst_q[0][MAP_BIT_W-1:0];
-  assign rmw_write = (rmw_state_q == RMW_WRITE);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_state_q <= RMW_IDLE;
-    end else begin
-      case (rmw_state_q)
-        RMW_IDLE: begin
-          if (rmw_issue) begin
-            rmw_state_q <= RMW_DATA;
-          end
-        end
-        RMW_DATA: rmw_state_q <= RMW_WRITE;
-        default:  rmw_state_q <= RMW_IDLE;
-      endcase
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rmw_state_q == RMW_DATA) begin
-      rmw_word_q <= map_rd_data;
-    end
-  end
-
-  always @(*) begin
-    map_wr_en   = 1'b0;
-    map_wr_addr = q_inst_q[0][INST_W-1:MAP_BIT_W];
-    map_wr_data = rmw_word_q;
-    if (init_busy_q) begin
-      map_wr_en   = 1'b1;
-      map_wr_addr = init_addr_q;
-      map_wr_data = {MAP_WORD_W{1'b0}};
-    end else if (rmw_write) begin
-      map_wr_en = 1'b1;
-      if (q_kind_q[0] == OP_KILL) begin
-        map_wr_data = rmw_word_q | rmw_mask;
-      end else begin
-        map_wr_data = rmw_word_q & ~rmw_mask;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lw_valid_q <= 1'b0;
-    end else begin
-      lw_valid_q <= map_wr_en;
-    end
-  end
-
-  always @(posedge clk) begin
-    lw_addr_q <= map_wr_addr;
-    lw_data_q <= map_wr_data;
-  end
-
-  aw_ram_1r1w #(
-      .DEPTH(MAP_DEPTH),
-      .WIDTH(MAP_WORD_W)
+  aw_kill_map #(
+      .N_INST (N_INST),
+      .Q_DEPTH(Q_DEPTH),
+      .Q_IDX_W(Q_IDX_W),
+      .Q_CNT_W(Q_CNT_W)
   ) u_map (
-      .clk    (clk),
-      .rd_en  (map_rd_en),
-      .rd_addr(map_rd_addr),
-      .rd_data(map_rd_data),
-      .wr_en  (map_wr_en),
-      .wr_addr(map_wr_addr),
-      .wr_data(map_wr_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .map_init_done  (map_init_done),
+      .op_valid       (q_push),
+      .op_kind        (q_push_kind),
+      .op_src         (q_push_src),
+      .op_inst        (q_push_inst),
+      .op_cause       (kill_cause),
+      .op_time        (ptp_time),
+      .map_count      (q_count_q),
+      .head_src       (head_src),
+      .head_free      (head_free),
+      .rp_kc_rd_valid (rp_kc_rd_valid),
+      .rp_kc_rd_inst  (rp_kc_rd_inst),
+      .kc_rp_inst_kill(kc_rp_inst_kill),
+      .ctl_kq_req     (ctl_kq_req),
+      .ctl_kq_inst    (ctl_kq_inst),
+      .kc_kq_valid    (kc_kq_valid),
+      .kc_kq_hit      (kc_kq_hit),
+      .res_valid      (rmw_write),
+      .res_kind       (res_kind),
+      .res_old        (res_old),
+      .res_src        (res_src),
+      .res_inst       (res_inst),
+      .res_cause      (res_cause),
+      .res_time       (res_time)
   );
 
-  // instrument results wait for a cycle free of intake results
-  assign hold_emit = hold_valid_q && !scalar_new && mc_in_ready;
-  assign rr_emit   = rr_valid_q && !rearm_pair;
+  assign res_new_kill = rmw_write && (res_kind == OP_KILL) && !res_old;
+  assign res_mc_data = {
+    AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, res_inst, res_cause, res_time
+  };
+
+  // apb instrument results wait for a cycle free of intake results
+  assign hold_emit = hold_valid_q && !apb_mc_q && mc_in_ready;
+  assign rr_emit = rr_valid_q && !rearm_pair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -636,14 +456,14 @@ module aw_kill_ctl #(
       rr_valid_q   <= 1'b0;
       rr_ok_q      <= 1'b0;
     end else begin
-      if (rmw_write && (q_kind_q[0] == OP_KILL) && !rmw_old) begin
+      if (res_new_kill && (res_src == SRC_APB)) begin
         hold_valid_q <= 1'b1;
       end else if (hold_emit) begin
         hold_valid_q <= 1'b0;
       end
-      if (rmw_write && (q_kind_q[0] == OP_REARM)) begin
+      if (rmw_write && (res_kind == OP_REARM)) begin
         rr_valid_q <= 1'b1;
-        rr_ok_q    <= rmw_old;
+        rr_ok_q    <= res_old;
       end else if (rr_emit) begin
         rr_valid_q <= 1'b0;
       end
@@ -651,17 +471,115 @@ module aw_kill_ctl #(
   end
 
   always @(posedge clk) begin
-    if (rmw_write) begin
-      hold_data_q <= {
-        AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, q_inst_q[0], q_cause_q[0], q_time_q[0]
-      };
+    if (res_new_kill && (res_src == SRC_APB)) begin
+      hold_data_q <= res_mc_data;
     end
   end
 
-  // mass-cancel requests
-  assign mc_in_valid = scalar_new || hold_emit;
-  assign mc_target   = (kill_scope == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} : kill_target;
-  assign mc_in_data  = scalar_new ? {kill_scope, mc_target, kill_cause, ptp_time} : hold_data_q;
+  // owed pin mass-cancels enter the fifo in free cycles while it has room
+  // beyond the share kept for apb kills
+  always @(*) begin
+    owe_emit = 4'b0000;
+    if (!apb_mc_q && !hold_valid_q && mc_pin_room_q) begin
+      if (owe_scalar_q[0]) begin
+        owe_emit[0] = 1'b1;
+      end else if (owe_inst_q[0]) begin
+        owe_emit[1] = 1'b1;
+      end else if (owe_scalar_q[1]) begin
+        owe_emit[2] = 1'b1;
+      end else if (owe_inst_q[1]) begin
+        owe_emit[3] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owe_scalar_q <= 2'b00;
+      owe_inst_q   <= 2'b00;
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        if (pin_take[i] && scalar_new) begin
+          owe_scalar_q[i] <= 1'b1;
+        end else if (owe_emit[2*i]) begin
+          owe_scalar_q[i] <= 1'b0;
+        end
+        if (res_new_kill && (res_src == ((i == 0) ? SRC_PIN0 : SRC_PIN1))) begin
+          owe_inst_q[i] <= 1'b1;
+        end else if (owe_emit[2*i+1]) begin
+          owe_inst_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      if (pin_take[i]) begin
+        owe_scalar_data_q[i] <= kill_mc_data;
+      end
+      if (res_new_kill && (res_src == ((i == 0) ? SRC_PIN0 : SRC_PIN1))) begin
+        owe_inst_data_q[i] <= res_mc_data;
+      end
+    end
+  end
+
+  // mass-cancel requests: a new reset or apb scalar kill goes in first, one
+  // cycle after its intake. It is decoded from the command itself, so the pin
+  // intake stays off the fifo write path.
+  always @(*) begin
+    apb_mc = 1'b0;
+    if (reset_kill) begin
+      apb_mc = !global_q;
+    end else if (apb_kill) begin
+      case (ctl_kill_scope)
+        AW_SCOPE_GLOBAL: apb_mc = !global_q;
+        AW_SCOPE_CLIENT:
+        apb_mc = (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0) &&
+            !client_q[ctl_kill_target[AW_CLIENT_W-1:0]];
+        AW_SCOPE_CHANNEL:
+        apb_mc = (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CHAN_W] == 0) &&
+            !chan_q[ctl_kill_target[AW_CHAN_W-1:0]];
+        default: apb_mc = 1'b0;
+      endcase
+    end
+  end
+
+  assign apb_mc_target = (reset_kill || (ctl_kill_scope == AW_SCOPE_GLOBAL)) ?
+      {AW_KILL_TARGET_W{1'b0}} : ctl_kill_target;
+  assign apb_mc_data = reset_kill ?
+      {AW_SCOPE_GLOBAL, apb_mc_target, AW_CAUSE_RESET, ptp_time} :
+      {ctl_kill_scope, apb_mc_target, AW_CAUSE_APB, ptp_time};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_mc_q <= 1'b0;
+    end else begin
+      apb_mc_q <= apb_mc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (apb_mc) begin
+      apb_mc_data_q <= apb_mc_data;
+    end
+  end
+
+  always @(*) begin
+    mc_in_valid = apb_mc_q || hold_emit || (owe_emit != 4'b0000);
+    mc_in_data  = apb_mc_data_q;
+    if (hold_emit) begin
+      mc_in_data = hold_data_q;
+    end else if (owe_emit[0]) begin
+      mc_in_data = owe_scalar_data_q[0];
+    end else if (owe_emit[1]) begin
+      mc_in_data = owe_inst_data_q[0];
+    end else if (owe_emit[2]) begin
+      mc_in_data = owe_scalar_data_q[1];
+    end else if (owe_emit[3]) begin
+      mc_in_data = owe_inst_data_q[1];
+    end
+  end
 
   aw_fifo #(
       .DEPTH(MC_DEPTH),
@@ -692,7 +610,7 @@ module aw_kill_ctl #(
   end
 
   // the fifo grows by at most one entry a cycle, so a room flag taken one
-  // count early keeps the fifo's count compare off the pin intake path
+  // count early keeps the fifo's count compare off the owed push path
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mc_pin_room_q <= 1'b0;
@@ -701,9 +619,9 @@ module aw_kill_ctl #(
     end
   end
 
-  // an APB kill waits in pready while the mass-cancel fifo is nearly full.
-  // the margin covers the kill the APB command itself adds and one request
-  // from each pin taken before the command arrives.
+  // an apb kill waits in pready while the mass-cancel fifo is nearly full.
+  // the margin covers the kill the apb command itself adds and one owed
+  // request from each pin pushed before the command arrives.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kc_kill_room <= 1'b0;
@@ -713,13 +631,10 @@ module aw_kill_ctl #(
   end
 
   // outputs
-  assign kc_init_done = init_done_q;
+  assign kc_init_done = map_init_done;
   assign kc_kill_global = global_q;
   assign kc_kill_client = client_q;
   assign kc_kill_chan = chan_q;
-  assign kc_rp_inst_kill = rp_inst_kill_q;
-  assign kc_kq_valid = kq_valid_q;
-  assign kc_kq_hit = kq_hit_q;
   assign kc_mc_scope = mc_out_data[MC_W-1-:AW_SCOPE_W];
   assign kc_mc_target = mc_out_data[AW_CAUSE_W+AW_TIME_W+:AW_KILL_TARGET_W];
   assign kc_mc_cause = mc_out_data[AW_TIME_W+:AW_CAUSE_W];

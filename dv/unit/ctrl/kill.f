@@ -3,6 +3,7 @@ rtl/common/aw_sync2.v
 rtl/common/aw_fifo.v
 rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f
+rtl/order/aw_kill_map.v
 rtl/order/aw_kill_ctl.v
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv

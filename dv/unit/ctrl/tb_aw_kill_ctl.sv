@@ -8,7 +8,10 @@ module tb_aw_kill_ctl;
   localparam realtime HALF_PERIOD = 1.28ns;
   localparam int N_INST = 16384;
   localparam int INST_W = $clog2(N_INST);
-  localparam int PIN_SLACK = 32;
+  // a pin's kill latches 3 to 7 edges after the pin rises. The window opens
+  // when the synchronized level is seen (edge 3), so the kill must be loaded
+  // by the fourth edge after that.
+  localparam int PIN_SLACK = 4;
   localparam int MC_THROTTLE = 10;
   localparam int CMD_GAP = 4;
   localparam int RP_GAP = 8;
@@ -656,6 +659,44 @@ module tb_aw_kill_ctl;
     end
   endtask
 
+  // directed: the mass-cancel fifo holds 14 requests that m_me does not take
+  // when each pin fires, so both kills latch at once and their mass-cancels
+  // wait. The instrument kill reaches the map while its mass-cancel waits.
+  task automatic test_pin_backlog();
+    longint unsigned base;
+    set_pin_map(0, SCOPE_CLIENT, 40);
+    set_pin_map(1, SCOPE_INST, 4321);
+    wait_edges(4);
+    mc_percent = 0;
+    base = edge_count + 10;
+    for (int client = 0; client < 14; client++) begin
+      apb_sched[base+5*client] = '{CMD_KILL, SCOPE_CLIENT, 16'(client)};
+    end
+    wait_edges(5 * 14 + 20);
+    if (model.mcs.size() < 14) begin
+      fail($sformatf("backlog of %0d mass-cancels, meant 14", model.mcs.size()));
+    end
+    last_inst = 16'd4321;
+    random_rp = 1;
+    set_pin(0, 1'b1);
+    wait_edges(12);
+    set_pin(1, 1'b1);
+    wait_edges(20);
+    if (!kc_kill_client[40]) fail("pin 0 kill not latched under a full mass-cancel backlog");
+    set_pin(0, 1'b0);
+    set_pin(1, 1'b0);
+    wait_edges(6);
+    random_rp  = 0;
+    mc_percent = 100;
+    quiet(20);
+    push_rearm(SCOPE_CLIENT, 40);
+    push_rearm(SCOPE_INST, 4321);
+    for (int client = 0; client < 14; client++) push_rearm(SCOPE_CLIENT, 16'(client));
+    quiet(10);
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
   // directed: another write between the two rearm writes
   task automatic test_rearm_broken();
     push_cmd(CMD_KILL, SCOPE_CLIENT, 11);
@@ -813,6 +854,7 @@ module tb_aw_kill_ctl;
     test_pins();
     test_rearm_cause();
     test_pin_pulse();
+    test_pin_backlog();
     test_rearm_broken();
     finish_checks();
 
