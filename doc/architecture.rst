@@ -118,20 +118,20 @@ belongs to stage ``n``.
    * - 3
      - table read request; multiplier stage 1
    * - 4
-     - ``ptp_time``, channel epochs and watchdog state (the sample point); the table samples the read address
+     - ``ptp_time`` and channel epochs (the sample point); the table samples the read address
    * - 5
      - notional product
    * - 6
      - table entry (loaded by the table); notional captured
    * - 7
-     - entry flags; epoch, dark and gap state of the entry's channel; class threshold and maximum quantity;
-       collar compares
+     - entry flags; epoch of the entry's channel; class threshold and maximum quantity; collar compares
    * - 8
-     - low half of the gap age, threshold floor, quantity compare
+     - watchdog state of the entry's channel as of edge 4 (dark, gap open and open time, which the watchdog
+       loads at edge 7 from the inputs of edge 4); threshold floor, quantity compare
    * - 9
-     - high half of the gap age, threshold compare; instrument kill map read request
+     - both halves of the gap age; instrument kill map read request
    * - 10
-     - gate reason; the kill controller samples the map address
+     - threshold compare and gate reason; the kill controller samples the map address
    * - 11
      - rate slot; the kill controller registers the map word
    * - 12

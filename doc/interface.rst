@@ -524,7 +524,7 @@ not exactly 8 beats, ``tready`` is held low for 7 cycles after its last beat. A 
 exactly 16 cycles after its last beat. A frame whose last beat follows the previous frame's last beat by fewer
 than 8 cycles breaks the sender's one-order-per-8-cycles contract, and is answered in order as soon as its output
 allows, 16 cycles or more after its last beat. Every other frame is answered at exactly 16 cycles. ``tready`` also drops while the output FIFOs could not take every order in flight, and for one
-8-cycle slot when a mass-cancel must be sent. ``tready`` is the only throttle on orders.
+8-cycle slot when a mass-cancel must be sent, and from then on until it is sent if that slot passes without it. ``tready`` is the only throttle on orders.
 
 Decision
 ~~~~~~~~

@@ -5,7 +5,7 @@ module aw_ord_parse_chk (
     input logic s_tvalid,
     input logic s_tready,
     input logic s_tlast,
-    input logic too_soon,
+    input logic bad_length,
     input logic rp_ord_room,
     input logic rp_hold_slot,
     input logic skip_now,
@@ -35,9 +35,9 @@ module aw_ord_parse_chk (
   a_room_throttles :
   assert property (@(posedge clk) disable iff (!rst_n) !rp_ord_room |=> !s_tready);
 
-  // spacing after a short frame and for a skipped slot
+  // spacing after a frame of the wrong length and for a skipped slot
   a_short_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (take_last && too_soon) |=> !s_tready [* 7]);
+  assert property (@(posedge clk) disable iff (!rst_n) bad_length |=> !s_tready [* 7]);
 
   a_skip_hold :
   assert property (@(posedge clk) disable iff (!rst_n) skip_now |=> !s_tready [* 8]);
@@ -61,7 +61,7 @@ module aw_ord_parse_chk (
   ));
 
   c_short_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) take_last && too_soon);
+  cover property (@(posedge clk) disable iff (!rst_n) bad_length);
 
   c_skip :
   cover property (@(posedge clk) disable iff (!rst_n) skip_now);

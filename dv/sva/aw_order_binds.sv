@@ -5,7 +5,7 @@ bind aw_ord_parse aw_ord_parse_chk u_aw_ord_parse_chk (
     .s_tvalid        (s_tvalid),
     .s_tready        (s_tready),
     .s_tlast         (s_tlast),
-    .too_soon        (too_soon),
+    .bad_length      (bad_length),
     .rp_ord_room     (rp_ord_room),
     .rp_hold_slot    (rp_hold_slot),
     .skip_now        (skip_now),

@@ -66,8 +66,14 @@ module aw_risk_pipe_chk (
   a_mc_after_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rp_mc_ready |-> sys_ready);
 
-  a_hold_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rp_hold_slot |=> !rp_hold_slot);
+  // a slot is asked for only while a mass-cancel waits, and asked for again
+  // every cycle once a mass-cancel has waited long
+  a_hold_needs_mc :
+  assert property (@(posedge clk) disable iff (!rst_n) rp_hold_slot |-> $past(kc_mc_valid));
+
+  a_hold_retried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (kc_mc_valid && !rp_mc_ready) [* 40] |-> rp_hold_slot);
 
   a_quiet_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !sys_ready |-> !m_me_tvalid && !m_ses_tvalid);

@@ -38,7 +38,6 @@ module aw_ord_parse #(
   localparam integer SPACING_LAST = AW_ORD_SPACING - 1;
   localparam [HOLD_W-1:0] HOLD_SHORT = SPACING_LAST[HOLD_W-1:0];
   localparam [HOLD_W-1:0] HOLD_SKIP = AW_ORD_SPACING[HOLD_W-1:0];
-  localparam [HOLD_W-1:0] GAP_FULL = AW_ORD_SPACING[HOLD_W-1:0];
   localparam [7:0] KEEP_ALL = {AW_KEEP_W{1'b1}};
   localparam [31:0] INST_LIMIT = N_INST;
 
@@ -56,12 +55,11 @@ module aw_ord_parse #(
   // ingress throttle
   reg                   ready_q;
   reg  [    HOLD_W-1:0] hold_q;
-  reg  [    HOLD_W-1:0] gap_q;
   reg                   skip_pend_q;
 
   wire                  take;
   wire                  take_last;
-  wire                  too_soon;
+  wire                  bad_length;
   wire                  boundary;
   wire                  skip_now;
   reg  [    HOLD_W-1:0] hold_next;
@@ -79,12 +77,12 @@ module aw_ord_parse #(
   wire                  fields_ok;
 
   // handshake
-  assign take      = s_tvalid && ready_q;
-  assign take_last = take && s_tlast;
-  assign too_soon  = (gap_q < GAP_FULL);
-  assign boundary  = take_last || (!take && (count_q == {COUNT_W{1'b0}}));
-  assign skip_now  = skip_pend_q && boundary;
-  assign s_tready  = ready_q;
+  assign take       = s_tvalid && ready_q;
+  assign take_last  = take && s_tlast;
+  assign bad_length = take_last && (count_q != COUNT_LAST);
+  assign boundary   = take_last || (!take && (count_q == {COUNT_W{1'b0}}));
+  assign skip_now   = skip_pend_q && boundary;
+  assign s_tready   = ready_q;
 
   // beat capture
   always @(posedge clk) begin
@@ -130,10 +128,11 @@ module aw_ord_parse #(
     end
   end
 
-  // spacing of last beats and skipped slots
+  // every frame that is not exactly 8 beats is followed by a hold, so the
+  // next last beat comes at least 8 cycles after it
   always @(*) begin
     hold_next = (hold_q != {HOLD_W{1'b0}}) ? hold_q - 1'b1 : {HOLD_W{1'b0}};
-    if (take_last && too_soon) begin
+    if (bad_length) begin
       hold_next = HOLD_SHORT;
     end
     if (skip_now) begin
@@ -145,16 +144,10 @@ module aw_ord_parse #(
     if (!rst_n) begin
       ready_q     <= 1'b0;
       hold_q      <= {HOLD_W{1'b0}};
-      gap_q       <= GAP_FULL;
       skip_pend_q <= 1'b0;
     end else begin
-      hold_q  <= hold_next;
+      hold_q <= hold_next;
       ready_q <= sys_ready && rp_ord_room && (hold_next == {HOLD_W{1'b0}});
-      if (take_last) begin
-        gap_q <= {{(HOLD_W - 1) {1'b0}}, 1'b1};
-      end else if (gap_q != GAP_FULL) begin
-        gap_q <= gap_q + 1'b1;
-      end
       skip_pend_q <= (skip_pend_q && !skip_now) || rp_hold_slot;
     end
   end

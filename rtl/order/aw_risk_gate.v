@@ -2,14 +2,14 @@ module aw_risk_gate (
     input  wire          clk,
     input  wire [ 159:0] tbl_rp_rd_data,
     input  wire [ 127:0] epoch_all_s4,
-    input  wire [  31:0] dark_all_s4,
-    input  wire [  31:0] open_all_s4,
-    input  wire [2047:0] since_all_s4,
+    input  wire [  31:0] wd_dark,
+    input  wire [  31:0] wd_open,
+    input  wire [2047:0] wd_since,
     input  wire [ 255:0] cfg_class_max_qty,
     input  wire [ 255:0] cfg_class_thresh,
     input  wire [  31:0] price_s6,
     input  wire [  31:0] qty_s7,
-    input  wire [  63:0] time_s7,
+    input  wire [  63:0] time_s8,
     output reg  [   7:0] gate_reason_s10,
     output reg  [   4:0] gate_chan_s10,
     output reg           gate_cfg_s10
@@ -37,9 +37,6 @@ module aw_risk_gate (
   reg                   quote_bad_s7;
   reg                   epoch_bad_s7;
   reg  [ AW_CHAN_W-1:0] chan_s7;
-  reg                   dark_s7;
-  reg                   open_s7;
-  reg  [ AW_TIME_W-1:0] since_s7;
   reg  [          31:0] thresh_s7;
   reg  [  AW_QTY_W-1:0] max_qty_s7;
   reg                   collar_bad_s7;
@@ -54,10 +51,7 @@ module aw_risk_gate (
   reg                   open_s8;
   reg                   collar_bad_s8;
   reg                   qty_bad_s8;
-  reg  [    HALF_W-1:0] age_lo_s8;
-  reg                   age_borrow_s8;
-  reg  [    HALF_W-1:0] time_hi_s8;
-  reg  [    HALF_W-1:0] since_hi_s8;
+  reg  [ AW_TIME_W-1:0] since_s8;
   reg  [          31:0] thresh_s8;
 
   // stage 9
@@ -70,11 +64,16 @@ module aw_risk_gate (
   reg                   open_s9;
   reg                   collar_bad_s9;
   reg                   qty_bad_s9;
-  reg                   age_hi_set_s9;
-  reg                   age_lo_over_s9;
+  reg  [          31:0] thresh_s9;
+  reg  [    HALF_W-1:0] age_lo_s9;
+  reg                   age_borrow_s9;
+  reg  [    HALF_W-1:0] age_hi_s9;
 
   wire [      HALF_W:0] age_lo_diff;
   wire [    HALF_W-1:0] age_hi_diff;
+  wire                  age_hi_zero;
+  wire                  age_hi_set;
+  wire                  age_lo_over;
   wire                  stale_s9;
 
   assign ent_cfg = tbl_rp_rd_data[AW_ENT_CONFIGURED];
@@ -94,36 +93,31 @@ module aw_risk_gate (
     quote_bad_s7 <= !ent_quote_valid;
     epoch_bad_s7 <= ent_stale || (ent_epoch != epoch_all_s4[ent_chan*AW_EPOCH_W+:AW_EPOCH_W]);
     chan_s7 <= ent_chan;
-    dark_s7 <= dark_all_s4[ent_chan];
-    open_s7 <= open_all_s4[ent_chan];
-    since_s7 <= since_all_s4[ent_chan*AW_TIME_W+:AW_TIME_W];
     thresh_s7 <= cfg_class_thresh[ent_class*32+:32];
     max_qty_s7 <= cfg_class_max_qty[ent_class*AW_QTY_W+:AW_QTY_W];
     collar_bad_s7 <= (price_s6 < ent_band_lo) || (price_s6 > ent_band_hi);
   end
 
-  // stage 8: low half of the gap age, threshold floor, quantity limit
-  assign age_lo_diff = {1'b0, time_s7[HALF_W-1:0]} - {1'b0, since_s7[HALF_W-1:0]};
-
+  // stage 8: watchdog state of the entry's channel, threshold floor, quantity
+  // limit. The watchdog loads its outputs at edge 7 from ptp_time and events
+  // of edge 4, so the state taken here is that of the sample point.
   always @(posedge clk) begin
     cfg_s8 <= cfg_s7;
     halted_s8 <= halted_s7;
     quote_bad_s8 <= quote_bad_s7;
     epoch_bad_s8 <= epoch_bad_s7;
     chan_s8 <= chan_s7;
-    dark_s8 <= dark_s7;
-    open_s8 <= open_s7;
+    dark_s8 <= wd_dark[chan_s7];
+    open_s8 <= wd_open[chan_s7];
+    since_s8 <= wd_since[chan_s7*AW_TIME_W+:AW_TIME_W];
     collar_bad_s8 <= collar_bad_s7;
     qty_bad_s8 <= (qty_s7 > max_qty_s7);
-    age_lo_s8 <= age_lo_diff[HALF_W-1:0];
-    age_borrow_s8 <= age_lo_diff[HALF_W];
-    time_hi_s8 <= time_s7[AW_TIME_W-1:HALF_W];
-    since_hi_s8 <= since_s7[AW_TIME_W-1:HALF_W];
     thresh_s8 <= (thresh_s7 < THRESH_MIN) ? THRESH_MIN : thresh_s7;
   end
 
-  // stage 9: high half of the age, low half against the threshold
-  assign age_hi_diff = time_hi_s8 - since_hi_s8 - {{(HALF_W - 1) {1'b0}}, age_borrow_s8};
+  // stage 9: both halves of the gap age, the high half without its borrow
+  assign age_lo_diff = {1'b0, time_s8[HALF_W-1:0]} - {1'b0, since_s8[HALF_W-1:0]};
+  assign age_hi_diff = time_s8[AW_TIME_W-1:HALF_W] - since_s8[AW_TIME_W-1:HALF_W];
 
   always @(posedge clk) begin
     cfg_s9 <= cfg_s8;
@@ -135,12 +129,20 @@ module aw_risk_gate (
     open_s9 <= open_s8;
     collar_bad_s9 <= collar_bad_s8;
     qty_bad_s9 <= qty_bad_s8;
-    age_hi_set_s9 <= (age_hi_diff != {HALF_W{1'b0}});
-    age_lo_over_s9 <= (age_lo_s8 >= thresh_s8);
+    thresh_s9 <= thresh_s8;
+    age_lo_s9 <= age_lo_diff[HALF_W-1:0];
+    age_borrow_s9 <= age_lo_diff[HALF_W];
+    age_hi_s9 <= age_hi_diff;
   end
 
-  // stage 10: gate verdict, lowest code first
-  assign stale_s9 = dark_s9 || (open_s9 && (age_hi_set_s9 || age_lo_over_s9));
+  // stage 10: the age against the threshold and the gate verdict, lowest code
+  // first. The high half of the age is zero when its difference is zero
+  // without a borrow or one with a borrow.
+  assign age_hi_zero = age_borrow_s9 ? (age_hi_s9 == {{(HALF_W - 1) {1'b0}}, 1'b1}) :
+      (age_hi_s9 == {HALF_W{1'b0}});
+  assign age_hi_set = !age_hi_zero;
+  assign age_lo_over = (age_lo_s9 >= thresh_s9);
+  assign stale_s9 = dark_s9 || (open_s9 && (age_hi_set || age_lo_over));
 
   always @(posedge clk) begin
     gate_chan_s10 <= chan_s9;

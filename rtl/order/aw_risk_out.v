@@ -53,6 +53,8 @@ module aw_risk_out (
   localparam [QUIET_W-1:0] QUIET_FULL = AW_ME_BEATS[QUIET_W-1:0];
   localparam [QUIET_W-1:0] QUIET_ONE = 1;
   localparam integer SUM_W = 5;
+  localparam integer RETRY_W = 5;
+  localparam [RETRY_W-1:0] RETRY_WAIT = 31;
 
   // orders not yet counted in ord_inflight when a room decision reaches the
   // parser, and one mass-cancel pushed on the same stale view.
@@ -92,6 +94,8 @@ module aw_risk_out (
   reg  [   QUIET_W-1:0] me_quiet_q;
   wire [   QUIET_W-1:0] me_quiet_next;
   reg                   hold_sent_q;
+  reg  [   RETRY_W-1:0] retry_q;
+  wire                  retry_due;
   wire                  order_me_push;
   wire                  mc_take;
 
@@ -254,23 +258,33 @@ module aw_risk_out (
   assign me_quiet_next = me_in_valid ? QUIET_ONE :
       (me_quiet_q == QUIET_FULL) ? QUIET_FULL : me_quiet_q + 1'b1;
 
+  // a mass-cancel first asks for one skipped slot. When that slot passes
+  // without it being taken (the queue was still draining under back-pressure),
+  // it asks every cycle, so the parser stops orders until it goes in.
+  assign retry_due = (retry_q == {RETRY_W{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rp_ord_room  <= 1'b0;
       rp_mc_ready  <= 1'b0;
       rp_hold_slot <= 1'b0;
       hold_sent_q  <= 1'b0;
+      retry_q      <= RETRY_WAIT;
       me_quiet_q   <= QUIET_FULL;
     end else begin
       rp_ord_room <= (me_demand <= ME_LIMIT) && (ses_demand <= SES_LIMIT);
       rp_mc_ready <= sys_ready && !ord_me_near && (me_quiet_next == QUIET_FULL) &&
           (me_demand <= ME_LIMIT);
       me_quiet_q <= me_quiet_next;
-      rp_hold_slot <= kc_mc_valid && !hold_sent_q && !mc_take;
-      if (mc_take) begin
+      rp_hold_slot <= kc_mc_valid && !mc_take && (!hold_sent_q || retry_due);
+      if (mc_take || !kc_mc_valid) begin
         hold_sent_q <= 1'b0;
-      end else if (kc_mc_valid) begin
+        retry_q     <= RETRY_WAIT;
+      end else begin
         hold_sent_q <= 1'b1;
+        if (hold_sent_q && !retry_due) begin
+          retry_q <= retry_q - 1'b1;
+        end
       end
     end
   end

@@ -94,11 +94,8 @@ module aw_risk_pipe #(
   reg     [    AW_TIME_W-1:0] time_q           [ READ:LAST];
   reg     [AW_NOTIONAL_W-1:0] notional_q       [    6:LAST];
 
-  // samples of the order's read edge, held until the gate uses them
+  // channel epochs of the order's read edge, held until the gate uses them
   reg     [            127:0] epoch_all_s4;
-  reg     [    AW_N_CHAN-1:0] dark_all_s4;
-  reg     [    AW_N_CHAN-1:0] open_all_s4;
-  reg     [           2047:0] since_all_s4;
 
   // gate and decision
   wire    [  AW_REASON_W-1:0] gate_reason_s10;
@@ -177,7 +174,8 @@ module aw_risk_pipe #(
     rp_tbl_rd_inst <= pay_q[READ-2][P_INST+:INST_W];
   end
 
-  // stage 4: time, channel epochs and watchdog at the read edge
+  // stage 4: time and channel epochs at the read edge. The watchdog state of
+  // the same edge is taken by the gate at edge 8.
   always @(posedge clk) begin
     time_q[READ] <= ptp_time;
     for (stage = READ + 1; stage <= LAST; stage = stage + 1) begin
@@ -185,9 +183,6 @@ module aw_risk_pipe #(
     end
     if (live[READ-1]) begin
       epoch_all_s4 <= seq_chan_epoch;
-      dark_all_s4  <= wd_dark;
-      open_all_s4  <= wd_open;
-      since_all_s4 <= wd_since;
     end
   end
 
@@ -216,14 +211,14 @@ module aw_risk_pipe #(
       .clk              (clk),
       .tbl_rp_rd_data   (tbl_rp_rd_data),
       .epoch_all_s4     (epoch_all_s4),
-      .dark_all_s4      (dark_all_s4),
-      .open_all_s4      (open_all_s4),
-      .since_all_s4     (since_all_s4),
+      .wd_dark          (wd_dark),
+      .wd_open          (wd_open),
+      .wd_since         (wd_since),
       .cfg_class_max_qty(cfg_class_max_qty),
       .cfg_class_thresh (cfg_class_thresh),
       .price_s6         (pay_q[6][P_PRICE+:AW_PRICE_W]),
       .qty_s7           (pay_q[7][P_QTY+:AW_QTY_W]),
-      .time_s7          (time_q[7]),
+      .time_s8          (time_q[8]),
       .gate_reason_s10  (gate_reason_s10),
       .gate_chan_s10    (gate_chan_s10),
       .gate_cfg_s10     (gate_cfg_s10)

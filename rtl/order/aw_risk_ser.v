@@ -65,8 +65,11 @@ module aw_risk_ser #(
     end
   end
 
-  always @(posedge clk) begin
-    if (abort_send) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_tdata <= {AW_DATA_W{1'b0}};
+      m_tuser <= {USER_W{1'b0}};
+    end else if (abort_send) begin
       m_tdata <= AW_ABORT_WORD;
       m_tuser <= {USER_W{1'b0}};
     end else if (head_send) begin

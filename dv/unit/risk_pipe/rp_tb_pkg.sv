@@ -146,6 +146,7 @@ package rp_tb_pkg;
     byte unsigned fb[64];
     int nbeats;
     bit keep_bad;
+    bit too_soon;
     bit [5:0] sess;
     rp_action acts[$];
 

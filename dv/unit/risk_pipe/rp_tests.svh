@@ -75,8 +75,8 @@ task automatic test_directed();
   send(f, R_MALFORMED);
   drain();
 
-  // back-to-back short frames: the parser holds tready after a short one
-  strict = 0;
+  // back-to-back short frames: the parser holds tready after each one, so
+  // every one is answered at exactly 16
   for (int n = 0; n < 6; n++) begin
     f = order(1, 1, 1500, 10);
     f.nbeats = 1;
@@ -87,7 +87,25 @@ task automatic test_directed();
   f.nbeats = 2;
   send(f, R_MALFORMED);
   drain();
-  strict = 1;
+
+  // short and long frames right behind an order or a long frame come too
+  // soon, and go out as soon as their output is free
+  for (int n = 1; n <= 7; n++) begin
+    for (int lead = 0; lead < 3; lead++) begin
+      f = order(1, 2, 1500, 10);
+      if (lead == 1) f.bytes[3] = 1;
+      if (lead == 2) f.nbeats = 10;
+      send(f, (lead == 0) ? R_NONE : R_MALFORMED);
+      f = order(1, 1, 1500, 10);
+      f.nbeats = n;
+      send(f, R_MALFORMED);
+      f = order(1, 1, 1500, 10);
+      f.nbeats = 8 + n;
+      send(f, R_MALFORMED);
+      send(order(1, 3, 1500, 10), R_NONE);
+    end
+  end
+  drain();
 
   // session
   send(order(1, 1, 1500, 10, 61), R_SESSION);
@@ -302,6 +320,35 @@ task automatic test_directed();
   end
   drain();
   clear_kills();
+  test_starve();
+endtask
+
+// orders back to back while m_me is not ready for LOW cycles in every PERIOD,
+// with mass-cancels requested at random points: each is taken within MC_BOUND
+// cycles of reaching the head of the request queue
+localparam int MC_BOUND = 96;
+
+task automatic test_starve();
+  rp_frame f;
+  mc_bound = MC_BOUND;
+  strict   = 0;
+  for (int period = 2; period <= 12; period++) begin
+    for (int low = 1; low <= period - 1; low++) begin
+      me_period = period;
+      me_low = low;
+      for (int n = 0; n < 24; n++) begin
+        f = order(1, 15 + $urandom_range(6), 1500, 10, $urandom_range(59));
+        if (n % 8 == 3) f = with_act(f, $urandom_range(15), ACT_KILL, 0, SC_CLIENT, 56 + n / 8);
+        send(f, R_NONE);
+        while (drv_q.size() > 16) @(negedge clk);
+      end
+      drain();
+      clear_kills();
+    end
+  end
+  me_period = 0;
+  mc_bound = 0;
+  strict = 1;
 endtask
 
 // random traffic, world changes, backpressure and resets

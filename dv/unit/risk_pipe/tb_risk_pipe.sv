@@ -6,6 +6,13 @@ module tb_risk_pipe;
   localparam int INST_W = $clog2(N_INST);
   localparam longint WATCHDOG_CYCLES = 300000;
 
+  // watchdog outputs as of one edge
+  typedef struct {
+    bit [31:0]   dark;
+    bit [31:0]   open_gap;
+    bit [2047:0] since;
+  } wd_state_t;
+
   typedef struct {
     bit v;
     bit [63:0] d;
@@ -233,7 +240,18 @@ module tb_risk_pipe;
   bit ses_expect_abort;
   bit me_seen_abort;
 
+  // the watchdog stub loads its outputs at edge n with the world of edge n - 3
+  localparam int WD_LATENCY = 3;
+  wd_state_t wd_hist[$];
+
+  // mass-cancel waits
+  longint mc_head_since = -1;
+  longint mc_delay_max = 0;
+  int mc_bound = 0;
+
   // knobs
+  int me_period = 0;
+  int me_low = 0;
   int me_ready_pct = 100;
   int ses_ready_pct = 100;
   bit strict = 1'b1;
@@ -259,12 +277,26 @@ module tb_risk_pipe;
   endfunction
 
   // stub outputs follow the world at every edge
+  task automatic snap_watchdog();
+    wd_state_t snap;
+    for (int c = 0; c < N_CHAN; c++) begin
+      snap.dark[c] = w.dark[c];
+      snap.open_gap[c] = w.open_gap[c];
+      snap.since[64*c+:64] = w.since[c];
+    end
+    wd_hist.push_back(snap);
+  endtask
+
   task automatic drive_world();
+    wd_state_t snap;
     for (int c = 0; c < N_CHAN; c++) begin
       seq_chan_epoch[4*c+:4] <= w.epoch[c];
-      wd_dark[c] <= w.dark[c];
-      wd_open[c] <= w.open_gap[c];
-      wd_since[64*c+:64] <= w.since[c];
+    end
+    if (wd_hist.size() > WD_LATENCY) begin
+      snap = wd_hist.pop_front();
+      wd_dark  <= snap.dark;
+      wd_open  <= snap.open_gap;
+      wd_since <= snap.since;
     end
     kc_kill_global <= w.kill_global;
     kc_kill_client <= w.kill_client;
@@ -426,7 +458,8 @@ module tb_risk_pipe;
         frame_by_id.delete(s_ord_id);
       end
       rx_ord.check_format();
-      if (edge_n - prev_last_edge < 8) begin
+      rx_ord.too_soon = (edge_n - prev_last_edge < 8);
+      if (rx_ord.nbeats != 8) begin
         short_hold_until = edge_n + 7;
       end
       prev_last_edge = edge_n;
@@ -443,9 +476,11 @@ module tb_risk_pipe;
     if (lat > lat_max) lat_max = lat;
     if (lat != LATENCY) n_over16++;
     if (lat < LATENCY) fail($sformatf("order %0d latency %0d below 16", o.id, lat));
+    // exactly 16, except for a frame that came too soon after the one before,
+    // which goes out as soon as its output is free
     if (strict) begin
       expect_first = o.last_edge + LATENCY;
-      if (next_free > expect_first) expect_first = next_free;
+      if (o.too_soon && (next_free > expect_first)) expect_first = next_free;
       if (first != expect_first) begin
         fail($sformatf(
              "order %0d first beat at %0d, expected %0d (last beat %0d)",
@@ -623,9 +658,9 @@ module tb_risk_pipe;
         o.t4 = ptp_time;
         for (int c = 0; c < N_CHAN; c++) begin
           o.epoch_all[c] = seq_chan_epoch[4*c+:4];
-          o.dark_all[c]  = wd_dark[c];
-          o.open_all[c]  = wd_open[c];
-          o.since_all[c] = wd_since[64*c+:64];
+          o.dark_all[c]  = w.dark[c];
+          o.open_all[c]  = w.open_gap[c];
+          o.since_all[c] = w.since[c];
         end
       end
       if (rel == 7) begin
@@ -715,9 +750,16 @@ module tb_risk_pipe;
 
   task automatic mc_step();
     rp_mc m;
+    if (kc_mc_valid && mc_head_since < 0) mc_head_since = edge_n - 1;
     if (kc_mc_valid && rp_mc_ready) begin
       m = mc_req.pop_front();
       mc_taken.push_back(m);
+      if (edge_n - mc_head_since > mc_delay_max) mc_delay_max = edge_n - mc_head_since;
+      if ((mc_bound > 0) && (edge_n - mc_head_since > mc_bound)) begin
+        fail($sformatf("mass-cancel waited %0d cycles, bound %0d", edge_n - mc_head_since, mc_bound
+             ));
+      end
+      mc_head_since = -1;
     end
     kc_mc_valid <= (mc_req.size() != 0);
     if (mc_req.size() != 0) begin
@@ -758,6 +800,7 @@ module tb_risk_pipe;
   // everything that happens at an edge
   always @(posedge clk) begin
     edge_n++;
+    snap_watchdog();
     if (!rst_n) begin
       reset_model();
     end else begin
@@ -770,7 +813,8 @@ module tb_risk_pipe;
     end
     drive_world();
     drive_input();
-    m_me_tready  <= ($urandom_range(99) < me_ready_pct);
+    if (me_period > 0) m_me_tready <= ((edge_n % me_period) >= me_low);
+    else m_me_tready <= ($urandom_range(99) < me_ready_pct);
     m_ses_tready <= ($urandom_range(99) < ses_ready_pct);
     if (edge_n > WATCHDOG_CYCLES) begin
       $fatal(1, "watchdog: %0d cycles", edge_n);
@@ -800,6 +844,7 @@ module tb_risk_pipe;
     w.kill_chan = 0;
     foreach (w.inst_kill[i]) w.inst_kill[i] = 0;
     kc_mc_valid <= 0;
+    mc_head_since = -1;
     prev_last_edge = -100;
     short_hold_until = -100;
     sys_ready_prev = 0;
@@ -926,6 +971,7 @@ module tb_risk_pipe;
              n_resets);
     for (int r = 0; r < 12; r++) if (n_reason[r] != 0) $display("reason %0d: %0d", r, n_reason[r]);
     $display("latency min %0d max %0d, orders above 16: %0d", lat_min, lat_max, n_over16);
+    $display("longest mass-cancel wait %0d cycles", mc_delay_max);
     if (n_errors != 0) $fatal(1, "%0d errors", n_errors);
     $display("TEST PASSED");
     $finish;
