@@ -43,8 +43,28 @@ control_pattern='(if \(|case|state|valid|ready|_en\b|take|busy|done|kill|hold|gr
 last_id=$(grep -o '^M[0-9]*' "$table" 2>/dev/null | tr -d M | sort -n | tail -n 1)
 next_id=$((10#${last_id:-0} + 1))
 
-# half the draw from control lines, the rest from data lines
+# lines already in the table are never drawn again
+if [ -s "$table" ]; then
+  grep '^M' "$table" | cut -f4,6 | while IFS=$'\t' read -r drawn_file drawn_text; do
+    printf '%s\t%s\n' "$drawn_file" "$drawn_text"
+  done >"$candidates.drawn"
+  while IFS= read -r row; do
+    file=${row%%:*}
+    rest=${row#*:}
+    text=$(printf '%s' "${rest#*:}" | sed 's/^[[:space:]]*//')
+    grep -qxF "$(printf '%s\t%s' "$file" "$text")" "$candidates.drawn" || printf '%s\n' "$row"
+  done <"$candidates" >"$candidates.fresh"
+  mv "$candidates.fresh" "$candidates"
+  rm -f "$candidates.drawn"
+fi
+
+# half the draw from control lines, the rest from data lines, unless KIND
+# asks for one kind to keep the table balanced
 control_count=$(((count + 1) / 2))
+case "${KIND:-}" in
+  control) control_count=$count ;;
+  data) control_count=0 ;;
+esac
 data_count=$((count - control_count))
 {
   grep -E "$control_pattern" "$candidates" | shuf -n "$control_count" --random-source=<(seed_stream control) \
