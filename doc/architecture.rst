@@ -166,11 +166,24 @@ ahead of need.
 Feed sequencer
 ~~~~~~~~~~~~~~
 
-Intake takes a descriptor on even cycles and the advance engine steps on odd ones, so the ring, the descriptor
-meta RAM and every channel field have one user in any cycle. Every ring and meta write is forwarded to the reads
-in flight for the same slot. A descriptor beyond the window waits while its channel's advance is running, so it is
-never judged against an ``E`` that is still moving. The meta RAM's held state is cleared by an init pass of
-``BUF_CELLS`` cycles.
+Intake takes a descriptor on even cycles and the advance engine steps on odd ones, so the ring and every channel
+field have one user in any cycle. A descriptor between ``E`` and the highest sequence seen must look the ring
+up, and its lookup finishes four cycles after the next intake slot. The lookup therefore writes its own bank of
+the descriptor meta RAM, each ring entry names the bank of its cell, and the list operations leave through two
+queues filled and drained in turn, so a lookup never costs an intake slot. Each channel counts its open lookups,
+so checks of different sequences never wait for each other, and a check for a sequence whose lookup is still
+open is a duplicate at once. Only a packet at ``E`` waits while its channel has a lookup open. Every ring and
+meta write is forwarded to the reads in flight for the same slot. A descriptor beyond the window waits while its
+channel's advance is running, so it is never judged against an ``E`` that is still moving. The meta RAM's held
+state is cleared by an init pass of ``BUF_CELLS`` cycles.
+
+Kill controller
+~~~~~~~~~~~~~~~
+
+Kill state of the global, client and channel scopes is in flops, and the instrument map is a RAM of 64-bit words
+updated by read-modify-write (``aw_kill_map``). A kill latches at once. Its mass-cancel joins a queue towards the
+risk pipeline, and a pin whose mass-cancel finds the queue full keeps it owed and pushes it when there is room.
+A write to ``KILL_CMD`` waits in ``pready`` while the queue is nearly full.
 
 Reset and initialization
 ------------------------
