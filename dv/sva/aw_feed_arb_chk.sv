@@ -32,6 +32,17 @@ module aw_feed_arb_chk #(
     input logic [4:0] c_s4,
     input logic [63:0] s_s4,
     input logic [1:0] open_s2,
+    input logic v_s2,
+    input logic issue_s1,
+    input logic [4:0] c_s1,
+    input logic [31:0] sel_s1,
+    input logic [2:0] flags_s2,
+    input logic [2:0] flags_live_s2,
+    input logic probe_s2,
+    input logic v_s6,
+    input logic probe_s6,
+    input logic [4:0] c_s6,
+    input logic [63:0] s_s6,
     input logic open_add,
     input logic open_end_s2,
     input logic v_s8,
@@ -109,6 +120,22 @@ module aw_feed_arb_chk #(
   a_check_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       (acc_s2 && check_s2 && v_s4 && check_s4 && (c_s4 == c_s2)) |-> (s_s4 != s_s2));
+
+  // the one-hot channel select at s1 names the head's channel
+  a_sel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_s1 |-> (sel_s1 == (32'd1 << c_s1)));
+
+  // walk, exact and open flags taken at s1 are those of the channel at s2
+  a_flags_s2 :
+  assert property (@(posedge clk) disable iff (!rst_n) v_s2 |-> (flags_s2 == flags_live_s2));
+
+  // a probe of S+1 never starts while a check of S+1 that has not yet
+  // written the ring is open
+  a_probe_after_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acc_s2 && probe_s2) |->
+      !((v_s4 && check_s4 && (c_s4 == c_s2) && (s_s4 == s_s2 + 64'd1)) ||
+        (v_s6 && !probe_s6 && (c_s6 == c_s2) && (s_s6 == s_s2 + 64'd1))));
 
   // a known advance position is always held
   a_known_hit :

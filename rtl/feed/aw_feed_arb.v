@@ -140,10 +140,9 @@ module aw_feed_arb #(
   reg [AW_HOLD_GEN_W-1:0] ch_gen[0:NC-1];
   reg [NC-1:0] ch_walk;
   reg [NC-1:0] ch_exact;
-  reg [NC-1:0] ch_busy;
   reg [OPEN_W-1:0] ch_open[0:NC-1];
   wire [NC*OPEN_W-1:0] open_next;
-  wire [NC-1:0] busy_next;
+  wire [NC-1:0] ch_open_any;
 
   // input queues
   wire [NL-1:0] in_ready;
@@ -239,9 +238,19 @@ module aw_feed_arb #(
   wire issue_s1;
   wire [AW_CHAN_W-1:0] c_s1;
   wire [AW_SEQ_W-1:0] s_s1;
-  wire [AW_SEQ_W-1:0] e_s1;
-  wire [AW_SEQ_W-1:0] h_s1;
-  wire [CNT_W-1:0] r_s1;
+  wire [NL*NC-1:0] in_head_sel;
+  wire [NC-1:0] sel_s1;
+  reg [AW_SEQ_W-1:0] e_s1;
+  reg [AW_SEQ_W-1:0] h_s1;
+  reg [CNT_W-1:0] r_s1;
+  reg [AW_FSESS_W-1:0] sess_sel_s1;
+  reg [CNT_W-1:0] miss_sel_s1;
+  reg [AW_HOLD_GEN_W-1:0] gen_sel_s1;
+  wire synced_sel_s1;
+  wire walk_sel_s1;
+  wire exact_sel_s1;
+  wire open_sel_s1;
+  wire wk_sel_s1;
 
   reg v_s2;
   reg [1:0] line_s2;
@@ -261,6 +270,9 @@ module aw_feed_arb #(
   reg [32:0] s_inc_lo_s2;
   reg [32:0] h_inc_lo_s2;
   reg [31:0] h_hi_s2;
+  reg walk_q_s2;
+  reg exact_q_s2;
+  reg busy_q_s2;
 
   // s2: verdict
   wire below_s2;
@@ -277,6 +289,9 @@ module aw_feed_arb #(
   wire exact_s2;
   wire busy_s2;
   wire same_s2;
+  wire near_s2;
+  wire [CNT_W-1:0] held_left_s2;
+  wire nomid_s2;
   reg [CNT_W-1:0] r_s2;
   wire stall_s2;
   wire unknown_s2;
@@ -505,9 +520,46 @@ module aw_feed_arb #(
   assign issue_s1 = init_done_q && !odd_q && ord_valid && op_room;
   assign c_s1 = head[D_CHAN_LSB+:AW_CHAN_W];
   assign s_s1 = head[D_SEQ_LSB+:AW_SEQ_W];
-  assign e_s1 = ch_e[c_s1];
-  assign h_s1 = ch_h[c_s1];
-  assign r_s1 = ch_r[c_s1];
+
+  // the channel of each line's head is decoded beside the line pick, and the
+  // pick then selects the one-hot vector that reads the channel fields
+  generate
+    for (line = 0; line < NL; line = line + 1) begin : g_head_sel
+      for (chan = 0; chan < NC; chan = chan + 1) begin : g_sel
+        assign in_head_sel[line*NC+chan] =
+            (in_head_data[line*DESC_W+D_CHAN_LSB+:AW_CHAN_W] == chan);
+      end
+    end
+  endgenerate
+
+  assign sel_s1 = pick[0] ? in_head_sel[0+:NC] :
+      (pick[1] ? in_head_sel[NC+:NC] : in_head_sel[2*NC+:NC]);
+
+  always @(*) begin
+    e_s1 = {AW_SEQ_W{1'b0}};
+    h_s1 = {AW_SEQ_W{1'b0}};
+    r_s1 = {CNT_W{1'b0}};
+    sess_sel_s1 = {AW_FSESS_W{1'b0}};
+    miss_sel_s1 = {CNT_W{1'b0}};
+    gen_sel_s1 = {AW_HOLD_GEN_W{1'b0}};
+    for (ch = 0; ch < NC; ch = ch + 1) begin
+      e_s1 = e_s1 | (ch_e[ch] & {AW_SEQ_W{sel_s1[ch]}});
+      h_s1 = h_s1 | (ch_h[ch] & {AW_SEQ_W{sel_s1[ch]}});
+      r_s1 = r_s1 | (ch_r[ch] & {CNT_W{sel_s1[ch]}});
+      sess_sel_s1 = sess_sel_s1 | (ch_sess[ch] & {AW_FSESS_W{sel_s1[ch]}});
+      miss_sel_s1 = miss_sel_s1 | (ch_miss[ch] & {CNT_W{sel_s1[ch]}});
+      gen_sel_s1 = gen_sel_s1 | (ch_gen[ch] & {AW_HOLD_GEN_W{sel_s1[ch]}});
+    end
+  end
+
+  // walk and lookup flags as s2 will see them. Only the advance engine
+  // writes them on the even cycles of s1 (the end of an advance); intake and
+  // lookup results write on odd ones, before s1.
+  assign synced_sel_s1 = |(ch_synced & sel_s1);
+  assign walk_sel_s1 = |(ch_walk & sel_s1);
+  assign exact_sel_s1 = |(ch_exact & sel_s1);
+  assign open_sel_s1 = |(ch_open_any & sel_s1);
+  assign wk_sel_s1 = |(wk_chan_sel & sel_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -524,10 +576,10 @@ module aw_feed_arb #(
     s_s2 <= s_s1;
     cell_s2 <= head[D_CELL_LSB+:CELL_W];
     time_s2 <= head[D_TIME_LSB+:AW_TIME_W];
-    synced_s2 <= ch_synced[c_s1];
-    sess_eq_s2 <= (head[D_SESS_LSB+:AW_FSESS_W] == ch_sess[c_s1]);
-    miss_s2 <= ch_miss[c_s1];
-    gen_s2 <= ch_gen[c_s1];
+    synced_s2 <= synced_sel_s1;
+    sess_eq_s2 <= (head[D_SESS_LSB+:AW_FSESS_W] == sess_sel_s1);
+    miss_s2 <= miss_sel_s1;
+    gen_s2 <= gen_sel_s1;
     de_lo_s2 <= sub_fast(s_s1[31:0], e_s1[31:0]);
     de_hi_s2 <= sub_fast(s_s1[63:32], e_s1[63:32]);
     dh_lo_s2 <= sub_fast(s_s1[31:0], h_s1[31:0]);
@@ -535,7 +587,10 @@ module aw_feed_arb #(
     s_inc_lo_s2 <= inc_fast(s_s1[31:0]);
     h_inc_lo_s2 <= inc_fast(h_s1[31:0]);
     h_hi_s2 <= h_s1[63:32];
-    r_s2 <= (wk_r_dec && (wk_chan == c_s1)) ? (r_s1 - {{(CNT_W - 1) {1'b0}}, 1'b1}) : r_s1;
+    r_s2 <= (wk_r_dec && wk_sel_s1) ? (r_s1 - {{(CNT_W - 1) {1'b0}}, 1'b1}) : r_s1;
+    walk_q_s2 <= walk_sel_s1 && !(wk_done && wk_sel_s1);
+    exact_q_s2 <= exact_sel_s1 || (wk_done && wk_sel_s1);
+    busy_q_s2 <= open_sel_s1;
   end
 
   // s2: high halves, window and verdict
@@ -557,26 +612,48 @@ module aw_feed_arb #(
   assign miss_dec_s2 = miss_s2 - {{(CNT_W - 1) {1'b0}}, 1'b1};
   assign miss_last_s2 = (miss_s2 == {{(CNT_W - 1) {1'b0}}, 1'b1});
 
-  // walk and lookup state is read live: the advance engine writes it on even
-  // cycles. The known count is read at s1 instead, with the advance step of
-  // that same cycle taken off, to keep the channel select off its adders.
+  // walk and lookup state, and the known count, are read at s1 with the
+  // advance engine's write of that same cycle applied, to keep the channel
+  // select off the intake decision.
   assign is_rec_s2 = (line_s2 == AW_LINE_R);
   assign normal_s2 = !is_rec_s2 && synced_s2 && sess_eq_s2;
-  assign walk_s2 = ch_walk[c_s2];
-  assign exact_s2 = ch_exact[c_s2];
-  assign busy_s2 = ch_busy[c_s2];
+  assign walk_s2 = walk_q_s2;
+  assign exact_s2 = exact_q_s2;
+  assign busy_s2 = busy_q_s2;
 
-  // a sequence at E with held successors waits while a lookup of its channel
-  // is open, because the advance and a probe read what that lookup writes.
-  // While the end of an advance is unknown, so does one whose window test
-  // depends on it. Checks of other sequences go ahead.
+  // a sequence at E with held successors waits while a probe of its channel
+  // is open (the end of the advance is unknown then), or while a check of
+  // its own sequence or of the next one is open at s4 or s6, because its
+  // probe reads the ring slot that check writes. A check at s8 writes before
+  // the probe reads, and checks of other sequences change neither the
+  // verdict nor the probe; their count of holes is taken off later, and a
+  // count of one left is exact. While the end of an advance is unknown, a
+  // descriptor whose window test depends on it waits too.
   assign unknown_s2 = walk_s2 && !exact_s2;
+
+  // holes from S to H, less H - S, is zero when H is the only held sequence
+  // above S. With no lookup open the count is exact (an advance of known end
+  // leaves it so), so S+1 is known not held: an APPLY needs no probe, and a
+  // running advance still ends right after S.
+  assign held_left_s2 = dh_lo_s2[CNT_W-1:0] + miss_s2;
+  assign nomid_s2 = (held_left_s2 == {CNT_W{1'b0}}) && !busy_s2;
 
   // checks still open at s2 sit at s4 and s6; the one at s8 writes the ring
   // before this one reads it
   assign same_s2 = (v_s4 && check_s4 && (c_s4 == c_s2) && (s_s4 == s_s2)) ||
       (v_s6 && !probe_s6 && (c_s6 == c_s2) && (s_s6 == s_s2));
-  assign stall_s2 = normal_s2 && !below_s2 && ((busy_s2 && eq_e_s2 && !above_h_s2) ||
+
+  // open checks of this sequence or of the next one on the channel. An open
+  // check lies in the window, where the ring slot names the sequence; a
+  // match of an older one only costs a wait.
+  assign near_s2 = (v_s4 && check_s4 && (c_s4 == c_s2) &&
+      ((s_s4[AW_WINDOW_W-1:0] == s_s2[AW_WINDOW_W-1:0]) ||
+      (s_s4[AW_WINDOW_W-1:0] == s_inc_lo_s2[AW_WINDOW_W-1:0]))) ||
+      (v_s6 && !probe_s6 && (c_s6 == c_s2) &&
+      ((s_s6[AW_WINDOW_W-1:0] == s_s2[AW_WINDOW_W-1:0]) ||
+      (s_s6[AW_WINDOW_W-1:0] == s_inc_lo_s2[AW_WINDOW_W-1:0])));
+  assign stall_s2 = normal_s2 && !below_s2 &&
+      ((busy_s2 && eq_e_s2 && !above_h_s2 && (unknown_s2 || near_s2)) ||
       (unknown_s2 && !inwin_s2 && !far_h_s2));
   assign acc_s2 = v_s2 && !stall_s2;
 
@@ -631,6 +708,11 @@ module aw_feed_arb #(
           trig_s2  = !walk_s2;
           e_new_s2 = h_next_s2;
           r_new_s2 = walk_s2 ? (r_s2 + span_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1}) : span_s2;
+        end else if (nomid_s2) begin
+          // S+1 is a hole: nothing to advance over beyond S itself
+          upd_r_s2 = walk_s2;
+          upd_walk_s2 = walk_s2;
+          r_new_s2 = r_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1};
         end else begin
           probe_s2 = !walk_s2;
           upd_busy_s2 = !walk_s2;
@@ -720,8 +802,8 @@ module aw_feed_arb #(
     end
   end
 
-  // open lookups per channel, counted from s2 to s8. The busy flag is formed
-  // from the count left after s8, so that acc_s2 only gates its last OR.
+  // open lookups per channel, counted from s2 to s8. Both ends fall on odd
+  // cycles, so the count read at s1 (even) is the one s2 sees.
   generate
     for (chan = 0; chan < NC; chan = chan + 1) begin : g_open
       wire [OPEN_W-1:0] open_left;
@@ -730,18 +812,16 @@ module aw_feed_arb #(
       assign open_left = ch_open[chan] - {{(OPEN_W - 1) {1'b0}}, (v_s8 && (c_s8 == chan))};
       assign open_add = acc_s2 && upd_busy_s2 && (c_s2 == chan);
       assign open_next[chan*OPEN_W+:OPEN_W] = open_left + {{(OPEN_W - 1) {1'b0}}, open_add};
-      assign busy_next[chan] = open_add || (open_left != {OPEN_W{1'b0}});
+      assign ch_open_any[chan] = (ch_open[chan] != {OPEN_W{1'b0}});
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ch_busy <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         ch_open[i] <= {OPEN_W{1'b0}};
       end
     end else begin
-      ch_busy <= busy_next;
       for (i = 0; i < NC; i = i + 1) begin
         ch_open[i] <= open_next[i*OPEN_W+:OPEN_W];
       end

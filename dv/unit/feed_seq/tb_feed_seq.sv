@@ -366,6 +366,7 @@ module tb_feed_seq;
   longint unsigned busy_cycles = 0;
   longint unsigned paired_ops = 0;
   int max_fill[NL];
+  longint unsigned near_waits = 0;
 
   // drive receivers on the falling edge, in line order A, B, R
   always @(negedge clk) begin
@@ -454,6 +455,8 @@ module tb_feed_seq;
     if (rst_n) begin
       if (dut.u_arb.acc_s2) total_intake++;
       if (dut.u_arb.op_push_two) paired_ops++;
+      if (dut.u_arb.v_s2 && dut.u_arb.stall_s2 && dut.u_arb.near_s2 && !dut.u_arb.unknown_s2)
+        near_waits++;
       if (dut.u_arb.u_walk.wk_busy) begin
         busy_cycles++;
         if (!was_busy) begin
@@ -567,6 +570,7 @@ module tb_feed_seq;
     $display("input fifo peak fill A %0d B %0d R %0d", max_fill[0], max_fill[1], max_fill[2]);
     $display("fills held during an advance of unknown end and moved by it: %0d (events %0d)",
              stub.late_holds, late_events);
+    $display("APPLY waits for an open check of S or S+1: %0d", near_waits);
   endfunction
 
   // scenarios
@@ -920,6 +924,157 @@ module tb_feed_seq;
     sched.add(p);
   endtask
 
+  // offsets of A, B and R in the 8-cycle frame, one row of the table drawn
+  // from the seed; +OFFS=abr (three digits 0..7) overrides it
+  task automatic frame_offsets(int table_a[3], int table_b[3], int table_r[3], output int off_a,
+                               output int off_b, output int off_r);
+    int offs;
+    int pick;
+    pick  = $urandom_range(2);
+    off_a = table_a[pick];
+    off_b = table_b[pick];
+    off_r = table_r[pick];
+    if ($value$plusargs("OFFS=%d", offs)) begin
+      off_a = (offs / 100) % 10;
+      off_b = (offs / 10) % 10;
+      off_r = offs % 10;
+    end
+    $display("frame offsets A %0d B %0d R %0d", off_a, off_b, off_r);
+  endtask
+
+  // sequencing as the lines deliver it, for choosing the next sequences
+  longint unsigned gen_e;
+  longint unsigned gen_h;
+  bit gen_held[longint unsigned];
+
+  function automatic void gen_apply();
+    gen_e++;
+    while (gen_held.exists(
+        gen_e
+    )) begin
+      gen_held.delete(gen_e);
+      gen_e++;
+    end
+  endfunction
+
+  // A sends the channel's E in every frame, an APPLY with holds above E
+  // (before the fix it waited while any lookup of its channel was open). B
+  // sends a check in every frame: a sequence between E and H, a fill of a
+  // hole or a repeat of a held one, so its lookup is open when A's APPLY
+  // comes; every 16th frame it is E+1, which A's probe must wait for. R
+  // sends a frame every 8 cycles. Every 100 frames B raises H instead, so
+  // the window keeps room. The holes are filled at the end.
+  task automatic sc_apply_checks(int n);
+    longint unsigned t;
+    packet p;
+    int ta[3] = '{2, 4, 0};
+    int tb[3] = '{0, 0, 0};
+    int tr[3] = '{4, 2, 6};
+    int off_a;
+    int off_b;
+    int off_r;
+    frame_offsets(ta, tb, tr, off_a, off_b, off_r);
+    gen_held.delete();
+    t = cycle + 4;
+    p = new(AW_LINE_A, 1, 32'ha1, 64'd100, t);
+    sched.add(p);
+    gen_e = 101;
+    p = new(AW_LINE_B, 1, 32'ha1, 64'd1100, t + 8);
+    sched.add(p);
+    gen_h = 1100;
+    gen_held[gen_h] = 1'b1;
+    t = t + 64;
+    for (int k = 0; k < n; k++) begin
+      longint unsigned s_b;
+      // B's sequence, chosen against E as it stands when B's frame comes
+      for (int turn = 0; turn < 2; turn++) begin
+        bit a_turn;
+        a_turn = (turn == 0) ? (off_a <= off_b) : (off_a > off_b);
+        if (a_turn) begin
+          p = new(AW_LINE_A, 1, 32'ha1, gen_e, t + 8 * k + off_a);
+          sched.add(p);
+          gen_apply();
+        end else begin
+          if (k % 100 == 99 && gen_e + 1000 > gen_h) begin
+            s_b   = gen_e + 1000;
+            gen_h = s_b;
+          end else if (k % 16 == 5 && off_b <= off_a) begin
+            // the check that A's probe must wait for
+            s_b = gen_e + 1;
+          end else begin
+            s_b = gen_e + 1 + $urandom_range(int'(gen_h - gen_e - 2));
+          end
+          p = new(AW_LINE_B, 1, 32'ha1, s_b, t + 8 * k + off_b);
+          sched.add(p);
+          gen_held[s_b] = 1'b1;
+        end
+      end
+      p = new(AW_LINE_R, 4, 32'ha4, 64'd30 + k, t + 8 * k + off_r);
+      sched.add(p);
+    end
+    // fill every hole up to H in order, so the last advance moves every hold
+    t = t + 8 * n + 16;
+    for (longint unsigned s = gen_e; s < gen_h; s++) begin
+      if (!gen_held.exists(s)) begin
+        p = new(AW_LINE_A, 1, 32'ha1, s, t);
+        sched.add(p);
+        t = t + 8;
+      end
+    end
+  endtask
+
+  // A and B send consecutive sequences in turn on one channel whose H is far
+  // above E, so every APPLY leaves holes above it (before the fix each
+  // started a probe of S+1 that the next APPLY waited for). R runs alongside.
+  // Once E has passed H, one B frame holds a new far H instead. +MIDHOLD=1
+  // holds the new H while the old one is still ahead, so a second hold sits
+  // between E and H for a third of the run.
+  task automatic sc_probe(int n);
+    longint unsigned t;
+    packet p;
+    int ta[3] = '{0, 0, 0};
+    int tb[3] = '{4, 2, 6};
+    int tr[3] = '{2, 4, 3};
+    int off_a;
+    int off_b;
+    int off_r;
+    int midhold;
+    frame_offsets(ta, tb, tr, off_a, off_b, off_r);
+    if (!$value$plusargs("MIDHOLD=%d", midhold)) midhold = 0;
+    gen_held.delete();
+    t = cycle + 4;
+    p = new(AW_LINE_A, 2, 32'hb2, 64'd500, t);
+    sched.add(p);
+    gen_e = 501;
+    p = new(AW_LINE_B, 2, 32'hb2, 64'd1400, t + 8);
+    sched.add(p);
+    gen_h = 1400;
+    gen_held[gen_h] = 1'b1;
+    t = t + 64;
+    for (int k = 0; k < n; k++) begin
+      for (int turn = 0; turn < 2; turn++) begin
+        bit a_turn;
+        a_turn = (turn == 0) ? (off_a <= off_b) : (off_a > off_b);
+        if (a_turn) begin
+          p = new(AW_LINE_A, 2, 32'hb2, gen_e, t + 8 * k + off_a);
+          sched.add(p);
+          gen_apply();
+        end else if (midhold ? (gen_h < gen_e + 300) : (gen_h < gen_e)) begin
+          gen_h = gen_e + 900;
+          gen_held[gen_h] = 1'b1;
+          p = new(AW_LINE_B, 2, 32'hb2, gen_h, t + 8 * k + off_b);
+          sched.add(p);
+        end else begin
+          p = new(AW_LINE_B, 2, 32'hb2, gen_e, t + 8 * k + off_b);
+          sched.add(p);
+          gen_apply();
+        end
+      end
+      p = new(AW_LINE_R, 5, 32'hb5, 64'd40 + k, t + 8 * k + off_r);
+      sched.add(p);
+    end
+  endtask
+
   task automatic sc_silence();
     longint unsigned t;
     packet p;
@@ -1040,6 +1195,12 @@ module tb_feed_seq;
       "worst": begin
         sc_worst(1200, 980);
       end
+      "apply_checks": begin
+        sc_apply_checks(2400);
+      end
+      "probe": begin
+        sc_probe(2400);
+      end
       "silence": begin
         sc_silence();
         drain(100);
@@ -1074,7 +1235,8 @@ module tb_feed_seq;
     endcase
 
     drain(200);
-    if (test_name == "starve" || test_name == "worst" || test_name == "same") begin
+    if (test_name == "starve" || test_name == "worst" || test_name == "same" ||
+        test_name == "apply_checks" || test_name == "probe") begin
       $display("frames sent after their slot: %0d", late_sends);
       if (late_sends != 0) tb_fail("a line was held back from one frame per 8 cycles");
     end
