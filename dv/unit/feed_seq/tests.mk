@@ -27,3 +27,11 @@ $(eval $(call feed_seq_test,worst,1 2 3))
 $(eval $(call feed_seq_test,same,1 2 3))
 $(eval $(call feed_seq_test,apply_checks,1 2 3))
 $(eval $(call feed_seq_test,probe,1 2 3))
+
+# the probe pattern with one more held packet between E and the highest sequence seen
+TESTS += feed_seq_probe_midhold
+feed_seq_probe_midhold_F := $(FEED_SEQ_F)
+feed_seq_probe_midhold_TOP := tb_feed_seq
+feed_seq_probe_midhold_DUT := $(FEED_SEQ_DUT)
+feed_seq_probe_midhold_SEEDS := 1
+feed_seq_probe_midhold_ARGS := +TEST=probe +MIDHOLD=1
