@@ -95,6 +95,7 @@ module aw_ctrl #(
   localparam [2:0] ST_TBL_RSP = 3'd4;
   localparam [2:0] ST_KQ = 3'd5;
   localparam [2:0] ST_DONE = 3'd6;
+  localparam [2:0] ST_READ = 3'd7;
 
   integer w;
 
@@ -118,8 +119,17 @@ module aw_ctrl #(
   wire cfg_hit;
   wire [31:0] cnt_rdata;
   wire cnt_hit;
-  wire [31:0] rd_data;
   wire rd_hit;
+
+  // read groups registered ahead of the final mux
+  reg [31:0] own_rdata_s1;
+  reg own_hit_s1;
+  reg [31:0] cfg_rdata_s1;
+  reg cfg_hit_s1;
+  reg [31:0] cnt_rdata_s1;
+  reg cnt_hit_s1;
+  wire [31:0] rd_data_s1;
+  wire rd_hit_s1;
 
   // status and interrupt
   reg sys_ready_q;
@@ -185,11 +195,18 @@ module aw_ctrl #(
         ST_DECODE: begin
           if (gated) begin
             state_q <= ST_HOLD;
-          end else begin
+          end else if (write_q) begin
             pready_q  <= 1'b1;
             pslverr_q <= !rd_hit;
             state_q   <= ST_DONE;
+          end else begin
+            state_q <= ST_READ;
           end
+        end
+        ST_READ: begin
+          pready_q  <= 1'b1;
+          pslverr_q <= !rd_hit_s1;
+          state_q   <= ST_DONE;
         end
         ST_HOLD: begin
           if (sys_ready_q && !(write_q && (addr_q == AW_REG_KILL_CMD) && !kc_kill_room)) begin
@@ -238,8 +255,8 @@ module aw_ctrl #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prdata_q <= 32'd0;
-    end else if (state_q == ST_DECODE) begin
-      prdata_q <= (rd_hit && !write_q) ? rd_data : 32'd0;
+    end else if (state_q == ST_READ) begin
+      prdata_q <= rd_data_s1;
     end else if ((state_q == ST_KQ) && kc_kq_valid && !write_q) begin
       prdata_q <= {31'd0, kc_kq_hit};
     end else if (complete) begin
@@ -368,8 +385,31 @@ module aw_ctrl #(
     endcase
   end
 
-  assign rd_data = own_hit ? own_rdata : (cfg_hit ? cfg_rdata : cnt_rdata);
-  assign rd_hit  = own_hit || cfg_hit || cnt_hit;
+  assign rd_hit = own_hit || cfg_hit || cnt_hit;
+
+  // reads take one more cycle: each group's word is registered in the decode
+  // cycle and the groups are merged into prdata in the next.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_rdata_s1 <= 32'd0;
+      own_hit_s1   <= 1'b0;
+      cfg_rdata_s1 <= 32'd0;
+      cfg_hit_s1   <= 1'b0;
+      cnt_rdata_s1 <= 32'd0;
+      cnt_hit_s1   <= 1'b0;
+    end else if ((state_q == ST_DECODE) && !write_q) begin
+      own_rdata_s1 <= own_rdata;
+      own_hit_s1   <= own_hit;
+      cfg_rdata_s1 <= cfg_rdata;
+      cfg_hit_s1   <= cfg_hit;
+      cnt_rdata_s1 <= cnt_rdata;
+      cnt_hit_s1   <= cnt_hit;
+    end
+  end
+
+  assign rd_data_s1 = own_hit_s1 ? own_rdata_s1 : (cfg_hit_s1 ? cfg_rdata_s1 :
+      (cnt_hit_s1 ? cnt_rdata_s1 : 32'd0));
+  assign rd_hit_s1 = own_hit_s1 || cfg_hit_s1 || cnt_hit_s1;
 
   // configuration registers
   aw_ctrl_cfg u_cfg (

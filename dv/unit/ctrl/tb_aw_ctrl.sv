@@ -94,6 +94,7 @@ module tb_aw_ctrl;
   ctrl_map_model map;
   ctrl_counter_model counters;
   bit [31:0] cnt_at_start[64];
+  bit [2:0] irq_at_start;
   bit [2:0] irq_status = '0;
   bit irq_expect[longint unsigned];
   bit [1:0] rearm_status = '0;
@@ -436,6 +437,7 @@ module tb_aw_ctrl;
         xfer_kq = 0;
         xfer_tbl_req = 0;
         cnt_at_start = counters.count;
+        irq_at_start = irq_status;
       end else if (in_xfer && psel && penable && !pready) begin
         xfer_waits++;
       end
@@ -496,8 +498,18 @@ module tb_aw_ctrl;
                  ));
           end
         end
-      end else if ((kind == ACC_W1C) && irq_noise) begin
-        // status moves under noise, only its set bits are certain
+      end else if ((kind == ACC_W1C) && (irq_noise || cnt_noise)) begin
+        // status moves under noise and no clear lands inside a read, so a bit
+        // set at the start must read 1 and a bit read 1 must be set by the end
+        if (((irq_at_start & ~prdata[2:0]) !== 3'd0) || (prdata[31:3] !== 29'd0) ||
+            ((prdata[2:0] & ~irq_status) !== 3'd0)) begin
+          fail($sformatf(
+               "read 0x0010 = 0x%08h, model between 0x%0h and 0x%0h",
+               prdata,
+               irq_at_start,
+               irq_status
+               ));
+        end
       end else begin
         want = expected_read(xfer_addr);
         if (prdata !== want) begin
