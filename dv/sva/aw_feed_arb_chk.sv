@@ -63,6 +63,9 @@ module aw_feed_arb_chk #(
     input logic wk_meta_re,
     input logic [31:0] ch_sess_s2,
     input logic [63:0] ch_e_s2,
+    input logic low_known_s2,
+    input logic [10:0] low_ahead_s2,
+    input logic above_h_s2,
     input logic [2:0] lop_code,
     input logic lop_valid,
     input logic lop_ready,
@@ -145,6 +148,13 @@ module aw_feed_arb_chk #(
   a_apply_at_e :
   assert property (@(posedge clk) disable iff (!rst_n)
       (acc_s2 && !check_s2 && (verdict_s2 == VERDICT_APPLY)) |-> (s_s2 == ch_e_s2));
+
+  // a known lowest held sequence lies above E in the window when an APPLY
+  // has held successors
+  a_low_above_e :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (acc_s2 && !check_s2 && (verdict_s2 == VERDICT_APPLY) && !above_h_s2 && low_known_s2) |->
+      ((low_ahead_s2 != 11'd0) && !low_ahead_s2[10]));
 
   // an unknown-phase advance step sits exactly at E
   a_walk_at_e :

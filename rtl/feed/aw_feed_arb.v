@@ -140,6 +140,8 @@ module aw_feed_arb #(
   reg [AW_HOLD_GEN_W-1:0] ch_gen[0:NC-1];
   reg [NC-1:0] ch_walk;
   reg [NC-1:0] ch_exact;
+  reg [CNT_W-1:0] ch_low[0:NC-1];
+  reg [NC-1:0] ch_low_known;
   reg [OPEN_W-1:0] ch_open[0:NC-1];
   wire [NC*OPEN_W-1:0] open_next;
   wire [NC-1:0] ch_open_any;
@@ -246,11 +248,13 @@ module aw_feed_arb #(
   reg [AW_FSESS_W-1:0] sess_sel_s1;
   reg [CNT_W-1:0] miss_sel_s1;
   reg [AW_HOLD_GEN_W-1:0] gen_sel_s1;
+  reg [CNT_W-1:0] low_sel_s1;
   wire synced_sel_s1;
   wire walk_sel_s1;
   wire exact_sel_s1;
   wire open_sel_s1;
   wire wk_sel_s1;
+  wire low_known_sel_s1;
 
   reg v_s2;
   reg [1:0] line_s2;
@@ -273,6 +277,14 @@ module aw_feed_arb #(
   reg walk_q_s2;
   reg exact_q_s2;
   reg busy_q_s2;
+  reg low_known_s2;
+  reg [CNT_W-1:0] low_s2;
+  reg [CNT_W-1:0] e_lo_s2;
+  reg [CNT_W-1:0] h_lo_s2;
+  wire low_next_s2;
+  wire [CNT_W-1:0] low_ahead_s2;
+  wire [CNT_W-1:0] e_ahead_s2;
+  wire empty_s2;
 
   // s2: verdict
   wire below_s2;
@@ -318,6 +330,11 @@ module aw_feed_arb #(
   reg [CNT_W-1:0] miss_new_s2;
   reg [CNT_W-1:0] r_new_s2;
   reg exact_new_s2;
+  reg upd_low_s2;
+  reg upd_known_s2;
+  reg [CNT_W-1:0] low_new_s2;
+  reg known_new_s2;
+  wire low_below_s2;
 
   // s3 to s8
   reg v_s3;
@@ -542,6 +559,7 @@ module aw_feed_arb #(
     sess_sel_s1 = {AW_FSESS_W{1'b0}};
     miss_sel_s1 = {CNT_W{1'b0}};
     gen_sel_s1 = {AW_HOLD_GEN_W{1'b0}};
+    low_sel_s1 = {CNT_W{1'b0}};
     for (ch = 0; ch < NC; ch = ch + 1) begin
       e_s1 = e_s1 | (ch_e[ch] & {AW_SEQ_W{sel_s1[ch]}});
       h_s1 = h_s1 | (ch_h[ch] & {AW_SEQ_W{sel_s1[ch]}});
@@ -549,6 +567,7 @@ module aw_feed_arb #(
       sess_sel_s1 = sess_sel_s1 | (ch_sess[ch] & {AW_FSESS_W{sel_s1[ch]}});
       miss_sel_s1 = miss_sel_s1 | (ch_miss[ch] & {CNT_W{sel_s1[ch]}});
       gen_sel_s1 = gen_sel_s1 | (ch_gen[ch] & {AW_HOLD_GEN_W{sel_s1[ch]}});
+      low_sel_s1 = low_sel_s1 | (ch_low[ch] & {CNT_W{sel_s1[ch]}});
     end
   end
 
@@ -560,6 +579,7 @@ module aw_feed_arb #(
   assign exact_sel_s1 = |(ch_exact & sel_s1);
   assign open_sel_s1 = |(ch_open_any & sel_s1);
   assign wk_sel_s1 = |(wk_chan_sel & sel_s1);
+  assign low_known_sel_s1 = |(ch_low_known & sel_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,6 +611,10 @@ module aw_feed_arb #(
     walk_q_s2 <= walk_sel_s1 && !(wk_done && wk_sel_s1);
     exact_q_s2 <= exact_sel_s1 || (wk_done && wk_sel_s1);
     busy_q_s2 <= open_sel_s1;
+    low_known_s2 <= low_known_sel_s1;
+    low_s2 <= low_sel_s1;
+    e_lo_s2 <= e_s1[CNT_W-1:0];
+    h_lo_s2 <= h_s1[CNT_W-1:0];
   end
 
   // s2: high halves, window and verdict
@@ -638,6 +662,18 @@ module aw_feed_arb #(
   assign held_left_s2 = dh_lo_s2[CNT_W-1:0] + miss_s2;
   assign nomid_s2 = (held_left_s2 == {CNT_W{1'b0}}) && !busy_s2;
 
+  // the lowest held sequence above E, E and H all lie in the window, so they
+  // compare in their low bits. Nothing is held while H is just below E.
+  assign low_ahead_s2 = low_s2 - e_lo_s2;
+  assign low_next_s2 = (low_s2 == s_inc_lo_s2[CNT_W-1:0]);
+  assign e_ahead_s2 = e_lo_s2 - h_lo_s2;
+  assign empty_s2 = (e_ahead_s2 == {{(CNT_W - 1) {1'b0}}, 1'b1});
+
+  // a check below the lowest held sequence becomes the lowest. A check that
+  // turns out a duplicate finds its sequence held already, so the lowest
+  // stays right either way.
+  assign low_below_s2 = (de_lo_s2[CNT_W-1:0] < low_ahead_s2);
+
   // checks still open at s2 sit at s4 and s6; the one at s8 writes the ring
   // before this one reads it
   assign same_s2 = (v_s4 && check_s4 && (c_s4 == c_s2) && (s_s4 == s_s2)) ||
@@ -674,6 +710,10 @@ module aw_feed_arb #(
     miss_new_s2 = {CNT_W{1'b0}};
     r_new_s2 = r_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1};
     exact_new_s2 = 1'b1;
+    upd_low_s2 = 1'b0;
+    upd_known_s2 = 1'b0;
+    low_new_s2 = s_s2[CNT_W-1:0];
+    known_new_s2 = 1'b1;
     if (is_rec_s2) begin
       verdict_s2 = AW_VERDICT_REC_DROP;
     end else if (!synced_s2) begin
@@ -682,6 +722,7 @@ module aw_feed_arb #(
       upd_e_s2 = 1'b1;
       upd_h_s2 = 1'b1;
       upd_miss_s2 = 1'b1;
+      upd_known_s2 = 1'b1;
     end else if (!sess_eq_s2) begin
       verdict_s2 = AW_VERDICT_SESSION;
     end else if (below_s2) begin
@@ -692,6 +733,7 @@ module aw_feed_arb #(
       verdict_s2 = AW_VERDICT_APPLY;
       upd_e_s2 = 1'b1;
       upd_miss_s2 = 1'b1;
+      upd_known_s2 = 1'b1;
       if (above_h_s2) begin
         // nothing held beyond E
         upd_h_s2 = 1'b1;
@@ -708,23 +750,37 @@ module aw_feed_arb #(
           trig_s2  = !walk_s2;
           e_new_s2 = h_next_s2;
           r_new_s2 = walk_s2 ? (r_s2 + span_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1}) : span_s2;
-        end else if (nomid_s2) begin
+        end else if (nomid_s2 || (low_known_s2 && !low_next_s2)) begin
           // S+1 is a hole: nothing to advance over beyond S itself
           upd_r_s2 = walk_s2;
           upd_walk_s2 = walk_s2;
           r_new_s2 = r_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1};
+          upd_low_s2 = nomid_s2;
+          low_new_s2 = h_lo_s2;
+        end else if (low_known_s2) begin
+          // S+1 is held: advance to the first sequence not held, whose
+          // lowest held successor is then unknown
+          trig_s2 = !walk_s2;
+          exact_new_s2 = 1'b0;
+          known_new_s2 = 1'b0;
+          r_new_s2 = walk_s2 ? (r_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1}) : {CNT_W{1'b0}};
         end else begin
           probe_s2 = !walk_s2;
           upd_busy_s2 = !walk_s2;
           exact_new_s2 = 1'b0;
+          known_new_s2 = 1'b0;
           r_new_s2 = walk_s2 ? (r_s2 + {{(CNT_W - 1) {1'b0}}, 1'b1}) : {CNT_W{1'b0}};
         end
       end
     end else if (above_h_s2) begin
+      // a first hold is the lowest. While an advance of unknown end runs, E
+      // may reach this sequence, so the lowest stays unknown.
       verdict_s2 = AW_VERDICT_HOLD;
       upd_h_s2 = 1'b1;
       upd_miss_s2 = 1'b1;
       miss_new_s2 = miss_s2 + gap_s2;
+      upd_low_s2 = empty_s2 && !unknown_s2;
+      upd_known_s2 = empty_s2 && !unknown_s2;
     end else if (same_s2) begin
       // the open lookup of the same sequence holds it or finds it held
       verdict_s2 = AW_VERDICT_DUP;
@@ -732,6 +788,7 @@ module aw_feed_arb #(
       verdict_s2 = AW_VERDICT_HOLD;
       check_s2 = 1'b1;
       upd_busy_s2 = 1'b1;
+      upd_low_s2 = low_below_s2;
     end
   end
 
@@ -739,8 +796,9 @@ module aw_feed_arb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ch_synced <= {NC{1'b0}};
-      ch_walk   <= {NC{1'b0}};
-      ch_exact  <= {NC{1'b1}};
+      ch_walk <= {NC{1'b0}};
+      ch_exact <= {NC{1'b1}};
+      ch_low_known <= {NC{1'b1}};
       for (i = 0; i < NC; i = i + 1) begin
         ch_sess[i] <= {AW_FSESS_W{1'b0}};
         ch_e[i] <= {AW_SEQ_W{1'b0}};
@@ -748,6 +806,7 @@ module aw_feed_arb #(
         ch_miss[i] <= {CNT_W{1'b0}};
         ch_r[i] <= {CNT_W{1'b0}};
         ch_gen[i] <= {AW_HOLD_GEN_W{1'b0}};
+        ch_low[i] <= {CNT_W{1'b0}};
       end
     end else begin
       // intake
@@ -772,6 +831,12 @@ module aw_feed_arb #(
         if (upd_walk_s2) begin
           ch_walk[c_s2]  <= 1'b1;
           ch_exact[c_s2] <= exact_new_s2;
+        end
+        if (upd_low_s2) begin
+          ch_low[c_s2] <= low_new_s2;
+        end
+        if (upd_known_s2) begin
+          ch_low_known[c_s2] <= known_new_s2;
         end
       end
 

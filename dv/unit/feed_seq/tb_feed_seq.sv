@@ -1028,7 +1028,8 @@ module tb_feed_seq;
   // started a probe of S+1 that the next APPLY waited for). R runs alongside.
   // Once E has passed H, one B frame holds a new far H instead. +MIDHOLD=1
   // holds the new H while the old one is still ahead, so a second hold sits
-  // between E and H for a third of the run.
+  // between E and H for a third of the run. +MIDHOLD=2 adds, every 40th B
+  // frame, a hold 500 above E, so several holds lie between E and H.
   task automatic sc_probe(int n);
     longint unsigned t;
     packet p;
@@ -1059,6 +1060,11 @@ module tb_feed_seq;
           p = new(AW_LINE_A, 2, 32'hb2, gen_e, t + 8 * k + off_a);
           sched.add(p);
           gen_apply();
+        end else if (midhold == 2 && k % 40 == 7) begin
+          gen_h = (gen_h > gen_e + 500) ? gen_h : gen_e + 500;
+          gen_held[gen_e+500] = 1'b1;
+          p = new(AW_LINE_B, 2, 32'hb2, gen_e + 500, t + 8 * k + off_b);
+          sched.add(p);
         end else if (midhold ? (gen_h < gen_e + 300) : (gen_h < gen_e)) begin
           gen_h = gen_e + 900;
           gen_held[gen_h] = 1'b1;

@@ -33,5 +33,13 @@ TESTS += feed_seq_probe_midhold
 feed_seq_probe_midhold_F := $(FEED_SEQ_F)
 feed_seq_probe_midhold_TOP := tb_feed_seq
 feed_seq_probe_midhold_DUT := $(FEED_SEQ_DUT)
-feed_seq_probe_midhold_SEEDS := 1
+feed_seq_probe_midhold_SEEDS := 1 2 3
 feed_seq_probe_midhold_ARGS := +TEST=probe +MIDHOLD=1
+
+# several held packets between E and the highest sequence seen
+TESTS += feed_seq_probe_multihold
+feed_seq_probe_multihold_F := $(FEED_SEQ_F)
+feed_seq_probe_multihold_TOP := tb_feed_seq
+feed_seq_probe_multihold_DUT := $(FEED_SEQ_DUT)
+feed_seq_probe_multihold_SEEDS := 1 2 3
+feed_seq_probe_multihold_ARGS := +TEST=probe +MIDHOLD=2
