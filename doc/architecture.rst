@@ -172,7 +172,9 @@ up, and its lookup finishes four cycles after the next intake slot. The lookup t
 the descriptor meta RAM, each ring entry names the bank of its cell, and the list operations leave through two
 queues filled and drained in turn, so a lookup never costs an intake slot. Each channel counts its open lookups,
 so checks of different sequences never wait for each other, and a check for a sequence whose lookup is still
-open is a duplicate at once. Only a packet at ``E`` waits while its channel has a lookup open. Every ring and
+open is a duplicate at once. Each channel also keeps its lowest held sequence above ``E`` while that is known, so
+a packet at ``E`` learns at once whether its successor is held, and probes the ring only when the lowest is
+unknown after an advance of unknown length. A packet at ``E`` waits only for the lookups that decide it. Every ring and
 meta write is forwarded to the reads in flight for the same slot. A descriptor beyond the window waits while its
 channel's advance is running, so it is never judged against an ``E`` that is still moving. The meta RAM's held
 state is cleared by an init pass of ``BUF_CELLS`` cycles.
