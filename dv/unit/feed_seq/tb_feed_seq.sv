@@ -723,6 +723,18 @@ module tb_feed_seq;
     end
   endtask
 
+  // sequences first to last in order on line B, one per 16 cycles from t
+  task automatic stale_run(int chan, longint unsigned first, longint unsigned last, bit keep,
+                           inout longint unsigned t, inout packet kept[$]);
+    packet p;
+    for (longint unsigned s = first; s <= last; s++) begin
+      p = new(AW_LINE_B, chan, 32'hd0 + chan, s, t);
+      sched.add(p);
+      if (keep) kept.push_back(p);
+      t = t + 16;
+    end
+  endtask
+
   // held packets left in the ring and meta by a reset in mid traffic: after
   // it, the same channels sync just below them and advance across their ring
   // slots, on cells never used before the reset
@@ -731,6 +743,7 @@ module tb_feed_seq;
     longint unsigned limit;
     packet p;
     packet stale[$];
+    packet none[$];
     bit used[int];
     int pool[$];
     int queued;
@@ -749,6 +762,15 @@ module tb_feed_seq;
         end
       end
     end
+    // channels 11 to 13: a sync, then holds above a hole
+    t = t + 300;
+    stale_run(11, 8000, 8000, 0, t, stale);
+    stale_run(11, 8011, 8016, 1, t, stale);
+    stale_run(12, 9000, 9000, 0, t, stale);
+    stale_run(12, 9005, 9008, 1, t, stale);
+    stale_run(13, 9500, 9500, 0, t, stale);
+    stale_run(13, 9503, 9503, 1, t, stale);
+    stale_run(13, 9505, 9505, 1, t, stale);
 
     // reset once every stale packet is held, line A still busy
     limit = cycle + 20_000;
@@ -761,8 +783,8 @@ module tb_feed_seq;
     queued = sched.q[AW_LINE_A].size();
     if (queued == 0) tb_fail("line A idle at the reset");
     foreach (stub.cell_seq[i]) used[i] = 1'b1;
-    $display("reset with %0d packets held on channels 9 and 10, %0d queued on line A",
-             stale.size(), queued);
+    $display("reset with %0d packets held on channels 9 to 13, %0d queued on line A", stale.size(),
+             queued);
     do_reset();
 
     // cells used before the reset stay out of use, so their stale meta is kept
@@ -793,6 +815,38 @@ module tb_feed_seq;
       p = new(AW_LINE_B, 10, 32'hda, s, t + 48 + 8 * (s - 7011));
       sched.add(p);
     end
+
+    // the stale slots again, on new cells: each packet is held normally and
+    // applied when E reaches it. A stale meta entry would make a check a DUP
+    // or an advance move a cell handed out before the reset.
+    t = t + 200;
+    // channel 11: checks between E and H at stale sequences, then the fill,
+    // whose advances run into stale slots
+    stale_run(11, 8005, 8005, 0, t, none);
+    stale_run(11, 8030, 8030, 0, t, none);
+    stale_run(11, 8012, 8012, 0, t, none);
+    stale_run(11, 8014, 8014, 0, t, none);
+    stale_run(11, 8020, 8020, 0, t, none);
+    stale_run(11, 8006, 8011, 0, t, none);
+    stale_run(11, 8013, 8013, 0, t, none);
+    stale_run(11, 8015, 8019, 0, t, none);
+    stale_run(11, 8021, 8029, 0, t, none);
+    // channel 12: an advance of unknown length over 9003 and 9004 reaches
+    // the stale 9005, then a probe of the stale 9006
+    stale_run(12, 9001, 9001, 0, t, none);
+    stale_run(12, 9003, 9004, 0, t, none);
+    stale_run(12, 9020, 9020, 0, t, none);
+    stale_run(12, 9002, 9002, 0, t, none);
+    stale_run(12, 9005, 9019, 0, t, none);
+    // channel 13: new holds and stale slots alternate, then an APPLY at the
+    // stale 9503 advances over 9504 into the stale 9505
+    stale_run(13, 9501, 9501, 0, t, none);
+    stale_run(13, 9504, 9504, 0, t, none);
+    stale_run(13, 9506, 9507, 0, t, none);
+    stale_run(13, 9530, 9530, 0, t, none);
+    stale_run(13, 9502, 9503, 0, t, none);
+    stale_run(13, 9505, 9505, 0, t, none);
+    stale_run(13, 9508, 9529, 0, t, none);
   endtask
 
   // two channels with a hole at E on both lines; the leader's copies are held,
