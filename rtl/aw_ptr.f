@@ -3,6 +3,7 @@ rtl/common/aw_sync2.v
 rtl/common/aw_rst_sync.v
 rtl/common/aw_fifo.v
 rtl/common/aw_skid.v
+rtl/common/aw_csa_tree.v
 rtl/common/aw_mul32.v
 rtl/common/aw_mul32x16.v
 rtl/common/aw_ram_1rw.v

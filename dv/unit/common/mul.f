@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/aw_csa_tree.v
 rtl/common/aw_mul32.v
 rtl/common/aw_mul32x16.v
 dv/unit/common/aw_common_tb_pkg.sv

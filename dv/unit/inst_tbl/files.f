@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/aw_fifo.v
+rtl/common/aw_csa_tree.v
 rtl/common/aw_mul32x16.v
 rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f

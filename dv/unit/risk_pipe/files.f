@@ -2,6 +2,7 @@
 +incdir+dv/unit/risk_pipe
 rtl/common/aw_fifo.v
 rtl/common/aw_skid.v
+rtl/common/aw_csa_tree.v
 rtl/common/aw_mul32.v
 rtl/order/aw_ord_parse.v
 rtl/order/aw_risk_gate.v
