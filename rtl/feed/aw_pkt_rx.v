@@ -102,16 +102,7 @@ module aw_pkt_rx (
 
   integer i;
 
-  function [CNT_W-1:0] cells_of;
-    input [AW_MCNT_W-1:0] mcnt;
-    begin
-      if (mcnt == {AW_MCNT_W{1'b0}}) begin
-        cells_of = 1;
-      end else begin
-        cells_of = {1'b0, mcnt[AW_MCNT_W-1:1]} + {{(AW_MCNT_W - 1) {1'b0}}, mcnt[0]};
-      end
-    end
-  endfunction
+  `include "aw_pkt_cells.vh"
 
   // pending cell writes, one per receiver
   reg [NL-1:0] cp_valid_q;

@@ -85,16 +85,7 @@ module aw_pkt_stream (
   localparam integer FIFO_DEPTH = 4;
   localparam [3:0] OUT_CREDIT = 4'd4;
 
-  function [CNT_W-1:0] cells_of;
-    input [AW_MCNT_W-1:0] mcnt;
-    begin
-      if (mcnt == {AW_MCNT_W{1'b0}}) begin
-        cells_of = 1;
-      end else begin
-        cells_of = {1'b0, mcnt[AW_MCNT_W-1:1]} + {{(AW_MCNT_W - 1) {1'b0}}, mcnt[0]};
-      end
-    end
-  endfunction
+  `include "aw_pkt_cells.vh"
 
   // job queue
   wire jq_in_ready;
