@@ -114,7 +114,8 @@ Ports
    * - ``psel``, ``penable``, ``pwrite``, ``paddr[15:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
      - in
      -
-     - APB4 requester signals. ``pstrb`` and ``pprot`` are ignored; every write writes the whole register.
+     - APB4 requester signals. ``pprot`` is ignored. A write with ``pstrb`` other than 0xF is refused (see
+       Registers).
    * - ``pready``, ``prdata[31:0]``, ``pslverr``
      - out
      -
@@ -293,7 +294,8 @@ and counted under the first failing check in this order:
        status above 1
    * - 11
      - NO_CELL
-     - the packet buffer had no free cell for the packet
+     - the packet buffer had no free cell for the packet, or the sequencer's intake queue of the line was full at
+       the frame's last beat
 
 The checks are applied in this order to every frame. A frame that is not IPv4 is judged on the bytes where the
 IPv4 header would stand, so it is usually counted under LENGTH rather than PROTO.
@@ -404,7 +406,9 @@ Later packets carry the new epoch. What happens to ``E`` and the held packets de
 
 A channel's epoch may advance only while fewer than 15 advances have been made since the start of the last
 completed table sweep pass. The sweep visits every table entry and marks stale every entry whose epoch lags its
-channel's. So an entry can never show a current epoch after 16 advances.
+channel's. So an entry can never show a current epoch after 16 advances. A resync that must wait for a sweep pass
+does everything else at once and keeps its channel dark, so orders for its instruments are rejected STALE, until
+its epoch advances.
 
 Recovery limits
 ~~~~~~~~~~~~~~~
@@ -676,9 +680,16 @@ Execution reports
 -----------------
 
 An execution report is 4 beats: byte 0 type 0x30, byte 1 length 32, byte 2 client, bytes 3 to 7 zero, bytes 8
-to 15 the exposure to release, bytes 16 to 23 the report id, bytes 24 to 31 ignored. A malformed report, or one
-that would take the client's exposure below zero, is not applied and is counted and logged. Execution reports
-arrive at most one per 4 cycles. ``s_exe_tready`` is high whenever the block is initialized.
+to 15 the exposure to release, bytes 16 to 23 the report id, bytes 24 to 31 ignored. A report is malformed when
+it is not exactly 4 beats, a beat's ``tkeep`` is not 0xFF, the type is not 0x30, the length is not 32, the
+client is above 63, or a byte from 3 to 7 is not zero. A malformed report is not applied, and is counted in
+counter 61 and logged (event 0x09, reason 1). A report whose amount is larger than the client's open exposure is
+not applied either, and is counted and logged (reason 2), so exposure never goes negative.
+
+A report whose last beat transfers at edge ``R`` is applied at edge ``R + 6``. An order whose decision point is
+``R + 6`` or later sees the release, and an earlier one does not. A release and a reservation of one client at
+the same edge are applied release first. Well-formed reports arrive at most one per 4 cycles, and
+``s_exe_tready`` is high whenever the block is initialized.
 
 Retransmission requests
 -----------------------
@@ -697,22 +708,31 @@ Sources are:
 
 - an APB write to ``KILL_CMD`` naming a scope and target;
 - ``kill_pin[i]`` going high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default);
-- all feed lines down (global), and a client's reject rate over its threshold (client scope);
+- both feed lines down (global, cause 4) while ``KILL_AUTO[0]`` is set, and a client's reject rate over its
+  threshold (client scope, cause 5), described under Credit and rate;
 - leaving initialization (global, cause ``RESET``).
 
 Each new latch produces exactly one mass-cancel on ``m_me`` and sets ``IRQ_STATUS.KILL``, so ``IRQ_STATUS``
 reads 1 (KILL) once initialization has ended. A kill that is
 already latched produces no second mass-cancel when its source fires again. A target outside its scope's range
 (a client above 63, a channel above 31, an instrument at or above ``N_INST``) latches nothing. A write to
-``KILL_CMD`` waits in ``pready`` while the queue of mass-cancels waiting for ``m_me`` is nearly full, so no kill
-is ever lost under back-pressure.
+``KILL_CMD`` or ``REARM`` waits in ``pready`` while the kill controller cannot take it (its queue of mass-cancels
+nearly full, or an instrument map update still pending), so no kill or rearm is ever lost under back-pressure.
+A pin's latch does not depend on that queue.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
 same scope and target. The second write clears the kill when its cause was absent at both writes. Otherwise the
 rearm is refused, counted and logged. A rearm accepted at APB edge ``P`` clears the kill for decision points at
 ``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
 and passes a two-flop synchronizer. A pin's cause is present while the synchronized pin is high and its
-``PIN_MAP`` names the scope and target being rearmed. An APB or reset kill has no lasting cause.
+``PIN_MAP`` names the scope and target being rearmed. The all-lines-down cause of the global scope is present
+while ``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software enables the trigger once a feed
+line is up. The reject-rate cause of a client is present while its reject level, leaked to ``ptp_time`` at the
+write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
+
+The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up, while
+``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down. The recovery
+line takes no part in it.
 
 Staleness watchdog
 ------------------
@@ -724,7 +744,14 @@ instrument on a dark channel is rejected STALE.
 A channel has a gap open from the reveal time of its oldest open hole. A hole closes when the table has
 committed the sequence just before the channel's next open hole, or the highest sequence seen when there is
 none, as that was when the hole was filled. A resync removes only the holes below the ``E`` from which the new
-epoch continues. An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its
+epoch continues. A claim that is waiting for the line timeout counts as a hole opened at the claim's ingress time
+until it is accepted or cleared.
+
+The watchdog keeps 32 hole records per channel. A hole that finds every record of its channel in use is not
+recorded. Instead the channel's overflow mark takes that hole's reveal time, unless it is already set, and the
+highest sequence seen, and every later hole while the mark is set moves the mark's sequence up the same way. The
+channel then counts as having a gap open since the mark's time until the table commits the mark's sequence or a
+resync removes it. Each hole that is not recorded adds one to ``WD_OVERFLOW`` and logs event 0x0B. An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its
 channel's oldest open hole is at least the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
 
 Contention
@@ -753,8 +780,10 @@ Contention
 Registers
 ---------
 
-The APB4 interface is 32-bit with a 16-bit byte address. ``pstrb`` is ignored. An access to an unmapped address
-completes with ``pslverr`` high and reads zero. A write to a read-only register is ignored without error.
+The APB4 interface is 32-bit with a 16-bit byte address. A write whose ``pstrb`` is not 0xF completes with
+``pslverr`` high and changes nothing, whatever the address. Reads ignore ``pstrb``. An access to an unmapped
+address completes with ``pslverr`` high and reads zero. A write to a read-only register is ignored without
+error.
 
 .. list-table::
    :header-rows: 1
@@ -860,6 +889,16 @@ completes with ``pslverr`` high and reads zero. A write to a read-only register 
      - RO
      - 0
      - [0] last rearm refused, [1] last rearm accepted
+   * - 0x006C
+     - KILL_AUTO
+     - RW
+     - 0
+     - [0] enable the global kill when both feed lines are down
+   * - 0x0070
+     - WD_OVERFLOW
+     - RO
+     - 0
+     - holes not recorded because their channel's watchdog records were all in use, wrapping 32-bit
    * - 0x0080
      - INST_ADDR
      - RW
@@ -969,24 +1008,27 @@ completes with ``pslverr`` high and reads zero. A write to a read-only register 
      - LIMIT_LO[c], LIMIT_HI[c]
      - RW
      - 0
-     - exposure limit of client ``c``, 0 to 63, bits 31:0 and 63:32
+     - exposure limit of client ``c``, 0 to 63, bits 31:0 and 63:32. A write to ``LIMIT_LO`` of any client
+       is held, and the next write to ``LIMIT_HI[c]`` sets the whole limit of client ``c`` from it. Reads return
+       the limit in effect.
    * - 0x2008 + 16c
      - RATE[c]
      - RW
      - 0
-     - token bucket of client ``c``: [15:0] tokens added per microsecond of ``ptp_time`` in units of 1/256,
-       [31:16] bucket size; 0 disables the check
+     - token bucket of client ``c``: [15:0] tokens added per 1,024 ns of ``ptp_time`` in units of 1/256,
+       [31:16] bucket size in tokens; zero disables the check, and every write fills the bucket
    * - 0x200C + 16c
      - REJECT_RATE[c]
      - RW
      - 0
-     - reject-rate kill of client ``c``: [15:0] rejects leaked per millisecond, [31:16] bucket size; 0 disables
-       the trigger
+     - reject-rate kill of client ``c``: [15:0] rejects leaked per 1,048,576 ns of ``ptp_time``, [31:16]
+       bucket size; zero disables the trigger, and every write empties the bucket
    * - 0x3000 + 8c, 0x3004 + 8c
      - EXPOSURE_LO[c], EXPOSURE_HI[c]
      - RO
      - 0
-     - open exposure of client ``c``
+     - open exposure of client ``c``. A read of ``EXPOSURE_LO[c]`` captures the whole 64-bit value, and a read
+       of ``EXPOSURE_HI`` of any client returns the upper half of the last capture.
 
 ``INST_ADDR`` and ``KILL_INST_SEL`` hold log2 ``N_INST`` bits. ``INST_CMD`` values other than 1 to 3 complete
 without effect. ``CLASS_THRESH`` reads back as written.
@@ -1045,8 +1087,10 @@ Event log
 
 The event ring holds 1,024 entries, each stamped with ``ptp_time`` at the event's cycle. Software reads the
 oldest entry through ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DATA`` and removes it with a write
-to ``EVT_POP``. Events of one cycle are all logged, in the order of their codes. When the ring is full, the
-oldest entry is overwritten and counter 63 counts it.
+to ``EVT_POP``. The oldest entry changes only by ``EVT_POP``, so its four registers always belong to one entry. A
+write to ``EVT_POP`` on an empty ring does nothing. Events of one cycle are all logged, in the order of their
+codes, and each is stamped with ``ptp_time`` of the cycle in which its unit reported it (at most 4 cycles after
+the event). When the ring is full, a new event is dropped and counter 63 counts it.
 
 .. list-table::
    :header-rows: 1
@@ -1085,12 +1129,33 @@ oldest entry is overwritten and counter 63 counts it.
    * - 0x0A
      - mass-cancel sent
      - [17:16] scope, [15:0] target
+   * - 0x0B
+     - hole not recorded by the watchdog
+     - [4:0] channel
 
 Credit and rate
 ---------------
 
-An accepted new or replace order reserves its notional in its client's open exposure, and is rejected EXPOSURE
-when the reservation would take the exposure above ``LIMIT``. An execution report releases its amount. An
-accepted order consumes one token of its client's bucket, which refills at ``RATE`` up to its size, and is
-rejected RATE when the bucket is empty. A client whose rejects overflow its ``REJECT_RATE`` bucket is killed
-with cause 5. Exposure, tokens and the reject bucket are taken at the decision point.
+Exposure, tokens and the reject bucket are taken at the decision point (edge 12). The decision time ``t`` below
+is ``ptp_time`` at the order's sample point (edge 4), as carried in its message.
+
+Each client has an open exposure, zero after reset. A new or replace order that reaches the EXPOSURE check is
+rejected EXPOSURE when its exposure plus the order's notional is above ``LIMIT`` (compared without overflow).
+Otherwise it is accepted and the notional is added. A replace reserves its whole notional like a new order,
+because the block keeps no open orders, and the matching engine's execution reports return what the replaced
+order held. A cancel reserves and releases nothing. An execution report releases its amount as described
+under Execution reports.
+
+Each client's token bucket holds a level ``L`` in units of 1/256 token, up to 256 times its size. A write to
+``RATE[c]`` fills it and marks its time unset. A new or replace order that reaches the RATE check of a client
+whose ``RATE`` is not zero first refills the bucket: with ``k = t >> 10``, ``L`` becomes ``min(256 x size, L +
+rate x min(k - K, 65,535))``, where ``K`` is the ``k`` of the previous refill (no refill while ``K`` is unset,
+and none when ``k`` is below ``K``), and ``K`` takes ``k``. The order is rejected RATE when ``L`` is below 256.
+Only an accepted order takes 256 from ``L``. Only orders that reach the RATE check change the bucket.
+
+Each client's reject bucket holds a level ``J``, zero after reset and after every write to ``REJECT_RATE[c]``,
+which also marks its time unset. Every reject of an order whose session is enabled counts, unless its reason is
+KILLED. At the reject's decision point the bucket first leaks: with ``u = t >> 20``, ``J`` becomes ``max(0, J -
+leak x min(u - U, 65,535))`` (no leak while ``U`` is unset, none when ``u`` is below ``U``), ``U`` takes ``u``,
+and then ``J`` grows by one. When ``J`` is then above the bucket size and ``REJECT_RATE[c]`` is not zero, client
+``c`` is killed with cause 5. The kill covers every later order of the client. ``J`` stops growing at 65,536.

@@ -66,7 +66,7 @@ module aw_feed_arb_chk #(
     input logic low_known_s2,
     input logic [10:0] low_ahead_s2,
     input logic above_h_s2,
-    input logic [2:0] lop_code,
+    input logic [3:0] lop_code,
     input logic lop_valid,
     input logic lop_ready,
     input logic [4:0] lop_chan,

@@ -6,7 +6,7 @@ module aw_feed_seq_chk #(
     input logic seq_init_done,
     input logic seq_lop_valid,
     input logic pb_lop_ready,
-    input logic [2:0] seq_lop_code,
+    input logic [3:0] seq_lop_code,
     input logic [$clog2(BUF_CELLS)-1:0] seq_lop_pkt,
     input logic [4:0] seq_lop_chan,
     input logic [3:0] seq_lop_epoch,

@@ -26,7 +26,7 @@ module aw_pkt_buf_chk #(
     // list ops
     input logic seq_lop_valid,
     input logic pb_lop_ready,
-    input logic [2:0] seq_lop_code,
+    input logic [3:0] seq_lop_code,
     input logic [CELL_W-1:0] seq_lop_pkt,
     input logic [4:0] seq_lop_chan,
     input logic [3:0] seq_lop_epoch,

@@ -14,7 +14,7 @@ module aw_feed_arb #(
     input wire [191:0] rx_desc_time,
     output wire arb_lop_valid,
     input wire rec_lop_ready,
-    output wire [2:0] arb_lop_code,
+    output wire [3:0] arb_lop_code,
     output wire [$clog2(BUF_CELLS)-1:0] arb_lop_pkt,
     output wire [4:0] arb_lop_chan,
     output wire [63:0] arb_lop_seq,
@@ -396,7 +396,7 @@ module aw_feed_arb #(
   wire [AW_WINDOW_W:0] e_low_s7;
   wire dup_s8;
   wire miss_dec_s8;
-  wire [2:0] op_code_s4;
+  wire [AW_LOP_W-1:0] op_code_s4;
   wire op_s4;
 
   // advance engine

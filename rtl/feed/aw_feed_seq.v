@@ -18,7 +18,7 @@ module aw_feed_seq #(
     input wire [191:0] rx_desc_time,
     output wire seq_lop_valid,
     input wire pb_lop_ready,
-    output wire [2:0] seq_lop_code,
+    output wire [3:0] seq_lop_code,
     output wire [$clog2(BUF_CELLS)-1:0] seq_lop_pkt,
     output wire [4:0] seq_lop_chan,
     output wire [3:0] seq_lop_epoch,
@@ -51,7 +51,7 @@ module aw_feed_seq #(
 
   wire arb_lop_valid;
   wire rec_lop_ready;
-  wire [2:0] arb_lop_code;
+  wire [3:0] arb_lop_code;
   wire [CELL_W-1:0] arb_lop_pkt;
   wire [4:0] arb_lop_chan;
   wire [63:0] arb_lop_seq;

@@ -146,15 +146,40 @@ localparam [2:0] AW_VERDICT_FILL = 3'd6;
 localparam [2:0] AW_VERDICT_START = 3'd7;
 
 // packet list operations
-localparam integer AW_LOP_W = 3;
-localparam [2:0] AW_LOP_FREE_PKT = 3'd0;
-localparam [2:0] AW_LOP_HOLD = 3'd1;
-localparam [2:0] AW_LOP_APPLY = 3'd2;
-localparam [2:0] AW_LOP_MOVE_HELD = 3'd3;
-localparam [2:0] AW_LOP_FREE_HELD = 3'd4;
-localparam [2:0] AW_LOP_FREE_APPLY = 3'd5;
-localparam [2:0] AW_LOP_GAP_APPEND = 3'd6;
-localparam [2:0] AW_LOP_FREE_GAP = 3'd7;
+localparam integer AW_LOP_W = 4;
+localparam [3:0] AW_LOP_FREE_PKT = 4'd0;
+localparam [3:0] AW_LOP_HOLD = 4'd1;
+localparam [3:0] AW_LOP_APPLY = 4'd2;
+localparam [3:0] AW_LOP_MOVE_HELD = 4'd3;
+localparam [3:0] AW_LOP_FREE_HELD = 4'd4;
+localparam [3:0] AW_LOP_FREE_APPLY = 4'd5;
+localparam [3:0] AW_LOP_GAP_APPEND = 4'd6;
+localparam [3:0] AW_LOP_FREE_GAP = 4'd7;
+localparam [3:0] AW_LOP_GAP_OPEN = 4'd8;
+localparam [3:0] AW_LOP_GAP_DONE = 4'd9;
+
+// arbiter requests to gap recovery, beside the list operations above
+localparam [3:0] AW_LOP_FILL_CAND = 4'd10;
+localparam [3:0] AW_LOP_GAP_DECLARE = 4'd11;
+localparam [3:0] AW_LOP_RESYNC = 4'd12;
+
+// resync causes, as logged
+localparam integer AW_RSY_W = 3;
+localparam [2:0] AW_RSY_RETRIES = 3'd1;
+localparam [2:0] AW_RSY_GAP_LARGE = 3'd2;
+localparam [2:0] AW_RSY_NO_SLOT = 3'd3;
+localparam [2:0] AW_RSY_HOLES = 3'd4;
+localparam [2:0] AW_RSY_CLAIM = 3'd5;
+localparam [2:0] AW_RSY_WATERMARK = 3'd6;
+localparam [2:0] AW_RSY_BELOW_E = 3'd7;
+
+// hole events from the sequencer to the watchdog
+localparam integer AW_HEV_W = 3;
+localparam [2:0] AW_HEV_OPEN = 3'd1;
+localparam [2:0] AW_HEV_FILL = 3'd2;
+localparam [2:0] AW_HEV_RESYNC = 3'd3;
+localparam [2:0] AW_HEV_CLAIM_OPEN = 3'd4;
+localparam [2:0] AW_HEV_CLAIM_CLEAR = 3'd5;
 
 // orders
 localparam integer AW_ORD_BEATS = 8;
@@ -238,4 +263,29 @@ localparam [7:0] AW_EVT_GAP_DECLARED = 8'h07;
 localparam [7:0] AW_EVT_GAP_CLOSED = 8'h08;
 localparam [7:0] AW_EVT_EXE_REFUSED = 8'h09;
 localparam [7:0] AW_EVT_MASS_CANCEL = 8'h0a;
+localparam [7:0] AW_EVT_WD_OVERFLOW = 8'h0b;
+localparam integer AW_EVT_DATA_W = 32;
+
+// event ports into the control unit, in the order of their codes
+localparam integer AW_N_EVT_PORT = 9;
+localparam integer AW_EVP_KILL = 0;
+localparam integer AW_EVP_REARM = 1;
+localparam integer AW_EVP_REARM_REFUSED = 2;
+localparam integer AW_EVP_RESYNC = 3;
+localparam integer AW_EVP_LINE = 4;
+localparam integer AW_EVP_GAP = 5;
+localparam integer AW_EVP_EXE = 6;
+localparam integer AW_EVP_MASS_CANCEL = 7;
+localparam integer AW_EVP_WD = 8;
+
+// reject reasons of execution reports
+localparam [7:0] AW_EXE_RSN_MALFORMED = 8'd1;
+localparam [7:0] AW_EXE_RSN_NEGATIVE = 8'd2;
+
+// execution report apply latency, and the credit and rate time bases
+localparam integer AW_EXE_APPLY_EDGE = 6;
+localparam integer AW_RATE_TICK_SHIFT = 10;
+localparam integer AW_REJ_TICK_SHIFT = 20;
+localparam integer AW_TICK_DELTA_MAX = 65535;
+localparam integer AW_REJ_LEVEL_MAX = 65536;
 /* verilator lint_on UNUSEDPARAM */

@@ -3,7 +3,7 @@ module M08_miter (
     input wire clk,
     input wire rst_n,
     input wire seq_lop_valid,
-    input wire [2:0] seq_lop_code,
+    input wire [3:0] seq_lop_code,
     input wire [11:0] seq_lop_pkt,
     input wire [4:0] seq_lop_chan,
     input wire [3:0] seq_lop_epoch,

@@ -38,7 +38,7 @@ module tb_feed_seq;
   logic pb_lop_ready = 1'b0;
   logic seq_init_done;
   logic seq_lop_valid;
-  logic [2:0] seq_lop_code;
+  logic [3:0] seq_lop_code;
   logic [CELL_W-1:0] seq_lop_pkt;
   logic [4:0] seq_lop_chan;
   logic [3:0] seq_lop_epoch;

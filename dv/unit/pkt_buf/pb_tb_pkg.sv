@@ -37,7 +37,7 @@ package pb_tb_pkg;
 
   // one list op
   class pb_op;
-    bit [2:0] code;
+    bit [3:0] code;
     int pkt;
     int chan;
     int epoch;

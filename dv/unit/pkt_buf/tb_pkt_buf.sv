@@ -54,7 +54,7 @@ module tb_pkt_buf #(
   // sequencer and decoder side
   logic seq_lop_valid;
   wire pb_lop_ready;
-  logic [2:0] seq_lop_code;
+  logic [3:0] seq_lop_code;
   logic [CW-1:0] seq_lop_pkt;
   logic [4:0] seq_lop_chan;
   logic [3:0] seq_lop_epoch;
