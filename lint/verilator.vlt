@@ -8,12 +8,17 @@ lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*tbl_cm_epoch*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*tbl_cm_inst*"
 // the three receivers share one logic; the line number only names the instance
 lint_off -rule UNUSEDPARAM -file "*aw_line_rx.v" -match "*'LINE'*"
-// the specification ignores the write strobes and protection bits
-lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'pstrb'*"
+// the specification ignores the protection bits
 lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'pprot'*"
-// inputs for the event log, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'seq_line_up_evt'*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'seq_resync_chan'*"
+// control unit outputs whose consumers are merged separately
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_kill_auto'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_rtx_*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_limit'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_rate*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_rej_*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'ctl_expo_client'*"
+// event port queue state that only the bound checker reads
+lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl_evt.v" -match "*'port_valid'*"
 // input for the all-lines-down kill trigger, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*aw_kill_ctl.v" -match "*'seq_line_up'*"
 // inputs for the watchdog's hole tracking, which is not built yet

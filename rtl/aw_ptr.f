@@ -11,6 +11,8 @@ rtl/common/aw_ram_1r1w.v
 rtl/ctrl/aw_ctrl.v
 rtl/ctrl/aw_ctrl_cfg.v
 rtl/ctrl/aw_ctrl_cnt.v
+rtl/ctrl/aw_ctrl_credit.v
+rtl/ctrl/aw_ctrl_evt.v
 rtl/feed/aw_feed_arb.v
 rtl/feed/aw_feed_arb_line.v
 rtl/feed/aw_feed_arb_look.v

@@ -51,6 +51,8 @@ bind aw_ctrl aw_ctrl_chk #(
     .rst_n            (rst_n),
     .psel             (psel),
     .penable          (penable),
+    .pwrite           (pwrite),
+    .pstrb            (pstrb),
     .pready           (pready),
     .pslverr          (pslverr),
     .prdata           (prdata),
@@ -69,5 +71,10 @@ bind aw_ctrl aw_ctrl_chk #(
     .ctl_kill_valid   (ctl_kill_valid),
     .ctl_rearm_valid  (ctl_rearm_valid),
     .ctl_apb_write    (ctl_apb_write),
-    .ctl_kq_req       (ctl_kq_req)
+    .ctl_kq_req       (ctl_kq_req),
+    .kc_kill_room     (kc_kill_room),
+    .ctl_expo_req     (ctl_expo_req),
+    .rp_expo_valid    (rp_expo_valid),
+    .cfg_rate_wr      (cfg_rate_wr),
+    .cfg_rej_wr       (cfg_rej_wr)
 );

@@ -5,6 +5,8 @@ module aw_ctrl_chk #(
     input logic rst_n,
     input logic psel,
     input logic penable,
+    input logic pwrite,
+    input logic [3:0] pstrb,
     input logic pready,
     input logic pslverr,
     input logic [31:0] prdata,
@@ -23,7 +25,12 @@ module aw_ctrl_chk #(
     input logic ctl_kill_valid,
     input logic ctl_rearm_valid,
     input logic ctl_apb_write,
-    input logic ctl_kq_req
+    input logic ctl_kq_req,
+    input logic kc_kill_room,
+    input logic ctl_expo_req,
+    input logic rp_expo_valid,
+    input logic [63:0] cfg_rate_wr,
+    input logic [63:0] cfg_rej_wr
 );
 
   // apb completion
@@ -88,10 +95,48 @@ module aw_ctrl_chk #(
   a_tbl_cmd_legal :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_tbl_req_valid |-> (ctl_tbl_cmd != 2'd0));
 
+  // partial strobes
+  a_strobe_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && pready && pwrite && (pstrb != 4'hf)) |-> pslverr);
+
+  a_strobe_no_effect :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (psel && penable && pready && pwrite && (pstrb != 4'hf)) |=>
+      !ctl_apb_write && (cfg_rate_wr == 0) && (cfg_rej_wr == 0));
+
+  // kill and rearm writes leave only with room at the kill controller
+  a_kill_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_kill_valid || ctl_rearm_valid) |-> $past(
+      kc_kill_room, 2
+  ));
+
+  // exposure readback: one request, answered within four cycles
+  a_expo_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_expo_req |=> !ctl_expo_req);
+
+  a_expo_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_expo_req |-> ##[0:4] rp_expo_valid);
+
+  // bucket pulses name one client
+  a_rate_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      cfg_rate_wr
+  ) && $onehot0(
+      cfg_rej_wr
+  ));
+
   c_wait_state :
   cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready);
 
   c_error :
   cover property (@(posedge clk) disable iff (!rst_n) pslverr);
+
+  c_expo_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_expo_req ##1 !rp_expo_valid [* 3]);
+
+  c_room_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready && !kc_kill_room);
 
 endmodule

@@ -1,5 +1,6 @@
 dv/sva/aw_axis_chk.sv
 dv/sva/aw_ctrl_chk.sv
+dv/sva/aw_ctrl_evt_chk.sv
 dv/sva/aw_feed_arb_chk.sv
 dv/sva/aw_feed_arb_look_chk.sv
 dv/sva/aw_feed_arb_walk_chk.sv
@@ -16,6 +17,7 @@ dv/sva/aw_skid_chk.sv
 dv/sva/aw_stale_wd_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_ctrl_binds.sv
+dv/sva/aw_ctrl_evt_binds.sv
 dv/sva/aw_feed_seq_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv

@@ -4,6 +4,7 @@ module aw_ctrl #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [63:0] ptp_time,
     input wire psel,
     input wire penable,
     input wire pwrite,
@@ -33,6 +34,22 @@ module aw_ctrl #(
     output wire [63:0] cfg_sess_en,
     output wire [3:0] cfg_pin_scope,
     output wire [31:0] cfg_pin_target,
+    output wire cfg_kill_auto,
+    output wire [47:0] cfg_rtx_dst_mac,
+    output wire [47:0] cfg_rtx_src_mac,
+    output wire [31:0] cfg_rtx_src_ip,
+    output wire [31:0] cfg_rtx_dst_ip,
+    output wire [15:0] cfg_rtx_src_port,
+    output wire [15:0] cfg_rtx_dst_port,
+    output wire [4095:0] cfg_limit,
+    output wire [2047:0] cfg_rate,
+    output wire [63:0] cfg_rate_wr,
+    output wire [2047:0] cfg_rej_rate,
+    output wire [63:0] cfg_rej_wr,
+    output wire ctl_expo_req,
+    output wire [5:0] ctl_expo_client,
+    input wire rp_expo_valid,
+    input wire [63:0] rp_expo_value,
     output wire ctl_tbl_req_valid,
     input wire tbl_ctl_req_ready,
     output wire [1:0] ctl_tbl_cmd,
@@ -55,22 +72,21 @@ module aw_ctrl #(
     input wire kc_kill_global,
     input wire [63:0] kc_kill_client,
     input wire [31:0] kc_kill_chan,
-    input wire kc_kill_evt,
     input wire kc_rearm_ok,
     input wire kc_rearm_refused,
     input wire kc_kill_room,
     input wire [2:0] seq_line_up,
-    input wire seq_line_down_evt,
-    input wire seq_line_up_evt,
-    input wire seq_resync_evt,
-    input wire [4:0] seq_resync_chan,
     input wire [$clog2(BUF_CELLS):0] pb_used_cells,
     input wire [2:0] rx_drop_valid,
     input wire [11:0] rx_drop_cause,
     input wire [2:0] rx_frame,
-    input wire seq_ev_valid,
-    input wire [2:0] seq_ev_code,
-    input wire [1:0] seq_ev_line,
+    input wire [1:0] seq_ev_valid,
+    input wire [5:0] seq_ev_code,
+    input wire [3:0] seq_ev_line,
+    input wire seq_rtx_sent,
+    input wire [8:0] evt_valid,
+    input wire [71:0] evt_code,
+    input wire [287:0] evt_data,
     input wire tbl_cm_valid,
     input wire tbl_cm_unknown,
     input wire [2:0] tbl_cm_op,
@@ -87,22 +103,27 @@ module aw_ctrl #(
   localparam integer CELL_W = $clog2(BUF_CELLS);
   localparam integer WATERMARK_CELLS = BUF_CELLS - BUF_CELLS / 8;
 
+  localparam [3:0] STRB_ALL = 4'hf;
+
   // apb transfer states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_DECODE = 3'd1;
-  localparam [2:0] ST_HOLD = 3'd2;
-  localparam [2:0] ST_TBL_REQ = 3'd3;
-  localparam [2:0] ST_TBL_RSP = 3'd4;
-  localparam [2:0] ST_KQ = 3'd5;
-  localparam [2:0] ST_DONE = 3'd6;
-  localparam [2:0] ST_READ = 3'd7;
+  localparam integer ST_W = 4;
+  localparam [ST_W-1:0] ST_IDLE = 4'd0;
+  localparam [ST_W-1:0] ST_DECODE = 4'd1;
+  localparam [ST_W-1:0] ST_HOLD = 4'd2;
+  localparam [ST_W-1:0] ST_TBL_REQ = 4'd3;
+  localparam [ST_W-1:0] ST_TBL_RSP = 4'd4;
+  localparam [ST_W-1:0] ST_KQ = 4'd5;
+  localparam [ST_W-1:0] ST_DONE = 4'd6;
+  localparam [ST_W-1:0] ST_READ = 4'd7;
+  localparam [ST_W-1:0] ST_EXPO = 4'd8;
 
   integer w;
 
   // apb slave
-  reg [2:0] state_q;
+  reg [ST_W-1:0] state_q;
   reg [15:0] addr_q;
   reg write_q;
+  reg strb_ok_q;
   reg [31:0] wdata_q;
   reg pready_q;
   reg [31:0] prdata_q;
@@ -110,7 +131,10 @@ module aw_ctrl #(
   wire complete;
   wire reg_wr;
   wire gated;
+  wire kill_write;
   wire wdata_cmd_ok;
+  wire in_expo;
+  wire expo_lo;
 
   // read mux
   reg [31:0] own_rdata;
@@ -119,6 +143,11 @@ module aw_ctrl #(
   wire cfg_hit;
   wire [31:0] cnt_rdata;
   wire cnt_hit;
+  wire [31:0] credit_rdata;
+  wire credit_hit;
+  wire [31:0] evt_rdata;
+  wire evt_hit;
+  wire evt_busy;
   wire rd_hit;
 
   // read groups registered ahead of the final mux
@@ -128,6 +157,10 @@ module aw_ctrl #(
   reg cfg_hit_s1;
   reg [31:0] cnt_rdata_s1;
   reg cnt_hit_s1;
+  reg [31:0] credit_rdata_s1;
+  reg credit_hit_s1;
+  reg [31:0] evt_rdata_s1;
+  reg evt_hit_s1;
   wire [31:0] rd_data_s1;
   wire rd_hit_s1;
 
@@ -139,6 +172,13 @@ module aw_ctrl #(
   reg irq_q;
   wire [AW_N_IRQ-1:0] irq_set;
   wire [AW_N_IRQ-1:0] irq_clear;
+  wire evt_line_down;
+  wire [3:0] evt_lost;
+
+  // exposure readback
+  reg expo_req_q;
+  reg [AW_CLIENT_W-1:0] expo_client_q;
+  reg [31:0] expo_hi_q;
 
   // kill and rearm
   reg kill_valid_q;
@@ -154,7 +194,7 @@ module aw_ctrl #(
   reg [INST_W-1:0] inst_addr_q;
   reg [AW_CHAN_W-1:0] inst_chan_q;
   reg [AW_CLASS_W-1:0] inst_class_q;
-  reg [31:0] inst_data_q[0:AW_INST_DATA_WORDS-1];
+  reg [31:0] inst_data_q[0:AW_REG_INST_DATA_COUNT-1];
   reg tbl_req_q;
   reg [1:0] tbl_cmd_q;
 
@@ -162,10 +202,14 @@ module aw_ctrl #(
   // nothing written during init can be erased by the init pass.
   assign gated = (addr_q == AW_REG_KILL_CMD) || (addr_q == AW_REG_REARM) ||
       (addr_q == AW_REG_KILL_INST) || (addr_q == AW_REG_INST_CMD);
+  assign kill_write = write_q && ((addr_q == AW_REG_KILL_CMD) || (addr_q == AW_REG_REARM));
   assign wdata_cmd_ok = (wdata_q[1:0] != 2'd0) && (wdata_q[31:2] == 30'd0);
+  assign in_expo = (addr_q[15:9] == AW_REG_EXPOSURE_LO[15:9]) && (addr_q[1:0] == 2'b00);
+  assign expo_lo = in_expo && (addr_q[2] == AW_REG_EXPOSURE_LO[2]);
 
+  // a write with a partial strobe completes with an error and no effect
   assign complete = (state_q == ST_DONE) && psel && penable;
-  assign reg_wr = complete && write_q;
+  assign reg_wr = complete && write_q && strb_ok_q;
 
   // apb transfer sequence
   always @(posedge clk or negedge rst_n) begin
@@ -173,19 +217,24 @@ module aw_ctrl #(
       state_q   <= ST_IDLE;
       addr_q    <= 16'd0;
       write_q   <= 1'b0;
+      strb_ok_q <= 1'b0;
       wdata_q   <= 32'd0;
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       tbl_req_q <= 1'b0;
       tbl_cmd_q <= 2'd0;
       kq_req_q  <= 1'b0;
+      expo_req_q <= 1'b0;
+      expo_client_q <= {AW_CLIENT_W{1'b0}};
     end else begin
       if (state_q == ST_IDLE) begin
-        addr_q  <= paddr;
-        write_q <= pwrite;
-        wdata_q <= pwdata;
+        addr_q    <= paddr;
+        write_q   <= pwrite;
+        strb_ok_q <= (pstrb == STRB_ALL);
+        wdata_q   <= pwdata;
       end
-      kq_req_q <= 1'b0;
+      kq_req_q   <= 1'b0;
+      expo_req_q <= 1'b0;
       case (state_q)
         ST_IDLE: begin
           if (psel) begin
@@ -193,8 +242,18 @@ module aw_ctrl #(
           end
         end
         ST_DECODE: begin
-          if (gated) begin
+          if (write_q && !strb_ok_q) begin
+            pready_q  <= 1'b1;
+            pslverr_q <= 1'b1;
+            state_q   <= ST_DONE;
+          end else if (gated) begin
             state_q <= ST_HOLD;
+          end else if (evt_hit && evt_busy) begin
+            state_q <= ST_DECODE;
+          end else if (!write_q && expo_lo) begin
+            expo_req_q    <= 1'b1;
+            expo_client_q <= addr_q[AW_CLIENT_W+2:3];
+            state_q       <= ST_EXPO;
           end else if (write_q) begin
             pready_q  <= 1'b1;
             pslverr_q <= !rd_hit;
@@ -209,7 +268,7 @@ module aw_ctrl #(
           state_q   <= ST_DONE;
         end
         ST_HOLD: begin
-          if (sys_ready_q && !(write_q && (addr_q == AW_REG_KILL_CMD) && !kc_kill_room)) begin
+          if (sys_ready_q && !(kill_write && !kc_kill_room)) begin
             if (write_q && (addr_q == AW_REG_INST_CMD) && wdata_cmd_ok) begin
               tbl_req_q <= 1'b1;
               tbl_cmd_q <= wdata_q[1:0];
@@ -241,6 +300,12 @@ module aw_ctrl #(
             state_q  <= ST_DONE;
           end
         end
+        ST_EXPO: begin
+          if (rp_expo_valid) begin
+            pready_q <= 1'b1;
+            state_q  <= ST_DONE;
+          end
+        end
         default: begin
           if (complete) begin
             pready_q  <= 1'b0;
@@ -259,13 +324,26 @@ module aw_ctrl #(
       prdata_q <= rd_data_s1;
     end else if ((state_q == ST_KQ) && kc_kq_valid && !write_q) begin
       prdata_q <= {31'd0, kc_kq_hit};
+    end else if ((state_q == ST_EXPO) && rp_expo_valid) begin
+      prdata_q <= rp_expo_value[31:0];
     end else if (complete) begin
       prdata_q <= 32'd0;
     end
   end
 
+  // exposure capture for EXPOSURE_HI
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expo_hi_q <= 32'd0;
+    end else if ((state_q == ST_EXPO) && rp_expo_valid) begin
+      expo_hi_q <= rp_expo_value[63:32];
+    end
+  end
+
   // status, interrupt and ready
-  assign irq_set = {seq_line_down_evt, seq_resync_evt, kc_kill_evt};
+  assign evt_line_down = evt_valid[AW_EVP_LINE] &&
+      (evt_code[AW_EVP_LINE*AW_EVT_CODE_W+:AW_EVT_CODE_W] == AW_EVT_LINE_DOWN);
+  assign irq_set = {evt_line_down, evt_valid[AW_EVP_RESYNC], evt_valid[AW_EVP_KILL]};
   assign irq_clear = (reg_wr && (addr_q == AW_REG_IRQ_STATUS)) ? wdata_q[AW_N_IRQ-1:0] :
       {AW_N_IRQ{1'b0}};
 
@@ -302,8 +380,8 @@ module aw_ctrl #(
       rearm_valid_q <= reg_wr && (addr_q == AW_REG_REARM);
       apb_write_q   <= reg_wr;
       if (reg_wr && ((addr_q == AW_REG_KILL_CMD) || (addr_q == AW_REG_REARM))) begin
-        cmd_scope_q  <= wdata_q[AW_KILL_SCOPE_LSB+:AW_SCOPE_W];
-        cmd_target_q <= wdata_q[AW_KILL_TARGET_LSB+:AW_KILL_TARGET_W];
+        cmd_scope_q  <= wdata_q[AW_KILL_CMD_SCOPE_LSB+:AW_SCOPE_W];
+        cmd_target_q <= wdata_q[AW_KILL_CMD_TARGET_LSB+:AW_KILL_TARGET_W];
       end
       if (reg_wr && (addr_q == AW_REG_KILL_INST_SEL)) begin
         kill_sel_q <= wdata_q[INST_W-1:0];
@@ -322,7 +400,7 @@ module aw_ctrl #(
       inst_addr_q  <= {INST_W{1'b0}};
       inst_chan_q  <= {AW_CHAN_W{1'b0}};
       inst_class_q <= {AW_CLASS_W{1'b0}};
-      for (w = 0; w < AW_INST_DATA_WORDS; w = w + 1) begin
+      for (w = 0; w < AW_REG_INST_DATA_COUNT; w = w + 1) begin
         inst_data_q[w] <= 32'd0;
       end
     end else begin
@@ -333,8 +411,8 @@ module aw_ctrl #(
         inst_chan_q  <= wdata_q[AW_INST_CFG_CHAN_LSB+:AW_CHAN_W];
         inst_class_q <= wdata_q[AW_INST_CFG_CLASS_LSB+:AW_CLASS_W];
       end
-      if ((state_q == ST_TBL_RSP) && tbl_ctl_rsp_valid && (tbl_cmd_q == AW_TBL_CMD_READ)) begin
-        for (w = 0; w < AW_INST_DATA_WORDS; w = w + 1) begin
+      if ((state_q == ST_TBL_RSP) && tbl_ctl_rsp_valid && (tbl_cmd_q == AW_INST_CMD_READ)) begin
+        for (w = 0; w < AW_REG_INST_DATA_COUNT; w = w + 1) begin
           inst_data_q[w] <= tbl_ctl_rdata[w*32+:32];
         end
       end
@@ -346,8 +424,8 @@ module aw_ctrl #(
     own_rdata = 32'd0;
     own_hit   = 1'b1;
     case (addr_q)
-      AW_REG_ID: own_rdata = AW_ID_VALUE;
-      AW_REG_VERSION: own_rdata = AW_VERSION_VALUE;
+      AW_REG_ID: own_rdata = AW_ID_RESET;
+      AW_REG_VERSION: own_rdata = AW_VERSION_RESET;
       AW_REG_STATUS: begin
         own_rdata[AW_STATUS_INIT_DONE] = sys_ready_q;
         own_rdata[AW_STATUS_KILL_GLOBAL] = kc_kill_global;
@@ -371,45 +449,61 @@ module aw_ctrl #(
       AW_REG_KILL_INST: own_rdata = 32'd0;
       AW_REG_REARM_STATUS: own_rdata[1:0] = rearm_status_q;
       AW_REG_INST_ADDR: own_rdata[INST_W-1:0] = inst_addr_q;
-      AW_REG_INST_DATA0: own_rdata = inst_data_q[0];
-      AW_REG_INST_DATA0 + 16'd4: own_rdata = inst_data_q[1];
-      AW_REG_INST_DATA0 + 16'd8: own_rdata = inst_data_q[2];
-      AW_REG_INST_DATA0 + 16'd12: own_rdata = inst_data_q[3];
-      AW_REG_INST_DATA4: own_rdata = inst_data_q[4];
+      AW_REG_INST_DATA: own_rdata = inst_data_q[0];
+      AW_REG_INST_DATA + 16'd4: own_rdata = inst_data_q[1];
+      AW_REG_INST_DATA + 16'd8: own_rdata = inst_data_q[2];
+      AW_REG_INST_DATA + 16'd12: own_rdata = inst_data_q[3];
+      AW_REG_INST_DATA + 16'd16: own_rdata = inst_data_q[4];
       AW_REG_INST_CFG: begin
         own_rdata[AW_INST_CFG_CHAN_LSB+:AW_CHAN_W]   = inst_chan_q;
         own_rdata[AW_INST_CFG_CLASS_LSB+:AW_CLASS_W] = inst_class_q;
       end
       AW_REG_INST_CMD: own_rdata = 32'd0;
-      default: own_hit = 1'b0;
+      default: begin
+        if (in_expo) begin
+          own_rdata = expo_lo ? 32'd0 : expo_hi_q;
+        end else begin
+          own_hit = 1'b0;
+        end
+      end
     endcase
   end
 
-  assign rd_hit = own_hit || cfg_hit || cnt_hit;
+  assign rd_hit = own_hit || cfg_hit || cnt_hit || credit_hit || evt_hit;
 
   // reads take one more cycle: each group's word is registered in the decode
   // cycle and the groups are merged into prdata in the next.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_rdata_s1 <= 32'd0;
-      own_hit_s1   <= 1'b0;
+      own_hit_s1 <= 1'b0;
       cfg_rdata_s1 <= 32'd0;
-      cfg_hit_s1   <= 1'b0;
+      cfg_hit_s1 <= 1'b0;
       cnt_rdata_s1 <= 32'd0;
-      cnt_hit_s1   <= 1'b0;
+      cnt_hit_s1 <= 1'b0;
+      credit_rdata_s1 <= 32'd0;
+      credit_hit_s1 <= 1'b0;
+      evt_rdata_s1 <= 32'd0;
+      evt_hit_s1 <= 1'b0;
     end else if ((state_q == ST_DECODE) && !write_q) begin
       own_rdata_s1 <= own_rdata;
-      own_hit_s1   <= own_hit;
+      own_hit_s1 <= own_hit;
       cfg_rdata_s1 <= cfg_rdata;
-      cfg_hit_s1   <= cfg_hit;
+      cfg_hit_s1 <= cfg_hit;
       cnt_rdata_s1 <= cnt_rdata;
-      cnt_hit_s1   <= cnt_hit;
+      cnt_hit_s1 <= cnt_hit;
+      credit_rdata_s1 <= credit_rdata;
+      credit_hit_s1 <= credit_hit;
+      evt_rdata_s1 <= evt_rdata;
+      evt_hit_s1 <= evt_hit;
     end
   end
 
-  assign rd_data_s1 = own_hit_s1 ? own_rdata_s1 : (cfg_hit_s1 ? cfg_rdata_s1 :
-      (cnt_hit_s1 ? cnt_rdata_s1 : 32'd0));
-  assign rd_hit_s1 = own_hit_s1 || cfg_hit_s1 || cnt_hit_s1;
+  // the groups decode disjoint addresses, so at most one hit is set
+  assign rd_data_s1 = (own_rdata_s1 & {32{own_hit_s1}}) | (cfg_rdata_s1 & {32{cfg_hit_s1}}) |
+      (cnt_rdata_s1 & {32{cnt_hit_s1}}) | (credit_rdata_s1 & {32{credit_hit_s1}}) |
+      (evt_rdata_s1 & {32{evt_hit_s1}});
+  assign rd_hit_s1 = own_hit_s1 || cfg_hit_s1 || cnt_hit_s1 || credit_hit_s1 || evt_hit_s1;
 
   // configuration registers
   aw_ctrl_cfg u_cfg (
@@ -432,35 +526,73 @@ module aw_ctrl #(
       .cfg_sess_client  (cfg_sess_client),
       .cfg_sess_en      (cfg_sess_en),
       .cfg_pin_scope    (cfg_pin_scope),
-      .cfg_pin_target   (cfg_pin_target)
+      .cfg_pin_target   (cfg_pin_target),
+      .cfg_kill_auto    (cfg_kill_auto),
+      .cfg_rtx_dst_mac  (cfg_rtx_dst_mac),
+      .cfg_rtx_src_mac  (cfg_rtx_src_mac),
+      .cfg_rtx_src_ip   (cfg_rtx_src_ip),
+      .cfg_rtx_dst_ip   (cfg_rtx_dst_ip),
+      .cfg_rtx_src_port (cfg_rtx_src_port),
+      .cfg_rtx_dst_port (cfg_rtx_dst_port)
+  );
+
+  // client limits and rates
+  aw_ctrl_credit u_credit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_addr    (addr_q),
+      .reg_wr      (reg_wr),
+      .reg_wdata   (wdata_q),
+      .reg_rdata   (credit_rdata),
+      .reg_hit     (credit_hit),
+      .cfg_limit   (cfg_limit),
+      .cfg_rate    (cfg_rate),
+      .cfg_rate_wr (cfg_rate_wr),
+      .cfg_rej_rate(cfg_rej_rate),
+      .cfg_rej_wr  (cfg_rej_wr)
+  );
+
+  // event ring
+  aw_ctrl_evt u_evt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ptp_time (ptp_time),
+      .reg_addr (addr_q),
+      .reg_wr   (reg_wr),
+      .reg_rdata(evt_rdata),
+      .reg_hit  (evt_hit),
+      .reg_busy (evt_busy),
+      .evt_valid(evt_valid),
+      .evt_code (evt_code),
+      .evt_data (evt_data),
+      .evt_lost (evt_lost)
   );
 
   // counters
   aw_ctrl_cnt u_cnt (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg_addr         (addr_q),
-      .reg_wr           (reg_wr),
-      .reg_rdata        (cnt_rdata),
-      .reg_hit          (cnt_hit),
-      .rx_frame         (rx_frame),
-      .rx_drop_valid    (rx_drop_valid),
-      .rx_drop_cause    (rx_drop_cause),
-      .seq_ev_valid     (seq_ev_valid),
-      .seq_ev_code      (seq_ev_code),
-      .seq_ev_line      (seq_ev_line),
-      .tbl_cm_valid     (tbl_cm_valid),
-      .tbl_cm_unknown   (tbl_cm_unknown),
-      .tbl_cm_op        (tbl_cm_op),
-      .tbl_cm_last      (tbl_cm_last),
-      .rp_dec_valid     (rp_dec_valid),
-      .rp_dec_accept    (rp_dec_accept),
-      .rp_dec_reason    (rp_dec_reason),
-      .kc_kill_evt      (kc_kill_evt),
-      .kc_rearm_ok      (kc_rearm_ok),
-      .kc_rearm_refused (kc_rearm_refused),
-      .seq_resync_evt   (seq_resync_evt),
-      .seq_line_down_evt(seq_line_down_evt)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_addr      (addr_q),
+      .reg_wr        (reg_wr),
+      .reg_rdata     (cnt_rdata),
+      .reg_hit       (cnt_hit),
+      .rx_frame      (rx_frame),
+      .rx_drop_valid (rx_drop_valid),
+      .rx_drop_cause (rx_drop_cause),
+      .seq_ev_valid  (seq_ev_valid),
+      .seq_ev_code   (seq_ev_code),
+      .seq_ev_line   (seq_ev_line),
+      .tbl_cm_valid  (tbl_cm_valid),
+      .tbl_cm_unknown(tbl_cm_unknown),
+      .tbl_cm_op     (tbl_cm_op),
+      .tbl_cm_last   (tbl_cm_last),
+      .rp_dec_valid  (rp_dec_valid),
+      .rp_dec_accept (rp_dec_accept),
+      .rp_dec_reason (rp_dec_reason),
+      .evt_valid     (evt_valid),
+      .evt_line_down (evt_line_down),
+      .seq_rtx_sent  (seq_rtx_sent),
+      .evt_lost      (evt_lost)
   );
 
   // outputs
@@ -483,5 +615,7 @@ module aw_ctrl #(
   assign ctl_apb_write = apb_write_q;
   assign ctl_kq_req = kq_req_q;
   assign ctl_kq_inst = kill_sel_q;
+  assign ctl_expo_req = expo_req_q;
+  assign ctl_expo_client = expo_client_q;
 
 endmodule

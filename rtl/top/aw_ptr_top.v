@@ -109,6 +109,32 @@ module aw_ptr_top #(
   wire [             AW_N_SESS-1:0]  cfg_sess_en;
   wire [         2*AW_SCOPE_W-1:0]   cfg_pin_scope;
   wire [   2*AW_KILL_TARGET_W-1:0]   cfg_pin_target;
+  wire                               cfg_kill_auto;
+  wire [                      47:0]  cfg_rtx_dst_mac;
+  wire [                      47:0]  cfg_rtx_src_mac;
+  wire [                      31:0]  cfg_rtx_src_ip;
+  wire [                      31:0]  cfg_rtx_dst_ip;
+  wire [                      15:0]  cfg_rtx_src_port;
+  wire [                      15:0]  cfg_rtx_dst_port;
+  wire [        AW_N_CLIENT*64-1:0]  cfg_limit;
+  wire [        AW_N_CLIENT*32-1:0]  cfg_rate;
+  wire [           AW_N_CLIENT-1:0]  cfg_rate_wr;
+  wire [        AW_N_CLIENT*32-1:0]  cfg_rej_rate;
+  wire [           AW_N_CLIENT-1:0]  cfg_rej_wr;
+  wire                               ctl_expo_req;
+  wire [           AW_CLIENT_W-1:0]  ctl_expo_client;
+
+  // control unit inputs from units merged separately: the event ports take
+  // the kill and sequencer events that exist today, and the rest is tied off
+  wire [         AW_N_EVT_PORT-1:0]  evt_valid;
+  wire [AW_N_EVT_PORT*AW_EVT_CODE_W-1:0] evt_code;
+  wire [AW_N_EVT_PORT*AW_EVT_DATA_W-1:0] evt_data;
+  wire [                       1:0]  ctl_seq_ev_valid;
+  wire [        2*AW_VERDICT_W-1:0]  ctl_seq_ev_code;
+  wire [           2*AW_LINE_W-1:0]  ctl_seq_ev_line;
+  wire                               seq_rtx_sent;
+  wire                               rp_expo_valid;
+  wire [                      63:0]  rp_expo_value;
 
   // receivers
   wire [                    NL-1:0]  rx_free_take;
@@ -268,6 +294,35 @@ module aw_ptr_top #(
   wire                               ctl_apb_write;
   wire                               ctl_kq_req;
   wire [                INST_W-1:0]  ctl_kq_inst;
+
+  assign evt_valid = {
+    {(AW_EVP_WD - AW_EVP_LINE) {1'b0}},
+    seq_line_down_evt || seq_line_up_evt,
+    seq_resync_evt,
+    kc_rearm_refused,
+    kc_rearm_ok,
+    kc_kill_evt
+  };
+  assign evt_code = {
+    {(AW_N_EVT_PORT - AW_EVP_GAP) * AW_EVT_CODE_W{1'b0}},
+    seq_line_down_evt ? AW_EVT_LINE_DOWN : AW_EVT_LINE_UP,
+    AW_EVT_RESYNC,
+    AW_EVT_REARM_REFUSED,
+    AW_EVT_REARM,
+    AW_EVT_KILL
+  };
+  assign evt_data = {
+    {(AW_N_EVT_PORT - AW_EVP_LINE) * AW_EVT_DATA_W{1'b0}},
+    {(AW_EVT_DATA_W - AW_CHAN_W) {1'b0}},
+    seq_resync_chan,
+    {AW_EVP_RESYNC * AW_EVT_DATA_W{1'b0}}
+  };
+  assign ctl_seq_ev_valid = {1'b0, seq_ev_valid};
+  assign ctl_seq_ev_code = {{AW_VERDICT_W{1'b0}}, seq_ev_code};
+  assign ctl_seq_ev_line = {{AW_LINE_W{1'b0}}, seq_ev_line};
+  assign seq_rtx_sent = 1'b0;
+  assign rp_expo_valid = ctl_expo_req;
+  assign rp_expo_value = 64'd0;
 
   aw_rst_sync u_rst_sync (
       .clk       (clk),
@@ -740,6 +795,7 @@ module aw_ptr_top #(
   ) u_ctrl (
       .clk              (clk),
       .rst_n            (rst_sync_n),
+      .ptp_time         (ptp_time),
       .psel             (psel),
       .penable          (penable),
       .pwrite           (pwrite),
@@ -769,6 +825,22 @@ module aw_ptr_top #(
       .cfg_sess_en      (cfg_sess_en),
       .cfg_pin_scope    (cfg_pin_scope),
       .cfg_pin_target   (cfg_pin_target),
+      .cfg_kill_auto    (cfg_kill_auto),
+      .cfg_rtx_dst_mac  (cfg_rtx_dst_mac),
+      .cfg_rtx_src_mac  (cfg_rtx_src_mac),
+      .cfg_rtx_src_ip   (cfg_rtx_src_ip),
+      .cfg_rtx_dst_ip   (cfg_rtx_dst_ip),
+      .cfg_rtx_src_port (cfg_rtx_src_port),
+      .cfg_rtx_dst_port (cfg_rtx_dst_port),
+      .cfg_limit        (cfg_limit),
+      .cfg_rate         (cfg_rate),
+      .cfg_rate_wr      (cfg_rate_wr),
+      .cfg_rej_rate     (cfg_rej_rate),
+      .cfg_rej_wr       (cfg_rej_wr),
+      .ctl_expo_req     (ctl_expo_req),
+      .ctl_expo_client  (ctl_expo_client),
+      .rp_expo_valid    (rp_expo_valid),
+      .rp_expo_value    (rp_expo_value),
       .ctl_tbl_req_valid(ctl_tbl_req_valid),
       .tbl_ctl_req_ready(tbl_ctl_req_ready),
       .ctl_tbl_cmd      (ctl_tbl_cmd),
@@ -791,22 +863,21 @@ module aw_ptr_top #(
       .kc_kill_global   (kc_kill_global),
       .kc_kill_client   (kc_kill_client),
       .kc_kill_chan     (kc_kill_chan),
-      .kc_kill_evt      (kc_kill_evt),
       .kc_rearm_ok      (kc_rearm_ok),
       .kc_rearm_refused (kc_rearm_refused),
       .kc_kill_room     (kc_kill_room),
       .seq_line_up      (seq_line_up),
-      .seq_line_down_evt(seq_line_down_evt),
-      .seq_line_up_evt  (seq_line_up_evt),
-      .seq_resync_evt   (seq_resync_evt),
-      .seq_resync_chan  (seq_resync_chan),
       .pb_used_cells    (pb_used_cells),
       .rx_drop_valid    (rx_drop_valid),
       .rx_drop_cause    (rx_drop_cause),
       .rx_frame         (rx_frame),
-      .seq_ev_valid     (seq_ev_valid),
-      .seq_ev_code      (seq_ev_code),
-      .seq_ev_line      (seq_ev_line),
+      .seq_ev_valid     (ctl_seq_ev_valid),
+      .seq_ev_code      (ctl_seq_ev_code),
+      .seq_ev_line      (ctl_seq_ev_line),
+      .seq_rtx_sent     (seq_rtx_sent),
+      .evt_valid        (evt_valid),
+      .evt_code         (evt_code),
+      .evt_data         (evt_data),
       .tbl_cm_valid     (tbl_cm_valid),
       .tbl_cm_unknown   (tbl_cm_unknown),
       .tbl_cm_op        (tbl_cm_op),

@@ -8,7 +8,7 @@ ctrl_kill_ARGS := +rounds=4
 
 ctrl_regs_F := dv/unit/ctrl/ctrl.f
 ctrl_regs_TOP := tb_aw_ctrl
-ctrl_regs_DUT := aw_ctrl aw_ctrl_cfg aw_ctrl_cnt
+ctrl_regs_DUT = $(CTRL_DUT)
 ctrl_regs_SEEDS := 1 2 3
 ctrl_regs_ARGS := +transfers=1500
 
@@ -17,3 +17,21 @@ ctrl_wd_TOP := tb_aw_stale_wd
 ctrl_wd_DUT := aw_stale_wd
 ctrl_wd_SEEDS := 1 2 3
 ctrl_wd_ARGS :=
+
+# control unit: register map, client settings and the event log
+TESTS += ctrl_apb ctrl_events
+
+CTRL_DUT := aw_ctrl aw_ctrl_cfg aw_ctrl_cnt aw_ctrl_credit aw_ctrl_evt aw_fifo aw_ram_1r1w \
+  aw_fakeregfile_model fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+ctrl_apb_F := dv/unit/ctrl/ctrl.f
+ctrl_apb_TOP := tb_aw_ctrl
+ctrl_apb_DUT := $(CTRL_DUT)
+ctrl_apb_SEEDS := 1 2 3
+ctrl_apb_ARGS := +test=apb +transfers=600
+
+ctrl_events_F := dv/unit/ctrl/ctrl.f
+ctrl_events_TOP := tb_aw_ctrl
+ctrl_events_DUT := $(CTRL_DUT)
+ctrl_events_SEEDS := 1 2 3
+ctrl_events_ARGS := +test=events +reads=300
