@@ -187,6 +187,57 @@ updated by read-modify-write (``aw_kill_map``). A kill latches at once. Its mass
 risk pipeline, and a pin whose mass-cancel finds the queue full keeps it owed and pushes it when there is room.
 A write to ``KILL_CMD`` waits in ``pready`` while the queue is nearly full.
 
+Control unit
+------------
+
+The APB4 completer registers each access and decodes it in the next cycle. Every register group (own
+registers, configuration, counters, client settings, event ring) presents its read word and hit flag to one
+register stage, and the groups are merged into ``prdata`` in the cycle after, so a plain read takes two wait
+states. A write whose ``pstrb`` is not 0xF is answered in the decode cycle with ``pslverr`` and reaches no
+register and no unit. Accesses that need another unit wait in ``pready``: ``INST_CMD`` for the table,
+``KILL_INST`` for the kill map, ``KILL_CMD`` and ``REARM`` for ``sys_ready`` and ``kc_kill_room``, and a read of
+``EXPOSURE_LO`` for ``rp_expo_valid`` after a one-cycle ``ctl_expo_req``. That read keeps the upper half of the
+returned exposure for ``EXPOSURE_HI``. ``irq`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE`` and held low
+until ``sys_ready``.
+
+Client settings (``aw_ctrl_credit``) are flops. ``LIMIT_LO`` writes go to one holding register, and a
+``LIMIT_HI[c]`` write loads both halves of client ``c``'s limit in the same edge, so the risk pipeline never sees
+half of a new limit. Writes to ``RATE[c]`` and ``REJECT_RATE[c]`` raise ``cfg_rate_wr[c]`` and ``cfg_rej_wr[c]``
+for the cycle in which the new value is first presented.
+
+Event ring
+~~~~~~~~~~
+
+The nine event ports are captured in the cycle they are reported. Each port has a queue of four events, and a
+record queue of 16 entries keeps, for every cycle with events, the mask of ports captured and ``ptp_time`` of
+that cycle. The drain takes the oldest record and pops its ports lowest first, one event per cycle, so the events
+of one cycle enter the ring in port order with one stamp. An event is lost at capture only when its port queue
+or the record queue is full. The queues are sized for bursts: four consecutive cycles with all nine ports
+reporting are captured whole. Only a sustained rate above one event per cycle, which the sources do not produce
+in normal operation, loses events at capture, and those are counted in counter 63 like the ring's own drops.
+
+The ring is 1,024 entries of 104 bits (stamp, code, data) in ``aw_ram_1r1w``. A drained event is written one
+cycle after it is picked, or dropped when the ring is full and no pop is applied in that cycle. The oldest entry
+is held in a register that feeds ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DATA``. An
+``EVT_POP`` write is applied one cycle after it completes. The next entry is then read from the RAM and loaded
+one cycle later, or taken from the write stage when it is written in the pop's own cycle, and accesses to the
+event registers wait in the decode cycle until the load is done. The fields read between two pops therefore
+always belong to one entry.
+
+Counters
+~~~~~~~~
+
+Every counter first registers its increment for the cycle, the sum of all its sources, and adds it to its
+32-bit value in the next cycle. Receiver drops of one cause on three lines, the two outcome ports of the
+sequencer on one line and outcome, and the losses of one cycle (up to nine at capture and one at the ring) are
+all counted in full. ``COUNTER_CLEAR`` zeroes every counter and drops the increments in flight, so every event
+sampled at or after the clear's completion edge is counted. ``WD_OVERFLOW`` counts the watchdog's event port and
+is not cleared by ``COUNTER_CLEAR``.
+
+The register addresses, fields and counter indices are kept in one table, ``sw/aw_regs.txt``. The script
+``sw/gen_regs.py`` writes ``sw/aw_ptr_regs.h`` and ``rtl/include/aw_regs.vh`` from it, and with ``--check
+doc/interface.rst`` compares the table with the register table of the specification.
+
 Reset and initialization
 ------------------------
 

@@ -361,7 +361,7 @@ module aw_ctrl #(
       if (reg_wr && (addr_q == AW_REG_IRQ_ENABLE)) begin
         irq_enable_q <= wdata_q[AW_N_IRQ-1:0];
       end
-      irq_q <= |(irq_status_q & irq_enable_q);
+      irq_q <= sys_ready_q && |(irq_status_q & irq_enable_q);
     end
   end
 

@@ -146,6 +146,7 @@ module tb_aw_ctrl;
   bit [5:0] expo_rsp_client;
   bit [63:0] expo_returned;
   bit room_prev = 1'b1;
+  bit ready_prev = 1'b0;
   bit [63:0] expect_rate_wr = '0;
   bit [63:0] expect_rej_wr = '0;
   int strobe_percent = 80;
@@ -447,8 +448,10 @@ module tb_aw_ctrl;
 
       // interrupt, two edges behind the status it is made from
       if (irq_expect.exists(edge_count - 2)) begin
-        if (irq !== irq_expect[edge_count-2]) begin
-          fail($sformatf("irq %b, model %b", irq, irq_expect[edge_count-2]));
+        // irq stays low until initialization ends
+        if (irq !== (irq_expect[edge_count-2] && ready_prev)) begin
+          fail($sformatf("irq %b, model %b, sys_ready %b", irq, irq_expect[edge_count-2], ready_prev
+               ));
         end
         irq_expect.delete(edge_count - 2);
       end
@@ -599,7 +602,8 @@ module tb_aw_ctrl;
       irq_expect[edge_count] = |(irq_status & map.rw_read(16'h0014));
       if (kc_rearm_ok) rearm_status = 2'b10;
       else if (kc_rearm_refused) rearm_status = 2'b01;
-      room_prev = kc_kill_room;
+      room_prev  = kc_kill_room;
+      ready_prev = sys_ready;
     end
   end
 
@@ -1011,6 +1015,14 @@ module tb_aw_ctrl;
     wr(16'h2014, 32'h0000_0009);
     rd(16'h2010);
     rd(16'h2014);
+    // events during initialization set the status but raise no irq
+    wr(16'h0014, 32'h7);
+    irq_noise = 1;
+    repeat (30) @(negedge clk);
+    irq_noise = 0;
+    repeat (3) @(negedge clk);
+    rd(16'h0010);
+    if (irq !== 1'b0) fail("irq during initialization");
     // the first transfer starts in the first cycle of sys_ready
     apply_reset();
     fork
