@@ -134,7 +134,7 @@ def c_header(table):
 
 
 def doc_registers(path):
-    """Read the Registers list-table of the specification into {name: (offset, access, reset, dims)}."""
+    """Read the specification's register table into {name: (offset, access, reset, dims)}."""
     text = path.read_text()
     start = text.find("\nRegisters\n---------")
     if start < 0:
@@ -165,7 +165,8 @@ def doc_registers(path):
                 raise TableError(f"{path}: cannot read names '{names}'")
             low, high = int(span.group(1), 16), int(span.group(2), 16)
             count = int(first.group(4)) - int(first.group(2)) + 1
-            found[first.group(1)] = (low, access, reset_value, [(count, (high - low) // (count - 1))])
+            stride = (high - low) // (count - 1)
+            found[first.group(1)] = (low, access, reset_value, [(count, stride)])
             continue
         for addr_text, name in zip(address.split(", "), names.split(", ")):
             parts = [p.strip() for p in addr_text.split("+")]

@@ -31,7 +31,8 @@ module aw_ctrl_cnt (
   localparam integer INC_W = 4;
   localparam integer N_OUTCOME_PORT = 2;
   localparam [AW_CNT_IDX_W-1:0] RX_DROP_BASE = AW_CNT_RX_DROP_MAC - {2'b00, AW_RXERR_MAC};
-  localparam [AW_CNT_IDX_W-1:0] RSN_BASE = AW_CNT_RSN_MALFORMED - AW_RSN_MALFORMED[AW_CNT_IDX_W-1:0];
+  localparam [AW_CNT_IDX_W-1:0] RSN_BASE =
+      AW_CNT_RSN_MALFORMED - AW_RSN_MALFORMED[AW_CNT_IDX_W-1:0];
 
   integer k;
   integer line;
@@ -48,6 +49,16 @@ module aw_ctrl_cnt (
   wire in_cnt;
   wire [AW_CNT_IDX_W-1:0] rd_idx;
   wire tbl_write_op;
+  wire [AW_CNT_IDX_W-1:0] outcome_idx[0:N_OUTCOME_PORT-1];
+
+  // counter of each sequencer outcome port; line 3 falls past the outcome block
+  genvar g;
+  generate
+    for (g = 0; g < N_OUTCOME_PORT; g = g + 1) begin : g_outcome
+      assign outcome_idx[g] = AW_CNT_VERDICT_A +
+          {1'b0, seq_ev_line[g*AW_LINE_W+:AW_LINE_W], seq_ev_code[g*AW_VERDICT_W+:AW_VERDICT_W]};
+    end
+  endgenerate
 
   assign tbl_write_op = (tbl_cm_op == AW_OP_QUOTE) || (tbl_cm_op == AW_OP_STATUS) ||
       (tbl_cm_op == AW_OP_SNAPSHOT);
@@ -104,10 +115,7 @@ module aw_ctrl_cnt (
       // sequencer outcomes, one port from the arbiter and one from gap recovery
       if ((idx >= AW_CNT_VERDICT_A) && (idx < AW_CNT_KILLS)) begin
         for (port = 0; port < N_OUTCOME_PORT; port = port + 1) begin
-          if (seq_ev_valid[port] &&
-              ({1'b0, seq_ev_line[port*AW_LINE_W+:AW_LINE_W], seq_ev_code[port*AW_VERDICT_W+:AW_VERDICT_W]}
-               == idx - AW_CNT_VERDICT_A))
-          begin
+          if (seq_ev_valid[port] && (outcome_idx[port] == idx)) begin
             inc = inc + 1'b1;
           end
         end

@@ -82,6 +82,7 @@ module aw_ctrl_evt (
   wire [AW_EVT_IDX_W-1:0] ram_rd_addr;
   wire [ENTRY_W-1:0] head_shown;
   wire pop_req;
+  wire head_from_write;
 
   // capture: a port's event is lost only when its own queue or the record
   // queue is full, so every other event of the cycle is still logged
@@ -180,6 +181,8 @@ module aw_ctrl_evt (
   // an entry written in the pop's own cycle goes to the head directly
   assign ram_rd_en = pop_q && (count_q > COUNT_ONE);
   assign ram_rd_addr = rd_ptr_q + 1'b1;
+  assign head_from_write = ring_write &&
+      ((count_q == {COUNT_W{1'b0}}) || (pop_q && (count_q == COUNT_ONE)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,8 +209,7 @@ module aw_ctrl_evt (
       head_load_q <= ram_rd_en;
       if (head_load_q) begin
         head_valid_q <= 1'b1;
-      end else if (ring_write && ((count_q == {COUNT_W{1'b0}}) || (pop_q && (count_q == COUNT_ONE))))
-      begin
+      end else if (head_from_write) begin
         head_valid_q <= 1'b1;
       end else if (pop_q) begin
         head_valid_q <= 1'b0;
@@ -220,8 +222,7 @@ module aw_ctrl_evt (
       head_q <= {ENTRY_W{1'b0}};
     end else if (head_load_q) begin
       head_q <= ram_rd_data;
-    end else if (ring_write && ((count_q == {COUNT_W{1'b0}}) || (pop_q && (count_q == COUNT_ONE))))
-    begin
+    end else if (head_from_write) begin
       head_q <= wr_entry_s1;
     end
   end

@@ -1565,21 +1565,25 @@ module tb_aw_ctrl;
     wr(16'h0a14, 0);
     ring_count(count);
     if (count != 0) fail($sformatf("EVT_COUNT %0d after two pops of one entry", count));
-    // an event that arrives while the pop of the last entry completes
-    plan_cycle(9'b1 << EVP_EXE);
-    wait_plan();
-    fork
-      wr(16'h0a14, 0);
-      begin
-        plan_idle($urandom_range(3));
-        plan_cycle(9'b1 << EVP_WD);
-      end
-    join
-    wait_plan();
-    ring_count(count);
-    if (count != 1) fail($sformatf("EVT_COUNT %0d, expected the one new entry", count));
-    repeat (2) void'(offered.pop_front());
-    drain_and_compare(offered, 1);
+    // an event that arrives while the pop of the last entry completes, at
+    // every offset around the pop's own cycle
+    for (int offset = 0; offset < 6; offset++) begin
+      offered.delete();
+      plan_cycle(9'b1 << EVP_EXE);
+      wait_plan();
+      fork
+        wr(16'h0a14, 0);
+        begin
+          plan_idle(offset);
+          plan_cycle(9'b1 << EVP_WD);
+        end
+      join
+      wait_plan();
+      ring_count(count);
+      if (count != 1) fail($sformatf("EVT_COUNT %0d, expected the one new entry", count));
+      void'(offered.pop_front());
+      drain_and_compare(offered, 1);
+    end
     check_lost(0, "empty pop");
   endtask
 
