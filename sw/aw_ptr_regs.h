@@ -16,10 +16,13 @@
 #define AW_STATUS_WATERMARK (1u << 2)
 #define AW_STATUS_LINE_UP_SHIFT 4
 #define AW_STATUS_LINE_UP_MASK (0x7u << 4)
+#define AW_STATUS_LINE_UP(v) (((v) & 0x7u) << 4)
 #define AW_PARAMS_INST_LOG2_SHIFT 0
 #define AW_PARAMS_INST_LOG2_MASK (0xFFu << 0)
+#define AW_PARAMS_INST_LOG2(v) (((v) & 0xFFu) << 0)
 #define AW_PARAMS_CELLS_LOG2_SHIFT 8
 #define AW_PARAMS_CELLS_LOG2_MASK (0xFFu << 8)
+#define AW_PARAMS_CELLS_LOG2(v) (((v) & 0xFFu) << 8)
 
 /* interrupt */
 #define AW_REG_IRQ_STATUS 0x0010u /* W1C */
@@ -54,8 +57,10 @@
 #define AW_REG_WD_OVERFLOW 0x0070u /* RO */
 #define AW_KILL_CMD_TARGET_SHIFT 0
 #define AW_KILL_CMD_TARGET_MASK (0xFFFFu << 0)
+#define AW_KILL_CMD_TARGET(v) (((v) & 0xFFFFu) << 0)
 #define AW_KILL_CMD_SCOPE_SHIFT 16
 #define AW_KILL_CMD_SCOPE_MASK (0x3u << 16)
+#define AW_KILL_CMD_SCOPE(v) (((v) & 0x3u) << 16)
 #define AW_REARM_STATUS_REFUSED (1u << 0)
 #define AW_REARM_STATUS_OK (1u << 1)
 #define AW_KILL_AUTO_LINES_DOWN (1u << 0)
@@ -68,8 +73,10 @@
 #define AW_REG_INST_CMD 0x009Cu /* WO */
 #define AW_INST_CFG_CHAN_SHIFT 0
 #define AW_INST_CFG_CHAN_MASK (0x1Fu << 0)
+#define AW_INST_CFG_CHAN(v) (((v) & 0x1Fu) << 0)
 #define AW_INST_CFG_CLASS_SHIFT 8
 #define AW_INST_CFG_CLASS_MASK (0x7u << 8)
+#define AW_INST_CFG_CLASS(v) (((v) & 0x7u) << 8)
 #define AW_INST_CMD_READ 1u
 #define AW_INST_CMD_CONFIGURE 2u
 #define AW_INST_CMD_REMOVE 3u
@@ -89,12 +96,14 @@
 #define AW_CLASS_THRESH_RESET 0x000F4240u
 #define AW_CLASS_BAND_FRACTION_SHIFT 0
 #define AW_CLASS_BAND_FRACTION_MASK (0xFFFFu << 0)
+#define AW_CLASS_BAND_FRACTION(v) (((v) & 0xFFFFu) << 0)
 
 /* session map */
 #define AW_REG_SESS_MAP(k) (0x0800u + 4u * (k)) /* RW */
 #define AW_REG_SESS_MAP_COUNT 64u
 #define AW_SESS_MAP_CLIENT_SHIFT 0
 #define AW_SESS_MAP_CLIENT_MASK (0x3Fu << 0)
+#define AW_SESS_MAP_CLIENT(v) (((v) & 0x3Fu) << 0)
 #define AW_SESS_MAP_ENABLE (1u << 31)
 
 /* retransmission request frames */
@@ -107,10 +116,13 @@
 #define AW_REG_RTX_PORTS 0x0918u /* RW */
 #define AW_RTX_MAC_HI_SHIFT 0
 #define AW_RTX_MAC_HI_MASK (0xFFFFu << 0)
+#define AW_RTX_MAC_HI(v) (((v) & 0xFFFFu) << 0)
 #define AW_RTX_DST_PORT_SHIFT 0
 #define AW_RTX_DST_PORT_MASK (0xFFFFu << 0)
+#define AW_RTX_DST_PORT(v) (((v) & 0xFFFFu) << 0)
 #define AW_RTX_SRC_PORT_SHIFT 16
 #define AW_RTX_SRC_PORT_MASK (0xFFFFu << 16)
+#define AW_RTX_SRC_PORT(v) (((v) & 0xFFFFu) << 16)
 
 /* event ring */
 #define AW_REG_EVT_COUNT 0x0A00u /* RO */
@@ -121,12 +133,14 @@
 #define AW_REG_EVT_POP 0x0A14u /* WO */
 #define AW_EVT_CODE_FIELD_SHIFT 0
 #define AW_EVT_CODE_FIELD_MASK (0xFFu << 0)
+#define AW_EVT_CODE_FIELD(v) (((v) & 0xFFu) << 0)
 
 /* line channel maps, line r = 0 to 2 (A, B, recovery) and channel c = 0 to 31 */
 #define AW_REG_MAP_GROUP(r, k) (0x1000u + 0x100u * (r) + 8u * (k)) /* RW */
 #define AW_REG_MAP_PORT(r, k) (0x1004u + 0x100u * (r) + 8u * (k)) /* RW */
 #define AW_MAP_PORT_NUMBER_SHIFT 0
 #define AW_MAP_PORT_NUMBER_MASK (0xFFFFu << 0)
+#define AW_MAP_PORT_NUMBER(v) (((v) & 0xFFFFu) << 0)
 #define AW_MAP_PORT_ENABLE (1u << 31)
 
 /* client credit, client c = 0 to 63 */
@@ -144,12 +158,16 @@
 #define AW_REG_EXPOSURE_HI_COUNT 64u
 #define AW_RATE_TOKENS_SHIFT 0
 #define AW_RATE_TOKENS_MASK (0xFFFFu << 0)
+#define AW_RATE_TOKENS(v) (((v) & 0xFFFFu) << 0)
 #define AW_RATE_SIZE_SHIFT 16
 #define AW_RATE_SIZE_MASK (0xFFFFu << 16)
+#define AW_RATE_SIZE(v) (((v) & 0xFFFFu) << 16)
 #define AW_REJECT_RATE_LEAK_SHIFT 0
 #define AW_REJECT_RATE_LEAK_MASK (0xFFFFu << 0)
+#define AW_REJECT_RATE_LEAK(v) (((v) & 0xFFFFu) << 0)
 #define AW_REJECT_RATE_SIZE_SHIFT 16
 #define AW_REJECT_RATE_SIZE_MASK (0xFFFFu << 16)
+#define AW_REJECT_RATE_SIZE(v) (((v) & 0xFFFFu) << 16)
 
 /* counter index table */
 #define AW_CNT_RX_FRAMES_A 0
@@ -185,5 +203,8 @@
 #define AW_CNT_EXE_REFUSED 61
 #define AW_CNT_RTX_REQUESTS 62
 #define AW_CNT_EVENT_LOST 63
+#define AW_CNT_RX_DROP(cause) (AW_CNT_RX_DROP_MAC - 1 + (cause))
+#define AW_CNT_RSN(reason) (AW_CNT_RSN_MALFORMED - 1 + (reason))
+#define AW_CNT_VERDICT(line, outcome) (AW_CNT_VERDICT_A + 8 * (line) + (outcome))
 
 #endif

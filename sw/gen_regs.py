@@ -56,6 +56,9 @@ def parse(path):
                                     "value": number(words[2])}))
         elif kind == "counter" and len(words) == 2:
             lines.append(("counter", {"name": words[0], "index": number(words[1])}))
+        elif kind == "cmacro" and re.fullmatch(r"\w+\([\w, ]+\) .+", rest):
+            head, body = re.fullmatch(r"(\w+\([\w, ]+\)) (.+)", rest).groups()
+            lines.append(("cmacro", {"head": head, "body": body.strip()}))
         else:
             raise TableError(f"{where}: cannot read '{raw.strip()}'")
     return lines
@@ -125,10 +128,13 @@ def c_header(table):
             mask = (1 << item["width"]) - 1
             out.append(f"#define {item['name']}_SHIFT {item['lsb']}")
             out.append(f"#define {item['name']}_MASK (0x{mask:X}u << {item['lsb']})")
+            out.append(f"#define {item['name']}(v) (((v) & 0x{mask:X}u) << {item['lsb']})")
         elif kind == "const":
             out.append(f"#define {item['name']} {item['value']}u")
         elif kind == "counter":
             out.append(f"#define AW_CNT_{item['name']} {item['index']}")
+        elif kind == "cmacro":
+            out.append(f"#define {item['head']} ({item['body']})")
     out += ["", "#endif"]
     return "\n".join(out) + "\n"
 
