@@ -894,9 +894,15 @@ module tb_aw_ctrl;
     repeat (4) @(negedge clk);
   endtask
 
-  // apb master; strobe -1 draws a full strobe at strobe_percent, else a partial one
-  task automatic apb(bit write, bit [15:0] addr, bit [31:0] data, bit now = 0, int strobe = -1);
-    if (!now) @(negedge clk);
+  // apb master; strobe -1 draws a full strobe at strobe_percent, else a
+  // partial one. A chained transfer lets the next one start its setup phase
+  // in the first cycle after it completes.
+  bit chained = 0;
+
+  task automatic apb(bit write, bit [15:0] addr, bit [31:0] data, bit now = 0, int strobe = -1,
+                     bit chain = 0);
+    if (!now && !chained) @(negedge clk);
+    chained = 0;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -916,7 +922,8 @@ module tb_aw_ctrl;
     pwrite = 1'($urandom());
     pwdata = $urandom();
     pstrb = 4'($urandom());
-    repeat ($urandom_range(2)) @(negedge clk);
+    if (chain) chained = 1;
+    else repeat ($urandom_range(2)) @(negedge clk);
   endtask
 
   task automatic wr(bit [15:0] addr, bit [31:0] data);
@@ -1455,7 +1462,9 @@ module tb_aw_ctrl;
     entry.code = last_rdata[7:0];
     rd(16'h0a10);
     entry.data = last_rdata;
-    wr(16'h0a14, $urandom());
+    // the access right behind a pop waits for the next entry to load
+    apb(1, 16'h0a14, $urandom(), 0, 15, 1'($urandom()));
+    if (chained) apb(0, 16'(16'h0a00 + 4 * $urandom_range(4)), 0);
     events_read++;
   endtask
 
