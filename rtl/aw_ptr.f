@@ -16,6 +16,11 @@ rtl/feed/aw_feed_arb_line.v
 rtl/feed/aw_feed_arb_look.v
 rtl/feed/aw_feed_arb_walk.v
 rtl/feed/aw_feed_seq.v
+rtl/feed/aw_gap_slots.v
+rtl/feed/aw_gap_timer.v
+rtl/feed/aw_gap_epoch.v
+rtl/feed/aw_gap_rtx.v
+rtl/feed/aw_gap_evt.v
 rtl/feed/aw_gap_rec.v
 rtl/feed/aw_inst_tbl.v
 rtl/feed/aw_inst_tbl_band.v

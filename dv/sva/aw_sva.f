@@ -5,6 +5,8 @@ dv/sva/aw_feed_arb_look_chk.sv
 dv/sva/aw_feed_arb_walk_chk.sv
 dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_fifo_chk.sv
+dv/sva/aw_gap_evt_chk.sv
+dv/sva/aw_gap_rec_chk.sv
 dv/sva/aw_inst_tbl_chk.sv
 dv/sva/aw_kill_ctl_chk.sv
 dv/sva/aw_line_rx_chk.sv
@@ -17,6 +19,7 @@ dv/sva/aw_stale_wd_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_ctrl_binds.sv
 dv/sva/aw_feed_seq_binds.sv
+dv/sva/aw_gap_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv
 dv/sva/aw_pkt_buf_binds.sv

@@ -3,11 +3,35 @@ module aw_gap_rec #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [63:0] ptp_time,
+    input wire [31:0] cfg_retry_timer,
+    input wire [47:0] cfg_rtx_dst_mac,
+    input wire [47:0] cfg_rtx_src_mac,
+    input wire [31:0] cfg_rtx_src_ip,
+    input wire [31:0] cfg_rtx_dst_ip,
+    input wire [15:0] cfg_rtx_src_port,
+    input wire [15:0] cfg_rtx_dst_port,
     input wire arb_lop_valid,
     output wire rec_lop_ready,
     input wire [3:0] arb_lop_code,
     input wire [$clog2(BUF_CELLS)-1:0] arb_lop_pkt,
     input wire [4:0] arb_lop_chan,
+    input wire [63:0] arb_lop_seq,
+    input wire [1:0] arb_lop_line,
+    input wire [63:0] arb_lop_time,
+    input wire [31:0] arb_lop_sess,
+    input wire [63:0] arb_lop_high,
+    input wire [12:0] arb_lop_count,
+    input wire [2:0] arb_lop_cause,
+    input wire arb_hole_valid,
+    input wire [2:0] arb_hole_code,
+    input wire [4:0] arb_hole_chan,
+    input wire [63:0] arb_hole_lo,
+    input wire [63:0] arb_hole_hi,
+    input wire [63:0] arb_hole_time,
+    input wire [63:0] arb_hole_high,
+    input wire [2:0] arb_line_down_pulse,
+    input wire [2:0] arb_line_up_pulse,
     output wire seq_lop_valid,
     input wire pb_lop_ready,
     output wire [3:0] seq_lop_code,
@@ -15,73 +39,705 @@ module aw_gap_rec #(
     output wire [4:0] seq_lop_chan,
     output wire [3:0] seq_lop_epoch,
     output wire [2:0] seq_lop_slot,
+    input wire pb_watermark,
+    input wire tbl_sweep_pass,
     output wire [127:0] seq_chan_epoch,
-    output wire seq_resync_evt,
-    output wire [4:0] seq_resync_chan,
+    output wire [31:0] seq_rsy_pend,
+    output wire seq_hole_valid,
+    output wire [2:0] seq_hole_code,
+    output wire [4:0] seq_hole_chan,
+    output wire [63:0] seq_hole_lo,
+    output wire [63:0] seq_hole_hi,
+    output wire [63:0] seq_hole_time,
+    output wire [63:0] seq_hole_high,
+    output wire rec_ev_valid,
+    output wire [2:0] rec_ev_code,
+    output wire [1:0] rec_ev_line,
+    output wire [4:0] rec_ev_chan,
+    output wire [2:0] seq_evt_valid,
+    output wire [23:0] seq_evt_code,
+    output wire [95:0] seq_evt_data,
+    output wire seq_rtx_sent,
     output wire [63:0] m_rtx_tdata,
     output wire [7:0] m_rtx_tkeep,
     output wire m_rtx_tlast,
-    output wire m_rtx_tvalid
+    output wire m_rtx_tvalid,
+    input wire m_rtx_tready
 );
 
   `include "aw_defs.vh"
 
   localparam integer CELL_W = $clog2(BUF_CELLS);
   localparam integer NC = AW_N_CHAN;
-  localparam integer LOP_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_EPOCH_W;
+  localparam integer NG = AW_N_GAP;
+  localparam integer CNT_W = AW_GAP_CNT_W;
+  localparam integer OP_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_SEQ_W + AW_LINE_W + AW_TIME_W +
+      AW_FSESS_W + AW_SEQ_W + CNT_W + AW_RSY_W;
+  localparam integer OUT_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_EPOCH_W + AW_GAP_W;
+  localparam integer OUT_CNT_W = $clog2(AW_GAP_OUT_DEPTH + 1);
+  localparam [CNT_W-1:0] GAP_MAX = AW_GAP_MAX[CNT_W-1:0];
+  localparam [CNT_W-1:0] ADD_ONE = 1;
+  localparam [OUT_CNT_W-1:0] OUT_ONE = 1;
+  localparam [AW_GAP_WM_SETTLE_W-1:0] WM_SETTLE = AW_GAP_WM_SETTLE[AW_GAP_WM_SETTLE_W-1:0];
 
-  integer i;
+  // internal operations run in place of an arbiter operation
+  localparam [1:0] INT_RETRY = 2'd0;
+  localparam [1:0] INT_RSY_RETRIES = 2'd1;
+  localparam [1:0] INT_RSY_WATERMARK = 2'd2;
 
-  reg [AW_EPOCH_W-1:0] epoch_q[0:NC-1];
-  wire [AW_EPOCH_W-1:0] stamp;
-  wire [LOP_W-1:0] lop_data;
+  integer k;
 
-  // gap slots, requests, retries and resync are not in this build, so the
-  // epochs keep their reset value and m_rtx stays idle.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < NC; i = i + 1) begin
-        epoch_q[i] <= {AW_EPOCH_W{1'b0}};
-      end
-    end
-  end
+  // stage 1: the skid buffer's output register
+  wire a_valid;
+  wire a_move;
+  wire [OP_W-1:0] a_data;
+  wire [AW_LOP_W-1:0] code_s1;
+  wire [CELL_W-1:0] pkt_s1;
+  wire [AW_CHAN_W-1:0] chan_s1;
+  wire [AW_SEQ_W-1:0] seq_s1;
+  wire [AW_LINE_W-1:0] line_s1;
+  wire [AW_TIME_W-1:0] time_s1;
+  wire [AW_FSESS_W-1:0] sess_s1;
+  wire [AW_SEQ_W-1:0] high_s1;
+  wire [CNT_W-1:0] count_s1;
+  wire [AW_RSY_W-1:0] cause_s1;
 
-  genvar chan;
-  generate
-    for (chan = 0; chan < NC; chan = chan + 1) begin : g_epoch
-      assign seq_chan_epoch[chan*AW_EPOCH_W+:AW_EPOCH_W] = epoch_q[chan];
-    end
-  endgenerate
+  // stage 2: the operation being executed
+  reg b_valid_q;
+  reg b_int_q;
+  reg [1:0] b_kind_q;
+  reg b_rsy_q;
+  reg b_close_q;
+  reg b_wm_q;
+  reg [AW_GAP_W-1:0] b_slot_q;
+  reg [AW_LOP_W-1:0] b_code_q;
+  reg [CELL_W-1:0] b_pkt_q;
+  reg [AW_CHAN_W-1:0] b_chan_q;
+  reg [AW_SEQ_W-1:0] b_seq_q;
+  reg [AW_LINE_W-1:0] b_line_q;
+  reg [AW_TIME_W-1:0] b_time_q;
+  reg [AW_FSESS_W-1:0] b_sess_q;
+  reg [AW_SEQ_W-1:0] b_high_q;
+  reg [CNT_W-1:0] b_count_q;
+  reg [AW_RSY_W-1:0] b_cause_q;
+  reg [NG-1:0] b_match_q;
+  reg [NG-1:0] b_lo_eq_q;
+  reg [NG-1:0] b_hi_eq_q;
+  reg b_large_q;
+  reg b_lo_max_q;
+  reg [AW_SEQ_W-1:0] b_e_base_q;
+  reg [CNT_W-1:0] b_e_add_q;
 
-  // epoch stamp on entry to an apply queue
-  assign stamp = ((arb_lop_code == AW_LOP_APPLY) || (arb_lop_code == AW_LOP_MOVE_HELD)) ?
-      epoch_q[arb_lop_chan] : {AW_EPOCH_W{1'b0}};
+  // slot table
+  wire [NG-1:0] slot_valid;
+  wire [NG-1:0] key_match;
+  wire [NG-1:0] key_lo_eq;
+  wire [NG-1:0] key_hi_eq;
+  wire [NG-1:0] scan_match;
+  wire [NG-1:0] slot_oldest;
+  wire [NG-1:0] slot_last;
+  wire [NG-1:0] slot_retry_max;
+  wire [NG-1:0] slot_write;
+  wire [NG-1:0] slot_expired;
+  wire [NG*AW_CHAN_W-1:0] slot_chan;
+  wire [NG*AW_FSESS_W-1:0] slot_sess;
+  wire [NG*AW_SEQ_W-1:0] slot_next;
+  wire [NG*CNT_W-1:0] slot_remain;
+  wire [NG*AW_TIME_W-1:0] slot_deadline;
+  wire [AW_TIME_W-1:0] deadline_now;
 
+  // expected sequence per channel, kept as a base and a small addend
+  reg [AW_SEQ_W-1:0] e_base_q[0:NC-1];
+  reg [CNT_W-1:0] e_add_q[0:NC-1];
+
+  // internal operation choice
+  reg int_turn_q;
+  wire [NG-1:0] retry_want;
+  wire int_want;
+  wire load_int;
+  wire load_a;
+  wire b_free;
+  wire a_block;
+  reg [AW_GAP_W-1:0] exp_idx;
+  reg [AW_GAP_W-1:0] old_idx;
+  reg [AW_GAP_W-1:0] free_idx;
+  reg [AW_GAP_W-1:0] hit_idx;
+  reg [AW_GAP_W-1:0] scan_idx;
+  wire [NG-1:0] hit_vec;
+  wire [NG-1:0] scan_vec;
+  wire free_any;
+
+  // watermark resync pacing
+  reg wm_busy_q;
+  reg wm_drain_q;
+  reg [OUT_CNT_W-1:0] wm_left_q;
+  reg [AW_GAP_WM_SETTLE_W-1:0] wm_settle_q;
+  wire wm_want;
+
+  // execution results
+  reg b_done;
+  reg to_rsy;
+  reg [AW_RSY_W-1:0] to_rsy_cause;
+  reg [AW_SEQ_W-1:0] to_rsy_base;
+  reg [CNT_W-1:0] to_rsy_add;
+  reg to_close;
+  reg out_push;
+  reg [AW_LOP_W-1:0] out_code;
+  reg [CELL_W-1:0] out_pkt;
+  reg [AW_EPOCH_W-1:0] out_epoch;
+  reg [AW_GAP_W-1:0] out_slot;
+  reg ev_push;
+  reg [AW_VERDICT_W-1:0] ev_code;
+  reg hole_push;
+  reg [AW_HEV_W-1:0] hole_code;
+  reg [AW_SEQ_W-1:0] hole_base;
+  reg [CNT_W-1:0] hole_add;
+  reg [AW_TIME_W-1:0] hole_time;
+  reg [AW_SEQ_W-1:0] hole_high;
+  reg rsy_push;
+  reg gap_push;
+  reg gap_closed;
+  reg [AW_GAP_W-1:0] gap_slot;
+  reg req_push;
+  reg req_from_slot;
+  reg e_write;
+  reg [AW_SEQ_W-1:0] e_base_in;
+  reg [CNT_W-1:0] e_add_in;
+  reg [NG-1:0] open_slot;
+  reg [NG-1:0] fill_slot;
+  reg [NG-1:0] clear_slot;
+  reg [NG-1:0] retry_slot;
+
+  wire out_ready;
+  wire out_pop;
+  wire [OUT_W-1:0] out_data;
+  wire [OUT_CNT_W-1:0] out_count;
+  wire req_ready;
+  wire hole_room;
+  wire [AW_EPOCH_W-1:0] chan_epoch;
+  wire [AW_CHAN_W-1:0] b_slot_chan;
+  wire [AW_CHAN_W-1:0] exp_chan;
+  wire [AW_CHAN_W-1:0] old_chan;
+  wire stamped;
+  wire rsy_final;
+
+  reg rec_ev_valid_q;
+  reg [AW_VERDICT_W-1:0] rec_ev_code_q;
+  reg [AW_LINE_W-1:0] rec_ev_line_q;
+  reg [AW_CHAN_W-1:0] rec_ev_chan_q;
+
+  // operation intake
   aw_skid #(
-      .WIDTH(LOP_W)
+      .WIDTH(OP_W)
   ) u_lop_skid (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(arb_lop_valid),
       .in_ready(rec_lop_ready),
-      .in_data({arb_lop_code, arb_lop_pkt, arb_lop_chan, stamp}),
-      .out_valid(seq_lop_valid),
-      .out_ready(pb_lop_ready),
-      .out_data(lop_data)
+      .in_data({
+        arb_lop_code,
+        arb_lop_pkt,
+        arb_lop_chan,
+        arb_lop_seq,
+        arb_lop_line,
+        arb_lop_time,
+        arb_lop_sess,
+        arb_lop_high,
+        arb_lop_count,
+        arb_lop_cause
+      }),
+      .out_valid(a_valid),
+      .out_ready(a_move),
+      .out_data(a_data)
   );
 
-  assign seq_lop_code = lop_data[LOP_W-1-:AW_LOP_W];
-  assign seq_lop_pkt = lop_data[AW_CHAN_W+AW_EPOCH_W+:CELL_W];
-  assign seq_lop_chan = lop_data[AW_EPOCH_W+:AW_CHAN_W];
-  assign seq_lop_epoch = lop_data[AW_EPOCH_W-1:0];
-  assign seq_lop_slot = {AW_GAP_W{1'b0}};
+  assign {code_s1, pkt_s1, chan_s1, seq_s1, line_s1, time_s1, sess_s1, high_s1, count_s1, cause_s1} = a_data;
 
-  // no resync and no requests in this build
-  assign seq_resync_evt = 1'b0;
-  assign seq_resync_chan = {AW_CHAN_W{1'b0}};
-  assign m_rtx_tdata = {AW_DATA_W{1'b0}};
-  assign m_rtx_tkeep = {AW_KEEP_W{1'b0}};
-  assign m_rtx_tlast = 1'b0;
-  assign m_rtx_tvalid = 1'b0;
+  // slot table
+  aw_gap_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .key_chan(chan_s1),
+      .key_sess(sess_s1),
+      .key_seq(seq_s1),
+      .scan_chan(b_chan_q),
+      .open_slot(open_slot),
+      .open_chan(b_chan_q),
+      .open_sess(b_sess_q),
+      .open_first(b_seq_q),
+      .open_first_lo_max(b_lo_max_q),
+      .open_count(b_count_q),
+      .deadline_now(deadline_now),
+      .fill_slot(fill_slot),
+      .clear_slot(clear_slot),
+      .retry_slot(retry_slot),
+      .slot_valid(slot_valid),
+      .key_match(key_match),
+      .key_lo_eq(key_lo_eq),
+      .key_hi_eq(key_hi_eq),
+      .scan_match(scan_match),
+      .slot_oldest(slot_oldest),
+      .slot_last(slot_last),
+      .slot_retry_max(slot_retry_max),
+      .slot_write(slot_write),
+      .slot_chan(slot_chan),
+      .slot_sess(slot_sess),
+      .slot_next(slot_next),
+      .slot_remain(slot_remain),
+      .slot_deadline(slot_deadline)
+  );
+
+  aw_gap_timer u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ptp_time(ptp_time),
+      .cfg_retry_timer(cfg_retry_timer),
+      .slot_armed(slot_valid),
+      .slot_write(slot_write),
+      .slot_deadline(slot_deadline),
+      .deadline_now(deadline_now),
+      .slot_expired(slot_expired)
+  );
+
+  // slot picks
+  assign hit_vec = b_match_q & b_lo_eq_q & b_hi_eq_q;
+  assign scan_vec = scan_match;
+  assign free_any = (slot_valid != {NG{1'b1}});
+  assign retry_want = slot_expired & (slot_retry_max | {NG{req_ready}});
+
+  always @(*) begin
+    exp_idx  = {AW_GAP_W{1'b0}};
+    old_idx  = {AW_GAP_W{1'b0}};
+    free_idx = {AW_GAP_W{1'b0}};
+    hit_idx  = {AW_GAP_W{1'b0}};
+    scan_idx = {AW_GAP_W{1'b0}};
+    for (k = NG - 1; k >= 0; k = k - 1) begin
+      if (retry_want[k]) begin
+        exp_idx = k[AW_GAP_W-1:0];
+      end
+      if (slot_oldest[k]) begin
+        old_idx = k[AW_GAP_W-1:0];
+      end
+      if (!slot_valid[k]) begin
+        free_idx = k[AW_GAP_W-1:0];
+      end
+      if (hit_vec[k]) begin
+        hit_idx = k[AW_GAP_W-1:0];
+      end
+      if (scan_vec[k]) begin
+        scan_idx = k[AW_GAP_W-1:0];
+      end
+    end
+  end
+
+  assign exp_chan = slot_chan[exp_idx*AW_CHAN_W+:AW_CHAN_W];
+  assign old_chan = slot_chan[old_idx*AW_CHAN_W+:AW_CHAN_W];
+  assign b_slot_chan = slot_chan[b_slot_q*AW_CHAN_W+:AW_CHAN_W];
+
+  // stage 2 loading: an internal operation waits for at most one arbiter operation
+  assign wm_want = pb_watermark && !wm_busy_q && (slot_valid != {NG{1'b0}});
+  assign int_want = (retry_want != {NG{1'b0}}) || wm_want;
+  assign b_free = !b_valid_q || b_done;
+  assign a_block = (code_s1 == AW_LOP_FILL_CAND) &&
+      ((open_slot | fill_slot | clear_slot) != {NG{1'b0}});
+  assign load_int = b_free && int_want && (!a_valid || int_turn_q || a_block);
+  assign load_a = b_free && a_valid && !load_int && !a_block;
+  assign a_move = load_a;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_int_q <= 1'b0;
+      b_rsy_q <= 1'b0;
+      b_close_q <= 1'b0;
+      b_wm_q <= 1'b0;
+      int_turn_q <= 1'b0;
+    end else begin
+      if (load_int || load_a) begin
+        b_valid_q <= 1'b1;
+        b_int_q <= load_int;
+        b_rsy_q <= 1'b0;
+        b_close_q <= 1'b0;
+        b_wm_q <= load_int && (retry_want == {NG{1'b0}});
+      end else if (b_done) begin
+        b_valid_q <= 1'b0;
+        b_rsy_q <= 1'b0;
+        b_close_q <= 1'b0;
+        b_wm_q <= 1'b0;
+      end else begin
+        if (to_rsy) begin
+          b_rsy_q <= 1'b1;
+        end
+        if (to_close) begin
+          b_close_q <= 1'b1;
+        end
+      end
+
+      if (load_int) begin
+        int_turn_q <= 1'b0;
+      end else if (load_a && int_want) begin
+        int_turn_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_a) begin
+      b_code_q <= code_s1;
+      b_pkt_q <= pkt_s1;
+      b_chan_q <= chan_s1;
+      b_seq_q <= seq_s1;
+      b_line_q <= line_s1;
+      b_time_q <= time_s1;
+      b_sess_q <= sess_s1;
+      b_high_q <= high_s1;
+      b_count_q <= count_s1;
+      b_cause_q <= cause_s1;
+      b_match_q <= key_match;
+      b_lo_eq_q <= key_lo_eq;
+      b_hi_eq_q <= key_hi_eq;
+      b_large_q <= (count_s1 > GAP_MAX);
+      b_lo_max_q <= (seq_s1[31:0] == 32'hffff_ffff);
+    end else if (load_int) begin
+      if (retry_want != {NG{1'b0}}) begin
+        b_kind_q <= slot_retry_max[exp_idx] ? INT_RSY_RETRIES : INT_RETRY;
+        b_slot_q <= exp_idx;
+        b_chan_q <= exp_chan;
+      end else begin
+        b_kind_q <= INT_RSY_WATERMARK;
+        b_slot_q <= old_idx;
+        b_chan_q <= old_chan;
+      end
+      b_time_q <= ptp_time;
+    end else if (to_close) begin
+      b_slot_q <= hit_idx;
+    end
+
+    if (to_rsy) begin
+      b_cause_q  <= to_rsy_cause;
+      b_e_base_q <= to_rsy_base;
+      b_e_add_q  <= to_rsy_add;
+    end
+  end
+
+  // execution
+  assign chan_epoch = seq_chan_epoch[b_chan_q*AW_EPOCH_W+:AW_EPOCH_W];
+  assign stamped = (b_code_q == AW_LOP_APPLY) || (b_code_q == AW_LOP_MOVE_HELD);
+  assign rsy_final = b_valid_q && b_rsy_q && (scan_vec == {NG{1'b0}}) && out_ready && hole_room;
+
+  always @(*) begin
+    b_done = 1'b0;
+    to_rsy = 1'b0;
+    to_rsy_cause = b_cause_q;
+    to_rsy_base = b_seq_q;
+    to_rsy_add = {CNT_W{1'b0}};
+    to_close = 1'b0;
+    out_push = 1'b0;
+    out_code = b_code_q;
+    out_pkt = {CELL_W{1'b0}};
+    out_epoch = {AW_EPOCH_W{1'b0}};
+    out_slot = {AW_GAP_W{1'b0}};
+    ev_push = 1'b0;
+    ev_code = AW_VERDICT_FILL;
+    hole_push = 1'b0;
+    hole_code = AW_HEV_FILL;
+    hole_base = b_seq_q;
+    hole_add = {CNT_W{1'b0}};
+    hole_time = b_time_q;
+    hole_high = b_high_q;
+    rsy_push = 1'b0;
+    gap_push = 1'b0;
+    gap_closed = 1'b0;
+    gap_slot = b_slot_q;
+    req_push = 1'b0;
+    req_from_slot = 1'b0;
+    e_write = 1'b0;
+    e_base_in = b_seq_q;
+    e_add_in = {CNT_W{1'b0}};
+    open_slot = {NG{1'b0}};
+    fill_slot = {NG{1'b0}};
+    clear_slot = {NG{1'b0}};
+    retry_slot = {NG{1'b0}};
+
+    if (b_valid_q && b_rsy_q) begin
+      // resync: every slot of the channel, then its apply queue
+      if (scan_vec != {NG{1'b0}}) begin
+        if (out_ready) begin
+          out_push = 1'b1;
+          out_code = AW_LOP_FREE_GAP;
+          out_slot = scan_idx;
+          clear_slot[scan_idx] = 1'b1;
+        end
+      end else if (rsy_final) begin
+        out_push = 1'b1;
+        out_code = AW_LOP_FREE_APPLY;
+        rsy_push = 1'b1;
+        hole_push = 1'b1;
+        hole_code = AW_HEV_RESYNC;
+        hole_base = b_e_base_q;
+        hole_add = b_e_add_q;
+        hole_high = {AW_SEQ_W{1'b0}};
+        e_write = 1'b1;
+        e_base_in = b_e_base_q;
+        e_add_in = b_e_add_q;
+        b_done = 1'b1;
+      end
+    end else if (b_valid_q && b_close_q) begin
+      // the gap's last packet is appended
+      if (out_ready) begin
+        out_push = 1'b1;
+        out_code = AW_LOP_GAP_DONE;
+        out_slot = b_slot_q;
+        gap_push = 1'b1;
+        gap_closed = 1'b1;
+        clear_slot[b_slot_q] = 1'b1;
+        b_done = 1'b1;
+      end
+    end else if (b_valid_q && b_int_q) begin
+      to_rsy_base = e_base_q[b_chan_q];
+      to_rsy_add  = e_add_q[b_chan_q];
+      case (b_kind_q)
+        INT_RETRY: begin
+          // the expiry is taken again here, because a write to the slot clears it
+          if (!slot_expired[b_slot_q] || slot_retry_max[b_slot_q] || !req_ready) begin
+            b_done = 1'b1;
+          end else begin
+            req_push = 1'b1;
+            req_from_slot = 1'b1;
+            retry_slot[b_slot_q] = 1'b1;
+            b_done = 1'b1;
+          end
+        end
+        INT_RSY_RETRIES: begin
+          if (slot_expired[b_slot_q] && slot_retry_max[b_slot_q] && (b_slot_chan == b_chan_q)) begin
+            to_rsy = 1'b1;
+            to_rsy_cause = AW_RSY_RETRIES;
+          end else begin
+            b_done = 1'b1;
+          end
+        end
+        default: begin
+          to_rsy = 1'b1;
+          to_rsy_cause = AW_RSY_WATERMARK;
+        end
+      endcase
+    end else if (b_valid_q) begin
+      case (b_code_q)
+        AW_LOP_FILL_CAND: begin
+          if (hit_vec != {NG{1'b0}}) begin
+            if (out_ready && hole_room) begin
+              out_push = 1'b1;
+              out_code = AW_LOP_GAP_APPEND;
+              out_pkt = b_pkt_q;
+              out_epoch = chan_epoch;
+              out_slot = hit_idx;
+              ev_push = 1'b1;
+              ev_code = AW_VERDICT_FILL;
+              hole_push = 1'b1;
+              fill_slot[hit_idx] = 1'b1;
+              if (slot_last[hit_idx]) begin
+                to_close = 1'b1;
+              end else begin
+                b_done = 1'b1;
+              end
+            end
+          end else if (out_ready) begin
+            out_push = 1'b1;
+            out_code = AW_LOP_FREE_PKT;
+            out_pkt  = b_pkt_q;
+            ev_push  = 1'b1;
+            ev_code  = (b_line_q == AW_LINE_R) ? AW_VERDICT_REC_DROP : AW_VERDICT_DUP;
+            b_done   = 1'b1;
+          end
+        end
+        AW_LOP_GAP_DECLARE: begin
+          to_rsy_add = b_count_q;
+          if (b_large_q) begin
+            to_rsy = 1'b1;
+            to_rsy_cause = AW_RSY_GAP_LARGE;
+          end else if (!free_any) begin
+            to_rsy = 1'b1;
+            to_rsy_cause = AW_RSY_NO_SLOT;
+          end else if (out_ready && req_ready) begin
+            out_push = 1'b1;
+            out_code = AW_LOP_GAP_OPEN;
+            out_slot = free_idx;
+            gap_push = 1'b1;
+            gap_slot = free_idx;
+            req_push = 1'b1;
+            open_slot[free_idx] = 1'b1;
+            e_write = 1'b1;
+            e_add_in = b_count_q;
+            b_done = 1'b1;
+          end
+        end
+        AW_LOP_RESYNC: begin
+          to_rsy = 1'b1;
+        end
+        default: begin
+          if (out_ready) begin
+            out_push = 1'b1;
+            out_pkt = b_pkt_q;
+            out_epoch = stamped ? chan_epoch : {AW_EPOCH_W{1'b0}};
+            e_write = stamped;
+            e_add_in = ADD_ONE;
+            b_done = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // expected sequence per channel
+  always @(posedge clk) begin
+    if (e_write) begin
+      e_base_q[b_chan_q] <= e_base_in;
+      e_add_q[b_chan_q]  <= e_add_in;
+    end
+  end
+
+  // watermark resyncs: the next waits until the last one's frees have left and settled
+  assign out_pop = seq_lop_valid && pb_lop_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wm_busy_q   <= 1'b0;
+      wm_drain_q  <= 1'b0;
+      wm_left_q   <= {OUT_CNT_W{1'b0}};
+      wm_settle_q <= {AW_GAP_WM_SETTLE_W{1'b0}};
+    end else begin
+      if (load_int && (retry_want == {NG{1'b0}})) begin
+        wm_busy_q <= 1'b1;
+      end else if (wm_busy_q && !wm_drain_q && b_wm_q && rsy_final) begin
+        wm_drain_q  <= 1'b1;
+        wm_left_q   <= out_count + OUT_ONE - {{(OUT_CNT_W - 1) {1'b0}}, out_pop};
+        wm_settle_q <= WM_SETTLE;
+      end else if (wm_drain_q) begin
+        if (wm_left_q != {OUT_CNT_W{1'b0}}) begin
+          wm_left_q <= wm_left_q - {{(OUT_CNT_W - 1) {1'b0}}, out_pop};
+        end else if (wm_settle_q != {AW_GAP_WM_SETTLE_W{1'b0}}) begin
+          wm_settle_q <= wm_settle_q - 1'b1;
+        end else begin
+          wm_busy_q  <= 1'b0;
+          wm_drain_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // list operations to the packet buffer
+  aw_fifo #(
+      .DEPTH(AW_GAP_OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_out_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(out_push),
+      .in_ready(out_ready),
+      .in_data({out_code, out_pkt, b_chan_q, out_epoch, out_slot}),
+      .out_valid(seq_lop_valid),
+      .out_ready(pb_lop_ready),
+      .out_data(out_data),
+      .count(out_count)
+  );
+
+  assign {seq_lop_code, seq_lop_pkt, seq_lop_chan, seq_lop_epoch, seq_lop_slot} = out_data;
+
+  // outcome of each fill candidate
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_ev_valid_q <= 1'b0;
+    end else begin
+      rec_ev_valid_q <= ev_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_push) begin
+      rec_ev_code_q <= ev_code;
+      rec_ev_line_q <= b_line_q;
+      rec_ev_chan_q <= b_chan_q;
+    end
+  end
+
+  assign rec_ev_valid = rec_ev_valid_q;
+  assign rec_ev_code  = rec_ev_code_q;
+  assign rec_ev_line  = rec_ev_line_q;
+  assign rec_ev_chan  = rec_ev_chan_q;
+
+  // channel epochs
+  aw_gap_epoch u_epoch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tbl_sweep_pass(tbl_sweep_pass),
+      .adv_valid(rsy_push),
+      .adv_chan(b_chan_q),
+      .seq_chan_epoch(seq_chan_epoch),
+      .seq_rsy_pend(seq_rsy_pend)
+  );
+
+  // requests
+  aw_gap_rtx u_rtx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_rtx_dst_mac(cfg_rtx_dst_mac),
+      .cfg_rtx_src_mac(cfg_rtx_src_mac),
+      .cfg_rtx_src_ip(cfg_rtx_src_ip),
+      .cfg_rtx_dst_ip(cfg_rtx_dst_ip),
+      .cfg_rtx_src_port(cfg_rtx_src_port),
+      .cfg_rtx_dst_port(cfg_rtx_dst_port),
+      .req_valid(req_push),
+      .req_ready(req_ready),
+      .req_chan(b_chan_q),
+      .req_sess(req_from_slot ? slot_sess[b_slot_q*AW_FSESS_W+:AW_FSESS_W] : b_sess_q),
+      .req_first(req_from_slot ? slot_next[b_slot_q*AW_SEQ_W+:AW_SEQ_W] : b_seq_q),
+      .req_count(req_from_slot ? slot_remain[b_slot_q*CNT_W+:CNT_W] : b_count_q),
+      .rtx_sent(seq_rtx_sent),
+      .m_rtx_tdata(m_rtx_tdata),
+      .m_rtx_tkeep(m_rtx_tkeep),
+      .m_rtx_tlast(m_rtx_tlast),
+      .m_rtx_tvalid(m_rtx_tvalid),
+      .m_rtx_tready(m_rtx_tready)
+  );
+
+  // events and the watchdog's hole stream
+  aw_gap_evt u_evt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rsy_valid(rsy_push),
+      .rsy_chan(b_chan_q),
+      .rsy_cause(b_cause_q),
+      .gap_valid(gap_push),
+      .gap_closed(gap_closed),
+      .gap_slot(gap_slot),
+      .gap_chan(b_chan_q),
+      .arb_line_down_pulse(arb_line_down_pulse),
+      .arb_line_up_pulse(arb_line_up_pulse),
+      .hole_valid(hole_push),
+      .hole_room(hole_room),
+      .hole_code(hole_code),
+      .hole_chan(b_chan_q),
+      .hole_base(hole_base),
+      .hole_add(hole_add),
+      .hole_time(hole_time),
+      .hole_high(hole_high),
+      .arb_hole_valid(arb_hole_valid),
+      .arb_hole_code(arb_hole_code),
+      .arb_hole_chan(arb_hole_chan),
+      .arb_hole_lo(arb_hole_lo),
+      .arb_hole_hi(arb_hole_hi),
+      .arb_hole_time(arb_hole_time),
+      .arb_hole_high(arb_hole_high),
+      .seq_hole_valid(seq_hole_valid),
+      .seq_hole_code(seq_hole_code),
+      .seq_hole_chan(seq_hole_chan),
+      .seq_hole_lo(seq_hole_lo),
+      .seq_hole_hi(seq_hole_hi),
+      .seq_hole_time(seq_hole_time),
+      .seq_hole_high(seq_hole_high),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt_code(seq_evt_code),
+      .seq_evt_data(seq_evt_data)
+  );
 
 endmodule

@@ -288,4 +288,26 @@ localparam integer AW_RATE_TICK_SHIFT = 10;
 localparam integer AW_REJ_TICK_SHIFT = 20;
 localparam integer AW_TICK_DELTA_MAX = 65535;
 localparam integer AW_REJ_LEVEL_MAX = 65536;
+
+// gap recovery
+localparam integer AW_GAP_CNT_W = 13;
+localparam integer AW_GAP_RETRY_W = 2;
+localparam integer AW_EPOCH_ADV_MAX = 15;
+localparam integer AW_EPOCH_CNT_W = 4;
+localparam integer AW_GAP_WM_SETTLE = 16;
+localparam integer AW_GAP_WM_SETTLE_W = 5;
+localparam integer AW_GAP_HOLE_DEPTH = 4;
+localparam integer AW_GAP_OUT_DEPTH = 4;
+localparam integer AW_GAP_REQ_DEPTH = 4;
+
+// retransmission request frame
+localparam integer AW_RTX_BEATS = 8;
+localparam [7:0] AW_RTX_LAST_KEEP = 8'h0f;
+localparam [7:0] AW_RTX_IP_VER_IHL = 8'h45;
+localparam [15:0] AW_RTX_IP_TOTAL_LEN = 16'd44;
+localparam [15:0] AW_RTX_IP_FLAGS_DF = 16'h4000;
+localparam [7:0] AW_RTX_IP_TTL = 8'd64;
+localparam [15:0] AW_RTX_UDP_LEN = 16'd24;
+localparam integer AW_RTX_COUNT_W = 16;
+
 /* verilator lint_on UNUSEDPARAM */

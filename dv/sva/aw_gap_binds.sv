@@ -1,0 +1,55 @@
+bind aw_gap_rec aw_gap_rec_chk u_aw_gap_rec_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arb_lop_valid(arb_lop_valid),
+    .rec_lop_ready(rec_lop_ready),
+    .arb_lop_code(arb_lop_code),
+    .arb_lop_count(arb_lop_count),
+    .b_fill(b_valid_q && !b_int_q && !b_rsy_q && !b_close_q && (b_code_q == AW_LOP_FILL_CAND)),
+    .hit_vec(hit_vec),
+    .slot_valid(slot_valid),
+    .open_slot(open_slot),
+    .fill_slot(fill_slot),
+    .clear_slot(clear_slot),
+    .out_push(out_push),
+    .out_ready(out_ready),
+    .req_push(req_push),
+    .req_ready(req_ready),
+    .hole_push(hole_push),
+    .hole_room(hole_room),
+    .ev_push(ev_push),
+    .seq_lop_valid(seq_lop_valid),
+    .pb_lop_ready(pb_lop_ready),
+    .seq_lop_code(seq_lop_code),
+    .seq_evt_valid(seq_evt_valid),
+    .m_rtx_tvalid(m_rtx_tvalid),
+    .m_rtx_tready(m_rtx_tready),
+    .m_rtx_tlast(m_rtx_tlast),
+    .m_rtx_tkeep(m_rtx_tkeep),
+    .seq_rtx_sent(seq_rtx_sent)
+);
+
+bind aw_gap_rtx aw_axis_chk #(
+    .PAYLOAD_WIDTH(64 + 8 + 1)
+) u_aw_gap_rtx_axis_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tvalid(m_rtx_tvalid),
+    .tready(m_rtx_tready),
+    .payload({m_rtx_tdata, m_rtx_tkeep, m_rtx_tlast})
+);
+
+bind aw_gap_evt aw_gap_evt_chk #(
+    .HOLE_CNT_W(HOLE_CNT_W)
+) u_aw_gap_evt_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arb_line_down_pulse(arb_line_down_pulse),
+    .arb_line_up_pulse(arb_line_up_pulse),
+    .line_pend(line_pend_q),
+    .h2_valid(h2_valid_q),
+    .hq_in_ready(hq_in_ready),
+    .hole_held(hole_held),
+    .arb_hole_valid(arb_hole_valid),
+    .seq_hole_valid(seq_hole_valid)
+);
