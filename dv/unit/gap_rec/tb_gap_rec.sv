@@ -564,6 +564,7 @@ module tb_gap_rec;
         fail($sformatf("watermark resync of channel %0d too soon after the last", chan));
       end
       model.resync(chan, AW_RSY_WATERMARK, model.e_seq[chan], 0, 0);
+      wm_seen = 1;
       return 1;
     end
     return 0;
