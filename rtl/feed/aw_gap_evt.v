@@ -158,14 +158,13 @@ module aw_gap_evt (
   end
 
   always @(posedge clk) begin
-    if (hole_valid) begin
-      h1_code_q <= hole_code;
-      h1_chan_q <= hole_chan;
-      h1_lo_q <= {1'b0, hole_base[31:0]} + {20'd0, hole_add};
-      h1_base_hi_q <= hole_base[63:32];
-      h1_time_q <= hole_time;
-      h1_high_q <= hole_high;
-    end
+    // loaded every cycle, so the valid does not gate the adder's registers
+    h1_code_q <= hole_code;
+    h1_chan_q <= hole_chan;
+    h1_lo_q <= {1'b0, hole_base[31:0]} + {20'd0, hole_add};
+    h1_base_hi_q <= hole_base[63:32];
+    h1_time_q <= hole_time;
+    h1_high_q <= hole_high;
     if (h1_valid_q) begin
       h2_data_q <= {h1_code_q, h1_chan_q, h1_hi_sum, h1_lo_q[31:0], h1_time_q, h1_high_q};
     end

@@ -420,6 +420,22 @@ module aw_gap_rec #(
     end
   end
 
+  // hole event fields depend on the mode only, to keep the slot scan off the adder's path
+  always @(*) begin
+    if (b_rsy_q) begin
+      hole_code = AW_HEV_RESYNC;
+      hole_base = b_e_base_q;
+      hole_add  = b_e_add_q;
+      hole_high = {AW_SEQ_W{1'b0}};
+    end else begin
+      hole_code = AW_HEV_FILL;
+      hole_base = b_seq_q;
+      hole_add  = {CNT_W{1'b0}};
+      hole_high = b_high_q;
+    end
+    hole_time = b_time_q;
+  end
+
   // execution
   assign chan_epoch = seq_chan_epoch[b_chan_q*AW_EPOCH_W+:AW_EPOCH_W];
   assign stamped = (b_code_q == AW_LOP_APPLY) || (b_code_q == AW_LOP_MOVE_HELD);
@@ -440,11 +456,6 @@ module aw_gap_rec #(
     ev_push = 1'b0;
     ev_code = AW_VERDICT_FILL;
     hole_push = 1'b0;
-    hole_code = AW_HEV_FILL;
-    hole_base = b_seq_q;
-    hole_add = {CNT_W{1'b0}};
-    hole_time = b_time_q;
-    hole_high = b_high_q;
     rsy_push = 1'b0;
     gap_push = 1'b0;
     gap_closed = 1'b0;
@@ -473,10 +484,6 @@ module aw_gap_rec #(
         out_code = AW_LOP_FREE_APPLY;
         rsy_push = 1'b1;
         hole_push = 1'b1;
-        hole_code = AW_HEV_RESYNC;
-        hole_base = b_e_base_q;
-        hole_add = b_e_add_q;
-        hole_high = {AW_SEQ_W{1'b0}};
         e_write = 1'b1;
         e_base_in = b_e_base_q;
         e_add_in = b_e_add_q;
