@@ -194,13 +194,13 @@ cycle while the buffer is ready.
    * - Module
      - Holds
    * - ``aw_gap_slots``
-     - the eight slots (channel, session, next awaited sequence, packets left, retry count, retry deadline), their
-       age order and the fill compares
+     - the eight slots (channel, session, next awaited sequence, packets left, retry count, retry deadline, the
+       range of the request owed), their age order and the fill compares
    * - ``aw_gap_timer``
      - ``ptp_time`` plus ``RETRY_TIMER`` and the per-slot deadline compares, each split into 32-bit halves over two
        stages
    * - ``aw_gap_rtx``
-     - the request queue, the header checksum pipeline and the 8-beat frame on ``m_rtx``
+     - the header checksum pipeline and the 8-beat frame on ``m_rtx``
    * - ``aw_gap_epoch``
      - per channel the epoch, the advances since the start of the last completed sweep pass and since its end, and
        the advances owed
@@ -214,15 +214,18 @@ move up, and then compared again. A hit appends the packet to the slot's gap lis
 sequence (both halves incremented in parallel, the high half by the stored carry of the low half). The fill that
 completes a gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packet.
 
-A declaration takes the lowest free slot, opens it in the buffer, pushes a request into a four-entry queue and logs
-event 0x07. It waits while the request queue is full, so a MAC that holds ``m_rtx_tready`` low for long stalls the
-operation stream behind it. The retry deadline is the declaration's time plus ``RETRY_TIMER``. When a deadline
-passes, the slot's remaining range is requested again and the deadline restarts, three times at most, and the
-fourth expiry resyncs the channel. Expiries and the watermark run as internal operations in the execute stage. An
+A declaration takes the lowest free slot, opens it in the buffer, marks the slot as owing a request for the
+declared range and logs event 0x07. Requests are kept per slot rather than in a queue, so ``m_rtx`` back-pressure
+never holds up the operation stream. The frame builder takes the oldest slot that owes a request each time it is
+idle. A slot that is freed (its gap completed or cancelled) before its frame starts drops the request, and a retry
+that finds the previous request still unsent replaces it. The retry deadline is the declaration's time plus
+``RETRY_TIMER``. When a deadline passes, the slot's remaining range is owed again and the deadline restarts, three
+times at most, and the fourth expiry resyncs the channel. Expiries and the watermark run as internal operations in the execute stage. An
 internal operation waits for at most one operation of the arbiter, and is dropped when its slot was written after
 it was chosen, because a write clears the slot's expiry until it has been compared again.
 
-A request frame is built from a snapshot of the ``RTX_*`` registers taken when the frame starts. The IPv4 header
+A request frame is built from the slot's owed range and a snapshot of the ``RTX_*`` registers, both taken when the
+frame starts. The IPv4 header
 checksum depends only on the two addresses, so it is computed from the registers in a four-stage pipeline that
 runs all the time, with the other fields delayed alongside it. ``seq_rtx_sent`` pulses in the cycle after each
 frame's last beat.

@@ -13,8 +13,8 @@ module aw_gap_rec_chk (
     input logic [7:0] clear_slot,
     input logic out_push,
     input logic out_ready,
-    input logic req_push,
-    input logic req_ready,
+    input logic [7:0] slot_owed,
+    input logic [7:0] sent_slot,
     input logic hole_push,
     input logic hole_room,
     input logic ev_push,
@@ -68,8 +68,14 @@ module aw_gap_rec_chk (
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
 
-  a_req_room :
-  assert property (@(posedge clk) disable iff (!rst_n) req_push |-> req_ready);
+  // requests owed only by open slots, one taken at a time
+  a_owed_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_owed & ~slot_valid) == '0);
+
+  a_one_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      sent_slot
+  ) && ((sent_slot & ~slot_owed) == '0));
 
   a_hole_room :
   assert property (@(posedge clk) disable iff (!rst_n) hole_push |-> hole_room);

@@ -141,8 +141,6 @@ module aw_gap_rec #(
   wire [NG-1:0] slot_expired;
   wire [NG*AW_CHAN_W-1:0] slot_chan;
   wire [NG*AW_FSESS_W-1:0] slot_sess;
-  wire [NG*AW_SEQ_W-1:0] slot_next;
-  wire [NG*CNT_W-1:0] slot_remain;
   wire [NG*AW_TIME_W-1:0] slot_deadline;
   wire [AW_TIME_W-1:0] deadline_now;
 
@@ -198,8 +196,6 @@ module aw_gap_rec #(
   reg gap_push;
   reg gap_closed;
   reg [AW_GAP_W-1:0] gap_slot;
-  reg req_push;
-  reg req_from_slot;
   reg e_write;
   reg [AW_SEQ_W-1:0] e_base_in;
   reg [CNT_W-1:0] e_add_in;
@@ -212,7 +208,13 @@ module aw_gap_rec #(
   wire out_pop;
   wire [OUT_W-1:0] out_data;
   wire [OUT_CNT_W-1:0] out_count;
-  wire req_ready;
+  wire req_take;
+  wire [NG-1:0] slot_owed;
+  wire [NG-1:0] owed_oldest;
+  wire [NG-1:0] sent_slot;
+  wire [NG*AW_SEQ_W-1:0] req_first;
+  wire [NG*CNT_W-1:0] req_count;
+  reg [AW_GAP_W-1:0] owed_idx;
   wire hole_room;
   wire [AW_EPOCH_W-1:0] chan_epoch;
   wire [AW_CHAN_W-1:0] b_slot_chan;
@@ -271,7 +273,10 @@ module aw_gap_rec #(
       .fill_slot(fill_slot),
       .clear_slot(clear_slot),
       .retry_slot(retry_slot),
+      .sent_slot(sent_slot),
       .slot_valid(slot_valid),
+      .slot_owed(slot_owed),
+      .owed_oldest(owed_oldest),
       .key_match(key_match),
       .key_lo_eq(key_lo_eq),
       .key_hi_eq(key_hi_eq),
@@ -282,9 +287,9 @@ module aw_gap_rec #(
       .slot_write(slot_write),
       .slot_chan(slot_chan),
       .slot_sess(slot_sess),
-      .slot_next(slot_next),
-      .slot_remain(slot_remain),
-      .slot_deadline(slot_deadline)
+      .slot_deadline(slot_deadline),
+      .req_first(req_first),
+      .req_count(req_count)
   );
 
   aw_gap_timer u_timer (
@@ -303,7 +308,7 @@ module aw_gap_rec #(
   assign hit_vec = b_match_q & b_lo_eq_q & b_hi_eq_q;
   assign scan_vec = scan_match;
   assign free_any = (slot_valid != {NG{1'b1}});
-  assign retry_want = slot_expired & (slot_retry_max | {NG{req_ready}});
+  assign retry_want = slot_expired;
 
   always @(*) begin
     exp_idx  = {AW_GAP_W{1'b0}};
@@ -311,6 +316,7 @@ module aw_gap_rec #(
     free_idx = {AW_GAP_W{1'b0}};
     hit_idx  = {AW_GAP_W{1'b0}};
     scan_idx = {AW_GAP_W{1'b0}};
+    owed_idx = {AW_GAP_W{1'b0}};
     for (k = NG - 1; k >= 0; k = k - 1) begin
       if (retry_want[k]) begin
         exp_idx = k[AW_GAP_W-1:0];
@@ -326,6 +332,9 @@ module aw_gap_rec #(
       end
       if (scan_vec[k]) begin
         scan_idx = k[AW_GAP_W-1:0];
+      end
+      if (owed_oldest[k]) begin
+        owed_idx = k[AW_GAP_W-1:0];
       end
     end
   end
@@ -460,8 +469,6 @@ module aw_gap_rec #(
     gap_push = 1'b0;
     gap_closed = 1'b0;
     gap_slot = b_slot_q;
-    req_push = 1'b0;
-    req_from_slot = 1'b0;
     e_write = 1'b0;
     e_base_in = b_seq_q;
     e_add_in = {CNT_W{1'b0}};
@@ -506,14 +513,10 @@ module aw_gap_rec #(
       case (b_kind_q)
         INT_RETRY: begin
           // the expiry is taken again here, because a write to the slot clears it
-          if (!slot_expired[b_slot_q] || slot_retry_max[b_slot_q] || !req_ready) begin
-            b_done = 1'b1;
-          end else begin
-            req_push = 1'b1;
-            req_from_slot = 1'b1;
+          if (slot_expired[b_slot_q] && !slot_retry_max[b_slot_q]) begin
             retry_slot[b_slot_q] = 1'b1;
-            b_done = 1'b1;
           end
+          b_done = 1'b1;
         end
         INT_RSY_RETRIES: begin
           if (slot_expired[b_slot_q] && slot_retry_max[b_slot_q] && (b_slot_chan == b_chan_q)) begin
@@ -565,13 +568,12 @@ module aw_gap_rec #(
           end else if (!free_any) begin
             to_rsy = 1'b1;
             to_rsy_cause = AW_RSY_NO_SLOT;
-          end else if (out_ready && req_ready) begin
+          end else if (out_ready) begin
             out_push = 1'b1;
             out_code = AW_LOP_GAP_OPEN;
             out_slot = free_idx;
             gap_push = 1'b1;
             gap_slot = free_idx;
-            req_push = 1'b1;
             open_slot[free_idx] = 1'b1;
             e_write = 1'b1;
             e_add_in = b_count_q;
@@ -683,7 +685,9 @@ module aw_gap_rec #(
       .seq_rsy_pend(seq_rsy_pend)
   );
 
-  // requests
+  // requests: the oldest slot that owes one goes next
+  assign sent_slot = owed_oldest & {NG{req_take}};
+
   aw_gap_rtx u_rtx (
       .clk(clk),
       .rst_n(rst_n),
@@ -693,12 +697,12 @@ module aw_gap_rec #(
       .cfg_rtx_dst_ip(cfg_rtx_dst_ip),
       .cfg_rtx_src_port(cfg_rtx_src_port),
       .cfg_rtx_dst_port(cfg_rtx_dst_port),
-      .req_valid(req_push),
-      .req_ready(req_ready),
-      .req_chan(b_chan_q),
-      .req_sess(req_from_slot ? slot_sess[b_slot_q*AW_FSESS_W+:AW_FSESS_W] : b_sess_q),
-      .req_first(req_from_slot ? slot_next[b_slot_q*AW_SEQ_W+:AW_SEQ_W] : b_seq_q),
-      .req_count(req_from_slot ? slot_remain[b_slot_q*CNT_W+:CNT_W] : b_count_q),
+      .req_valid(slot_owed != {NG{1'b0}}),
+      .req_take(req_take),
+      .req_chan(slot_chan[owed_idx*AW_CHAN_W+:AW_CHAN_W]),
+      .req_sess(slot_sess[owed_idx*AW_FSESS_W+:AW_FSESS_W]),
+      .req_first(req_first[owed_idx*AW_SEQ_W+:AW_SEQ_W]),
+      .req_count(req_count[owed_idx*CNT_W+:CNT_W]),
       .rtx_sent(seq_rtx_sent),
       .m_rtx_tdata(m_rtx_tdata),
       .m_rtx_tkeep(m_rtx_tkeep),

@@ -8,7 +8,7 @@ module aw_gap_rtx (
     input wire [15:0] cfg_rtx_src_port,
     input wire [15:0] cfg_rtx_dst_port,
     input wire req_valid,
-    output wire req_ready,
+    output wire req_take,
     input wire [4:0] req_chan,
     input wire [31:0] req_sess,
     input wire [63:0] req_first,
@@ -23,7 +23,6 @@ module aw_gap_rtx (
 
   `include "aw_defs.vh"
 
-  localparam integer REQ_W = AW_CHAN_W + AW_FSESS_W + AW_SEQ_W + AW_GAP_CNT_W;
   localparam integer BEAT_W = $clog2(AW_RTX_BEATS);
   localparam integer BEAT_LAST_N = AW_RTX_BEATS - 1;
   localparam [BEAT_W-1:0] BEAT_LAST = BEAT_LAST_N[BEAT_W-1:0];
@@ -31,11 +30,6 @@ module aw_gap_rtx (
   localparam [15:0] IP_WORD_TTL_PROTO = {AW_RTX_IP_TTL, AW_IP_PROTO_UDP};
   localparam [18:0] IP_SUM_FIXED = {3'd0, AW_RTX_IP_VER_IHL, 8'd0} + {3'd0, AW_RTX_IP_TOTAL_LEN} +
       {3'd0, AW_RTX_IP_FLAGS_DF} + {3'd0, IP_WORD_TTL_PROTO};
-
-  wire req_out_valid;
-  wire req_pop;
-  wire [REQ_W-1:0] req_out_data;
-  wire [$clog2(AW_GAP_REQ_DEPTH+1)-1:0] req_count_unused;
 
   // header checksum pipeline
   reg [16:0] sum_src_s1;
@@ -83,21 +77,6 @@ module aw_gap_rtx (
   wire [15:0] sport;
   wire [15:0] dport;
 
-  aw_fifo #(
-      .DEPTH(AW_GAP_REQ_DEPTH),
-      .WIDTH(REQ_W)
-  ) u_req_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(req_valid),
-      .in_ready(req_ready),
-      .in_data({req_chan, req_sess, req_first, req_count}),
-      .out_valid(req_out_valid),
-      .out_ready(req_pop),
-      .out_data(req_out_data),
-      .count(req_count_unused)
-  );
-
   // checksum of the fixed words and both addresses
   always @(posedge clk) begin
     sum_src_s1 <= {1'b0, cfg_rtx_src_ip[31:16]} + {1'b0, cfg_rtx_src_ip[15:0]};
@@ -120,16 +99,16 @@ module aw_gap_rtx (
   end
 
   // frame sequencing
-  assign out_free = !tvalid_q || m_rtx_tready;
+  assign out_free   = !tvalid_q || m_rtx_tready;
   assign beat_issue = frame_busy_q && out_free;
-  assign req_pop = req_out_valid && !frame_busy_q;
+  assign req_take   = req_valid && !frame_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_busy_q <= 1'b0;
       beat_q <= {BEAT_W{1'b0}};
     end else begin
-      if (req_pop) begin
+      if (req_take) begin
         frame_busy_q <= 1'b1;
         beat_q <= {BEAT_W{1'b0}};
       end else if (beat_issue) begin
@@ -142,13 +121,13 @@ module aw_gap_rtx (
   end
 
   always @(posedge clk) begin
-    if (req_pop) begin
+    if (req_take) begin
       frame_cfg_q   <= cfg_s4;
       frame_csum_q  <= csum_s4;
-      frame_chan_q  <= req_out_data[REQ_W-1-:AW_CHAN_W];
-      frame_sess_q  <= req_out_data[AW_SEQ_W+AW_GAP_CNT_W+:AW_FSESS_W];
-      frame_first_q <= req_out_data[AW_GAP_CNT_W+:AW_SEQ_W];
-      frame_count_q <= {{(AW_RTX_COUNT_W - AW_GAP_CNT_W) {1'b0}}, req_out_data[AW_GAP_CNT_W-1:0]};
+      frame_chan_q  <= req_chan;
+      frame_sess_q  <= req_sess;
+      frame_first_q <= req_first;
+      frame_count_q <= {{(AW_RTX_COUNT_W - AW_GAP_CNT_W) {1'b0}}, req_count};
     end
   end
 

@@ -15,7 +15,10 @@ module aw_gap_slots (
     input wire [7:0] fill_slot,
     input wire [7:0] clear_slot,
     input wire [7:0] retry_slot,
+    input wire [7:0] sent_slot,
     output wire [7:0] slot_valid,
+    output wire [7:0] slot_owed,
+    output wire [7:0] owed_oldest,
     output wire [7:0] key_match,
     output wire [7:0] key_lo_eq,
     output wire [7:0] key_hi_eq,
@@ -26,9 +29,9 @@ module aw_gap_slots (
     output wire [7:0] slot_write,
     output wire [39:0] slot_chan,
     output wire [255:0] slot_sess,
-    output wire [511:0] slot_next,
-    output wire [103:0] slot_remain,
-    output wire [511:0] slot_deadline
+    output wire [511:0] slot_deadline,
+    output wire [511:0] req_first,
+    output wire [103:0] req_count
 );
 
   `include "aw_defs.vh"
@@ -41,6 +44,7 @@ module aw_gap_slots (
   localparam [31:0] LO_BEFORE_MAX = 32'hffff_fffe;
 
   reg [NG-1:0] valid_q;
+  reg [NG-1:0] owed_q;
   reg [NG-1:0] older_q[0:NG-1];
   integer row;
 
@@ -48,8 +52,10 @@ module aw_gap_slots (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {NG{1'b0}};
+      owed_q  <= {NG{1'b0}};
     end else begin
       valid_q <= (valid_q | open_slot) & ~clear_slot;
+      owed_q  <= ((owed_q & ~sent_slot) | open_slot | retry_slot) & ~clear_slot;
     end
   end
 
@@ -74,6 +80,8 @@ module aw_gap_slots (
       reg last_q;
       reg [RW-1:0] retry_q;
       reg [AW_TIME_W-1:0] deadline_q;
+      reg [AW_SEQ_W-1:0] req_first_q;
+      reg [AW_GAP_CNT_W-1:0] req_count_q;
       wire [NG-1:0] older_col;
       genvar other;
 
@@ -105,6 +113,17 @@ module aw_gap_slots (
         end
       end
 
+      // range of the request owed, taken when it is asked for
+      always @(posedge clk) begin
+        if (open_slot[slot]) begin
+          req_first_q <= open_first;
+          req_count_q <= open_count;
+        end else if (retry_slot[slot]) begin
+          req_first_q <= next_q;
+          req_count_q <= remain_q;
+        end
+      end
+
       // fill candidate against the next awaited sequence, in halves
       assign key_match[slot]  = valid_q[slot] && (chan_q == key_chan) && (sess_q == key_sess);
       assign key_lo_eq[slot]  = (next_q[31:0] == key_seq[31:0]);
@@ -115,18 +134,20 @@ module aw_gap_slots (
         assign older_col[other] = older_q[other][slot];
       end
       assign slot_oldest[slot] = valid_q[slot] && ((older_col & valid_q) == {NG{1'b0}});
+      assign owed_oldest[slot] = owed_q[slot] && ((older_col & owed_q) == {NG{1'b0}});
 
       assign slot_last[slot] = last_q;
       assign slot_retry_max[slot] = (retry_q == RETRY_MAX);
       assign slot_write[slot] = open_slot[slot] || fill_slot[slot] || clear_slot[slot] || retry_slot[slot];
       assign slot_chan[slot*AW_CHAN_W+:AW_CHAN_W] = chan_q;
       assign slot_sess[slot*AW_FSESS_W+:AW_FSESS_W] = sess_q;
-      assign slot_next[slot*AW_SEQ_W+:AW_SEQ_W] = next_q;
-      assign slot_remain[slot*AW_GAP_CNT_W+:AW_GAP_CNT_W] = remain_q;
       assign slot_deadline[slot*AW_TIME_W+:AW_TIME_W] = deadline_q;
+      assign req_first[slot*AW_SEQ_W+:AW_SEQ_W] = req_first_q;
+      assign req_count[slot*AW_GAP_CNT_W+:AW_GAP_CNT_W] = req_count_q;
     end
   endgenerate
 
   assign slot_valid = valid_q;
+  assign slot_owed  = owed_q;
 
 endmodule

@@ -298,7 +298,6 @@ localparam integer AW_GAP_WM_SETTLE = 16;
 localparam integer AW_GAP_WM_SETTLE_W = 5;
 localparam integer AW_GAP_HOLE_DEPTH = 4;
 localparam integer AW_GAP_OUT_DEPTH = 4;
-localparam integer AW_GAP_REQ_DEPTH = 4;
 
 // retransmission request frame
 localparam integer AW_RTX_BEATS = 8;

@@ -205,6 +205,8 @@ module tb_gap_rec;
     bit [31:0] sess;
     longint unsigned first;
     int count;
+    int slot;
+    bit optional;
   } req_t;
 
   // reference model, written from the specification
@@ -286,8 +288,12 @@ module tb_gap_rec;
       return n;
     endfunction
 
+    // a request not yet sent for a freed slot is dropped, unless its frame has started
     function void free_slot(int k);
       slot_valid[k] = 0;
+      foreach (reqs[i]) begin
+        if (reqs[i].slot == k) reqs[i].optional = 1;
+      end
       foreach (age[i]) begin
         if (age[i] == k) begin
           age.delete(i);
@@ -388,7 +394,7 @@ module tb_gap_rec;
             age.push_back(free);
             exp_lop(AW_LOP_GAP_OPEN, 0, o.chan, 0, free);
             exp_evt(2, AW_EVT_GAP_DECLARED, {16'd0, 5'd0, 3'(free), 3'd0, 5'(o.chan)});
-            reqs.push_back('{o.chan, o.sess, o.seq, o.count});
+            reqs.push_back('{o.chan, o.sess, o.seq, o.count, free, 0});
             e_seq[o.chan] = o.seq + o.count;
           end
         end
@@ -488,20 +494,20 @@ module tb_gap_rec;
     return 1;
   endfunction
 
-  // a frame that is not the next declaration's request must be a due retry
+  // a frame that is no declaration's request must be a due retry
   function automatic void check_frame(longint unsigned now);
     req_t r;
     byte want[60];
     bit matched = 0;
     r = frame_req(frame_bytes);
-    if (model.reqs.size() > 0 && frame_equal(model.reqs[0], frame_bytes)) begin
-      void'(model.reqs.pop_front());
-      for (int k = 0; k < NG; k++) begin
-        if (model.slot_valid[k] && model.slot_chan[k] == r.chan && model.slot_next[k] == r.first) begin
-          model.slot_req_at[k] = now;
+    foreach (model.reqs[i]) begin
+      if (frame_equal(model.reqs[i], frame_bytes)) begin
+        if (!model.reqs[i].optional) begin
+          model.slot_req_at[model.reqs[i].slot] = now;
         end
+        model.reqs.delete(i);
+        return;
       end
-      return;
     end
     for (int k = 0; k < NG && !matched; k++) begin
       if (model.slot_valid[k] && model.slot_chan[k] == r.chan && model.slot_sess[k] == r.sess &&
@@ -877,8 +883,17 @@ module tb_gap_rec;
       fail($sformatf("%s: %0d hole events missing", where, model.holes.size()));
     if (model.arb_holes.size() != 0)
       fail($sformatf("%s: %0d arbiter hole events missing", where, model.arb_holes.size()));
-    if (model.reqs.size() != 0)
-      fail($sformatf("%s: %0d requests missing", where, model.reqs.size()));
+    foreach (model.reqs[i]) begin
+      if (!model.reqs[i].optional) begin
+        fail($sformatf(
+             "%s: request of channel %0d first %0d missing",
+             where,
+             model.reqs[i].chan,
+             model.reqs[i].first
+             ));
+      end
+    end
+    model.reqs.delete();
     if (n_sent != n_frames)
       fail($sformatf("%s: %0d sent pulses for %0d frames", where, n_sent, n_frames));
     check_epochs();
@@ -1193,6 +1208,39 @@ module tb_gap_rec;
     wait_idle();
   endtask
 
+  task automatic test_rtx_stall();
+    bit [31:0] sess = 32'h0057_a11e;
+    int quiet = 0;
+    int sent = 0;
+    // m_rtx refuses everything while gaps open, fill, close and resync
+    @(negedge clk);
+    rtx_ready_pct = 0;
+    rtx_ready_always = 0;
+    for (int i = 0; i < 6; i++) send(mk(AW_LOP_GAP_DECLARE, 10 + i, 100, sess, 0, 3));
+    for (int i = 0; i < 3; i++) send(mk(AW_LOP_FILL_CAND, 10, 100 + i, sess, AW_LINE_R));
+    send(mk(AW_LOP_RESYNC, 11, 500, sess, 0, 0, AW_RSY_HOLES));
+    for (int i = 0; i < 4; i++) send(mk(AW_LOP_GAP_DECLARE, 20 + i, 100, sess, 0, 2));
+    for (int i = 0; i < 200; i++) send(mk(AW_LOP_APPLY, 30, 1000 + i, sess));
+    sent = send_q.size();
+    while (quiet < 40) begin
+      @(posedge clk);
+      if (send_q.size() == 0 && !arb_lop_valid && !seq_lop_valid) quiet++;
+      else quiet = 0;
+    end
+    if (n_ops_in != sent)
+      fail($sformatf("%0d of %0d operations taken while m_rtx is stalled", n_ops_in, sent));
+    if (n_frames != 0) fail("no frame can complete while m_rtx is stalled");
+    $display("MEASURE rtx_stall ops taken %0d of %0d with m_rtx stalled", n_ops_in, sent);
+    @(negedge clk);
+    rtx_ready_pct = 100;
+    wait_idle();
+    // the channel 10 gap was filled and channel 11 resynced before their frames: at most one of them
+    // went out, the one that had started
+    if (n_frames < 8 || n_frames > 9)
+      fail($sformatf("%0d frames after the stall, expected 8 or 9", n_frames));
+    $display("MEASURE rtx_stall frames %0d", n_frames);
+  endtask
+
   task automatic test_reset();
     bit [31:0] sess = 32'h0dd0_0000;
     cfg_retry_timer = 32'd2_000;
@@ -1255,6 +1303,7 @@ module tb_gap_rec;
         test_random(6000);
       end
       "rate": test_rate();
+      "rtx_stall": test_rtx_stall();
       "reset": test_reset();
       default: fail($sformatf("no test %s", test_name));
     endcase
