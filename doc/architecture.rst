@@ -183,10 +183,10 @@ Gap recovery
 ~~~~~~~~~~~~
 
 ``aw_gap_rec`` sits between the arbiter's operation stream and the packet buffer. Each operation passes a skid
-buffer, whose output register is the compare stage, and then an execute stage that emits at most one list
-operation per cycle into a four-entry queue towards the buffer. Plain operations (hold, apply, move, free) take one
-cycle, and apply and move are stamped with the channel's epoch there. The stream is taken at one operation per
-cycle while the buffer is ready.
+buffer, whose output register is the compare stage, and then an execute stage that emits at most one list operation
+per cycle into a four-entry queue towards the buffer. Plain operations (hold, apply, move, free) take one cycle,
+and apply and move are stamped with the channel's epoch there. The stream is taken at one operation per cycle while
+the buffer is ready.
 
 .. list-table::
    :header-rows: 1
@@ -207,12 +207,12 @@ cycle while the buffer is ready.
    * - ``aw_gap_evt``
      - the resync, line and gap event ports and the hole event stream to the watchdog
 
-A fill candidate is compared with every slot in the compare stage: channel and session, and the low and high
-halves of the next awaited sequence. The execute stage combines the halves. Because the execute stage is the only
-writer of the slots, a fill candidate is held back for one cycle whenever the slots change in the cycle it would
-move up, and then compared again. A hit appends the packet to the slot's gap list and advances the next awaited
-sequence (both halves incremented in parallel, the high half by the stored carry of the low half). The fill that
-completes a gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packet.
+A fill candidate is compared with every slot in the compare stage: channel and session, and the low and high halves
+of the next awaited sequence. The execute stage combines the halves. Because the execute stage is the only writer
+of the slots, a fill candidate is held back for one cycle whenever the slots change in the cycle it would move up,
+and then compared again. A hit appends the packet to the slot's gap list and advances the next awaited sequence
+(both halves incremented in parallel, the high half by the stored carry of the low half). The fill that completes a
+gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packet.
 
 A declaration takes the lowest free slot, opens it in the buffer, marks the slot as owing a request for the
 declared range and logs event 0x07. Requests are kept per slot rather than in a queue, so ``m_rtx`` back-pressure
@@ -220,41 +220,40 @@ never holds up the operation stream. The frame builder takes the oldest slot tha
 idle. A slot that is freed (its gap completed or cancelled) before its frame starts drops the request, and a retry
 that finds the previous request still unsent replaces it. The retry deadline is the declaration's time plus
 ``RETRY_TIMER``. When a deadline passes, the slot's remaining range is owed again and the deadline restarts, three
-times at most, and the fourth expiry resyncs the channel. Expiries and the watermark run as internal operations in the execute stage. An
-internal operation waits for at most one operation of the arbiter, and is dropped when its slot was written after
-it was chosen, because a write clears the slot's expiry until it has been compared again.
+times at most, and the fourth expiry resyncs the channel. Expiries and the watermark run as internal operations in
+the execute stage. An internal operation waits for at most one operation of the arbiter, and is dropped when its
+slot was written after it was chosen, because a write clears the slot's expiry until it has been compared again.
 
 A request frame is built from the slot's owed range and a snapshot of the ``RTX_*`` registers, both taken when the
-frame starts. The IPv4 header
-checksum depends only on the two addresses, so it is computed from the registers in a four-stage pipeline that
-runs all the time, with the other fields delayed alongside it. ``seq_rtx_sent`` pulses in the cycle after each
-frame's last beat.
+frame starts. The IPv4 header checksum depends only on the two addresses, so it is computed from the registers in a
+four-stage pipeline that runs all the time, with the other fields delayed alongside it. ``seq_rtx_sent`` pulses in
+the cycle after each frame's last beat.
 
 A resync, from any cause, frees the channel's slots one per cycle (``FREE_GAP``), then its apply queue
 (``FREE_APPLY``). In the cycle of ``FREE_APPLY`` it logs event 0x04, requests the epoch advance and sends the
-watchdog a RESYNC hole event. The hole event's ``lo`` and ``hi`` are the ``E`` from which the new epoch
-continues. The block keeps each channel's ``E`` from the operation stream as a base and a small addend (the
-sequence after the last apply or move, the sequence after a declared gap, or the arbiter's resync sequence), and
-the hole path adds them over two stages. For a gap larger than 4,096 packets the count is saturated at 4,097, so
-``lo`` is the first missing sequence plus 4,097. That is at or below the true ``E`` and above every sequence of the
-hole, so the watchdog removes the same records.
+watchdog a RESYNC hole event. The hole event's ``lo`` and ``hi`` are the ``E`` from which the new epoch continues.
+The block keeps each channel's ``E`` from the operation stream as a base and a small addend (the sequence after the
+last apply or move, the sequence after a declared gap, or the arbiter's resync sequence), and the hole path adds
+them over two stages. For a gap larger than 4,096 packets the count is saturated at 4,097, so ``lo`` is the first
+missing sequence plus 4,097. That is at or below the true ``E`` and above every sequence of the hole, so the
+watchdog removes the same records.
 
-An epoch advance is made at once while the channel has none owed and fewer than 15 were made since the start of
-the last completed sweep pass. Otherwise it is owed, ``seq_rsy_pend`` is set for the channel, and each owed advance
-is made as soon as the budget allows, which is after a later ``tbl_sweep_pass``. Up to 15 advances can be owed,
-and a resync beyond that makes no further advance.
+An epoch advance is made at once while the channel has none owed and fewer than 15 were made since the start of the
+last completed sweep pass. Otherwise it is owed, ``seq_rsy_pend`` is set for the channel, and each owed advance is
+made as soon as the budget allows, which is after a later ``tbl_sweep_pass``. Up to 15 advances can be owed, and a
+resync beyond that makes no further advance.
 
 While ``pb_watermark`` is high and no watermark resync is running, the channel of the oldest open slot is resynced.
 The next watermark resync waits until that resync's ``FREE_APPLY`` has been taken by the buffer and 16 more cycles
 have passed, which covers the buffer's list update and its watermark register.
 
-A FILL hole event carries the fill's sequence in ``lo`` and ``hi``, its ingress time and the operation's
-``high``. A RESYNC hole event carries the arbiter's time for the arbiter's causes and ``ptp_time`` for the block's
-own, and zero in ``high``. The arbiter's hole events have no ready, so they always take the output register of the
-hole stream. The block's own events (FILL and RESYNC) wait in a four-entry queue for cycles without an arbiter event, and the execute stage
-makes a new one only when the queue and the two adder stages before it have room. Line changes from the
-arbiter's line timers are kept as six pending bits and logged one per cycle, downs before ups and lower lines
-first.
+A FILL hole event carries the fill's sequence in ``lo`` and ``hi``, its ingress time and the operation's ``high``.
+A RESYNC hole event carries the arbiter's time for the arbiter's causes and ``ptp_time`` for the block's own, and
+zero in ``high``. The arbiter's hole events have no ready, so they always take the output register of the hole
+stream. The block's own events (FILL and RESYNC) wait in a four-entry queue for cycles without an arbiter event,
+and the execute stage makes a new one only when the queue and the two adder stages before it have room. Line
+changes from the arbiter's line timers are kept as six pending bits and logged one per cycle, downs before ups and
+lower lines first.
 
 Kill controller
 ~~~~~~~~~~~~~~~
