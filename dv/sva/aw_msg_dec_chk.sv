@@ -38,23 +38,28 @@ module aw_msg_dec_chk #(
       {dec_pop_valid, dec_cell_ready, dec_op_valid}
   ));
 
-  // pop handshake
+  // pop handshake: held while its channel stays ready, withdrawn when not
+  logic pop_fire;
+  assign pop_fire = dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan];
+
   a_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (dec_pop_valid && !pb_pop_ready) |=> dec_pop_valid && $stable(
+      (dec_pop_valid && !pb_pop_ready && pb_chan_ready[dec_pop_chan]) |=> dec_pop_valid && $stable(
       dec_pop_chan
   ));
 
-  a_pop_ready_channel :
+  a_pop_withdrawn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_pop_valid |-> pb_chan_ready[dec_pop_chan]);
+      (dec_pop_valid && !pb_chan_ready[dec_pop_chan]) |=> !(dec_pop_valid && $stable(
+      dec_pop_chan
+  )));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_open <= 1'b0;
       packets_open <= 0;
     end else begin
-      if (dec_pop_valid && pb_pop_ready) begin
+      if (pop_fire) begin
         pop_open <= 1'b1;
       end else if (pb_cell_valid && dec_cell_ready && pb_cell_last) begin
         pop_open <= 1'b0;
@@ -101,6 +106,9 @@ module aw_msg_dec_chk #(
 
   c_pop_wait :
   cover property (@(posedge clk) disable iff (!rst_n) dec_pop_valid && !pb_pop_ready);
+
+  c_pop_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) dec_pop_valid && !pb_chan_ready[dec_pop_chan]);
 
   c_op_stall :
   cover property (@(posedge clk) disable iff (!rst_n) dec_op_valid && !tbl_op_ready);

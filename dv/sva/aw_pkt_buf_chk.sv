@@ -65,6 +65,13 @@ module aw_pkt_buf_chk #(
     input logic [31:0] ap_single_q,
     input logic [32*CELL_W-1:0] ap_head_first_q,
     input logic [32*CELL_W-1:0] ap_tail_first_q,
+    input logic [7:0] slot_open_q,
+    input logic [7:0] slot_done_q,
+    input logic [7:0] slot_remove,
+    input logic c_gap_open,
+    input logic c_gap_append,
+    input logic c_gap_done,
+    input logic [2:0] c_slot_q,
     input logic wk_valid_q,
     input logic wk_wait_q,
     input logic wk_more_q,
@@ -72,14 +79,16 @@ module aw_pkt_buf_chk #(
     input logic [CELL_W-1:0] fl_tail_q
 );
 
-  localparam logic [2:0] LOP_FREE_PKT = 3'd0;
-  localparam logic [2:0] LOP_HOLD = 3'd1;
-  localparam logic [2:0] LOP_APPLY = 3'd2;
-  localparam logic [2:0] LOP_MOVE_HELD = 3'd3;
-  localparam logic [2:0] LOP_FREE_HELD = 3'd4;
-  localparam logic [2:0] LOP_FREE_APPLY = 3'd5;
-  localparam logic [2:0] LOP_GAP_APPEND = 3'd6;
-  localparam logic [2:0] LOP_FREE_GAP = 3'd7;
+  localparam logic [3:0] LOP_FREE_PKT = 4'd0;
+  localparam logic [3:0] LOP_HOLD = 4'd1;
+  localparam logic [3:0] LOP_APPLY = 4'd2;
+  localparam logic [3:0] LOP_MOVE_HELD = 4'd3;
+  localparam logic [3:0] LOP_FREE_HELD = 4'd4;
+  localparam logic [3:0] LOP_FREE_APPLY = 4'd5;
+  localparam logic [3:0] LOP_GAP_APPEND = 4'd6;
+  localparam logic [3:0] LOP_FREE_GAP = 4'd7;
+  localparam logic [3:0] LOP_GAP_OPEN = 4'd8;
+  localparam logic [3:0] LOP_GAP_DONE = 4'd9;
   localparam int WATERMARK = BUF_CELLS - BUF_CELLS / 8;
 
   // where a cid is
@@ -102,6 +111,14 @@ module aw_pkt_buf_chk #(
   int held_q[32][$];
   int apply_q[32][$];
   int gap_q[8][$];
+
+  // gap order: per slot its channel, done mark and apply packets ahead;
+  // per channel its open slots in open order
+  bit sl_open[8];
+  bit sl_done[8];
+  int sl_chan[8];
+  int sl_ahead[8];
+  int chan_slots[32][$];
   int stream_q[$];
   int freeing[int][$];
   int place_count[8];
@@ -165,6 +182,23 @@ module aw_pkt_buf_chk #(
     end
   endfunction
 
+  function automatic int head_slot(int c);
+    if (chan_slots[c].size() == 0) return -1;
+    if (sl_ahead[chan_slots[c][0]] != 0) return -1;
+    return chan_slots[c][0];
+  endfunction
+
+  function automatic void drop_slot(int s);
+    int idx[$];
+    idx = chan_slots[sl_chan[s]].find_first_index(x) with (x == s);
+    if (idx.size() != 0) chan_slots[sl_chan[s]].delete(idx[0]);
+    sl_open[s] = 1'b0;
+  endfunction
+
+  function automatic void try_lift(int s);
+    if (sl_open[s] && sl_done[s] && gap_q[s].size() == 0) drop_slot(s);
+  endfunction
+
   function automatic void reset_shadow();
     for (int c = 0; c < BUF_CELLS; c++) begin
       place[c] = P_FREE;
@@ -179,6 +213,12 @@ module aw_pkt_buf_chk #(
     foreach (held_q[k]) held_q[k].delete();
     foreach (apply_q[k]) apply_q[k].delete();
     foreach (gap_q[k]) gap_q[k].delete();
+    foreach (sl_open[k]) begin
+      sl_open[k]  = 1'b0;
+      sl_done[k]  = 1'b0;
+      sl_ahead[k] = 0;
+    end
+    foreach (chan_slots[k]) chan_slots[k].delete();
     stream_q.delete();
     stream_pos = 0;
     foreach (flush_until[k]) flush_until[k] = 0;
@@ -213,11 +253,14 @@ module aw_pkt_buf_chk #(
 
       // channel ready is never stale-high
       for (int c = 0; c < 32; c++) begin
+        int hs;
+        hs = head_slot(c);
         a_chan_ready_stale :
-        assert (!pb_chan_ready[c] || apply_q[c].size() > 0 || cycle < flush_until[c])
+        assert (!pb_chan_ready[c] || (hs >= 0 ? gap_q[hs].size() > 0 : apply_q[c].size() > 0) ||
+                cycle < flush_until[c])
         else begin
           errors++;
-          $error("aw_pkt_buf_chk: channel %0d ready with an empty apply queue", c);
+          $error("aw_pkt_buf_chk: channel %0d ready with nothing to pop", c);
         end
       end
 
@@ -366,14 +409,29 @@ module aw_pkt_buf_chk #(
       end
 
       // pop, ahead of an op in the same cycle
-      if (dec_pop_valid && pb_pop_ready) begin
+      if (dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan]) begin
         a_pop_ready_chan :
         assert (pb_chan_ready[dec_pop_chan])
         else begin
           errors++;
           $error("aw_pkt_buf_chk: pop of channel %0d, which is not ready", dec_pop_chan);
         end
-        if (apply_q[dec_pop_chan].size() == 0) begin
+        // the head slot's gap list drains first, else the apply queue
+        if (head_slot(dec_pop_chan) >= 0) begin
+          int s;
+          s = head_slot(dec_pop_chan);
+          if (gap_q[s].size() == 0) begin
+            errors++;
+            $error("aw_pkt_buf_chk: pop of channel %0d with gap slot %0d at its head and empty",
+                   dec_pop_chan, s);
+          end else begin
+            int p;
+            p = gap_q[s].pop_front();
+            move_pkt(p, P_GAP, P_STREAM, "gap pop");
+            stream_q.push_back(p);
+            try_lift(s);
+          end
+        end else if (apply_q[dec_pop_chan].size() == 0) begin
           begin
             errors++;
             $error("aw_pkt_buf_chk: pop of empty channel %0d", dec_pop_chan);
@@ -383,6 +441,16 @@ module aw_pkt_buf_chk #(
           p = apply_q[dec_pop_chan].pop_front();
           move_pkt(p, P_APPLY, P_STREAM, "pop");
           stream_q.push_back(p);
+          foreach (chan_slots[dec_pop_chan][k]) begin
+            a_pop_behind_gap :
+            assert (sl_ahead[chan_slots[dec_pop_chan][k]] > 0)
+            else begin
+              errors++;
+              $error("aw_pkt_buf_chk: apply pop of channel %0d passes gap slot %0d", dec_pop_chan,
+                     chan_slots[dec_pop_chan][k]);
+            end
+            sl_ahead[chan_slots[dec_pop_chan][k]]--;
+          end
         end
       end
 
@@ -428,15 +496,36 @@ module aw_pkt_buf_chk #(
             // the queue empties in the buffer three edges later, with pops held off
             free_list(apply_q[c], P_APPLY, "FREE_APPLY");
             apply_q[c].delete();
+            foreach (chan_slots[c][k]) sl_ahead[chan_slots[c][k]] = 0;
             flush_until[c] = cycle + 3;
           end
           LOP_GAP_APPEND: begin
             move_pkt(p, P_PKT, P_GAP, "GAP_APPEND");
             gap_q[s].push_back(p);
           end
-          default: begin
+          LOP_GAP_OPEN: begin
+            sl_open[s]  = 1'b1;
+            sl_done[s]  = 1'b0;
+            sl_chan[s]  = c;
+            sl_ahead[s] = apply_q[c].size();
+            chan_slots[c].push_back(s);
+            flush_until[c] = cycle + 3;
+          end
+          LOP_GAP_DONE: begin
+            sl_done[s] = 1'b1;
+            try_lift(s);
+          end
+          LOP_FREE_GAP: begin
             free_list(gap_q[s], P_GAP, "FREE_GAP");
             gap_q[s].delete();
+            if (sl_open[s]) begin
+              flush_until[sl_chan[s]] = cycle + 3;
+              drop_slot(s);
+            end
+          end
+          default: begin
+            errors++;
+            $error("aw_pkt_buf_chk: list op code %0d is not defined", seq_lop_code);
           end
         endcase
       end
@@ -515,6 +604,19 @@ module aw_pkt_buf_chk #(
   ) |-> pb_watermark == ($past(
       pb_used_cells
   ) >= WATERMARK));
+
+  // gap slots: opened when closed, or in the cycle a drained one lifts;
+  // filled and closed only while open
+  a_gap_open_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_open |->
+      !slot_open_q[c_slot_q] || slot_remove[c_slot_q]);
+
+  a_gap_append_open :
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_append |->
+      slot_open_q[c_slot_q] && !slot_done_q[c_slot_q]);
+
+  a_gap_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_done |-> slot_open_q[c_slot_q]);
 
   a_free_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) op_spl_push |-> op_spl_in_ready);

@@ -94,6 +94,7 @@ module aw_msg_dec (
   reg [AW_CHAN_W-1:0] dec_pick_chan;
   integer dec_pick_index;
   wire dec_pop_fire;
+  wire dec_pop_lost;
   wire dec_cell_fire;
   wire dec_cell_end;
   wire dec_pick_allowed;
@@ -169,8 +170,11 @@ module aw_msg_dec (
     end
   endfunction
 
-  // handshakes
-  assign dec_pop_fire = dec_pop_valid && pb_pop_ready;
+  // handshakes. A gap opened behind the channel's queued packets can take
+  // its ready away while a pop waits, so the pop fires only on a ready
+  // channel and is withdrawn otherwise.
+  assign dec_pop_lost = dec_pop_valid && !pb_chan_ready[dec_pop_chan];
+  assign dec_pop_fire = dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan];
   assign dec_cell_fire = pb_cell_valid && dec_cell_ready;
   assign dec_cell_end = dec_cell_fire && pb_cell_last;
 
@@ -194,7 +198,7 @@ module aw_msg_dec (
 
   // a new pop waits for the last cell of the previous one. The pick may be
   // made in the cycle that takes that last cell.
-  assign dec_pick_allowed = !dec_pop_valid && (!dec_busy_q || dec_cell_end);
+  assign dec_pick_allowed = (!dec_pop_valid || dec_pop_lost) && (!dec_busy_q || dec_cell_end);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,6 +214,9 @@ module aw_msg_dec (
       end else begin
         if (dec_cell_end) begin
           dec_busy_q <= 1'b0;
+        end
+        if (dec_pop_lost) begin
+          dec_pop_valid <= 1'b0;
         end
         if (dec_pick_allowed && dec_pick_found) begin
           dec_pop_valid <= 1'b1;

@@ -121,6 +121,7 @@ module aw_pkt_lists (
   localparam integer SPL_DEPTH = 4;
   localparam integer JOB_DEPTH = 4;
   localparam integer LC_W = CELL_W + 1;
+  localparam integer AN_W = 2 * CELL_W + CNT_W;
   localparam [3:0] JOB_CREDIT = JOB_DEPTH[3:0];
   localparam [2:0] SPL_CREDIT = SPL_DEPTH[2:0];
 
@@ -129,6 +130,14 @@ module aw_pkt_lists (
     begin
       is_free_op = (code == AW_LOP_FREE_PKT) || (code == AW_LOP_FREE_HELD) ||
           (code == AW_LOP_FREE_APPLY) || (code == AW_LOP_FREE_GAP);
+    end
+  endfunction
+
+  // frees that read a list head, which a pop in flight would leave stale
+  function is_list_free;
+    input [AW_LOP_W-1:0] code;
+    begin
+      is_list_free = (code == AW_LOP_FREE_APPLY) || (code == AW_LOP_FREE_GAP);
     end
   endfunction
 
@@ -141,8 +150,6 @@ module aw_pkt_lists (
   assign fw_pkt = seq_lop_pkt;
 
   wire [CNT_W+CELL_W-1:0] dl_rdata;
-  wire [2*CELL_W-1:0] hn_rdata;
-  wire [2*CELL_W-1:0] hp_rdata;
 
   reg b_valid_q;
   reg [AW_LOP_W-1:0] b_code_q;
@@ -189,147 +196,139 @@ module aw_pkt_lists (
   reg [AW_GAP_W-1:0] c_slot_q;
   reg [CNT_W-1:0] c_cells_q;
   reg [CELL_W-1:0] c_last_q;
-  reg [2*CELL_W-1:0] c_hn_raw_q;
-  reg [2*CELL_W-1:0] c_hp_raw_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c_valid_q <= 1'b0;
-      c_code_q <= {AW_LOP_W{1'b0}};
-      c_pkt_q <= {CELL_W{1'b0}};
-      c_chan_q <= {AW_CHAN_W{1'b0}};
+      c_code_q  <= {AW_LOP_W{1'b0}};
+      c_pkt_q   <= {CELL_W{1'b0}};
+      c_chan_q  <= {AW_CHAN_W{1'b0}};
       c_epoch_q <= {AW_EPOCH_W{1'b0}};
-      c_slot_q <= {AW_GAP_W{1'b0}};
+      c_slot_q  <= {AW_GAP_W{1'b0}};
       c_cells_q <= {CNT_W{1'b0}};
-      c_last_q <= {CELL_W{1'b0}};
-      c_hn_raw_q <= {(2 * CELL_W) {1'b0}};
-      c_hp_raw_q <= {(2 * CELL_W) {1'b0}};
+      c_last_q  <= {CELL_W{1'b0}};
     end else begin
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
-        c_code_q <= b_code_q;
-        c_pkt_q <= b_pkt_q;
-        c_chan_q <= b_chan_q;
+        c_code_q  <= b_code_q;
+        c_pkt_q   <= b_pkt_q;
+        c_chan_q  <= b_chan_q;
         c_epoch_q <= b_epoch_q;
-        c_slot_q <= b_slot_q;
+        c_slot_q  <= b_slot_q;
         c_cells_q <= b_fw_hit_q ? b_fw_cells_q : dl_rdata[CELL_W+:CNT_W];
-        c_last_q <= b_fw_hit_q ? b_fw_last_q : dl_rdata[0+:CELL_W];
-        c_hn_raw_q <= hn_rdata;
-        c_hp_raw_q <= hp_rdata;
+        c_last_q  <= b_fw_hit_q ? b_fw_last_q : dl_rdata[0+:CELL_W];
       end
     end
   end
 
-  // held link writes leave from the w1 registers a cycle after stage c, so
-  // the writes of the three ops ahead may land after this op read the links
-  // and are forwarded here.
-  reg hn_w1_en_q;
-  reg [CELL_W-1:0] hn_w1_addr_q;
-  reg [2*CELL_W-1:0] hn_w1_data_q;
-  reg hn_w2_en_q;
-  reg [CELL_W-1:0] hn_w2_addr_q;
-  reg [2*CELL_W-1:0] hn_w2_data_q;
-  reg hn_w3_en_q;
-  reg [CELL_W-1:0] hn_w3_addr_q;
-  reg [2*CELL_W-1:0] hn_w3_data_q;
-  reg hp_w1_en_q;
-  reg [CELL_W-1:0] hp_w1_addr_q;
-  reg [2*CELL_W-1:0] hp_w1_data_q;
-  reg hp_w2_en_q;
-  reg [CELL_W-1:0] hp_w2_addr_q;
-  reg [2*CELL_W-1:0] hp_w2_data_q;
-  reg hp_w3_en_q;
-  reg [CELL_W-1:0] hp_w3_addr_q;
-  reg [2*CELL_W-1:0] hp_w3_data_q;
-  reg [2*CELL_W-1:0] c_hn;
-  reg [2*CELL_W-1:0] c_hp;
+  // stage c: op strobes
+  wire c_hold = c_valid_q && (c_code_q == AW_LOP_HOLD);
+  wire c_move = c_valid_q && (c_code_q == AW_LOP_MOVE_HELD);
+  wire c_free_pkt = c_valid_q && (c_code_q == AW_LOP_FREE_PKT);
+  wire c_free_held = c_valid_q && (c_code_q == AW_LOP_FREE_HELD);
+  wire c_free_apply = c_valid_q && (c_code_q == AW_LOP_FREE_APPLY);
+  wire c_free_gap = c_valid_q && (c_code_q == AW_LOP_FREE_GAP);
+  wire c_apply = c_valid_q && ((c_code_q == AW_LOP_APPLY) || (c_code_q == AW_LOP_MOVE_HELD));
+  wire c_gap_append = c_valid_q && (c_code_q == AW_LOP_GAP_APPEND);
+  wire c_gap_open = c_valid_q && (c_code_q == AW_LOP_GAP_OPEN);
+  wire c_gap_done = c_valid_q && (c_code_q == AW_LOP_GAP_DONE);
+  wire [LC_W-1:0] c_cells_ext = {{(LC_W - CNT_W) {1'b0}}, c_cells_q};
 
-  always @(*) begin
-    c_hn = c_hn_raw_q;
-    if (hn_w1_en_q && (hn_w1_addr_q == c_pkt_q)) begin
-      c_hn = hn_w1_data_q;
-    end else if (hn_w2_en_q && (hn_w2_addr_q == c_pkt_q)) begin
-      c_hn = hn_w2_data_q;
-    end else if (hn_w3_en_q && (hn_w3_addr_q == c_pkt_q)) begin
-      c_hn = hn_w3_data_q;
-    end
-    c_hp = c_hp_raw_q;
-    if (hp_w1_en_q && (hp_w1_addr_q == c_pkt_q)) begin
-      c_hp = hp_w1_data_q;
-    end else if (hp_w2_en_q && (hp_w2_addr_q == c_pkt_q)) begin
-      c_hp = hp_w2_data_q;
-    end else if (hp_w3_en_q && (hp_w3_addr_q == c_pkt_q)) begin
-      c_hp = hp_w3_data_q;
-    end
-  end
+  // held lists
+  wire hd_valid;
+  wire [CELL_W-1:0] hd_head_first;
+  wire [CELL_W-1:0] hd_head_last;
+  wire [CELL_W-1:0] hd_tail_last;
+  wire [LC_W-1:0] hd_cells;
 
-  // list state: held lists and apply queues per channel, gap lists per slot
-  reg [AW_N_CHAN-1:0] hd_valid_q;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_head_first_q;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_head_last_q;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_tail_first_q;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_tail_last_q;
-  reg [AW_N_CHAN*LC_W-1:0] hd_cells_q;
-  reg [AW_N_CHAN-1:0] ap_valid_q;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_head_first_q;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_head_last_q;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_tail_first_q;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_tail_last_q;
-  reg [AW_N_CHAN*LC_W-1:0] ap_cells_q;
-  reg [AW_N_CHAN-1:0] ap_pend_q;
-  reg [AW_N_CHAN*CNT_W-1:0] ap_head_cells_q;
-  reg [AW_N_GAP-1:0] gp_valid_q;
-  reg [AW_N_GAP*CELL_W-1:0] gp_head_first_q;
-  reg [AW_N_GAP*CELL_W-1:0] gp_head_last_q;
-  reg [AW_N_GAP*CELL_W-1:0] gp_tail_first_q;
-  reg [AW_N_GAP*CELL_W-1:0] gp_tail_last_q;
-  reg [AW_N_GAP*LC_W-1:0] gp_cells_q;
+  aw_pkt_held #(
+      .BUF_CELLS(BUF_CELLS)
+  ) u_held (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_en        (lop_accept),
+      .rd_addr      (seq_lop_pkt),
+      .rd_capture   (b_valid_q),
+      .hold_en      (c_hold),
+      .move_en      (c_move),
+      .clear_en     (c_free_held),
+      .op_chan      (c_chan_q),
+      .op_pkt       (c_pkt_q),
+      .op_last      (c_last_q),
+      .op_cells     (c_cells_ext),
+      .hd_valid     (hd_valid),
+      .hd_head_first(hd_head_first),
+      .hd_head_last (hd_head_last),
+      .hd_tail_last (hd_tail_last),
+      .hd_cells     (hd_cells),
+      .hn_wr_en     (hn_wr_en),
+      .hn_wr_addr   (hn_wr_addr),
+      .hn_wr_data   (hn_wr_data)
+  );
 
-  reg [AW_N_CHAN-1:0] hd_valid_n;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_head_first_n;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_head_last_n;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_tail_first_n;
-  reg [AW_N_CHAN*CELL_W-1:0] hd_tail_last_n;
-  reg [AW_N_CHAN*LC_W-1:0] hd_cells_n;
-  reg [AW_N_CHAN-1:0] ap_valid_n;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_head_first_n;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_head_last_n;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_tail_first_n;
-  reg [AW_N_CHAN*CELL_W-1:0] ap_tail_last_n;
-  reg [AW_N_CHAN*LC_W-1:0] ap_cells_n;
-  reg [AW_N_CHAN-1:0] ap_pend_n;
-  reg [AW_N_CHAN*CNT_W-1:0] ap_head_cells_n;
-  reg [AW_N_GAP-1:0] gp_valid_n;
-  reg [AW_N_GAP*CELL_W-1:0] gp_head_first_n;
-  reg [AW_N_GAP*CELL_W-1:0] gp_head_last_n;
-  reg [AW_N_GAP*CELL_W-1:0] gp_tail_first_n;
-  reg [AW_N_GAP*CELL_W-1:0] gp_tail_last_n;
-  reg [AW_N_GAP*LC_W-1:0] gp_cells_n;
-
-  // pop, first cycle
-  reg [AW_N_CHAN-1:0] ap_single_q;
+  // pop, first cycle: the channel's source was chosen a cycle ahead, and a
+  // pop whose channel stopped being ready in the meantime does not fire
   reg pop_ready_q;
   wire pop_fire;
+  wire pop_gap;
+  wire [AW_GAP_W-1:0] pop_slot;
   wire [CELL_W-1:0] pop_head_first;
   wire [CELL_W-1:0] pop_head_last;
   wire pop_single;
+  wire [AW_N_CHAN-1:0] chan_ready;
+  wire [AW_N_CHAN-1:0] chan_from_gap;
+  wire [AW_N_CHAN*AW_GAP_W-1:0] chan_slot;
 
-  assign pop_fire = dec_pop_valid && pop_ready_q;
-  assign pop_head_first = ap_head_first_q[dec_pop_chan*CELL_W+:CELL_W];
-  assign pop_head_last = ap_head_last_q[dec_pop_chan*CELL_W+:CELL_W];
-  assign pop_single = ap_single_q[dec_pop_chan];
+  wire [AW_N_CHAN-1:0] aq_valid;
+  wire [AW_N_CHAN-1:0] aq_pend;
+  wire [AW_N_CHAN-1:0] aq_single;
+  wire [AW_N_CHAN*CELL_W-1:0] aq_head_first;
+  wire [AW_N_CHAN*CELL_W-1:0] aq_head_last;
+  wire [AW_N_CHAN*CNT_W-1:0] aq_head_cells;
+  wire [AW_N_CHAN*CELL_W-1:0] aq_tail_first;
+  wire [AW_N_CHAN*CELL_W-1:0] aq_tail_last;
+  wire [AW_N_CHAN*LC_W-1:0] aq_cells;
+  wire [AW_N_CHAN-1:0] aq_valid_next;
+  wire [AW_N_CHAN-1:0] aq_avail_next;
+  wire [AW_N_CHAN*LC_W-1:0] aq_npkt_next;
+
+  wire [AW_N_GAP-1:0] gq_valid;
+  wire [AW_N_GAP-1:0] gq_pend;
+  wire [AW_N_GAP-1:0] gq_single;
+  wire [AW_N_GAP*CELL_W-1:0] gq_head_first;
+  wire [AW_N_GAP*CELL_W-1:0] gq_head_last;
+  wire [AW_N_GAP*CNT_W-1:0] gq_head_cells;
+  wire [AW_N_GAP*CELL_W-1:0] gq_tail_first;
+  wire [AW_N_GAP*CELL_W-1:0] gq_tail_last;
+  wire [AW_N_GAP*LC_W-1:0] gq_cells;
+  wire [AW_N_GAP-1:0] gq_valid_next;
+  wire [AW_N_GAP-1:0] gq_avail_next;
+  wire [AW_N_GAP*LC_W-1:0] gq_npkt_next;
+  wire unused_list_state = ^{gq_pend, gq_valid_next, gq_npkt_next, gq_head_cells, gq_tail_first, aq_pend,
+      aq_head_cells, aq_tail_first};
+
+  assign pop_fire = dec_pop_valid && pop_ready_q && chan_ready[dec_pop_chan];
+  assign pop_gap = chan_from_gap[dec_pop_chan];
+  assign pop_slot = chan_slot[dec_pop_chan*AW_GAP_W+:AW_GAP_W];
+  assign pop_head_first = pop_gap ? gq_head_first[pop_slot*CELL_W+:CELL_W] :
+      aq_head_first[dec_pop_chan*CELL_W+:CELL_W];
+  assign pop_head_last = pop_gap ? gq_head_last[pop_slot*CELL_W+:CELL_W] :
+      aq_head_last[dec_pop_chan*CELL_W+:CELL_W];
+  assign pop_single = pop_gap ? gq_single[pop_slot] : aq_single[dec_pop_chan];
 
   // pop, second cycle
   reg p1_valid_q;
   reg p1_more_q;
+  reg p1_gap_q;
+  reg [AW_GAP_W-1:0] p1_slot_q;
   reg [AW_CHAN_W-1:0] p1_chan_q;
   reg [CELL_W-1:0] p1_first_q;
   reg [CELL_W-1:0] p1_last_q;
   reg p1_fwd_q;
-  reg [2*CELL_W+CNT_W-1:0] an_wr_word;
-  reg [2*CELL_W+CNT_W-1:0] p1_fwd_word_q;
-  wire [2*CELL_W+CNT_W-1:0] an_rdata;
-  wire [2*CELL_W+CNT_W-1:0] p1_next;
+  reg [AN_W-1:0] an_wr_word;
+  reg [AN_W-1:0] p1_fwd_word_q;
+  wire [AN_W-1:0] an_rdata;
+  wire [AN_W-1:0] p1_next;
   wire [AW_CHAN_W+AW_SEQ_W+AW_MCNT_W-1:0] di_rdata;
   wire [AW_EPOCH_W-1:0] ep_rdata;
 
@@ -337,15 +336,19 @@ module aw_pkt_lists (
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
       p1_more_q <= 1'b0;
+      p1_gap_q <= 1'b0;
+      p1_slot_q <= {AW_GAP_W{1'b0}};
       p1_chan_q <= {AW_CHAN_W{1'b0}};
       p1_first_q <= {CELL_W{1'b0}};
       p1_last_q <= {CELL_W{1'b0}};
       p1_fwd_q <= 1'b0;
-      p1_fwd_word_q <= {(2 * CELL_W + CNT_W) {1'b0}};
+      p1_fwd_word_q <= {AN_W{1'b0}};
     end else begin
       p1_valid_q <= pop_fire;
       if (pop_fire) begin
         p1_more_q <= !pop_single;
+        p1_gap_q <= pop_gap;
+        p1_slot_q <= pop_slot;
         p1_chan_q <= dec_pop_chan;
         p1_first_q <= pop_head_first;
         p1_last_q <= pop_head_last;
@@ -366,288 +369,157 @@ module aw_pkt_lists (
   assign job_mcnt  = di_rdata[0+:AW_MCNT_W];
   assign job_epoch = ep_rdata;
 
-  // stage c: list update
-  reg [AW_CHAN_W-1:0] ch;
-  reg [AW_GAP_W-1:0] sl;
-  reg [CNT_W-1:0] c_cells;
-  reg [LC_W-1:0] c_cells_ext;
-  reg ep_wr_en;
-  reg an_c_en;
-  reg [CELL_W-1:0] an_c_addr;
-  reg [2*CELL_W+CNT_W-1:0] an_c_word;
-  reg hn_c_en;
-  reg [CELL_W-1:0] hn_c_addr;
-  reg [2*CELL_W-1:0] hn_c_data;
-  reg hp_c_en;
-  reg [CELL_W-1:0] hp_c_addr;
-  reg [2*CELL_W-1:0] hp_c_data;
-  reg spl_push;
-  reg [SPL_W-1:0] spl_in_data;
+  // apply queues per channel and gap lists per slot, one list logic
+  wire aq_link_en;
+  wire [CELL_W-1:0] aq_link_addr;
+  wire gq_link_en;
+  wire [CELL_W-1:0] gq_link_addr;
 
-  always @(*) begin
-    ch = c_chan_q;
-    sl = c_slot_q;
-    c_cells = c_cells_q;
-    c_cells_ext = {{(LC_W - CNT_W) {1'b0}}, c_cells};
-    hd_valid_n = hd_valid_q;
-    hd_head_first_n = hd_head_first_q;
-    hd_head_last_n = hd_head_last_q;
-    hd_tail_first_n = hd_tail_first_q;
-    hd_tail_last_n = hd_tail_last_q;
-    hd_cells_n = hd_cells_q;
-    ap_valid_n = ap_valid_q;
-    ap_head_first_n = ap_head_first_q;
-    ap_head_last_n = ap_head_last_q;
-    ap_tail_first_n = ap_tail_first_q;
-    ap_tail_last_n = ap_tail_last_q;
-    ap_cells_n = ap_cells_q;
-    ap_pend_n = ap_pend_q;
-    ap_head_cells_n = ap_head_cells_q;
-    gp_valid_n = gp_valid_q;
-    gp_head_first_n = gp_head_first_q;
-    gp_head_last_n = gp_head_last_q;
-    gp_tail_first_n = gp_tail_first_q;
-    gp_tail_last_n = gp_tail_last_q;
-    gp_cells_n = gp_cells_q;
-    hn_c_en = 1'b0;
-    hn_c_addr = c_pkt_q;
-    hn_c_data = {c_pkt_q, c_last_q};
-    hp_c_en = 1'b0;
-    hp_c_addr = c_pkt_q;
-    hp_c_data = c_hp;
-    an_c_en = 1'b0;
-    an_c_addr = ap_tail_first_q[ch*CELL_W+:CELL_W];
-    an_c_word = {c_pkt_q, c_last_q, c_cells};
-    ep_wr_en = 1'b0;
-    spl_push = 1'b0;
-    spl_in_data = {SEG_APPLY, c_pkt_q, c_last_q, c_last_q, c_cells_ext};
+  aw_pkt_queue #(
+      .N_LIST   (AW_N_CHAN),
+      .IDX_W    (AW_CHAN_W),
+      .BUF_CELLS(BUF_CELLS)
+  ) u_apply (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pop_en      (pop_fire && !pop_gap),
+      .pop_idx     (dec_pop_chan),
+      .next_en     (p1_valid_q && p1_more_q && !p1_gap_q),
+      .next_idx    (p1_chan_q),
+      .next_first  (p1_next[CNT_W+CELL_W+:CELL_W]),
+      .next_last   (p1_next[CNT_W+:CELL_W]),
+      .next_cells  (p1_next[0+:CNT_W]),
+      .clr_en      (c_free_apply),
+      .clr_idx     (c_chan_q),
+      .app_en      (c_apply),
+      .app_idx     (c_chan_q),
+      .app_first   (c_pkt_q),
+      .app_last    (c_last_q),
+      .app_cells   (c_cells_q),
+      .link_en     (aq_link_en),
+      .link_addr   (aq_link_addr),
+      .q_valid     (aq_valid),
+      .q_pend      (aq_pend),
+      .q_single    (aq_single),
+      .q_head_first(aq_head_first),
+      .q_head_last (aq_head_last),
+      .q_head_cells(aq_head_cells),
+      .q_tail_first(aq_tail_first),
+      .q_tail_last (aq_tail_last),
+      .q_cells     (aq_cells),
+      .q_valid_next(aq_valid_next),
+      .q_avail_next(aq_avail_next),
+      .q_npkt_next (aq_npkt_next)
+  );
 
-    // pop takes the head; the next head arrives a cycle later
-    if (pop_fire) begin
-      if (pop_single) begin
-        ap_valid_n[dec_pop_chan] = 1'b0;
-      end else begin
-        ap_pend_n[dec_pop_chan] = 1'b1;
-      end
-      ap_cells_n[dec_pop_chan*LC_W+:LC_W] = ap_cells_q[dec_pop_chan*LC_W+:LC_W] -
-          {{(LC_W - CNT_W) {1'b0}}, ap_head_cells_q[dec_pop_chan*CNT_W+:CNT_W]};
-    end
-    if (p1_valid_q && p1_more_q) begin
-      ap_pend_n[p1_chan_q] = 1'b0;
-      ap_head_first_n[p1_chan_q*CELL_W+:CELL_W] = p1_next[CNT_W+CELL_W+:CELL_W];
-      ap_head_last_n[p1_chan_q*CELL_W+:CELL_W] = p1_next[CNT_W+:CELL_W];
-      ap_head_cells_n[p1_chan_q*CNT_W+:CNT_W] = p1_next[0+:CNT_W];
-    end
+  aw_pkt_queue #(
+      .N_LIST   (AW_N_GAP),
+      .IDX_W    (AW_GAP_W),
+      .BUF_CELLS(BUF_CELLS)
+  ) u_gap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pop_en      (pop_fire && pop_gap),
+      .pop_idx     (pop_slot),
+      .next_en     (p1_valid_q && p1_more_q && p1_gap_q),
+      .next_idx    (p1_slot_q),
+      .next_first  (p1_next[CNT_W+CELL_W+:CELL_W]),
+      .next_last   (p1_next[CNT_W+:CELL_W]),
+      .next_cells  (p1_next[0+:CNT_W]),
+      .clr_en      (c_free_gap),
+      .clr_idx     (c_slot_q),
+      .app_en      (c_gap_append),
+      .app_idx     (c_slot_q),
+      .app_first   (c_pkt_q),
+      .app_last    (c_last_q),
+      .app_cells   (c_cells_q),
+      .link_en     (gq_link_en),
+      .link_addr   (gq_link_addr),
+      .q_valid     (gq_valid),
+      .q_pend      (gq_pend),
+      .q_single    (gq_single),
+      .q_head_first(gq_head_first),
+      .q_head_last (gq_head_last),
+      .q_head_cells(gq_head_cells),
+      .q_tail_first(gq_tail_first),
+      .q_tail_last (gq_tail_last),
+      .q_cells     (gq_cells),
+      .q_valid_next(gq_valid_next),
+      .q_avail_next(gq_avail_next),
+      .q_npkt_next (gq_npkt_next)
+  );
 
-    if (c_valid_q) begin
-      case (c_code_q)
-        AW_LOP_FREE_PKT: begin
-          spl_push = 1'b1;
-        end
-        AW_LOP_HOLD: begin
-          if (hd_valid_q[ch]) begin
-            hn_c_en   = 1'b1;
-            hn_c_addr = hd_tail_first_q[ch*CELL_W+:CELL_W];
-            hp_c_en   = 1'b1;
-            hp_c_data = {hd_tail_first_q[ch*CELL_W+:CELL_W], hd_tail_last_q[ch*CELL_W+:CELL_W]};
-          end else begin
-            hd_head_first_n[ch*CELL_W+:CELL_W] = c_pkt_q;
-            hd_head_last_n[ch*CELL_W+:CELL_W]  = c_last_q;
-          end
-          hd_valid_n[ch] = 1'b1;
-          hd_tail_first_n[ch*CELL_W+:CELL_W] = c_pkt_q;
-          hd_tail_last_n[ch*CELL_W+:CELL_W] = c_last_q;
-          hd_cells_n[ch*LC_W+:LC_W] = hd_cells_q[ch*LC_W+:LC_W] + c_cells_ext;
-        end
-        AW_LOP_MOVE_HELD: begin
-          // unlink from the held list
-          if ((hd_head_first_q[ch*CELL_W+:CELL_W] == c_pkt_q) &&
-              (hd_tail_first_q[ch*CELL_W+:CELL_W] == c_pkt_q)) begin
-            hd_valid_n[ch] = 1'b0;
-          end else if (hd_head_first_q[ch*CELL_W+:CELL_W] == c_pkt_q) begin
-            hd_head_first_n[ch*CELL_W+:CELL_W] = c_hn[CELL_W+:CELL_W];
-            hd_head_last_n[ch*CELL_W+:CELL_W]  = c_hn[0+:CELL_W];
-          end else if (hd_tail_first_q[ch*CELL_W+:CELL_W] == c_pkt_q) begin
-            hd_tail_first_n[ch*CELL_W+:CELL_W] = c_hp[CELL_W+:CELL_W];
-            hd_tail_last_n[ch*CELL_W+:CELL_W]  = c_hp[0+:CELL_W];
-          end else begin
-            hn_c_en   = 1'b1;
-            hn_c_addr = c_hp[CELL_W+:CELL_W];
-            hn_c_data = c_hn;
-            hp_c_en   = 1'b1;
-            hp_c_addr = c_hn[CELL_W+:CELL_W];
-            hp_c_data = c_hp;
-          end
-          hd_cells_n[ch*LC_W+:LC_W] = hd_cells_q[ch*LC_W+:LC_W] - c_cells_ext;
-        end
-        AW_LOP_FREE_HELD: begin
-          spl_push = hd_valid_q[ch];
-          spl_in_data = {
-            SEG_HELD,
-            hd_head_first_q[ch*CELL_W+:CELL_W],
-            hd_head_last_q[ch*CELL_W+:CELL_W],
-            hd_tail_last_q[ch*CELL_W+:CELL_W],
-            hd_cells_q[ch*LC_W+:LC_W]
-          };
-          hd_valid_n[ch] = 1'b0;
-          hd_cells_n[ch*LC_W+:LC_W] = {LC_W{1'b0}};
-        end
-        AW_LOP_FREE_APPLY: begin
-          spl_push = ap_valid_q[ch];
-          spl_in_data = {
-            SEG_APPLY,
-            ap_head_first_q[ch*CELL_W+:CELL_W],
-            ap_head_last_q[ch*CELL_W+:CELL_W],
-            ap_tail_last_q[ch*CELL_W+:CELL_W],
-            ap_cells_q[ch*LC_W+:LC_W]
-          };
-          ap_valid_n[ch] = 1'b0;
-          ap_cells_n[ch*LC_W+:LC_W] = {LC_W{1'b0}};
-        end
-        AW_LOP_FREE_GAP: begin
-          spl_push = gp_valid_q[sl];
-          spl_in_data = {
-            SEG_APPLY,
-            gp_head_first_q[sl*CELL_W+:CELL_W],
-            gp_head_last_q[sl*CELL_W+:CELL_W],
-            gp_tail_last_q[sl*CELL_W+:CELL_W],
-            gp_cells_q[sl*LC_W+:LC_W]
-          };
-          gp_valid_n[sl] = 1'b0;
-          gp_cells_n[sl*LC_W+:LC_W] = {LC_W{1'b0}};
-        end
-        default: begin
-        end
-      endcase
+  // gap order per channel
+  wire [AW_N_GAP-1:0] slot_open;
+  wire unused_slot_open = ^slot_open;
 
-      // append to an apply queue, after any pop of this cycle
-      if ((c_code_q == AW_LOP_APPLY) || (c_code_q == AW_LOP_MOVE_HELD)) begin
-        ep_wr_en = 1'b1;
-        if (ap_valid_n[ch]) begin
-          an_c_en = 1'b1;
-        end else begin
-          ap_head_first_n[ch*CELL_W+:CELL_W] = c_pkt_q;
-          ap_head_last_n[ch*CELL_W+:CELL_W]  = c_last_q;
-          ap_head_cells_n[ch*CNT_W+:CNT_W]   = c_cells;
-        end
-        ap_valid_n[ch] = 1'b1;
-        ap_tail_first_n[ch*CELL_W+:CELL_W] = c_pkt_q;
-        ap_tail_last_n[ch*CELL_W+:CELL_W] = c_last_q;
-        ap_cells_n[ch*LC_W+:LC_W] = ap_cells_n[ch*LC_W+:LC_W] + c_cells_ext;
-      end
+  aw_pkt_order #(
+      .BUF_CELLS(BUF_CELLS)
+  ) u_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .open_en         (c_gap_open),
+      .open_slot       (c_slot_q),
+      .open_chan       (c_chan_q),
+      .open_ahead      (aq_npkt_next[c_chan_q*LC_W+:LC_W]),
+      .open_ahead_zero (!aq_valid_next[c_chan_q]),
+      .done_en         (c_gap_done),
+      .done_slot       (c_slot_q),
+      .free_en         (c_free_gap),
+      .free_slot       (c_slot_q),
+      .flush_en        (c_free_apply),
+      .flush_chan      (c_chan_q),
+      .apop_en         (pop_fire && !pop_gap),
+      .apop_chan       (dec_pop_chan),
+      .gap_valid       (gq_valid),
+      .gap_avail_next  (gq_avail_next),
+      .apply_avail_next(aq_avail_next),
+      .slot_open       (slot_open),
+      .chan_ready      (chan_ready),
+      .chan_from_gap   (chan_from_gap),
+      .chan_slot       (chan_slot)
+  );
 
-      // append to a gap list
-      if (c_code_q == AW_LOP_GAP_APPEND) begin
-        ep_wr_en = 1'b1;
-        if (gp_valid_q[sl]) begin
-          an_c_en   = 1'b1;
-          an_c_addr = gp_tail_first_q[sl*CELL_W+:CELL_W];
-        end else begin
-          gp_head_first_n[sl*CELL_W+:CELL_W] = c_pkt_q;
-          gp_head_last_n[sl*CELL_W+:CELL_W]  = c_last_q;
-        end
-        gp_valid_n[sl] = 1'b1;
-        gp_tail_first_n[sl*CELL_W+:CELL_W] = c_pkt_q;
-        gp_tail_last_n[sl*CELL_W+:CELL_W] = c_last_q;
-        gp_cells_n[sl*LC_W+:LC_W] = gp_cells_q[sl*LC_W+:LC_W] + c_cells_ext;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hd_valid_q <= {AW_N_CHAN{1'b0}};
-      hd_head_first_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      hd_head_last_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      hd_tail_first_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      hd_tail_last_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      hd_cells_q <= {(AW_N_CHAN * LC_W) {1'b0}};
-      ap_valid_q <= {AW_N_CHAN{1'b0}};
-      ap_head_first_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      ap_head_last_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      ap_tail_first_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      ap_tail_last_q <= {(AW_N_CHAN * CELL_W) {1'b0}};
-      ap_cells_q <= {(AW_N_CHAN * LC_W) {1'b0}};
-      ap_pend_q <= {AW_N_CHAN{1'b0}};
-      ap_head_cells_q <= {(AW_N_CHAN * CNT_W) {1'b0}};
-      gp_valid_q <= {AW_N_GAP{1'b0}};
-      gp_head_first_q <= {(AW_N_GAP * CELL_W) {1'b0}};
-      gp_head_last_q <= {(AW_N_GAP * CELL_W) {1'b0}};
-      gp_tail_first_q <= {(AW_N_GAP * CELL_W) {1'b0}};
-      gp_tail_last_q <= {(AW_N_GAP * CELL_W) {1'b0}};
-      gp_cells_q <= {(AW_N_GAP * LC_W) {1'b0}};
-    end else begin
-      hd_valid_q <= hd_valid_n;
-      hd_head_first_q <= hd_head_first_n;
-      hd_head_last_q <= hd_head_last_n;
-      hd_tail_first_q <= hd_tail_first_n;
-      hd_tail_last_q <= hd_tail_last_n;
-      hd_cells_q <= hd_cells_n;
-      ap_valid_q <= ap_valid_n;
-      ap_head_first_q <= ap_head_first_n;
-      ap_head_last_q <= ap_head_last_n;
-      ap_tail_first_q <= ap_tail_first_n;
-      ap_tail_last_q <= ap_tail_last_n;
-      ap_cells_q <= ap_cells_n;
-      ap_pend_q <= ap_pend_n;
-      ap_head_cells_q <= ap_head_cells_n;
-      gp_valid_q <= gp_valid_n;
-      gp_head_first_q <= gp_head_first_n;
-      gp_head_last_q <= gp_head_last_n;
-      gp_tail_first_q <= gp_tail_first_n;
-      gp_tail_last_q <= gp_tail_last_n;
-      gp_cells_q <= gp_cells_n;
-    end
-  end
-
-  // write history for forwarding
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hn_w1_en_q   <= 1'b0;
-      hn_w1_addr_q <= {CELL_W{1'b0}};
-      hn_w1_data_q <= {(2 * CELL_W) {1'b0}};
-      hn_w2_en_q   <= 1'b0;
-      hn_w2_addr_q <= {CELL_W{1'b0}};
-      hn_w2_data_q <= {(2 * CELL_W) {1'b0}};
-      hn_w3_en_q   <= 1'b0;
-      hn_w3_addr_q <= {CELL_W{1'b0}};
-      hn_w3_data_q <= {(2 * CELL_W) {1'b0}};
-      hp_w1_en_q   <= 1'b0;
-      hp_w1_addr_q <= {CELL_W{1'b0}};
-      hp_w1_data_q <= {(2 * CELL_W) {1'b0}};
-      hp_w2_en_q   <= 1'b0;
-      hp_w2_addr_q <= {CELL_W{1'b0}};
-      hp_w2_data_q <= {(2 * CELL_W) {1'b0}};
-      hp_w3_en_q   <= 1'b0;
-      hp_w3_addr_q <= {CELL_W{1'b0}};
-      hp_w3_data_q <= {(2 * CELL_W) {1'b0}};
-    end else begin
-      hn_w1_en_q   <= hn_c_en;
-      hn_w1_addr_q <= hn_c_addr;
-      hn_w1_data_q <= hn_c_data;
-      hn_w2_en_q   <= hn_w1_en_q;
-      hn_w2_addr_q <= hn_w1_addr_q;
-      hn_w2_data_q <= hn_w1_data_q;
-      hn_w3_en_q   <= hn_w2_en_q;
-      hn_w3_addr_q <= hn_w2_addr_q;
-      hn_w3_data_q <= hn_w2_data_q;
-      hp_w1_en_q   <= hp_c_en;
-      hp_w1_addr_q <= hp_c_addr;
-      hp_w1_data_q <= hp_c_data;
-      hp_w2_en_q   <= hp_w1_en_q;
-      hp_w2_addr_q <= hp_w1_addr_q;
-      hp_w2_data_q <= hp_w1_data_q;
-      hp_w3_en_q   <= hp_w2_en_q;
-      hp_w3_addr_q <= hp_w2_addr_q;
-      hp_w3_data_q <= hp_w2_data_q;
-    end
-  end
-
-  assign hn_wr_en   = hn_w1_en_q;
-  assign hn_wr_addr = hn_w1_addr_q;
-  assign hn_wr_data = hn_w1_data_q;
+  assign pb_chan_ready = chan_ready;
 
   // list frees
+  reg spl_push;
+  reg [SPL_W-1:0] spl_in_data;
+  reg ep_wr_en;
+
+  always @(*) begin
+    spl_push = 1'b0;
+    spl_in_data = {SEG_APPLY, c_pkt_q, c_last_q, c_last_q, c_cells_ext};
+    if (c_free_pkt) begin
+      spl_push = 1'b1;
+    end
+    if (c_free_held) begin
+      spl_push = hd_valid;
+      spl_in_data = {SEG_HELD, hd_head_first, hd_head_last, hd_tail_last, hd_cells};
+    end
+    if (c_free_apply) begin
+      spl_push = aq_valid[c_chan_q];
+      spl_in_data = {
+        SEG_APPLY,
+        aq_head_first[c_chan_q*CELL_W+:CELL_W],
+        aq_head_last[c_chan_q*CELL_W+:CELL_W],
+        aq_tail_last[c_chan_q*CELL_W+:CELL_W],
+        aq_cells[c_chan_q*LC_W+:LC_W]
+      };
+    end
+    if (c_free_gap) begin
+      spl_push = gq_valid[c_slot_q];
+      spl_in_data = {
+        SEG_APPLY,
+        gq_head_first[c_slot_q*CELL_W+:CELL_W],
+        gq_head_last[c_slot_q*CELL_W+:CELL_W],
+        gq_tail_last[c_slot_q*CELL_W+:CELL_W],
+        gq_cells[c_slot_q*LC_W+:LC_W]
+      };
+    end
+    ep_wr_en = c_apply || c_gap_append;
+  end
+
   wire spl_in_ready;
   wire unused_spl_in_ready = spl_in_ready;
   wire [2:0] spl_count;
@@ -691,8 +563,8 @@ module aw_pkt_lists (
     end
   end
 
-  // a FREE_APPLY reads its queue head in stage c, so pops pause while one
-  // is in stages b and c.
+  // a list free reads its list head in stage c, so pops pause while one is
+  // in stages b and c.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lop_ready_q <= 1'b0;
@@ -700,80 +572,32 @@ module aw_pkt_lists (
     end else begin
       lop_ready_q <= (free_inflight < SPL_CREDIT);
       pop_ready_q <= !pop_fire && (({1'b0, job_count} + {3'b000, p1_valid_q}) < JOB_CREDIT) &&
-          !(lop_accept && (seq_lop_code == AW_LOP_FREE_APPLY)) &&
-          !(b_valid_q && (b_code_q == AW_LOP_FREE_APPLY));
+          !(lop_accept && is_list_free(
+          seq_lop_code
+      )) && !(b_valid_q && is_list_free(
+          b_code_q
+      ));
     end
   end
 
   assign pb_pop_ready = pop_ready_q;
-  // apply link writes leave from a register, a cycle after stage c
 
+  // apply and gap link writes leave from a register, a cycle after stage c
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       an_wr_en   <= 1'b0;
       an_wr_addr <= {CELL_W{1'b0}};
-      an_wr_word <= {(2 * CELL_W + CNT_W) {1'b0}};
+      an_wr_word <= {AN_W{1'b0}};
     end else begin
-      an_wr_en <= an_c_en;
-      if (an_c_en) begin
-        an_wr_addr <= an_c_addr;
-        an_wr_word <= an_c_word;
+      an_wr_en <= aq_link_en || gq_link_en;
+      if (aq_link_en || gq_link_en) begin
+        an_wr_addr <= aq_link_en ? aq_link_addr : gq_link_addr;
+        an_wr_word <= {c_pkt_q, c_last_q, c_cells_q};
       end
     end
   end
 
   assign an_wr_data = an_wr_word[CNT_W+:2*CELL_W];
-
-  // packets per apply queue, so a pop knows ahead whether it empties one
-  reg [AW_N_CHAN*LC_W-1:0] ap_npkt_q;
-  reg [AW_N_CHAN*LC_W-1:0] ap_npkt_n;
-  reg [AW_N_CHAN-1:0] ap_single_n;
-  reg [AW_N_CHAN-1:0] pop_dec;
-  reg [AW_N_CHAN-1:0] app_inc;
-  reg [AW_N_CHAN-1:0] app_clr;
-  integer k;
-
-  always @(*) begin
-    pop_dec = {AW_N_CHAN{1'b0}};
-    app_inc = {AW_N_CHAN{1'b0}};
-    app_clr = {AW_N_CHAN{1'b0}};
-    pop_dec[dec_pop_chan] = pop_fire;
-    app_inc[c_chan_q] = c_valid_q && ((c_code_q == AW_LOP_APPLY) || (c_code_q == AW_LOP_MOVE_HELD));
-    app_clr[c_chan_q] = c_valid_q && (c_code_q == AW_LOP_FREE_APPLY);
-    ap_npkt_n = ap_npkt_q;
-    for (k = 0; k < AW_N_CHAN; k = k + 1) begin
-      if (app_clr[k]) begin
-        ap_npkt_n[k*LC_W+:LC_W] = {LC_W{1'b0}};
-      end else if (app_inc[k] && !pop_dec[k]) begin
-        ap_npkt_n[k*LC_W+:LC_W] = ap_npkt_q[k*LC_W+:LC_W] + 1'b1;
-      end else if (pop_dec[k] && !app_inc[k]) begin
-        ap_npkt_n[k*LC_W+:LC_W] = ap_npkt_q[k*LC_W+:LC_W] - 1'b1;
-      end
-      ap_single_n[k] = (ap_npkt_n[k*LC_W+:LC_W] == {{(LC_W - 1) {1'b0}}, 1'b1});
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ap_npkt_q   <= {(AW_N_CHAN * LC_W) {1'b0}};
-      ap_single_q <= {AW_N_CHAN{1'b0}};
-    end else begin
-      ap_npkt_q   <= ap_npkt_n;
-      ap_single_q <= ap_single_n;
-    end
-  end
-
-  reg [AW_N_CHAN-1:0] chan_ready_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chan_ready_q <= {AW_N_CHAN{1'b0}};
-    end else begin
-      chan_ready_q <= ap_valid_n & ~ap_pend_n;
-    end
-  end
-
-  assign pb_chan_ready = chan_ready_q;
 
   // descriptor rams
   aw_ram_1r1w #(
@@ -815,36 +639,10 @@ module aw_pkt_lists (
       .wr_data(c_epoch_q)
   );
 
-  // packet links
+  // next links of apply queues and gap lists
   aw_ram_1r1w #(
       .DEPTH(BUF_CELLS),
-      .WIDTH(2 * CELL_W)
-  ) u_held_next_ram (
-      .clk    (clk),
-      .rd_en  (lop_accept),
-      .rd_addr(seq_lop_pkt),
-      .rd_data(hn_rdata),
-      .wr_en  (hn_w1_en_q),
-      .wr_addr(hn_w1_addr_q),
-      .wr_data(hn_w1_data_q)
-  );
-
-  aw_ram_1r1w #(
-      .DEPTH(BUF_CELLS),
-      .WIDTH(2 * CELL_W)
-  ) u_held_prev_ram (
-      .clk    (clk),
-      .rd_en  (lop_accept),
-      .rd_addr(seq_lop_pkt),
-      .rd_data(hp_rdata),
-      .wr_en  (hp_w1_en_q),
-      .wr_addr(hp_w1_addr_q),
-      .wr_data(hp_w1_data_q)
-  );
-
-  aw_ram_1r1w #(
-      .DEPTH(BUF_CELLS),
-      .WIDTH(2 * CELL_W + CNT_W)
+      .WIDTH(AN_W)
   ) u_apply_next_ram (
       .clk    (clk),
       .rd_en  (pop_fire),

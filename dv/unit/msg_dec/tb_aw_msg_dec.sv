@@ -176,6 +176,7 @@ module tb_aw_msg_dec;
   int unsigned cell_gap_max = 1;
   int unsigned pop_latency_max = 4;
   bit source_enable = 1'b1;
+  int unsigned revoke_percent = 0;
 
   // buffer-like source state
   packet_gen gen;
@@ -198,6 +199,7 @@ module tb_aw_msg_dec;
   longint unsigned ops_seen = 0;
   longint unsigned cells_taken = 0;
   longint unsigned resets_done = 0;
+  longint unsigned withdrawn = 0;
   int unsigned idle_cycles = 0;
 
   function automatic void fail(string text);
@@ -326,8 +328,11 @@ module tb_aw_msg_dec;
       else stream_wait = $urandom_range(cell_gap_max, cell_gap_min);
     end
 
+    // a pop on a channel whose ready fell is withdrawn, not taken
+    if (dec_pop_valid && !pb_chan_ready[dec_pop_chan]) withdrawn++;
+
     // pop handshake
-    if (dec_pop_valid && pb_pop_ready) begin
+    if (dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan]) begin
       if (streaming) fail("pop while a packet is still streaming");
       if (chan_q[dec_pop_chan].size() == 0) begin
         fail($sformatf("pop of empty channel %0d", dec_pop_chan));
@@ -357,7 +362,8 @@ module tb_aw_msg_dec;
     if ((pb_chan_ready != 0) && !streaming && !dec_pop_valid) begin
       idle_cycles++;
       if (idle_cycles == IDLE_LIMIT) begin
-        fail($sformatf("no pop for %0d cycles with channels ready (%h)", IDLE_LIMIT, pb_chan_ready));
+        fail($sformatf("no pop for %0d cycles with channels ready (%h)", IDLE_LIMIT, pb_chan_ready
+             ));
         $fatal(1, "tb_aw_msg_dec: decoder stalled");
       end
     end else begin
@@ -378,6 +384,12 @@ module tb_aw_msg_dec;
     pop_valid_last_edge = dec_pop_valid;
     for (int index = 0; index < AW_N_CHAN; index++) begin
       pb_chan_ready[index] <= (chan_q[index].size() != 0);
+    end
+
+    // the buffer takes a channel's ready away when a gap opens ahead of its
+    // queued packets or the queue is freed
+    if ((revoke_percent != 0) && dec_pop_valid && ($urandom_range(99) < revoke_percent)) begin
+      pb_chan_ready[dec_pop_chan] <= 1'b0;
     end
     pb_pop_ready <= ($urandom_range(99) < pop_ready_percent);
     tbl_op_ready <= ($urandom_range(99) < op_ready_percent);
@@ -473,6 +485,7 @@ module tb_aw_msg_dec;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("packets=%d", packets_target)) packets_target = 3000;
+    if (!$value$plusargs("revoke=%d", revoke_percent)) revoke_percent = 0;
     max_cycles = 64'(packets_target) * 200 + 40000;
     gen = new();
     foreach (chan_seq[index]) chan_seq[index] = 64'(index) << 32;
@@ -481,8 +494,10 @@ module tb_aw_msg_dec;
       "throughput": run_throughput();
       default: run_random();
     endcase
-    $display("tb_aw_msg_dec: test %s: %0d packets, %0d cells, %0d ops, %0d resets", test_name,
-             packets_popped, cells_taken, ops_seen, resets_done);
+    $display(
+        "tb_aw_msg_dec: test %s: %0d packets, %0d cells, %0d ops, %0d resets, %0d pops withdrawn",
+        test_name, packets_popped, cells_taken, ops_seen, resets_done, withdrawn);
+    if ((revoke_percent != 0) && (withdrawn == 0)) fail("no pop was withdrawn");
     if (ops_seen == 0) fail("no ops");
     if (errors != 0) $fatal(1, "tb_aw_msg_dec: %0d errors", errors);
     $display("TEST PASSED");

@@ -3,14 +3,16 @@ package pb_tb_pkg;
   localparam int N_CHAN = 32;
   localparam int N_GAP = 8;
 
-  localparam bit [2:0] LOP_FREE_PKT = 3'd0;
-  localparam bit [2:0] LOP_HOLD = 3'd1;
-  localparam bit [2:0] LOP_APPLY = 3'd2;
-  localparam bit [2:0] LOP_MOVE_HELD = 3'd3;
-  localparam bit [2:0] LOP_FREE_HELD = 3'd4;
-  localparam bit [2:0] LOP_FREE_APPLY = 3'd5;
-  localparam bit [2:0] LOP_GAP_APPEND = 3'd6;
-  localparam bit [2:0] LOP_FREE_GAP = 3'd7;
+  localparam bit [3:0] LOP_FREE_PKT = 4'd0;
+  localparam bit [3:0] LOP_HOLD = 4'd1;
+  localparam bit [3:0] LOP_APPLY = 4'd2;
+  localparam bit [3:0] LOP_MOVE_HELD = 4'd3;
+  localparam bit [3:0] LOP_FREE_HELD = 4'd4;
+  localparam bit [3:0] LOP_FREE_APPLY = 4'd5;
+  localparam bit [3:0] LOP_GAP_APPEND = 4'd6;
+  localparam bit [3:0] LOP_FREE_GAP = 4'd7;
+  localparam bit [3:0] LOP_GAP_OPEN = 4'd8;
+  localparam bit [3:0] LOP_GAP_DONE = 4'd9;
 
   function automatic int cells_of(int mcnt);
     return (mcnt == 0) ? 1 : (mcnt + 1) / 2;
@@ -33,6 +35,7 @@ package pb_tb_pkg;
     int epoch;
     int line;
     longint dcycle;
+    int lseq = -1;  // place in the channel's applied order, when the test keeps one
   endclass
 
   // one list op
@@ -60,6 +63,27 @@ package pb_tb_pkg;
     longint ops_done;
     longint seq_next[N_CHAN];
 
+    // gap slots: channel, done mark, apply packets ahead, open order per channel
+    bit slot_open[N_GAP];
+    bit slot_done[N_GAP];
+    int slot_chan[N_GAP];
+    int slot_ahead[N_GAP];
+    int slot_popped[N_GAP];
+    bit slot_before[N_GAP];
+    bit slot_after[N_GAP];
+    int chan_slots[N_CHAN][$];
+    int last_lseq[N_CHAN];
+
+    // cases reached
+    longint gaps_lifted;
+    longint gaps_before_after;
+    longint gaps_two_on_chan;
+    longint fills_while_draining;
+    longint free_gap_draining;
+    longint free_apply_nonempty;
+    longint gap_pops;
+    longint order_checked;
+
     function new(int n_cells);
       this.n_cells = n_cells;
       reset();
@@ -73,6 +97,50 @@ package pb_tb_pkg;
       expect_q.delete();
       stream_pos = 0;
       used = 0;
+      foreach (slot_open[s]) begin
+        slot_open[s]   = 1'b0;
+        slot_done[s]   = 1'b0;
+        slot_ahead[s]  = 0;
+        slot_popped[s] = 0;
+      end
+      foreach (chan_slots[c]) chan_slots[c].delete();
+      foreach (last_lseq[c]) last_lseq[c] = -1;
+    endfunction
+
+    function int open_slots();
+      int n = 0;
+      foreach (slot_open[s]) n += slot_open[s];
+      return n;
+    endfunction
+
+    // the slot whose gap list the channel drains now, or -1
+    function int head_slot(int chan);
+      if (chan_slots[chan].size() == 0) return -1;
+      if (slot_ahead[chan_slots[chan][0]] != 0) return -1;
+      return chan_slots[chan][0];
+    endfunction
+
+    function bit chan_ready(int chan);
+      int s;
+      s = head_slot(chan);
+      if (s >= 0) return gap[s].size() > 0;
+      return apply[chan].size() > 0;
+    endfunction
+
+    function void drop_slot(int s);
+      int idx[$];
+      idx = chan_slots[slot_chan[s]].find_first_index(x) with (x == s);
+      if (idx.size() != 0) chan_slots[slot_chan[s]].delete(idx[0]);
+      slot_open[s] = 1'b0;
+    endfunction
+
+    // a done slot lifts once its list is drained
+    function void try_lift(int s);
+      if (slot_open[s] && slot_done[s] && gap[s].size() == 0) begin
+        if (slot_before[s] && slot_after[s]) gaps_before_after++;
+        gaps_lifted++;
+        drop_slot(s);
+      end
     endfunction
 
     function void fail(string msg);
@@ -101,6 +169,13 @@ package pb_tb_pkg;
     function int listed_cells();
       int n = 0;
       foreach (apply[c]) foreach (apply[c][k]) n += apply[c][k].cells.size();
+      foreach (gap[g]) foreach (gap[g][k]) n += gap[g][k].cells.size();
+      return n;
+    endfunction
+
+    function int gap_cells();
+      int n = 0;
+      foreach (gap[g]) foreach (gap[g][k]) n += gap[g][k].cells.size();
       return n;
     endfunction
 
@@ -133,6 +208,7 @@ package pb_tb_pkg;
         LOP_APPLY: begin
           p.epoch = op.epoch;
           apply[op.chan].push_back(p);
+          foreach (chan_slots[op.chan][k]) slot_after[chan_slots[op.chan][k]] = 1'b1;
         end
         LOP_MOVE_HELD: begin
           int idx[$];
@@ -141,32 +217,80 @@ package pb_tb_pkg;
           else held[op.chan].delete(idx[0]);
           p.epoch = op.epoch;
           apply[op.chan].push_back(p);
+          foreach (chan_slots[op.chan][k]) slot_after[chan_slots[op.chan][k]] = 1'b1;
         end
         LOP_FREE_HELD: begin
           free_pkts(held[op.chan]);
           held[op.chan].delete();
         end
         LOP_FREE_APPLY: begin
+          if (apply[op.chan].size() > 0) free_apply_nonempty++;
           free_pkts(apply[op.chan]);
           apply[op.chan].delete();
+          foreach (chan_slots[op.chan][k]) slot_ahead[chan_slots[op.chan][k]] = 0;
         end
         LOP_GAP_APPEND: begin
+          if (!slot_open[op.slot] || slot_done[op.slot])
+            fail($sformatf(
+                 "test bug: append to slot %0d, open %0b done %0b",
+                 op.slot,
+                 slot_open[op.slot],
+                 slot_done[op.slot]
+                 ));
+          if (slot_popped[op.slot] > 0) fills_while_draining++;
           p.epoch = op.epoch;
           gap[op.slot].push_back(p);
         end
+        LOP_GAP_OPEN: begin
+          if (slot_open[op.slot]) fail($sformatf("test bug: slot %0d opened twice", op.slot));
+          if (chan_slots[op.chan].size() > 0) gaps_two_on_chan++;
+          slot_open[op.slot]   = 1'b1;
+          slot_done[op.slot]   = 1'b0;
+          slot_chan[op.slot]   = op.chan;
+          slot_ahead[op.slot]  = apply[op.chan].size();
+          slot_popped[op.slot] = 0;
+          slot_before[op.slot] = (apply[op.chan].size() > 0);
+          slot_after[op.slot]  = 1'b0;
+          chan_slots[op.chan].push_back(op.slot);
+        end
+        LOP_GAP_DONE: begin
+          slot_done[op.slot] = 1'b1;
+          try_lift(op.slot);
+        end
         default: begin
+          if (slot_open[op.slot] && slot_popped[op.slot] > 0) free_gap_draining++;
           free_pkts(gap[op.slot]);
           gap[op.slot].delete();
+          if (slot_open[op.slot]) drop_slot(op.slot);
         end
       endcase
     endfunction
 
+    // a pop drains the head slot's gap list, else the apply queue
     function void pop(int chan);
+      int s;
+      s = head_slot(chan);
+      if (s >= 0) begin
+        if (gap[s].size() == 0) begin
+          fail($sformatf("pop of channel %0d with slot %0d at its head and empty", chan, s));
+          return;
+        end
+        expect_q.push_back(gap[s].pop_front());
+        slot_popped[s]++;
+        gap_pops++;
+        try_lift(s);
+        return;
+      end
       if (apply[chan].size() == 0) begin
         fail($sformatf("pop of channel %0d with an empty apply queue", chan));
         return;
       end
       expect_q.push_back(apply[chan].pop_front());
+      foreach (chan_slots[chan][k]) begin
+        if (slot_ahead[chan_slots[chan][k]] == 0)
+          fail($sformatf("apply pop of channel %0d passes slot %0d", chan, chan_slots[chan][k]));
+        else slot_ahead[chan_slots[chan][k]]--;
+      end
     endfunction
 
     // checks one streamed cell against the head popped packet
@@ -200,6 +324,13 @@ package pb_tb_pkg;
              p.mcnt
              ));
       cells_streamed++;
+      if (stream_pos == n - 1 && p.lseq >= 0) begin
+        if (p.lseq <= last_lseq[p.chan])
+          fail($sformatf(
+               "channel %0d applied order %0d after %0d", p.chan, p.lseq, last_lseq[p.chan]));
+        last_lseq[p.chan] = p.lseq;
+        order_checked++;
+      end
       if (stream_pos == n - 1) begin
         void'(expect_q.pop_front());
         used -= n;

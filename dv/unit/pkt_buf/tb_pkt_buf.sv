@@ -131,7 +131,8 @@ module tb_pkt_buf #(
   int rx_gap;  // cycles between a receiver's cell writes, 8 at full rate
   int size_mode;  // 0 one cell, 1 mixed, 2 large
   int drop_pct;
-  int op_mode;  // 0 off, 1 random, 2 no frees, 3 drain, 4 apply all, 5 hold all
+  int op_mode;  // 0 off, 1 random, 2 no frees, 3 drain, 4 apply all, 5 hold all,
+  // 6 gaps in applied order, 7 every packet a fill of slot 0
   int drain_free_pct;
   int chan_max;  // packets use channels 0..chan_max
   int hold_pct;  // share of HOLD among ops on new packets
@@ -141,6 +142,16 @@ module tb_pkt_buf #(
   bit [2:0] rx_busy;
   bit [2:0] rx_offer_lost;
   int offer_waits;  // cycles a receiver waited for an offer below the watermark
+  int fill_pct;  // share of fills among packets that could fill a gap
+  int resync_pct;  // share of resyncs among other ops, in mode 6
+  int gap_max;  // packets per gap, in mode 6
+
+  // sequencer state of mode 6: next place in each channel's order, and each
+  // slot's range of places still to fill
+  int lnext[N_CHAN];
+  int gap_next[N_GAP];
+  int gap_end[N_GAP];
+  pb_op pending[$];
 
   // clock, cycle count, watchdog
   initial begin
@@ -253,12 +264,122 @@ module tb_pkt_buf #(
     end
   endtask
 
+  function automatic int pick_slot(bit want_open, bit want_done, int chan);
+    int cand[$];
+    for (int s = 0; s < N_GAP; s++) begin
+      if (model.slot_open[s] != want_open) continue;
+      if (want_open && model.slot_done[s] != want_done) continue;
+      if (chan >= 0 && model.slot_chan[s] != chan) continue;
+      cand.push_back(s);
+    end
+    if (cand.size() == 0) return -1;
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  // a slot of the channel that still awaits its next fill
+  function automatic int fill_slot(int chan);
+    int cand[$];
+    for (int s = 0; s < N_GAP; s++) begin
+      if (model.slot_open[s] && !model.slot_done[s] && model.slot_chan[s] == chan &&
+          gap_next[s] < gap_end[s])
+        cand.push_back(s);
+    end
+    if (cand.size() == 0) return -1;
+    return cand[$urandom_range(cand.size()-1)];
+  endfunction
+
+  function automatic pb_op slot_op(bit [3:0] code, int slot, int chan);
+    pb_op op;
+    op = new();
+    op.code = code;
+    op.slot = slot;
+    op.chan = chan;
+    op.epoch = $urandom_range(15);
+    op.pkt = 0;
+    return op;
+  endfunction
+
+  // mode 6: a sequencer that declares gaps, fills them in order, closes them
+  // and now and then resyncs a channel
+  function automatic pb_op pick_gap_op(output pb_pkt p);
+    pb_op op;
+    int k, r, c, s, n;
+    op = new();
+    p = null;
+    op.epoch = $urandom_range(15);
+    k = model.ready_pool_index(cycle + 1);
+    r = $urandom_range(99);
+    if (k >= 0 && r < 60) begin
+      p = model.pool[k];
+      c = p.chan;
+      op.pkt = p.first;
+      op.chan = c;
+      s = fill_slot(c);
+      if (op_mode == 7) s = model.slot_open[0] && !model.slot_done[0] ? 0 : -1;
+      if (s >= 0 && (op_mode == 7 || $urandom_range(99) < fill_pct)) begin
+        op.code = LOP_GAP_APPEND;
+        op.slot = s;
+        p.lseq  = (op_mode == 7) ? lnext[c]++ : gap_next[s]++;
+      end else if (op_mode == 7) begin
+        op.code = LOP_FREE_PKT;
+      end else if ($urandom_range(99) < hold_pct) begin
+        op.code = LOP_HOLD;
+      end else if ($urandom_range(99) < 8) begin
+        op.code = LOP_FREE_PKT;
+      end else begin
+        op.code = LOP_APPLY;
+        p.lseq  = lnext[c]++;
+      end
+      model.pool.delete(k);
+      return op;
+    end
+    if (op_mode == 7) return null;
+    c = $urandom_range(chan_max);
+    if (r < 70) begin
+      s = pick_slot(1'b0, 1'b0, -1);
+      if (s < 0) return null;
+      n = $urandom_range(gap_max, 1);
+      gap_next[s] = lnext[c];
+      gap_end[s] = lnext[c] + n;
+      lnext[c] += n;
+      return slot_op(LOP_GAP_OPEN, s, c);
+    end
+    if (r < 82) begin
+      for (int t = 0; t < N_GAP; t++) begin
+        if (model.slot_open[t] && !model.slot_done[t] && gap_next[t] == gap_end[t])
+          return slot_op(LOP_GAP_DONE, t, model.slot_chan[t]);
+      end
+      return null;
+    end
+    if (r < 94) begin
+      if (model.held[c].size() == 0) return null;
+      p = model.held[c][$urandom_range(model.held[c].size()-1)];
+      op.code = LOP_MOVE_HELD;
+      op.pkt = p.first;
+      op.chan = c;
+      p.lseq = lnext[c]++;
+      return op;
+    end
+    if ($urandom_range(99) < resync_pct) begin
+      // resync: cancel the channel's gaps, then free its held packets and
+      // its apply queue
+      foreach (model.chan_slots[c][t]) begin
+        pending.push_back(slot_op(LOP_FREE_GAP, model.chan_slots[c][t], c));
+      end
+      pending.push_back(slot_op(LOP_FREE_HELD, 0, c));
+      pending.push_back(slot_op(LOP_FREE_APPLY, 0, c));
+    end
+    return null;
+  endfunction
+
   // sequencer: picks an op from the model state
   function automatic pb_op pick_op(output pb_pkt p);
     pb_op op;
-    int k, r, c;
-    op = new();
+    int k, r, c, s;
     p = null;
+    if (pending.size() > 0) return pending.pop_front();
+    if (op_mode == 6 || op_mode == 7) return pick_gap_op(p);
+    op = new();
     op.epoch = $urandom_range(15);
     op.slot = $urandom_range(N_GAP - 1);
     k = model.ready_pool_index(cycle + 1);
@@ -286,10 +407,12 @@ module tb_pkt_buf #(
           return op;
         end
       end
+      // open gaps are closed or cancelled, and done ones drain by pops
       for (c = 0; c < N_GAP; c++) begin
-        if (model.gap[c].size() > 0) begin
-          op.code = LOP_FREE_GAP;
+        if (model.slot_open[c] && !model.slot_done[c]) begin
+          op.code = ($urandom_range(99) < drain_free_pct) ? LOP_FREE_GAP : LOP_GAP_DONE;
           op.slot = c;
+          op.chan = model.slot_chan[c];
           return op;
         end
       end
@@ -311,10 +434,13 @@ module tb_pkt_buf #(
       op.pkt = p.first;
       op.chan = p.chan;
       r = $urandom_range(99);
+      s = pick_slot(1'b1, 1'b0, p.chan);
       if (r < hold_pct) op.code = LOP_HOLD;
       else if (r < hold_pct + 45) op.code = LOP_APPLY;
-      else if (r < 85 || op_mode == 2) op.code = LOP_GAP_APPEND;
+      else if ((r < 85 || op_mode == 2) && s >= 0) op.code = LOP_GAP_APPEND;
+      else if (r < 85 || op_mode == 2) op.code = LOP_APPLY;
       else op.code = LOP_FREE_PKT;
+      if (op.code == LOP_GAP_APPEND) op.slot = s;
       model.pool.delete(k);
       return op;
     end
@@ -328,10 +454,21 @@ module tb_pkt_buf #(
       return op;
     end
     if (op_mode == 2) return null;
-    if (r < 80) op.code = LOP_FREE_HELD;
-    else if (r < 88) op.code = LOP_FREE_APPLY;
-    else if (r < 92) op.code = LOP_FREE_GAP;
-    else return null;
+    if (r < 78) op.code = LOP_FREE_HELD;
+    else if (r < 84) op.code = LOP_FREE_APPLY;
+    else if (r < 88) op.code = LOP_FREE_GAP;
+    else if (r < 94) begin
+      s = pick_slot(1'b0, 1'b0, -1);
+      if (s < 0) return null;
+      op.code = LOP_GAP_OPEN;
+      op.slot = s;
+    end else if (r < 98) begin
+      s = pick_slot(1'b1, 1'b0, -1);
+      if (s < 0) return null;
+      op.code = LOP_GAP_DONE;
+      op.slot = s;
+      op.chan = model.slot_chan[s];
+    end else return null;
     return op;
   endfunction
 
@@ -428,8 +565,9 @@ module tb_pkt_buf #(
     op_mode = 3;
     pop_pct = 100;
     guard = 0;
+    pending.delete();
     while ((model.pool.size() + model.held_total() + model.gap_total() + model.apply_total() +
-            model.expect_q.size()) != 0 || cur_op != null) begin
+            model.expect_q.size() + model.open_slots()) != 0 || cur_op != null) begin
       @(negedge clk);
       guard++;
       if (guard > 200000) $fatal(1, "%s: drain stuck", where);
@@ -504,6 +642,7 @@ module tb_pkt_buf #(
     seq_lop_valid = 1'b0;
     dec_pop_valid = 1'b0;
     cur_op = null;
+    pending.delete();
     model.reset();
     wait_cycles(cycles);
     rst_n = 1'b1;
@@ -715,6 +854,30 @@ module tb_pkt_buf #(
     drain({"stream ", what});
   endtask
 
+  task automatic measure_gap_rate();
+    real rate;
+    chan_max = 0;
+    stream_window_cells = 0;
+    stream_window_cycles = 0;
+    pending.push_back(slot_op(LOP_GAP_OPEN, 0, 0));
+    traffic(0, 7, 2, 8, 0, 0, 100);
+    while (model.gap_cells() < BUF_CELLS / 2) @(negedge clk);
+    pop_pct = 100;
+    measure_stream = 1'b1;
+    while (model.backlog_cells() > 24) @(negedge clk);
+    measure_stream = 1'b0;
+    rate = real'(stream_window_cells) / real'(stream_window_cycles);
+    $display(
+        "stream rate, gap list drain, 3 receivers at full rate: %0d cells in %0d cycles = %0.3f per cycle",
+        stream_window_cells, stream_window_cycles, rate);
+    if (2 * stream_window_cells + 2 < stream_window_cycles)
+      model.fail("gap list drain slower than one cell per 2 cycles");
+    wait_rx_idle();
+    pending.push_back(slot_op(LOP_GAP_DONE, 0, 0));
+    drain("gap rate");
+    chan_max = N_CHAN - 1;
+  endtask
+
   initial begin
     int seed;
     model = new(BUF_CELLS);
@@ -731,6 +894,10 @@ module tb_pkt_buf #(
     drain_free_pct = 50;
     chan_max = N_CHAN - 1;
     hold_pct = 30;
+    fill_pct = 70;
+    resync_pct = 10;
+    gap_max = 4;
+    foreach (lnext[c]) lnext[c] = 0;
     measure_stream = 1'b0;
     for (int i = 0; i < 3; i++) begin
       clear_rx(i);
@@ -819,6 +986,39 @@ module tb_pkt_buf #(
         op_accepts, op_cycles_valid, real'(op_accepts) / real'(op_cycles_valid));
     drain("ops mixed");
 
+    // gaps in the applied order: fills, drains, two gaps on a channel,
+    // resyncs, each channel's applied order checked
+    chan_max = 3;
+    hold_pct = 15;
+    gap_max = 4;
+    fill_pct = 70;
+    resync_pct = 10;
+    traffic(6000, 6, 1, 8, 5, 50, 80);
+    drain("gaps");
+    resync_pct = 60;
+    gap_max = 12;
+    traffic(6000, 6, 0, 8, 5, 70, 90);
+    drain("gaps and resyncs");
+
+    // occupancy with gap lists: nothing popped until the watermark
+    resync_pct = 0;
+    gap_max = 40;
+    fill_pct = 90;
+    traffic(0, 6, 1, 8, 0, 0, 100);
+    while (!pb_watermark || model.gap_cells() == 0) @(negedge clk);
+    wait_rx_idle();
+    op_mode = 0;
+    wait_cycles(10);
+    $display("occupancy: %0d cells used, %0d of them in gap lists, watermark %0b", pb_used_cells,
+             model.gap_cells(), pb_watermark);
+    check_quiet("gap occupancy");
+    drain("gap occupancy");
+    chan_max = N_CHAN - 1;
+    hold_pct = 30;
+
+    // gap drain rate: one channel's backlog held in a gap list, then popped
+    measure_gap_rate();
+
     // exhaustion: nothing freed until the offers run dry, then recover
     rx_offer_lost = 3'b000;
     traffic(0, 2, 1, 8, 0, 0, 100);
@@ -861,6 +1061,15 @@ module tb_pkt_buf #(
     drain("after reset");
     take_all("final");
 
+    $display(
+        "gaps: %0d lifted, %0d with packets before and after, %0d opened behind another, %0d fills while draining, %0d FREE_GAP while draining, %0d FREE_APPLY of a queue, %0d gap pops, %0d packets order-checked",
+        model.gaps_lifted, model.gaps_before_after, model.gaps_two_on_chan,
+        model.fills_while_draining, model.free_gap_draining, model.free_apply_nonempty,
+        model.gap_pops, model.order_checked);
+    if (model.gaps_before_after == 0 || model.gaps_two_on_chan == 0 ||
+        model.fills_while_draining == 0 || model.free_gap_draining == 0 ||
+        model.free_apply_nonempty == 0 || model.order_checked == 0)
+      model.fail("a gap case was never reached");
     if (model.errors != 0) $fatal(1, "%0d model errors", model.errors);
     if (u_dut.u_aw_pkt_buf_chk.errors != 0)
       $fatal(1, "%0d checker errors", u_dut.u_aw_pkt_buf_chk.errors);
