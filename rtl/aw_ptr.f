@@ -19,6 +19,8 @@ rtl/feed/aw_feed_seq.v
 rtl/feed/aw_gap_rec.v
 rtl/feed/aw_inst_tbl.v
 rtl/feed/aw_inst_tbl_band.v
+rtl/feed/aw_inst_tbl_rmw.v
+rtl/feed/aw_inst_tbl_sweep.v
 rtl/feed/aw_line_rx.v
 rtl/feed/aw_line_rx_cell.v
 rtl/feed/aw_line_rx_csum.v

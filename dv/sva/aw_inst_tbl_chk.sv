@@ -23,6 +23,8 @@ module aw_inst_tbl_chk #(
     input logic tbl_cm_valid,
     input logic tbl_sweep_pass,
     input logic tbl_issue_s0,
+    input logic tbl_issue_sweep_s0,
+    input logic tbl_opq_out_valid,
     input logic tbl_read_s0,
     input logic tbl_wr_en,
     input logic [ENTRY_W-1:0] tbl_wr_data,
@@ -64,8 +66,28 @@ module aw_inst_tbl_chk #(
   a_init_done_held :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_init_done |=> tbl_init_done);
 
-  a_no_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) !tbl_sweep_pass);
+  // the sweep takes only slots the feed leaves idle, and a pass visits
+  // every entry, so its pulses are at least N_INST cycles apart
+  int unsigned since_pass;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_pass <= N_INST;
+    end else if (tbl_sweep_pass) begin
+      since_pass <= 1;
+    end else if (since_pass < N_INST) begin
+      since_pass <= since_pass + 1;
+    end
+  end
+
+  a_sweep_idle_only :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_issue_sweep_s0 |-> !tbl_opq_out_valid);
+
+  a_sweep_pass_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_sweep_pass |-> since_pass >= N_INST);
+
+  c_sweep_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) tbl_sweep_pass);
 
   // handshakes held by the sources
   a_op_held :

@@ -19,15 +19,17 @@ bind aw_inst_tbl aw_inst_tbl_chk #(
     .tbl_cm_valid(tbl_cm_valid),
     .tbl_sweep_pass(tbl_sweep_pass),
     .tbl_issue_s0(tbl_issue_s0),
+    .tbl_issue_sweep_s0(tbl_issue_sweep_s0),
+    .tbl_opq_out_valid(tbl_opq_out_valid),
     .tbl_read_s0(tbl_read_s0),
     .tbl_wr_en(tbl_wr_en),
     .tbl_wr_data(tbl_wr_data),
     .tbl_valid_s6(tbl_valid_s6),
-    .tbl_unknown_s6(tbl_unknown_s6),
-    .tbl_write_s6(tbl_write_s6),
+    .tbl_unknown_s6(u_rmw.tbl_unknown_s6),
+    .tbl_write_s6(u_rmw.tbl_write_s6),
     .tbl_rp_hit_s0(tbl_rp_hit_s0),
-    .tbl_hit_s0(tbl_hit_s0),
-    .tbl_hit_s5(tbl_hit_s5)
+    .tbl_hit_s0(u_rmw.tbl_hit_s0),
+    .tbl_hit_s5(u_rmw.tbl_hit_s5)
 );
 
 bind aw_msg_dec aw_msg_dec_chk u_aw_msg_dec_chk (

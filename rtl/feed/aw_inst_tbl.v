@@ -168,133 +168,26 @@ module aw_inst_tbl #(
   reg tbl_valid_s5;
   reg tbl_valid_s6;
 
-  // pipeline data
-  reg tbl_apb_s1;
-  reg tbl_apb_s2;
-  reg tbl_apb_s3;
-  reg tbl_apb_s4;
-  reg tbl_apb_s5;
-  reg tbl_apb_s6;
-  reg [1:0] tbl_cmd_s1;
-  reg [1:0] tbl_cmd_s2;
-  reg [1:0] tbl_cmd_s3;
-  reg [1:0] tbl_cmd_s4;
-  reg [1:0] tbl_cmd_s5;
-  reg [AW_OP_W-1:0] tbl_type_s1;
-  reg [AW_OP_W-1:0] tbl_type_s2;
-  reg [AW_OP_W-1:0] tbl_type_s3;
-  reg [AW_OP_W-1:0] tbl_type_s4;
-  reg [AW_OP_W-1:0] tbl_type_s5;
-  reg [AW_OP_W-1:0] tbl_type_s6;
-  reg [AW_CHAN_W-1:0] tbl_chan_s1;
-  reg [AW_CHAN_W-1:0] tbl_chan_s2;
-  reg [AW_CHAN_W-1:0] tbl_chan_s3;
-  reg [AW_CHAN_W-1:0] tbl_chan_s4;
-  reg [AW_CHAN_W-1:0] tbl_chan_s5;
-  reg [AW_CHAN_W-1:0] tbl_chan_s6;
-  reg [AW_CLASS_W-1:0] tbl_class_s1;
-  reg [AW_CLASS_W-1:0] tbl_class_s2;
-  reg [AW_CLASS_W-1:0] tbl_class_s3;
-  reg [AW_CLASS_W-1:0] tbl_class_s4;
-  reg [AW_CLASS_W-1:0] tbl_class_s5;
-  reg [AW_EPOCH_W-1:0] tbl_epoch_s1;
-  reg [AW_EPOCH_W-1:0] tbl_epoch_s2;
-  reg [AW_EPOCH_W-1:0] tbl_epoch_s3;
-  reg [AW_EPOCH_W-1:0] tbl_epoch_s4;
-  reg [AW_EPOCH_W-1:0] tbl_epoch_s5;
-  reg [AW_EPOCH_W-1:0] tbl_epoch_s6;
-  reg [AW_SEQ_W-1:0] tbl_seq_s1;
-  reg [AW_SEQ_W-1:0] tbl_seq_s2;
-  reg [AW_SEQ_W-1:0] tbl_seq_s3;
-  reg [AW_SEQ_W-1:0] tbl_seq_s4;
-  reg [AW_SEQ_W-1:0] tbl_seq_s5;
-  reg [AW_SEQ_W-1:0] tbl_seq_s6;
-  reg [AW_INST_ID_W-1:0] tbl_inst_s1;
-  reg [AW_INST_ID_W-1:0] tbl_inst_s2;
-  reg [AW_INST_ID_W-1:0] tbl_inst_s3;
-  reg [AW_INST_ID_W-1:0] tbl_inst_s4;
-  reg [AW_INST_ID_W-1:0] tbl_inst_s5;
-  reg [AW_INST_ID_W-1:0] tbl_inst_s6;
-  reg [INST_W-1:0] tbl_addr_s1;
-  reg [INST_W-1:0] tbl_addr_s2;
-  reg [INST_W-1:0] tbl_addr_s3;
-  reg [INST_W-1:0] tbl_addr_s4;
-  reg [INST_W-1:0] tbl_addr_s5;
-  reg [INST_W-1:0] tbl_addr_s6;
-  reg tbl_in_range_s1;
-  reg tbl_in_range_s2;
-  reg tbl_last_s1;
-  reg tbl_last_s2;
-  reg tbl_last_s3;
-  reg tbl_last_s4;
-  reg tbl_last_s5;
-  reg tbl_last_s6;
-  reg tbl_halt_s1;
-  reg tbl_halt_s2;
-  reg tbl_halt_s3;
-  reg tbl_halt_s4;
-  reg tbl_halt_s5;
-  reg tbl_qty_nz_s1;
-  reg [AW_PRICE_W-1:0] tbl_bid_s1;
-  reg [AW_PRICE_W-1:0] tbl_bid_s2;
-  reg [AW_PRICE_W-1:0] tbl_bid_s3;
-  reg [AW_PRICE_W-1:0] tbl_bid_s4;
-  reg [AW_PRICE_W-1:0] tbl_bid_s5;
-  reg [AW_PRICE_W-1:0] tbl_ask_s1;
-  reg [AW_PRICE_W-1:0] tbl_ask_s2;
-  reg [AW_PRICE_W-1:0] tbl_ask_s3;
-  reg [AW_PRICE_W-1:0] tbl_ask_s4;
-  reg [AW_PRICE_W-1:0] tbl_ask_s5;
-  reg tbl_qv_s2;
-  reg tbl_qv_s3;
-  reg tbl_qv_s4;
-  reg tbl_qv_s5;
-  reg tbl_known_s3;
-  reg tbl_known_s4;
-  reg tbl_known_s5;
-  reg tbl_unknown_s3;
-  reg tbl_unknown_s4;
-  reg tbl_unknown_s5;
-  reg tbl_unknown_s6;
-  reg tbl_write_s6;
-  reg tbl_set_epoch_s6;
-  reg tbl_set_stale_s6;
+  // pipeline data at issue and at the write stage
+  wire tbl_apb_s0;
+  wire tbl_sweep_s0;
+  wire tbl_last_s0;
+  wire [AW_CHAN_W-1:0] tbl_chan_s0;
+  wire tbl_apb_s6;
+  wire tbl_sweep_s6;
+  wire [AW_OP_W-1:0] tbl_type_s6;
+  wire [AW_CHAN_W-1:0] tbl_chan_s6;
+  wire [AW_EPOCH_W-1:0] tbl_epoch_s6;
+  wire [AW_SEQ_W-1:0] tbl_seq_s6;
+  wire [AW_INST_ID_W-1:0] tbl_inst_s6;
+  wire tbl_last_s6;
+  wire tbl_unknown_s6;
 
-  // entry forwarding
-  reg tbl_fwd_hit_s1;
-  reg [AW_ENTRY_W-1:0] tbl_fwd_s1;
-  reg tbl_fwd_hit_s2;
-  reg [AW_ENTRY_W-1:0] tbl_fwd_s2;
-  reg [AW_ENTRY_W-1:0] tbl_ram_s2;
-  reg [AW_ENTRY_W-1:0] tbl_base_s3;
-  reg [AW_ENTRY_W-1:0] tbl_base_s4;
-  reg [AW_ENTRY_W-1:0] tbl_base_s5;
-  reg [AW_ENTRY_W-1:0] tbl_entry_s6;
-
-  wire tbl_hit_s0;
-  wire tbl_hit_s1;
-  wire tbl_hit_s2;
-  wire tbl_hit_s3;
-  wire tbl_hit_s4;
-  wire tbl_hit_s5;
-
-  // merge and compute
-  wire [AW_ENTRY_W-1:0] tbl_base_s2;
-  wire tbl_entry_op_s2;
-  wire tbl_known_s2;
-  wire [AW_CLASS_W-1:0] tbl_base_class_s2;
-  wire [AW_BAND_W-1:0] tbl_frac_s2;
-  wire tbl_qv_s1;
-  wire [AW_PRICE_W-1:0] tbl_band_lo_s5;
-  wire [AW_PRICE_W-1:0] tbl_band_hi_s5;
-  wire [AW_ENTRY_W-1:0] tbl_base_eff_s5;
-  wire tbl_quote_s5;
-  wire tbl_status_s5;
-  wire tbl_configure_s5;
-  wire tbl_remove_s5;
-  reg [AW_ENTRY_W-1:0] tbl_merged_s5;
-  wire [AW_CHAN_W-1:0] tbl_entry_chan_s6;
-  wire [AW_EPOCH_W-1:0] tbl_chan_epoch_s6;
+  // sweep
+  wire tbl_issue_sweep_s0;
+  wire [INST_W-1:0] tbl_sweep_addr;
+  wire tbl_sweep_last;
+  reg tbl_sweep_pass_q;
 
   // order read
   reg tbl_rp_valid_s1;
@@ -392,20 +285,37 @@ module aw_inst_tbl #(
     end
   end
 
-  // issue: the order read owns the read port in its cycle, then apb, then feed
+  // issue: the order read owns the read port in its cycle, then apb, then
+  // feed, and the sweep takes a slot that none of them uses
   assign tbl_issue_ok_s0 = tbl_init_done_q && !rp_tbl_rd_valid && (tbl_block_q == {BLOCK_W{1'b0}});
   assign tbl_issue_apb_s0 = tbl_issue_ok_s0 && tbl_apb_pend_q;
   assign tbl_issue_feed_s0 = tbl_issue_ok_s0 && !tbl_apb_pend_q && tbl_opq_out_valid;
-  assign tbl_issue_s0 = tbl_issue_apb_s0 || tbl_issue_feed_s0;
+  assign tbl_issue_sweep_s0 = tbl_issue_ok_s0 && !tbl_apb_pend_q && !tbl_opq_out_valid;
+  assign tbl_issue_s0 = tbl_issue_apb_s0 || tbl_issue_feed_s0 || tbl_issue_sweep_s0;
+  assign tbl_apb_s0 = tbl_apb_pend_q;
+  assign tbl_sweep_s0 = !tbl_apb_pend_q && !tbl_opq_out_valid;
 
   assign tbl_type_s0 = tbl_opq_out[OPQ_TYPE_LSB+:AW_OP_W];
   assign tbl_in_range_s0 = tbl_apb_pend_q || tbl_opq_out[OPQ_IN_RANGE];
   assign tbl_entry_op_s0 = (tbl_type_s0 == AW_OP_QUOTE) || (tbl_type_s0 == AW_OP_STATUS) ||
       (tbl_type_s0 == AW_OP_SNAPSHOT);
   assign tbl_apb_modify_s0 = (tbl_apb_cmd_q == CMD_CONFIGURE) || (tbl_apb_cmd_q == CMD_REMOVE);
-  assign tbl_addr_s0 = tbl_apb_pend_q ? tbl_apb_addr_q : tbl_opq_out[OPQ_INST_LSB+:INST_W];
+  assign tbl_addr_s0 = tbl_apb_pend_q ? tbl_apb_addr_q :
+      (tbl_opq_out_valid ? tbl_opq_out[OPQ_INST_LSB+:INST_W] : tbl_sweep_addr);
   assign tbl_read_s0 = tbl_issue_apb_s0 ? !tbl_apb_modify_s0 :
-      (tbl_issue_feed_s0 && tbl_opq_out[OPQ_IN_RANGE] && tbl_entry_op_s0);
+      ((tbl_issue_feed_s0 && tbl_opq_out[OPQ_IN_RANGE] && tbl_entry_op_s0) || tbl_issue_sweep_s0);
+  assign tbl_last_s0 = tbl_sweep_s0 ? tbl_sweep_last : tbl_opq_out[OPQ_LAST];
+  assign tbl_chan_s0 = tbl_apb_pend_q ? tbl_apb_chan_q : tbl_opq_out[OPQ_CHAN_LSB+:AW_CHAN_W];
+
+  aw_inst_tbl_sweep #(
+      .N_INST(N_INST)
+  ) u_sweep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sweep_take(tbl_issue_sweep_s0),
+      .sweep_addr(tbl_sweep_addr),
+      .sweep_last(tbl_sweep_last)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -420,12 +330,10 @@ module aw_inst_tbl #(
   end
 
   // ram
-  assign tbl_ram_rd_en = rp_tbl_rd_valid || tbl_read_s0;
+  assign tbl_ram_rd_en   = rp_tbl_rd_valid || tbl_read_s0;
   assign tbl_ram_rd_addr = rp_tbl_rd_valid ? rp_tbl_rd_inst : tbl_addr_s0;
 
-  assign tbl_wr_en = tbl_valid_s6 && tbl_write_s6;
-  assign tbl_wr_addr = tbl_addr_s6;
-  assign tbl_ram_wr_en = tbl_wr_en || tbl_init_busy_q;
+  assign tbl_ram_wr_en   = tbl_wr_en || tbl_init_busy_q;
   assign tbl_ram_wr_addr = tbl_init_busy_q ? tbl_init_addr_q : tbl_wr_addr;
   assign tbl_ram_wr_data = tbl_init_busy_q ? {AW_ENTRY_W{1'b0}} : tbl_wr_data;
 
@@ -442,13 +350,7 @@ module aw_inst_tbl #(
       .wr_data(tbl_ram_wr_data)
   );
 
-  // write snoop per stage
-  assign tbl_hit_s0 = tbl_wr_en && (tbl_wr_addr == tbl_addr_s0);
-  assign tbl_hit_s1 = tbl_wr_en && (tbl_wr_addr == tbl_addr_s1);
-  assign tbl_hit_s2 = tbl_wr_en && (tbl_wr_addr == tbl_addr_s2);
-  assign tbl_hit_s3 = tbl_wr_en && (tbl_wr_addr == tbl_addr_s3);
-  assign tbl_hit_s4 = tbl_wr_en && (tbl_wr_addr == tbl_addr_s4);
-  assign tbl_hit_s5 = tbl_wr_en && (tbl_wr_addr == tbl_addr_s5);
+  // order read snoop
   assign tbl_rp_hit_s0 = tbl_wr_en && (tbl_wr_addr == rp_tbl_rd_inst);
 
   // valid chain
@@ -470,189 +372,45 @@ module aw_inst_tbl #(
     end
   end
 
-  // s1: read issued, snoop the write of the read edge
-  always @(posedge clk) begin
-    tbl_apb_s1 <= tbl_apb_pend_q;
-    tbl_cmd_s1 <= tbl_apb_cmd_q;
-    tbl_type_s1 <= tbl_type_s0;
-    tbl_chan_s1 <= tbl_apb_pend_q ? tbl_apb_chan_q : tbl_opq_out[OPQ_CHAN_LSB+:AW_CHAN_W];
-    tbl_class_s1 <= tbl_apb_class_q;
-    tbl_epoch_s1 <= tbl_opq_out[OPQ_EPOCH_LSB+:AW_EPOCH_W];
-    tbl_seq_s1 <= tbl_opq_out[OPQ_SEQ_LSB+:AW_SEQ_W];
-    tbl_inst_s1 <= tbl_opq_out[OPQ_INST_LSB+:AW_INST_ID_W];
-    tbl_addr_s1 <= tbl_addr_s0;
-    tbl_in_range_s1 <= tbl_in_range_s0;
-    tbl_last_s1 <= tbl_opq_out[OPQ_LAST];
-    tbl_halt_s1 <= tbl_opq_out[OPQ_HALT];
-    tbl_qty_nz_s1 <= tbl_opq_out[OPQ_QTY_NZ];
-    tbl_bid_s1 <= tbl_opq_out[OPQ_BID_LSB+:AW_PRICE_W];
-    tbl_ask_s1 <= tbl_opq_out[OPQ_ASK_LSB+:AW_PRICE_W];
-    tbl_fwd_hit_s1 <= tbl_hit_s0;
-    tbl_fwd_s1 <= tbl_wr_data;
-  end
-
-  // quote valid
-  assign tbl_qv_s1 = tbl_qty_nz_s1 && (tbl_bid_s1 != {AW_PRICE_W{1'b0}}) &&
-      (tbl_ask_s1 != {AW_PRICE_W{1'b0}}) && (tbl_bid_s1 < tbl_ask_s1);
-
-  // s2: ram data registered
-  always @(posedge clk) begin
-    tbl_apb_s2 <= tbl_apb_s1;
-    tbl_cmd_s2 <= tbl_cmd_s1;
-    tbl_type_s2 <= tbl_type_s1;
-    tbl_chan_s2 <= tbl_chan_s1;
-    tbl_class_s2 <= tbl_class_s1;
-    tbl_epoch_s2 <= tbl_epoch_s1;
-    tbl_seq_s2 <= tbl_seq_s1;
-    tbl_inst_s2 <= tbl_inst_s1;
-    tbl_addr_s2 <= tbl_addr_s1;
-    tbl_in_range_s2 <= tbl_in_range_s1;
-    tbl_last_s2 <= tbl_last_s1;
-    tbl_halt_s2 <= tbl_halt_s1;
-    tbl_bid_s2 <= tbl_bid_s1;
-    tbl_ask_s2 <= tbl_ask_s1;
-    tbl_qv_s2 <= tbl_qv_s1;
-    tbl_ram_s2 <= tbl_ram_rd_data;
-    tbl_fwd_hit_s2 <= tbl_hit_s1 || tbl_fwd_hit_s1;
-    tbl_fwd_s2 <= tbl_hit_s1 ? tbl_wr_data : tbl_fwd_s1;
-  end
-
-  // unknown check and class fraction
-  assign tbl_base_s2 = tbl_fwd_hit_s2 ? tbl_fwd_s2 : tbl_ram_s2;
-  assign tbl_entry_op_s2 = !tbl_apb_s2 && ((tbl_type_s2 == AW_OP_QUOTE) ||
-      (tbl_type_s2 == AW_OP_STATUS) || (tbl_type_s2 == AW_OP_SNAPSHOT));
-  assign tbl_known_s2 = tbl_in_range_s2 && tbl_base_s2[AW_ENT_CONFIGURED] &&
-      (tbl_base_s2[AW_ENT_CHAN_LSB+:AW_CHAN_W] == tbl_chan_s2);
-  assign tbl_base_class_s2 = tbl_base_s2[AW_ENT_CLASS_LSB+:AW_CLASS_W];
-  assign tbl_frac_s2 = cfg_class_band[tbl_base_class_s2*AW_BAND_W+:AW_BAND_W];
-
-  aw_inst_tbl_band u_band (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .band_bid_px_s2(tbl_bid_s2),
-      .band_ask_px_s2(tbl_ask_s2),
-      .band_frac_s2  (tbl_frac_s2),
-      .band_lo_s5    (tbl_band_lo_s5),
-      .band_hi_s5    (tbl_band_hi_s5)
+  // read-modify-write stages
+  aw_inst_tbl_rmw #(
+      .N_INST(N_INST)
+  ) u_rmw (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_class_band (cfg_class_band),
+      .seq_chan_epoch (seq_chan_epoch),
+      .tbl_apb_s0     (tbl_apb_s0),
+      .tbl_sweep_s0   (tbl_sweep_s0),
+      .tbl_cmd_s0     (tbl_apb_cmd_q),
+      .tbl_type_s0    (tbl_type_s0),
+      .tbl_chan_s0    (tbl_chan_s0),
+      .tbl_class_s0   (tbl_apb_class_q),
+      .tbl_epoch_s0   (tbl_opq_out[OPQ_EPOCH_LSB+:AW_EPOCH_W]),
+      .tbl_seq_s0     (tbl_opq_out[OPQ_SEQ_LSB+:AW_SEQ_W]),
+      .tbl_inst_s0    (tbl_opq_out[OPQ_INST_LSB+:AW_INST_ID_W]),
+      .tbl_addr_s0    (tbl_addr_s0),
+      .tbl_in_range_s0(tbl_in_range_s0),
+      .tbl_last_s0    (tbl_last_s0),
+      .tbl_halt_s0    (tbl_opq_out[OPQ_HALT]),
+      .tbl_qty_nz_s0  (tbl_opq_out[OPQ_QTY_NZ]),
+      .tbl_bid_s0     (tbl_opq_out[OPQ_BID_LSB+:AW_PRICE_W]),
+      .tbl_ask_s0     (tbl_opq_out[OPQ_ASK_LSB+:AW_PRICE_W]),
+      .tbl_ram_rd_data(tbl_ram_rd_data),
+      .tbl_valid_s6   (tbl_valid_s6),
+      .tbl_wr_en      (tbl_wr_en),
+      .tbl_wr_addr    (tbl_wr_addr),
+      .tbl_wr_data    (tbl_wr_data),
+      .tbl_apb_s6     (tbl_apb_s6),
+      .tbl_sweep_s6   (tbl_sweep_s6),
+      .tbl_type_s6    (tbl_type_s6),
+      .tbl_chan_s6    (tbl_chan_s6),
+      .tbl_epoch_s6   (tbl_epoch_s6),
+      .tbl_seq_s6     (tbl_seq_s6),
+      .tbl_inst_s6    (tbl_inst_s6),
+      .tbl_last_s6    (tbl_last_s6),
+      .tbl_unknown_s6 (tbl_unknown_s6)
   );
-
-  // s3 to s5: band multiply, entry snooped on every write
-  always @(posedge clk) begin
-    tbl_apb_s3 <= tbl_apb_s2;
-    tbl_cmd_s3 <= tbl_cmd_s2;
-    tbl_type_s3 <= tbl_type_s2;
-    tbl_chan_s3 <= tbl_chan_s2;
-    tbl_class_s3 <= tbl_class_s2;
-    tbl_epoch_s3 <= tbl_epoch_s2;
-    tbl_seq_s3 <= tbl_seq_s2;
-    tbl_inst_s3 <= tbl_inst_s2;
-    tbl_addr_s3 <= tbl_addr_s2;
-    tbl_last_s3 <= tbl_last_s2;
-    tbl_halt_s3 <= tbl_halt_s2;
-    tbl_bid_s3 <= tbl_bid_s2;
-    tbl_ask_s3 <= tbl_ask_s2;
-    tbl_qv_s3 <= tbl_qv_s2;
-    tbl_known_s3 <= tbl_entry_op_s2 && tbl_known_s2;
-    tbl_unknown_s3 <= tbl_entry_op_s2 && !tbl_known_s2;
-    tbl_base_s3 <= tbl_hit_s2 ? tbl_wr_data : tbl_base_s2;
-
-    tbl_apb_s4 <= tbl_apb_s3;
-    tbl_cmd_s4 <= tbl_cmd_s3;
-    tbl_type_s4 <= tbl_type_s3;
-    tbl_chan_s4 <= tbl_chan_s3;
-    tbl_class_s4 <= tbl_class_s3;
-    tbl_epoch_s4 <= tbl_epoch_s3;
-    tbl_seq_s4 <= tbl_seq_s3;
-    tbl_inst_s4 <= tbl_inst_s3;
-    tbl_addr_s4 <= tbl_addr_s3;
-    tbl_last_s4 <= tbl_last_s3;
-    tbl_halt_s4 <= tbl_halt_s3;
-    tbl_bid_s4 <= tbl_bid_s3;
-    tbl_ask_s4 <= tbl_ask_s3;
-    tbl_qv_s4 <= tbl_qv_s3;
-    tbl_known_s4 <= tbl_known_s3;
-    tbl_unknown_s4 <= tbl_unknown_s3;
-    tbl_base_s4 <= tbl_hit_s3 ? tbl_wr_data : tbl_base_s3;
-
-    tbl_apb_s5 <= tbl_apb_s4;
-    tbl_cmd_s5 <= tbl_cmd_s4;
-    tbl_type_s5 <= tbl_type_s4;
-    tbl_chan_s5 <= tbl_chan_s4;
-    tbl_class_s5 <= tbl_class_s4;
-    tbl_epoch_s5 <= tbl_epoch_s4;
-    tbl_seq_s5 <= tbl_seq_s4;
-    tbl_inst_s5 <= tbl_inst_s4;
-    tbl_addr_s5 <= tbl_addr_s4;
-    tbl_last_s5 <= tbl_last_s4;
-    tbl_halt_s5 <= tbl_halt_s4;
-    tbl_bid_s5 <= tbl_bid_s4;
-    tbl_ask_s5 <= tbl_ask_s4;
-    tbl_qv_s5 <= tbl_qv_s4;
-    tbl_known_s5 <= tbl_known_s4;
-    tbl_unknown_s5 <= tbl_unknown_s4;
-    tbl_base_s5 <= tbl_hit_s4 ? tbl_wr_data : tbl_base_s4;
-  end
-
-  // s5: merge into the latest entry
-  assign tbl_base_eff_s5 = tbl_hit_s5 ? tbl_wr_data : tbl_base_s5;
-  assign tbl_quote_s5 = !tbl_apb_s5 && tbl_known_s5 &&
-      ((tbl_type_s5 == AW_OP_QUOTE) || (tbl_type_s5 == AW_OP_SNAPSHOT));
-  assign tbl_status_s5 = !tbl_apb_s5 && tbl_known_s5 &&
-      ((tbl_type_s5 == AW_OP_STATUS) || (tbl_type_s5 == AW_OP_SNAPSHOT));
-  assign tbl_configure_s5 = tbl_apb_s5 && (tbl_cmd_s5 == CMD_CONFIGURE);
-  assign tbl_remove_s5 = tbl_apb_s5 && (tbl_cmd_s5 == CMD_REMOVE);
-
-  always @(*) begin
-    tbl_merged_s5 = tbl_base_eff_s5;
-    if (tbl_configure_s5 || tbl_remove_s5) begin
-      tbl_merged_s5 = {AW_ENTRY_W{1'b0}};
-    end
-    if (tbl_configure_s5) begin
-      tbl_merged_s5[AW_ENT_CONFIGURED] = 1'b1;
-      tbl_merged_s5[AW_ENT_CHAN_LSB+:AW_CHAN_W] = tbl_chan_s5;
-      tbl_merged_s5[AW_ENT_CLASS_LSB+:AW_CLASS_W] = tbl_class_s5;
-    end
-    if (tbl_quote_s5) begin
-      tbl_merged_s5[AW_ENT_QUOTE_VALID] = tbl_qv_s5;
-      tbl_merged_s5[AW_ENT_EPOCH_LSB+:AW_EPOCH_W] = tbl_epoch_s5;
-      tbl_merged_s5[AW_ENT_BID_LSB+:AW_PRICE_W] = tbl_bid_s5;
-      tbl_merged_s5[AW_ENT_ASK_LSB+:AW_PRICE_W] = tbl_ask_s5;
-      tbl_merged_s5[AW_ENT_BAND_LO_LSB+:AW_PRICE_W] = tbl_band_lo_s5;
-      tbl_merged_s5[AW_ENT_BAND_HI_LSB+:AW_PRICE_W] = tbl_band_hi_s5;
-    end
-    if (tbl_status_s5) begin
-      tbl_merged_s5[AW_ENT_HALTED] = tbl_halt_s5;
-    end
-  end
-
-  // s6: write stage
-  always @(posedge clk) begin
-    tbl_apb_s6 <= tbl_apb_s5;
-    tbl_type_s6 <= tbl_type_s5;
-    tbl_chan_s6 <= tbl_chan_s5;
-    tbl_epoch_s6 <= tbl_epoch_s5;
-    tbl_seq_s6 <= tbl_seq_s5;
-    tbl_inst_s6 <= tbl_inst_s5;
-    tbl_addr_s6 <= tbl_addr_s5;
-    tbl_last_s6 <= tbl_last_s5;
-    tbl_unknown_s6 <= tbl_unknown_s5;
-    tbl_entry_s6 <= tbl_merged_s5;
-    tbl_write_s6 <= tbl_quote_s5 || tbl_status_s5 || tbl_configure_s5 || tbl_remove_s5;
-    tbl_set_epoch_s6 <= tbl_configure_s5;
-    tbl_set_stale_s6 <= tbl_quote_s5;
-  end
-
-  // epoch and stale flag use the channel epoch of the write cycle itself.
-  assign tbl_entry_chan_s6 = tbl_entry_s6[AW_ENT_CHAN_LSB+:AW_CHAN_W];
-  assign tbl_chan_epoch_s6 = seq_chan_epoch[tbl_entry_chan_s6*AW_EPOCH_W+:AW_EPOCH_W];
-
-  assign tbl_wr_data[AW_ENT_STALE-1:0] = tbl_entry_s6[AW_ENT_STALE-1:0];
-  assign tbl_wr_data[AW_ENT_STALE] = tbl_set_stale_s6 ?
-      (tbl_entry_s6[AW_ENT_EPOCH_LSB+:AW_EPOCH_W] != tbl_chan_epoch_s6) :
-      tbl_entry_s6[AW_ENT_STALE];
-  assign tbl_wr_data[AW_ENT_EPOCH_LSB+:AW_EPOCH_W] = tbl_set_epoch_s6 ? tbl_chan_epoch_s6 :
-      tbl_entry_s6[AW_ENT_EPOCH_LSB+:AW_EPOCH_W];
-  assign tbl_wr_data[AW_ENTRY_W-1:AW_ENT_CHAN_LSB] = tbl_entry_s6[AW_ENTRY_W-1:AW_ENT_CHAN_LSB];
 
   // commit record and apb response, loaded at the write edge
   always @(posedge clk or negedge rst_n) begin
@@ -660,13 +418,13 @@ module aw_inst_tbl #(
       tbl_cm_valid <= 1'b0;
       tbl_ctl_rsp_valid <= 1'b0;
     end else begin
-      tbl_cm_valid <= tbl_valid_s6 && !tbl_apb_s6;
+      tbl_cm_valid <= tbl_valid_s6 && !tbl_apb_s6 && !tbl_sweep_s6;
       tbl_ctl_rsp_valid <= tbl_valid_s6 && tbl_apb_s6;
     end
   end
 
   always @(posedge clk) begin
-    if (tbl_valid_s6 && !tbl_apb_s6) begin
+    if (tbl_valid_s6 && !tbl_apb_s6 && !tbl_sweep_s6) begin
       tbl_cm_chan <= tbl_chan_s6;
       tbl_cm_seq <= tbl_seq_s6;
       tbl_cm_epoch <= tbl_epoch_s6;
@@ -704,6 +462,15 @@ module aw_inst_tbl #(
     end
   end
 
-  assign tbl_sweep_pass = 1'b0;
+  // a pass ends at the write edge of its last entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_sweep_pass_q <= 1'b0;
+    end else begin
+      tbl_sweep_pass_q <= tbl_valid_s6 && tbl_sweep_s6 && tbl_last_s6;
+    end
+  end
+
+  assign tbl_sweep_pass = tbl_sweep_pass_q;
 
 endmodule

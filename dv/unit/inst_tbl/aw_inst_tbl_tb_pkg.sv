@@ -119,6 +119,23 @@ package aw_inst_tbl_tb_pkg;
       return 1'b0;
     endfunction
 
+    // a sweep visit marks a configured entry stale when its epoch lags;
+    // returns 1 when it set the flag
+    function bit sweep(int unsigned inst, epochs_t epochs);
+      entry_t entry;
+      entry = mem[inst];
+      if (!entry[AW_ENT_CONFIGURED]) return 1'b0;
+      if (entry[AW_ENT_EPOCH_LSB+:AW_EPOCH_W] == chan_epoch(
+              epochs, entry[AW_ENT_CHAN_LSB+:AW_CHAN_W]
+          )) begin
+        return 1'b0;
+      end
+      if (entry[AW_ENT_STALE]) return 1'b0;
+      entry[AW_ENT_STALE] = 1'b1;
+      mem[inst] = entry;
+      return 1'b1;
+    endfunction
+
     function entry_t apply_apb(apb_cmd_t cmd, epochs_t epochs);
       entry_t entry;
       entry = mem[cmd.addr];

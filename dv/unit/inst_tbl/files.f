@@ -5,6 +5,8 @@ rtl/common/aw_mul32x16.v
 rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f
 rtl/feed/aw_inst_tbl_band.v
+rtl/feed/aw_inst_tbl_rmw.v
+rtl/feed/aw_inst_tbl_sweep.v
 rtl/feed/aw_inst_tbl.v
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv

@@ -127,7 +127,7 @@ module tb_aw_inst_tbl #(
   bit read_hot_only = 1'b0;
   bit apb_enable = 1'b0;
   bit epoch_enable = 1'b0;
-  bit sweep_enable = 1'b0;
+  bit readback_enable = 1'b0;
   int unsigned chain_max = 12;
 
   // model and scoreboard
@@ -158,6 +158,20 @@ module tb_aw_inst_tbl #(
   longint unsigned resets_done = 0;
   longint unsigned init_cycles = 0;
 
+  // sweep: visits in order, passes, and visits that meet a feed write
+  int unsigned sweep_expect = 0;
+  longint unsigned sweep_visits = 0;
+  longint unsigned sweep_marks = 0;
+  longint unsigned sweep_passes = 0;
+  longint unsigned sweep_last_edge = 0;
+  longint unsigned pass_edge = 0;
+  longint unsigned pass_period = 0;
+  longint unsigned sweep_after_write = 0;
+  longint unsigned write_after_sweep = 0;
+  longint unsigned lagging_checked = 0;
+  longint unsigned sweep_edges[int unsigned][$];
+  bit check_lagging = 1'b0;
+
   // generator state
   int unsigned hot_inst[N_HOT];
   logic [AW_CHAN_W-1:0] hot_chan[N_HOT];
@@ -170,8 +184,8 @@ module tb_aw_inst_tbl #(
   apb_cmd_t apb_cur;
   int unsigned apb_gap = 0;
   int unsigned config_queue[$];
-  int unsigned sweep_next = 0;
-  bit sweep_done = 1'b0;
+  int unsigned readback_next = 0;
+  bit readback_done = 1'b0;
 
   function automatic void fail(string text);
     errors++;
@@ -268,6 +282,15 @@ module tb_aw_inst_tbl #(
     if (write_edges[inst].size() > 8) void'(write_edges[inst].pop_front());
   endfunction
 
+  function automatic bit swept_near(int unsigned inst, longint unsigned edge_w);
+    if (!sweep_edges.exists(inst)) return 1'b0;
+    foreach (sweep_edges[inst][index]) begin
+      if ((sweep_edges[inst][index] < edge_w) && (sweep_edges[inst][index] + 6 >= edge_w))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit wrote_at(int unsigned inst, longint unsigned edge_w);
     if (!write_edges.exists(inst)) return 1'b0;
     for (int index = 0; index < write_edges[inst].size(); index++) begin
@@ -280,9 +303,9 @@ module tb_aw_inst_tbl #(
     apb_cmd_t cmd;
     int unsigned kind;
     int unsigned slot;
-    if (sweep_enable) begin
+    if (readback_enable) begin
       cmd.cmd  = CMD_READ;
-      cmd.addr = sweep_next;
+      cmd.addr = readback_next;
       cmd.chan = '0;
       cmd.cls  = '0;
       return cmd;
@@ -308,6 +331,9 @@ module tb_aw_inst_tbl #(
       exp_apb.delete();
       reads.delete();
       write_edges.delete();
+      sweep_edges.delete();
+      sweep_expect = 0;
+      pass_edge = 0;
       history.delete();
       model.clear();
       dec_op_valid <= 1'b0;
@@ -342,6 +368,7 @@ module tb_aw_inst_tbl #(
         op = exp_feed.pop_front();
         unknown = model.apply_feed(op, epochs_last_edge, wrote);
         if (wrote) begin
+          if (swept_near(op.inst, edge_w)) write_after_sweep++;
           note_write(op.inst, edge_w);
           count_quote(op, model.mem[op.inst]);
         end
@@ -378,6 +405,23 @@ module tb_aw_inst_tbl #(
       end else begin
         cmd = exp_apb.pop_front();
         if (cmd.cmd == CMD_READ) begin
+          entry = tbl_ctl_rdata;
+          if (check_lagging && entry[AW_ENT_CONFIGURED] &&
+              (entry[AW_ENT_EPOCH_LSB+:AW_EPOCH_W] !=
+               tbl_model::chan_epoch(
+                  seq_chan_epoch, entry[AW_ENT_CHAN_LSB+:AW_CHAN_W]
+              ))) begin
+            lagging_checked++;
+            if (!entry[AW_ENT_STALE]) begin
+              fail($sformatf(
+                   "entry %0d lags its channel's epoch after two passes and is not stale: %s",
+                   cmd.addr,
+                   entry_str(
+                       entry
+                   )
+                   ));
+            end
+          end
           if (tbl_ctl_rdata !== model.mem[cmd.addr]) begin
             fail($sformatf(
                  "apb read of %0d got %s, expected %s",
@@ -427,6 +471,44 @@ module tb_aw_inst_tbl #(
       if (wrote_at(reads[0].inst, reads[0].edge_r + 1)) corner_after++;
       reads_checked++;
       void'(reads.pop_front());
+    end
+
+    // pass pulse in the cycle after the last entry's visit
+    if (tbl_sweep_pass) begin
+      if ((sweep_last_edge != edge_w) || (sweep_expect != 0)) begin
+        fail($sformatf(
+             "sweep pass at edge %0d, last visit at %0d, next entry %0d",
+             edge_count,
+             sweep_last_edge,
+             sweep_expect
+             ));
+      end
+      if (pass_edge != 0) pass_period = edge_count - pass_edge;
+      pass_edge = edge_count;
+      sweep_passes++;
+    end
+
+    // sweep visit at its write edge, this one, with this cycle's epochs
+    if (u_dut.tbl_valid_s6 && u_dut.tbl_sweep_s6) begin
+      int unsigned addr;
+      addr = u_dut.tbl_wr_addr;
+      if (addr != sweep_expect) begin
+        fail($sformatf("sweep visits %0d, expected %0d", addr, sweep_expect));
+      end
+      sweep_expect = (addr + 1) % N_INST;
+      sweep_visits++;
+      sweep_last_edge = edge_count;
+      for (int back = 1; back <= 6; back++) begin
+        if (wrote_at(addr, edge_count - back)) begin
+          sweep_after_write++;
+          break;
+        end
+      end
+      if (model.sweep(addr, seq_chan_epoch)) sweep_marks++;
+      if (u_dut.tbl_wr_en) begin
+        sweep_edges[addr].push_back(edge_count);
+        if (sweep_edges[addr].size() > 4) void'(sweep_edges[addr].pop_front());
+      end
     end
   endtask
 
@@ -484,8 +566,8 @@ module tb_aw_inst_tbl #(
       APB_IDLE: begin
         if (apb_gap != 0) begin
           apb_gap--;
-        end else if ((apb_enable || (config_queue.size() != 0) || sweep_enable) &&
-                     tbl_init_done && !(sweep_enable && sweep_done)) begin
+        end else if ((apb_enable || (config_queue.size() != 0) || readback_enable) &&
+                     tbl_init_done && !(readback_enable && readback_done)) begin
           apb_cur = new_apb_cmd();
           ctl_tbl_req_valid <= 1'b1;
           ctl_tbl_cmd <= apb_cur.cmd;
@@ -510,10 +592,10 @@ module tb_aw_inst_tbl #(
       default: begin
         if (tbl_ctl_rsp_valid) begin
           apb_state = APB_IDLE;
-          apb_gap   = sweep_enable ? 0 : $urandom_range(40);
-          if (sweep_enable) begin
-            if (sweep_next == N_INST - 1) sweep_done = 1'b1;
-            else sweep_next++;
+          apb_gap   = readback_enable ? 0 : $urandom_range(40);
+          if (readback_enable) begin
+            if (readback_next == N_INST - 1) readback_done = 1'b1;
+            else readback_next++;
           end
         end
       end
@@ -561,23 +643,34 @@ module tb_aw_inst_tbl #(
     end
   endtask
 
-  task automatic final_sweep();
-    sweep_next   = 0;
-    sweep_done   = 1'b0;
-    sweep_enable = 1'b1;
-    while (!sweep_done || (apb_state != APB_IDLE)) @(posedge clk);
-    sweep_enable = 1'b0;
+  task automatic final_readback();
+    readback_next   = 0;
+    readback_done   = 1'b0;
+    readback_enable = 1'b1;
+    while (!readback_done || (apb_state != APB_IDLE)) @(posedge clk);
+    readback_enable = 1'b0;
     drain();
   endtask
 
   // ops per cycle over a window with the feed always offering
   task automatic measure(string label, int unsigned cycles, output real rate);
     longint unsigned start_ops;
+    longint unsigned start_passes;
     start_ops = accepted;
+    start_passes = sweep_passes;
     repeat (cycles) @(posedge clk);
     rate = real'(accepted - start_ops) / real'(cycles);
-    $display("tb_aw_inst_tbl: %s: %0d ops in %0d cycles, %0.4f ops per cycle", label,
-             accepted - start_ops, cycles, rate);
+    $display("tb_aw_inst_tbl: %s: %0d ops in %0d cycles, %0.4f ops per cycle, %0d sweep passes",
+             label, accepted - start_ops, cycles, rate, sweep_passes - start_passes);
+  endtask
+
+  // cycles between two pass pulses under the present load
+  task automatic measure_pass(string label, output longint unsigned period);
+    longint unsigned start_passes;
+    start_passes = sweep_passes;
+    while (sweep_passes < start_passes + 2) @(posedge clk);
+    period = pass_period;
+    $display("tb_aw_inst_tbl: sweep pass, %s: %0d cycles for %0d entries", label, period, N_INST);
   endtask
 
   function automatic void set_bands();
@@ -617,7 +710,7 @@ module tb_aw_inst_tbl #(
     apb_enable   = 1'b0;
     epoch_enable = 1'b0;
     drain();
-    final_sweep();
+    final_readback();
   endtask
 
   task automatic run_throughput();
@@ -635,7 +728,8 @@ module tb_aw_inst_tbl #(
     feed_enable = 1'b0;
     read_enable = 1'b0;
     drain();
-    final_sweep();
+    final_readback();
+    if (sweep_passes == 0) fail("no sweep pass");
     if (rate_plain < 1.0) fail("feed alone below one op per cycle");
     if (rate_reads < 0.874) fail("feed with order reads below 7 ops per 8 cycles");
   endtask
@@ -655,7 +749,7 @@ module tb_aw_inst_tbl #(
     feed_enable = 1'b0;
     read_enable = 1'b0;
     drain();
-    final_sweep();
+    final_readback();
     if ((corner_same == 0) || (corner_before == 0) || (corner_after == 0)) begin
       fail($sformatf(
            "read corners not reached: same %0d before %0d after %0d",
@@ -666,8 +760,54 @@ module tb_aw_inst_tbl #(
     end
   endtask
 
+  // every entry configured, quoted at old epochs, then every channel moves
+  // on and two passes must leave each lagging entry stale
+  task automatic run_sweep();
+    longint unsigned period;
+    for (int index = 0; index < N_INST; index++) config_queue.push_back(index);
+    wait_config();
+    feed_enable = 1'b1;
+    read_enable = 1'b1;
+    read_every_slot = 1'b1;
+    apb_enable = 1'b1;
+    epoch_enable = 1'b1;
+    chain_max = 20;
+    while (accepted < ops_target) begin
+      @(posedge clk);
+      feed_percent = (edge_count % 256 < 128) ? 100 : 30;
+    end
+    apb_enable   = 1'b0;
+    epoch_enable = 1'b0;
+
+    // a pass at about one line's message rate, then at full feed load
+    feed_percent = 24;
+    measure_pass("feed offered in 24% of cycles, an order read every 8 cycles", period);
+    feed_percent = 100;
+    measure("full feed load, an order read every 8 cycles", 4 * N_INST, unused_rate);
+    feed_enable = 1'b0;
+    read_enable = 1'b0;
+    drain();
+    read_enable = 1'b1;
+
+    @(posedge clk);
+    for (int chan = 0; chan < AW_N_CHAN; chan++) begin
+      seq_chan_epoch[chan*AW_EPOCH_W+:AW_EPOCH_W] <= seq_chan_epoch[chan*AW_EPOCH_W+:AW_EPOCH_W] + 1'b1;
+    end
+    measure_pass("order read every 8 cycles", period);
+    if (period > N_INST * 8 / 7 + 8) fail("pass slower than the order reads allow");
+    read_enable = 1'b0;
+    measure_pass("idle", period);
+    if (period != N_INST) fail($sformatf("idle pass took %0d cycles", period));
+    drain();
+    check_lagging = 1'b1;
+    final_readback();
+    check_lagging = 1'b0;
+    if (lagging_checked == 0) fail("no lagging entry was read back");
+  endtask
+
+  real unused_rate;
+
   initial begin
-    real unused_rate;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("ops=%d", ops_target)) ops_target = 20000;
     if (!$value$plusargs("resets=%d", resets_planned)) resets_planned = 2;
@@ -694,6 +834,7 @@ module tb_aw_inst_tbl #(
     case (test_name)
       "throughput": run_throughput();
       "dr08": run_dr08();
+      "sweep": run_sweep();
       default: run_random();
     endcase
 
@@ -709,6 +850,16 @@ module tb_aw_inst_tbl #(
       if ((quote_locked == 0) || (quote_crossed == 0) || (quote_zero == 0) || (quote_valid == 0) ||
           (band_saturated == 0) || (stale_writes == 0) || (unknowns == 0)) begin
         fail("a quote or unknown case was never reached");
+      end
+    end
+    $display(
+        "tb_aw_inst_tbl: sweep: %0d visits, %0d passes, %0d entries marked stale, %0d visits after a write in flight, %0d writes after a visit in flight, %0d lagging entries read back",
+        sweep_visits, sweep_passes, sweep_marks, sweep_after_write, write_after_sweep,
+        lagging_checked);
+    if ((test_name == "random") || (test_name == "sweep")) begin
+      if ((sweep_passes == 0) || (sweep_marks == 0) || (sweep_after_write == 0) ||
+          (write_after_sweep == 0)) begin
+        fail("a sweep case was never reached");
       end
     end
     if (commits == 0) fail("no commits");
