@@ -65,13 +65,11 @@ module aw_pkt_buf_chk #(
     input logic [31:0] ap_single_q,
     input logic [32*CELL_W-1:0] ap_head_first_q,
     input logic [32*CELL_W-1:0] ap_tail_first_q,
-    input logic [7:0] slot_open_q,
-    input logic [7:0] slot_done_q,
-    input logic [7:0] slot_remove,
+    input logic op_mapped,
+    input logic [15:0] list_busy,
     input logic c_gap_open,
     input logic c_gap_append,
     input logic c_gap_done,
-    input logic [2:0] c_slot_q,
     input logic wk_valid_q,
     input logic wk_wait_q,
     input logic wk_more_q,
@@ -110,15 +108,16 @@ module aw_pkt_buf_chk #(
   int pkt_cells[int][$];
   int held_q[32][$];
   int apply_q[32][$];
-  int gap_q[8][$];
-
-  // gap order: per slot its channel, done mark and apply packets ahead;
-  // per channel its open slots in open order
-  bit sl_open[8];
-  bit sl_done[8];
-  int sl_chan[8];
-  int sl_ahead[8];
+  // gaps by a number of their own: fills, channel, done mark and apply
+  // packets ahead; a slot names its gap until GAP_DONE or FREE_GAP, and
+  // each channel keeps its gaps in open order until they drain
+  int gap_q[int][$];
+  bit sl_done[int];
+  int sl_chan[int];
+  int sl_ahead[int];
+  int slot_gid[8];
   int chan_slots[32][$];
+  int gid_next;
   int stream_q[$];
   int freeing[int][$];
   int place_count[8];
@@ -192,11 +191,14 @@ module aw_pkt_buf_chk #(
     int idx[$];
     idx = chan_slots[sl_chan[s]].find_first_index(x) with (x == s);
     if (idx.size() != 0) chan_slots[sl_chan[s]].delete(idx[0]);
-    sl_open[s] = 1'b0;
+    gap_q.delete(s);
+    sl_done.delete(s);
+    sl_chan.delete(s);
+    sl_ahead.delete(s);
   endfunction
 
   function automatic void try_lift(int s);
-    if (sl_open[s] && sl_done[s] && gap_q[s].size() == 0) drop_slot(s);
+    if (sl_done[s] && gap_q[s].size() == 0) drop_slot(s);
   endfunction
 
   function automatic void reset_shadow();
@@ -212,13 +214,13 @@ module aw_pkt_buf_chk #(
     freeing.delete();
     foreach (held_q[k]) held_q[k].delete();
     foreach (apply_q[k]) apply_q[k].delete();
-    foreach (gap_q[k]) gap_q[k].delete();
-    foreach (sl_open[k]) begin
-      sl_open[k]  = 1'b0;
-      sl_done[k]  = 1'b0;
-      sl_ahead[k] = 0;
-    end
+    gap_q.delete();
+    sl_done.delete();
+    sl_chan.delete();
+    sl_ahead.delete();
+    foreach (slot_gid[k]) slot_gid[k] = -1;
     foreach (chan_slots[k]) chan_slots[k].delete();
+    gid_next = 0;
     stream_q.delete();
     stream_pos = 0;
     foreach (flush_until[k]) flush_until[k] = 0;
@@ -494,34 +496,48 @@ module aw_pkt_buf_chk #(
           end
           LOP_FREE_APPLY: begin
             // the queue empties in the buffer three edges later, with pops held off
+            int gone[$];
             free_list(apply_q[c], P_APPLY, "FREE_APPLY");
             apply_q[c].delete();
-            foreach (chan_slots[c][k]) sl_ahead[chan_slots[c][k]] = 0;
+            // the channel's done gaps go with its queue
+            foreach (chan_slots[c][k]) begin
+              sl_ahead[chan_slots[c][k]] = 0;
+              if (sl_done[chan_slots[c][k]]) gone.push_back(chan_slots[c][k]);
+            end
+            foreach (gone[k]) begin
+              free_list(gap_q[gone[k]], P_GAP, "FREE_APPLY of a gap");
+              drop_slot(gone[k]);
+            end
             flush_until[c] = cycle + 3;
           end
           LOP_GAP_APPEND: begin
             move_pkt(p, P_PKT, P_GAP, "GAP_APPEND");
-            gap_q[s].push_back(p);
+            if (slot_gid[s] >= 0) gap_q[slot_gid[s]].push_back(p);
           end
           LOP_GAP_OPEN: begin
-            sl_open[s]  = 1'b1;
-            sl_done[s]  = 1'b0;
-            sl_chan[s]  = c;
-            sl_ahead[s] = apply_q[c].size();
-            chan_slots[c].push_back(s);
+            slot_gid[s] = gid_next;
+            gap_q[gid_next] = {};
+            sl_done[gid_next] = 1'b0;
+            sl_chan[gid_next] = c;
+            sl_ahead[gid_next] = apply_q[c].size();
+            chan_slots[c].push_back(gid_next);
+            gid_next++;
             flush_until[c] = cycle + 3;
           end
           LOP_GAP_DONE: begin
-            sl_done[s] = 1'b1;
-            try_lift(s);
+            if (slot_gid[s] >= 0) begin
+              sl_done[slot_gid[s]] = 1'b1;
+              try_lift(slot_gid[s]);
+            end
+            slot_gid[s] = -1;
           end
           LOP_FREE_GAP: begin
-            free_list(gap_q[s], P_GAP, "FREE_GAP");
-            gap_q[s].delete();
-            if (sl_open[s]) begin
-              flush_until[sl_chan[s]] = cycle + 3;
-              drop_slot(s);
+            if (slot_gid[s] >= 0) begin
+              free_list(gap_q[slot_gid[s]], P_GAP, "FREE_GAP");
+              flush_until[sl_chan[slot_gid[s]]] = cycle + 3;
+              drop_slot(slot_gid[s]);
             end
+            slot_gid[s] = -1;
           end
           default: begin
             errors++;
@@ -605,18 +621,17 @@ module aw_pkt_buf_chk #(
       pb_used_cells
   ) >= WATERMARK));
 
-  // gap slots: opened when closed, or in the cycle a drained one lifts;
-  // filled and closed only while open
-  a_gap_open_closed :
+  // a slot opens a gap only while it names none and a gap list is idle, and
+  // is filled and closed only while it names one
+  a_gap_open_free :
   assert property (@(posedge clk) disable iff (!rst_n) c_gap_open |->
-      !slot_open_q[c_slot_q] || slot_remove[c_slot_q]);
+      !op_mapped && (list_busy != '1));
 
   a_gap_append_open :
-  assert property (@(posedge clk) disable iff (!rst_n) c_gap_append |->
-      slot_open_q[c_slot_q] && !slot_done_q[c_slot_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_append |-> op_mapped);
 
   a_gap_done_open :
-  assert property (@(posedge clk) disable iff (!rst_n) c_gap_done |-> slot_open_q[c_slot_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_done |-> op_mapped);
 
   a_free_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) op_spl_push |-> op_spl_in_ready);

@@ -49,6 +49,7 @@ module aw_pkt_lists (
   parameter integer BUF_CELLS = 4096;
 
   `include "aw_defs.vh"
+  `include "aw_pkt_gap.vh"
 
   localparam integer CELL_W = $clog2(BUF_CELLS);
   localparam integer CNT_W = AW_MCNT_W;
@@ -271,13 +272,13 @@ module aw_pkt_lists (
   reg pop_ready_q;
   wire pop_fire;
   wire pop_gap;
-  wire [AW_GAP_W-1:0] pop_slot;
+  wire [PB_GAP_LIST_W-1:0] pop_list;
   wire [CELL_W-1:0] pop_head_first;
   wire [CELL_W-1:0] pop_head_last;
   wire pop_single;
   wire [AW_N_CHAN-1:0] chan_ready;
   wire [AW_N_CHAN-1:0] chan_from_gap;
-  wire [AW_N_CHAN*AW_GAP_W-1:0] chan_slot;
+  wire [AW_N_CHAN*PB_GAP_LIST_W-1:0] chan_list;
 
   wire [AW_N_CHAN-1:0] aq_valid;
   wire [AW_N_CHAN-1:0] aq_pend;
@@ -292,35 +293,35 @@ module aw_pkt_lists (
   wire [AW_N_CHAN-1:0] aq_avail_next;
   wire [AW_N_CHAN*LC_W-1:0] aq_npkt_next;
 
-  wire [AW_N_GAP-1:0] gq_valid;
-  wire [AW_N_GAP-1:0] gq_pend;
-  wire [AW_N_GAP-1:0] gq_single;
-  wire [AW_N_GAP*CELL_W-1:0] gq_head_first;
-  wire [AW_N_GAP*CELL_W-1:0] gq_head_last;
-  wire [AW_N_GAP*CNT_W-1:0] gq_head_cells;
-  wire [AW_N_GAP*CELL_W-1:0] gq_tail_first;
-  wire [AW_N_GAP*CELL_W-1:0] gq_tail_last;
-  wire [AW_N_GAP*LC_W-1:0] gq_cells;
-  wire [AW_N_GAP-1:0] gq_valid_next;
-  wire [AW_N_GAP-1:0] gq_avail_next;
-  wire [AW_N_GAP*LC_W-1:0] gq_npkt_next;
+  wire [PB_GAP_LISTS-1:0] gq_valid;
+  wire [PB_GAP_LISTS-1:0] gq_pend;
+  wire [PB_GAP_LISTS-1:0] gq_single;
+  wire [PB_GAP_LISTS*CELL_W-1:0] gq_head_first;
+  wire [PB_GAP_LISTS*CELL_W-1:0] gq_head_last;
+  wire [PB_GAP_LISTS*CNT_W-1:0] gq_head_cells;
+  wire [PB_GAP_LISTS*CELL_W-1:0] gq_tail_first;
+  wire [PB_GAP_LISTS*CELL_W-1:0] gq_tail_last;
+  wire [PB_GAP_LISTS*LC_W-1:0] gq_cells;
+  wire [PB_GAP_LISTS-1:0] gq_valid_next;
+  wire [PB_GAP_LISTS-1:0] gq_avail_next;
+  wire [PB_GAP_LISTS*LC_W-1:0] gq_npkt_next;
   wire unused_list_state = ^{gq_pend, gq_valid_next, gq_npkt_next, gq_head_cells, gq_tail_first, aq_pend,
       aq_head_cells, aq_tail_first};
 
   assign pop_fire = dec_pop_valid && pop_ready_q && chan_ready[dec_pop_chan];
   assign pop_gap = chan_from_gap[dec_pop_chan];
-  assign pop_slot = chan_slot[dec_pop_chan*AW_GAP_W+:AW_GAP_W];
-  assign pop_head_first = pop_gap ? gq_head_first[pop_slot*CELL_W+:CELL_W] :
+  assign pop_list = chan_list[dec_pop_chan*PB_GAP_LIST_W+:PB_GAP_LIST_W];
+  assign pop_head_first = pop_gap ? gq_head_first[pop_list*CELL_W+:CELL_W] :
       aq_head_first[dec_pop_chan*CELL_W+:CELL_W];
-  assign pop_head_last = pop_gap ? gq_head_last[pop_slot*CELL_W+:CELL_W] :
+  assign pop_head_last = pop_gap ? gq_head_last[pop_list*CELL_W+:CELL_W] :
       aq_head_last[dec_pop_chan*CELL_W+:CELL_W];
-  assign pop_single = pop_gap ? gq_single[pop_slot] : aq_single[dec_pop_chan];
+  assign pop_single = pop_gap ? gq_single[pop_list] : aq_single[dec_pop_chan];
 
   // pop, second cycle
   reg p1_valid_q;
   reg p1_more_q;
   reg p1_gap_q;
-  reg [AW_GAP_W-1:0] p1_slot_q;
+  reg [PB_GAP_LIST_W-1:0] p1_list_q;
   reg [AW_CHAN_W-1:0] p1_chan_q;
   reg [CELL_W-1:0] p1_first_q;
   reg [CELL_W-1:0] p1_last_q;
@@ -337,7 +338,7 @@ module aw_pkt_lists (
       p1_valid_q <= 1'b0;
       p1_more_q <= 1'b0;
       p1_gap_q <= 1'b0;
-      p1_slot_q <= {AW_GAP_W{1'b0}};
+      p1_list_q <= {PB_GAP_LIST_W{1'b0}};
       p1_chan_q <= {AW_CHAN_W{1'b0}};
       p1_first_q <= {CELL_W{1'b0}};
       p1_last_q <= {CELL_W{1'b0}};
@@ -348,7 +349,7 @@ module aw_pkt_lists (
       if (pop_fire) begin
         p1_more_q <= !pop_single;
         p1_gap_q <= pop_gap;
-        p1_slot_q <= pop_slot;
+        p1_list_q <= pop_list;
         p1_chan_q <= dec_pop_chan;
         p1_first_q <= pop_head_first;
         p1_last_q <= pop_head_last;
@@ -369,7 +370,16 @@ module aw_pkt_lists (
   assign job_mcnt  = di_rdata[0+:AW_MCNT_W];
   assign job_epoch = ep_rdata;
 
-  // apply queues per channel and gap lists per slot, one list logic
+  // gap list of the update stage's slot, and a dropped list on its way out
+  wire op_mapped;
+  wire [PB_GAP_LIST_W-1:0] op_list;
+  wire drop_en;
+  wire [PB_GAP_LIST_W-1:0] drop_list;
+  wire drop_room;
+  wire gap_clr_en = (c_free_gap && op_mapped) || drop_en;
+  wire [PB_GAP_LIST_W-1:0] gap_clr_list = drop_en ? drop_list : op_list;
+
+  // apply queues per channel and gap lists, one list logic
   wire aq_link_en;
   wire [CELL_W-1:0] aq_link_addr;
   wire gq_link_en;
@@ -413,23 +423,23 @@ module aw_pkt_lists (
   );
 
   aw_pkt_queue #(
-      .N_LIST   (AW_N_GAP),
-      .IDX_W    (AW_GAP_W),
+      .N_LIST   (PB_GAP_LISTS),
+      .IDX_W    (PB_GAP_LIST_W),
       .BUF_CELLS(BUF_CELLS)
   ) u_gap (
       .clk         (clk),
       .rst_n       (rst_n),
       .pop_en      (pop_fire && pop_gap),
-      .pop_idx     (pop_slot),
+      .pop_idx     (pop_list),
       .next_en     (p1_valid_q && p1_more_q && p1_gap_q),
-      .next_idx    (p1_slot_q),
+      .next_idx    (p1_list_q),
       .next_first  (p1_next[CNT_W+CELL_W+:CELL_W]),
       .next_last   (p1_next[CNT_W+:CELL_W]),
       .next_cells  (p1_next[0+:CNT_W]),
-      .clr_en      (c_free_gap),
-      .clr_idx     (c_slot_q),
-      .app_en      (c_gap_append),
-      .app_idx     (c_slot_q),
+      .clr_en      (gap_clr_en),
+      .clr_idx     (gap_clr_list),
+      .app_en      (c_gap_append && op_mapped),
+      .app_idx     (op_list),
       .app_first   (c_pkt_q),
       .app_last    (c_last_q),
       .app_cells   (c_cells_q),
@@ -450,23 +460,21 @@ module aw_pkt_lists (
   );
 
   // gap order per channel
-  wire [AW_N_GAP-1:0] slot_open;
-  wire unused_slot_open = ^slot_open;
+  wire [PB_GAP_LISTS-1:0] list_busy;
+  wire unused_list_busy = ^list_busy;
 
   aw_pkt_order #(
       .BUF_CELLS(BUF_CELLS)
   ) u_order (
       .clk             (clk),
       .rst_n           (rst_n),
+      .op_slot         (c_slot_q),
       .open_en         (c_gap_open),
-      .open_slot       (c_slot_q),
       .open_chan       (c_chan_q),
       .open_ahead      (aq_npkt_next[c_chan_q*LC_W+:LC_W]),
       .open_ahead_zero (!aq_valid_next[c_chan_q]),
       .done_en         (c_gap_done),
-      .done_slot       (c_slot_q),
       .free_en         (c_free_gap),
-      .free_slot       (c_slot_q),
       .flush_en        (c_free_apply),
       .flush_chan      (c_chan_q),
       .apop_en         (pop_fire && !pop_gap),
@@ -474,31 +482,46 @@ module aw_pkt_lists (
       .gap_valid       (gq_valid),
       .gap_avail_next  (gq_avail_next),
       .apply_avail_next(aq_avail_next),
-      .slot_open       (slot_open),
+      .drop_room       (drop_room),
+      .op_mapped       (op_mapped),
+      .op_list         (op_list),
+      .drop_en         (drop_en),
+      .drop_list       (drop_list),
+      .list_busy       (list_busy),
       .chan_ready      (chan_ready),
       .chan_from_gap   (chan_from_gap),
-      .chan_slot       (chan_slot)
+      .chan_list       (chan_list)
   );
 
   assign pb_chan_ready = chan_ready;
 
-  // list frees
+  // list frees. A gap list dropped by FREE_APPLY leaves in a cycle when the
+  // free queue is empty and no free op is in flight, so it never takes room
+  // an accepted op counts on.
+  reg spl_push_c;
   reg spl_push;
   reg [SPL_W-1:0] spl_in_data;
   reg ep_wr_en;
+  wire [2:0] spl_count;
+
+  assign drop_room = !spl_push_c && (spl_count == 3'd0) && !(lop_accept && is_free_op(
+      seq_lop_code
+  )) && !(b_valid_q && is_free_op(
+      b_code_q
+  ));
 
   always @(*) begin
-    spl_push = 1'b0;
+    spl_push_c  = 1'b0;
     spl_in_data = {SEG_APPLY, c_pkt_q, c_last_q, c_last_q, c_cells_ext};
     if (c_free_pkt) begin
-      spl_push = 1'b1;
+      spl_push_c = 1'b1;
     end
     if (c_free_held) begin
-      spl_push = hd_valid;
+      spl_push_c  = hd_valid;
       spl_in_data = {SEG_HELD, hd_head_first, hd_head_last, hd_tail_last, hd_cells};
     end
     if (c_free_apply) begin
-      spl_push = aq_valid[c_chan_q];
+      spl_push_c = aq_valid[c_chan_q];
       spl_in_data = {
         SEG_APPLY,
         aq_head_first[c_chan_q*CELL_W+:CELL_W],
@@ -508,21 +531,23 @@ module aw_pkt_lists (
       };
     end
     if (c_free_gap) begin
-      spl_push = gq_valid[c_slot_q];
+      spl_push_c = op_mapped && gq_valid[op_list];
+    end
+    if (c_free_gap || drop_en) begin
       spl_in_data = {
         SEG_APPLY,
-        gq_head_first[c_slot_q*CELL_W+:CELL_W],
-        gq_head_last[c_slot_q*CELL_W+:CELL_W],
-        gq_tail_last[c_slot_q*CELL_W+:CELL_W],
-        gq_cells[c_slot_q*LC_W+:LC_W]
+        gq_head_first[gap_clr_list*CELL_W+:CELL_W],
+        gq_head_last[gap_clr_list*CELL_W+:CELL_W],
+        gq_tail_last[gap_clr_list*CELL_W+:CELL_W],
+        gq_cells[gap_clr_list*LC_W+:LC_W]
       };
     end
+    spl_push = spl_push_c || drop_en;
     ep_wr_en = c_apply || c_gap_append;
   end
 
   wire spl_in_ready;
   wire unused_spl_in_ready = spl_in_ready;
-  wire [2:0] spl_count;
   wire [SPL_W-1:0] spl_out_data;
 
   aw_fifo #(

@@ -47,13 +47,24 @@ package pb_tb_pkg;
     int slot;
   endclass
 
+  // one declared gap: its fills in order, its channel, the apply packets
+  // queued ahead of it, and whether every fill has come
+  class pb_gap;
+    pb_pkt pkts[$];
+    int chan;
+    bit done;
+    int ahead;
+    int popped;
+    bit had_before;
+    bit had_after;
+  endclass
+
   // the buffer as the specification describes it: packets on lists, in order
   class pb_model;
     int n_cells;
     pb_pkt pool[$];
     pb_pkt held[N_CHAN][$];
     pb_pkt apply[N_CHAN][$];
-    pb_pkt gap[N_GAP][$];
     pb_pkt expect_q[$];
     int stream_pos;
     int used;
@@ -63,15 +74,13 @@ package pb_tb_pkg;
     longint ops_done;
     longint seq_next[N_CHAN];
 
-    // gap slots: channel, done mark, apply packets ahead, open order per channel
+    // a slot names its gap from GAP_OPEN to GAP_DONE or FREE_GAP; each
+    // channel keeps its gaps in open order until they drain
+    pb_gap slot_gap[N_GAP];
+    pb_gap slot_last[N_GAP];
     bit slot_open[N_GAP];
-    bit slot_done[N_GAP];
     int slot_chan[N_GAP];
-    int slot_ahead[N_GAP];
-    int slot_popped[N_GAP];
-    bit slot_before[N_GAP];
-    bit slot_after[N_GAP];
-    int chan_slots[N_CHAN][$];
+    pb_gap chan_gaps[N_CHAN][$];
     int last_lseq[N_CHAN];
 
     // cases reached
@@ -81,6 +90,8 @@ package pb_tb_pkg;
     longint fills_while_draining;
     longint free_gap_draining;
     longint free_apply_nonempty;
+    longint gaps_dropped;
+    longint slot_reused_draining;
     longint gap_pops;
     longint order_checked;
 
@@ -93,18 +104,28 @@ package pb_tb_pkg;
       pool.delete();
       foreach (held[c]) held[c].delete();
       foreach (apply[c]) apply[c].delete();
-      foreach (gap[s]) gap[s].delete();
       expect_q.delete();
       stream_pos = 0;
       used = 0;
-      foreach (slot_open[s]) begin
-        slot_open[s]   = 1'b0;
-        slot_done[s]   = 1'b0;
-        slot_ahead[s]  = 0;
-        slot_popped[s] = 0;
+      foreach (slot_gap[s]) begin
+        slot_gap[s]  = null;
+        slot_last[s] = null;
+        slot_open[s] = 1'b0;
       end
-      foreach (chan_slots[c]) chan_slots[c].delete();
+      foreach (chan_gaps[c]) chan_gaps[c].delete();
       foreach (last_lseq[c]) last_lseq[c] = -1;
+    endfunction
+
+    function void fail(string msg);
+      errors++;
+      $error("model: %s", msg);
+    endfunction
+
+    // gaps still holding a list in the buffer
+    function int live_gaps();
+      int n = 0;
+      foreach (chan_gaps[c]) n += chan_gaps[c].size();
+      return n;
     endfunction
 
     function int open_slots();
@@ -113,39 +134,39 @@ package pb_tb_pkg;
       return n;
     endfunction
 
-    // the slot whose gap list the channel drains now, or -1
-    function int head_slot(int chan);
-      if (chan_slots[chan].size() == 0) return -1;
-      if (slot_ahead[chan_slots[chan][0]] != 0) return -1;
-      return chan_slots[chan][0];
+    function int mapped_on(int chan, output int slots[$]);
+      slots.delete();
+      foreach (slot_open[s]) if (slot_open[s] && slot_chan[s] == chan) slots.push_back(s);
+      return slots.size();
+    endfunction
+
+    // the gap whose list the channel drains now, or null
+    function pb_gap head_gap(int chan);
+      if (chan_gaps[chan].size() == 0) return null;
+      if (chan_gaps[chan][0].ahead != 0) return null;
+      return chan_gaps[chan][0];
     endfunction
 
     function bit chan_ready(int chan);
-      int s;
-      s = head_slot(chan);
-      if (s >= 0) return gap[s].size() > 0;
+      pb_gap g;
+      g = head_gap(chan);
+      if (g != null) return g.pkts.size() > 0;
       return apply[chan].size() > 0;
     endfunction
 
-    function void drop_slot(int s);
+    function void unlist(pb_gap g);
       int idx[$];
-      idx = chan_slots[slot_chan[s]].find_first_index(x) with (x == s);
-      if (idx.size() != 0) chan_slots[slot_chan[s]].delete(idx[0]);
-      slot_open[s] = 1'b0;
+      idx = chan_gaps[g.chan].find_first_index(x) with (x == g);
+      if (idx.size() != 0) chan_gaps[g.chan].delete(idx[0]);
     endfunction
 
-    // a done slot lifts once its list is drained
-    function void try_lift(int s);
-      if (slot_open[s] && slot_done[s] && gap[s].size() == 0) begin
-        if (slot_before[s] && slot_after[s]) gaps_before_after++;
+    // a done gap leaves once its list is drained
+    function void try_lift(pb_gap g);
+      if (g.done && g.pkts.size() == 0) begin
+        if (g.had_before && g.had_after) gaps_before_after++;
         gaps_lifted++;
-        drop_slot(s);
+        unlist(g);
       end
-    endfunction
-
-    function void fail(string msg);
-      errors++;
-      $error("model: %s", msg);
     endfunction
 
     function int apply_total();
@@ -162,21 +183,22 @@ package pb_tb_pkg;
 
     function int gap_total();
       int n = 0;
-      foreach (gap[s]) n += gap[s].size();
+      foreach (chan_gaps[c]) foreach (chan_gaps[c][k]) n += chan_gaps[c][k].pkts.size();
+      return n;
+    endfunction
+
+    function int gap_cells();
+      int n = 0;
+      foreach (chan_gaps[c])
+      foreach (chan_gaps[c][k])
+      foreach (chan_gaps[c][k].pkts[j]) n += chan_gaps[c][k].pkts[j].cells.size();
       return n;
     endfunction
 
     function int listed_cells();
       int n = 0;
       foreach (apply[c]) foreach (apply[c][k]) n += apply[c][k].cells.size();
-      foreach (gap[g]) foreach (gap[g][k]) n += gap[g][k].cells.size();
-      return n;
-    endfunction
-
-    function int gap_cells();
-      int n = 0;
-      foreach (gap[g]) foreach (gap[g][k]) n += gap[g][k].cells.size();
-      return n;
+      return n + gap_cells();
     endfunction
 
     function int backlog_cells();
@@ -199,16 +221,22 @@ package pb_tb_pkg;
       return -1;
     endfunction
 
+    function void note_apply(int chan);
+      foreach (chan_gaps[chan][k]) chan_gaps[chan][k].had_after = 1'b1;
+    endfunction
+
     // applies an op that fires at the coming edge
     function void do_op(pb_op op, pb_pkt p);
+      pb_gap g;
       ops_done++;
+      g = slot_gap[op.slot];
       case (op.code)
         LOP_FREE_PKT: used -= p.cells.size();
         LOP_HOLD: held[op.chan].push_back(p);
         LOP_APPLY: begin
           p.epoch = op.epoch;
           apply[op.chan].push_back(p);
-          foreach (chan_slots[op.chan][k]) slot_after[chan_slots[op.chan][k]] = 1'b1;
+          note_apply(op.chan);
         end
         LOP_MOVE_HELD: begin
           int idx[$];
@@ -217,68 +245,91 @@ package pb_tb_pkg;
           else held[op.chan].delete(idx[0]);
           p.epoch = op.epoch;
           apply[op.chan].push_back(p);
-          foreach (chan_slots[op.chan][k]) slot_after[chan_slots[op.chan][k]] = 1'b1;
+          note_apply(op.chan);
         end
         LOP_FREE_HELD: begin
           free_pkts(held[op.chan]);
           held[op.chan].delete();
         end
         LOP_FREE_APPLY: begin
+          pb_gap gone[$];
           if (apply[op.chan].size() > 0) free_apply_nonempty++;
           free_pkts(apply[op.chan]);
           apply[op.chan].delete();
-          foreach (chan_slots[op.chan][k]) slot_ahead[chan_slots[op.chan][k]] = 0;
+          // done gaps still holding fills are dropped with the queue
+          foreach (chan_gaps[op.chan][k]) begin
+            chan_gaps[op.chan][k].ahead = 0;
+            if (chan_gaps[op.chan][k].done) gone.push_back(chan_gaps[op.chan][k]);
+          end
+          foreach (gone[k]) begin
+            if (gone[k].pkts.size() > 0) gaps_dropped++;
+            free_pkts(gone[k].pkts);
+            gone[k].pkts.delete();
+            unlist(gone[k]);
+          end
         end
         LOP_GAP_APPEND: begin
-          if (!slot_open[op.slot] || slot_done[op.slot])
-            fail($sformatf(
-                 "test bug: append to slot %0d, open %0b done %0b",
-                 op.slot,
-                 slot_open[op.slot],
-                 slot_done[op.slot]
-                 ));
-          if (slot_popped[op.slot] > 0) fills_while_draining++;
-          p.epoch = op.epoch;
-          gap[op.slot].push_back(p);
+          if (g == null) fail($sformatf("test bug: append to slot %0d with no gap", op.slot));
+          else begin
+            if (g.popped > 0) fills_while_draining++;
+            p.epoch = op.epoch;
+            g.pkts.push_back(p);
+          end
         end
         LOP_GAP_OPEN: begin
-          if (slot_open[op.slot]) fail($sformatf("test bug: slot %0d opened twice", op.slot));
-          if (chan_slots[op.chan].size() > 0) gaps_two_on_chan++;
-          slot_open[op.slot]   = 1'b1;
-          slot_done[op.slot]   = 1'b0;
-          slot_chan[op.slot]   = op.chan;
-          slot_ahead[op.slot]  = apply[op.chan].size();
-          slot_popped[op.slot] = 0;
-          slot_before[op.slot] = (apply[op.chan].size() > 0);
-          slot_after[op.slot]  = 1'b0;
-          chan_slots[op.chan].push_back(op.slot);
+          if (g != null) fail($sformatf("test bug: slot %0d opened twice", op.slot));
+          // the slot's last gap may still wait or drain
+          if (slot_last[op.slot] != null) begin
+            foreach (chan_gaps[slot_last[op.slot].chan][k]) begin
+              if (chan_gaps[slot_last[op.slot].chan][k] == slot_last[op.slot])
+                slot_reused_draining++;
+            end
+          end
+          if (chan_gaps[op.chan].size() > 0) gaps_two_on_chan++;
+          g = new();
+          g.chan = op.chan;
+          g.ahead = apply[op.chan].size();
+          g.had_before = (apply[op.chan].size() > 0);
+          chan_gaps[op.chan].push_back(g);
+          slot_gap[op.slot]  = g;
+          slot_last[op.slot] = g;
+          slot_open[op.slot] = 1'b1;
+          slot_chan[op.slot] = op.chan;
         end
         LOP_GAP_DONE: begin
-          slot_done[op.slot] = 1'b1;
-          try_lift(op.slot);
+          slot_gap[op.slot]  = null;
+          slot_open[op.slot] = 1'b0;
+          if (g != null) begin
+            g.done = 1'b1;
+            try_lift(g);
+          end
         end
         default: begin
-          if (slot_open[op.slot] && slot_popped[op.slot] > 0) free_gap_draining++;
-          free_pkts(gap[op.slot]);
-          gap[op.slot].delete();
-          if (slot_open[op.slot]) drop_slot(op.slot);
+          slot_gap[op.slot]  = null;
+          slot_open[op.slot] = 1'b0;
+          if (g != null) begin
+            if (g.popped > 0) free_gap_draining++;
+            free_pkts(g.pkts);
+            g.pkts.delete();
+            unlist(g);
+          end
         end
       endcase
     endfunction
 
-    // a pop drains the head slot's gap list, else the apply queue
+    // a pop drains the head gap's list, else the apply queue
     function void pop(int chan);
-      int s;
-      s = head_slot(chan);
-      if (s >= 0) begin
-        if (gap[s].size() == 0) begin
-          fail($sformatf("pop of channel %0d with slot %0d at its head and empty", chan, s));
+      pb_gap g;
+      g = head_gap(chan);
+      if (g != null) begin
+        if (g.pkts.size() == 0) begin
+          fail($sformatf("pop of channel %0d with an empty gap at its head", chan));
           return;
         end
-        expect_q.push_back(gap[s].pop_front());
-        slot_popped[s]++;
+        expect_q.push_back(g.pkts.pop_front());
+        g.popped++;
         gap_pops++;
-        try_lift(s);
+        try_lift(g);
         return;
       end
       if (apply[chan].size() == 0) begin
@@ -286,10 +337,10 @@ package pb_tb_pkg;
         return;
       end
       expect_q.push_back(apply[chan].pop_front());
-      foreach (chan_slots[chan][k]) begin
-        if (slot_ahead[chan_slots[chan][k]] == 0)
-          fail($sformatf("apply pop of channel %0d passes slot %0d", chan, chan_slots[chan][k]));
-        else slot_ahead[chan_slots[chan][k]]--;
+      foreach (chan_gaps[chan][k]) begin
+        if (chan_gaps[chan][k].ahead == 0)
+          fail($sformatf("apply pop of channel %0d passes gap %0d of its order", chan, k));
+        else chan_gaps[chan][k].ahead--;
       end
     endfunction
 

@@ -145,6 +145,7 @@ module tb_pkt_buf #(
   int fill_pct;  // share of fills among packets that could fill a gap
   int resync_pct;  // share of resyncs among other ops, in mode 6
   int gap_max;  // packets per gap, in mode 6
+  int dup_pct;  // share of duplicates freed at once, in mode 6
 
   // sequencer state of mode 6: next place in each channel's order, and each
   // slot's range of places still to fill
@@ -264,11 +265,14 @@ module tb_pkt_buf #(
     end
   endtask
 
-  function automatic int pick_slot(bit want_open, bit want_done, int chan);
+  // a free slot (want_open 0) or one naming an open gap of the channel
+  function automatic int pick_slot(bit want_open, int chan);
     int cand[$];
+    // keep clear of the buffer's gap lists, two per slot, since dropped and
+    // drained lists leave a few cycles after the model lets them go
+    if (!want_open && model.live_gaps() >= 2 * N_GAP - 4) return -1;
     for (int s = 0; s < N_GAP; s++) begin
       if (model.slot_open[s] != want_open) continue;
-      if (want_open && model.slot_done[s] != want_done) continue;
       if (chan >= 0 && model.slot_chan[s] != chan) continue;
       cand.push_back(s);
     end
@@ -280,8 +284,7 @@ module tb_pkt_buf #(
   function automatic int fill_slot(int chan);
     int cand[$];
     for (int s = 0; s < N_GAP; s++) begin
-      if (model.slot_open[s] && !model.slot_done[s] && model.slot_chan[s] == chan &&
-          gap_next[s] < gap_end[s])
+      if (model.slot_open[s] && model.slot_chan[s] == chan && gap_next[s] < gap_end[s])
         cand.push_back(s);
     end
     if (cand.size() == 0) return -1;
@@ -315,7 +318,7 @@ module tb_pkt_buf #(
       op.pkt = p.first;
       op.chan = c;
       s = fill_slot(c);
-      if (op_mode == 7) s = model.slot_open[0] && !model.slot_done[0] ? 0 : -1;
+      if (op_mode == 7) s = model.slot_open[0] ? 0 : -1;
       if (s >= 0 && (op_mode == 7 || $urandom_range(99) < fill_pct)) begin
         op.code = LOP_GAP_APPEND;
         op.slot = s;
@@ -324,7 +327,7 @@ module tb_pkt_buf #(
         op.code = LOP_FREE_PKT;
       end else if ($urandom_range(99) < hold_pct) begin
         op.code = LOP_HOLD;
-      end else if ($urandom_range(99) < 8) begin
+      end else if ($urandom_range(99) < dup_pct) begin
         op.code = LOP_FREE_PKT;
       end else begin
         op.code = LOP_APPLY;
@@ -336,7 +339,7 @@ module tb_pkt_buf #(
     if (op_mode == 7) return null;
     c = $urandom_range(chan_max);
     if (r < 70) begin
-      s = pick_slot(1'b0, 1'b0, -1);
+      s = pick_slot(1'b0, -1);
       if (s < 0) return null;
       n = $urandom_range(gap_max, 1);
       gap_next[s] = lnext[c];
@@ -346,7 +349,7 @@ module tb_pkt_buf #(
     end
     if (r < 82) begin
       for (int t = 0; t < N_GAP; t++) begin
-        if (model.slot_open[t] && !model.slot_done[t] && gap_next[t] == gap_end[t])
+        if (model.slot_open[t] && gap_next[t] == gap_end[t])
           return slot_op(LOP_GAP_DONE, t, model.slot_chan[t]);
       end
       return null;
@@ -363,9 +366,9 @@ module tb_pkt_buf #(
     if ($urandom_range(99) < resync_pct) begin
       // resync: cancel the channel's gaps, then free its held packets and
       // its apply queue
-      foreach (model.chan_slots[c][t]) begin
-        pending.push_back(slot_op(LOP_FREE_GAP, model.chan_slots[c][t], c));
-      end
+      int slots[$];
+      void'(model.mapped_on(c, slots));
+      foreach (slots[t]) pending.push_back(slot_op(LOP_FREE_GAP, slots[t], c));
       pending.push_back(slot_op(LOP_FREE_HELD, 0, c));
       pending.push_back(slot_op(LOP_FREE_APPLY, 0, c));
     end
@@ -409,7 +412,7 @@ module tb_pkt_buf #(
       end
       // open gaps are closed or cancelled, and done ones drain by pops
       for (c = 0; c < N_GAP; c++) begin
-        if (model.slot_open[c] && !model.slot_done[c]) begin
+        if (model.slot_open[c]) begin
           op.code = ($urandom_range(99) < drain_free_pct) ? LOP_FREE_GAP : LOP_GAP_DONE;
           op.slot = c;
           op.chan = model.slot_chan[c];
@@ -434,7 +437,7 @@ module tb_pkt_buf #(
       op.pkt = p.first;
       op.chan = p.chan;
       r = $urandom_range(99);
-      s = pick_slot(1'b1, 1'b0, p.chan);
+      s = pick_slot(1'b1, p.chan);
       if (r < hold_pct) op.code = LOP_HOLD;
       else if (r < hold_pct + 45) op.code = LOP_APPLY;
       else if ((r < 85 || op_mode == 2) && s >= 0) op.code = LOP_GAP_APPEND;
@@ -458,12 +461,12 @@ module tb_pkt_buf #(
     else if (r < 84) op.code = LOP_FREE_APPLY;
     else if (r < 88) op.code = LOP_FREE_GAP;
     else if (r < 94) begin
-      s = pick_slot(1'b0, 1'b0, -1);
+      s = pick_slot(1'b0, -1);
       if (s < 0) return null;
       op.code = LOP_GAP_OPEN;
       op.slot = s;
     end else if (r < 98) begin
-      s = pick_slot(1'b1, 1'b0, -1);
+      s = pick_slot(1'b1, -1);
       if (s < 0) return null;
       op.code = LOP_GAP_DONE;
       op.slot = s;
@@ -567,7 +570,8 @@ module tb_pkt_buf #(
     guard = 0;
     pending.delete();
     while ((model.pool.size() + model.held_total() + model.gap_total() + model.apply_total() +
-            model.expect_q.size() + model.open_slots()) != 0 || cur_op != null) begin
+            model.expect_q.size() + model.open_slots() + model.live_gaps()) != 0 ||
+           cur_op != null) begin
       @(negedge clk);
       guard++;
       if (guard > 200000) $fatal(1, "%s: drain stuck", where);
@@ -897,6 +901,7 @@ module tb_pkt_buf #(
     fill_pct = 70;
     resync_pct = 10;
     gap_max = 4;
+    dup_pct = 8;
     foreach (lnext[c]) lnext[c] = 0;
     measure_stream = 1'b0;
     for (int i = 0; i < 3; i++) begin
@@ -1000,6 +1005,18 @@ module tb_pkt_buf #(
     traffic(6000, 6, 0, 8, 5, 70, 90);
     drain("gaps and resyncs");
 
+    // resyncs back to back while stream frees and receiver drops keep the
+    // free list's splice port busy, so dropped gap lists meet a full queue
+    resync_pct = 100;
+    gap_max = 3;
+    fill_pct = 100;
+    hold_pct = 5;
+    dup_pct = 60;
+    traffic(8000, 6, 0, 8, 60, 100, 100);
+    drain("free pressure");
+    hold_pct = 15;
+    dup_pct = 8;
+
     // occupancy with gap lists: nothing popped until the watermark
     resync_pct = 0;
     gap_max = 40;
@@ -1062,13 +1079,14 @@ module tb_pkt_buf #(
     take_all("final");
 
     $display(
-        "gaps: %0d lifted, %0d with packets before and after, %0d opened behind another, %0d fills while draining, %0d FREE_GAP while draining, %0d FREE_APPLY of a queue, %0d gap pops, %0d packets order-checked",
+        "gaps: %0d lifted, %0d with packets before and after, %0d opened behind another, %0d opened on a slot whose last gap still drains, %0d fills while draining, %0d FREE_GAP while draining, %0d FREE_APPLY of a queue, %0d done gaps dropped, %0d gap pops, %0d packets order-checked",
         model.gaps_lifted, model.gaps_before_after, model.gaps_two_on_chan,
-        model.fills_while_draining, model.free_gap_draining, model.free_apply_nonempty,
-        model.gap_pops, model.order_checked);
+        model.slot_reused_draining, model.fills_while_draining, model.free_gap_draining,
+        model.free_apply_nonempty, model.gaps_dropped, model.gap_pops, model.order_checked);
     if (model.gaps_before_after == 0 || model.gaps_two_on_chan == 0 ||
-        model.fills_while_draining == 0 || model.free_gap_draining == 0 ||
-        model.free_apply_nonempty == 0 || model.order_checked == 0)
+        model.slot_reused_draining == 0 || model.fills_while_draining == 0 ||
+        model.free_gap_draining == 0 || model.free_apply_nonempty == 0 ||
+        model.gaps_dropped == 0 || model.order_checked == 0)
       model.fail("a gap case was never reached");
     if (model.errors != 0) $fatal(1, "%0d model errors", model.errors);
     if (u_dut.u_aw_pkt_buf_chk.errors != 0)
