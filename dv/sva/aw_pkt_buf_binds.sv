@@ -52,6 +52,7 @@ bind aw_pkt_buf aw_pkt_buf_chk #(
     .ap_single_q     (u_lists.u_apply.single_q),
     .ap_head_first_q (u_lists.u_apply.head_first_q),
     .ap_tail_first_q (u_lists.u_apply.tail_first_q),
+    .pop_fire        (u_lists.pop_fire),
     .op_mapped       (u_lists.op_mapped),
     .list_busy       (u_lists.list_busy),
     .c_gap_open      (u_lists.c_gap_open),

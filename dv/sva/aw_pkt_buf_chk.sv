@@ -65,6 +65,7 @@ module aw_pkt_buf_chk #(
     input logic [31:0] ap_single_q,
     input logic [32*CELL_W-1:0] ap_head_first_q,
     input logic [32*CELL_W-1:0] ap_tail_first_q,
+    input logic pop_fire,
     input logic op_mapped,
     input logic [15:0] list_busy,
     input logic c_gap_open,
@@ -591,10 +592,10 @@ module aw_pkt_buf_chk #(
       {pb_cell_data, pb_cell_first, pb_cell_last, pb_cell_chan, pb_cell_seq, pb_cell_epoch, pb_cell_mcnt}
   ));
 
-  // the decoder pops only ready channels, the sequencer holds its op
+  // a pop is taken only on a ready channel, the sequencer holds its op
   a_pop_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_pop_valid && pb_pop_ready |->
-      pb_chan_ready[dec_pop_chan]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |->
+      dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan]);
 
   a_op_held :
   assert property (@(posedge clk) disable iff (!rst_n) seq_lop_valid && !pb_lop_ready |=>

@@ -480,6 +480,7 @@ module tb_pkt_buf #(
   pb_op cur_op;
   pb_pkt cur_pkt;
   longint op_cycles_valid;
+  longint stale_pops;
   longint op_accepts;
   longint stream_window_cycles;
   longint stream_window_cells;
@@ -504,6 +505,14 @@ module tb_pkt_buf #(
         dec_pop_valid = 1'b1;
         dec_pop_chan  = 5'(c);
         model.pop(c);
+      end else if (pb_chan_ready != '1 && $urandom_range(99) < 10) begin
+        // a pop left over on a channel whose ready fell must not fire
+        int c;
+        c = $urandom_range(N_CHAN - 1);
+        while (pb_chan_ready[c]) c = (c + 1) % N_CHAN;
+        dec_pop_valid = 1'b1;
+        dec_pop_chan  = 5'(c);
+        stale_pops++;
       end
 
       // op
@@ -1091,8 +1100,8 @@ module tb_pkt_buf #(
     if (model.errors != 0) $fatal(1, "%0d model errors", model.errors);
     if (u_dut.u_aw_pkt_buf_chk.errors != 0)
       $fatal(1, "%0d checker errors", u_dut.u_aw_pkt_buf_chk.errors);
-    $display("cells streamed %0d, packets %0d, ops %0d, cycles %0d", model.cells_streamed,
-             model.pkts_streamed, model.ops_done, cycle);
+    $display("cells streamed %0d, packets %0d, ops %0d, pops on channels not ready %0d, cycles %0d",
+             model.cells_streamed, model.pkts_streamed, model.ops_done, stale_pops, cycle);
     $display("TEST PASSED");
     $finish;
   end
