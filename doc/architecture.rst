@@ -153,15 +153,71 @@ entry's epoch take the channel epoch at the write edge. An order read takes the 
 feed loses that one read slot. An APB command is issued at the first free slot and holds later reads back until
 its own write, so no later operation uses a stale channel or class.
 
+The sweeper (``aw_inst_tbl_sweep``) visits the entries in address order, one in each cycle in which the issue
+stage has no order read, APB command or feed operation to issue and no APB command holds reads back. It therefore
+never delays any of them, and the order read and commit timing are unchanged. A visit is issued like a feed
+operation and passes the same read-modify-write stages (``aw_inst_tbl_rmw``) with the same forwarding, so it is
+ordered against every write to its entry. At its write edge it sets the stale flag of a configured entry whose
+epoch differs from its channel's epoch in that cycle and leaves every other field as it was. A visit writes no
+commit record. ``tbl_sweep_pass`` is high in the cycle after the write edge of entry ``N_INST - 1``, and the
+next pass starts at entry 0.
+
+A pass lasts until the sweeper has found ``N_INST`` idle issue slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - Pass at ``N_INST`` = 16,384
+   * - feed idle, no order reads
+     - 16,384 cycles (41.9 µs)
+   * - feed idle, an order read every 8 cycles
+     - 18,725 cycles (47.9 µs)
+   * - one line's densest message stream (45 messages per 1,498-byte frame, 0.24 operations per cycle), an
+       order read every 8 cycles
+     - about 25,800 cycles (66 µs)
+   * - an operation waiting in every cycle, as while the decoder drains a backlog at its peak
+     - no progress until the backlog is drained
+
+``inst_tbl_sweep_1k`` measures the first three at ``N_INST`` = 1,024 (1,024, 1,170 and 1,603 cycles, the last
+with the feed offered in 24% of cycles) and sees no pass under full load. While passes stall, the sequencer
+defers its epoch advances once 15 of them wait on a pass, so a stall delays resyncs and never lets an epoch wrap
+unseen.
+
 Packet buffer
 ~~~~~~~~~~~~~
 
 Lists are kept in registers (head, tail and count per held list, apply queue and gap list) over link RAMs, and
-every list operation takes three stages: accept and read, register, update. The free list is a chain of
-segments, so a packet, a whole list or the initial set of cells is freed by one write. Reset makes the free list
-one segment over every cell, so the buffer is ready one cycle after reset. A walker returns one free cell every
-two cycles into a prefetch that keeps each receiver's offer full. Each receiver keeps one free cell in hand, taken
-ahead of need.
+every list operation takes three stages: accept and read, register, update. Apply queues and gap lists share
+one list logic (``aw_pkt_queue``) and one next-link RAM, so a pop reads the same link whichever list it takes.
+Held lists (``aw_pkt_held``) also keep a previous link, because MOVE_HELD unlinks a packet from anywhere in its
+list, and both of their link RAMs forward the three writes that may land after an operation has read them. The
+free list is a chain of segments, so a packet, a whole list or the initial set of cells is freed by one write.
+Reset makes the free list one segment over every cell, so the buffer is ready one cycle after reset. A walker
+returns one free cell every two cycles into a prefetch that keeps each receiver's offer full. Each receiver keeps
+one free cell in hand, taken ahead of need.
+
+A slot names one of 16 gap lists, two per slot, from GAP_OPEN until GAP_DONE or FREE_GAP, so a slot can take a
+new gap while the list of its last one still waits or drains. Each list in use keeps its channel, a done mark,
+the number of the channel's apply-queue packets ahead of it and a mask of the channel's lists opened before it
+(``aw_pkt_order``). GAP_OPEN takes the lowest idle list and loads the count from the channel's queue length after
+the pops of that cycle, so the gap sits behind every packet queued on the channel so far. Every pop from an apply
+queue decrements the count of each list of that channel. The first list of a channel whose count is zero holds
+the channel's head. The channel is then ready while that list has a packet, and its apply queue waits. Otherwise the
+channel is ready while its apply queue has a packet. A done list leaves its channel's order in the cycle after it
+is drained, and the apply queue resumes. FREE_GAP frees the slot's list at once. FREE_APPLY frees the apply
+queue, clears the counts of the channel's lists and drops its done lists that still hold packets. A dropped
+list leaves through the free queue in a cycle when that queue is empty and no free operation is in flight. Gap
+lists hold their cells until they drain or are freed, so they count in ``BUF_USED`` and the watermark like the
+other lists. The sequencer must not open a gap while all 16 lists are in use, which takes more than 8 done gaps
+still waiting to drain. An assertion checks it.
+
+Each channel's readiness and the list its next pop takes are registered, so a pop needs no compare. A gap opened
+with nothing queued ahead of it takes the channel's ready away, possibly while the decoder waits to pop that
+channel. A pop is therefore taken only while its channel is ready, and the decoder withdraws it otherwise and
+picks again. Pops pause while a FREE_APPLY or FREE_GAP is in the second and third stages, because those read a
+list head that a pop in flight would leave stale. A gap list drains at the decoder's rate of one cell every two
+cycles (0.517 cells per cycle in ``pkt_buf`` with all three receivers writing).
 
 Feed sequencer
 ~~~~~~~~~~~~~~
