@@ -512,8 +512,14 @@ module aw_pkt_buf_chk #(
             flush_until[c] = cycle + 3;
           end
           LOP_GAP_APPEND: begin
-            move_pkt(p, P_PKT, P_GAP, "GAP_APPEND");
-            if (slot_gid[s] >= 0) gap_q[slot_gid[s]].push_back(p);
+            if (slot_gid[s] >= 0) begin
+              move_pkt(p, P_PKT, P_GAP, "GAP_APPEND");
+              gap_q[slot_gid[s]].push_back(p);
+            end else begin
+              int q[$];
+              q.push_back(p);
+              free_list(q, P_PKT, "GAP_APPEND without a gap");
+            end
           end
           LOP_GAP_OPEN: begin
             slot_gid[s] = gid_next;

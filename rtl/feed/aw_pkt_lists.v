@@ -130,7 +130,7 @@ module aw_pkt_lists (
     input [AW_LOP_W-1:0] code;
     begin
       is_free_op = (code == AW_LOP_FREE_PKT) || (code == AW_LOP_FREE_HELD) ||
-          (code == AW_LOP_FREE_APPLY) || (code == AW_LOP_FREE_GAP);
+          (code == AW_LOP_FREE_APPLY) || (code == AW_LOP_FREE_GAP) || (code == AW_LOP_GAP_APPEND);
     end
   endfunction
 
@@ -513,7 +513,8 @@ module aw_pkt_lists (
   always @(*) begin
     spl_push_c  = 1'b0;
     spl_in_data = {SEG_APPLY, c_pkt_q, c_last_q, c_last_q, c_cells_ext};
-    if (c_free_pkt) begin
+    // a fill for a slot that names no gap is freed rather than lost
+    if (c_free_pkt || (c_gap_append && !op_mapped)) begin
       spl_push_c = 1'b1;
     end
     if (c_free_held) begin
