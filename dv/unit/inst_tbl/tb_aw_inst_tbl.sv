@@ -171,6 +171,9 @@ module tb_aw_inst_tbl #(
   longint unsigned lagging_checked = 0;
   longint unsigned sweep_edges[int unsigned][$];
   bit check_lagging = 1'b0;
+  bit check_sticky = 1'b0;
+  bit stale_before[int unsigned];
+  longint unsigned sticky_checked = 0;
 
   // generator state
   int unsigned hot_inst[N_HOT];
@@ -406,6 +409,18 @@ module tb_aw_inst_tbl #(
         cmd = exp_apb.pop_front();
         if (cmd.cmd == CMD_READ) begin
           entry = tbl_ctl_rdata;
+          if (check_sticky && stale_before.exists(cmd.addr) && stale_before[cmd.addr]) begin
+            sticky_checked++;
+            if (!entry[AW_ENT_STALE]) begin
+              fail($sformatf(
+                   "entry %0d lost its stale flag when the epochs wrapped: %s",
+                   cmd.addr,
+                   entry_str(
+                       entry
+                   )
+                   ));
+            end
+          end
           if (check_lagging && entry[AW_ENT_CONFIGURED] &&
               (entry[AW_ENT_EPOCH_LSB+:AW_EPOCH_W] !=
                tbl_model::chan_epoch(
@@ -803,6 +818,21 @@ module tb_aw_inst_tbl #(
     final_readback();
     check_lagging = 1'b0;
     if (lagging_checked == 0) fail("no lagging entry was read back");
+
+    // DR-02: sixteen more advances, each after a pass, bring every epoch back
+    // to its old value, and every entry marked stale stays stale
+    foreach (model.mem[index]) stale_before[index] = model.mem[index][AW_ENT_STALE];
+    for (int round = 0; round < 16; round++) begin
+      @(posedge clk);
+      for (int chan = 0; chan < AW_N_CHAN; chan++) begin
+        seq_chan_epoch[chan*AW_EPOCH_W+:AW_EPOCH_W] <= seq_chan_epoch[chan*AW_EPOCH_W+:AW_EPOCH_W] + 1'b1;
+      end
+      measure_pass("after an epoch advance", period);
+    end
+    check_sticky = 1'b1;
+    final_readback();
+    check_sticky = 1'b0;
+    if (sticky_checked == 0) fail("no stale entry was read back after the epochs wrapped");
   endtask
 
   real unused_rate;
@@ -853,9 +883,9 @@ module tb_aw_inst_tbl #(
       end
     end
     $display(
-        "tb_aw_inst_tbl: sweep: %0d visits, %0d passes, %0d entries marked stale, %0d visits after a write in flight, %0d writes after a visit in flight, %0d lagging entries read back",
+        "tb_aw_inst_tbl: sweep: %0d visits, %0d passes, %0d entries marked stale, %0d visits after a write in flight, %0d writes after a visit in flight, %0d lagging entries read back, %0d stale entries read back after the epochs wrapped",
         sweep_visits, sweep_passes, sweep_marks, sweep_after_write, write_after_sweep,
-        lagging_checked);
+        lagging_checked, sticky_checked);
     if ((test_name == "random") || (test_name == "sweep")) begin
       if ((sweep_passes == 0) || (sweep_marks == 0) || (sweep_after_write == 0) ||
           (write_after_sweep == 0)) begin
