@@ -26,13 +26,19 @@ rtl/feed/aw_gap_evt.v
 rtl/feed/aw_gap_rec.v
 rtl/feed/aw_inst_tbl.v
 rtl/feed/aw_inst_tbl_band.v
+rtl/feed/aw_inst_tbl_rmw.v
+rtl/feed/aw_inst_tbl_sweep.v
 rtl/feed/aw_line_rx.v
 rtl/feed/aw_line_rx_cell.v
 rtl/feed/aw_line_rx_csum.v
 rtl/feed/aw_msg_dec.v
 rtl/feed/aw_pkt_buf.v
 rtl/feed/aw_pkt_free.v
+rtl/feed/aw_pkt_held.v
+rtl/feed/aw_pkt_link_fwd.v
 rtl/feed/aw_pkt_lists.v
+rtl/feed/aw_pkt_order.v
+rtl/feed/aw_pkt_queue.v
 rtl/feed/aw_pkt_rx.v
 rtl/feed/aw_pkt_stream.v
 rtl/order/aw_kill_ctl.v

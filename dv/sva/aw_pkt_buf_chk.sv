@@ -65,6 +65,12 @@ module aw_pkt_buf_chk #(
     input logic [31:0] ap_single_q,
     input logic [32*CELL_W-1:0] ap_head_first_q,
     input logic [32*CELL_W-1:0] ap_tail_first_q,
+    input logic pop_fire,
+    input logic op_mapped,
+    input logic [15:0] list_busy,
+    input logic c_gap_open,
+    input logic c_gap_append,
+    input logic c_gap_done,
     input logic wk_valid_q,
     input logic wk_wait_q,
     input logic wk_more_q,
@@ -72,14 +78,16 @@ module aw_pkt_buf_chk #(
     input logic [CELL_W-1:0] fl_tail_q
 );
 
-  localparam logic [2:0] LOP_FREE_PKT = 3'd0;
-  localparam logic [2:0] LOP_HOLD = 3'd1;
-  localparam logic [2:0] LOP_APPLY = 3'd2;
-  localparam logic [2:0] LOP_MOVE_HELD = 3'd3;
-  localparam logic [2:0] LOP_FREE_HELD = 3'd4;
-  localparam logic [2:0] LOP_FREE_APPLY = 3'd5;
-  localparam logic [2:0] LOP_GAP_APPEND = 3'd6;
-  localparam logic [2:0] LOP_FREE_GAP = 3'd7;
+  localparam logic [3:0] LOP_FREE_PKT = 4'd0;
+  localparam logic [3:0] LOP_HOLD = 4'd1;
+  localparam logic [3:0] LOP_APPLY = 4'd2;
+  localparam logic [3:0] LOP_MOVE_HELD = 4'd3;
+  localparam logic [3:0] LOP_FREE_HELD = 4'd4;
+  localparam logic [3:0] LOP_FREE_APPLY = 4'd5;
+  localparam logic [3:0] LOP_GAP_APPEND = 4'd6;
+  localparam logic [3:0] LOP_FREE_GAP = 4'd7;
+  localparam logic [3:0] LOP_GAP_OPEN = 4'd8;
+  localparam logic [3:0] LOP_GAP_DONE = 4'd9;
   localparam int WATERMARK = BUF_CELLS - BUF_CELLS / 8;
 
   // where a cid is
@@ -101,7 +109,16 @@ module aw_pkt_buf_chk #(
   int pkt_cells[int][$];
   int held_q[32][$];
   int apply_q[32][$];
-  int gap_q[8][$];
+  // gaps by a number of their own: fills, channel, done mark and apply
+  // packets ahead; a slot names its gap until GAP_DONE or FREE_GAP, and
+  // each channel keeps its gaps in open order until they drain
+  int gap_q[int][$];
+  bit sl_done[int];
+  int sl_chan[int];
+  int sl_ahead[int];
+  int slot_gid[8];
+  int chan_slots[32][$];
+  int gid_next;
   int stream_q[$];
   int freeing[int][$];
   int place_count[8];
@@ -165,6 +182,26 @@ module aw_pkt_buf_chk #(
     end
   endfunction
 
+  function automatic int head_slot(int c);
+    if (chan_slots[c].size() == 0) return -1;
+    if (sl_ahead[chan_slots[c][0]] != 0) return -1;
+    return chan_slots[c][0];
+  endfunction
+
+  function automatic void drop_slot(int s);
+    int idx[$];
+    idx = chan_slots[sl_chan[s]].find_first_index(x) with (x == s);
+    if (idx.size() != 0) chan_slots[sl_chan[s]].delete(idx[0]);
+    gap_q.delete(s);
+    sl_done.delete(s);
+    sl_chan.delete(s);
+    sl_ahead.delete(s);
+  endfunction
+
+  function automatic void try_lift(int s);
+    if (sl_done[s] && gap_q[s].size() == 0) drop_slot(s);
+  endfunction
+
   function automatic void reset_shadow();
     for (int c = 0; c < BUF_CELLS; c++) begin
       place[c] = P_FREE;
@@ -178,7 +215,13 @@ module aw_pkt_buf_chk #(
     freeing.delete();
     foreach (held_q[k]) held_q[k].delete();
     foreach (apply_q[k]) apply_q[k].delete();
-    foreach (gap_q[k]) gap_q[k].delete();
+    gap_q.delete();
+    sl_done.delete();
+    sl_chan.delete();
+    sl_ahead.delete();
+    foreach (slot_gid[k]) slot_gid[k] = -1;
+    foreach (chan_slots[k]) chan_slots[k].delete();
+    gid_next = 0;
     stream_q.delete();
     stream_pos = 0;
     foreach (flush_until[k]) flush_until[k] = 0;
@@ -213,11 +256,14 @@ module aw_pkt_buf_chk #(
 
       // channel ready is never stale-high
       for (int c = 0; c < 32; c++) begin
+        int hs;
+        hs = head_slot(c);
         a_chan_ready_stale :
-        assert (!pb_chan_ready[c] || apply_q[c].size() > 0 || cycle < flush_until[c])
+        assert (!pb_chan_ready[c] || (hs >= 0 ? gap_q[hs].size() > 0 : apply_q[c].size() > 0) ||
+                cycle < flush_until[c])
         else begin
           errors++;
-          $error("aw_pkt_buf_chk: channel %0d ready with an empty apply queue", c);
+          $error("aw_pkt_buf_chk: channel %0d ready with nothing to pop", c);
         end
       end
 
@@ -366,14 +412,29 @@ module aw_pkt_buf_chk #(
       end
 
       // pop, ahead of an op in the same cycle
-      if (dec_pop_valid && pb_pop_ready) begin
+      if (dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan]) begin
         a_pop_ready_chan :
         assert (pb_chan_ready[dec_pop_chan])
         else begin
           errors++;
           $error("aw_pkt_buf_chk: pop of channel %0d, which is not ready", dec_pop_chan);
         end
-        if (apply_q[dec_pop_chan].size() == 0) begin
+        // the head slot's gap list drains first, else the apply queue
+        if (head_slot(dec_pop_chan) >= 0) begin
+          int s;
+          s = head_slot(dec_pop_chan);
+          if (gap_q[s].size() == 0) begin
+            errors++;
+            $error("aw_pkt_buf_chk: pop of channel %0d with gap slot %0d at its head and empty",
+                   dec_pop_chan, s);
+          end else begin
+            int p;
+            p = gap_q[s].pop_front();
+            move_pkt(p, P_GAP, P_STREAM, "gap pop");
+            stream_q.push_back(p);
+            try_lift(s);
+          end
+        end else if (apply_q[dec_pop_chan].size() == 0) begin
           begin
             errors++;
             $error("aw_pkt_buf_chk: pop of empty channel %0d", dec_pop_chan);
@@ -383,6 +444,16 @@ module aw_pkt_buf_chk #(
           p = apply_q[dec_pop_chan].pop_front();
           move_pkt(p, P_APPLY, P_STREAM, "pop");
           stream_q.push_back(p);
+          foreach (chan_slots[dec_pop_chan][k]) begin
+            a_pop_behind_gap :
+            assert (sl_ahead[chan_slots[dec_pop_chan][k]] > 0)
+            else begin
+              errors++;
+              $error("aw_pkt_buf_chk: apply pop of channel %0d passes gap slot %0d", dec_pop_chan,
+                     chan_slots[dec_pop_chan][k]);
+            end
+            sl_ahead[chan_slots[dec_pop_chan][k]]--;
+          end
         end
       end
 
@@ -426,17 +497,58 @@ module aw_pkt_buf_chk #(
           end
           LOP_FREE_APPLY: begin
             // the queue empties in the buffer three edges later, with pops held off
+            int gone[$];
             free_list(apply_q[c], P_APPLY, "FREE_APPLY");
             apply_q[c].delete();
+            // the channel's done gaps go with its queue
+            foreach (chan_slots[c][k]) begin
+              sl_ahead[chan_slots[c][k]] = 0;
+              if (sl_done[chan_slots[c][k]]) gone.push_back(chan_slots[c][k]);
+            end
+            foreach (gone[k]) begin
+              free_list(gap_q[gone[k]], P_GAP, "FREE_APPLY of a gap");
+              drop_slot(gone[k]);
+            end
             flush_until[c] = cycle + 3;
           end
           LOP_GAP_APPEND: begin
-            move_pkt(p, P_PKT, P_GAP, "GAP_APPEND");
-            gap_q[s].push_back(p);
+            if (slot_gid[s] >= 0) begin
+              move_pkt(p, P_PKT, P_GAP, "GAP_APPEND");
+              gap_q[slot_gid[s]].push_back(p);
+            end else begin
+              int q[$];
+              q.push_back(p);
+              free_list(q, P_PKT, "GAP_APPEND without a gap");
+            end
+          end
+          LOP_GAP_OPEN: begin
+            slot_gid[s] = gid_next;
+            gap_q[gid_next] = {};
+            sl_done[gid_next] = 1'b0;
+            sl_chan[gid_next] = c;
+            sl_ahead[gid_next] = apply_q[c].size();
+            chan_slots[c].push_back(gid_next);
+            gid_next++;
+            flush_until[c] = cycle + 3;
+          end
+          LOP_GAP_DONE: begin
+            if (slot_gid[s] >= 0) begin
+              sl_done[slot_gid[s]] = 1'b1;
+              try_lift(slot_gid[s]);
+            end
+            slot_gid[s] = -1;
+          end
+          LOP_FREE_GAP: begin
+            if (slot_gid[s] >= 0) begin
+              free_list(gap_q[slot_gid[s]], P_GAP, "FREE_GAP");
+              flush_until[sl_chan[slot_gid[s]]] = cycle + 3;
+              drop_slot(slot_gid[s]);
+            end
+            slot_gid[s] = -1;
           end
           default: begin
-            free_list(gap_q[s], P_GAP, "FREE_GAP");
-            gap_q[s].delete();
+            errors++;
+            $error("aw_pkt_buf_chk: list op code %0d is not defined", seq_lop_code);
           end
         endcase
       end
@@ -486,10 +598,10 @@ module aw_pkt_buf_chk #(
       {pb_cell_data, pb_cell_first, pb_cell_last, pb_cell_chan, pb_cell_seq, pb_cell_epoch, pb_cell_mcnt}
   ));
 
-  // the decoder pops only ready channels, the sequencer holds its op
+  // a pop is taken only on a ready channel, the sequencer holds its op
   a_pop_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_pop_valid && pb_pop_ready |->
-      pb_chan_ready[dec_pop_chan]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |->
+      dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan]);
 
   a_op_held :
   assert property (@(posedge clk) disable iff (!rst_n) seq_lop_valid && !pb_lop_ready |=>
@@ -515,6 +627,18 @@ module aw_pkt_buf_chk #(
   ) |-> pb_watermark == ($past(
       pb_used_cells
   ) >= WATERMARK));
+
+  // a slot opens a gap only while it names none and a gap list is idle, and
+  // is filled and closed only while it names one
+  a_gap_open_free :
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_open |->
+      !op_mapped && (list_busy != '1));
+
+  a_gap_append_open :
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_append |-> op_mapped);
+
+  a_gap_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) c_gap_done |-> op_mapped);
 
   a_free_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) op_spl_push |-> op_spl_in_ready);
