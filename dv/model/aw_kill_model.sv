@@ -1,11 +1,3 @@
-localparam int AW_CAUSE_APB = 1;
-localparam int AW_CAUSE_PIN0 = 2;
-localparam int AW_CAUSE_PIN1 = 3;
-localparam int AW_CAUSE_LINES = 4;
-localparam int AW_CAUSE_RATE = 5;
-localparam int AW_CAUSE_RESET = 6;
-localparam longint AW_NEVER = 64'sh3FFF_FFFF_FFFF_FFFF;
-
 function automatic int unsigned aw_kill_key(bit [1:0] scope, bit [15:0] target);
   return (scope == 0) ? 0 : {scope, target};
 endfunction
@@ -31,8 +23,107 @@ class aw_kill_span;
   int cause;
 endclass
 
+// line up and down state from the frames that passed their receiver, with the timeout's slack
+class aw_line_model;
+  static int UP_MAX = 64;
+  static int SLACK = 256;
+  aw_cfg_model cfg;
+  aw_evt_sink events;
+  aw_kill_model kill;
+  longint frames[3][$];
+  int state[3];
+  bit was_up[3];
+  longint pend_lo[3];
+  int down_events;
+  int up_events;
+  bit irq_line_down;
+  longint irq_unsure_until;
+
+  function new(aw_cfg_model cfg, aw_evt_sink events);
+    this.cfg = cfg;
+    this.events = events;
+    reset();
+  endfunction
+
+  function void reset();
+    for (int l = 0; l < 3; l++) begin
+      frames[l].delete();
+      state[l] = 0;
+      was_up[l] = 0;
+      pend_lo[l] = -1;
+    end
+    irq_line_down = 0;
+    irq_unsure_until = 0;
+  endfunction
+
+  function void frame(int l, longint e);
+    frames[l].push_back(e);
+    if (frames[l].size() > 4) void'(frames[l].pop_front());
+  endfunction
+
+  function longint timeout_cycles();
+    return (longint'(cfg.line_timeout) * 1000 + 2559) / 2560;
+  endfunction
+
+  // 0 down, 1 up, 2 undecided
+  function int level(int l, longint e);
+    longint t = timeout_cycles();
+    bit sure_up = 0;
+    bit maybe_up = 0;
+    foreach (frames[l][i]) begin
+      longint f = frames[l][i];
+      if (f <= e - UP_MAX && e - f < t - SLACK) sure_up = 1;
+      if (f <= e && e - f < t + SLACK) maybe_up = 1;
+    end
+    return sure_up ? 1 : (maybe_up ? 2 : 0);
+  endfunction
+
+  // both feed lines down: the lines-down cause of the global scope
+  function int both_down(longint e);
+    int a = level(0, e);
+    int b = level(1, e);
+    if (a == 1 || b == 1) return 0;
+    if (a == 0 && b == 0) return 1;
+    return 2;
+  endfunction
+
+  function bit pending();
+    foreach (pend_lo[l]) if (pend_lo[l] >= 0) return 1;
+    return 0;
+  endfunction
+
+  function void step(longint e);
+    for (int l = 0; l < 3; l++) begin
+      int v = level(l, e);
+      if (v == state[l]) begin
+        pend_lo[l] = -1;
+        continue;
+      end
+      if (pend_lo[l] < 0) pend_lo[l] = e;
+      if (v == 2) continue;
+      state[l] = v;
+      if (v == 1) begin
+        was_up[l] = 1;
+        up_events++;
+        events.add(8'h06, l, 32'h3, pend_lo[l], e + 4);
+      end else begin
+        down_events++;
+        events.add(8'h05, l, 32'h3, pend_lo[l], e + 4);
+        irq_line_down = 1;
+        if (e + 8 > irq_unsure_until) irq_unsure_until = e + 8;
+        if (l < 2 && state[0] == 0 && state[1] == 0 && cfg.kill_auto[0] && (was_up[0] || was_up[1]) && kill != null)
+          void'(kill.latch(0, 0, AW_CAUSE_LINES, pend_lo[l], e + 6, pend_lo[l], e + 4));
+      end
+      pend_lo[l] = -1;
+    end
+  endfunction
+endclass
+
 class aw_kill_model;
   aw_cfg_model cfg;
+  aw_evt_sink events;
+  aw_credit_model credit;
+  aw_line_model lines;
   aw_kill_span spans[int unsigned][$];
   aw_mc_exp mc_q[$];
   int unsigned mc_count;
@@ -55,6 +146,7 @@ class aw_kill_model;
 
   function new(aw_cfg_model cfg);
     this.cfg = cfg;
+    events = new();
     reset();
   endfunction
 
@@ -65,6 +157,7 @@ class aw_kill_model;
     rearm_status = 0;
     irq_kill = 0;
     irq_unsure_until = 0;
+    events.q.delete();
     for (int i = 0; i < 2; i++) pin_change[i] = -100;
   endfunction
 
@@ -95,6 +188,8 @@ class aw_kill_model;
     m.before_edge = start_lo;
     m.latch_edge = start_lo;
     mc_q.push_back(m);
+    events.add(8'h01, {8'(cause), 6'd0, scope, target}, (scope == 0) ? 32'hFF03_0000 : 32'hFF03_FFFF, time_lo_edge,
+               time_hi_edge + 4);
     mc_count++;
     irq_kill   = 1;
     last_latch = start_lo;
@@ -138,6 +233,8 @@ class aw_kill_model;
     s = spans[key][$];
     if (s.cause == AW_CAUSE_PIN0) return pin_sync(0, e);
     if (s.cause == AW_CAUSE_PIN1) return pin_sync(1, e);
+    if (s.cause == AW_CAUSE_LINES && lines != null) return cfg.kill_auto[0] ? lines.both_down(e) : 0;
+    if (s.cause == AW_CAUSE_RATE && credit != null) return credit.rate_cause(key & 16'h3F, aw_time::ptp(e));
     return 0;
   endfunction
 
@@ -165,12 +262,16 @@ class aw_kill_model;
         if (pend_present == 2 || now == 2) begin
           rearm_unsure++;
           rearm_status = 2'b11;
+          events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 6, 1);
+          events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 6, 1);
         end else if (pend_present == 1 || now == 1) begin
           rearm_refused++;
           rearm_status = 2'b01;
+          events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 6);
         end else begin
           rearm_accepted++;
           rearm_status = 2'b10;
+          events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 6);
           if (latched(key)) begin
             spans[key][$].end_lo = p + 1;
             spans[key][$].end_hi = p + 3;

@@ -1,3 +1,11 @@
+localparam int AW_CAUSE_APB = 1;
+localparam int AW_CAUSE_PIN0 = 2;
+localparam int AW_CAUSE_PIN1 = 3;
+localparam int AW_CAUSE_LINES = 4;
+localparam int AW_CAUSE_RATE = 5;
+localparam int AW_CAUSE_RESET = 6;
+localparam longint AW_NEVER = 64'sh3FFF_FFFF_FFFF_FFFF;
+
 localparam bit [7:0] AW_ACCEPT = 8'h00;
 localparam bit [7:0] AW_MALFORMED = 8'h01;
 localparam bit [7:0] AW_SESSION = 8'h02;
@@ -76,6 +84,12 @@ class aw_cfg_model;
   bit [31:0] sess_map[64];
   bit [31:0] map_group[3][32];
   bit [31:0] map_port[3][32];
+  bit [31:0] kill_auto;
+  bit [63:0] limit[64];
+  bit [31:0] limit_held;
+  bit [31:0] rate[64];
+  bit [31:0] rej_rate[64];
+  bit [31:0] rtx[7];
 
   function new(int unsigned n_inst, int unsigned buf_cells);
     this.n_inst = n_inst;
@@ -98,6 +112,14 @@ class aw_cfg_model;
       class_thresh[k] = 1000000;
     end
     for (int s = 0; s < 64; s++) sess_map[s] = 0;
+    kill_auto = 0;
+    limit_held = 0;
+    for (int c = 0; c < 64; c++) begin
+      limit[c] = 0;
+      rate[c] = 0;
+      rej_rate[c] = 0;
+    end
+    foreach (rtx[i]) rtx[i] = 0;
     for (int r = 0; r < 3; r++)
     for (int c = 0; c < 32; c++) begin
       map_group[r][c] = 0;
@@ -119,8 +141,12 @@ class aw_cfg_model;
       16'h0048, 16'h004C: return 32'h3_FFFF;
       16'h0060, 16'h0080: return n_inst - 1;
       16'h0098: return 32'h71F;
+      16'h006C: return 32'h1;
+      16'h0900, 16'h0908, 16'h0910, 16'h0914, 16'h0918: return 32'hFFFF_FFFF;
+      16'h0904, 16'h090C: return 32'hFFFF;
       default: ;
     endcase
+    if (a >= 16'h2000 && a < 16'h2400 && a[3]) return 32'hFFFF_FFFF;
     if (a >= 16'h0400 && a < 16'h0480) begin
       if (a[3:0] == 4'h0) return 32'hFFFF;
       if (a[3:0] == 4'h4 || a[3:0] == 4'h8) return 32'hFFFF_FFFF;
@@ -133,13 +159,17 @@ class aw_cfg_model;
   function bit mapped(bit [15:0] a);
     if (a[1:0] != 0) return 0;
     if (a <= 16'h0014 || (a >= 16'h0020 && a <= 16'h002C)) return 1;
-    if (a >= 16'h0040 && a <= 16'h0068) return 1;
+    if (a >= 16'h0040 && a <= 16'h0070) return 1;
     if (a >= 16'h0080 && a <= 16'h009C) return 1;
     if (a >= 16'h0100 && a <= 16'h01FC) return 1;
     if (a == 16'h0200) return 1;
     if (a >= 16'h0400 && a < 16'h0480 && a[3:0] != 4'hC) return 1;
     if (a >= 16'h0800 && a < 16'h0900) return 1;
     if (a >= 16'h1000 && a < 16'h1300) return 1;
+    if (a >= 16'h0900 && a <= 16'h0918) return 1;
+    if (a >= 16'h0A00 && a <= 16'h0A14) return 1;
+    if (a >= 16'h2000 && a < 16'h2400) return 1;
+    if (a >= 16'h3000 && a < 16'h3200) return 1;
     return 0;
   endfunction
 
@@ -154,8 +184,19 @@ class aw_cfg_model;
       16'h0060: kill_inst_sel = d & (n_inst - 1);
       16'h0080: inst_addr = d & (n_inst - 1);
       16'h0098: inst_cfg = d & 32'h71F;
+      16'h006C: kill_auto = d & 32'h1;
       default:  ;
     endcase
+    if (a >= 16'h0900 && a <= 16'h0918) rtx[(a-16'h0900)>>2] = d & rw_mask(a);
+    if (a >= 16'h2000 && a < 16'h2400) begin
+      case (a[3:0])
+        4'h0: limit_held = d;
+        4'h4: limit[a[9:4]] = {d, limit_held};
+        4'h8: rate[a[9:4]] = d;
+        4'hC: rej_rate[a[9:4]] = d;
+        default: ;
+      endcase
+    end
     if (a >= 16'h0400 && a < 16'h0480) begin
       if (a[3:0] == 4'h0) class_band[a[6:4]] = d & 32'hFFFF;
       if (a[3:0] == 4'h4) max_qty[a[6:4]] = d;
@@ -192,6 +233,12 @@ class aw_order_rec;
   longint gap_age;
   longint gap_thresh;
   int killed;
+  bit [5:0] client;
+  bit sess_en;
+  bit [63:0] notional;
+  // outcomes decided before the rate check, and whether the order may reach it
+  bit [7:0] pre_outcomes[$];
+  bit reach;
 
   // possible outcomes, accept and reject reasons
   bit [7:0] outcomes[$];
@@ -200,14 +247,369 @@ class aw_order_rec;
   bit can_me;
   bit can_ses;
   int resolved;
+  // passed over on one stream, so it must appear on the other
+  bit skipped[2];
   int out_stream;
   longint out_edge;
+endclass
+
+// credit and rate state of one client under one set of assumed outcomes of undecided orders
+class aw_credit_state;
+  bit [63:0] expo;
+  longint unsigned level;
+  longint unsigned tick;
+  bit tick_set;
+  longint unsigned rej;
+  longint unsigned rej_tick;
+  bit rej_tick_set;
+  int refused;
+  bit [7:0] assumed[int];
+
+  function aw_credit_state copy();
+    aw_credit_state c = new();
+    c.expo = expo;
+    c.level = level;
+    c.tick = tick;
+    c.tick_set = tick_set;
+    c.rej = rej;
+    c.rej_tick = rej_tick;
+    c.rej_tick_set = rej_tick_set;
+    c.refused = refused;
+    c.assumed = assumed;
+    return c;
+  endfunction
+endclass
+
+class aw_expo_point;
+  longint at;
+  bit [63:0] values[$];
+endclass
+
+// an execution report waiting for its apply edge
+class aw_exe_rec;
+  longint apply_edge;
+  longint last_edge;
+  bit malformed;
+  bit [7:0] client_byte;
+  bit [63:0] amount;
+endclass
+
+// an event the control unit must log, stamped in the window given
+class aw_evt_exp;
+  bit [7:0] code;
+  bit [31:0] data;
+  bit [31:0] data_mask = 32'hFFFF_FFFF;
+  longint unsigned time_lo;
+  longint unsigned time_hi;
+  bit optional;
+  bit seen;
+endclass
+
+// events the control unit must log; each source adds its own
+class aw_evt_sink;
+  aw_evt_exp q[$];
+  bit enabled = 1;
+
+  function void add(bit [7:0] code, bit [31:0] data, bit [31:0] mask, longint lo_edge, longint hi_edge,
+                    bit optional = 0);
+    aw_evt_exp e;
+    if (!enabled) return;
+    e = new();
+    e.code = code;
+    e.data = data;
+    e.data_mask = mask;
+    e.time_lo = aw_time::ptp(lo_edge);
+    e.time_hi = aw_time::ptp(hi_edge);
+    e.optional = optional;
+    q.push_back(e);
+  endfunction
+endclass
+
+// exposure, token buckets and reject buckets of every client
+class aw_credit_model;
+  localparam int MAX_WORLDS = 16;
+  aw_cfg_model cfg;
+  aw_kill_model kill;
+  aw_credit_state worlds[64][$];
+  aw_expo_point history[64][$];
+  aw_exe_rec exe_q[$];
+  aw_evt_sink events;
+  int exe_applied;
+  int exe_refused_malformed;
+  int exe_refused_negative;
+  int exe_refused_unsure;
+  int rate_rejects;
+  int expo_rejects;
+  int rate_kills;
+  int same_edge_hits;
+  longint last_release_edge[64];
+
+  function new(aw_cfg_model cfg, aw_kill_model kill);
+    this.cfg  = cfg;
+    this.kill = kill;
+    events = kill.events;
+    reset();
+  endfunction
+
+  function void reset();
+    exe_q.delete();
+    exe_applied = 0;
+    exe_refused_malformed = 0;
+    exe_refused_negative = 0;
+    exe_refused_unsure = 0;
+    for (int c = 0; c < 64; c++) begin
+      aw_credit_state w = new();
+      worlds[c].delete();
+      worlds[c].push_back(w);
+      history[c].delete();
+      last_release_edge[c] = -100;
+      note(c, 0);
+    end
+  endfunction
+
+  function void note(int c, longint at);
+    aw_expo_point p = new();
+    p.at = at;
+    foreach (worlds[c][i]) if (!(worlds[c][i].expo inside {p.values})) p.values.push_back(worlds[c][i].expo);
+    history[c].push_back(p);
+    while (history[c].size() > 2 && history[c][1].at < at - 64) void'(history[c].pop_front());
+  endfunction
+
+  // exposure values the block may hold for client c at some edge from lo to hi
+  function void expo_between(int c, longint lo, longint hi, ref bit [63:0] vals[$]);
+    vals.delete();
+    for (int i = 0; i < history[c].size(); i++) begin
+      bit live = history[c][i].at <= hi && (i + 1 == history[c].size() || history[c][i+1].at > lo);
+      if (!live) continue;
+      foreach (history[c][i].values[k]) vals.push_back(history[c][i].values[k]);
+    end
+  endfunction
+
+  function bit sure(int c, output bit [63:0] expo);
+    expo = worlds[c][0].expo;
+    foreach (worlds[c][i]) if (worlds[c][i].expo != expo) return 0;
+    return 1;
+  endfunction
+
+  // register writes at APB edge p
+  function void apb_write(bit [15:0] a, bit [31:0] d);
+    int c;
+    if (a < 16'h2000 || a >= 16'h2400) return;
+    c = a[9:4];
+    if (a[3:0] == 4'h8)
+      foreach (worlds[c][i]) begin
+        worlds[c][i].level = 256 * longint'(d[31:16]);
+        worlds[c][i].tick_set = 0;
+      end
+    if (a[3:0] == 4'hC)
+      foreach (worlds[c][i]) begin
+        worlds[c][i].rej = 0;
+        worlds[c][i].rej_tick_set = 0;
+      end
+  endfunction
+
+  static function longint unsigned leaked(aw_credit_state w, bit [31:0] rr, longint unsigned u);
+    longint unsigned drop;
+    if (!w.rej_tick_set || u < w.rej_tick) return w.rej;
+    drop = longint'(rr[15:0]) * ((u - w.rej_tick > 65535) ? 65535 : u - w.rej_tick);
+    return (drop >= w.rej) ? 0 : w.rej - drop;
+  endfunction
+
+  // reject-rate cause of client c at an edge with time t: 0 absent, 1 present, 2 undecided
+  function int rate_cause(int c, longint unsigned t);
+    int present = 0;
+    int absent = 0;
+    bit [31:0] rr = cfg.rej_rate[c];
+    foreach (worlds[c][i]) begin
+      if (leaked(worlds[c][i], rr, t >> 20) > rr[31:16]) present++;
+      else absent++;
+    end
+    return (present != 0 && absent != 0) ? 2 : (present != 0);
+  endfunction
+
+  // a reject that counts: leak, grow, and report whether the kill threshold is crossed
+  function bit count_reject(aw_credit_state w, int c, longint unsigned t);
+    bit [31:0] rr = cfg.rej_rate[c];
+    longint unsigned u = t >> 20;
+    w.rej = leaked(w, rr, u);
+    w.rej_tick = u;
+    w.rej_tick_set = 1;
+    if (w.rej < 65536) w.rej++;
+    return rr != 0 && w.rej > rr[31:16];
+  endfunction
+
+  // outcome of an order in one world; the world is updated
+  function bit [7:0] judge(aw_credit_state w, aw_order_rec o, bit [7:0] pre, output bit trigger);
+    bit [31:0] r = cfg.rate[o.client];
+    trigger = 0;
+    if (pre == 8'hFF) begin
+      if (r != 0) begin
+        longint unsigned k = o.t4 >> 10;
+        longint unsigned cap = 256 * longint'(r[31:16]);
+        if (w.tick_set && k >= w.tick) begin
+          longint unsigned n = (k - w.tick > 65535) ? 65535 : k - w.tick;
+          w.level += longint'(r[15:0]) * n;
+          if (w.level > cap) w.level = cap;
+        end
+        w.tick = k;
+        w.tick_set = 1;
+        if (w.level < 256) pre = AW_RATE;
+      end
+      if (pre == 8'hFF && {1'b0, w.expo} + {1'b0, o.notional} > {1'b0, cfg.limit[o.client]}) pre = AW_EXPOSURE;
+      if (pre == 8'hFF) begin
+        if (r != 0) w.level -= 256;
+        w.expo += o.notional;
+        return AW_ACCEPT;
+      end
+    end
+    if (pre != AW_ACCEPT && pre != AW_KILLED && o.sess_en) trigger = count_reject(w, o.client, o.t4);
+    return pre;
+  endfunction
+
+  // every outcome the order may have; branches the client's worlds on undecided ones
+  function void decide(aw_order_rec o, longint d);
+    aw_credit_state next[$];
+    int c = o.client;
+    int triggers = 0;
+    int quiet = 0;
+    bit [7:0] found[$];
+    bit [7:0] pres[$] = o.pre_outcomes;
+    if (o.reach) pres.push_back(8'hFF);
+    foreach (worlds[c][i]) begin
+      foreach (pres[k]) begin
+        aw_credit_state w = worlds[c][i].copy();
+        bit trigger;
+        bit [7:0] out = judge(w, o, pres[k], trigger);
+        if (trigger) triggers++;
+        else quiet++;
+        w.assumed[o.id] = out;
+        next.push_back(w);
+        if (!(out inside {found})) found.push_back(out);
+      end
+    end
+    if (found.size() == 1) foreach (next[i]) next[i].assumed.delete(o.id);
+    worlds[c] = next;
+    prune(c);
+    if (triggers != 0 && quiet != 0)
+      aw_report::fail("model", $sformatf("reject-rate kill of client %0d undecided at decision point %0d", c, d));
+    if (triggers != 0 && quiet == 0) begin
+      rate_kills++;
+      void'(kill.latch(1, 16'(c), AW_CAUSE_RATE, d + 1, d + 8, d - 1, d + 6));
+    end
+    if (AW_RATE inside {found}) rate_rejects++;
+    if (AW_EXPOSURE inside {found}) expo_rejects++;
+    if (last_release_edge[c] == d && o.reach) same_edge_hits++;
+    o.outcomes = found;
+    note(c, d);
+  endfunction
+
+  function void prune(int c);
+    aw_credit_state keep[$];
+    foreach (worlds[c][i]) begin
+      bit dup = 0;
+      foreach (keep[j])
+        if (keep[j].expo == worlds[c][i].expo && keep[j].level == worlds[c][i].level &&
+            keep[j].tick == worlds[c][i].tick && keep[j].tick_set == worlds[c][i].tick_set &&
+            keep[j].rej == worlds[c][i].rej && keep[j].rej_tick == worlds[c][i].rej_tick &&
+            keep[j].rej_tick_set == worlds[c][i].rej_tick_set && keep[j].refused == worlds[c][i].refused &&
+            keep[j].assumed == worlds[c][i].assumed)
+          dup = 1;
+      if (!dup) keep.push_back(worlds[c][i]);
+    end
+    if (keep.size() > MAX_WORLDS) begin
+      aw_report::fail("model", $sformatf("client %0d: more than %0d undecided credit states", c, MAX_WORLDS));
+      keep = keep[0:MAX_WORLDS-1];
+    end
+    worlds[c] = keep;
+  endfunction
+
+  // the order's message was seen: outcome is the accept (0), a reject reason, or 8'hFF for any reject
+  function void resolve(aw_order_rec o, bit [7:0] outcome);
+    aw_credit_state keep[$];
+    int c = o.client;
+    foreach (worlds[c][i]) begin
+      aw_credit_state w = worlds[c][i];
+      if (w.assumed.exists(o.id)) begin
+        bit [7:0] a = w.assumed[o.id];
+        if (outcome == 8'hFF ? a == AW_ACCEPT : a != outcome) continue;
+        if (outcome != 8'hFF) w.assumed.delete(o.id);
+      end
+      keep.push_back(w);
+    end
+    if (keep.size() == 0) return;
+    worlds[c] = keep;
+    prune(c);
+  endfunction
+
+  // execution reports
+  function void exe_in(bit [7:0] b[], int beats, bit keep_bad, longint r);
+    aw_exe_rec x = new();
+    x.last_edge = r;
+    x.apply_edge = r + 6;
+    x.client_byte = (b.size() > 2) ? b[2] : 0;
+    x.amount = aw_get(b, 8, 8);
+    x.malformed = beats != 4 || keep_bad || b[0] != 8'h30 || b[1] != 8'd32 || b[2] > 63;
+    for (int i = 3; i < 8; i++) if (b[i] != 0) x.malformed = 1;
+    exe_q.push_back(x);
+  endfunction
+
+  function void exe_event(aw_exe_rec x, bit [7:0] reason, bit optional);
+    events.add(8'h09, {16'd0, reason, 2'd0, x.client_byte[5:0]}, (reason == 1) ? 32'h0000_FF00 : 32'h0000_FF3F,
+               x.last_edge, x.apply_edge + 4, optional);
+  endfunction
+
+  // releases applied at edge e, before the reservations of the same edge
+  function void exe_step(longint e);
+    while (exe_q.size() > 0 && exe_q[0].apply_edge <= e) begin
+      aw_exe_rec x = exe_q.pop_front();
+      int c = x.client_byte[5:0];
+      int applied = 0;
+      int refused = 0;
+      if (x.malformed) begin
+        exe_refused_malformed++;
+        exe_event(x, 1, 0);
+        continue;
+      end
+      foreach (worlds[c][i]) begin
+        if (x.amount > worlds[c][i].expo) begin
+          worlds[c][i].refused++;
+          refused++;
+        end else begin
+          worlds[c][i].expo -= x.amount;
+          applied++;
+        end
+      end
+      if (refused != 0 && applied != 0) exe_refused_unsure++;
+      else if (refused != 0) exe_refused_negative++;
+      else exe_applied++;
+      if (refused != 0) exe_event(x, 2, applied != 0);
+      last_release_edge[c] = e;
+      note(c, e);
+    end
+  endfunction
+
+  // refused reports counted in counter 61: the lowest and highest the worlds allow
+  function void refused_range(output int lo, output int hi);
+    lo = exe_refused_malformed;
+    hi = exe_refused_malformed;
+    for (int c = 0; c < 64; c++) begin
+      int mn = 1 << 30;
+      int mx = 0;
+      foreach (worlds[c][i]) begin
+        if (worlds[c][i].refused < mn) mn = worlds[c][i].refused;
+        if (worlds[c][i].refused > mx) mx = worlds[c][i].refused;
+      end
+      lo += mn;
+      hi += mx;
+    end
+  endfunction
 endclass
 
 class aw_order_model;
   aw_cfg_model cfg;
   aw_tbl_model tbl;
   aw_kill_model kill;
+  aw_credit_model credit;
   int reason_count[16];
   int unsure_orders;
 
@@ -215,6 +617,7 @@ class aw_order_model;
     this.cfg  = cfg;
     this.tbl  = tbl;
     this.kill = kill;
+    credit = new(cfg, kill);
   endfunction
 
   function void parse(aw_order_rec o);
@@ -248,7 +651,7 @@ class aw_order_model;
     end
   endfunction
 
-  // 0 pass, 1 fail, 2 undecided
+  // each check 0 pass, 1 fail, 2 undecided
   function void decide(aw_order_rec o);
     int checks[13];
     bit [31:0] sess = cfg.sess_map[o.session];
@@ -256,7 +659,10 @@ class aw_order_model;
     aw_entry e = o.ent;
     bit stop = 0;
     foreach (checks[i]) checks[i] = 0;
-    o.killed  = kill.order_killed(client, e.chan, e.configured, o.inst, o.e0 + 12);
+    o.client = client;
+    o.sess_en = sess[31];
+    o.notional = (o.kind == 2) ? 64'd0 : 64'(o.price) * 64'(o.qty);
+    o.killed = kill.order_killed(client, e.chan, e.configured, o.inst, o.e0 + 12);
     checks[1] = o.malformed;
     checks[2] = !sess[31];
     checks[3] = o.killed;
@@ -269,13 +675,16 @@ class aw_order_model;
       checks[9]  = o.price < e.low || o.price > e.high;
       checks[10] = o.qty > cfg.max_qty[e.cls];
     end
-    o.outcomes.delete();
+    o.pre_outcomes.delete();
     for (int i = 1; i <= 10 && !stop; i++) begin
       if (checks[i] == 0) continue;
-      o.outcomes.push_back(8'(i));
+      o.pre_outcomes.push_back(8'(i));
       if (checks[i] == 1) stop = 1;
     end
-    if (!stop) o.outcomes.push_back(AW_ACCEPT);
+    o.reach = 0;
+    if (!stop && o.kind == 2) o.pre_outcomes.push_back(AW_ACCEPT);
+    else if (!stop) o.reach = 1;
+    credit.decide(o, o.e0 + 12);
     if (o.outcomes.size() > 1) unsure_orders++;
     else reason_count[o.outcomes[0]] += 1;
     build(o, client);

@@ -20,7 +20,7 @@ class aw_apb_master;
   endfunction
 
   task access (bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit err,
-               input bit at_posedge = 0);
+               input bit at_posedge = 0, input bit [3:0] strb = 4'hF);
     lock.get();
     if (!at_posedge) @(negedge vif.clk);
     vif.psel = 1;
@@ -28,7 +28,8 @@ class aw_apb_master;
     vif.pwrite = write;
     vif.paddr = addr;
     vif.pwdata = wdata;
-    vif.pstrb = $urandom;
+    // reads ignore the strobe
+    vif.pstrb = write ? strb : 4'($urandom);
     vif.pprot = $urandom;
     @(negedge vif.clk);
     vif.penable = 1;
@@ -43,10 +44,10 @@ class aw_apb_master;
     lock.put();
   endtask
 
-  task write(bit [15:0] addr, bit [31:0] data, bit expect_err = 0);
+  task write(bit [15:0] addr, bit [31:0] data, bit expect_err = 0, bit [3:0] strb = 4'hF);
     bit [31:0] r;
     bit err;
-    access (1, addr, data, r, err);
+    access (1, addr, data, r, err, 0, strb);
     if (err != expect_err)
       aw_report::fail("apb", $sformatf("write 0x%04x: pslverr %0d, expected %0d", addr, err, expect_err));
   endtask

@@ -18,6 +18,8 @@ class aw_env;
   aw_msg_store store;
   aw_tbl_model tbl;
   aw_kill_model kill;
+  aw_line_model lines;
+  aw_credit_model credit;
   aw_order_model model;
   aw_scoreboard sb;
   aw_apb_master apb;
@@ -48,6 +50,13 @@ class aw_env;
   bit [7:0] asm_data[];
   int asm_beats;
   bit asm_keep_bad;
+  bit [7:0] exe_data[];
+  int exe_beats;
+  bit exe_keep_bad;
+  int exe_in;
+  // candidates of the last EXPOSURE_LO capture
+  bit [63:0] expo_capture[$];
+  int expo_reads;
   int orders_in;
   int id_next;
 
@@ -93,7 +102,13 @@ class aw_env;
     kill = new(cfg);
     tbl.watch.trace = trace;
     model = new(cfg, tbl, kill);
+    credit = model.credit;
+    lines = new(cfg, kill.events);
+    lines.kill = kill;
+    kill.lines = lines;
+    kill.credit = credit;
     sb = new(kill);
+    sb.credit = credit;
     sb.reset();
     apb = new(apb_vif, ctl);
     ord_drv = new(ord, ctl);
@@ -145,9 +160,15 @@ class aw_env;
     asm_beats = 0;
     asm_keep_bad = 0;
     asm_data = new[0];
+    exe_beats = 0;
+    exe_keep_bad = 0;
+    exe_data = new[0];
+    expo_capture.delete();
     sb.reset();
     tbl.reset();
     kill.reset();
+    credit.reset();
+    lines.reset();
     cfg.reset();
     me_mon.reset();
     ses_mon.reset();
@@ -202,8 +223,10 @@ class aw_env;
       aw_report::fail("ready", $sformatf("feed or execution-report tready low at edge %0d", now));
     end
     feed_step();
+    lines.step(now);
     commit();
     apb_step();
+    exe_step();
     order_step();
     f = me_mon.sample(now);
     if (f != null) sb.frame(AW_ME, f);
@@ -223,15 +246,18 @@ class aw_env;
       if (now - kill.last_latch > irq_delay_max) irq_delay_max = now - kill.last_latch;
     end
     irq_prev = ctl.irq;
-    if (init_done && now > kill.irq_unsure_until && cfg.irq_enable[2:1] == 0) begin
+    if (init_done && now > kill.irq_unsure_until && now > lines.irq_unsure_until && !lines.pending() &&
+        cfg.irq_enable[1] == 0) begin
+      bit expect_irq = (kill.irq_kill & cfg.irq_enable[0]) | (lines.irq_line_down & cfg.irq_enable[2]);
       irq_checks++;
-      if (ctl.irq != (kill.irq_kill & cfg.irq_enable[0]))
+      if (ctl.irq != expect_irq)
         aw_report::fail("irq", $sformatf(
-                        "irq %0d at edge %0d, expected %0d (IRQ_STATUS.KILL %0d, IRQ_ENABLE 0x%0x)",
+                        "irq %0d at edge %0d, expected %0d (IRQ_STATUS KILL %0d LINE_DOWN %0d, IRQ_ENABLE 0x%0x)",
                         ctl.irq,
                         now,
-                        kill.irq_kill & cfg.irq_enable[0],
+                        expect_irq,
                         kill.irq_kill,
+                        lines.irq_line_down,
                         cfg.irq_enable
                         ));
     end
@@ -243,7 +269,9 @@ class aw_env;
     bit [31:0] session;
     bit [255:0] msgs[$];
     for (int l = 0; l < 3; l++) begin
-      if (!feed_mon[l].sample(cfg, chan, seq, session, msgs) || own_lines) continue;
+      if (!feed_mon[l].sample(cfg, chan, seq, session, msgs)) continue;
+      lines.frame(l, now);
+      if (own_lines) continue;
       store.put(chan, seq, msgs);
       if (l < 2) tbl.watch.frame_in(chan, seq, session, now);
     end
@@ -274,9 +302,19 @@ class aw_env;
     if (!(apb_vif.psel && apb_vif.penable && apb_vif.pready)) return;
     if (!init_done && (a == 16'h0064 || (apb_vif.pwrite && (a == 16'h009C || a == 16'h0040 || a == 16'h0044))))
       aw_report::fail("init", $sformatf("access to 0x%04x completed during initialization at edge %0d", a, now));
-    if (!apb_vif.pwrite) return;
+    if (!apb_vif.pwrite) begin
+      expo_read(a);
+      return;
+    end
+    // a write with a partial strobe changes nothing
+    if (apb_vif.pstrb != 4'hF) return;
     cfg.write(a, d);
+    credit.apb_write(a, d);
     kill.apb_write(a, d, now);
+    if (a == 16'h0010 && d[2]) begin
+      lines.irq_line_down = 0;
+      if (now + 3 > lines.irq_unsure_until) lines.irq_unsure_until = now + 3;
+    end
     if (a == 16'h009C) begin
       case (d[1:0])
         2'd1: inst_read_expect = tbl.get(cfg.inst_addr).bits();
@@ -285,6 +323,53 @@ class aw_env;
         default: ;
       endcase
     end
+  endfunction
+
+  // EXPOSURE_LO captures within a few cycles before its completing edge, EXPOSURE_HI returns the capture
+  function void expo_read(bit [15:0] a);
+    bit [63:0] vals[$];
+    bit [31:0] d = apb_vif.prdata;
+    int c;
+    bit [63:0] hits[$];
+    if (a < 16'h3000 || a >= 16'h3200) return;
+    c = a[8:3];
+    expo_reads++;
+    if (!a[2]) begin
+      credit.expo_between(c, now - 8, now, vals);
+      foreach (vals[i]) if (vals[i][31:0] == d) hits.push_back(vals[i]);
+      if (hits.size() == 0)
+        aw_report::fail("exposure", $sformatf(
+                        "EXPOSURE_LO[%0d] read 0x%08x at edge %0d, model %s", c, d, now, expo_text(vals)));
+      expo_capture = hits;
+    end else begin
+      foreach (expo_capture[i]) if (expo_capture[i][63:32] == d) hits.push_back(expo_capture[i]);
+      if (hits.size() == 0)
+        aw_report::fail("exposure", $sformatf(
+                        "EXPOSURE_HI read 0x%08x at edge %0d, capture %s", d, now, expo_text(expo_capture)));
+    end
+  endfunction
+
+  static function string expo_text(bit [63:0] vals[$]);
+    string s = "";
+    foreach (vals[i]) s = {s, $sformatf(" 0x%016x", vals[i])};
+    return (s == "") ? " none" : s;
+  endfunction
+
+  function void exe_step();
+    if (exe.tvalid && exe.tready) begin
+      exe_data = new[exe_data.size() + 8] (exe_data);
+      for (int i = 0; i < 8; i++) exe_data[exe_data.size()-8+i] = exe.tdata[8*i+:8];
+      exe_beats++;
+      if (exe.tkeep != 8'hFF) exe_keep_bad = 1;
+      if (exe.tlast) begin
+        credit.exe_in(exe_data, exe_beats, exe_keep_bad, now);
+        exe_in++;
+        exe_data = new[0];
+        exe_beats = 0;
+        exe_keep_bad = 0;
+      end
+    end
+    credit.exe_step(now);
   endfunction
 
   function void order_step();

@@ -3,6 +3,7 @@ localparam int AW_SES = 1;
 
 class aw_scoreboard;
   aw_kill_model kill;
+  aw_credit_model credit;
   aw_order_rec exp_q[2][$];
   bit synced[2];
   bit want_reset_mc;
@@ -127,6 +128,8 @@ class aw_scoreboard;
     end
     m.seen = 1;
     mass_cancels++;
+    kill.events.add(8'h0A, {14'd0, scope, target[15:0]}, (scope == 0) ? 32'h3_0000 : 32'h3_FFFF, f.first_valid - 8,
+                    f.last_xfer + 4);
     if (cause == AW_CAUSE_APB) begin
       longint d = longint'(t) - longint'(m.time_lo);
       if (d < kill_time_min) kill_time_min = d;
@@ -154,10 +157,11 @@ class aw_scoreboard;
                                               aw_hex(f.data)));
       want_reset_mc = 0;
     end
-    while (exp_q[s].size() > 0 && exp_q[s][0].resolved != 0) void'(exp_q[s].pop_front());
+    while (exp_q[s].size() > 0 && (exp_q[s][0].resolved != 0 || exp_q[s][0].skipped[s]))
+      void'(exp_q[s].pop_front());
     for (int i = 0; i < exp_q[s].size() && i < 8; i++) begin
       o = exp_q[s][i];
-      if (o.resolved != 0) continue;
+      if (o.resolved != 0 || o.skipped[s]) continue;
       if (fits(o, s, f)) begin
         found = i;
         break;
@@ -168,9 +172,14 @@ class aw_scoreboard;
       mismatch(s, f);
       return;
     end
-    for (int j = 0; j < found; j++) exp_q[s][j].resolved = other + 1;
+    for (int j = 0; j < found; j++) begin
+      if (exp_q[s][j].resolved != 0 || exp_q[s][j].skipped[s]) continue;
+      exp_q[s][j].skipped[s] = 1;
+      credit.resolve(exp_q[s][j], (other == AW_ME) ? 8'h00 : 8'hFF);
+    end
     o = exp_q[s][found];
     o.resolved = s + 1;
+    credit.resolve(o, (s == AW_ME) ? 8'h00 : f.data[2]);
     if (o.outcomes.size() > 1) unsure_resolved++;
     reason_seen[f.data[0] == 8'h20 ? f.data[2] : 0] += 1;
     for (int j = 0; j <= found; j++) void'(exp_q[s].pop_front());
@@ -188,7 +197,7 @@ class aw_scoreboard;
       while (exp_q[k].size() > 0 && exp_q[k][0].resolved != 0) void'(exp_q[k].pop_front());
       for (int i = 0; i < exp_q[k].size() && seen < 64; i++) begin
         aw_order_rec o = exp_q[k][i];
-        if (o.resolved != 0) continue;
+        if (o.resolved != 0 || o.skipped[k]) continue;
         seen++;
         if (aw_get(o.data, 8, 8) != coid) continue;
         aw_report::fail((k == s) ? "content" : "outcome", $sformatf("%s at edge %0d for %s: seen %s", name,
@@ -239,7 +248,7 @@ class aw_scoreboard;
   function void final_check(longint settled);
     for (int s = 0; s < 2; s++)
       for (int i = 0; i < exp_q[s].size(); i++)
-        if (exp_q[s][i].resolved == 0)
+        if (exp_q[s][i].resolved == 0 && !exp_q[s][i].skipped[s])
           aw_report::fail("lost", $sformatf("no message for %s", describe(exp_q[s][i])));
     foreach (kill.mc_q[i])
       if (!kill.mc_q[i].seen && kill.mc_q[i].latch_edge < settled)

@@ -80,8 +80,14 @@ class aw_test;
     env.apb.write(16'h009C, 2);
   endtask
 
+  task set_limit(int c, bit [63:0] v);
+    env.apb.write(16'h2000 + 16 * ((c + 1) % 64), v[31:0]);
+    env.apb.write(16'h2004 + 16 * c, v[63:32]);
+  endtask
+
   task bring_up(bit rearm = 1);
     program_maps();
+    for (int c = 0; c < 64; c++) set_limit(c, 64'h0100_0000_0000_0000);
     for (int s = 0; s < 48; s++) env.apb.write(16'h0800 + 4 * s, 32'h8000_0000 | client_of(s));
     for (int k = 0; k < 8; k++) begin
       env.apb.write(16'h0400 + 16 * k, 328 * (k + 1));
@@ -143,19 +149,29 @@ class aw_test;
     end
   endtask
 
+  function aw_frame exe_report(int c, bit [63:0] amount);
+    aw_frame f = new();
+    bit [7:0] b[] = new[32];
+    foreach (b[i]) b[i] = 0;
+    b[0] = 8'h30;
+    b[1] = 8'd32;
+    b[2] = c;
+    aw_put(b, 8, amount, 8);
+    aw_put(b, 16, {32'($urandom), 32'($urandom)}, 8);
+    f.set_bytes(b);
+    return f;
+  endfunction
+
+  // releases mostly within the model's exposure, some above it
   task exe_load();
     forever begin
       if (exe_on && env.exe_drv.q.size() < 2) begin
-        aw_frame f = new();
-        bit [7:0] b[] = new[32];
-        foreach (b[i]) b[i] = 0;
-        b[0] = 8'h30;
-        b[1] = 8'd32;
-        b[2] = $urandom_range(0, 63);
-        aw_put(b, 8, $urandom_range(1, 100000), 8);
-        aw_put(b, 16, {32'($urandom), 32'($urandom)}, 8);
-        f.set_bytes(b);
-        env.exe_drv.push(f);
+        int c = $urandom_range(0, 63);
+        bit [63:0] x;
+        bit [63:0] amount = $urandom_range(1, 100000);
+        if (env.credit.sure(c, x) && x != 0 && $urandom_range(0, 9) != 0)
+          amount = (x > 64'd10_000_000) ? 64'($urandom_range(1, 10_000_000)) : 64'($urandom_range(1, 32'(x)));
+        env.exe_drv.push(exe_report(c, amount));
       end else begin
         @(posedge ctl.clk);
       end
@@ -291,9 +307,28 @@ class aw_test;
     env.apb.check(16'h005C, env.kill.chan_bits(), '1, "KILL_CHAN");
   endtask
 
+  // open exposure of every client against the model, and the refused reports in counter 61
+  task check_exposure();
+    bit [63:0] x;
+    bit [31:0] v;
+    int lo;
+    int hi;
+    for (int c = 0; c < 64; c++) begin
+      if (!env.credit.sure(c, x))
+        aw_report::fail("model", $sformatf("client %0d: exposure still undecided at the end", c));
+      env.apb.read(16'h3000 + 8 * c, v);
+      env.apb.read(16'h3004 + 8 * c, v);
+    end
+    env.credit.refused_range(lo, hi);
+    env.apb.read(16'h0100 + 4 * 61, v);
+    if (v < lo || v > hi)
+      aw_report::fail("counter", $sformatf("counter 61 (reports refused) %0d, expected %0d to %0d", v, lo, hi));
+  endtask
+
   task finish();
     aw_scoreboard sb = env.sb;
     sb.final_check(env.now - 300);
+    if (env.init_done) check_exposure();
     // every hole of these tests is filled well inside the gap timer
     aw_report::measure("rtx_frames", env.rtx_frames);
     aw_report::measure("irq_checks", env.irq_checks);
@@ -309,6 +344,13 @@ class aw_test;
     end
     aw_report::measure("latency_samples", sb.lat_count);
     aw_report::measure("orders", env.orders_in);
+    aw_report::measure("exe_reports", env.exe_in);
+    aw_report::measure("exe_applied", env.credit.exe_applied);
+    aw_report::measure("exe_refused_malformed", env.credit.exe_refused_malformed);
+    aw_report::measure("exe_refused_negative", env.credit.exe_refused_negative);
+    aw_report::measure("exe_refused_undecided", env.credit.exe_refused_unsure);
+    aw_report::measure("release_reservation_same_edge", env.credit.same_edge_hits);
+    aw_report::measure("exposure_reads", env.expo_reads);
     aw_report::measure("accepted", sb.matched[AW_ME]);
     aw_report::measure("rejected", sb.matched[AW_SES]);
     aw_report::measure("mass_cancels", sb.mass_cancels);
