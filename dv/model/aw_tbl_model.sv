@@ -105,6 +105,8 @@ class aw_hole;
   longint hi;
   longint unsigned reveal;
   longint target;
+  // found every watchdog record of its channel in use
+  bit unrecorded;
 endclass
 
 // watchdog state per channel: dark evidence and open holes
@@ -125,9 +127,31 @@ class aw_chan_watch;
   bit enabled;
   bit trace;
   bit [31:0] session[32];
+  // overflow mark per channel, and what the block must have counted and logged
+  bit mark_set[32];
+  longint unsigned mark_time[32];
+  longint mark_seq[32];
+  int overflows;
+  int resyncs;
+  aw_evt_sink events;
 
   function new();
     reset();
+  endfunction
+
+  function int records(int ch);
+    int n = closing[ch].size();
+    foreach (open[ch][i]) if (!open[ch][i].unrecorded) n++;
+    return n;
+  endfunction
+
+  // the sequencer needs a 33rd hole record: the channel continues from the revealing packet
+  function void hole_resync(int ch, longint seq);
+    open[ch].delete();
+    closing[ch].delete();
+    mark_set[ch] = 0;
+    highest[ch] = seq;
+    resyncs++;
   endfunction
 
   function void reset();
@@ -139,7 +163,10 @@ class aw_chan_watch;
       highest[c] = 0;
       open[c].delete();
       closing[c].delete();
+      mark_set[c] = 0;
     end
+    overflows = 0;
+    resyncs = 0;
   endfunction
 
   // a frame of channel ch with sequence seq took its last beat at edge e on line A or B
@@ -153,15 +180,28 @@ class aw_chan_watch;
       highest[ch] = seq;
       open[ch].delete();
       closing[ch].delete();
+      mark_set[ch] = 0;
       return;
     end
     if (seq > highest[ch] + 1) begin
+      if (open[ch].size() >= 32) begin
+        hole_resync(ch, seq);
+        return;
+      end
       h = new();
       h.lo = highest[ch] + 1;
       h.hi = seq - 1;
       h.reveal = aw_time::ptp(e);
-      open[ch].push_back(h);
       highest[ch] = seq;
+      if (records(ch) >= 32) begin
+        h.unrecorded = 1;
+        if (!mark_set[ch]) mark_time[ch] = h.reveal;
+        mark_set[ch] = 1;
+        mark_seq[ch] = seq;
+        overflows++;
+        if (events != null) events.add(8'h0B, ch, 32'h1F, e, e + 64);
+      end
+      open[ch].push_back(h);
       return;
     end
     if (seq == highest[ch] + 1) begin
@@ -173,7 +213,7 @@ class aw_chan_watch;
       if (seq < h.lo || seq > h.hi) continue;
       if (h.lo == h.hi) begin
         h.target = (i + 1 < open[ch].size()) ? open[ch][i+1].lo - 1 : highest[ch];
-        closing[ch].push_back(h);
+        if (!h.unrecorded) closing[ch].push_back(h);
         open[ch].delete(i);
       end else if (seq == h.lo) begin
         h.lo++;
@@ -184,6 +224,7 @@ class aw_chan_watch;
         upper.lo = seq + 1;
         upper.hi = h.hi;
         upper.reveal = h.reveal;
+        upper.unrecorded = h.unrecorded;
         h.hi = seq - 1;
         open[ch].insert(i + 1, upper);
       end
@@ -194,6 +235,7 @@ class aw_chan_watch;
   function void commit(int ch, longint seq, longint e);
     last_commit[ch] = e;
     for (int i = closing[ch].size() - 1; i >= 0; i--) if (seq >= closing[ch][i].target) closing[ch].delete(i);
+    if (mark_set[ch] && seq >= mark_seq[ch]) mark_set[ch] = 0;
   endfunction
 
   // 0 live, 1 dark, 2 undecided
@@ -233,8 +275,13 @@ class aw_chan_watch;
     bit any = 0;
     t = '1;
     for (int i = 0; i < open[ch].size(); i++) begin
+      if (open[ch][i].unrecorded) continue;
       any = 1;
       if (open[ch][i].reveal < t) t = open[ch][i].reveal;
+    end
+    if (mark_set[ch]) begin
+      any = 1;
+      if (mark_time[ch] < t) t = mark_time[ch];
     end
     for (int i = 0; i < closing[ch].size(); i++) begin
       any = 1;

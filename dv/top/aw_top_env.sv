@@ -47,6 +47,7 @@ class aw_env;
   longint now;
 
   aw_order_rec inflight[$];
+  aw_order_rec decided[$];
   bit [7:0] asm_data[];
   int asm_beats;
   bit asm_keep_bad;
@@ -63,8 +64,11 @@ class aw_env;
   // quote writes around the sample point: write edge = sample edge - 1, sample edge, sample edge + 1
   longint write_edges[int unsigned][$];
   int write_hits[3];
+  int write_hits_class[8][3];
   // orders sampled in the last cycle before a gap threshold and in the first cycle at it
   int gap_hits[2];
+  // per class: one cycle before the threshold, the first cycle at it, the cycle after
+  int gap_hits_class[8][3];
   int kill_boundary_hits[2];
   bit [159:0] inst_read_expect;
   int rtx_beats;
@@ -101,6 +105,7 @@ class aw_env;
     tbl = new(n_inst, cfg, store);
     kill = new(cfg);
     tbl.watch.trace = trace;
+    tbl.watch.events = kill.events;
     model = new(cfg, tbl, kill);
     credit = model.credit;
     lines = new(cfg, kill.events);
@@ -157,6 +162,7 @@ class aw_env;
   function void enter_reset();
     resets++;
     inflight.delete();
+    decided.delete();
     asm_beats = 0;
     asm_keep_bad = 0;
     asm_data = new[0];
@@ -403,8 +409,11 @@ class aw_env;
     model.decide(o);
     if (trace) $display("order %0d inst %0d edge0 %0d: %s", o.id, o.inst, o.e0, sb.describe(o));
     if (!o.malformed) count_write_hits(o);
+    decided.push_back(o);
     if (o.gap_age >= 0 && o.gap_age >= o.gap_thresh - 3 && o.gap_age < o.gap_thresh + 3)
       gap_hits[o.gap_age>=o.gap_thresh] += 1;
+    if (o.gap_age >= 0 && o.gap_age >= o.gap_thresh - 3 && o.gap_age < o.gap_thresh + 6)
+      gap_hits_class[o.ent.cls][(o.gap_age-o.gap_thresh+3)/3] += 1;
     foreach (kill.mc_q[k]) begin
       if (kill.mc_q[k].cause != AW_CAUSE_APB || kill.mc_q[k].scope != 0) continue;
       if (o.e0 + 12 == kill.mc_q[k].latch_edge - 1) kill_boundary_hits[0] += 1;
@@ -419,6 +428,7 @@ class aw_env;
     for (int k = 0; k < write_edges[o.inst].size(); k++) begin
       d = write_edges[o.inst][k] - o.e0 - 4;
       if (d >= 0 && d < 3) write_hits[d] += 1;
+      if (d >= 0 && d < 3) write_hits_class[o.ent.cls][d] += 1;
     end
   endfunction
 

@@ -11,4 +11,8 @@ package aw_top_pkg;
   `include "aw_top_sb.sv"
   `include "aw_top_env.sv"
   `include "aw_top_tests.sv"
+  `include "aw_top_tests_order.sv"
+  `include "aw_top_tests_ctl.sv"
+  `include "aw_top_tests_stale.sv"
+  `include "aw_top_run.sv"
 endpackage

@@ -454,8 +454,8 @@ class aw_test_apb_regs extends aw_test;
         16'h001C,
         16'h0030,
         16'h003C,
-        16'h006C,
-        16'h0070,
+        16'h0074,
+        16'h007C,
         16'h00A0,
         16'h00FC,
         16'h0204,
@@ -463,10 +463,13 @@ class aw_test_apb_regs extends aw_test;
         16'h040C,
         16'h047C,
         16'h0480,
-        16'h0900,
+        16'h091C,
+        16'h09FC,
+        16'h0A18,
         16'h0FFC,
         16'h1300,
-        16'h2000,
+        16'h2400,
+        16'h3200,
         16'h8000,
         16'hFFFC
     };
@@ -486,6 +489,8 @@ class aw_test_apb_regs extends aw_test;
     env.apb_vif.psel = 0;
     env.apb_vif.penable = 0;
     release_reset(4);
+    // an access in the first cycle after the reset
+    env.apb.check(16'h0000, 32'h4157_5054, '1, "ID in the first cycle after reset");
     cycles(4);
     // registers without side effects answer during initialization
     env.apb.check(16'h0000, 32'h4157_5054, '1, "ID in initialization");
@@ -536,6 +541,55 @@ class aw_test_apb_regs extends aw_test;
       rw(16'h0408 + 16 * k, 1000000);
     end
     for (int s = 0; s < 64; s++) rw(16'h0800 + 4 * s, 0);
+    rw(16'h006C, 0);
+    ro(16'h0070, 0);
+    for (int a = 16'h0900; a <= 16'h0918; a += 4) rw(a, 0);
+    for (int c = 0; c < 64; c++) begin
+      rw(16'h2008 + 16 * c, 0);
+      rw(16'h200C + 16 * c, 0);
+      ro(16'h3000 + 8 * c, 0);
+      ro(16'h3004 + 8 * c, 0);
+    end
+    // LIMIT_LO is held until the next LIMIT_HI write, which may name another client
+    for (int c = 0; c < 64; c++) begin
+      env.apb.check(16'h2000 + 16 * c, 0, '1, "LIMIT_LO reset value");
+      env.apb.check(16'h2004 + 16 * c, 0, '1, "LIMIT_HI reset value");
+    end
+    for (int c = 0; c < 64; c++) begin
+      bit [31:0] lo = $urandom;
+      bit [31:0] hi = $urandom;
+      env.apb.write(16'h2000 + 16 * ((c * 5 + 1) % 64), lo);
+      env.apb.check(16'h2000 + 16 * c, env.cfg.limit[c][31:0], '1, "LIMIT_LO before LIMIT_HI");
+      env.apb.write(16'h2004 + 16 * c, hi);
+      env.apb.check(16'h2000 + 16 * c, lo, '1, "LIMIT_LO after LIMIT_HI");
+      env.apb.check(16'h2004 + 16 * c, hi, '1, "LIMIT_HI");
+    end
+    env.apb.write(16'h2004 + 16 * 5, 32'h1234_5678);
+    env.apb.check(16'h2000 + 16 * 5, env.cfg.limit_held, '1, "LIMIT_LO from the held value");
+    // event ring: the reset kill is logged, reads have no side effect
+    env.apb.read(16'h0A00, v);
+    if (v == 0) aw_report::fail("register", "EVT_COUNT 0 after the reset kill");
+    for (int a = 16'h0A00; a <= 16'h0A10; a += 4) begin
+      bit [31:0] w;
+      env.apb.read(a, w);
+      env.apb.write(a, $urandom);
+      env.apb.check(a, w, '1, "event register after write");
+    end
+    // a partial strobe refuses the write and changes nothing
+    for (int k = 0; k < 24; k++) begin
+      bit [15:0] a = (k % 3 == 0) ? 16'h0020 : (k % 3 == 1) ? 16'h0404 + 16 * (k % 8) : 16'h2008 + 16 * k;
+      bit [31:0] w;
+      env.apb.read(a, w);
+      env.apb.write(a, ~w, 1, 4'($urandom_range(0, 14)));
+      env.apb.check(a, w, '1, "after a partial-strobe write");
+    end
+    env.apb.write(16'h0040, (1 << 16) | 33, 1, 4'h3);
+    env.apb.write(16'h0200, 0, 1, 4'h1);
+    env.apb.write(16'h0A14, 0, 1, 4'h8);
+    env.apb.write(16'h0010, 7, 1, 4'hE);
+    env.apb.check(16'h0010, 1, 1, "IRQ_STATUS after a partial-strobe clear");
+    env.apb.write(16'h0044, 0, 1, 4'h0);
+    check_kill_regs();
     for (int r = 0; r < 3; r++)
       for (int c = 0; c < 32; c++) begin
         rw(16'h1000 + 16'h100 * r + 8 * c, 0);
@@ -618,6 +672,9 @@ class aw_test_order_rate extends aw_test;
     env.apb.write(16'h0020, 20000);
     for (int i = 28; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
     for (int i = 29; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
+    // some clients near their limits or rates, so that every reason is reachable
+    for (int k = 0; k < 6; k++) set_limit(client_of(k), 64'd20_000_000);
+    for (int k = 6; k < 10; k++) env.apb.write(16'h2008 + 16 * client_of(k), (4 << 16) | 300);
     load_on = 1;
     exe_on = 1;
     env.src.recovery_load = 1;
@@ -691,25 +748,41 @@ class aw_test_order_gate extends aw_test;
     end
   endtask
 
-  // hole on channel 28, orders from 'start' cycles after it, filled at 'fill'
+  // hole on channel 28, orders on its instrument of every class from 'start' cycles after it, filled at 'fill'
   task gap_threshold_cases();
     env.apb.write(16'h0408, 2000);
     for (int rep = 0; rep < 10; rep++) gap_case(600 + rep % 8, 1000);
     gap_case(3900, 5900);
     aw_report::measure("gap_threshold_last_cycle_before", env.gap_hits[0]);
     aw_report::measure("gap_threshold_first_cycle_at", env.gap_hits[1]);
+    // every class, its own threshold, crossed at every phase of the order slot
+    for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 1500 + 250 * k);
+    for (int k = 0; k < 8; k++)
+      for (int rep = 0; rep < 16; rep++) begin
+        int t = (1500 + 250 * k) * 100 / 256;
+        gap_case(t - 60 + rep, t + 200, 28 + 32 * k, 12);
+      end
+    for (int k = 0; k < 8; k++) begin
+      aw_report::measure($sformatf("gap_threshold_class%0d_cycle_before", k), env.gap_hits_class[k][0]);
+      aw_report::measure($sformatf("gap_threshold_class%0d_cycle_at", k), env.gap_hits_class[k][1]);
+      aw_report::measure($sformatf("gap_threshold_class%0d_cycle_after", k), env.gap_hits_class[k][2]);
+      for (int j = 0; j < 3; j++)
+        if (env.gap_hits_class[k][j] == 0)
+          aw_report::fail("coverage", $sformatf("class %0d: no order %0d cycles from its gap threshold", k, j - 1));
+    end
+    for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 1000000);
     env.apb.write(16'h0408, 300);
     gap_case(250, 650);
     env.apb.write(16'h0408, 1000000);
   endtask
 
-  task gap_case(int start, int fill);
+  task gap_case(int start, int fill, int inst = 28, int n = 40);
     bit [255:0] msgs[$];
     bit [63:0] s = env.src.send(28, msgs, 1, 1, 1);
     fork
       begin
         cycles(start);
-        steady(28, 40);
+        steady(inst, n);
       end
       begin
         cycles(fill);
@@ -729,14 +802,15 @@ class aw_test_order_gate extends aw_test;
     for (int i = 0; i < n_cfg; i++) if (i % 32 < 30) quote(i, price_of(i), price_of(i) + 10);
     cycles(4000);
 
-    // quote crossing the instrument at every phase of the order slot
-    for (int rep = 0; rep < 48; rep++) begin
+    // quote crossing the instrument at every phase of the order slot, an instrument of each class
+    for (int rep = 0; rep < 128; rep++) begin
+      int i = 5 + 32 * (rep % 8);
       fork
-        steady(5, 14);
+        steady(i, 14);
         begin
-          cycles(30 + rep % 8);
-          if (rep % 2) quote(5, price_of(5), price_of(5) + 10, 1, 0, 0);
-          else quote(5, price_of(5) + 10, price_of(5), 1, 0, 0);
+          cycles(30 + (rep / 8) % 16);
+          if ((rep / 8) % 2) quote(i, price_of(i), price_of(i) + 10, 1, 0, 0);
+          else quote(i, price_of(i) + 10, price_of(i), 1, 0, 0);
         end
       join
       wait_orders();
@@ -744,6 +818,11 @@ class aw_test_order_gate extends aw_test;
     aw_report::measure("gate_write_at_sample_minus_1", env.write_hits[0]);
     aw_report::measure("gate_write_at_sample", env.write_hits[1]);
     aw_report::measure("gate_write_at_sample_plus_1", env.write_hits[2]);
+    for (int k = 0; k < 8; k++)
+      for (int j = 0; j < 3; j++)
+        if (env.write_hits_class[k][j] == 0)
+          aw_report::fail("coverage", $sformatf("class %0d: no quote written %0d cycles from an order's sample edge", k,
+                                                j - 1));
 
     // halted, then trading again
     quote(6, 0, 0, 2, 1);
@@ -1069,44 +1148,3 @@ class aw_test_reset_mid extends aw_test;
     exe_on  = 0;
   endtask
 endclass
-
-task automatic aw_run_test(string name, aw_env env);
-  aw_test t;
-  case (name)
-    "smoke": begin
-      aw_test_smoke x = new(env);
-      t = x;
-    end
-    "apb_regs": begin
-      aw_test_apb_regs x = new(env);
-      t = x;
-    end
-    "order_rate": begin
-      aw_test_order_rate x = new(env);
-      t = x;
-    end
-    "order_rate_feed": begin
-      aw_test_order_rate_feed x = new(env);
-      t = x;
-    end
-    "order_gate": begin
-      aw_test_order_gate x = new(env);
-      t = x;
-    end
-    "kills": begin
-      aw_test_kills x = new(env);
-      t = x;
-    end
-    "backpressure": begin
-      aw_test_backpressure x = new(env);
-      t = x;
-    end
-    "reset_mid": begin
-      aw_test_reset_mid x = new(env);
-      t = x;
-    end
-    default: $fatal(1, "unknown test %s", name);
-  endcase
-  $display("test %s", name);
-  t.run();
-endtask

@@ -60,6 +60,44 @@ top_reset_mid_DUT := aw_ptr_top
 top_reset_mid_SEEDS := 1 2 3
 top_reset_mid_ARGS := +test=reset_mid +max_cycles=400000 $(TOP_ARGS)
 
+TESTS += top_credit top_rate top_auto_kill top_pin_busy top_events top_stale
+
+top_credit_F := dv/top/top.f
+top_credit_TOP := tb_top
+top_credit_DUT := aw_ptr_top
+top_credit_SEEDS := 1 2 3
+top_credit_ARGS := +test=credit +max_cycles=400000 $(TOP_ARGS)
+
+top_rate_F := dv/top/top.f
+top_rate_TOP := tb_top
+top_rate_DUT := aw_ptr_top
+top_rate_SEEDS := 1 2 3
+top_rate_ARGS := +test=rate +max_cycles=400000 $(TOP_ARGS)
+
+top_auto_kill_F := dv/top/top.f
+top_auto_kill_TOP := tb_top
+top_auto_kill_DUT := aw_ptr_top
+top_auto_kill_SEEDS := 1 2
+top_auto_kill_ARGS := +test=auto_kill +max_cycles=400000 $(TOP_ARGS)
+
+top_pin_busy_F := dv/top/top.f
+top_pin_busy_TOP := tb_top
+top_pin_busy_DUT := aw_ptr_top
+top_pin_busy_SEEDS := 1 2
+top_pin_busy_ARGS := +test=pin_busy +max_cycles=400000 $(TOP_ARGS)
+
+top_events_F := dv/top/top.f
+top_events_TOP := tb_top
+top_events_DUT := aw_ptr_top
+top_events_SEEDS := 1 2
+top_events_ARGS := +test=events +max_cycles=600000 $(TOP_ARGS)
+
+top_stale_F := dv/top/top.f
+top_stale_TOP := tb_top
+top_stale_DUT := aw_ptr_top
+top_stale_SEEDS := 1 2
+top_stale_ARGS := +test=stale +max_cycles=400000 $(TOP_ARGS)
+
 # feed tests; their corpora come from dv/top/feed/corpus.mk
 TESTS += feed_arb_target feed_msgs feed_corrupt feed_forged feed_session feed_dr01
 

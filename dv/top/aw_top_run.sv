@@ -1,0 +1,64 @@
+task automatic aw_run_test(string name, aw_env env);
+  aw_test t;
+  case (name)
+    "smoke": begin
+      aw_test_smoke x = new(env);
+      t = x;
+    end
+    "apb_regs": begin
+      aw_test_apb_regs x = new(env);
+      t = x;
+    end
+    "order_rate": begin
+      aw_test_order_rate x = new(env);
+      t = x;
+    end
+    "order_rate_feed": begin
+      aw_test_order_rate_feed x = new(env);
+      t = x;
+    end
+    "order_gate": begin
+      aw_test_order_gate x = new(env);
+      t = x;
+    end
+    "kills": begin
+      aw_test_kills x = new(env);
+      t = x;
+    end
+    "backpressure": begin
+      aw_test_backpressure x = new(env);
+      t = x;
+    end
+    "reset_mid": begin
+      aw_test_reset_mid x = new(env);
+      t = x;
+    end
+    "credit": begin
+      aw_test_credit x = new(env);
+      t = x;
+    end
+    "rate": begin
+      aw_test_rate x = new(env);
+      t = x;
+    end
+    "auto_kill": begin
+      aw_test_auto_kill x = new(env);
+      t = x;
+    end
+    "pin_busy": begin
+      aw_test_pin_busy x = new(env);
+      t = x;
+    end
+    "events": begin
+      aw_test_events x = new(env);
+      t = x;
+    end
+    "stale": begin
+      aw_test_stale x = new(env);
+      t = x;
+    end
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+  $display("test %s", name);
+  t.run();
+endtask

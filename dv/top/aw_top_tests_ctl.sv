@@ -1,0 +1,263 @@
+// event log, interrupt causes and counters under traffic
+class aw_test_events extends aw_test_credit_base;
+  longint unsigned last_time;
+  bit [7:0] last_code;
+  int same_stamp;
+  int entries_read;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  function void match(longint unsigned t, bit [7:0] code, bit [31:0] data);
+    aw_evt_exp hit = null;
+    if (t < last_time || (t == last_time && code < last_code))
+      aw_report::fail("event", $sformatf("entry code 0x%02x at %0d after code 0x%02x at %0d", code, t, last_code,
+                                         last_time));
+    if (t == last_time) same_stamp++;
+    last_time = t;
+    last_code = code;
+    foreach (env.kill.events.q[i]) begin
+      aw_evt_exp e = env.kill.events.q[i];
+      if (e.seen || e.code != code || ((e.data ^ data) & e.data_mask) != 0) continue;
+      if (t < e.time_lo || t > e.time_hi) continue;
+      hit = e;
+      break;
+    end
+    if (hit == null)
+      aw_report::fail("event", $sformatf("unexpected entry code 0x%02x data 0x%08x time %0d", code, data, t));
+    else hit.seen = 1;
+  endfunction
+
+  // every expected event stamped before 'upto' was seen, or 'dropped' of them were lost to a full ring
+  function void missing(longint unsigned upto, output int dropped, input bit overflow = 0);
+    aw_evt_exp keep[$];
+    dropped = 0;
+    foreach (env.kill.events.q[i]) begin
+      aw_evt_exp e = env.kill.events.q[i];
+      if (e.seen) continue;
+      if (e.time_hi >= upto) begin
+        keep.push_back(e);
+        continue;
+      end
+      if (e.optional) continue;
+      if (overflow) dropped++;
+      else
+        aw_report::fail("event", $sformatf("missing code 0x%02x data 0x%08x stamped %0d to %0d", e.code, e.data,
+                                           e.time_lo, e.time_hi));
+    end
+    env.kill.events.q = keep;
+  endfunction
+
+  task read_ring(output int n, input bit overflow = 0, output int dropped);
+    bit [31:0] count;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [31:0] code;
+    bit [31:0] data;
+    longint unsigned upto = ctl.ptp_time;
+    env.apb.read(16'h0A00, count);
+    n = count;
+    for (int k = 0; k < count; k++) begin
+      env.apb.read(16'h0A04, lo);
+      env.apb.read(16'h0A08, hi);
+      env.apb.read(16'h0A0C, code);
+      env.apb.read(16'h0A10, data);
+      env.apb.write(16'h0A14, 0);
+      if (code[31:8] != 0) aw_report::fail("register", $sformatf("EVT_CODE 0x%08x", code));
+      match({hi, lo}, code[7:0], data);
+    end
+    entries_read += n;
+    env.apb.check(16'h0A00, 0, '1, "EVT_COUNT after popping every entry");
+    missing(upto, dropped, overflow);
+  endtask
+
+  task drain_ring();
+    int n;
+    int dropped;
+    read_ring(n, 0, dropped);
+  endtask
+
+  function int expect_counter(int k, longint p, bit high);
+    int v = 0;
+    foreach (env.decided[i]) begin
+      aw_order_rec o = env.decided[i];
+      longint d = o.e0 + 12;
+      int hits = 0;
+      foreach (o.outcomes[j]) begin
+        bit [7:0] r = o.outcomes[j];
+        if ((k == 18 && r == 0) || (k == 19 && r != 0) || (k >= 20 && k <= 31 && r == k - 19)) hits++;
+      end
+      if (high ? (d <= p && hits != 0) : (d + 8 <= p - 6 && hits == o.outcomes.size())) v++;
+    end
+    return v;
+  endfunction
+
+  task counters_under_traffic();
+    bit [31:0] v;
+    int checks = 0;
+    env.apb.write(16'h0200, 0);
+    env.decided.delete();
+    fork
+      order_stream();
+    join_none
+    orders_on = 1;
+    exe_on = 1;
+    cycles(500);
+    repeat (6) begin
+      for (int k = 18; k <= 31; k++) begin
+        int lo;
+        int hi;
+        env.apb.read(16'h0100 + 4 * k, v);
+        lo = expect_counter(k, env.apb.last_edge, 0);
+        hi = expect_counter(k, env.apb.last_edge, 1);
+        checks++;
+        if (v < lo || v > hi)
+          aw_report::fail("counter", $sformatf("counter %0d read %0d at edge %0d, expected %0d to %0d", k, v,
+                                               env.apb.last_edge, lo, hi));
+      end
+      cycles($urandom_range(50, 400));
+    end
+    orders_on = 0;
+    exe_on = 0;
+    wait_idle();
+    aw_report::measure("counter_reads_under_traffic", checks);
+  endtask
+
+  task irq_causes();
+    bit [255:0] none[$];
+    // KILL: raised, masked, cleared
+    env.apb.write(16'h0010, 7);
+    env.apb.write(16'h0014, 1);
+    kill_cmd(1, client_of(12));
+    cycles(20);
+    env.apb.check(16'h0010, 1, 32'h5, "IRQ_STATUS after a kill");
+    env.apb.write(16'h0014, 0);
+    cycles(20);
+    env.apb.check(16'h0010, 1, 32'h5, "IRQ_STATUS masked");
+    env.apb.write(16'h0014, 1);
+    cycles(20);
+    env.apb.write(16'h0010, 1);
+    cycles(20);
+    env.apb.check(16'h0010, 0, 32'h5, "IRQ_STATUS cleared");
+    rearm_kill(1, client_of(12));
+
+    // LINE_DOWN: both feed lines fall silent past a short timeout
+    env.apb.write(16'h0020, 20000);
+    env.apb.write(16'h0014, 4);
+    keepalive_on = 0;
+    cycles(9000);
+    env.apb.check(16'h0010, 4, 32'h5, "IRQ_STATUS after lines down");
+    env.apb.write(16'h0014, 0);
+    cycles(20);
+    env.apb.write(16'h0010, 4);
+    cycles(20);
+    env.apb.check(16'h0010, 0, 32'h5, "IRQ_STATUS line down cleared");
+    keepalive_on = 1;
+    cycles(1500);
+    env.apb.write(16'h0020, 1000000);
+    env.apb.check(16'h0100 + 4 * 60, env.lines.down_events, '1, "counter 60 (line-down events)");
+
+    // RESYNC: a session change on both feed lines is an accepted claim
+    env.apb.write(16'h0014, 2);
+    env.src.session[29] = 32'h5E55_2000;
+    void'(env.src.send(29, none, 1, 1, 5000));
+    env.kill.events.add(8'h04, (5 << 8) | 29, 32'hFF1F, env.now, env.now + 3000);
+    cycles(600);
+    void'(env.src.send(29, none));
+    cycles(400);
+    env.apb.check(16'h0010, 2, 32'h2, "IRQ_STATUS after a resync");
+    if (ctl.irq !== 1'b1) aw_report::fail("irq", "irq low with IRQ_STATUS.RESYNC enabled");
+    env.apb.write(16'h0010, 2);
+    cycles(10);
+    env.apb.check(16'h0010, 0, 32'h2, "IRQ_STATUS resync cleared");
+    if (ctl.irq !== 1'b0) aw_report::fail("irq", "irq high after IRQ_STATUS.RESYNC was cleared");
+    env.apb.write(16'h0014, 0);
+    env.apb.check(16'h0100 + 4 * 59, 1, '1, "counter 59 (resyncs)");
+  endtask
+
+  virtual task body();
+    int n;
+    int dropped;
+    bit [31:0] v;
+    bit [31:0] lost;
+    bring_up();
+    quote_all();
+
+    // reset kill, line up, global rearm and the reset mass-cancel
+    drain_ring();
+
+    // pop on an empty ring does nothing
+    env.apb.write(16'h0A14, 0);
+    env.apb.check(16'h0A00, 0, '1, "EVT_COUNT after popping an empty ring");
+
+    // a kill, a refused rearm, a refused report, in one cycle at some of these offsets
+    for (int off = 0; off < 12; off++) begin
+      env.exe_drv.push(exe_report(client_of(1), 64'hFFFF_FFFF_FFFF));
+      cycles(off);
+      kill_cmd(1, client_of(13));
+      wait_idle();
+      rearm_kill(1, client_of(13));
+      cycles(40);
+    end
+    env.apb.write(16'h0048, (1 << 16) | client_of(14));
+    cycles(20);
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 1;
+    cycles(40);
+    rearm_kill(1, client_of(14));
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 0;
+    cycles(40);
+    rearm_kill(1, client_of(14));
+    env.apb.write(16'h0048, 0);
+    cycles(100);
+    drain_ring();
+    aw_report::measure("events_in_one_cycle", same_stamp);
+
+    // partial strobes change nothing, an EVT_POP included
+    kill_cmd(1, client_of(15));
+    cycles(100);
+    env.apb.read(16'h0A00, v);
+    env.apb.write(16'h0A14, 0, 1, 4'h7);
+    env.apb.check(16'h0A00, v, '1, "EVT_COUNT after a partial-strobe pop");
+    env.apb.write(16'h0040, (1 << 16) | client_of(16), 1, 4'hE);
+    cycles(20);
+    check_kill_regs();
+    rearm_kill(1, client_of(15));
+    cycles(50);
+    drain_ring();
+
+    irq_causes();
+    cycles(200);
+    drain_ring();
+
+    // a full ring drops the newest entries and counts them
+    env.apb.read(16'h0100 + 4 * 63, lost);
+    for (int k = 0; k < 1100; k++) begin
+      aw_frame f = exe_report(0, 1);
+      f.data[1] = 8'd31;
+      env.exe_drv.push(f);
+    end
+    wait_idle();
+    cycles(50);
+    env.apb.check(16'h0A00, 1024, '1, "EVT_COUNT of a full ring");
+    env.apb.read(16'h0100 + 4 * 63, v);
+    read_ring(n, 1, dropped);
+    aw_report::measure("events_dropped", dropped);
+    if (v - lost != dropped)
+      aw_report::fail("counter", $sformatf("counter 63 grew by %0d, %0d events dropped", v - lost, dropped));
+    if (dropped != 1100 - 1024) aw_report::fail("event", $sformatf("%0d events dropped, expected 76", dropped));
+
+    // logging resumes after the ring is emptied
+    kill_cmd(1, client_of(17));
+    cycles(100);
+    rearm_kill(1, client_of(17));
+    cycles(50);
+    drain_ring();
+
+    counters_under_traffic();
+    cycles(200);
+    aw_report::measure("event_entries_read", entries_read);
+  endtask
+endclass

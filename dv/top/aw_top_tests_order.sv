@@ -1,0 +1,417 @@
+// orders of one client on a quoted instrument, and releases timed against them
+class aw_test_credit_base extends aw_test;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  function bit [31:0] mid_price(int i);
+    aw_entry e = env.tbl.get(i);
+    return (e.low + e.high) / 2;
+  endfunction
+
+  function bit [63:0] exposure(int c);
+    bit [63:0] x;
+    if (!env.credit.sure(c, x)) aw_report::fail("model", $sformatf("client %0d: exposure undecided", c));
+    return x;
+  endfunction
+
+  task wait_idle();
+    while (!env.idle() || env.exe_drv.q.size() != 0 || env.exe_drv.busy) @(posedge ctl.clk);
+    cycles(20);
+  endtask
+
+  // an order and a report started together, the report's last beat 'offset' edges after the order's
+  task order_and_release(aw_frame f, int c, bit [63:0] amount, int offset);
+    aw_frame x = exe_report(c, amount);
+    wait_idle();
+    f.idle = (offset < -4) ? -4 - offset : 0;
+    x.idle = (offset < -4) ? 0 : offset + 4;
+    env.ord_drv.push(f);
+    env.exe_drv.push(x);
+    orders_sent++;
+    wait_idle();
+  endtask
+
+  task release_to(int c, bit [63:0] amount);
+    env.exe_drv.push(exe_report(c, amount));
+    wait_idle();
+  endtask
+
+  task quote_all();
+    for (int i = 0; i < n_cfg; i++) if (i % 32 < 30) quote(i, price_of(i), price_of(i) + 10);
+    cycles(4000);
+  endtask
+endclass
+
+class aw_test_credit extends aw_test_credit_base;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  function aw_frame malformed_report(int c, int kind);
+    aw_frame f = exe_report(c, 1);
+    case (kind)
+      0: begin
+        f.data = new[24] (f.data);
+        f.keep = new[3] (f.keep);
+      end
+      1: begin
+        f.data = new[40] (f.data);
+        f.keep = new[5] (f.keep);
+        f.keep[4] = 8'hFF;
+      end
+      2: f.keep[1] = 8'h7F;
+      3: f.keep[3] = 8'h0F;
+      4: f.data[0] = 8'h31;
+      5: f.data[1] = 8'd33;
+      6: f.data[2] = 8'd64;
+      7: f.data[3 + $urandom_range(0, 4)] = 8'h01;
+      default: ;
+    endcase
+    return f;
+  endfunction
+
+  virtual task body();
+    int s = 1;
+    int c = client_of(1);
+    int i = 3;
+    bit [31:0] p;
+    bit [63:0] e;
+    bit [63:0] n;
+    int prior[2];
+    bring_up();
+    quote_all();
+    p = mid_price(i);
+
+    // exposure built by accepted orders
+    for (int k = 0; k < 6; k++) send_order(make_order(1, k % 2, i, p, 100, s));
+    wait_idle();
+
+    // a release and a reservation at the limit, the release's apply edge two prior to two after the decision point
+    for (int rep = 0; rep < 2; rep++)
+      for (int offset = 4; offset <= 8; offset++) begin
+        bit [63:0] amount;
+        e = exposure(c);
+        amount = e / 4 + 1;
+        n = 64'(p) * 64'd50;
+        set_limit(c, e - amount + n);
+        cycles(20);
+        prior = '{env.model.reason_count[0], env.model.reason_count[12]};
+        order_and_release(make_order(rep ? 3 : 1, 0, i, p, 50, s), c, amount, offset);
+        if (offset <= 6 && env.model.reason_count[0] != prior[0] + 1)
+          aw_report::fail("model", $sformatf("release %0d edges prior the decision point not seen", 6 - offset));
+        if (offset > 6 && env.model.reason_count[12] != prior[1] + 1)
+          aw_report::fail("model", $sformatf("release %0d edges after the decision point seen", offset - 6));
+        set_limit(c, 64'h0100_0000_0000_0000);
+        for (int k = 0; k < 2; k++) send_order(make_order(1, 0, i, p, 100, s));
+        wait_idle();
+      end
+    aw_report::measure("same_edge_cases", env.credit.same_edge_hits);
+    if (env.credit.same_edge_hits < 2) aw_report::fail("coverage", "no release and reservation at the same edge");
+
+    // exactly at the limit, then one above
+    e = exposure(c);
+    n = 64'(p) * 64'd20;
+    set_limit(c, e + n);
+    cycles(20);
+    send_order(make_order(1, 0, i, p, 20, s));
+    send_order(make_order(1, 0, i, p, 1, s));
+    send_order(make_order(2, 0, i, 0, 0, s));
+    wait_idle();
+    set_limit(c, 64'h0100_0000_0000_0000);
+
+    // over-release, exact release to zero, release from zero
+    e = exposure(c);
+    release_to(c, e + 1);
+    release_to(c, e);
+    release_to(c, 1);
+    release_to(c + 1, 64'hFFFF_FFFF_FFFF_FFFF);
+    env.apb.read(16'h3000 + 8 * c, p);
+    env.apb.read(16'h3004 + 8 * c, p);
+
+    // malformed reports
+    for (int k = 0; k < 8; k++) begin
+      env.exe_drv.push(malformed_report(c, k));
+      wait_idle();
+    end
+
+    // a sum that overflows 64 bits is above every limit
+    env.apb.write(16'h0474, 32'hFFFF_FFFF);
+    env.apb.write(16'h0470, 32'h0000_FFFF);
+    quote(227, 32'hFFFF_FF00, 32'hFFFF_FFF0);
+    cycles(600);
+    set_limit(c, 64'hFFFF_FFFF_FFFF_FFFF);
+    cycles(20);
+    send_order(make_order(1, 0, 227, 32'hFFFF_FFFF, 32'hFFFF_FFFF, s));
+    send_order(make_order(1, 1, 227, 32'hFFFF_FFFF, 32'hFFFF_FFFF, s));
+    send_order(make_order(1, 1, 227, 32'hFFFF_FFFF, 32'h1, s));
+    wait_idle();
+    release_to(c, exposure(c));
+    set_limit(c, 64'h0100_0000_0000_0000);
+    aw_report::measure("exposure_rejects", env.credit.expo_rejects);
+
+    // mixed traffic with releases at the full report rate, some clients near their limits
+    for (int k = 0; k < 8; k++) set_limit(client_of(k), 64'd3_000_000);
+    exe_on = 1;
+    fork
+      order_stream();
+    join_none
+    orders_on = 1;
+    cycles(20000);
+    orders_on = 0;
+    exe_on = 0;
+    wait_idle();
+  endtask
+endclass
+
+class aw_test_rate extends aw_test_credit_base;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task burst(int i, int s, int n, int gap = 0);
+    for (int k = 0; k < n; k++) begin
+      aw_frame f = make_order(1, k % 2, i, mid_price(i), 1, s);
+      f.idle = gap;
+      send_order(f);
+    end
+    wait_idle();
+  endtask
+
+  virtual task body();
+    int s = 2;
+    int c = client_of(2);
+    int i = 4;
+    int prior;
+    bring_up();
+    quote_all();
+
+    // four tokens, a quarter token per 1,024 ns: the fifth order of a burst is refused
+    env.apb.write(16'h2008 + 16 * c, (4 << 16) | 64);
+    cycles(20);
+    prior = env.credit.rate_rejects;
+    burst(i, s, 6);
+    if (env.credit.rate_rejects - prior < 1) aw_report::fail("model", "burst over the bucket size not refused");
+
+    // across the refill: one order every 300 cycles, slower and faster than the rate
+    burst(i, s, 12, 300);
+    burst(i, s, 12, 1700);
+    burst(i, s, 8, 90);
+
+    // a write fills the bucket and unsets its time
+    env.apb.write(16'h2008 + 16 * c, (4 << 16) | 64);
+    cycles(20);
+    burst(i, s, 6);
+
+    // a fast rate refills to the bucket size and no further
+    env.apb.write(16'h2008 + 16 * c, (3 << 16) | 16'hFFFF);
+    cycles(20);
+    burst(i, s, 5);
+    cycles(900);
+    burst(i, s, 5);
+
+    // size zero refuses every order, rate zero never refills
+    env.apb.write(16'h2008 + 16 * c, 32'h0000_FFFF);
+    cycles(20);
+    burst(i, s, 3);
+    env.apb.write(16'h2008 + 16 * c, 32'h0002_0000);
+    cycles(20);
+    burst(i, s, 3, 500);
+
+    // zero disables the check; rejected and cancelled orders take no token
+    env.apb.write(16'h2008 + 16 * c, 0);
+    cycles(20);
+    burst(i, s, 4);
+    env.apb.write(16'h2008 + 16 * c, (2 << 16) | 1);
+    cycles(20);
+    send_order(make_order(2, 0, i, 0, 0, s));
+    send_order(make_order(1, 0, i, 1, 1, s));
+    send_order(make_order(1, 0, i, mid_price(i), 1, s));
+    send_order(make_order(1, 0, i, mid_price(i), 1, s));
+    send_order(make_order(1, 0, i, mid_price(i), 1, s));
+    wait_idle();
+    aw_report::measure("rate_rejects", env.credit.rate_rejects);
+
+    // every client limited while random orders flow
+    for (int k = 0; k < 48; k++) env.apb.write(16'h2008 + 16 * client_of(k), (3 << 16) | 200);
+    fork
+      order_stream();
+    join_none
+    orders_on = 1;
+    cycles(12000);
+    orders_on = 0;
+    wait_idle();
+    for (int k = 0; k < 48; k++) env.apb.write(16'h2008 + 16 * client_of(k), 0);
+  endtask
+endclass
+
+class aw_test_auto_kill extends aw_test_credit_base;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task reject_rate_kill();
+    int s = 3;
+    int c = client_of(3);
+    int i = 6;
+    aw_entry e = env.tbl.get(i);
+    env.apb.write(16'h200C + 16 * c, (5 << 16) | 1);
+    cycles(20);
+    // collar rejects count; the sixth one kills the client
+    for (int k = 0; k < 7; k++) send_order(make_order(1, 0, i, e.high + 100, 1, s));
+    send_order(make_order(1, 0, i, mid_price(i), 1, s));
+    wait_idle();
+    if (env.credit.rate_kills != 1) aw_report::fail("model", "reject-rate kill expected once");
+    check_kill_regs();
+    // refused while the level is above the size, accepted once a write empties the bucket
+    rearm_kill(1, c);
+    cycles(20);
+    env.apb.check(16'h0068, env.kill.rearm_status, 32'h3, "REARM_STATUS with the reject level high");
+    check_kill_regs();
+    send_order(make_order(1, 0, i, mid_price(i), 1, s));
+    wait_idle();
+    env.apb.write(16'h200C + 16 * c, (5 << 16) | 1);
+    cycles(20);
+    rearm_kill(1, c);
+    cycles(20);
+    env.apb.check(16'h0068, env.kill.rearm_status, 32'h3, "REARM_STATUS after the bucket was emptied");
+    check_kill_regs();
+    send_order(make_order(1, 0, i, mid_price(i), 1, s));
+    // killed rejects do not count
+    env.apb.write(16'h200C + 16 * client_of(4), (1 << 16) | 1);
+    kill_cmd(1, client_of(4));
+    cycles(20);
+    for (int k = 0; k < 4; k++) send_order(make_order(1, 0, i, mid_price(i), 1, 4));
+    wait_idle();
+    env.apb.write(16'h200C + 16 * client_of(4), 0);
+    rearm_kill(1, client_of(4));
+    cycles(20);
+    check_kill_regs();
+    env.apb.write(16'h200C + 16 * c, 0);
+  endtask
+
+  task lines_down_kill();
+    bit [255:0] none[$];
+    env.apb.write(16'h0020, 20000);
+    env.apb.write(16'h006C, 1);
+    keepalive_on = 0;
+    load_on = 0;
+    // both feed lines fall silent: the global kill latches once the second is down
+    cycles(9000);
+    if (!env.kill.global_latched()) aw_report::fail("model", "lines-down kill expected");
+    check_kill_regs();
+    send_order(make_order(1, 0, 5, mid_price(5), 1, 1));
+    rearm_kill(0, 0);
+    cycles(20);
+    env.apb.check(16'h0068, env.kill.rearm_status, 32'h3, "REARM_STATUS with both lines down");
+    check_kill_regs();
+    // one line back: the cause is gone
+    void'(env.src.send(31, none, 1, 0));
+    cycles(300);
+    rearm_kill(0, 0);
+    cycles(20);
+    env.apb.check(16'h0068, env.kill.rearm_status, 32'h3, "REARM_STATUS with line A up");
+    check_kill_regs();
+    keepalive_on = 1;
+    cycles(1000);
+    // KILL_AUTO clear: lines down latch nothing
+    env.apb.write(16'h006C, 0);
+    keepalive_on = 0;
+    cycles(9000);
+    check_kill_regs();
+    keepalive_on = 1;
+    cycles(1500);
+    // one line down, the other up: nothing latches
+    env.apb.write(16'h006C, 1);
+    for (int k = 0; k < 20; k++) begin
+      void'(env.src.send(31, none, 1, 0));
+      cycles(600);
+    end
+    check_kill_regs();
+    env.apb.write(16'h006C, 0);
+    keepalive_on = 1;
+    env.apb.write(16'h0020, 1000000);
+    cycles(1000);
+  endtask
+
+  virtual task body();
+    bring_up();
+    quote_all();
+    reject_rate_kill();
+    lines_down_kill();
+    aw_report::measure("line_down_events", env.lines.down_events);
+    aw_report::measure("line_up_events", env.lines.up_events);
+    aw_report::measure("rearm_refused", env.kill.rearm_refused);
+    aw_report::measure("rearm_accepted", env.kill.rearm_accepted);
+  endtask
+endclass
+
+// pin kills while mass-cancels wait for m_me, and while instrument map updates are queued
+class aw_test_pin_busy extends aw_test_credit_base;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task inst_stream(int i, int n);
+    for (int k = 0; k < n; k++) send_order(make_order(1, 0, i, mid_price(i), 1, 5));
+  endtask
+
+  virtual task body();
+    bring_up();
+    quote_all();
+    env.sb.strict_latency = 0;
+    env.apb.write(16'h0048, (1 << 16) | client_of(20));
+    env.apb.write(16'h004C, (1 << 16) | client_of(21));
+    cycles(20);
+
+    // m_me stalled: kills queue their mass-cancels, then both pins fire
+    env.me_ready.percent = 0;
+    fork
+      for (int k = 0; k < 10; k++) kill_cmd(1, client_of(30 + k));
+    join_none
+    cycles(300);
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 1;
+    cycles(25);
+    @(negedge ctl.clk);
+    ctl.kill_pin[1] = 1;
+    cycles(40);
+    @(negedge ctl.clk);
+    ctl.kill_pin = 2'b00;
+    cycles(300);
+    env.me_ready.percent = 100;
+    cycles(600);
+    wait_idle();
+    check_kill_regs();
+    for (int k = 0; k < 10; k++) rearm_kill(1, client_of(30 + k));
+    rearm_kill(1, client_of(20));
+    rearm_kill(1, client_of(21));
+
+    // instrument kills queue map updates while pin 1 names an instrument with orders on it
+    env.apb.write(16'h004C, (3 << 16) | 9);
+    cycles(20);
+    for (int rep = 0; rep < 8; rep++) begin
+      fork
+        inst_stream(9, 10);
+        for (int k = 0; k < 4; k++) kill_cmd(3, 100 + 4 * rep + k);
+        begin
+          cycles(10 + rep);
+          @(negedge ctl.clk);
+          ctl.kill_pin[1] = 1;
+        end
+      join
+      wait_idle();
+      env.apb.write(16'h0060, 9);
+      env.apb.check(16'h0064, 1, 1, "KILL_INST after pin 1");
+      @(negedge ctl.clk);
+      ctl.kill_pin[1] = 0;
+      cycles(30);
+      rearm_kill(3, 9);
+      for (int k = 0; k < 4; k++) rearm_kill(3, 100 + 4 * rep + k);
+      cycles(20);
+    end
+    env.apb.write(16'h0048, 0);
+    env.apb.write(16'h004C, 0);
+    check_kill_regs();
+  endtask
+endclass
