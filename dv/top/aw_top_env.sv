@@ -429,6 +429,7 @@ class aw_env;
       d = write_edges[o.inst][k] - o.e0 - 4;
       if (d >= 0 && d < 3) write_hits[d] += 1;
       if (d >= 0 && d < 3) write_hits_class[o.ent.cls][d] += 1;
+      if (trace && d > -9 && d < 9) $display("write hit class %0d inst %0d offset %0d", o.ent.cls, o.inst, d);
     end
   endfunction
 

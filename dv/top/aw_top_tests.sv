@@ -802,18 +802,27 @@ class aw_test_order_gate extends aw_test;
     for (int i = 0; i < n_cfg; i++) if (i % 32 < 30) quote(i, price_of(i), price_of(i) + 10);
     cycles(4000);
 
-    // quote crossing the instrument at every phase of the order slot, an instrument of each class
-    for (int rep = 0; rep < 128; rep++) begin
-      int i = 5 + 32 * (rep % 8);
-      fork
-        steady(i, 14);
-        begin
-          cycles(30 + (rep / 8) % 16);
-          if ((rep / 8) % 2) quote(i, price_of(i), price_of(i) + 10, 1, 0, 0);
-          else quote(i, price_of(i) + 10, price_of(i), 1, 0, 0);
-        end
-      join
-      wait_orders();
+    // quote crossing the instrument at every phase of the order slot, an instrument of each class, until each
+    // class has seen a write one cycle before, at and after an order's sample edge
+    for (int k = 0; k < 8; k++) begin
+      int i = 5 + 32 * k;
+      for (int rep = 0; rep < 48; rep++) begin
+        if (rep >= 16 && env.write_hits_class[k][0] != 0 && env.write_hits_class[k][1] != 0 &&
+            env.write_hits_class[k][2] != 0)
+          break;
+        fork
+          begin
+            cycles((rep / 8) % 3);
+            steady(i, 14);
+          end
+          begin
+            cycles(30 + rep % 8);
+            if (rep % 2) quote(i, price_of(i), price_of(i) + 10, 1, 0, 0);
+            else quote(i, price_of(i) + 10, price_of(i), 1, 0, 0);
+          end
+        join
+        wait_orders();
+      end
     end
     aw_report::measure("gate_write_at_sample_minus_1", env.write_hits[0]);
     aw_report::measure("gate_write_at_sample", env.write_hits[1]);
@@ -1130,6 +1139,8 @@ class aw_test_reset_mid extends aw_test;
     while (!env.init_done) @(posedge ctl.clk);
     env.me_ready.percent = 100;
     wait_init();
+    // exposure restarts at zero
+    check_exposure();
     quiet_bring_up();
 
     // second reset, accesses in the first cycle after initialization

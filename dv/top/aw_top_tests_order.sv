@@ -323,6 +323,7 @@ class aw_test_auto_kill extends aw_test_credit_base;
     cycles(1500);
     // one line down, the other up: nothing latches
     env.apb.write(16'h006C, 1);
+    keepalive_on = 0;
     for (int k = 0; k < 20; k++) begin
       void'(env.src.send(31, none, 1, 0));
       cycles(600);
