@@ -100,7 +100,18 @@ class aw_msg_store;
   endfunction
 endclass
 
+// a retransmission request seen on m_rtx
+class aw_rtx_req;
+  int chan;
+  int count;
+  bit [31:0] sess;
+  bit [63:0] first;
+  longint e;
+endclass
+
 class aw_hole;
+  // declared a gap: recovery packets fill it, in order
+  bit gap;
   longint lo;
   longint hi;
   longint unsigned reveal;
@@ -169,6 +180,21 @@ class aw_chan_watch;
     resyncs = 0;
   endfunction
 
+  // a request for [lo, hi] marks the holes in it as gaps
+  function void declared(int ch, longint lo, longint hi);
+    foreach (open[ch][i]) if (open[ch][i].lo >= lo && open[ch][i].hi <= hi) open[ch][i].gap = 1;
+  endfunction
+
+  // a recovery packet counts only as the next awaited sequence of a gap
+  function void fill_in(int ch, longint seq, bit [31:0] sess, longint e);
+    if (!enabled || !synced[ch] || sess != session[ch]) return;
+    foreach (open[ch][i])
+      if (open[ch][i].gap && open[ch][i].lo == seq) begin
+        fill(ch, seq, e);
+        return;
+      end
+  endfunction
+
   // a frame of channel ch with sequence seq took its last beat at edge e on line A or B
   function void frame_in(int ch, longint seq, bit [31:0] sess, longint e);
     aw_hole h;
@@ -208,9 +234,16 @@ class aw_chan_watch;
       highest[ch] = seq;
       return;
     end
+    fill(ch, seq, e);
+  endfunction
+
+  // sequence seq of an open hole was delivered
+  function void fill(int ch, longint seq, longint e);
+    aw_hole h;
     for (int i = 0; i < open[ch].size(); i++) begin
       h = open[ch][i];
       if (seq < h.lo || seq > h.hi) continue;
+      if (h.gap && seq != h.lo) break;
       if (h.lo == h.hi) begin
         h.target = (i + 1 < open[ch].size()) ? open[ch][i+1].lo - 1 : highest[ch];
         if (!h.unrecorded) closing[ch].push_back(h);
@@ -225,6 +258,7 @@ class aw_chan_watch;
         upper.hi = h.hi;
         upper.reveal = h.reveal;
         upper.unrecorded = h.unrecorded;
+        upper.gap = h.gap;
         h.hi = seq - 1;
         open[ch].insert(i + 1, upper);
       end

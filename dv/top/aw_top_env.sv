@@ -72,7 +72,11 @@ class aw_env;
   int kill_boundary_hits[2];
   bit [159:0] inst_read_expect;
   int rtx_beats;
+  longint rtx_first;
   int rtx_frames;
+  bit [7:0] rtx_data[$];
+  aw_rtx_req rtx_reqs[$];
+  aw_rtx_req rtx_log[$];
   int irq_checks;
   bit irq_prev;
   // rise of irq after the first decision point covered by the kill
@@ -180,6 +184,8 @@ class aw_env;
     ses_mon.reset();
     foreach (feed_mon[l]) feed_mon[l].reset();
     rtx_beats = 0;
+    rtx_data.delete();
+    rtx_reqs.delete();
     write_edges.delete();
     init_done = 0;
   endfunction
@@ -239,12 +245,16 @@ class aw_env;
     f = ses_mon.sample(now);
     if (f != null) sb.frame(AW_SES, f);
     if (rtx.tvalid && rtx.tready) begin
+      if (rtx_beats == 0) rtx_first = now;
       rtx_beats++;
+      for (int i = 0; i < 8; i++) if (rtx.tkeep[i]) rtx_data.push_back(rtx.tdata[8*i+:8]);
       if (rtx.tlast) begin
         if (rtx_beats != 8 || rtx.tkeep != 8'h0F)
           aw_report::fail("rtx", $sformatf("m_rtx frame of %0d beats, last tkeep 0x%02x", rtx_beats, rtx.tkeep));
+        else rtx_request();
         rtx_frames++;
         rtx_beats = 0;
+        rtx_data.delete();
       end
     end
     if (ctl.irq && !irq_prev && init_done && now - kill.last_latch < 50) begin
@@ -277,9 +287,13 @@ class aw_env;
     for (int l = 0; l < 3; l++) begin
       if (!feed_mon[l].sample(cfg, chan, seq, session, msgs)) continue;
       lines.frame(l, now);
-      if (own_lines) continue;
+      if (own_lines) begin
+        if (l == 2) tbl.watch.fill_in(chan, seq, session, now);
+        continue;
+      end
       store.put(chan, seq, msgs);
       if (l < 2) tbl.watch.frame_in(chan, seq, session, now);
+      else tbl.watch.fill_in(chan, seq, session, now);
     end
   endfunction
 
@@ -359,6 +373,46 @@ class aw_env;
     string s = "";
     foreach (vals[i]) s = {s, $sformatf(" 0x%016x", vals[i])};
     return (s == "") ? " none" : s;
+  endfunction
+
+  static function bit [15:0] be16(const ref bit [7:0] b[$], input int o);
+    return {b[o], b[o+1]};
+  endfunction
+
+  // a request frame against the Retransmission requests section and the RTX registers
+  function void rtx_request();
+    aw_rtx_req r = new();
+    bit [31:0] sum = 0;
+    bit [47:0] dst = {cfg.rtx[1][15:0], cfg.rtx[0]};
+    bit [47:0] src_mac = {cfg.rtx[3][15:0], cfg.rtx[2]};
+    string bad = "";
+    for (int i = 0; i < 6; i++) begin
+      if (rtx_data[i] != dst[8*(5-i)+:8]) bad = {bad, " dst-mac"};
+      if (rtx_data[6+i] != src_mac[8*(5-i)+:8]) bad = {bad, " src-mac"};
+    end
+    if (be16(rtx_data, 12) != 16'h0800) bad = {bad, " ethertype"};
+    if (rtx_data[14] != 8'h45) bad = {bad, " version-ihl"};
+    if (be16(rtx_data, 16) != 44) bad = {bad, " total-length"};
+    if (be16(rtx_data, 20) != 16'h4000) bad = {bad, " flags"};
+    if (rtx_data[22] != 64 || rtx_data[23] != 17) bad = {bad, " ttl-protocol"};
+    for (int i = 14; i < 34; i += 2) sum += be16(rtx_data, i);
+    if (aw_feed_src::csum_add(sum) != 16'hFFFF) bad = {bad, " ip-checksum"};
+    if ({rtx_data[26], rtx_data[27], rtx_data[28], rtx_data[29]} != cfg.rtx[4]) bad = {bad, " src-ip"};
+    if ({rtx_data[30], rtx_data[31], rtx_data[32], rtx_data[33]} != cfg.rtx[5]) bad = {bad, " dst-ip"};
+    if ({be16(rtx_data, 34), be16(rtx_data, 36)} != cfg.rtx[6]) bad = {bad, " ports"};
+    if (be16(rtx_data, 38) != 24 || be16(rtx_data, 40) != 0) bad = {bad, " udp-length-checksum"};
+    if (rtx_data[42] != 1 || rtx_data[43] > 31) bad = {bad, " header"};
+    r.chan = rtx_data[43];
+    r.count = {rtx_data[45], rtx_data[44]};
+    for (int i = 0; i < 4; i++) r.sess[8*i+:8] = rtx_data[46+i];
+    for (int i = 0; i < 8; i++) r.first[8*i+:8] = rtx_data[50+i];
+    r.e = rtx_first;
+    if (r.count == 0 || r.count > 4096) bad = {bad, " count"};
+    if (bad != "") aw_report::fail("rtx", $sformatf("request at edge %0d:%s", now, bad));
+    tbl.watch.declared(r.chan, r.first, r.first + r.count - 1);
+    kill.events.add(8'h07, r.chan, 32'h1F, now - 200, now + 8);
+    rtx_reqs.push_back(r);
+    rtx_log.push_back(r);
   endfunction
 
   function void exe_step();

@@ -53,6 +53,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_events x = new(env);
       t = x;
     end
+    "recovery": begin
+      aw_test_recovery x = new(env);
+      t = x;
+    end
     "stale": begin
       aw_test_stale x = new(env);
       t = x;

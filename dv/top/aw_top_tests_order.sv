@@ -37,6 +37,14 @@ class aw_test_credit_base extends aw_test;
     wait_idle();
   endtask
 
+  // one order every 8 cycles on each given instrument in turn
+  task order_train(int inst[$], int n);
+    for (int k = 0; k < n; k++) begin
+      int i = inst[k%inst.size()];
+      send_order(make_order(1, 0, i, mid_price(i), 1, 1 + k % 40));
+    end
+  endtask
+
   task quote_all();
     for (int i = 0; i < n_cfg; i++) if (i % 32 < 30) quote(i, price_of(i), price_of(i) + 10);
     cycles(4000);
@@ -281,7 +289,7 @@ class aw_test_auto_kill extends aw_test_credit_base;
     env.apb.write(16'h200C + 16 * client_of(4), (1 << 16) | 1);
     kill_cmd(1, client_of(4));
     cycles(20);
-    for (int k = 0; k < 4; k++) send_order(make_order(1, 0, i, mid_price(i), 1, 4));
+    for (int k = 0; k < 4; k++) send_order(make_order(1, 0, i, e.high + 100, 1, 4));
     wait_idle();
     env.apb.write(16'h200C + 16 * client_of(4), 0);
     rearm_kill(1, client_of(4));

@@ -6,14 +6,6 @@ class aw_test_stale extends aw_test_credit_base;
     super.new(env);
   endfunction
 
-  // one order every 8 cycles on each given instrument in turn
-  task order_train(int inst[$], int n);
-    for (int k = 0; k < n; k++) begin
-      int i = inst[k%inst.size()];
-      send_order(make_order(1, 0, i, mid_price(i), 1, 1 + k % 40));
-    end
-  endtask
-
   // feed B loses 1 and 3 and delivers 2 and 4; feed A delivers 1 and 3 late
   task close_sequence(int ch);
     bit [63:0] s = env.src.seq[ch];
@@ -107,5 +99,153 @@ class aw_test_stale extends aw_test_credit_base;
       wait_idle();
     end
     aw_report::measure("hole_record_resyncs", env.tbl.watch.resyncs);
+  endtask
+endclass
+
+// gaps declared, requested and filled from the recovery line, with orders reading the channels throughout
+class aw_test_recovery extends aw_test_events;
+  int rtt = 2000;
+  bit [255:0] none[$];
+  longint reveal_edge[32];
+  int declare_checks;
+  bit a_only;
+
+  function new(aw_env env);
+    super.new(env);
+    expect_no_rtx = 0;
+  endfunction
+
+  // answers every request on the recovery line one round trip after it
+  task responder();
+    forever begin
+      aw_rtx_req r;
+      if (env.rtx_reqs.size() == 0) begin
+        @(posedge ctl.clk);
+        continue;
+      end
+      r = env.rtx_reqs.pop_front();
+      while (env.now < r.e + rtt) @(posedge ctl.clk);
+      for (int k = 0; k < r.count; k++) begin
+        bit [255:0] msgs[$];
+        bit [63:0] s = r.first + k;
+        int n = 0;
+        bit [255:0] m;
+        while (env.store.get(5'(r.chan), s, n, m)) begin
+          msgs.push_back(m);
+          n++;
+        end
+        env.line_r.push(env.src.build(2, r.chan, r.sess, s, msgs));
+      end
+    end
+  endtask
+
+  // the request for channel ch went out within the declaration window after the reveal
+  function void check_declare(int ch, longint unsigned from_ns, longint unsigned to_ns);
+    foreach (env.rtx_log[i]) begin
+      longint unsigned d;
+      if (env.rtx_log[i].chan != ch) continue;
+      d = aw_time::ptp(env.rtx_log[i].e) - aw_time::ptp(reveal_edge[ch]);
+      declare_checks++;
+      aw_report::measure($sformatf("request_after_reveal_chan%0d_ns", ch), d);
+      if (d < from_ns || d > to_ns)
+        aw_report::fail("rtx", $sformatf("channel %0d: request %0d ns after the reveal, expected %0d to %0d", ch, d,
+                                         from_ns, to_ns));
+      return;
+    end
+    aw_report::fail("rtx", $sformatf("channel %0d: no request", ch));
+  endfunction
+
+  // a lost packet on both lines: stored for the recovery line, sent on neither
+  function bit [63:0] lose(int ch);
+    return env.src.send(ch, none, 0, 0);
+  endfunction
+
+  virtual task body();
+    int inst[$];
+    bit [63:0] x;
+    bit [31:0] v;
+    bring_up();
+    env.apb.write(16'h0900, 32'h0203_0405);
+    env.apb.write(16'h0904, 32'h0001);
+    env.apb.write(16'h0908, 32'h0A0B_0C0D);
+    env.apb.write(16'h090C, 32'h0E0F);
+    env.apb.write(16'h0910, 32'h0A00_0001);
+    env.apb.write(16'h0914, 32'h0A00_0002);
+    env.apb.write(16'h0918, {16'd40001, 16'd40002});
+    quote_all();
+    for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 3000 + 500 * k);
+    cycles(100);
+    drain_ring();
+    fork
+      responder();
+    join_none
+
+    // SR-4: feed B silent but up, feed A loses a packet; the gap is declared by time alone
+    keepalive_on = 0;
+    a_only = 1;
+    fork
+      while (a_only) begin
+        void'(env.src.send(31, none, 1, 0));
+        cycles(600);
+      end
+    join_none
+    void'(env.src.send(20, none, 1, 0));
+    x = lose(20);
+    void'(env.src.send(20, none, 1, 0));
+    while (env.line_a.q.size() != 0 || env.line_a.busy) @(posedge ctl.clk);
+    reveal_edge[20] = env.line_a.last_edge;
+    inst = '{20, 52, 84};
+    order_train(inst, 1500);
+    wait_idle();
+    check_declare(20, 21000, 21200);
+    cycles(500);
+
+    // DR-12: a gap on a channel at the full rate of both lines; orders stay blocked while the backlog drains
+    a_only = 0;
+    keepalive_on = 1;
+    for (int k = 0; k < 40; k++) void'(env.src.send(21, none));
+    x = lose(21);
+    void'(env.src.send(21, none));
+    while (env.line_a.q.size() > 1) @(posedge ctl.clk);
+    reveal_edge[21] = env.line_a.last_edge + 8;
+    inst = '{21, 53, 85, 117};
+    fork
+      order_train(inst, 2500);
+      for (int k = 0; k < 2400; k++) begin
+        while (env.src.pending() > 2) @(posedge ctl.clk);
+        void'(env.src.send(21, none));
+      end
+    join
+    wait_idle();
+    check_declare(21, 20000, 20400);
+    cycles(3000);
+
+    // more holes than watchdog records behind a gap: the overflow mark, WD_OVERFLOW and event 0x0B
+    void'(env.src.send(22, none));
+    x = lose(22);
+    void'(env.src.send(22, none, 1, 0));
+    // each hole revealed on feed A and filled by feed B two cycles later
+    for (int k = 1; k <= 40; k++) begin
+      bit [63:0] s = env.src.seq[22];
+      while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
+        @(posedge ctl.clk);
+      env.src.seq[22] = s + 1;
+      void'(env.src.send(22, none, 1, 0));
+      env.src.resend(22, s, none, 0, 1);
+      env.line_b.q[$].idle = 2;
+      env.src.seq[22] = s + 2;
+    end
+    inst = '{22, 54};
+    order_train(inst, 1800);
+    wait_idle();
+    cycles(3000);
+    env.apb.check(16'h0070, env.tbl.watch.overflows, '1, "WD_OVERFLOW");
+    aw_report::measure("watchdog_overflows", env.tbl.watch.overflows);
+    if (env.tbl.watch.overflows != 9) aw_report::fail("model", "9 holes beyond the watchdog records expected");
+    env.apb.check(16'h0100 + 4 * 62, env.rtx_frames, '1, "counter 62 (requests)");
+    aw_report::measure("requests", env.rtx_frames);
+    aw_report::measure("declaration_checks", declare_checks);
+    aw_report::measure("stale_rejects", env.model.reason_count[8]);
+    drain_ring();
   endtask
 endclass

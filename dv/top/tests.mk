@@ -60,7 +60,7 @@ top_reset_mid_DUT := aw_ptr_top
 top_reset_mid_SEEDS := 1 2 3
 top_reset_mid_ARGS := +test=reset_mid +max_cycles=400000 $(TOP_ARGS)
 
-TESTS += top_credit top_rate top_auto_kill top_pin_busy top_events top_stale
+TESTS += top_credit top_rate top_auto_kill top_pin_busy top_events top_stale top_recovery
 
 top_credit_F := dv/top/top.f
 top_credit_TOP := tb_top
@@ -97,6 +97,12 @@ top_stale_TOP := tb_top
 top_stale_DUT := aw_ptr_top
 top_stale_SEEDS := 1 2
 top_stale_ARGS := +test=stale +max_cycles=400000 $(TOP_ARGS)
+
+top_recovery_F := dv/top/top.f
+top_recovery_TOP := tb_top
+top_recovery_DUT := aw_ptr_top
+top_recovery_SEEDS := 1 2
+top_recovery_ARGS := +test=recovery +max_cycles=600000 $(TOP_ARGS)
 
 # feed tests; their corpora come from dv/top/feed/corpus.mk
 TESTS += feed_arb_target feed_msgs feed_corrupt feed_forged feed_session feed_dr01
