@@ -180,6 +180,25 @@ class aw_chan_watch;
     resyncs = 0;
   endfunction
 
+  // reveal time of the hole holding seq, zero when there is none
+  function longint unsigned reveal_of(int ch, longint seq);
+    foreach (open[ch][i]) if (seq >= open[ch][i].lo && seq <= open[ch][i].hi) return open[ch][i].reveal;
+    foreach (closing[ch][i]) if (seq >= closing[ch][i].lo && seq <= closing[ch][i].hi) return closing[ch][i].reveal;
+    return 0;
+  endfunction
+
+  // a resync the test knows has happened: the channel continues from e_new, and only holes below it go
+  function void resync_at(int ch, longint e_new);
+    aw_hole keep[$];
+    foreach (open[ch][i]) if (open[ch][i].hi >= e_new) keep.push_back(open[ch][i]);
+    open[ch] = keep;
+    keep.delete();
+    foreach (closing[ch][i]) if (closing[ch][i].hi >= e_new) keep.push_back(closing[ch][i]);
+    closing[ch] = keep;
+    if (mark_set[ch] && mark_seq[ch] < e_new) mark_set[ch] = 0;
+    resyncs++;
+  endfunction
+
   // a request for [lo, hi] marks the holes in it as gaps
   function void declared(int ch, longint lo, longint hi);
     foreach (open[ch][i]) if (open[ch][i].lo >= lo && open[ch][i].hi <= hi) open[ch][i].gap = 1;
@@ -245,6 +264,7 @@ class aw_chan_watch;
       if (seq < h.lo || seq > h.hi) continue;
       if (h.gap && seq != h.lo) break;
       if (h.lo == h.hi) begin
+        if (h.gap && events != null) events.add(8'h08, ch, 32'h1F, e, e + 1000);
         h.target = (i + 1 < open[ch].size()) ? open[ch][i+1].lo - 1 : highest[ch];
         if (!h.unrecorded) closing[ch].push_back(h);
         open[ch].delete(i);

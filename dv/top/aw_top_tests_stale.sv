@@ -106,9 +106,10 @@ endclass
 class aw_test_recovery extends aw_test_events;
   int rtt = 2000;
   bit [255:0] none[$];
-  longint reveal_edge[32];
+  longint unsigned reveal_ns[32];
   int declare_checks;
   bit a_only;
+  bit ignore[32];
 
   function new(aw_env env);
     super.new(env);
@@ -124,6 +125,7 @@ class aw_test_recovery extends aw_test_events;
         continue;
       end
       r = env.rtx_reqs.pop_front();
+      if (ignore[r.chan]) continue;
       while (env.now < r.e + rtt) @(posedge ctl.clk);
       for (int k = 0; k < r.count; k++) begin
         bit [255:0] msgs[$];
@@ -141,10 +143,11 @@ class aw_test_recovery extends aw_test_events;
 
   // the request for channel ch went out within the declaration window after the reveal
   function void check_declare(int ch, longint unsigned from_ns, longint unsigned to_ns);
+    if (reveal_ns[ch] == 0) aw_report::fail("tb", $sformatf("channel %0d: no hole recorded for the lost packet", ch));
     foreach (env.rtx_log[i]) begin
       longint unsigned d;
       if (env.rtx_log[i].chan != ch) continue;
-      d = aw_time::ptp(env.rtx_log[i].e) - aw_time::ptp(reveal_edge[ch]);
+      d = aw_time::ptp(env.rtx_log[i].e) - reveal_ns[ch];
       declare_checks++;
       aw_report::measure($sformatf("request_after_reveal_chan%0d_ns", ch), d);
       if (d < from_ns || d > to_ns)
@@ -193,7 +196,7 @@ class aw_test_recovery extends aw_test_events;
     x = lose(20);
     void'(env.src.send(20, none, 1, 0));
     while (env.line_a.q.size() != 0 || env.line_a.busy) @(posedge ctl.clk);
-    reveal_edge[20] = env.line_a.last_edge;
+    reveal_ns[20] = env.tbl.watch.reveal_of(20, x);
     inst = '{20, 52, 84};
     order_train(inst, 1500);
     wait_idle();
@@ -206,8 +209,8 @@ class aw_test_recovery extends aw_test_events;
     for (int k = 0; k < 40; k++) void'(env.src.send(21, none));
     x = lose(21);
     void'(env.src.send(21, none));
-    while (env.line_a.q.size() > 1) @(posedge ctl.clk);
-    reveal_edge[21] = env.line_a.last_edge + 8;
+    while (env.line_a.q.size() != 0 || env.line_a.busy) @(posedge ctl.clk);
+    reveal_ns[21] = env.tbl.watch.reveal_of(21, x);
     inst = '{21, 53, 85, 117};
     fork
       order_train(inst, 2500);
@@ -245,7 +248,52 @@ class aw_test_recovery extends aw_test_events;
     env.apb.check(16'h0100 + 4 * 62, env.rtx_frames, '1, "counter 62 (requests)");
     aw_report::measure("requests", env.rtx_frames);
     aw_report::measure("declaration_checks", declare_checks);
+    no_slot_resync();
     aw_report::measure("stale_rejects", env.model.reason_count[8]);
     drain_ring();
+  endtask
+
+  // SR-2: eight unanswered gaps hold every slot, a ninth finds none and resyncs its channel past it, and a hole
+  // above the new E stays open
+  task no_slot_resync();
+    int ch = 19;
+    int inst[$] = '{19, 51};
+    bit [63:0] x;
+    bit [63:0] y;
+    bit [255:0] q[$];
+    longint t0;
+    for (int c = 10; c < 18; c++) begin
+      ignore[c] = 1;
+      void'(env.src.send(c, none));
+      void'(lose(c));
+      void'(env.src.send(c, none));
+    end
+    cycles(800);
+    t0 = env.now;
+    void'(env.src.send(ch, none));
+    x = lose(ch);
+    q.push_back(aw_make_msg(1, 19, 0, price_of(19), 100, price_of(19) + 10, 100));
+    q.push_back(aw_make_msg(1, 51, 0, price_of(51), 100, price_of(51) + 10, 100));
+    for (int k = 1; k < 5; k++) void'(env.src.send(ch, (k == 2) ? q : none));
+    // y lost on feed A only, revealed 4,000 cycles after x; feed B sends it after x's resync and before y's
+    // own declaration
+    while (env.now < t0 + 4000) @(posedge ctl.clk);
+    y = lose(ch);
+    void'(env.src.send(ch, none, 1, 1));
+    order_train(inst, 400);
+    wait_idle();
+    // orders paused around the resync, when the channel's epoch moves before any record shows it
+    while (env.now < t0 + 8700) @(posedge ctl.clk);
+    env.kill.events.add(8'h04, (3 << 8) | ch, 32'hFF1F, t0, t0 + 8700);
+    env.tbl.watch.resync_at(ch, x + 1);
+    cycles(200);
+    order_train(inst, 100);
+    wait_idle();
+    while (env.now < t0 + 10000) @(posedge ctl.clk);
+    env.src.resend(ch, y, none, 0, 1);
+    cycles(300);
+    order_train(inst, 60);
+    wait_idle();
+    env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
   endtask
 endclass
