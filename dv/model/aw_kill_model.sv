@@ -48,8 +48,8 @@ class aw_line_model;
   function void reset();
     for (int l = 0; l < 3; l++) begin
       frames[l].delete();
-      state[l] = 0;
-      was_up[l] = 0;
+      state[l]   = 0;
+      was_up[l]  = 0;
       pend_lo[l] = -1;
     end
     irq_line_down = 0;
@@ -146,7 +146,7 @@ class aw_kill_model;
 
   function new(aw_cfg_model cfg);
     this.cfg = cfg;
-    events = new();
+    events   = new();
     reset();
   endfunction
 

@@ -112,7 +112,7 @@ class aw_cfg_model;
       class_thresh[k] = 1000000;
     end
     for (int s = 0; s < 64; s++) sess_map[s] = 0;
-    kill_auto = 0;
+    kill_auto  = 0;
     limit_held = 0;
     for (int c = 0; c < 64; c++) begin
       limit[c] = 0;
@@ -345,7 +345,7 @@ class aw_credit_model;
   longint last_release_edge[64];
 
   function new(aw_cfg_model cfg, aw_kill_model kill);
-    this.cfg  = cfg;
+    this.cfg = cfg;
     this.kill = kill;
     events = kill.events;
     reset();
@@ -508,12 +508,12 @@ class aw_credit_model;
     foreach (worlds[c][i]) begin
       bit dup = 0;
       foreach (keep[j])
-        if (keep[j].expo == worlds[c][i].expo && keep[j].level == worlds[c][i].level &&
+      if (keep[j].expo == worlds[c][i].expo && keep[j].level == worlds[c][i].level &&
             keep[j].tick == worlds[c][i].tick && keep[j].tick_set == worlds[c][i].tick_set &&
             keep[j].rej == worlds[c][i].rej && keep[j].rej_tick == worlds[c][i].rej_tick &&
             keep[j].rej_tick_set == worlds[c][i].rej_tick_set && keep[j].refused == worlds[c][i].refused &&
             keep[j].assumed == worlds[c][i].assumed)
-          dup = 1;
+        dup = 1;
       if (!dup) keep.push_back(worlds[c][i]);
     end
     if (keep.size() > MAX_WORLDS) begin
@@ -614,8 +614,8 @@ class aw_order_model;
   int unsure_orders;
 
   function new(aw_cfg_model cfg, aw_tbl_model tbl, aw_kill_model kill);
-    this.cfg  = cfg;
-    this.tbl  = tbl;
+    this.cfg = cfg;
+    this.tbl = tbl;
     this.kill = kill;
     credit = new(cfg, kill);
   endfunction
@@ -659,13 +659,13 @@ class aw_order_model;
     aw_entry e = o.ent;
     bit stop = 0;
     foreach (checks[i]) checks[i] = 0;
-    o.client = client;
-    o.sess_en = sess[31];
+    o.client   = client;
+    o.sess_en  = sess[31];
     o.notional = (o.kind == 2) ? 64'd0 : 64'(o.price) * 64'(o.qty);
-    o.killed = kill.order_killed(client, e.chan, e.configured, o.inst, o.e0 + 12);
-    checks[1] = o.malformed;
-    checks[2] = !sess[31];
-    checks[3] = o.killed;
+    o.killed   = kill.order_killed(client, e.chan, e.configured, o.inst, o.e0 + 12);
+    checks[1]  = o.malformed;
+    checks[2]  = !sess[31];
+    checks[3]  = o.killed;
     if (o.kind != 2) begin
       checks[4]  = !e.configured;
       checks[5]  = e.halted;

@@ -161,7 +161,7 @@ class aw_chan_watch;
     open[ch].delete();
     closing[ch].delete();
     mark_set[ch] = 0;
-    highest[ch] = seq;
+    highest[ch]  = seq;
     resyncs++;
   endfunction
 
@@ -177,7 +177,7 @@ class aw_chan_watch;
       mark_set[c] = 0;
     end
     overflows = 0;
-    resyncs = 0;
+    resyncs   = 0;
   endfunction
 
   // reveal time of the hole holding seq, zero when there is none
@@ -208,10 +208,10 @@ class aw_chan_watch;
   function void fill_in(int ch, longint seq, bit [31:0] sess, longint e);
     if (!enabled || !synced[ch] || sess != session[ch]) return;
     foreach (open[ch][i])
-      if (open[ch][i].gap && open[ch][i].lo == seq) begin
-        fill(ch, seq, e);
-        return;
-      end
+    if (open[ch][i].gap && open[ch][i].lo == seq) begin
+      fill(ch, seq, e);
+      return;
+    end
   endfunction
 
   // a frame of channel ch with sequence seq took its last beat at edge e on line A or B

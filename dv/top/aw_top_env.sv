@@ -402,7 +402,7 @@ class aw_env;
     if ({be16(rtx_data, 34), be16(rtx_data, 36)} != cfg.rtx[6]) bad = {bad, " ports"};
     if (be16(rtx_data, 38) != 24 || be16(rtx_data, 40) != 0) bad = {bad, " udp-length-checksum"};
     if (rtx_data[42] != 1 || rtx_data[43] > 31) bad = {bad, " header"};
-    r.chan = rtx_data[43];
+    r.chan  = rtx_data[43];
     r.count = {rtx_data[45], rtx_data[44]};
     for (int i = 0; i < 4; i++) r.sess[8*i+:8] = rtx_data[46+i];
     for (int i = 0; i < 8; i++) r.first[8*i+:8] = rtx_data[50+i];

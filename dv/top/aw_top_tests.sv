@@ -767,8 +767,8 @@ class aw_test_order_gate extends aw_test;
       aw_report::measure($sformatf("gap_threshold_class%0d_cycle_at", k), env.gap_hits_class[k][1]);
       aw_report::measure($sformatf("gap_threshold_class%0d_cycle_after", k), env.gap_hits_class[k][2]);
       for (int j = 0; j < 3; j++)
-        if (env.gap_hits_class[k][j] == 0)
-          aw_report::fail("coverage", $sformatf("class %0d: no order %0d cycles from its gap threshold", k, j - 1));
+      if (env.gap_hits_class[k][j] == 0)
+        aw_report::fail("coverage", $sformatf("class %0d: no order %0d cycles from its gap threshold", k, j - 1));
     end
     for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 1000000);
     env.apb.write(16'h0408, 300);
@@ -830,8 +830,8 @@ class aw_test_order_gate extends aw_test;
     for (int k = 0; k < 8; k++)
       for (int j = 0; j < 3; j++)
         if (env.write_hits_class[k][j] == 0)
-          aw_report::fail("coverage", $sformatf("class %0d: no quote written %0d cycles from an order's sample edge", k,
-                                                j - 1));
+          aw_report::fail("coverage", $sformatf(
+                          "class %0d: no quote written %0d cycles from an order's sample edge", k, j - 1));
 
     // halted, then trading again
     quote(6, 0, 0, 2, 1);

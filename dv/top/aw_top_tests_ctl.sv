@@ -12,8 +12,8 @@ class aw_test_events extends aw_test_credit_base;
   function void match(longint unsigned t, bit [7:0] code, bit [31:0] data);
     aw_evt_exp hit = null;
     if (t < last_time || (t == last_time && code < last_code))
-      aw_report::fail("event", $sformatf("entry code 0x%02x at %0d after code 0x%02x at %0d", code, t, last_code,
-                                         last_time));
+      aw_report::fail("event", $sformatf(
+                      "entry code 0x%02x at %0d after code 0x%02x at %0d", code, t, last_code, last_time));
     if (t == last_time) same_stamp++;
     last_time = t;
     last_code = code;
@@ -43,8 +43,8 @@ class aw_test_events extends aw_test_credit_base;
       if (e.optional) continue;
       if (overflow) dropped++;
       else
-        aw_report::fail("event", $sformatf("missing code 0x%02x data 0x%08x stamped %0d to %0d", e.code, e.data,
-                                           e.time_lo, e.time_hi));
+        aw_report::fail("event", $sformatf(
+                        "missing code 0x%02x data 0x%08x stamped %0d to %0d", e.code, e.data, e.time_lo, e.time_hi));
     end
     env.kill.events.q = keep;
   endfunction
@@ -113,8 +113,8 @@ class aw_test_events extends aw_test_credit_base;
         hi = expect_counter(k, env.apb.last_edge, 1);
         checks++;
         if (v < lo || v > hi)
-          aw_report::fail("counter", $sformatf("counter %0d read %0d at edge %0d, expected %0d to %0d", k, v,
-                                               env.apb.last_edge, lo, hi));
+          aw_report::fail("counter", $sformatf(
+                          "counter %0d read %0d at edge %0d, expected %0d to %0d", k, v, env.apb.last_edge, lo, hi));
       end
       cycles($urandom_range(50, 400));
     end

@@ -73,7 +73,7 @@ class aw_test_credit extends aw_test_credit_base;
       4: f.data[0] = 8'h31;
       5: f.data[1] = 8'd33;
       6: f.data[2] = 8'd64;
-      7: f.data[3 + $urandom_range(0, 4)] = 8'h01;
+      7: f.data[3+$urandom_range(0, 4)] = 8'h01;
       default: ;
     endcase
     return f;

@@ -132,7 +132,9 @@ class aw_test_recovery extends aw_test_events;
         bit [63:0] s = r.first + k;
         int n = 0;
         bit [255:0] m;
-        while (env.store.get(5'(r.chan), s, n, m)) begin
+        while (env.store.get(
+            5'(r.chan), s, n, m
+        )) begin
           msgs.push_back(m);
           n++;
         end
@@ -151,8 +153,8 @@ class aw_test_recovery extends aw_test_events;
       declare_checks++;
       aw_report::measure($sformatf("request_after_reveal_chan%0d_ns", ch), d);
       if (d < from_ns || d > to_ns)
-        aw_report::fail("rtx", $sformatf("channel %0d: request %0d ns after the reveal, expected %0d to %0d", ch, d,
-                                         from_ns, to_ns));
+        aw_report::fail("rtx", $sformatf(
+                        "channel %0d: request %0d ns after the reveal, expected %0d to %0d", ch, d, from_ns, to_ns));
       return;
     end
     aw_report::fail("rtx", $sformatf("channel %0d: no request", ch));
@@ -231,7 +233,7 @@ class aw_test_recovery extends aw_test_events;
     for (int k = 1; k <= 40; k++) begin
       bit [63:0] s = env.src.seq[22];
       while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
-        @(posedge ctl.clk);
+      @(posedge ctl.clk);
       env.src.seq[22] = s + 1;
       void'(env.src.send(22, none, 1, 0));
       env.src.resend(22, s, none, 0, 1);
