@@ -57,8 +57,9 @@ class aw_line_model;
   endfunction
 
   function void frame(int l, longint e);
+    // a frame is superseded once a later one is old enough to count on its own
     frames[l].push_back(e);
-    if (frames[l].size() > 4) void'(frames[l].pop_front());
+    while (frames[l].size() > 2 && frames[l][1] <= e - UP_MAX) void'(frames[l].pop_front());
   endfunction
 
   function longint timeout_cycles();

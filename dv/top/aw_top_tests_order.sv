@@ -122,18 +122,24 @@ class aw_test_credit extends aw_test_credit_base;
     n = 64'(p) * 64'd20;
     set_limit(c, e + n);
     cycles(20);
+    prior = '{env.model.reason_count[0], env.model.reason_count[12]};
     send_order(make_order(1, 0, i, p, 20, s));
     send_order(make_order(1, 0, i, p, 1, s));
     send_order(make_order(2, 0, i, 0, 0, s));
     wait_idle();
+    if (env.model.reason_count[0] - prior[0] != 2 || env.model.reason_count[12] - prior[1] != 1)
+      aw_report::fail("model", "at the limit: accepted, then EXPOSURE, then an accepted cancel expected");
     set_limit(c, 64'h0100_0000_0000_0000);
 
     // over-release, exact release to zero, release from zero
     e = exposure(c);
+    prior = '{env.credit.exe_refused_negative, env.credit.exe_applied};
     release_to(c, e + 1);
     release_to(c, e);
     release_to(c, 1);
     release_to(c + 1, 64'hFFFF_FFFF_FFFF_FFFF);
+    if (env.credit.exe_refused_negative - prior[0] != 3 || env.credit.exe_applied - prior[1] != 1 || exposure(c) != 0)
+      aw_report::fail("model", "over-release: 3 refused and 1 applied expected, exposure zero");
     env.apb.read(16'h3000 + 8 * c, p);
     env.apb.read(16'h3004 + 8 * c, p);
 
@@ -191,15 +197,18 @@ class aw_test_rate extends aw_test_credit_base;
     int c = client_of(2);
     int i = 4;
     int prior;
+    int prior_rate;
     bring_up();
     quote_all();
 
     // four tokens, a quarter token per 1,024 ns: the fifth order of a burst is refused
     env.apb.write(16'h2008 + 16 * c, (4 << 16) | 64);
     cycles(20);
-    prior = env.credit.rate_rejects;
+    prior = env.model.reason_count[0];
+    prior_rate = env.model.reason_count[11];
     burst(i, s, 6);
-    if (env.credit.rate_rejects - prior < 1) aw_report::fail("model", "burst over the bucket size not refused");
+    if (env.model.reason_count[0] - prior != 4 || env.model.reason_count[11] - prior_rate != 2)
+      aw_report::fail("model", "a burst of 6 over 4 tokens: 4 accepted and 2 refused expected");
 
     // across the refill: one order every 300 cycles, slower and faster than the rate
     burst(i, s, 12, 300);
