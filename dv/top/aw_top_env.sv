@@ -18,6 +18,8 @@ class aw_env;
   aw_msg_store store;
   aw_tbl_model tbl;
   aw_kill_model kill;
+  aw_line_model lines;
+  aw_credit_model credit;
   aw_order_model model;
   aw_scoreboard sb;
   aw_apb_master apb;
@@ -45,21 +47,36 @@ class aw_env;
   longint now;
 
   aw_order_rec inflight[$];
+  aw_order_rec decided[$];
   bit [7:0] asm_data[];
   int asm_beats;
   bit asm_keep_bad;
+  bit [7:0] exe_data[];
+  int exe_beats;
+  bit exe_keep_bad;
+  int exe_in;
+  // candidates of the last EXPOSURE_LO capture
+  bit [63:0] expo_capture[$];
+  int expo_reads;
   int orders_in;
   int id_next;
 
   // quote writes around the sample point: write edge = sample edge - 1, sample edge, sample edge + 1
   longint write_edges[int unsigned][$];
   int write_hits[3];
+  int write_hits_class[8][3];
   // orders sampled in the last cycle before a gap threshold and in the first cycle at it
   int gap_hits[2];
+  // per class: one cycle before the threshold, the first cycle at it, the cycle after
+  int gap_hits_class[8][3];
   int kill_boundary_hits[2];
   bit [159:0] inst_read_expect;
   int rtx_beats;
+  longint rtx_first;
   int rtx_frames;
+  bit [7:0] rtx_data[$];
+  aw_rtx_req rtx_reqs[$];
+  aw_rtx_req rtx_log[$];
   int irq_checks;
   bit irq_prev;
   // rise of irq after the first decision point covered by the kill
@@ -92,8 +109,15 @@ class aw_env;
     tbl = new(n_inst, cfg, store);
     kill = new(cfg);
     tbl.watch.trace = trace;
+    tbl.watch.events = kill.events;
     model = new(cfg, tbl, kill);
+    credit = model.credit;
+    lines = new(cfg, kill.events);
+    lines.kill = kill;
+    kill.lines = lines;
+    kill.credit = credit;
     sb = new(kill);
+    sb.credit = credit;
     sb.reset();
     apb = new(apb_vif, ctl);
     ord_drv = new(ord, ctl);
@@ -142,17 +166,26 @@ class aw_env;
   function void enter_reset();
     resets++;
     inflight.delete();
+    decided.delete();
     asm_beats = 0;
     asm_keep_bad = 0;
     asm_data = new[0];
+    exe_beats = 0;
+    exe_keep_bad = 0;
+    exe_data = new[0];
+    expo_capture.delete();
     sb.reset();
     tbl.reset();
     kill.reset();
+    credit.reset();
+    lines.reset();
     cfg.reset();
     me_mon.reset();
     ses_mon.reset();
     foreach (feed_mon[l]) feed_mon[l].reset();
     rtx_beats = 0;
+    rtx_data.delete();
+    rtx_reqs.delete();
     write_edges.delete();
     init_done = 0;
   endfunction
@@ -202,20 +235,26 @@ class aw_env;
       aw_report::fail("ready", $sformatf("feed or execution-report tready low at edge %0d", now));
     end
     feed_step();
+    lines.step(now);
     commit();
     apb_step();
+    exe_step();
     order_step();
     f = me_mon.sample(now);
     if (f != null) sb.frame(AW_ME, f);
     f = ses_mon.sample(now);
     if (f != null) sb.frame(AW_SES, f);
     if (rtx.tvalid && rtx.tready) begin
+      if (rtx_beats == 0) rtx_first = now;
       rtx_beats++;
+      for (int i = 0; i < 8; i++) if (rtx.tkeep[i]) rtx_data.push_back(rtx.tdata[8*i+:8]);
       if (rtx.tlast) begin
         if (rtx_beats != 8 || rtx.tkeep != 8'h0F)
           aw_report::fail("rtx", $sformatf("m_rtx frame of %0d beats, last tkeep 0x%02x", rtx_beats, rtx.tkeep));
+        else rtx_request();
         rtx_frames++;
         rtx_beats = 0;
+        rtx_data.delete();
       end
     end
     if (ctl.irq && !irq_prev && init_done && now - kill.last_latch < 50) begin
@@ -223,15 +262,18 @@ class aw_env;
       if (now - kill.last_latch > irq_delay_max) irq_delay_max = now - kill.last_latch;
     end
     irq_prev = ctl.irq;
-    if (init_done && now > kill.irq_unsure_until && cfg.irq_enable[2:1] == 0) begin
+    if (init_done && now > kill.irq_unsure_until && now > lines.irq_unsure_until && !lines.pending() &&
+        cfg.irq_enable[1] == 0) begin
+      bit expect_irq = (kill.irq_kill & cfg.irq_enable[0]) | (lines.irq_line_down & cfg.irq_enable[2]);
       irq_checks++;
-      if (ctl.irq != (kill.irq_kill & cfg.irq_enable[0]))
+      if (ctl.irq != expect_irq)
         aw_report::fail("irq", $sformatf(
-                        "irq %0d at edge %0d, expected %0d (IRQ_STATUS.KILL %0d, IRQ_ENABLE 0x%0x)",
+                        "irq %0d at edge %0d, expected %0d (IRQ_STATUS KILL %0d LINE_DOWN %0d, IRQ_ENABLE 0x%0x)",
                         ctl.irq,
                         now,
-                        kill.irq_kill & cfg.irq_enable[0],
+                        expect_irq,
                         kill.irq_kill,
+                        lines.irq_line_down,
                         cfg.irq_enable
                         ));
     end
@@ -243,9 +285,15 @@ class aw_env;
     bit [31:0] session;
     bit [255:0] msgs[$];
     for (int l = 0; l < 3; l++) begin
-      if (!feed_mon[l].sample(cfg, chan, seq, session, msgs) || own_lines) continue;
+      if (!feed_mon[l].sample(cfg, chan, seq, session, msgs)) continue;
+      lines.frame(l, now);
+      if (own_lines) begin
+        if (l == 2) tbl.watch.fill_in(chan, seq, session, now);
+        continue;
+      end
       store.put(chan, seq, msgs);
       if (l < 2) tbl.watch.frame_in(chan, seq, session, now);
+      else tbl.watch.fill_in(chan, seq, session, now);
     end
   endfunction
 
@@ -274,9 +322,19 @@ class aw_env;
     if (!(apb_vif.psel && apb_vif.penable && apb_vif.pready)) return;
     if (!init_done && (a == 16'h0064 || (apb_vif.pwrite && (a == 16'h009C || a == 16'h0040 || a == 16'h0044))))
       aw_report::fail("init", $sformatf("access to 0x%04x completed during initialization at edge %0d", a, now));
-    if (!apb_vif.pwrite) return;
+    if (!apb_vif.pwrite) begin
+      expo_read(a);
+      return;
+    end
+    // a write with a partial strobe changes nothing
+    if (apb_vif.pstrb != 4'hF) return;
     cfg.write(a, d);
+    credit.apb_write(a, d);
     kill.apb_write(a, d, now);
+    if (a == 16'h0010 && d[2]) begin
+      lines.irq_line_down = 0;
+      if (now + 3 > lines.irq_unsure_until) lines.irq_unsure_until = now + 3;
+    end
     if (a == 16'h009C) begin
       case (d[1:0])
         2'd1: inst_read_expect = tbl.get(cfg.inst_addr).bits();
@@ -285,6 +343,93 @@ class aw_env;
         default: ;
       endcase
     end
+  endfunction
+
+  // EXPOSURE_LO captures within a few cycles before its completing edge, EXPOSURE_HI returns the capture
+  function void expo_read(bit [15:0] a);
+    bit [63:0] vals[$];
+    bit [31:0] d = apb_vif.prdata;
+    int c;
+    bit [63:0] hits[$];
+    if (a < 16'h3000 || a >= 16'h3200) return;
+    c = a[8:3];
+    expo_reads++;
+    if (!a[2]) begin
+      credit.expo_between(c, now - 8, now, vals);
+      foreach (vals[i]) if (vals[i][31:0] == d) hits.push_back(vals[i]);
+      if (hits.size() == 0)
+        aw_report::fail("exposure", $sformatf(
+                        "EXPOSURE_LO[%0d] read 0x%08x at edge %0d, model %s", c, d, now, expo_text(vals)));
+      expo_capture = hits;
+    end else begin
+      foreach (expo_capture[i]) if (expo_capture[i][63:32] == d) hits.push_back(expo_capture[i]);
+      if (hits.size() == 0)
+        aw_report::fail("exposure", $sformatf(
+                        "EXPOSURE_HI read 0x%08x at edge %0d, capture %s", d, now, expo_text(expo_capture)));
+    end
+  endfunction
+
+  static function string expo_text(bit [63:0] vals[$]);
+    string s = "";
+    foreach (vals[i]) s = {s, $sformatf(" 0x%016x", vals[i])};
+    return (s == "") ? " none" : s;
+  endfunction
+
+  static function bit [15:0] be16(const ref bit [7:0] b[$], input int o);
+    return {b[o], b[o+1]};
+  endfunction
+
+  // a request frame against the Retransmission requests section and the RTX registers
+  function void rtx_request();
+    aw_rtx_req r = new();
+    bit [31:0] sum = 0;
+    bit [47:0] dst = {cfg.rtx[1][15:0], cfg.rtx[0]};
+    bit [47:0] src_mac = {cfg.rtx[3][15:0], cfg.rtx[2]};
+    string bad = "";
+    for (int i = 0; i < 6; i++) begin
+      if (rtx_data[i] != dst[8*(5-i)+:8]) bad = {bad, " dst-mac"};
+      if (rtx_data[6+i] != src_mac[8*(5-i)+:8]) bad = {bad, " src-mac"};
+    end
+    if (be16(rtx_data, 12) != 16'h0800) bad = {bad, " ethertype"};
+    if (rtx_data[14] != 8'h45) bad = {bad, " version-ihl"};
+    if (be16(rtx_data, 16) != 44) bad = {bad, " total-length"};
+    if (be16(rtx_data, 20) != 16'h4000) bad = {bad, " flags"};
+    if (rtx_data[22] != 64 || rtx_data[23] != 17) bad = {bad, " ttl-protocol"};
+    for (int i = 14; i < 34; i += 2) sum += be16(rtx_data, i);
+    if (aw_feed_src::csum_add(sum) != 16'hFFFF) bad = {bad, " ip-checksum"};
+    if ({rtx_data[26], rtx_data[27], rtx_data[28], rtx_data[29]} != cfg.rtx[4]) bad = {bad, " src-ip"};
+    if ({rtx_data[30], rtx_data[31], rtx_data[32], rtx_data[33]} != cfg.rtx[5]) bad = {bad, " dst-ip"};
+    if ({be16(rtx_data, 34), be16(rtx_data, 36)} != cfg.rtx[6]) bad = {bad, " ports"};
+    if (be16(rtx_data, 38) != 24 || be16(rtx_data, 40) != 0) bad = {bad, " udp-length-checksum"};
+    if (rtx_data[42] != 1 || rtx_data[43] > 31) bad = {bad, " header"};
+    r.chan  = rtx_data[43];
+    r.count = {rtx_data[45], rtx_data[44]};
+    for (int i = 0; i < 4; i++) r.sess[8*i+:8] = rtx_data[46+i];
+    for (int i = 0; i < 8; i++) r.first[8*i+:8] = rtx_data[50+i];
+    r.e = rtx_first;
+    if (r.count == 0 || r.count > 4096) bad = {bad, " count"};
+    if (bad != "") aw_report::fail("rtx", $sformatf("request at edge %0d:%s", now, bad));
+    tbl.watch.declared(r.chan, r.first, r.first + r.count - 1);
+    kill.events.add(8'h07, r.chan, 32'h1F, now - 200, now + 8);
+    rtx_reqs.push_back(r);
+    rtx_log.push_back(r);
+  endfunction
+
+  function void exe_step();
+    if (exe.tvalid && exe.tready) begin
+      exe_data = new[exe_data.size() + 8] (exe_data);
+      for (int i = 0; i < 8; i++) exe_data[exe_data.size()-8+i] = exe.tdata[8*i+:8];
+      exe_beats++;
+      if (exe.tkeep != 8'hFF) exe_keep_bad = 1;
+      if (exe.tlast) begin
+        credit.exe_in(exe_data, exe_beats, exe_keep_bad, now);
+        exe_in++;
+        exe_data = new[0];
+        exe_beats = 0;
+        exe_keep_bad = 0;
+      end
+    end
+    credit.exe_step(now);
   endfunction
 
   function void order_step();
@@ -318,8 +463,11 @@ class aw_env;
     model.decide(o);
     if (trace) $display("order %0d inst %0d edge0 %0d: %s", o.id, o.inst, o.e0, sb.describe(o));
     if (!o.malformed) count_write_hits(o);
+    decided.push_back(o);
     if (o.gap_age >= 0 && o.gap_age >= o.gap_thresh - 3 && o.gap_age < o.gap_thresh + 3)
       gap_hits[o.gap_age>=o.gap_thresh] += 1;
+    if (o.gap_age >= 0 && o.gap_age >= o.gap_thresh - 3 && o.gap_age < o.gap_thresh + 6)
+      gap_hits_class[o.ent.cls][(o.gap_age-o.gap_thresh+3)/3] += 1;
     foreach (kill.mc_q[k]) begin
       if (kill.mc_q[k].cause != AW_CAUSE_APB || kill.mc_q[k].scope != 0) continue;
       if (o.e0 + 12 == kill.mc_q[k].latch_edge - 1) kill_boundary_hits[0] += 1;
@@ -334,6 +482,8 @@ class aw_env;
     for (int k = 0; k < write_edges[o.inst].size(); k++) begin
       d = write_edges[o.inst][k] - o.e0 - 4;
       if (d >= 0 && d < 3) write_hits[d] += 1;
+      if (d >= 0 && d < 3) write_hits_class[o.ent.cls][d] += 1;
+      if (trace && d > -9 && d < 9) $display("write hit class %0d inst %0d offset %0d", o.ent.cls, o.inst, d);
     end
   endfunction
 

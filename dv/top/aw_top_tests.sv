@@ -80,8 +80,14 @@ class aw_test;
     env.apb.write(16'h009C, 2);
   endtask
 
+  task set_limit(int c, bit [63:0] v);
+    env.apb.write(16'h2000 + 16 * ((c + 1) % 64), v[31:0]);
+    env.apb.write(16'h2004 + 16 * c, v[63:32]);
+  endtask
+
   task bring_up(bit rearm = 1);
     program_maps();
+    for (int c = 0; c < 64; c++) set_limit(c, 64'h0100_0000_0000_0000);
     for (int s = 0; s < 48; s++) env.apb.write(16'h0800 + 4 * s, 32'h8000_0000 | client_of(s));
     for (int k = 0; k < 8; k++) begin
       env.apb.write(16'h0400 + 16 * k, 328 * (k + 1));
@@ -143,19 +149,29 @@ class aw_test;
     end
   endtask
 
+  function aw_frame exe_report(int c, bit [63:0] amount);
+    aw_frame f = new();
+    bit [7:0] b[] = new[32];
+    foreach (b[i]) b[i] = 0;
+    b[0] = 8'h30;
+    b[1] = 8'd32;
+    b[2] = c;
+    aw_put(b, 8, amount, 8);
+    aw_put(b, 16, {32'($urandom), 32'($urandom)}, 8);
+    f.set_bytes(b);
+    return f;
+  endfunction
+
+  // releases mostly within the model's exposure, some above it
   task exe_load();
     forever begin
       if (exe_on && env.exe_drv.q.size() < 2) begin
-        aw_frame f = new();
-        bit [7:0] b[] = new[32];
-        foreach (b[i]) b[i] = 0;
-        b[0] = 8'h30;
-        b[1] = 8'd32;
-        b[2] = $urandom_range(0, 63);
-        aw_put(b, 8, $urandom_range(1, 100000), 8);
-        aw_put(b, 16, {32'($urandom), 32'($urandom)}, 8);
-        f.set_bytes(b);
-        env.exe_drv.push(f);
+        int c = $urandom_range(0, 63);
+        bit [63:0] x;
+        bit [63:0] amount = $urandom_range(1, 100000);
+        if (env.credit.sure(c, x) && x != 0 && $urandom_range(0, 9) != 0)
+          amount = (x > 64'd10_000_000) ? 64'($urandom_range(1, 10_000_000)) : 64'($urandom_range(1, 32'(x)));
+        env.exe_drv.push(exe_report(c, amount));
       end else begin
         @(posedge ctl.clk);
       end
@@ -291,9 +307,28 @@ class aw_test;
     env.apb.check(16'h005C, env.kill.chan_bits(), '1, "KILL_CHAN");
   endtask
 
+  // open exposure of every client against the model, and the refused reports in counter 61
+  task check_exposure();
+    bit [63:0] x;
+    bit [31:0] v;
+    int lo;
+    int hi;
+    for (int c = 0; c < 64; c++) begin
+      if (!env.credit.sure(c, x))
+        aw_report::fail("model", $sformatf("client %0d: exposure still undecided at the end", c));
+      env.apb.read(16'h3000 + 8 * c, v);
+      env.apb.read(16'h3004 + 8 * c, v);
+    end
+    env.credit.refused_range(lo, hi);
+    env.apb.read(16'h0100 + 4 * 61, v);
+    if (v < lo || v > hi)
+      aw_report::fail("counter", $sformatf("counter 61 (reports refused) %0d, expected %0d to %0d", v, lo, hi));
+  endtask
+
   task finish();
     aw_scoreboard sb = env.sb;
     sb.final_check(env.now - 300);
+    if (env.init_done) check_exposure();
     // every hole of these tests is filled well inside the gap timer
     aw_report::measure("rtx_frames", env.rtx_frames);
     aw_report::measure("irq_checks", env.irq_checks);
@@ -309,6 +344,13 @@ class aw_test;
     end
     aw_report::measure("latency_samples", sb.lat_count);
     aw_report::measure("orders", env.orders_in);
+    aw_report::measure("exe_reports", env.exe_in);
+    aw_report::measure("exe_applied", env.credit.exe_applied);
+    aw_report::measure("exe_refused_malformed", env.credit.exe_refused_malformed);
+    aw_report::measure("exe_refused_negative", env.credit.exe_refused_negative);
+    aw_report::measure("exe_refused_undecided", env.credit.exe_refused_unsure);
+    aw_report::measure("release_reservation_same_edge", env.credit.same_edge_hits);
+    aw_report::measure("exposure_reads", env.expo_reads);
     aw_report::measure("accepted", sb.matched[AW_ME]);
     aw_report::measure("rejected", sb.matched[AW_SES]);
     aw_report::measure("mass_cancels", sb.mass_cancels);
@@ -412,8 +454,8 @@ class aw_test_apb_regs extends aw_test;
         16'h001C,
         16'h0030,
         16'h003C,
-        16'h006C,
-        16'h0070,
+        16'h0074,
+        16'h007C,
         16'h00A0,
         16'h00FC,
         16'h0204,
@@ -421,10 +463,13 @@ class aw_test_apb_regs extends aw_test;
         16'h040C,
         16'h047C,
         16'h0480,
-        16'h0900,
+        16'h091C,
+        16'h09FC,
+        16'h0A18,
         16'h0FFC,
         16'h1300,
-        16'h2000,
+        16'h2400,
+        16'h3200,
         16'h8000,
         16'hFFFC
     };
@@ -444,6 +489,8 @@ class aw_test_apb_regs extends aw_test;
     env.apb_vif.psel = 0;
     env.apb_vif.penable = 0;
     release_reset(4);
+    // an access in the first cycle after the reset
+    env.apb.check(16'h0000, 32'h4157_5054, '1, "ID in the first cycle after reset");
     cycles(4);
     // registers without side effects answer during initialization
     env.apb.check(16'h0000, 32'h4157_5054, '1, "ID in initialization");
@@ -494,6 +541,55 @@ class aw_test_apb_regs extends aw_test;
       rw(16'h0408 + 16 * k, 1000000);
     end
     for (int s = 0; s < 64; s++) rw(16'h0800 + 4 * s, 0);
+    rw(16'h006C, 0);
+    ro(16'h0070, 0);
+    for (int a = 16'h0900; a <= 16'h0918; a += 4) rw(a, 0);
+    for (int c = 0; c < 64; c++) begin
+      rw(16'h2008 + 16 * c, 0);
+      rw(16'h200C + 16 * c, 0);
+      ro(16'h3000 + 8 * c, 0);
+      ro(16'h3004 + 8 * c, 0);
+    end
+    // LIMIT_LO is held until the next LIMIT_HI write, which may name another client
+    for (int c = 0; c < 64; c++) begin
+      env.apb.check(16'h2000 + 16 * c, 0, '1, "LIMIT_LO reset value");
+      env.apb.check(16'h2004 + 16 * c, 0, '1, "LIMIT_HI reset value");
+    end
+    for (int c = 0; c < 64; c++) begin
+      bit [31:0] lo = $urandom;
+      bit [31:0] hi = $urandom;
+      env.apb.write(16'h2000 + 16 * ((c * 5 + 1) % 64), lo);
+      env.apb.check(16'h2000 + 16 * c, env.cfg.limit[c][31:0], '1, "LIMIT_LO before LIMIT_HI");
+      env.apb.write(16'h2004 + 16 * c, hi);
+      env.apb.check(16'h2000 + 16 * c, lo, '1, "LIMIT_LO after LIMIT_HI");
+      env.apb.check(16'h2004 + 16 * c, hi, '1, "LIMIT_HI");
+    end
+    env.apb.write(16'h2004 + 16 * 5, 32'h1234_5678);
+    env.apb.check(16'h2000 + 16 * 5, env.cfg.limit_held, '1, "LIMIT_LO from the held value");
+    // event ring: the reset kill is logged, reads have no side effect
+    env.apb.read(16'h0A00, v);
+    if (v == 0) aw_report::fail("register", "EVT_COUNT 0 after the reset kill");
+    for (int a = 16'h0A00; a <= 16'h0A10; a += 4) begin
+      bit [31:0] w;
+      env.apb.read(a, w);
+      env.apb.write(a, $urandom);
+      env.apb.check(a, w, '1, "event register after write");
+    end
+    // a partial strobe refuses the write and changes nothing
+    for (int k = 0; k < 24; k++) begin
+      bit [15:0] a = (k % 3 == 0) ? 16'h0020 : (k % 3 == 1) ? 16'h0404 + 16 * (k % 8) : 16'h2008 + 16 * k;
+      bit [31:0] w;
+      env.apb.read(a, w);
+      env.apb.write(a, ~w, 1, 4'($urandom_range(0, 14)));
+      env.apb.check(a, w, '1, "after a partial-strobe write");
+    end
+    env.apb.write(16'h0040, (1 << 16) | 33, 1, 4'h3);
+    env.apb.write(16'h0200, 0, 1, 4'h1);
+    env.apb.write(16'h0A14, 0, 1, 4'h8);
+    env.apb.write(16'h0010, 7, 1, 4'hE);
+    env.apb.check(16'h0010, 1, 1, "IRQ_STATUS after a partial-strobe clear");
+    env.apb.write(16'h0044, 0, 1, 4'h0);
+    check_kill_regs();
     for (int r = 0; r < 3; r++)
       for (int c = 0; c < 32; c++) begin
         rw(16'h1000 + 16'h100 * r + 8 * c, 0);
@@ -576,6 +672,9 @@ class aw_test_order_rate extends aw_test;
     env.apb.write(16'h0020, 20000);
     for (int i = 28; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
     for (int i = 29; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
+    // some clients near their limits or rates, so that every reason is reachable
+    for (int k = 0; k < 6; k++) set_limit(client_of(k), 64'd20_000_000);
+    for (int k = 6; k < 10; k++) env.apb.write(16'h2008 + 16 * client_of(k), (4 << 16) | 300);
     load_on = 1;
     exe_on = 1;
     env.src.recovery_load = 1;
@@ -649,25 +748,41 @@ class aw_test_order_gate extends aw_test;
     end
   endtask
 
-  // hole on channel 28, orders from 'start' cycles after it, filled at 'fill'
+  // hole on channel 28, orders on its instrument of every class from 'start' cycles after it, filled at 'fill'
   task gap_threshold_cases();
     env.apb.write(16'h0408, 2000);
     for (int rep = 0; rep < 10; rep++) gap_case(600 + rep % 8, 1000);
     gap_case(3900, 5900);
     aw_report::measure("gap_threshold_last_cycle_before", env.gap_hits[0]);
     aw_report::measure("gap_threshold_first_cycle_at", env.gap_hits[1]);
+    // every class, its own threshold, crossed at every phase of the order slot
+    for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 1500 + 250 * k);
+    for (int k = 0; k < 8; k++)
+      for (int rep = 0; rep < 16; rep++) begin
+        int t = (1500 + 250 * k) * 100 / 256;
+        gap_case(t - 60 + rep, t + 200, 28 + 32 * k, 12);
+      end
+    for (int k = 0; k < 8; k++) begin
+      aw_report::measure($sformatf("gap_threshold_class%0d_cycle_before", k), env.gap_hits_class[k][0]);
+      aw_report::measure($sformatf("gap_threshold_class%0d_cycle_at", k), env.gap_hits_class[k][1]);
+      aw_report::measure($sformatf("gap_threshold_class%0d_cycle_after", k), env.gap_hits_class[k][2]);
+      for (int j = 0; j < 3; j++)
+      if (env.gap_hits_class[k][j] == 0)
+        aw_report::fail("coverage", $sformatf("class %0d: no order %0d cycles from its gap threshold", k, j - 1));
+    end
+    for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 1000000);
     env.apb.write(16'h0408, 300);
     gap_case(250, 650);
     env.apb.write(16'h0408, 1000000);
   endtask
 
-  task gap_case(int start, int fill);
+  task gap_case(int start, int fill, int inst = 28, int n = 40);
     bit [255:0] msgs[$];
     bit [63:0] s = env.src.send(28, msgs, 1, 1, 1);
     fork
       begin
         cycles(start);
-        steady(28, 40);
+        steady(inst, n);
       end
       begin
         cycles(fill);
@@ -687,21 +802,36 @@ class aw_test_order_gate extends aw_test;
     for (int i = 0; i < n_cfg; i++) if (i % 32 < 30) quote(i, price_of(i), price_of(i) + 10);
     cycles(4000);
 
-    // quote crossing the instrument at every phase of the order slot
-    for (int rep = 0; rep < 48; rep++) begin
-      fork
-        steady(5, 14);
-        begin
-          cycles(30 + rep % 8);
-          if (rep % 2) quote(5, price_of(5), price_of(5) + 10, 1, 0, 0);
-          else quote(5, price_of(5) + 10, price_of(5), 1, 0, 0);
-        end
-      join
-      wait_orders();
+    // quote crossing the instrument at every phase of the order slot, an instrument of each class, until each
+    // class has seen a write one cycle before, at and after an order's sample edge
+    for (int k = 0; k < 8; k++) begin
+      int i = 5 + 32 * k;
+      for (int rep = 0; rep < 48; rep++) begin
+        if (rep >= 16 && env.write_hits_class[k][0] != 0 && env.write_hits_class[k][1] != 0 &&
+            env.write_hits_class[k][2] != 0)
+          break;
+        fork
+          begin
+            cycles((rep / 8) % 3);
+            steady(i, 14);
+          end
+          begin
+            cycles(30 + rep % 8);
+            if (rep % 2) quote(i, price_of(i), price_of(i) + 10, 1, 0, 0);
+            else quote(i, price_of(i) + 10, price_of(i), 1, 0, 0);
+          end
+        join
+        wait_orders();
+      end
     end
     aw_report::measure("gate_write_at_sample_minus_1", env.write_hits[0]);
     aw_report::measure("gate_write_at_sample", env.write_hits[1]);
     aw_report::measure("gate_write_at_sample_plus_1", env.write_hits[2]);
+    for (int k = 0; k < 8; k++)
+      for (int j = 0; j < 3; j++)
+        if (env.write_hits_class[k][j] == 0)
+          aw_report::fail("coverage", $sformatf(
+                          "class %0d: no quote written %0d cycles from an order's sample edge", k, j - 1));
 
     // halted, then trading again
     quote(6, 0, 0, 2, 1);
@@ -1009,6 +1139,8 @@ class aw_test_reset_mid extends aw_test;
     while (!env.init_done) @(posedge ctl.clk);
     env.me_ready.percent = 100;
     wait_init();
+    // exposure restarts at zero
+    check_exposure();
     quiet_bring_up();
 
     // second reset, accesses in the first cycle after initialization
@@ -1027,44 +1159,3 @@ class aw_test_reset_mid extends aw_test;
     exe_on  = 0;
   endtask
 endclass
-
-task automatic aw_run_test(string name, aw_env env);
-  aw_test t;
-  case (name)
-    "smoke": begin
-      aw_test_smoke x = new(env);
-      t = x;
-    end
-    "apb_regs": begin
-      aw_test_apb_regs x = new(env);
-      t = x;
-    end
-    "order_rate": begin
-      aw_test_order_rate x = new(env);
-      t = x;
-    end
-    "order_rate_feed": begin
-      aw_test_order_rate_feed x = new(env);
-      t = x;
-    end
-    "order_gate": begin
-      aw_test_order_gate x = new(env);
-      t = x;
-    end
-    "kills": begin
-      aw_test_kills x = new(env);
-      t = x;
-    end
-    "backpressure": begin
-      aw_test_backpressure x = new(env);
-      t = x;
-    end
-    "reset_mid": begin
-      aw_test_reset_mid x = new(env);
-      t = x;
-    end
-    default: $fatal(1, "unknown test %s", name);
-  endcase
-  $display("test %s", name);
-  t.run();
-endtask

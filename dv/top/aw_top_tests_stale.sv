@@ -1,0 +1,301 @@
+// watchdog holes, close sequences, the record limit and dark channels, with orders reading them throughout
+class aw_test_stale extends aw_test_credit_base;
+  bit [255:0] none[$];
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  // feed B loses 1 and 3 and delivers 2 and 4; feed A delivers 1 and 3 late
+  task close_sequence(int ch);
+    bit [63:0] s = env.src.seq[ch];
+    int inst[$] = '{ch, ch + 32, ch + 64};
+    fork
+      order_train(inst, 160);
+      begin
+        env.src.seq[ch] = s + 1;
+        void'(env.src.send(ch, none, 0, 1));
+        cycles(40);
+        env.src.seq[ch] = s + 3;
+        void'(env.src.send(ch, none, 0, 1));
+        cycles(500);
+        env.src.resend(ch, s, none, 1, 0);
+        cycles(300);
+        env.src.resend(ch, s + 2, none, 1, 0);
+        env.src.resend(ch, s + 1, none, 1, 0);
+        env.src.resend(ch, s + 3, none, 1, 0);
+        env.src.seq[ch] = s + 4;
+      end
+    join
+    wait_idle();
+  endtask
+
+  // 'holes' holes on feed A, feed B delivering the missing sequences after 'late' cycles
+  task holes_on(int ch, int holes, int late);
+    bit [63:0] s = env.src.seq[ch];
+    int inst[$] = '{ch, ch + 96};
+    fork
+      order_train(inst, (holes * 16 + late) / 8 + 60);
+      begin
+        for (int k = 0; k <= holes; k++) begin
+          env.src.seq[ch] = s + 2 * k;
+          void'(env.src.send(ch, none, 1, 0));
+        end
+        cycles(late);
+        for (int k = 0; k < holes; k++) env.src.resend(ch, s + 2 * k + 1, none, 0, 1);
+        for (int k = 0; k <= holes; k++) env.src.resend(ch, s + 2 * k, none, 0, 1);
+      end
+    join
+    wait_idle();
+  endtask
+
+  virtual task body();
+    int inst[$];
+    bring_up();
+    quote_all();
+    for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 1200 + 300 * k);
+    cycles(100);
+
+    // SR-5: the first hole closes at the commit of 2, the sequence before the next open hole
+    for (int rep = 0; rep < 3; rep++) close_sequence(26);
+
+    // DR-13: 32 holes open on one channel, filled by the other line inside the gap timer
+    holes_on(24, 32, 2500);
+    cycles(500);
+    holes_on(24, 8, 1200);
+    cycles(500);
+    aw_report::measure("watchdog_overflow_expected", env.tbl.watch.overflows);
+
+    // a dark channel comes back
+    env.apb.write(16'h0020, 20000);
+    fed_chans = 20;
+    inst = '{25, 57};
+    cycles(9000);
+    order_train(inst, 10);
+    void'(env.src.send(25, none));
+    cycles(1200);
+    order_train(inst, 10);
+    quote(25, price_of(25), price_of(25) + 10);
+    cycles(1200);
+    order_train(inst, 10);
+    env.apb.write(16'h0020, 1000000);
+    wait_idle();
+    aw_report::measure("stale_rejects", env.model.reason_count[8]);
+
+    // a 33rd hole resyncs the channel from the revealing packet; no orders while its epoch moves
+    begin
+      bit [63:0] s = env.src.seq[23];
+      for (int k = 0; k <= 33; k++) begin
+        env.src.seq[23] = s + 2 * k;
+        void'(env.src.send(23, none, 1, 0));
+      end
+      cycles(1500);
+      for (int k = 0; k < 33; k++) env.src.resend(23, s + 2 * k + 1, none, 0, 1);
+      cycles(1500);
+      quote(23, price_of(23), price_of(23) + 10);
+      cycles(600);
+      inst = '{23};
+      order_train(inst, 10);
+      wait_idle();
+    end
+    aw_report::measure("hole_record_resyncs", env.tbl.watch.resyncs);
+  endtask
+endclass
+
+// gaps declared, requested and filled from the recovery line, with orders reading the channels throughout
+class aw_test_recovery extends aw_test_events;
+  int rtt = 2000;
+  bit [255:0] none[$];
+  longint unsigned reveal_ns[32];
+  int declare_checks;
+  bit a_only;
+  bit ignore[32];
+
+  function new(aw_env env);
+    super.new(env);
+    expect_no_rtx = 0;
+  endfunction
+
+  // answers every request on the recovery line one round trip after it
+  task responder();
+    forever begin
+      aw_rtx_req r;
+      if (env.rtx_reqs.size() == 0) begin
+        @(posedge ctl.clk);
+        continue;
+      end
+      r = env.rtx_reqs.pop_front();
+      if (ignore[r.chan]) continue;
+      while (env.now < r.e + rtt) @(posedge ctl.clk);
+      for (int k = 0; k < r.count; k++) begin
+        bit [255:0] msgs[$];
+        bit [63:0] s = r.first + k;
+        int n = 0;
+        bit [255:0] m;
+        while (env.store.get(
+            5'(r.chan), s, n, m
+        )) begin
+          msgs.push_back(m);
+          n++;
+        end
+        env.line_r.push(env.src.build(2, r.chan, r.sess, s, msgs));
+      end
+    end
+  endtask
+
+  // the request for channel ch went out within the declaration window after the reveal
+  function void check_declare(int ch, longint unsigned from_ns, longint unsigned to_ns);
+    if (reveal_ns[ch] == 0) aw_report::fail("tb", $sformatf("channel %0d: no hole recorded for the lost packet", ch));
+    foreach (env.rtx_log[i]) begin
+      longint unsigned d;
+      if (env.rtx_log[i].chan != ch) continue;
+      d = aw_time::ptp(env.rtx_log[i].e) - reveal_ns[ch];
+      declare_checks++;
+      aw_report::measure($sformatf("request_after_reveal_chan%0d_ns", ch), d);
+      if (d < from_ns || d > to_ns)
+        aw_report::fail("rtx", $sformatf(
+                        "channel %0d: request %0d ns after the reveal, expected %0d to %0d", ch, d, from_ns, to_ns));
+      return;
+    end
+    aw_report::fail("rtx", $sformatf("channel %0d: no request", ch));
+  endfunction
+
+  // a lost packet on both lines: stored for the recovery line, sent on neither
+  function bit [63:0] lose(int ch);
+    return env.src.send(ch, none, 0, 0);
+  endfunction
+
+  virtual task body();
+    int inst[$];
+    bit [63:0] x;
+    bit [31:0] v;
+    bring_up();
+    env.apb.write(16'h0900, 32'h0203_0405);
+    env.apb.write(16'h0904, 32'h0001);
+    env.apb.write(16'h0908, 32'h0A0B_0C0D);
+    env.apb.write(16'h090C, 32'h0E0F);
+    env.apb.write(16'h0910, 32'h0A00_0001);
+    env.apb.write(16'h0914, 32'h0A00_0002);
+    env.apb.write(16'h0918, {16'd40001, 16'd40002});
+    quote_all();
+    for (int k = 0; k < 8; k++) env.apb.write(16'h0408 + 16 * k, 3000 + 500 * k);
+    cycles(100);
+    drain_ring();
+    fork
+      responder();
+    join_none
+
+    // SR-4: feed B silent but up, feed A loses a packet; the gap is declared by time alone
+    keepalive_on = 0;
+    a_only = 1;
+    fork
+      while (a_only) begin
+        void'(env.src.send(31, none, 1, 0));
+        cycles(600);
+      end
+    join_none
+    void'(env.src.send(20, none, 1, 0));
+    x = lose(20);
+    void'(env.src.send(20, none, 1, 0));
+    while (env.line_a.q.size() != 0 || env.line_a.busy) @(posedge ctl.clk);
+    reveal_ns[20] = env.tbl.watch.reveal_of(20, x);
+    inst = '{20, 52, 84};
+    order_train(inst, 1500);
+    wait_idle();
+    check_declare(20, 21000, 21200);
+    cycles(500);
+
+    // DR-12: a gap on a channel at the full rate of both lines; orders stay blocked while the backlog drains
+    a_only = 0;
+    keepalive_on = 1;
+    for (int k = 0; k < 40; k++) void'(env.src.send(21, none));
+    x = lose(21);
+    void'(env.src.send(21, none));
+    while (env.line_a.q.size() != 0 || env.line_a.busy) @(posedge ctl.clk);
+    reveal_ns[21] = env.tbl.watch.reveal_of(21, x);
+    inst = '{21, 53, 85, 117};
+    fork
+      order_train(inst, 2500);
+      for (int k = 0; k < 2400; k++) begin
+        while (env.src.pending() > 2) @(posedge ctl.clk);
+        void'(env.src.send(21, none));
+      end
+    join
+    wait_idle();
+    check_declare(21, 20000, 20400);
+    cycles(3000);
+
+    // more holes than watchdog records behind a gap: the overflow mark, WD_OVERFLOW and event 0x0B
+    void'(env.src.send(22, none));
+    x = lose(22);
+    void'(env.src.send(22, none, 1, 0));
+    // each hole revealed on feed A and filled by feed B two cycles later
+    for (int k = 1; k <= 40; k++) begin
+      bit [63:0] s = env.src.seq[22];
+      while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
+      @(posedge ctl.clk);
+      env.src.seq[22] = s + 1;
+      void'(env.src.send(22, none, 1, 0));
+      env.src.resend(22, s, none, 0, 1);
+      env.line_b.q[$].idle = 2;
+      env.src.seq[22] = s + 2;
+    end
+    inst = '{22, 54};
+    order_train(inst, 1800);
+    wait_idle();
+    cycles(3000);
+    env.apb.check(16'h0070, env.tbl.watch.overflows, '1, "WD_OVERFLOW");
+    aw_report::measure("watchdog_overflows", env.tbl.watch.overflows);
+    if (env.tbl.watch.overflows != 9) aw_report::fail("model", "9 holes beyond the watchdog records expected");
+    env.apb.check(16'h0100 + 4 * 62, env.rtx_frames, '1, "counter 62 (requests)");
+    aw_report::measure("requests", env.rtx_frames);
+    aw_report::measure("declaration_checks", declare_checks);
+    no_slot_resync();
+    aw_report::measure("stale_rejects", env.model.reason_count[8]);
+    drain_ring();
+  endtask
+
+  // SR-2: eight unanswered gaps hold every slot, a ninth finds none and resyncs its channel past it, and a hole
+  // above the new E stays open
+  task no_slot_resync();
+    int ch = 19;
+    int inst[$] = '{19, 51};
+    bit [63:0] x;
+    bit [63:0] y;
+    bit [255:0] q[$];
+    longint t0;
+    for (int c = 10; c < 18; c++) begin
+      ignore[c] = 1;
+      void'(env.src.send(c, none));
+      void'(lose(c));
+      void'(env.src.send(c, none));
+    end
+    cycles(800);
+    t0 = env.now;
+    void'(env.src.send(ch, none));
+    x = lose(ch);
+    q.push_back(aw_make_msg(1, 19, 0, price_of(19), 100, price_of(19) + 10, 100));
+    q.push_back(aw_make_msg(1, 51, 0, price_of(51), 100, price_of(51) + 10, 100));
+    for (int k = 1; k < 5; k++) void'(env.src.send(ch, (k == 2) ? q : none));
+    // y lost on feed A only, revealed 4,000 cycles after x; feed B sends it after x's resync and before y's
+    // own declaration
+    while (env.now < t0 + 4000) @(posedge ctl.clk);
+    y = lose(ch);
+    void'(env.src.send(ch, none, 1, 1));
+    order_train(inst, 400);
+    wait_idle();
+    // orders paused around the resync, when the channel's epoch moves before any record shows it
+    while (env.now < t0 + 8700) @(posedge ctl.clk);
+    env.kill.events.add(8'h04, (3 << 8) | ch, 32'hFF1F, t0, t0 + 8700);
+    env.tbl.watch.resync_at(ch, x + 1);
+    cycles(200);
+    order_train(inst, 100);
+    wait_idle();
+    while (env.now < t0 + 10000) @(posedge ctl.clk);
+    env.src.resend(ch, y, none, 0, 1);
+    cycles(300);
+    order_train(inst, 60);
+    wait_idle();
+    env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
+  endtask
+endclass
