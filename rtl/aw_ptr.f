@@ -28,8 +28,13 @@ rtl/feed/aw_pkt_free.v
 rtl/feed/aw_pkt_lists.v
 rtl/feed/aw_pkt_rx.v
 rtl/feed/aw_pkt_stream.v
+rtl/order/aw_credit_expo.v
+rtl/order/aw_credit_rate.v
+rtl/order/aw_exe_parse.v
 rtl/order/aw_kill_ctl.v
 rtl/order/aw_kill_map.v
+rtl/order/aw_kill_rec.v
+rtl/order/aw_kill_rej.v
 rtl/order/aw_ord_parse.v
 rtl/order/aw_risk_gate.v
 rtl/order/aw_risk_out.v

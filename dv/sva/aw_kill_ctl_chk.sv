@@ -1,8 +1,7 @@
 module aw_kill_ctl_chk #(
-    parameter int N_INST = 16384,
-    parameter int Q_DEPTH = 4,
-    parameter int Q_CNT_W = 3,
-    parameter int MC_W = 90
+    parameter int Q_DEPTH = 8,
+    parameter int Q_CNT_W = 4,
+    parameter int N_SLOT  = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,25 +22,27 @@ module aw_kill_ctl_chk #(
     input logic [15:0] kc_mc_target,
     input logic [7:0] kc_mc_cause,
     input logic [63:0] kc_mc_time,
-    input logic kc_kill_evt,
-    input logic kc_rearm_ok,
-    input logic kc_rearm_refused,
+    input logic [3:0] kc_evt_valid,
     input logic reset_kill,
     input logic q_push,
     input logic q_pop,
-    input logic [Q_CNT_W-1:0] q_count_q,
+    input logic [Q_CNT_W-1:0] q_count,
     input logic mc_in_valid,
     input logic mc_in_ready,
+    input logic rej_push,
+    input logic rej_q_in_ready,
+    input logic rej_dec_wait,
+    input logic rej_dec_q_ready,
+    input logic [N_SLOT-1:0] slot_push,
+    input logic [N_SLOT-1:0] slot_free,
     input logic rmw_write,
     input logic [1:0] res_src,
-    input logic hold_valid_q,
-    input logic hold_emit,
     input logic rr_valid_q,
-    input logic rr_emit,
-    input logic [1:0] owe_scalar_q,
-    input logic [1:0] owe_inst_q,
+    input logic [1:0] pin_latch_q,
     input logic [1:0] pin_take,
-    input logic [1:0] pin_pend_q
+    input logic [1:0] pin_inst,
+    input logic lines_down_q,
+    input logic lines_fire
 );
 
   // a query is outstanding from its request to its answer
@@ -62,9 +63,7 @@ module aw_kill_ctl_chk #(
         kc_kill_client,
         kc_kill_chan,
         kc_mc_valid,
-        kc_kill_evt,
-        kc_rearm_ok,
-        kc_rearm_refused
+        kc_evt_valid
       }
   ));
 
@@ -82,15 +81,24 @@ module aw_kill_ctl_chk #(
   a_mc_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) mc_in_valid |-> mc_in_ready);
 
+  a_rej_record_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) rej_push |-> rej_q_in_ready);
+
+  a_rej_decision_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) rej_dec_wait |-> rej_dec_q_ready);
+
+  a_slot_free_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_push & ~slot_free) == '0);
+
   a_no_kill_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       !sys_ready |-> !kc_mc_valid && !kc_kill_global && (kc_kill_client == '0) &&
       (kc_kill_chan == '0));
 
-  // apb commands come at least four cycles apart and never meet the reset kill
+  // apb commands come at least two cycles apart and never meet the reset kill
   a_cmd_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ctl_kill_valid || ctl_rearm_valid) |=> !(ctl_kill_valid || ctl_rearm_valid) [* 3]);
+      (ctl_kill_valid || ctl_rearm_valid) |=> !(ctl_kill_valid || ctl_rearm_valid));
 
   a_cmd_is_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,59 +111,66 @@ module aw_kill_ctl_chk #(
   a_one_query :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_kq_req |-> !query_open);
 
-  // map op queue and result holds
+  // map op queue
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      q_push |-> (int'(q_count_q) < Q_DEPTH) || q_pop);
+      q_push |-> (int'(q_count) < Q_DEPTH) || q_pop);
 
   a_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(q_count_q) <= Q_DEPTH);
-
-  a_hold_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rmw_write && (res_src == 2'd0)) |-> !hold_valid_q && !rr_valid_q);
-
-  a_owe_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rmw_write && (res_src != 2'd0)) |-> !owe_inst_q[res_src[1]]);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(q_count) <= Q_DEPTH);
 
   a_pin_src :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_write |-> (res_src != 2'd3));
 
-  // a pending pin is taken within three cycles unless its own earlier
-  // mass-cancel is still owed or the map queue is full
-  a_pin_prompt :
+  // a pin's scalar kill latches at the edge after it arms, and its
+  // instrument kill within three cycles while the map queue has room
+  a_pin0_scalar_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sys_ready && pin_pend_q[0] && !owe_scalar_q[0] && (q_count_q <= 1)) [* 3] |->
-      pin_take[0] || !pin_pend_q[0]);
+      (pin_latch_q[0] && !pin_inst[0]) |-> pin_take[0]);
 
-  // a kill bit only falls with a rearm
+  a_pin1_scalar_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pin_latch_q[1] && !pin_inst[1]) |-> pin_take[1]);
+
+  a_pin0_inst_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pin_latch_q[0] && (int'(q_count) < Q_DEPTH - 2)) [* 3] |-> pin_take[0]);
+
+  a_pin1_inst_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pin_latch_q[1] && (int'(q_count) < Q_DEPTH - 2)) [* 3] |-> pin_take[1]);
+
+  // the all-lines-down kill latches at the edge after its condition is seen
+  a_lines_latch :
+  assert property (@(posedge clk) disable iff (!rst_n) lines_fire |=> kc_kill_global);
+
+  // a kill bit only falls with an accepted rearm
   a_global_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(kc_kill_global) |-> kc_rearm_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(kc_kill_global) |-> kc_evt_valid[1]);
 
   a_client_clear :
   assert property (@(posedge clk) disable iff (!rst_n) ((($past(
       kc_kill_client
   ) & ~kc_kill_client) != '0) || (($past(
       kc_kill_chan
-  ) & ~kc_kill_chan) != '0)) |-> kc_rearm_ok);
+  ) & ~kc_kill_chan) != '0)) |-> kc_evt_valid[1]);
 
   a_rearm_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) !(kc_rearm_ok && kc_rearm_refused));
+  assert property (@(posedge clk) disable iff (!rst_n) !(kc_evt_valid[1] && kc_evt_valid[2]));
 
-  c_owed_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) (owe_scalar_q != 2'b00) && !mc_in_ready);
-
-  c_owed_inst :
-  cover property (@(posedge clk) disable iff (!rst_n) owe_inst_q != 2'b00);
-
-  c_hold_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) hold_valid_q && !hold_emit);
+  c_slot_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) (~slot_free[N_SLOT-1:2] != '0) && !mc_in_valid);
 
   c_result_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) rr_valid_q && !rr_emit);
+  cover property (@(posedge clk) disable iff (!rst_n) rr_valid_q);
 
   c_read_blocks_queue :
-  cover property (@(posedge clk) disable iff (!rst_n) rp_kc_rd_valid && (q_count_q != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) rp_kc_rd_valid && (q_count != '0));
+
+  c_lines_down :
+  cover property (@(posedge clk) disable iff (!rst_n) lines_down_q);
+
+  c_reject_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) rej_push);
 
 endmodule

@@ -19,6 +19,7 @@ dv/sva/aw_ctrl_binds.sv
 dv/sva/aw_feed_seq_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv
+dv/sva/aw_kill_binds.sv
 dv/sva/aw_pkt_buf_binds.sv
 dv/sva/aw_stale_wd_binds.sv
 dv/sva/aw_tbl_binds.sv

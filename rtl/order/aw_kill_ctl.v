@@ -10,6 +10,9 @@ module aw_kill_ctl #(
     input wire [3:0] cfg_pin_scope,
     input wire [31:0] cfg_pin_target,
     input wire [2:0] seq_line_up,
+    input wire cfg_kill_auto,
+    input wire [2047:0] cfg_rej_rate,
+    input wire [63:0] cfg_rej_wr,
     input wire ctl_kill_valid,
     input wire [1:0] ctl_kill_scope,
     input wire [15:0] ctl_kill_target,
@@ -33,21 +36,30 @@ module aw_kill_ctl #(
     output wire [15:0] kc_mc_target,
     output wire [7:0] kc_mc_cause,
     output wire [63:0] kc_mc_time,
-    output wire kc_kill_evt,
-    output wire kc_rearm_ok,
-    output wire kc_rearm_refused,
+    input wire rp_dec_valid,
+    input wire rp_dec_accept,
+    input wire [7:0] rp_dec_reason,
+    input wire [5:0] rp_dec_client,
+    input wire rp_dec_sess_en,
+    input wire [63:0] rp_dec_time,
+    output wire [3:0] kc_evt_valid,
+    output wire [31:0] kc_evt_code,
+    output wire [127:0] kc_evt_data,
     output reg kc_kill_room
 );
 
   `include "aw_defs.vh"
 
   localparam integer INST_W = $clog2(N_INST);
+  localparam integer REC_W = AW_SCOPE_W + AW_KILL_TARGET_W + AW_CAUSE_W + AW_TIME_W;
 
-  // map op queue
-  localparam integer Q_DEPTH = 4;
-  localparam integer Q_IDX_W = 2;
-  localparam integer Q_CNT_W = 3;
-  localparam integer Q_SAFE = 1;
+  // map op queue: apb ops stop at Q_APB through kc_kill_room, which leaves
+  // the rest for the pins
+  localparam integer Q_DEPTH = 8;
+  localparam integer Q_IDX_W = 3;
+  localparam integer Q_CNT_W = 4;
+  localparam integer Q_APB = 3;
+  localparam integer Q_PIN = Q_DEPTH - 1;
   localparam OP_KILL = 1'b0;
   localparam OP_REARM = 1'b1;
 
@@ -56,61 +68,75 @@ module aw_kill_ctl #(
   localparam [1:0] SRC_PIN0 = 2'd1;
   localparam [1:0] SRC_PIN1 = 2'd2;
 
-  // mass-cancel request fifo, sized so that its ring is a power of two
-  localparam integer MC_DEPTH = 17;
-  localparam integer MC_CNT_W = 5;
-  localparam integer MC_W = AW_SCOPE_W + AW_KILL_TARGET_W + AW_CAUSE_W + AW_TIME_W;
-  localparam integer MC_SAFE = MC_DEPTH - 2;
-  localparam integer MC_ROOM = MC_DEPTH - 4;
-  localparam integer MC_PIN_ROOM = MC_SAFE - 1;
+  // record slots
+  localparam integer N_SLOT = 8;
+  localparam integer N_FIRST = 2;
+  localparam integer SLOT_RESET = 0;
+  localparam integer SLOT_APB = 1;
+  localparam integer SLOT_HOLD = 2;
+  localparam integer SLOT_PIN0 = 3;
+  localparam integer SLOT_PIN0_INST = 4;
+  localparam integer SLOT_PIN1 = 5;
+  localparam integer SLOT_PIN1_INST = 6;
+  localparam integer SLOT_LINES = 7;
+
+  // an apb kill waits in pready while the mass-cancel fifo is nearly full
+  localparam integer MC_ROOM = 12;
 
   integer i;
 
   // pins
   wire [1:0] pin_level;
   reg [1:0] pin_done_q;
-  reg [1:0] pin_pend_q;
+  reg [1:0] pin_latch_q;
+  reg [1:0] pin_rec_q;
   reg [AW_SCOPE_W-1:0] pin_scope_q[0:1];
   reg [AW_KILL_TARGET_W-1:0] pin_target_q[0:1];
+  reg [AW_TIME_W-1:0] pin_time_q[0:1];
   wire [AW_SCOPE_W-1:0] pin_scope[0:1];
   wire [AW_KILL_TARGET_W-1:0] pin_target[0:1];
   wire [1:0] pin_map_change;
   wire [1:0] pin_arm;
-  wire [1:0] pin_ready;
-  reg pin_q_room_q;
-  wire pin_slot;
-  wire [1:0] pin_take;
+  reg [1:0] pin_inst;
+  reg [1:0] pin_valid;
+  reg [1:0] pin_take;
+  reg [1:0] pin_new;
+  reg [1:0] pin_push;
+  wire [AW_CAUSE_W-1:0] pin_cause[0:1];
 
-  // reset kill
+  // reset and apb
   reg ready_seen_q;
   wire reset_kill;
   wire apb_kill;
   wire apb_rearm;
+  reg apb_new;
+
+  // all-lines-down trigger
+  reg seen_up_q;
+  reg lines_down_q;
+  wire lines_cause;
+  wire lines_fire;
+
+  // reject-rate kills
+  wire rj_kill_valid;
+  wire [AW_CLIENT_W-1:0] rj_kill_client;
+  wire rj_probe_over;
+  wire rej_new;
 
   // kill state
   reg global_q;
   reg [AW_N_CLIENT-1:0] client_q;
   reg [AW_N_CHAN-1:0] chan_q;
-
-  // intake op
-  reg kill_valid;
-  reg [AW_SCOPE_W-1:0] kill_scope;
-  reg [AW_KILL_TARGET_W-1:0] kill_target;
-  reg [AW_CAUSE_W-1:0] kill_cause;
-  reg [1:0] kill_src;
-  wire target_client_ok;
-  wire target_chan_ok;
-  wire target_inst_ok;
-  reg scalar_new;
-  wire kill_inst_push;
-  wire [AW_KILL_TARGET_W-1:0] kill_mc_target;
-  wire [MC_W-1:0] kill_mc_data;
+  reg global_set;
+  reg [AW_N_CLIENT-1:0] client_set;
+  reg [AW_N_CHAN-1:0] chan_set;
 
   // rearm pairing
   reg rearm_first_q;
   reg [AW_SCOPE_W-1:0] rearm_scope_q;
   reg [AW_KILL_TARGET_W-1:0] rearm_target_q;
   reg rearm_cause_q;
+  wire rearm_pin_cause;
   wire rearm_cause_now;
   wire rearm_pair;
   wire rearm_absent;
@@ -123,17 +149,18 @@ module aw_kill_ctl #(
   wire scalar_ok;
   wire scalar_refused;
 
-  // map op queue
-  wire q_push;
-  wire q_push_kind;
-  wire [1:0] q_push_src;
-  wire [INST_W-1:0] q_push_inst;
-  wire [Q_CNT_W-1:0] q_count_q;
+  // map ops
+  wire apb_inst_push;
+  reg q_push;
+  reg q_push_kind;
+  reg [1:0] q_push_src;
+  reg [INST_W-1:0] q_push_inst;
+  reg [AW_CAUSE_W-1:0] q_push_cause;
+  wire [Q_CNT_W-1:0] q_count;
+  reg q_pin_room_q;
   wire [1:0] head_src;
   reg head_free;
   wire map_init_done;
-
-  // map results
   wire rmw_write;
   wire res_kind;
   wire res_old;
@@ -142,41 +169,27 @@ module aw_kill_ctl #(
   wire [AW_CAUSE_W-1:0] res_cause;
   wire [AW_TIME_W-1:0] res_time;
   wire res_new_kill;
-  wire [MC_W-1:0] res_mc_data;
+  wire [REC_W-1:0] res_rec;
 
-  // apb instrument results
-  reg hold_valid_q;
-  reg [MC_W-1:0] hold_data_q;
+  // instrument rearm result
   reg rr_valid_q;
   reg rr_ok_q;
-  wire hold_emit;
+  reg [INST_W-1:0] rr_inst_q;
   wire rr_emit;
 
-  // mass-cancels owed to each pin: one for its scalar kills, one for its
-  // instrument kills
-  reg [1:0] owe_scalar_q;
-  reg [1:0] owe_inst_q;
-  reg [MC_W-1:0] owe_scalar_data_q[0:1];
-  reg [MC_W-1:0] owe_inst_data_q[0:1];
-  reg [3:0] owe_emit;
-
-  // mass-cancel fifo
-  reg apb_mc;
-  reg apb_mc_q;
-  reg [MC_W-1:0] apb_mc_data_q;
-  wire [AW_KILL_TARGET_W-1:0] apb_mc_target;
-  wire [MC_W-1:0] apb_mc_data;
-  reg mc_in_valid;
-  reg [MC_W-1:0] mc_in_data;
-  wire mc_in_ready;
-  wire [MC_W-1:0] mc_out_data;
-  wire [MC_CNT_W-1:0] mc_count;
-  reg mc_pin_room_q;
-
-  // event pulses
-  reg kill_evt_q;
-  reg rearm_ok_q;
-  reg rearm_refused_q;
+  // records
+  reg [N_SLOT-1:0] slot_push;
+  reg [N_SLOT*REC_W-1:0] slot_data;
+  wire [N_SLOT-1:0] slot_free;
+  wire [1:0] pin_slot_free;
+  wire [4:0] mc_count;
+  wire kill_evt_valid;
+  wire [31:0] kill_evt_data;
+  wire mc_evt_valid;
+  wire [31:0] mc_evt_data;
+  reg rearm_evt_valid_q;
+  reg refused_evt_valid_q;
+  reg [AW_EVT_DATA_W-1:0] rearm_evt_data_q;
 
   // pin synchronizer
   aw_sync2 #(
@@ -196,6 +209,8 @@ module aw_kill_ctl #(
   assign pin_target[1] = cfg_pin_target[AW_KILL_TARGET_W+:AW_KILL_TARGET_W];
   assign pin_map_change[0] = (pin_scope[0] != pin_scope_q[0]) || (pin_target[0] != pin_target_q[0]);
   assign pin_map_change[1] = (pin_scope[1] != pin_scope_q[1]) || (pin_target[1] != pin_target_q[1]);
+  assign pin_cause[0] = AW_CAUSE_PIN0;
+  assign pin_cause[1] = AW_CAUSE_PIN1;
 
   // the reset kill
   assign reset_kill = sys_ready && !ready_seen_q;
@@ -210,101 +225,167 @@ module aw_kill_ctl #(
     end
   end
 
-  // a pin takes a free intake cycle and latches its kill there, whatever the
-  // mass-cancel fifo holds, because its mass-cancel is owed in a register of
-  // its own until the fifo has room. An instrument kill needs room in the map
-  // queue, which keeps draining while its mass-cancel is owed.
-  assign pin_ready[0] = (pin_scope_q[0] == AW_SCOPE_INST) ? pin_q_room_q : !owe_scalar_q[0];
-  assign pin_ready[1] = (pin_scope_q[1] == AW_SCOPE_INST) ? pin_q_room_q : !owe_scalar_q[1];
-  assign pin_slot = ready_seen_q && !reset_kill && !apb_kill && !apb_rearm;
-  assign pin_take[0] = pin_pend_q[0] && pin_ready[0] && pin_slot;
-  assign pin_take[1] = pin_pend_q[1] && pin_ready[1] && pin_slot && !pin_take[0];
-  assign pin_arm = pin_level & (~pin_done_q | pin_map_change) & ~pin_pend_q;
+  // an asserted pin arms with the map of that cycle, once per assertion and
+  // again whenever its map changes, and latches at the next edge. Only a
+  // record still waiting for its slot, or an instrument kill that finds the
+  // map port taken by apb, holds a pin back.
+  assign pin_arm = pin_level & (~pin_done_q | pin_map_change) & ~pin_latch_q & ~pin_rec_q &
+      {2{ready_seen_q}};
 
-  // an asserted pin arms a request with the map of that cycle, once per
-  // assertion and again whenever its map changes. The request stays pending
-  // until an intake cycle takes it, so a short pulse is never lost.
+  always @(*) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      pin_inst[i] = (pin_scope_q[i] == AW_SCOPE_INST);
+      case (pin_scope_q[i])
+        AW_SCOPE_GLOBAL: pin_valid[i] = 1'b1;
+        AW_SCOPE_CLIENT: pin_valid[i] = (pin_target_q[i][AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0);
+        AW_SCOPE_CHANNEL: pin_valid[i] = (pin_target_q[i][AW_KILL_TARGET_W-1:AW_CHAN_W] == 0);
+        default: pin_valid[i] = (pin_target_q[i][AW_KILL_TARGET_W-1:INST_W] == 0);
+      endcase
+    end
+    pin_take[0] = pin_latch_q[0] && (!pin_inst[0] || (!apb_inst_push && !rearm_inst_push &&
+        q_pin_room_q));
+    pin_take[1] = pin_latch_q[1] && (!pin_inst[1] || (!apb_inst_push && !rearm_inst_push &&
+        q_pin_room_q && !(pin_take[0] && pin_inst[0])));
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pin_done_q <= 2'b00;
-      pin_pend_q <= 2'b00;
+      pin_done_q  <= 2'b00;
+      pin_latch_q <= 2'b00;
+      pin_rec_q   <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         pin_scope_q[i]  <= AW_SCOPE_GLOBAL;
         pin_target_q[i] <= {AW_KILL_TARGET_W{1'b0}};
+        pin_time_q[i]   <= {AW_TIME_W{1'b0}};
       end
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
         if (pin_arm[i]) begin
-          pin_done_q[i]   <= 1'b1;
-          pin_pend_q[i]   <= 1'b1;
-          pin_scope_q[i]  <= pin_scope[i];
-          pin_target_q[i] <= pin_target[i];
-        end else begin
-          if (!pin_level[i]) begin
-            pin_done_q[i] <= 1'b0;
-          end
-          if (pin_take[i]) begin
-            pin_pend_q[i] <= 1'b0;
-          end
+          pin_done_q[i] <= 1'b1;
+          pin_latch_q[i] <= 1'b1;
+          pin_scope_q[i] <= pin_scope[i];
+          pin_target_q[i] <= (pin_scope[i] == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} :
+              pin_target[i];
+        end else if (!pin_level[i]) begin
+          pin_done_q[i] <= 1'b0;
+        end
+        if (pin_take[i]) begin
+          pin_latch_q[i] <= 1'b0;
+          pin_time_q[i]  <= ptp_time;
+        end
+        if (pin_take[i] && pin_new[i] && !pin_slot_free[i]) begin
+          pin_rec_q[i] <= 1'b1;
+        end else if (pin_rec_q[i] && pin_slot_free[i]) begin
+          pin_rec_q[i] <= 1'b0;
         end
       end
     end
   end
 
-  // intake select
-  always @(*) begin
-    kill_valid  = 1'b1;
-    kill_scope  = AW_SCOPE_GLOBAL;
-    kill_target = {AW_KILL_TARGET_W{1'b0}};
-    kill_cause  = AW_CAUSE_RESET;
-    kill_src    = SRC_APB;
-    if (reset_kill) begin
-      kill_cause = AW_CAUSE_RESET;
-    end else if (apb_kill) begin
-      kill_scope  = ctl_kill_scope;
-      kill_target = ctl_kill_target;
-      kill_cause  = AW_CAUSE_APB;
-    end else if (pin_take[0]) begin
-      kill_scope  = pin_scope_q[0];
-      kill_target = pin_target_q[0];
-      kill_cause  = AW_CAUSE_PIN0;
-      kill_src    = SRC_PIN0;
-    end else if (pin_take[1]) begin
-      kill_scope  = pin_scope_q[1];
-      kill_target = pin_target_q[1];
-      kill_cause  = AW_CAUSE_PIN1;
-      kill_src    = SRC_PIN1;
+  // all lines down: feed lines A and B both down after one of them was up
+  assign lines_cause = cfg_kill_auto && !seq_line_up[AW_LINE_A] && !seq_line_up[AW_LINE_B];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_up_q    <= 1'b0;
+      lines_down_q <= 1'b0;
     end else begin
-      kill_valid = 1'b0;
+      seen_up_q    <= seen_up_q || seq_line_up[AW_LINE_A] || seq_line_up[AW_LINE_B];
+      lines_down_q <= lines_cause && seen_up_q;
     end
   end
 
-  assign target_client_ok = (kill_target[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0);
-  assign target_chan_ok   = (kill_target[AW_KILL_TARGET_W-1:AW_CHAN_W] == 0);
-  assign target_inst_ok   = (kill_target[AW_KILL_TARGET_W-1:INST_W] == 0);
+  assign lines_fire = lines_down_q && ready_seen_q && slot_free[SLOT_LINES];
 
+  // reject-rate buckets
+  aw_kill_rej u_rej (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_rej_rate  (cfg_rej_rate),
+      .cfg_rej_wr    (cfg_rej_wr),
+      .rp_dec_valid  (rp_dec_valid),
+      .rp_dec_accept (rp_dec_accept),
+      .rp_dec_reason (rp_dec_reason),
+      .rp_dec_client (rp_dec_client),
+      .rp_dec_sess_en(rp_dec_sess_en),
+      .rp_dec_time   (rp_dec_time),
+      .probe_client  (ctl_rearm_target[AW_CLIENT_W-1:0]),
+      .probe_over    (rj_probe_over),
+      .rj_kill_valid (rj_kill_valid),
+      .rj_kill_client(rj_kill_client)
+  );
+
+  // scalar latches of this cycle, in priority order for their records: apb
+  // or reset, pin 0, pin 1, lines down, reject rate
   always @(*) begin
-    scalar_new = 1'b0;
-    if (kill_valid) begin
-      case (kill_scope)
-        AW_SCOPE_GLOBAL: scalar_new = !global_q;
-        AW_SCOPE_CLIENT: scalar_new = target_client_ok && !client_q[kill_target[AW_CLIENT_W-1:0]];
-        AW_SCOPE_CHANNEL: scalar_new = target_chan_ok && !chan_q[kill_target[AW_CHAN_W-1:0]];
-        default: scalar_new = 1'b0;
+    global_set = 1'b0;
+    client_set = {AW_N_CLIENT{1'b0}};
+    chan_set = {AW_N_CHAN{1'b0}};
+    apb_new = 1'b0;
+    pin_new = 2'b00;
+
+    if (reset_kill) begin
+      apb_new = !global_q;
+      global_set = 1'b1;
+    end else if (apb_kill) begin
+      case (ctl_kill_scope)
+        AW_SCOPE_GLOBAL: begin
+          apb_new = !global_q;
+          global_set = 1'b1;
+        end
+        AW_SCOPE_CLIENT: begin
+          if (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0) begin
+            apb_new = !client_q[ctl_kill_target[AW_CLIENT_W-1:0]];
+            client_set[ctl_kill_target[AW_CLIENT_W-1:0]] = 1'b1;
+          end
+        end
+        AW_SCOPE_CHANNEL: begin
+          if (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CHAN_W] == 0) begin
+            apb_new = !chan_q[ctl_kill_target[AW_CHAN_W-1:0]];
+            chan_set[ctl_kill_target[AW_CHAN_W-1:0]] = 1'b1;
+          end
+        end
+        default: ;
       endcase
     end
+
+    for (i = 0; i < 2; i = i + 1) begin
+      if (pin_take[i] && pin_valid[i]) begin
+        case (pin_scope_q[i])
+          AW_SCOPE_GLOBAL: begin
+            pin_new[i] = !global_q && !global_set;
+            global_set = 1'b1;
+          end
+          AW_SCOPE_CLIENT: begin
+            pin_new[i] = !client_q[pin_target_q[i][AW_CLIENT_W-1:0]] &&
+                !client_set[pin_target_q[i][AW_CLIENT_W-1:0]];
+            client_set[pin_target_q[i][AW_CLIENT_W-1:0]] = 1'b1;
+          end
+          AW_SCOPE_CHANNEL: begin
+            pin_new[i] = !chan_q[pin_target_q[i][AW_CHAN_W-1:0]] &&
+                !chan_set[pin_target_q[i][AW_CHAN_W-1:0]];
+            chan_set[pin_target_q[i][AW_CHAN_W-1:0]] = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
   end
 
-  assign kill_inst_push = kill_valid && (kill_scope == AW_SCOPE_INST) && target_inst_ok;
-  assign kill_mc_target = (kill_scope == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} : kill_target;
-  assign kill_mc_data = {kill_scope, kill_mc_target, kill_cause, ptp_time};
+  // lines down and the reject rate latch after the others of the cycle
+  wire lines_new;
+  assign lines_new = lines_fire && !global_q && !global_set;
+  assign rej_new = rj_kill_valid && !client_q[rj_kill_client] && !client_set[rj_kill_client];
 
   // rearm pairing and cause check
-  assign rearm_cause_now =
+  assign rearm_pin_cause =
       (pin_level[0] && (pin_scope[0] == ctl_rearm_scope) &&
        ((ctl_rearm_scope == AW_SCOPE_GLOBAL) || (pin_target[0] == ctl_rearm_target))) ||
       (pin_level[1] && (pin_scope[1] == ctl_rearm_scope) &&
        ((ctl_rearm_scope == AW_SCOPE_GLOBAL) || (pin_target[1] == ctl_rearm_target)));
+  assign rearm_cause_now = rearm_pin_cause ||
+      ((ctl_rearm_scope == AW_SCOPE_GLOBAL) && lines_cause) ||
+      ((ctl_rearm_scope == AW_SCOPE_CLIENT) && rearm_client_ok && rj_probe_over);
   assign rearm_pair = apb_rearm && rearm_first_q && (ctl_rearm_scope == rearm_scope_q) &&
       (ctl_rearm_target == rearm_target_q);
   assign rearm_absent = !rearm_cause_now && !rearm_cause_q;
@@ -347,63 +428,83 @@ module aw_kill_ctl #(
     end
   end
 
-  // scalar kill state
+  // scalar kill state; a latch wins over a rearm of the same cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       global_q <= 1'b0;
       client_q <= {AW_N_CLIENT{1'b0}};
       chan_q   <= {AW_N_CHAN{1'b0}};
     end else begin
-      if (kill_valid) begin
-        case (kill_scope)
-          AW_SCOPE_GLOBAL: global_q <= 1'b1;
-          AW_SCOPE_CLIENT: begin
-            if (target_client_ok) begin
-              client_q[kill_target[AW_CLIENT_W-1:0]] <= 1'b1;
-            end
-          end
-          AW_SCOPE_CHANNEL: begin
-            if (target_chan_ok) begin
-              chan_q[kill_target[AW_CHAN_W-1:0]] <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end else if (scalar_ok) begin
-        case (ctl_rearm_scope)
-          AW_SCOPE_GLOBAL: global_q <= 1'b0;
-          AW_SCOPE_CLIENT: client_q[ctl_rearm_target[AW_CLIENT_W-1:0]] <= 1'b0;
-          AW_SCOPE_CHANNEL: chan_q[ctl_rearm_target[AW_CHAN_W-1:0]] <= 1'b0;
-          default: ;
-        endcase
+      if (global_set || lines_fire) begin
+        global_q <= 1'b1;
+      end else if (scalar_ok && (ctl_rearm_scope == AW_SCOPE_GLOBAL)) begin
+        global_q <= 1'b0;
+      end
+      for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
+        if (client_set[i] || (rj_kill_valid && (rj_kill_client == i[AW_CLIENT_W-1:0]))) begin
+          client_q[i] <= 1'b1;
+        end else if (scalar_ok && (ctl_rearm_scope == AW_SCOPE_CLIENT) &&
+                     (ctl_rearm_target[AW_CLIENT_W-1:0] == i[AW_CLIENT_W-1:0])) begin
+          client_q[i] <= 1'b0;
+        end
+      end
+      for (i = 0; i < AW_N_CHAN; i = i + 1) begin
+        if (chan_set[i]) begin
+          chan_q[i] <= 1'b1;
+        end else if (scalar_ok && (ctl_rearm_scope == AW_SCOPE_CHANNEL) &&
+                     (ctl_rearm_target[AW_CHAN_W-1:0] == i[AW_CHAN_W-1:0])) begin
+          chan_q[i] <= 1'b0;
+        end
       end
     end
   end
 
-  // instrument map
-  assign q_push = kill_inst_push || rearm_inst_push;
-  assign q_push_kind = rearm_inst_push ? OP_REARM : OP_KILL;
-  assign q_push_src = rearm_inst_push ? SRC_APB : kill_src;
-  assign q_push_inst = rearm_inst_push ? ctl_rearm_target[INST_W-1:0] : kill_target[INST_W-1:0];
+  // instrument map: apb first, then pin 0, then pin 1
+  assign apb_inst_push = apb_kill && (ctl_kill_scope == AW_SCOPE_INST) &&
+      (ctl_kill_target[AW_KILL_TARGET_W-1:INST_W] == 0);
 
-  // room in the map queue for a pin, taken a cycle early: the queue grows by
-  // at most one op a cycle, so the count this cycle is at most Q_SAFE
+  always @(*) begin
+    q_push = 1'b1;
+    q_push_kind = OP_KILL;
+    q_push_src = SRC_APB;
+    q_push_inst = ctl_kill_target[INST_W-1:0];
+    q_push_cause = AW_CAUSE_APB;
+    if (apb_inst_push) begin
+      q_push_inst = ctl_kill_target[INST_W-1:0];
+    end else if (rearm_inst_push) begin
+      q_push_kind = OP_REARM;
+      q_push_inst = ctl_rearm_target[INST_W-1:0];
+    end else if (pin_take[0] && pin_inst[0] && pin_valid[0]) begin
+      q_push_src   = SRC_PIN0;
+      q_push_inst  = pin_target_q[0][INST_W-1:0];
+      q_push_cause = AW_CAUSE_PIN0;
+    end else if (pin_take[1] && pin_inst[1] && pin_valid[1]) begin
+      q_push_src   = SRC_PIN1;
+      q_push_inst  = pin_target_q[1][INST_W-1:0];
+      q_push_cause = AW_CAUSE_PIN1;
+    end else begin
+      q_push = 1'b0;
+    end
+  end
+
+  // the queue grows by at most one op a cycle, so a room flag one op early
+  // keeps the count compare off the pin path
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pin_q_room_q <= 1'b0;
+      q_pin_room_q <= 1'b0;
     end else begin
-      pin_q_room_q <= (q_count_q < Q_SAFE[Q_CNT_W-1:0]) ||
-          ((q_count_q == Q_SAFE[Q_CNT_W-1:0]) && !q_push);
+      q_pin_room_q <= (q_count < Q_PIN[Q_CNT_W-1:0] - 1'b1) ||
+          ((q_count == Q_PIN[Q_CNT_W-1:0] - 1'b1) && !q_push);
     end
   end
 
   // the queue head starts its read-modify-write once its result has a free
-  // register
+  // slot
   always @(*) begin
     case (head_src)
-      SRC_PIN0: head_free = !owe_inst_q[0];
-      SRC_PIN1: head_free = !owe_inst_q[1];
-      default:  head_free = !hold_valid_q && !rr_valid_q;
+      SRC_PIN0: head_free = slot_free[SLOT_PIN0_INST];
+      SRC_PIN1: head_free = slot_free[SLOT_PIN1_INST];
+      default:  head_free = slot_free[SLOT_HOLD] && !rr_valid_q;
     endcase
   end
 
@@ -420,9 +521,9 @@ module aw_kill_ctl #(
       .op_kind        (q_push_kind),
       .op_src         (q_push_src),
       .op_inst        (q_push_inst),
-      .op_cause       (kill_cause),
+      .op_cause       (q_push_cause),
       .op_time        (ptp_time),
-      .map_count      (q_count_q),
+      .map_count      (q_count),
       .head_src       (head_src),
       .head_free      (head_free),
       .rp_kc_rd_valid (rp_kc_rd_valid),
@@ -442,25 +543,18 @@ module aw_kill_ctl #(
   );
 
   assign res_new_kill = rmw_write && (res_kind == OP_KILL) && !res_old;
-  assign res_mc_data = {
+  assign res_rec = {
     AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, res_inst, res_cause, res_time
   };
 
-  // apb instrument results wait for a cycle free of intake results
-  assign hold_emit = hold_valid_q && !apb_mc_q && mc_in_ready;
+  // instrument rearm results wait for a cycle free of scalar results
   assign rr_emit = rr_valid_q && !rearm_pair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-      rr_valid_q   <= 1'b0;
-      rr_ok_q      <= 1'b0;
+      rr_valid_q <= 1'b0;
+      rr_ok_q    <= 1'b0;
     end else begin
-      if (res_new_kill && (res_src == SRC_APB)) begin
-        hold_valid_q <= 1'b1;
-      end else if (hold_emit) begin
-        hold_valid_q <= 1'b0;
-      end
       if (rmw_write && (res_kind == OP_REARM)) begin
         rr_valid_q <= 1'b1;
         rr_ok_q    <= res_old;
@@ -471,162 +565,112 @@ module aw_kill_ctl #(
   end
 
   always @(posedge clk) begin
-    if (res_new_kill && (res_src == SRC_APB)) begin
-      hold_data_q <= res_mc_data;
+    if (rmw_write && (res_kind == OP_REARM)) begin
+      rr_inst_q <= res_inst;
     end
   end
 
-  // owed pin mass-cancels enter the fifo in free cycles while it has room
-  // beyond the share kept for apb kills
+  // records of new latches
+  assign pin_slot_free = {slot_free[SLOT_PIN1], slot_free[SLOT_PIN0]};
+
   always @(*) begin
-    owe_emit = 4'b0000;
-    if (!apb_mc_q && !hold_valid_q && mc_pin_room_q) begin
-      if (owe_scalar_q[0]) begin
-        owe_emit[0] = 1'b1;
-      end else if (owe_inst_q[0]) begin
-        owe_emit[1] = 1'b1;
-      end else if (owe_scalar_q[1]) begin
-        owe_emit[2] = 1'b1;
-      end else if (owe_inst_q[1]) begin
-        owe_emit[3] = 1'b1;
-      end
-    end
-  end
+    slot_push = {N_SLOT{1'b0}};
+    slot_data = {(N_SLOT * REC_W) {1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owe_scalar_q <= 2'b00;
-      owe_inst_q   <= 2'b00;
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (pin_take[i] && scalar_new) begin
-          owe_scalar_q[i] <= 1'b1;
-        end else if (owe_emit[2*i]) begin
-          owe_scalar_q[i] <= 1'b0;
-        end
-        if (res_new_kill && (res_src == ((i == 0) ? SRC_PIN0 : SRC_PIN1))) begin
-          owe_inst_q[i] <= 1'b1;
-        end else if (owe_emit[2*i+1]) begin
-          owe_inst_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
+    slot_push[SLOT_RESET] = reset_kill && apb_new;
+    slot_data[SLOT_RESET*REC_W+:REC_W] = {
+      AW_SCOPE_GLOBAL, {AW_KILL_TARGET_W{1'b0}}, AW_CAUSE_RESET, ptp_time
+    };
+    slot_push[SLOT_APB] = apb_kill && (ctl_kill_scope != AW_SCOPE_INST) && apb_new;
+    slot_data[SLOT_APB*REC_W+:REC_W] = {
+      ctl_kill_scope,
+      (ctl_kill_scope == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} : ctl_kill_target,
+      AW_CAUSE_APB,
+      ptp_time
+    };
 
-  always @(posedge clk) begin
+    slot_push[SLOT_HOLD] = res_new_kill && (res_src == SRC_APB);
+    slot_data[SLOT_HOLD*REC_W+:REC_W] = res_rec;
+    slot_push[SLOT_PIN0_INST] = res_new_kill && (res_src == SRC_PIN0);
+    slot_data[SLOT_PIN0_INST*REC_W+:REC_W] = res_rec;
+    slot_push[SLOT_PIN1_INST] = res_new_kill && (res_src == SRC_PIN1);
+    slot_data[SLOT_PIN1_INST*REC_W+:REC_W] = res_rec;
+
+    // a pin record waits in the pin's register until its slot is free
     for (i = 0; i < 2; i = i + 1) begin
-      if (pin_take[i]) begin
-        owe_scalar_data_q[i] <= kill_mc_data;
-      end
-      if (res_new_kill && (res_src == ((i == 0) ? SRC_PIN0 : SRC_PIN1))) begin
-        owe_inst_data_q[i] <= res_mc_data;
-      end
+      pin_push[i] = (pin_take[i] && pin_new[i] && pin_slot_free[i]) ||
+          (pin_rec_q[i] && pin_slot_free[i]);
     end
+    slot_push[SLOT_PIN0] = pin_push[0];
+    slot_data[SLOT_PIN0*REC_W+:REC_W] = {
+      pin_scope_q[0], pin_target_q[0], pin_cause[0], pin_rec_q[0] ? pin_time_q[0] : ptp_time
+    };
+    slot_push[SLOT_PIN1] = pin_push[1];
+    slot_data[SLOT_PIN1*REC_W+:REC_W] = {
+      pin_scope_q[1], pin_target_q[1], pin_cause[1], pin_rec_q[1] ? pin_time_q[1] : ptp_time
+    };
+
+    slot_push[SLOT_LINES] = lines_new;
+    slot_data[SLOT_LINES*REC_W+:REC_W] = {
+      AW_SCOPE_GLOBAL, {AW_KILL_TARGET_W{1'b0}}, AW_CAUSE_LINES_DOWN, ptp_time
+    };
   end
 
-  // mass-cancel requests: a new reset or apb scalar kill goes in first, one
-  // cycle after its intake. It is decoded from the command itself, so the pin
-  // intake stays off the fifo write path.
-  always @(*) begin
-    apb_mc = 1'b0;
-    if (reset_kill) begin
-      apb_mc = !global_q;
-    end else if (apb_kill) begin
-      case (ctl_kill_scope)
-        AW_SCOPE_GLOBAL: apb_mc = !global_q;
-        AW_SCOPE_CLIENT:
-        apb_mc = (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0) &&
-            !client_q[ctl_kill_target[AW_CLIENT_W-1:0]];
-        AW_SCOPE_CHANNEL:
-        apb_mc = (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CHAN_W] == 0) &&
-            !chan_q[ctl_kill_target[AW_CHAN_W-1:0]];
-        default: apb_mc = 1'b0;
-      endcase
-    end
-  end
-
-  assign apb_mc_target = (reset_kill || (ctl_kill_scope == AW_SCOPE_GLOBAL)) ?
-      {AW_KILL_TARGET_W{1'b0}} : ctl_kill_target;
-  assign apb_mc_data = reset_kill ?
-      {AW_SCOPE_GLOBAL, apb_mc_target, AW_CAUSE_RESET, ptp_time} :
-      {ctl_kill_scope, apb_mc_target, AW_CAUSE_APB, ptp_time};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_mc_q <= 1'b0;
-    end else begin
-      apb_mc_q <= apb_mc;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (apb_mc) begin
-      apb_mc_data_q <= apb_mc_data;
-    end
-  end
-
-  always @(*) begin
-    mc_in_valid = apb_mc_q || hold_emit || (owe_emit != 4'b0000);
-    mc_in_data  = apb_mc_data_q;
-    if (hold_emit) begin
-      mc_in_data = hold_data_q;
-    end else if (owe_emit[0]) begin
-      mc_in_data = owe_scalar_data_q[0];
-    end else if (owe_emit[1]) begin
-      mc_in_data = owe_inst_data_q[0];
-    end else if (owe_emit[2]) begin
-      mc_in_data = owe_scalar_data_q[1];
-    end else if (owe_emit[3]) begin
-      mc_in_data = owe_inst_data_q[1];
-    end
-  end
-
-  aw_fifo #(
-      .DEPTH(MC_DEPTH),
-      .WIDTH(MC_W)
-  ) u_mc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mc_in_valid),
-      .in_ready (mc_in_ready),
-      .in_data  (mc_in_data),
-      .out_valid(kc_mc_valid),
-      .out_ready(rp_mc_ready),
-      .out_data (mc_out_data),
-      .count    (mc_count)
+  aw_kill_rec #(
+      .N_SLOT (N_SLOT),
+      .N_FIRST(N_FIRST),
+      .REC_W  (REC_W)
+  ) u_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_push(slot_push),
+      .slot_data(slot_data),
+      .slot_free(slot_free),
+      .rej_push(rej_new),
+      .rej_data({
+        AW_SCOPE_CLIENT,
+        {(AW_KILL_TARGET_W - AW_CLIENT_W) {1'b0}},
+        rj_kill_client,
+        AW_CAUSE_REJECT_RATE,
+        ptp_time
+      }),
+      .mc_count(mc_count),
+      .kc_mc_valid(kc_mc_valid),
+      .rp_mc_ready(rp_mc_ready),
+      .kc_mc_scope(kc_mc_scope),
+      .kc_mc_target(kc_mc_target),
+      .kc_mc_cause(kc_mc_cause),
+      .kc_mc_time(kc_mc_time),
+      .kill_evt_valid(kill_evt_valid),
+      .kill_evt_data(kill_evt_data),
+      .mc_evt_valid(mc_evt_valid),
+      .mc_evt_data(mc_evt_data)
   );
 
-  // event pulses
+  // rearm events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kill_evt_q      <= 1'b0;
-      rearm_ok_q      <= 1'b0;
-      rearm_refused_q <= 1'b0;
+      rearm_evt_valid_q   <= 1'b0;
+      refused_evt_valid_q <= 1'b0;
+      rearm_evt_data_q    <= {AW_EVT_DATA_W{1'b0}};
     end else begin
-      kill_evt_q      <= mc_in_valid && mc_in_ready;
-      rearm_ok_q      <= scalar_ok || (rr_emit && rr_ok_q);
-      rearm_refused_q <= scalar_refused || (rr_emit && !rr_ok_q);
+      rearm_evt_valid_q   <= scalar_ok || (rr_emit && rr_ok_q);
+      refused_evt_valid_q <= scalar_refused || (rr_emit && !rr_ok_q);
+      if (rearm_pair && !rearm_inst_push) begin
+        rearm_evt_data_q <= {14'd0, ctl_rearm_scope, ctl_rearm_target};
+      end else if (rr_emit) begin
+        rearm_evt_data_q <= {14'd0, AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, rr_inst_q};
+      end
     end
   end
 
-  // the fifo grows by at most one entry a cycle, so a room flag taken one
-  // count early keeps the fifo's count compare off the owed push path
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mc_pin_room_q <= 1'b0;
-    end else begin
-      mc_pin_room_q <= (mc_count < MC_PIN_ROOM[MC_CNT_W-1:0]);
-    end
-  end
-
-  // an apb kill waits in pready while the mass-cancel fifo is nearly full.
-  // the margin covers the kill the apb command itself adds and one owed
-  // request from each pin pushed before the command arrives.
+  // an apb kill or rearm waits in pready while the mass-cancel fifo is nearly
+  // full or the map queue holds its apb share
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kc_kill_room <= 1'b0;
     end else begin
-      kc_kill_room <= (mc_count <= MC_ROOM[MC_CNT_W-1:0]);
+      kc_kill_room <= (mc_count <= MC_ROOM[4:0]) && (q_count <= Q_APB[Q_CNT_W-1:0]);
     end
   end
 
@@ -635,12 +679,8 @@ module aw_kill_ctl #(
   assign kc_kill_global = global_q;
   assign kc_kill_client = client_q;
   assign kc_kill_chan = chan_q;
-  assign kc_mc_scope = mc_out_data[MC_W-1-:AW_SCOPE_W];
-  assign kc_mc_target = mc_out_data[AW_CAUSE_W+AW_TIME_W+:AW_KILL_TARGET_W];
-  assign kc_mc_cause = mc_out_data[AW_TIME_W+:AW_CAUSE_W];
-  assign kc_mc_time = mc_out_data[AW_TIME_W-1:0];
-  assign kc_kill_evt = kill_evt_q;
-  assign kc_rearm_ok = rearm_ok_q;
-  assign kc_rearm_refused = rearm_refused_q;
+  assign kc_evt_valid = {mc_evt_valid, refused_evt_valid_q, rearm_evt_valid_q, kill_evt_valid};
+  assign kc_evt_code = {AW_EVT_MASS_CANCEL, AW_EVT_REARM_REFUSED, AW_EVT_REARM, AW_EVT_KILL};
+  assign kc_evt_data = {mc_evt_data, rearm_evt_data_q, rearm_evt_data_q, kill_evt_data};
 
 endmodule

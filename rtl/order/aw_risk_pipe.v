@@ -7,6 +7,13 @@ module aw_risk_pipe #(
     input  wire [              63:0] ptp_time,
     input  wire [             255:0] cfg_class_max_qty,
     input  wire [             255:0] cfg_class_thresh,
+    input  wire [            4095:0] cfg_limit,
+    input  wire [            2047:0] cfg_rate,
+    input  wire [              63:0] cfg_rate_wr,
+    input  wire                      ctl_expo_req,
+    input  wire [               5:0] ctl_expo_client,
+    output wire                      rp_expo_valid,
+    output wire [              63:0] rp_expo_value,
     input  wire                      op_ord_valid,
     input  wire [               7:0] op_ord_type,
     input  wire [               7:0] op_ord_side,
@@ -58,7 +65,13 @@ module aw_risk_pipe #(
     input  wire                      m_ses_tready,
     output wire                      rp_dec_valid,
     output reg                       rp_dec_accept,
-    output reg  [               7:0] rp_dec_reason
+    output reg  [               7:0] rp_dec_reason,
+    output wire [               5:0] rp_dec_client,
+    output wire                      rp_dec_sess_en,
+    output wire [              63:0] rp_dec_time,
+    output reg                       rp_evt_valid,
+    output wire [               7:0] rp_evt_code,
+    output reg  [              31:0] rp_evt_data
 );
 
   `include "aw_defs.vh"
@@ -106,11 +119,28 @@ module aw_risk_pipe #(
   reg                         cfg_s11;
   reg     [  AW_REASON_W-1:0] reason_s12;
   reg                         kill_s12;
-  wire                        rate_bad_s10;
-  wire                        exposure_bad_s11;
+  wire                        rate_bad_s12;
+  wire                        exposure_bad_s12;
   wire                        killed_s12;
   wire                        cancel_s12;
+  wire                        reach_rate_s12;
+  wire                        accept_s12;
+  wire                        reserve_s12;
   reg     [  AW_REASON_W-1:0] reason_next;
+
+  // execution reports and their events
+  wire                        ep_rel_valid;
+  wire    [  AW_CLIENT_W-1:0] ep_rel_client;
+  wire    [AW_NOTIONAL_W-1:0] ep_rel_amount;
+  wire                        ep_bad_valid;
+  wire    [  AW_CLIENT_W-1:0] ep_bad_client;
+  wire                        ex_refuse_valid;
+  wire    [  AW_CLIENT_W-1:0] ex_refuse_client;
+  wire                        bad_evt_valid;
+  wire                        bad_evt_ready;
+  wire    [  AW_CLIENT_W-1:0] bad_evt_client;
+  wire                        bad_evt_in_ready;
+  wire    [              2:0] bad_evt_count;
 
   // multiplier
   wire                        mul_in_valid;
@@ -238,28 +268,13 @@ module aw_risk_pipe #(
     rp_kc_rd_inst <= pay_q[KILL-4][P_INST+:INST_W];
   end
 
-  // stage 11: rate slot; stage 12: exposure slot and kill scopes at edge D
-  assign rate_bad_s10 = 1'b0;
-  assign exposure_bad_s11 = 1'b0;
-
+  // stages 11 and 12 carry the gate verdict beside the rate and exposure
+  // engines; the kill scopes are taken at the decision edge
   always @(posedge clk) begin
     chan_s11 <= gate_chan_s10;
-    cfg_s11  <= gate_cfg_s10;
-    if (gate_reason_s10 != AW_RSN_NONE) begin
-      reason_s11 <= gate_reason_s10;
-    end else if (rate_bad_s10) begin
-      reason_s11 <= AW_RSN_RATE;
-    end else begin
-      reason_s11 <= AW_RSN_NONE;
-    end
-
-    if (reason_s11 != AW_RSN_NONE) begin
-      reason_s12 <= reason_s11;
-    end else if (exposure_bad_s11) begin
-      reason_s12 <= AW_RSN_EXPOSURE;
-    end else begin
-      reason_s12 <= AW_RSN_NONE;
-    end
+    cfg_s11 <= gate_cfg_s10;
+    reason_s11 <= gate_reason_s10;
+    reason_s12 <= reason_s11;
 
     // the channel scope uses the entry's channel, which an entry that is not
     // configured does not have.
@@ -270,6 +285,8 @@ module aw_risk_pipe #(
   // stage 13: decision
   assign killed_s12 = kill_s12 || kc_rp_inst_kill;
   assign cancel_s12 = (pay_q[KILL][P_TYPE+:8] == AW_ORD_CANCEL);
+  assign reach_rate_s12 = live[KILL] && pay_q[KILL][P_SESS_EN] && !killed_s12 && !cancel_s12 &&
+      (reason_s12 == AW_RSN_NONE);
 
   always @(*) begin
     if (pay_q[KILL][P_MALFORMED]) begin
@@ -280,14 +297,23 @@ module aw_risk_pipe #(
       reason_next = AW_RSN_KILLED;
     end else if (cancel_s12) begin
       reason_next = AW_RSN_NONE;
-    end else begin
+    end else if (reason_s12 != AW_RSN_NONE) begin
       reason_next = reason_s12;
+    end else if (rate_bad_s12) begin
+      reason_next = AW_RSN_RATE;
+    end else if (exposure_bad_s12) begin
+      reason_next = AW_RSN_EXPOSURE;
+    end else begin
+      reason_next = AW_RSN_NONE;
     end
   end
 
+  assign accept_s12  = (reason_next == AW_RSN_NONE);
+  assign reserve_s12 = reach_rate_s12 && accept_s12;
+
   always @(posedge clk) begin
     rp_dec_reason <= reason_next;
-    rp_dec_accept <= (reason_next == AW_RSN_NONE);
+    rp_dec_accept <= accept_s12;
   end
 
   assign rp_dec_valid = valid_q[LAST];
@@ -345,11 +371,98 @@ module aw_risk_pipe #(
       .m_ses_tready    (m_ses_tready)
   );
 
-  // execution reports are taken and dropped in this build
-  assign s_exe_tready = sys_ready;
+  // rate and exposure engines
+  aw_credit_rate u_rate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_rate     (cfg_rate),
+      .cfg_rate_wr  (cfg_rate_wr),
+      .ord_valid_s5 (live[5]),
+      .ord_client_s5(pay_q[5][P_CLIENT+:AW_CLIENT_W]),
+      .ord_time_s5  (time_q[5]),
+      .ord_reach    (reach_rate_s12),
+      .ord_accept   (accept_s12),
+      .rt_bad_s12   (rate_bad_s12)
+  );
+
+  aw_credit_expo u_expo (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_limit       (cfg_limit),
+      .ord_valid_s6    (live[6]),
+      .ord_client_s6   (pay_q[6][P_CLIENT+:AW_CLIENT_W]),
+      .ord_notional_s6 (notional_q[6]),
+      .ord_commit      (reserve_s12),
+      .ex_bad_s12      (exposure_bad_s12),
+      .ep_rel_valid    (ep_rel_valid),
+      .ep_rel_client   (ep_rel_client),
+      .ep_rel_amount   (ep_rel_amount),
+      .ex_refuse_valid (ex_refuse_valid),
+      .ex_refuse_client(ex_refuse_client),
+      .ctl_expo_req    (ctl_expo_req),
+      .ctl_expo_client (ctl_expo_client),
+      .rp_expo_valid   (rp_expo_valid),
+      .rp_expo_value   (rp_expo_value)
+  );
+
+  // execution reports
+  aw_exe_parse u_exe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sys_ready    (sys_ready),
+      .s_tdata      (s_exe_tdata),
+      .s_tkeep      (s_exe_tkeep),
+      .s_tlast      (s_exe_tlast),
+      .s_tvalid     (s_exe_tvalid),
+      .s_tready     (s_exe_tready),
+      .ep_rel_valid (ep_rel_valid),
+      .ep_rel_client(ep_rel_client),
+      .ep_rel_amount(ep_rel_amount),
+      .ep_bad_valid (ep_bad_valid),
+      .ep_bad_client(ep_bad_client)
+  );
+
+  // report events: a refused release goes first, malformed reports queue
+  // behind it. A report ends at most once a cycle and a release at most once
+  // in four, so the queue never fills.
+  aw_fifo #(
+      .DEPTH(4),
+      .WIDTH(AW_CLIENT_W)
+  ) u_bad_evt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ep_bad_valid),
+      .in_ready (bad_evt_in_ready),
+      .in_data  (ep_bad_client),
+      .out_valid(bad_evt_valid),
+      .out_ready(bad_evt_ready),
+      .out_data (bad_evt_client),
+      .count    (bad_evt_count)
+  );
+
+  assign bad_evt_ready = !ex_refuse_valid;
+  assign rp_evt_code   = AW_EVT_EXE_REFUSED;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_evt_valid <= 1'b0;
+      rp_evt_data  <= {AW_EVT_DATA_W{1'b0}};
+    end else begin
+      rp_evt_valid <= ex_refuse_valid || bad_evt_valid;
+      if (ex_refuse_valid) begin
+        rp_evt_data <= {16'd0, AW_EXE_RSN_NEGATIVE, 2'b00, ex_refuse_client};
+      end else if (bad_evt_valid) begin
+        rp_evt_data <= {16'd0, AW_EXE_RSN_MALFORMED, 2'b00, bad_evt_client};
+      end
+    end
+  end
+
+  // decision record for the reject-rate buckets
+  assign rp_dec_client  = pay_q[LAST][P_CLIENT+:AW_CLIENT_W];
+  assign rp_dec_sess_en = pay_q[LAST][P_SESS_EN];
+  assign rp_dec_time    = time_q[LAST];
 
   wire unused_inputs;
-  assign unused_inputs = &{1'b0, s_exe_tdata, s_exe_tkeep, s_exe_tlast, s_exe_tvalid,
-      op_ord_side[7:1], mul_out_valid};
+  assign unused_inputs = &{1'b0, op_ord_side[7:1], mul_out_valid, bad_evt_in_ready, bad_evt_count};
 
 endmodule

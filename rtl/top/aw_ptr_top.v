@@ -234,6 +234,34 @@ module aw_ptr_top #(
   wire                               rp_dec_valid;
   wire                               rp_dec_accept;
   wire [           AW_REASON_W-1:0]  rp_dec_reason;
+  wire [           AW_CLIENT_W-1:0]  rp_dec_client;
+  wire                               rp_dec_sess_en;
+  wire [             AW_TIME_W-1:0]  rp_dec_time;
+  wire                               rp_expo_valid;
+  wire [         AW_NOTIONAL_W-1:0]  rp_expo_value;
+  wire                               rp_evt_valid;
+  wire [         AW_EVT_CODE_W-1:0]  rp_evt_code;
+  wire [         AW_EVT_DATA_W-1:0]  rp_evt_data;
+
+  // credit and kill configuration from the control unit, tied off until its
+  // registers are connected
+  wire [AW_N_CLIENT*AW_NOTIONAL_W-1:0] cfg_limit;
+  wire [          AW_N_CLIENT*32-1:0]  cfg_rate;
+  wire [             AW_N_CLIENT-1:0]  cfg_rate_wr;
+  wire [          AW_N_CLIENT*32-1:0]  cfg_rej_rate;
+  wire [             AW_N_CLIENT-1:0]  cfg_rej_wr;
+  wire                               cfg_kill_auto;
+  wire                               ctl_expo_req;
+  wire [           AW_CLIENT_W-1:0]  ctl_expo_client;
+
+  assign cfg_limit       = {(AW_N_CLIENT * AW_NOTIONAL_W) {1'b0}};
+  assign cfg_rate        = {(AW_N_CLIENT * 32) {1'b0}};
+  assign cfg_rate_wr     = {AW_N_CLIENT{1'b0}};
+  assign cfg_rej_rate    = {(AW_N_CLIENT * 32) {1'b0}};
+  assign cfg_rej_wr      = {AW_N_CLIENT{1'b0}};
+  assign cfg_kill_auto   = 1'b0;
+  assign ctl_expo_req    = 1'b0;
+  assign ctl_expo_client = {AW_CLIENT_W{1'b0}};
 
   // kill controller
   wire                               kc_init_done;
@@ -249,6 +277,9 @@ module aw_ptr_top #(
   wire                               kc_kill_evt;
   wire                               kc_rearm_ok;
   wire                               kc_rearm_refused;
+  wire [                       3:0]  kc_evt_valid;
+  wire [                      31:0]  kc_evt_code;
+  wire [                     127:0]  kc_evt_data;
   wire                               kc_kill_room;
   wire                               kc_kq_valid;
   wire                               kc_kq_hit;
@@ -637,6 +668,13 @@ module aw_ptr_top #(
       .ptp_time         (ptp_time),
       .cfg_class_max_qty(cfg_class_max_qty),
       .cfg_class_thresh (cfg_class_thresh),
+      .cfg_limit        (cfg_limit),
+      .cfg_rate         (cfg_rate),
+      .cfg_rate_wr      (cfg_rate_wr),
+      .ctl_expo_req     (ctl_expo_req),
+      .ctl_expo_client  (ctl_expo_client),
+      .rp_expo_valid    (rp_expo_valid),
+      .rp_expo_value    (rp_expo_value),
       .op_ord_valid     (op_ord_valid),
       .op_ord_type      (op_ord_type),
       .op_ord_side      (op_ord_side),
@@ -688,7 +726,13 @@ module aw_ptr_top #(
       .m_ses_tready     (m_ses_tready),
       .rp_dec_valid     (rp_dec_valid),
       .rp_dec_accept    (rp_dec_accept),
-      .rp_dec_reason    (rp_dec_reason)
+      .rp_dec_reason    (rp_dec_reason),
+      .rp_dec_client    (rp_dec_client),
+      .rp_dec_sess_en   (rp_dec_sess_en),
+      .rp_dec_time      (rp_dec_time),
+      .rp_evt_valid     (rp_evt_valid),
+      .rp_evt_code      (rp_evt_code),
+      .rp_evt_data      (rp_evt_data)
   );
 
   // kill controller
@@ -704,6 +748,9 @@ module aw_ptr_top #(
       .cfg_pin_scope   (cfg_pin_scope),
       .cfg_pin_target  (cfg_pin_target),
       .seq_line_up     (seq_line_up),
+      .cfg_kill_auto   (cfg_kill_auto),
+      .cfg_rej_rate    (cfg_rej_rate),
+      .cfg_rej_wr      (cfg_rej_wr),
       .ctl_kill_valid  (ctl_kill_valid),
       .ctl_kill_scope  (ctl_kill_scope),
       .ctl_kill_target (ctl_kill_target),
@@ -727,11 +774,27 @@ module aw_ptr_top #(
       .kc_mc_target    (kc_mc_target),
       .kc_mc_cause     (kc_mc_cause),
       .kc_mc_time      (kc_mc_time),
-      .kc_kill_evt     (kc_kill_evt),
-      .kc_rearm_ok     (kc_rearm_ok),
-      .kc_rearm_refused(kc_rearm_refused),
+      .rp_dec_valid    (rp_dec_valid),
+      .rp_dec_accept   (rp_dec_accept),
+      .rp_dec_reason   (rp_dec_reason),
+      .rp_dec_client   (rp_dec_client),
+      .rp_dec_sess_en  (rp_dec_sess_en),
+      .rp_dec_time     (rp_dec_time),
+      .kc_evt_valid    (kc_evt_valid),
+      .kc_evt_code     (kc_evt_code),
+      .kc_evt_data     (kc_evt_data),
       .kc_kill_room    (kc_kill_room)
   );
+
+  // the control unit still takes the kill controller's events as pulses
+  assign kc_kill_evt      = kc_evt_valid[AW_EVP_KILL];
+  assign kc_rearm_ok      = kc_evt_valid[AW_EVP_REARM];
+  assign kc_rearm_refused = kc_evt_valid[AW_EVP_REARM_REFUSED];
+
+  // event ports and the exposure readback, until the control unit takes them
+  wire unused_order_outputs;
+  assign unused_order_outputs = &{1'b0, rp_expo_valid, rp_expo_value, rp_evt_valid, rp_evt_code,
+      rp_evt_data, kc_evt_valid[3], kc_evt_code, kc_evt_data};
 
   // control, registers and interrupt
   aw_ctrl #(

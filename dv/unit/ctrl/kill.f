@@ -4,13 +4,14 @@ rtl/common/aw_fifo.v
 rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f
 rtl/order/aw_kill_map.v
+rtl/order/aw_kill_rej.v
+rtl/order/aw_kill_rec.v
 rtl/order/aw_kill_ctl.v
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_kill_ctl_chk.sv
-dv/sva/aw_ctrl_chk.sv
-dv/sva/aw_ctrl_binds.sv
+dv/sva/aw_kill_binds.sv
 dv/unit/common/aw_common_tb_pkg.sv
 dv/unit/ctrl/aw_kill_tb_pkg.sv
 dv/unit/ctrl/tb_aw_kill_ctl.sv

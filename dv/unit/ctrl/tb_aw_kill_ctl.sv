@@ -68,10 +68,26 @@ module tb_aw_kill_ctl;
   logic [15:0] kc_mc_target;
   logic [7:0] kc_mc_cause;
   logic [63:0] kc_mc_time;
+  logic [3:0] kc_evt_valid;
+  logic [31:0] kc_evt_code;
+  logic [127:0] kc_evt_data;
   logic kc_kill_evt;
   logic kc_rearm_ok;
   logic kc_rearm_refused;
   logic kc_kill_room;
+  logic cfg_kill_auto = 1'b0;
+  logic [2047:0] cfg_rej_rate = '0;
+  logic [63:0] cfg_rej_wr = '0;
+  logic rp_dec_valid = 1'b0;
+  logic rp_dec_accept = 1'b0;
+  logic [7:0] rp_dec_reason = '0;
+  logic [5:0] rp_dec_client = '0;
+  logic rp_dec_sess_en = 1'b0;
+  logic [63:0] rp_dec_time = '0;
+
+  assign kc_kill_evt = kc_evt_valid[0];
+  assign kc_rearm_ok = kc_evt_valid[1];
+  assign kc_rearm_refused = kc_evt_valid[2];
 
   // bench state
   kill_model model;
@@ -123,6 +139,9 @@ module tb_aw_kill_ctl;
       .cfg_pin_scope   (cfg_pin_scope),
       .cfg_pin_target  (cfg_pin_target),
       .seq_line_up     (seq_line_up),
+      .cfg_kill_auto   (cfg_kill_auto),
+      .cfg_rej_rate    (cfg_rej_rate),
+      .cfg_rej_wr      (cfg_rej_wr),
       .ctl_kill_valid  (ctl_kill_valid),
       .ctl_kill_scope  (ctl_kill_scope),
       .ctl_kill_target (ctl_kill_target),
@@ -146,9 +165,15 @@ module tb_aw_kill_ctl;
       .kc_mc_target    (kc_mc_target),
       .kc_mc_cause     (kc_mc_cause),
       .kc_mc_time      (kc_mc_time),
-      .kc_kill_evt     (kc_kill_evt),
-      .kc_rearm_ok     (kc_rearm_ok),
-      .kc_rearm_refused(kc_rearm_refused),
+      .rp_dec_valid    (rp_dec_valid),
+      .rp_dec_accept   (rp_dec_accept),
+      .rp_dec_reason   (rp_dec_reason),
+      .rp_dec_client   (rp_dec_client),
+      .rp_dec_sess_en  (rp_dec_sess_en),
+      .rp_dec_time     (rp_dec_time),
+      .kc_evt_valid    (kc_evt_valid),
+      .kc_evt_code     (kc_evt_code),
+      .kc_evt_data     (kc_evt_data),
       .kc_kill_room    (kc_kill_room)
   );
 

@@ -5,6 +5,9 @@ rtl/common/aw_skid.v
 rtl/common/aw_csa_tree.v
 rtl/common/aw_mul32.v
 rtl/order/aw_ord_parse.v
+rtl/order/aw_exe_parse.v
+rtl/order/aw_credit_expo.v
+rtl/order/aw_credit_rate.v
 rtl/order/aw_risk_gate.v
 rtl/order/aw_risk_ser.v
 rtl/order/aw_risk_out.v

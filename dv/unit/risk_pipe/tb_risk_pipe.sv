@@ -101,6 +101,21 @@ module tb_risk_pipe;
   wire rp_dec_valid;
   wire rp_dec_accept;
   wire [7:0] rp_dec_reason;
+  wire [5:0] rp_dec_client;
+  wire rp_dec_sess_en;
+  wire [63:0] rp_dec_time;
+  wire rp_evt_valid;
+  wire [7:0] rp_evt_code;
+  wire [31:0] rp_evt_data;
+
+  // credit configuration and exposure readback
+  logic [4095:0] cfg_limit = '1;
+  logic [2047:0] cfg_rate = '0;
+  logic [63:0] cfg_rate_wr = '0;
+  logic ctl_expo_req = 1'b0;
+  logic [5:0] ctl_expo_client = '0;
+  wire rp_expo_valid;
+  wire [63:0] rp_expo_value;
 
   aw_ord_parse #(
       .N_INST(N_INST)
@@ -141,6 +156,13 @@ module tb_risk_pipe;
       .ptp_time         (ptp_time),
       .cfg_class_max_qty(cfg_class_max_qty),
       .cfg_class_thresh (cfg_class_thresh),
+      .cfg_limit        (cfg_limit),
+      .cfg_rate         (cfg_rate),
+      .cfg_rate_wr      (cfg_rate_wr),
+      .ctl_expo_req     (ctl_expo_req),
+      .ctl_expo_client  (ctl_expo_client),
+      .rp_expo_valid    (rp_expo_valid),
+      .rp_expo_value    (rp_expo_value),
       .op_ord_valid     (op_ord_valid),
       .op_ord_type      (op_ord_type),
       .op_ord_side      (op_ord_side),
@@ -192,7 +214,13 @@ module tb_risk_pipe;
       .m_ses_tready     (m_ses_tready),
       .rp_dec_valid     (rp_dec_valid),
       .rp_dec_accept    (rp_dec_accept),
-      .rp_dec_reason    (rp_dec_reason)
+      .rp_dec_reason    (rp_dec_reason),
+      .rp_dec_client    (rp_dec_client),
+      .rp_dec_sess_en   (rp_dec_sess_en),
+      .rp_dec_time      (rp_dec_time),
+      .rp_evt_valid     (rp_evt_valid),
+      .rp_evt_code      (rp_evt_code),
+      .rp_evt_data      (rp_evt_data)
   );
 
   // testbench state

@@ -1,0 +1,224 @@
+module aw_kill_rec #(
+    parameter integer N_SLOT  = 8,
+    parameter integer N_FIRST = 2,
+    parameter integer REC_W   = 90
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [      N_SLOT-1:0] slot_push,
+    input  wire [N_SLOT*REC_W-1:0] slot_data,
+    output wire [      N_SLOT-1:0] slot_free,
+    input  wire                    rej_push,
+    input  wire [       REC_W-1:0] rej_data,
+    output wire [             4:0] mc_count,
+    output wire                    kc_mc_valid,
+    input  wire                    rp_mc_ready,
+    output wire [             1:0] kc_mc_scope,
+    output wire [            15:0] kc_mc_target,
+    output wire [             7:0] kc_mc_cause,
+    output wire [            63:0] kc_mc_time,
+    output reg                     kill_evt_valid,
+    output reg  [            31:0] kill_evt_data,
+    output reg                     mc_evt_valid,
+    output reg  [            31:0] mc_evt_data
+);
+
+  `include "aw_defs.vh"
+
+  // records hold scope, target, cause and kill time, most significant first
+  localparam integer TIME_LSB = 0;
+  localparam integer CAUSE_LSB = TIME_LSB + AW_TIME_W;
+  localparam integer TARGET_LSB = CAUSE_LSB + AW_CAUSE_W;
+  localparam integer SCOPE_LSB = TARGET_LSB + AW_KILL_TARGET_W;
+
+  // mass-cancel fifo, sized so that its ring is a power of two. The first
+  // slots (reset and apb) are pushed the cycle after their latch into room
+  // kept by kc_kill_room; the other slots use what is left above it.
+  localparam integer MC_DEPTH = 17;
+  localparam integer MC_CNT_W = 5;
+  localparam integer MC_SHARE = MC_DEPTH - 3;
+  localparam integer REJ_DEPTH = 8;
+  localparam integer REJ_CNT_W = 4;
+
+  integer                 i;
+
+  // slots: a record owes a kill event and a mass-cancel
+  reg     [   N_SLOT-1:0] evt_owed_q;
+  reg     [   N_SLOT-1:0] mc_owed_q;
+  reg     [    REC_W-1:0] data_q         [0:N_SLOT-1];
+
+  // reject-rate kills queue their mass-cancels; their kill events go straight
+  // to a register of their own
+  reg                     rej_evt_q;
+  reg     [    REC_W-1:0] rej_evt_data_q;
+  wire                    rej_q_valid;
+  wire                    rej_q_ready;
+  wire                    rej_q_in_ready;
+  wire    [    REC_W-1:0] rej_q_data;
+  wire    [REJ_CNT_W-1:0] rej_q_count;
+
+  // picks of this cycle
+  reg     [   N_SLOT-1:0] evt_pick;
+  reg                     evt_rej_pick;
+  reg     [   N_SLOT-1:0] mc_pick;
+  reg                     mc_rej_pick;
+  reg                     share_q;
+  reg                     mc_in_valid;
+  reg     [    REC_W-1:0] mc_in_data;
+  reg     [    REC_W-1:0] evt_data;
+  wire                    mc_in_ready;
+  wire    [    REC_W-1:0] mc_out_data;
+  wire                    mc_take;
+
+  // kill events: reset and apb first, then a reject-rate kill, then the
+  // other slots in order
+  always @(*) begin
+    evt_pick = {N_SLOT{1'b0}};
+    evt_rej_pick = rej_evt_q;
+    evt_data = rej_evt_data_q;
+    for (i = N_SLOT - 1; i >= 0; i = i - 1) begin
+      if (evt_owed_q[i] && ((i < N_FIRST) || !rej_evt_q)) begin
+        evt_pick = {N_SLOT{1'b0}};
+        evt_pick[i] = 1'b1;
+        evt_rej_pick = 1'b0;
+        evt_data = data_q[i];
+      end
+    end
+  end
+
+  // mass-cancels: the first slots always, the rest in order while the shared
+  // room lasts, a reject-rate kill last
+  always @(*) begin
+    mc_pick = {N_SLOT{1'b0}};
+    mc_rej_pick = share_q && rej_q_valid;
+    mc_in_data = rej_q_data;
+    for (i = N_SLOT - 1; i >= 0; i = i - 1) begin
+      if (mc_owed_q[i] && ((i < N_FIRST) || share_q)) begin
+        mc_pick = {N_SLOT{1'b0}};
+        mc_pick[i] = 1'b1;
+        mc_rej_pick = 1'b0;
+        mc_in_data = data_q[i];
+      end
+    end
+    mc_in_valid = (mc_pick != {N_SLOT{1'b0}}) || mc_rej_pick;
+  end
+
+  assign rej_q_ready = mc_rej_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_owed_q <= {N_SLOT{1'b0}};
+      mc_owed_q  <= {N_SLOT{1'b0}};
+      rej_evt_q  <= 1'b0;
+    end else begin
+      for (i = 0; i < N_SLOT; i = i + 1) begin
+        if (slot_push[i]) begin
+          evt_owed_q[i] <= 1'b1;
+          mc_owed_q[i]  <= 1'b1;
+        end else begin
+          if (evt_pick[i]) begin
+            evt_owed_q[i] <= 1'b0;
+          end
+          if (mc_pick[i]) begin
+            mc_owed_q[i] <= 1'b0;
+          end
+        end
+      end
+      if (rej_push) begin
+        rej_evt_q <= 1'b1;
+      end else if (evt_rej_pick) begin
+        rej_evt_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < N_SLOT; i = i + 1) begin
+      if (slot_push[i]) begin
+        data_q[i] <= slot_data[i*REC_W+:REC_W];
+      end
+    end
+    if (rej_push) begin
+      rej_evt_data_q <= rej_data;
+    end
+  end
+
+  aw_fifo #(
+      .DEPTH(REJ_DEPTH),
+      .WIDTH(REC_W)
+  ) u_rej_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rej_push),
+      .in_ready (rej_q_in_ready),
+      .in_data  (rej_data),
+      .out_valid(rej_q_valid),
+      .out_ready(rej_q_ready),
+      .out_data (rej_q_data),
+      .count    (rej_q_count)
+  );
+
+  aw_fifo #(
+      .DEPTH(MC_DEPTH),
+      .WIDTH(REC_W)
+  ) u_mc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mc_in_valid),
+      .in_ready (mc_in_ready),
+      .in_data  (mc_in_data),
+      .out_valid(kc_mc_valid),
+      .out_ready(rp_mc_ready),
+      .out_data (mc_out_data),
+      .count    (mc_count)
+  );
+
+  // the fifo grows by at most one entry a cycle, so the share flag is taken
+  // one count early and keeps the count compare off the push path
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_q <= 1'b0;
+    end else begin
+      share_q <= (mc_count < MC_SHARE[MC_CNT_W-1:0]);
+    end
+  end
+
+  // event ports
+  assign mc_take = kc_mc_valid && rp_mc_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_evt_valid <= 1'b0;
+      kill_evt_data  <= {AW_EVT_DATA_W{1'b0}};
+      mc_evt_valid   <= 1'b0;
+      mc_evt_data    <= {AW_EVT_DATA_W{1'b0}};
+    end else begin
+      kill_evt_valid <= (evt_pick != {N_SLOT{1'b0}}) || evt_rej_pick;
+      if ((evt_pick != {N_SLOT{1'b0}}) || evt_rej_pick) begin
+        kill_evt_data <= {
+          evt_data[CAUSE_LSB+:AW_CAUSE_W],
+          6'd0,
+          evt_data[SCOPE_LSB+:AW_SCOPE_W],
+          evt_data[TARGET_LSB+:AW_KILL_TARGET_W]
+        };
+      end
+      mc_evt_valid <= mc_take;
+      if (mc_take) begin
+        mc_evt_data <= {
+          14'd0, mc_out_data[SCOPE_LSB+:AW_SCOPE_W], mc_out_data[TARGET_LSB+:AW_KILL_TARGET_W]
+        };
+      end
+    end
+  end
+
+  // outputs
+  assign slot_free = ~(evt_owed_q | mc_owed_q);
+  assign kc_mc_scope = mc_out_data[SCOPE_LSB+:AW_SCOPE_W];
+  assign kc_mc_target = mc_out_data[TARGET_LSB+:AW_KILL_TARGET_W];
+  assign kc_mc_cause = mc_out_data[CAUSE_LSB+:AW_CAUSE_W];
+  assign kc_mc_time = mc_out_data[TIME_LSB+:AW_TIME_W];
+
+  wire unused_fifo;
+  assign unused_fifo = &{1'b0, rej_q_in_ready, rej_q_count, mc_in_ready, evt_data[AW_TIME_W-1:0]};
+
+endmodule

@@ -1,0 +1,240 @@
+module aw_kill_rej (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [2047:0] cfg_rej_rate,
+    input  wire [  63:0] cfg_rej_wr,
+    input  wire          rp_dec_valid,
+    input  wire          rp_dec_accept,
+    input  wire [   7:0] rp_dec_reason,
+    input  wire [   5:0] rp_dec_client,
+    input  wire          rp_dec_sess_en,
+    input  wire [  63:0] rp_dec_time,
+    input  wire [   5:0] probe_client,
+    output wire          probe_over,
+    output wire          rj_kill_valid,
+    output wire [   5:0] rj_kill_client
+);
+
+  `include "aw_defs.vh"
+
+  localparam integer TICK_W = AW_TIME_W - AW_REJ_TICK_SHIFT;
+  localparam integer HALF = 32;
+  localparam integer TICK_HI_W = TICK_W - HALF;
+  localparam integer LEVEL_W = 17;
+  localparam integer DELTA_W = 16;
+  localparam integer PART_W = 8;
+  localparam integer PRODUCT_W = 32;
+  localparam integer DIFF_W = PRODUCT_W + 2;
+  localparam integer OP_W = AW_CLIENT_W + TICK_W;
+  localparam integer Q_DEPTH = 4;
+  localparam integer Q_COUNT_W = 3;
+  localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
+  localparam [DELTA_W-1:0] DELTA_MAX = AW_TICK_DELTA_MAX[DELTA_W-1:0];
+
+  integer                      i;
+
+  // bucket of every client: level and tick of the last update
+  reg     [       LEVEL_W-1:0] level_q        [0:AW_N_CLIENT-1];
+  reg     [        TICK_W-1:0] tick_q         [0:AW_N_CLIENT-1];
+  reg     [   AW_N_CLIENT-1:0] tick_set_q;
+
+  // rejects waiting for the engine
+  wire                         dec_counts;
+  wire    [          OP_W-1:0] dec_op;
+  wire                         q_valid;
+  wire                         q_in_ready;
+  wire    [          OP_W-1:0] q_data;
+  wire    [     Q_COUNT_W-1:0] q_count;
+  wire                         busy;
+  wire                         issue;
+  wire                         issue_from_q;
+  wire    [          OP_W-1:0] issue_op;
+  wire    [   AW_CLIENT_W-1:0] issue_client;
+
+  // engine stages; one reject at a time, because the next may be the same
+  // client's
+  reg     [               5:1] valid_q;
+  reg     [               5:1] fill_q;
+  reg     [   AW_CLIENT_W-1:0] client_q       [            1:5];
+  reg     [        TICK_W-1:0] now_q          [            1:5];
+  reg     [       DELTA_W-1:0] leak_q         [            1:3];
+  reg                          on_q           [            1:5];
+  reg                          size_zero_q    [            2:5];
+  reg     [       LEVEL_W-1:0] level_s1;
+  reg     [        TICK_W-1:0] prev_s1;
+  reg                          prev_set_s1;
+  reg     [       DELTA_W-1:0] size_s1;
+  reg     [        TICK_W-1:0] span_s2;
+  reg                          span_neg_s2;
+  reg                          prev_set_s2;
+  reg     [         LEVEL_W:0] over_q         [            2:5];
+  reg     [         LEVEL_W:0] level_one_q    [            2:5];
+  reg     [       DELTA_W-1:0] delta_s3;
+  reg     [DELTA_W+PART_W-1:0] part_lo_s4;
+  reg     [DELTA_W+PART_W-1:0] part_hi_s4;
+  reg     [     PRODUCT_W-1:0] product_s5;
+
+  wire    [            HALF:0] span_lo;
+  wire    [       TICK_HI_W:0] span_hi_plain;
+  wire    [       TICK_HI_W:0] span_hi_borrow;
+  wire    [       TICK_HI_W:0] span_hi;
+  wire                         span_big;
+  wire    [        DIFF_W-1:0] after;
+  wire                         after_pos;
+  wire                         after_top;
+  wire    [       LEVEL_W-1:0] level_next;
+  wire                         write_back;
+  wire                         kill;
+  wire    [         LEVEL_W:0] probe_level;
+  wire    [       DELTA_W-1:0] probe_size;
+
+  // every reject of an enabled session counts, except a kill reject
+  assign dec_counts = rp_dec_valid && !rp_dec_accept && rp_dec_sess_en &&
+      (rp_dec_reason != AW_RSN_KILLED);
+  assign dec_op = {rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
+
+  assign busy = |valid_q;
+  assign issue_from_q = q_valid && !busy;
+  assign issue = issue_from_q || (dec_counts && !q_valid && !busy);
+  assign issue_op = q_valid ? q_data : dec_op;
+  assign issue_client = issue_op[OP_W-1-:AW_CLIENT_W];
+
+  aw_fifo #(
+      .DEPTH(Q_DEPTH),
+      .WIDTH(OP_W)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dec_counts && (q_valid || busy)),
+      .in_ready (q_in_ready),
+      .in_data  (dec_op),
+      .out_valid(q_valid),
+      .out_ready(issue_from_q),
+      .out_data (q_data),
+      .count    (q_count)
+  );
+
+  // stage 1: the client's bucket and configuration
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 5'd0;
+      fill_q  <= 5'd0;
+    end else begin
+      valid_q   <= {valid_q[4:1], issue};
+      fill_q[1] <= cfg_rej_wr[issue_client];
+      for (i = 2; i <= 5; i = i + 1) begin
+        fill_q[i] <= fill_q[i-1] || cfg_rej_wr[client_q[i-1]];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    client_q[1] <= issue_client;
+    now_q[1] <= issue_op[TICK_W-1:0];
+    level_s1 <= level_q[issue_client];
+    prev_s1 <= tick_q[issue_client];
+    prev_set_s1 <= tick_set_q[issue_client];
+    leak_q[1] <= cfg_rej_rate[issue_client*32+:DELTA_W];
+    size_s1 <= cfg_rej_rate[issue_client*32+DELTA_W+:DELTA_W];
+    on_q[1] <= (cfg_rej_rate[issue_client*32+:32] != 32'd0);
+    for (i = 2; i <= 5; i = i + 1) begin
+      client_q[i] <= client_q[i-1];
+      now_q[i] <= now_q[i-1];
+      on_q[i] <= on_q[i-1];
+    end
+    for (i = 2; i <= 3; i = i + 1) begin
+      leak_q[i] <= leak_q[i-1];
+    end
+  end
+
+  // stage 2: tick span, the high half chosen by the low half's borrow; the
+  // level less the bucket size, and the level plus one
+  assign span_lo = {1'b0, now_q[1][HALF-1:0]} - {1'b0, prev_s1[HALF-1:0]};
+  assign span_hi_plain = {1'b0, now_q[1][TICK_W-1:HALF]} - {1'b0, prev_s1[TICK_W-1:HALF]};
+  assign span_hi_borrow = span_hi_plain - {{TICK_HI_W{1'b0}}, 1'b1};
+  assign span_hi = span_lo[HALF] ? span_hi_borrow : span_hi_plain;
+
+  always @(posedge clk) begin
+    span_s2 <= {span_hi[TICK_HI_W-1:0], span_lo[HALF-1:0]};
+    span_neg_s2 <= span_hi[TICK_HI_W];
+    prev_set_s2 <= prev_set_s1;
+    over_q[2] <= {1'b0, level_s1} - {2'b00, size_s1};
+    level_one_q[2] <= {1'b0, level_s1} + {{LEVEL_W{1'b0}}, 1'b1};
+    size_zero_q[2] <= (size_s1 == {DELTA_W{1'b0}});
+    for (i = 3; i <= 5; i = i + 1) begin
+      over_q[i] <= over_q[i-1];
+      level_one_q[i] <= level_one_q[i-1];
+      size_zero_q[i] <= size_zero_q[i-1];
+    end
+  end
+
+  // stage 3: ticks to leak, capped
+  assign span_big = (span_s2[TICK_W-1:DELTA_W] != {(TICK_W - DELTA_W) {1'b0}});
+
+  always @(posedge clk) begin
+    if (!prev_set_s2 || span_neg_s2) begin
+      delta_s3 <= {DELTA_W{1'b0}};
+    end else if (span_big) begin
+      delta_s3 <= DELTA_MAX;
+    end else begin
+      delta_s3 <= span_s2[DELTA_W-1:0];
+    end
+  end
+
+  // stages 4 and 5: leak times ticks, as two 16 x 8 parts
+  always @(posedge clk) begin
+    part_lo_s4 <= leak_q[3] * delta_s3[PART_W-1:0];
+    part_hi_s4 <= leak_q[3] * delta_s3[DELTA_W-1:PART_W];
+    product_s5 <= {{PART_W{1'b0}}, part_lo_s4} + {part_hi_s4, {PART_W{1'b0}}};
+  end
+
+  // stage 6: the leaked level plus one, and the kill. The level after the
+  // leak and the new reject is above the size exactly when the level less
+  // the size is at least the leak, or the size is zero.
+  assign after = {{(DIFF_W - LEVEL_W - 1) {1'b0}}, level_one_q[5]} - {2'b00, product_s5};
+  assign after_pos = !after[DIFF_W-1] && (after != {DIFF_W{1'b0}});
+  assign after_top = (after[DIFF_W-2:LEVEL_W-1] != {(DIFF_W - LEVEL_W) {1'b0}});
+  assign level_next = !after_pos ? {{(LEVEL_W - 1) {1'b0}}, 1'b1} :
+      after_top ? LEVEL_MAX : after[LEVEL_W-1:0];
+  assign kill = on_q[5] && (size_zero_q[5] ||
+      (!over_q[5][LEVEL_W] && ({{(PRODUCT_W - LEVEL_W) {1'b0}}, over_q[5][LEVEL_W-1:0]} >=
+      product_s5)));
+  assign write_back = valid_q[5] && !fill_q[5] && !cfg_rej_wr[client_q[5]];
+
+  // a write of the client's REJECT_RATE empties the bucket and wins over a
+  // reject in the engine
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
+        level_q[i] <= {LEVEL_W{1'b0}};
+        tick_q[i]  <= {TICK_W{1'b0}};
+      end
+      tick_set_q <= {AW_N_CLIENT{1'b0}};
+    end else begin
+      for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
+        if (cfg_rej_wr[i]) begin
+          level_q[i] <= {LEVEL_W{1'b0}};
+          tick_set_q[i] <= 1'b0;
+        end else if (write_back && (client_q[5] == i[AW_CLIENT_W-1:0])) begin
+          level_q[i] <= level_next;
+          tick_q[i] <= now_q[5];
+          tick_set_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // the kill is taken by the kill state at the write edge
+  assign rj_kill_valid = write_back && kill;
+  assign rj_kill_client = client_q[5];
+
+  // the level as of the last reject against the size, for a rearm
+  assign probe_level = {1'b0, level_q[probe_client]};
+  assign probe_size = cfg_rej_rate[probe_client*32+DELTA_W+:DELTA_W];
+  assign probe_over = (cfg_rej_rate[probe_client*32+:32] != 32'd0) &&
+      (probe_level > {2'b00, probe_size});
+
+  wire unused_queue;
+  assign unused_queue = &{1'b0, q_in_ready, q_count, rp_dec_time[AW_REJ_TICK_SHIFT-1:0]};
+
+endmodule
