@@ -55,3 +55,19 @@ bind aw_risk_pipe aw_axis_chk #(
     .tready (m_ses_tready),
     .payload({m_ses_tdata, m_ses_tkeep, m_ses_tlast, m_ses_tuser})
 );
+
+bind aw_credit_expo aw_credit_expo_chk u_aw_credit_expo_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .res_valid_q  (res_valid_q),
+    .slot0_valid  (slot_valid_q[0]),
+    .slot1_valid  (slot_valid_q[1]),
+    .ep_rel_valid (ep_rel_valid),
+    .head_valid   (head_valid),
+    .head_age     (head_age),
+    .rel_go       (rel_go),
+    .rel_write    (rel_write),
+    .res_write    (res_write),
+    .rel_valid_s1 (rel_valid_s1),
+    .rp_expo_valid(rp_expo_valid)
+);

@@ -151,8 +151,8 @@ module aw_credit_expo (
   // edge 13: an accepted new or replace order adds its notional
   assign res_write = res_valid_q[12] && ord_commit;
 
-  // release queue. A release is ready in the cycle after the report's last
-  // beat (age 0), five cycles before its apply edge.
+  // release queue. A release is ready in the cycle that follows the report's
+  // last beat (age 0), six cycles before its apply edge.
   assign head_valid = slot_valid_q[0] || ep_rel_valid;
   assign head_client = slot_valid_q[0] ? slot_client_q[0] : ep_rel_client;
   assign head_amount = slot_valid_q[0] ? slot_amount_q[0] : ep_rel_amount;
@@ -162,7 +162,8 @@ module aw_credit_expo (
   // release for two cycles. A release goes only where it cannot meet an order
   // and after every order whose decision point comes before its apply edge.
   assign engine_busy = rel_valid_s1 || (|res_valid_q[12:9]);
-  assign rel_go = head_valid && !engine_busy && !(res_valid_q[8] && (head_age == 3'd0));
+  assign rel_go = head_valid && !engine_busy && !(res_valid_q[7] && (head_age == 3'd0)) &&
+      !(res_valid_q[8] && (head_age <= 3'd1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

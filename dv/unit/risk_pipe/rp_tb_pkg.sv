@@ -18,6 +18,9 @@ package rp_tb_pkg;
   localparam byte unsigned R_STALE = 8'd8;
   localparam byte unsigned R_COLLAR = 8'd9;
   localparam byte unsigned R_MAX_QTY = 8'd10;
+  localparam byte unsigned R_RATE = 8'd11;
+  localparam byte unsigned R_EXPOSURE = 8'd12;
+  localparam int N_CLIENT = 64;
 
   // kill scopes and causes
   localparam bit [1:0] SC_GLOBAL = 2'd0;
@@ -34,6 +37,18 @@ package rp_tb_pkg;
   localparam int ACT_DARK = 3;
   localparam int ACT_OPEN = 4;
   localparam int ACT_MAP = 5;
+  localparam int ACT_EXE = 6;
+
+  // execution report faults
+  localparam int EXE_GOOD = 0;
+  localparam int EXE_SHORT = 1;
+  localparam int EXE_LONG = 2;
+  localparam int EXE_KEEP = 3;
+  localparam int EXE_TYPE = 4;
+  localparam int EXE_LEN = 5;
+  localparam int EXE_CLIENT = 6;
+  localparam int EXE_ZERO = 7;
+  localparam int EXE_KINDS = 8;
 
   function automatic bit [159:0] make_entry(bit cfg, bit halted, bit quote_valid, bit stale,
                                             bit [3:0] epoch, bit [4:0] chan, bit [2:0] cls,
@@ -120,11 +135,27 @@ package rp_tb_pkg;
     bit [31:0] thresh[N_CLASS];
     bit [63:0] ptp;
 
+    // credit configuration and the reference state of the credit checks
+    bit [63:0] limit[N_CLIENT];
+    bit [31:0] rate[N_CLIENT];
+    bit [63:0] expo[N_CLIENT];
+    longint unsigned level[N_CLIENT];
+    longint unsigned tick[N_CLIENT];
+    bit tick_set[N_CLIENT];
+
     function new();
       clear();
     endfunction
 
     function void clear();
+      foreach (limit[c]) begin
+        limit[c] = '1;
+        rate[c] = 0;
+        expo[c] = 0;
+        level[c] = 0;
+        tick[c] = 0;
+        tick_set[c] = 0;
+      end
       foreach (tbl[i]) tbl[i] = '0;
       foreach (inst_kill[i]) inst_kill[i] = 0;
       foreach (epoch[i]) begin
@@ -237,6 +268,21 @@ package rp_tb_pkg;
       else if (is_cancel()) reason = R_NONE;
       else reason = gate_reason();
       accept = (reason == R_NONE);
+      build_beats();
+    endfunction
+
+    function bit [63:0] notional();
+      return is_cancel() ? 64'd0 : {32'd0, price()} * {32'd0, qty()};
+    endfunction
+
+    // a credit check that fails turns an accept into a reject
+    function void set_reason(byte unsigned r);
+      reason = r;
+      accept = (reason == R_NONE);
+      build_beats();
+    endfunction
+
+    function void build_beats();
       beats.delete();
       if (accept) begin
         beats.push_back({inst(), 2'b00, sess, 8'(fb[2]), 8'd64, typ()});

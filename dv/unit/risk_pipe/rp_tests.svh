@@ -491,3 +491,219 @@ task automatic test_load();
   end
   drain();
 endtask
+
+// sessions map to client session ^ 5
+function automatic int sess_of(int client);
+  return client ^ 5;
+endfunction
+
+task automatic set_rate(int client, int size, int tokens);
+  @(negedge clk);
+  w.rate[client]   = {16'(size), 16'(tokens)};
+  fill_req[client] = 1'b1;
+  repeat (3) @(negedge clk);
+endtask
+
+// jump the time of day to the start of a tick of 1,024 ns
+task automatic set_tick(longint unsigned tick);
+  @(negedge clk);
+  w.ptp = tick << 10;
+endtask
+
+// a release and a reservation of one client around the decision edge, at the
+// exposure limit, then a release larger than the open exposure
+task automatic credit_exposure();
+  rp_frame f;
+  int client;
+  client = 12;
+  @(negedge clk);
+  w.limit[client] = 10000;
+  for (int shift = -2; shift <= 3; shift++) begin
+    send(order(1, 1, 1500, 4, sess_of(client)), R_NONE);
+    drain();
+    // the report's last beat lands at edge 6 + shift, so the release applies
+    // at the order's decision edge plus shift
+    f = with_act(order(3, 2, 1500, 4, sess_of(client)), 2 + shift, ACT_EXE, client, 2000, EXE_GOOD);
+    send(f, (shift <= 0) ? R_NONE : R_EXPOSURE);
+    drain();
+    if (w.expo[client] != ((shift <= 0) ? 10000 : 4000)) begin
+      fail($sformatf("shift %0d: model exposure %0d", shift, w.expo[client]));
+    end
+    check_exposure_all();
+    // release everything but one, then one more than is left
+    exe_send(6'(client), w.expo[client] - 1, EXE_GOOD);
+    exe_send(6'(client), 2, EXE_GOOD, 2);
+    exe_send(6'(client), 1, EXE_GOOD, 3);
+    drain();
+    if (w.expo[client] != 0) fail("exposure not back to zero");
+  end
+
+  // the limit itself, one above it, and a cancel that reserves nothing
+  send(order(1, 3, 2000, 5, sess_of(client)), R_NONE);
+  send(order(2, 3, 2000, 5, sess_of(client)), R_NONE);
+  send(order(1, 3, 1000, 1, sess_of(client)), R_EXPOSURE);
+  send(order(3, 3, 1000, 1, sess_of(client)), R_EXPOSURE);
+  drain();
+  exe_send(6'(client), 10000, EXE_GOOD);
+  drain();
+
+  // a notional above the limit with nothing open, and the largest limit
+  send(order(1, 4, 32'hffff_ffff, 32'hffff_fff0, sess_of(client)), R_COLLAR);
+  drain();
+  @(negedge clk);
+  w.tbl[4] = make_entry(1, 0, 1, 0, 0, 4, 4, 1, 32'hffff_ffff);
+  w.max_qty[4] = 32'hffff_ffff;
+  send(order(1, 4, 32'hffff_ffff, 32'hffff_ffff, sess_of(client)), R_EXPOSURE);
+  drain();
+  @(negedge clk);
+  w.limit[client] = '1;
+  send(order(1, 4, 32'hffff_ffff, 32'hffff_ffff, sess_of(client)), R_NONE);
+  send(order(1, 4, 32'hffff_ffff, 32'hffff_ffff, sess_of(client)), R_EXPOSURE);
+  drain();
+  exe_send(6'(client), w.expo[client] + 1, EXE_GOOD);
+  exe_send(6'(client), w.expo[client], EXE_GOOD, 1);
+  drain();
+  @(negedge clk);
+  w.tbl[4] = make_entry(1, 0, 1, 0, 0, 4, 4, 1000, 2000);
+  w.max_qty[4] = 5000;
+  w.limit[client] = 10000;
+
+  // malformed reports release nothing
+  send(order(1, 5, 1000, 5, sess_of(client)), R_NONE);
+  drain();
+  for (int kind = 1; kind < EXE_KINDS; kind++) exe_send(6'(client), 5000, kind, kind % 3);
+  drain();
+  if (w.expo[client] != 5000) fail("a malformed report released exposure");
+  exe_send(6'(client), 5000, EXE_GOOD);
+  drain();
+  @(negedge clk);
+  w.limit[client] = '1;
+  check_exposure_all();
+endtask
+
+// the token bucket at its burst edge, across a refill, at the span cap and
+// with the time going back
+task automatic credit_rate();
+  int client;
+  longint unsigned k0;
+  client = 20;
+  ptp_step_max = 1;
+  k0 = 64'h1234_5678;
+  set_rate(client, 2, 85);
+  set_tick(k0);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_NONE);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_NONE);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_RATE);
+  send(order(2, 1, 1500, 1, sess_of(client)), R_NONE);
+  drain();
+  set_tick(k0 + 3);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_RATE);
+  drain();
+  set_tick(k0 + 4);
+  send(order(3, 1, 1500, 1, sess_of(client)), R_NONE);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_RATE);
+  drain();
+  set_tick(k0 + 4 + 65535 + 9);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_NONE);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_NONE);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_RATE);
+  drain();
+  set_tick(k0 + 10);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_RATE);
+  drain();
+  set_tick(k0 + 13);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_RATE);
+  drain();
+  set_tick(k0 + 14);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_NONE);
+  drain();
+
+  // an exposure reject takes no token, and RATE comes before EXPOSURE
+  exe_send(6'(client), w.expo[client], EXE_GOOD);
+  drain();
+  @(negedge clk);
+  w.limit[client] = 1000;
+  set_rate(client, 1, 1);
+  send(order(1, 1, 1500, 1, sess_of(client)), R_EXPOSURE);
+  send(order(1, 1, 1000, 1, sess_of(client)), R_NONE);
+  send(order(1, 1, 1000, 1, sess_of(client)), R_RATE);
+  drain();
+  exe_send(6'(client), 1000, EXE_GOOD);
+  drain();
+
+  // a size of zero rejects every order, and a zero RATE turns the check off
+  set_rate(client, 0, 100);
+  send(order(1, 1, 1000, 1, sess_of(client)), R_RATE);
+  drain();
+  set_rate(client, 0, 0);
+  send(order(1, 1, 1000, 1, sess_of(client)), R_NONE);
+  drain();
+  exe_send(6'(client), 1000, EXE_GOOD);
+  drain();
+  @(negedge clk);
+  w.limit[client] = '1;
+  ptp_step_max = 3;
+endtask
+
+task automatic test_credit();
+  credit_exposure();
+  credit_rate();
+  check_exposure_all();
+endtask
+
+// orders back to back under a stream of execution reports, with limits and
+// token buckets on some clients: every order leaves at exactly 16
+task automatic test_reports();
+  rp_frame f;
+  int typ;
+  int client;
+  need16 = 1;
+  for (int c = 0; c < 16; c++) w.limit[c] = 64'($urandom_range(200000));
+  for (int c = 16; c < 32; c++) begin
+    set_rate(c, $urandom_range(8), $urandom_range(400));
+  end
+  fork
+    begin
+      for (int n = 0; n < 3000; n++) begin
+        typ = ($urandom_range(9) < 2) ? 2 : ($urandom_range(1) ? 1 : 3);
+        client = $urandom_range(31);
+        if ($urandom_range(9) == 0) client = $urandom_range(59) ^ 5;
+        f = order(
+            typ,
+            $urandom_range(
+                31
+            ),
+            1000 + $urandom_range(
+                1000
+            ),
+            1 + $urandom_range(
+                60
+            ),
+            sess_of(
+                client)
+        );
+        send(f);
+        while (drv_q.size() > 64) @(negedge clk);
+        if (n % 400 == 399) begin
+          @(negedge clk);
+          w.ptp += 64'($urandom_range(40000));
+        end
+      end
+    end
+    begin
+      for (int n = 0; n < 2500; n++) begin
+        client = $urandom_range(31);
+        if ($urandom_range(4) == 0) begin
+          exe_send(6'(client), 64'($urandom_range(70000)), $urandom_range(EXE_KINDS - 1, 1),
+                   $urandom_range(3));
+        end else begin
+          exe_send(6'(client), 64'($urandom_range(30000)), EXE_GOOD, $urandom_range(6));
+        end
+        while (exe_q.size() > 32) @(negedge clk);
+      end
+    end
+  join
+  drain();
+  need16 = 0;
+  check_exposure_all();
+endtask

@@ -223,6 +223,36 @@ module tb_risk_pipe;
       .rp_evt_data      (rp_evt_data)
   );
 
+  // execution reports: beats to drive, releases due, events owed
+  typedef struct {
+    bit v;
+    bit [63:0] d;
+    bit [7:0] k;
+    bit l;
+  } exe_beat_t;
+
+  typedef struct {
+    longint apply_edge;
+    bit [5:0] client;
+    bit [63:0] amount;
+  } release_t;
+
+  typedef struct {
+    bit [31:0] data;
+    longint due;
+  } exe_evt_t;
+
+  exe_beat_t exe_q[$];
+  bit [63:0] exe_rx[$];
+  bit exe_rx_keep_bad;
+  release_t releases[$];
+  exe_evt_t exe_evts[$];
+  exe_evt_t dut_evts[$];
+  bit [63:0] fill_req = '0;
+  int n_releases = 0;
+  int n_refused = 0;
+  int n_exe_bad = 0;
+
   // testbench state
   rp_world w;
   longint edge_n = 0;
@@ -338,6 +368,206 @@ module tb_risk_pipe;
       cfg_class_max_qty[32*k+:32] <= w.max_qty[k];
       cfg_class_thresh[32*k+:32]  <= w.thresh[k];
     end
+    for (int c = 0; c < N_CLIENT; c++) begin
+      cfg_limit[64*c+:64] <= w.limit[c];
+      cfg_rate[32*c+:32]  <= w.rate[c];
+    end
+  endtask
+
+  // a RATE write: the fill pulse comes with the new value, and the bucket is
+  // full from the edge that takes the pulse
+  task automatic drive_fill();
+    cfg_rate_wr <= fill_req;
+    for (int c = 0; c < N_CLIENT; c++) begin
+      if (fill_req[c]) begin
+        w.level[c] = 256 * longint'(w.rate[c][31:16]);
+        w.tick_set[c] = 0;
+      end
+    end
+    fill_req = '0;
+  endtask
+
+  function automatic void exe_send(bit [5:0] client, bit [63:0] amount, int kind, int gap = 0);
+    exe_beat_t b;
+    int nbeats;
+    bit [63:0] words[6];
+    for (int g = 0; g < gap; g++) begin
+      b.v = 0;
+      b.d = {$urandom, $urandom};
+      b.k = 8'($urandom);
+      b.l = 1'($urandom);
+      exe_q.push_back(b);
+    end
+    words[0] = {40'd0, 2'b00, client, 8'd32, 8'h30};
+    words[1] = amount;
+    words[2] = {$urandom, $urandom};
+    words[3] = {$urandom, $urandom};
+    words[4] = {$urandom, $urandom};
+    words[5] = {$urandom, $urandom};
+    nbeats   = 4;
+    case (kind)
+      EXE_SHORT: nbeats = $urandom_range(3, 1);
+      EXE_LONG: nbeats = $urandom_range(6, 5);
+      EXE_TYPE: words[0][7:0] = 8'h31 + 8'($urandom_range(3));
+      EXE_LEN: words[0][15:8] = 8'd33;
+      EXE_CLIENT: words[0][23:16] = 8'($urandom_range(255, 64));
+      EXE_ZERO: words[0][24+8*$urandom_range(4)+:8] = 8'($urandom_range(255, 1));
+      default: ;
+    endcase
+    for (int i = 0; i < nbeats; i++) begin
+      b.v = 1;
+      b.d = words[i];
+      b.k = ((kind == EXE_KEEP) && (i == 1)) ? 8'hf0 : 8'hff;
+      b.l = (i == nbeats - 1);
+      exe_q.push_back(b);
+    end
+  endfunction
+
+  // s_exe transfers, checked against the report format
+  task automatic watch_exe();
+    bit bad;
+    bit [5:0] client;
+    exe_evt_t e;
+    release_t r;
+    if (!(s_exe_tvalid && s_exe_tready)) return;
+    if (s_exe_tkeep != 8'hff) exe_rx_keep_bad = 1;
+    exe_rx.push_back(s_exe_tdata);
+    if (!s_exe_tlast) return;
+    client = exe_rx[0][21:16];
+    bad = (exe_rx.size() != 4) || exe_rx_keep_bad || (exe_rx[0][7:0] != 8'h30) ||
+        (exe_rx[0][15:8] != 8'd32) || (exe_rx[0][23:16] > 8'd63) || (exe_rx[0][63:24] != 0);
+    if (bad) begin
+      n_exe_bad++;
+      e.data = {16'd0, 8'd1, 2'b00, client};
+      e.due  = edge_n + 8;
+      exe_evts.push_back(e);
+    end else begin
+      r.apply_edge = edge_n + 6;
+      r.client = client;
+      r.amount = exe_rx[1];
+      releases.push_back(r);
+    end
+    exe_rx.delete();
+    exe_rx_keep_bad = 0;
+  endtask
+
+  // releases applied at their edge, ahead of a reservation of the same edge
+  task automatic apply_releases();
+    exe_evt_t e;
+    while (releases.size() != 0 && releases[0].apply_edge <= edge_n) begin
+      release_t r;
+      r = releases.pop_front();
+      if (r.apply_edge != edge_n) fail("release applied late in the model");
+      if (r.amount > w.expo[r.client]) begin
+        n_refused++;
+        e.data = {16'd0, 8'd2, 2'b00, r.client};
+        e.due  = edge_n + 8;
+        exe_evts.push_back(e);
+      end else begin
+        n_releases++;
+        w.expo[r.client] -= r.amount;
+      end
+    end
+  endtask
+
+  // token bucket and exposure of an order that passed every earlier check
+  function automatic void credit_check(rp_order o);
+    bit [5:0] c;
+    longint unsigned k;
+    longint unsigned span;
+    longint unsigned size;
+    longint unsigned filled;
+    bit [64:0] total;
+    c = o.client;
+    if (w.rate[c] != 0) begin
+      size = w.rate[c][31:16];
+      k = o.t4 >> 10;
+      if (w.tick_set[c] && (k >= w.tick[c])) begin
+        span = k - w.tick[c];
+        if (span > 65535) span = 65535;
+        filled = w.level[c] + longint'(w.rate[c][15:0]) * span;
+        w.level[c] = (filled > 256 * size) ? 256 * size : filled;
+      end
+      w.tick[c] = k;
+      w.tick_set[c] = 1;
+      if (w.level[c] < 256) begin
+        o.set_reason(R_RATE);
+        return;
+      end
+    end
+    total = {1'b0, w.expo[c]} + {1'b0, o.notional()};
+    if (total > {1'b0, w.limit[c]}) begin
+      o.set_reason(R_EXPOSURE);
+      return;
+    end
+    w.expo[c] += o.notional();
+    if (w.rate[c] != 0) w.level[c] -= 256;
+  endfunction
+
+  // a refused release may be logged before its apply edge, because the
+  // engine takes it up to five cycles early, so events are matched both ways
+  task automatic watch_events();
+    exe_evt_t e;
+    int found;
+    if (rp_evt_valid) begin
+      if (rp_evt_code != 8'h09) fail($sformatf("report event code %h", rp_evt_code));
+      e.data = rp_evt_data;
+      e.due  = edge_n + 8;
+      dut_evts.push_back(e);
+    end
+    for (int i = dut_evts.size() - 1; i >= 0; i--) begin
+      found = -1;
+      foreach (exe_evts[j]) if (found < 0 && exe_evts[j].data == dut_evts[i].data) found = j;
+      if (found >= 0) begin
+        exe_evts.delete(found);
+        dut_evts.delete(i);
+      end
+    end
+    if (exe_evts.size() != 0 && exe_evts[0].due < edge_n) begin
+      fail($sformatf("report event %h not logged", exe_evts[0].data));
+      void'(exe_evts.pop_front());
+    end
+    if (dut_evts.size() != 0 && dut_evts[0].due < edge_n) begin
+      fail($sformatf("unexpected report event %h", dut_evts[0].data));
+      void'(dut_evts.pop_front());
+    end
+  endtask
+
+  task automatic drive_exe();
+    exe_beat_t b;
+    if (exe_q.size() != 0) begin
+      b = exe_q.pop_front();
+      s_exe_tvalid <= b.v;
+      s_exe_tdata  <= b.d;
+      s_exe_tkeep  <= b.k;
+      s_exe_tlast  <= b.l;
+    end else begin
+      s_exe_tvalid <= 1'b0;
+      s_exe_tdata  <= {$urandom, $urandom};
+      s_exe_tkeep  <= 8'($urandom);
+      s_exe_tlast  <= 1'($urandom);
+    end
+  endtask
+
+  // exposure of every client through the readback port
+  task automatic check_exposure_all();
+    int waited;
+    for (int c = 0; c < N_CLIENT; c++) begin
+      @(negedge clk);
+      ctl_expo_req = 1'b1;
+      ctl_expo_client = 6'(c);
+      @(negedge clk);
+      ctl_expo_req = 1'b0;
+      waited = 1;
+      while (!rp_expo_valid && waited < 4) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!rp_expo_valid) fail($sformatf("no exposure readback for client %0d", c));
+      else if (rp_expo_value != w.expo[c]) begin
+        fail($sformatf("client %0d exposure %0d, model %0d", c, rp_expo_value, w.expo[c]));
+      end
+    end
   endtask
 
   function automatic void latch_kill(bit [1:0] scope, bit [15:0] target, byte unsigned cause,
@@ -384,6 +614,7 @@ module tb_risk_pipe;
         w.since[a.index] = w.ptp - a.value2;
       end
       ACT_MAP:   w.inst_kill[a.index] = a.value[0];
+      ACT_EXE:   exe_send(6'(a.index), a.value[63:0], int'(a.value2));
       default:   ;
     endcase
   endfunction
@@ -656,6 +887,15 @@ module tb_risk_pipe;
       return;
     end
     o = decided.pop_front();
+    if (rp_dec_client != o.client || rp_dec_sess_en != o.sess_en || rp_dec_time != o.t4) begin
+      fail($sformatf(
+           "order %0d decision record client %0d enable %0d time %0d",
+           o.id,
+           rp_dec_client,
+           rp_dec_sess_en,
+           rp_dec_time
+           ));
+    end
     if (rp_dec_accept != o.accept || rp_dec_reason != o.reason) begin
       fail($sformatf(
            "order %0d decision accept %0d reason %0d, expected %0d %0d",
@@ -752,10 +992,12 @@ module tb_risk_pipe;
     kq_v0    = rp_kc_rd_valid;
     kq_inst0 = rp_kc_rd_inst;
 
-    // decisions
+    // decisions, after the releases of the same edge
+    apply_releases();
     while (pending.size() != 0 && edge_n - pending[0].last_edge >= 12) begin
       o = pending.pop_front();
       o.decide();
+      if (o.accept && !o.is_cancel()) credit_check(o);
       if (want_by_id.exists(o.id)) begin
         if (want_by_id[o.id] != o.reason) begin
           fail($sformatf(
@@ -834,13 +1076,17 @@ module tb_risk_pipe;
     end else begin
       watch_throttle();
       watch_input();
+      watch_exe();
       watch_outputs();
       watch_decisions();
+      watch_events();
       model_step();
       mc_step();
     end
     drive_world();
+    drive_fill();
     drive_input();
+    drive_exe();
     if (me_period > 0) m_me_tready <= ((edge_n % me_period) >= me_low);
     else m_me_tready <= ($urandom_range(99) < me_ready_pct);
     m_ses_tready <= ($urandom_range(99) < ses_ready_pct);
@@ -873,6 +1119,13 @@ module tb_risk_pipe;
     foreach (w.inst_kill[i]) w.inst_kill[i] = 0;
     kc_mc_valid <= 0;
     mc_head_since = -1;
+    exe_q.delete();
+    exe_rx.delete();
+    exe_rx_keep_bad = 0;
+    releases.delete();
+    exe_evts.delete();
+    dut_evts.delete();
+    fill_req = '0;
     prev_last_edge = -100;
     short_hold_until = -100;
     sys_ready_prev = 0;
@@ -961,7 +1214,9 @@ module tb_risk_pipe;
       @(negedge clk);
       if (drv_q.size() == 0 && pending.size() == 0 && exp_me.size() == 0 &&
           exp_ses.size() == 0 && mc_req.size() == 0 && mc_taken.size() == 0 &&
-          !m_me_tvalid && !m_ses_tvalid && !s_ord_tvalid) begin
+          exe_q.size() == 0 && releases.size() == 0 && exe_evts.size() == 0 &&
+          dut_evts.size() == 0 &&
+          !s_exe_tvalid && !m_me_tvalid && !m_ses_tvalid && !s_ord_tvalid) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -991,13 +1246,16 @@ module tb_risk_pipe;
       "directed": test_directed();
       "random": test_random();
       "load": test_load();
+      "credit": test_credit();
+      "reports": test_reports();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     drain();
     if (!me_seen_abort) fail("no abort frame on m_me");
     $display("orders %0d accepted %0d mass-cancels %0d resets %0d", n_orders, n_accept, n_mc,
              n_resets);
-    for (int r = 0; r < 12; r++) if (n_reason[r] != 0) $display("reason %0d: %0d", r, n_reason[r]);
+    for (int r = 0; r <= 12; r++) if (n_reason[r] != 0) $display("reason %0d: %0d", r, n_reason[r]);
+    $display("releases %0d refused %0d malformed reports %0d", n_releases, n_refused, n_exe_bad);
     $display("latency min %0d max %0d, orders above 16: %0d", lat_min, lat_max, n_over16);
     $display("longest mass-cancel wait %0d cycles", mc_delay_max);
     if (n_errors != 0) $fatal(1, "%0d errors", n_errors);
