@@ -31,7 +31,7 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .mc_in_ready    (u_rec.mc_in_ready),
     .rej_push       (rej_new),
     .rej_q_in_ready (u_rec.rej_q_in_ready),
-    .rej_dec_wait   (u_rej.dec_counts && (u_rej.q_valid || u_rej.busy)),
+    .rej_dec_wait   (u_rej.dec_counts && (u_rej.q_valid || u_rej.rej_busy)),
     .rej_dec_q_ready(u_rej.q_in_ready),
     .slot_push      (slot_push),
     .slot_free      (slot_free),

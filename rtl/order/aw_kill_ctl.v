@@ -120,7 +120,14 @@ module aw_kill_ctl #(
   // reject-rate kills
   wire rj_kill_valid;
   wire [AW_CLIENT_W-1:0] rj_kill_client;
-  wire rj_probe_over;
+  wire probe_first;
+  wire probe_hold;
+  wire [AW_CLIENT_W-1:0] probe_client;
+  wire probe_first_busy;
+  wire probe_first_done;
+  wire probe_first_over;
+  wire probe_ready;
+  wire probe_over;
   wire rej_new;
 
   // kill state
@@ -137,6 +144,7 @@ module aw_kill_ctl #(
   reg [AW_KILL_TARGET_W-1:0] rearm_target_q;
   reg rearm_cause_q;
   wire rearm_pin_cause;
+  wire rearm_cause_first;
   wire rearm_cause_now;
   wire rearm_pair;
   wire rearm_absent;
@@ -299,20 +307,27 @@ module aw_kill_ctl #(
 
   // reject-rate buckets
   aw_kill_rej u_rej (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_rej_rate  (cfg_rej_rate),
-      .cfg_rej_wr    (cfg_rej_wr),
-      .rp_dec_valid  (rp_dec_valid),
-      .rp_dec_accept (rp_dec_accept),
-      .rp_dec_reason (rp_dec_reason),
-      .rp_dec_client (rp_dec_client),
-      .rp_dec_sess_en(rp_dec_sess_en),
-      .rp_dec_time   (rp_dec_time),
-      .probe_client  (ctl_rearm_target[AW_CLIENT_W-1:0]),
-      .probe_over    (rj_probe_over),
-      .rj_kill_valid (rj_kill_valid),
-      .rj_kill_client(rj_kill_client)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ptp_time        (ptp_time),
+      .cfg_rej_rate    (cfg_rej_rate),
+      .cfg_rej_wr      (cfg_rej_wr),
+      .rp_dec_valid    (rp_dec_valid),
+      .rp_dec_accept   (rp_dec_accept),
+      .rp_dec_reason   (rp_dec_reason),
+      .rp_dec_client   (rp_dec_client),
+      .rp_dec_sess_en  (rp_dec_sess_en),
+      .rp_dec_time     (rp_dec_time),
+      .probe_first     (probe_first),
+      .probe_hold      (probe_hold),
+      .probe_client    (probe_client),
+      .probe_first_busy(probe_first_busy),
+      .probe_first_done(probe_first_done),
+      .probe_first_over(probe_first_over),
+      .probe_ready     (probe_ready),
+      .probe_over      (probe_over),
+      .rj_kill_valid   (rj_kill_valid),
+      .rj_kill_client  (rj_kill_client)
   );
 
   // scalar latches of this cycle, in priority order for their records: apb
@@ -383,9 +398,10 @@ module aw_kill_ctl #(
        ((ctl_rearm_scope == AW_SCOPE_GLOBAL) || (pin_target[0] == ctl_rearm_target))) ||
       (pin_level[1] && (pin_scope[1] == ctl_rearm_scope) &&
        ((ctl_rearm_scope == AW_SCOPE_GLOBAL) || (pin_target[1] == ctl_rearm_target)));
-  assign rearm_cause_now = rearm_pin_cause ||
-      ((ctl_rearm_scope == AW_SCOPE_GLOBAL) && lines_cause) ||
-      ((ctl_rearm_scope == AW_SCOPE_CLIENT) && rearm_client_ok && rj_probe_over);
+  assign rearm_cause_first = rearm_pin_cause ||
+      ((ctl_rearm_scope == AW_SCOPE_GLOBAL) && lines_cause);
+  assign rearm_cause_now = rearm_cause_first ||
+      ((ctl_rearm_scope == AW_SCOPE_CLIENT) && rearm_client_ok && probe_over);
   assign rearm_pair = apb_rearm && rearm_first_q && (ctl_rearm_scope == rearm_scope_q) &&
       (ctl_rearm_target == rearm_target_q);
   assign rearm_absent = !rearm_cause_now && !rearm_cause_q;
@@ -421,12 +437,28 @@ module aw_kill_ctl #(
       if (!rearm_pair) begin
         rearm_scope_q  <= ctl_rearm_scope;
         rearm_target_q <= ctl_rearm_target;
-        rearm_cause_q  <= rearm_cause_now;
+        rearm_cause_q  <= rearm_cause_first;
       end
-    end else if (ctl_apb_write) begin
-      rearm_first_q <= 1'b0;
+    end else begin
+      if (ctl_apb_write) begin
+        rearm_first_q <= 1'b0;
+      end
+      if (probe_first_done && probe_first_over) begin
+        rearm_cause_q <= 1'b1;
+      end
     end
   end
+
+  // the reject-rate cause of a client is judged by the bucket engine: at the
+  // first write behind the rejects already counted, and for the second write
+  // by a probe kept fresh while the pair is open. Writes wait in pready until
+  // the judgement is ready.
+  assign probe_first = apb_rearm && !rearm_pair && (ctl_rearm_scope == AW_SCOPE_CLIENT) &&
+      rearm_client_ok;
+  assign probe_hold = rearm_first_q && (rearm_scope_q == AW_SCOPE_CLIENT) &&
+      (rearm_target_q[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0);
+  assign probe_client = probe_first ? ctl_rearm_target[AW_CLIENT_W-1:0] :
+      rearm_target_q[AW_CLIENT_W-1:0];
 
   // scalar kill state; a latch wins over a rearm of the same cycle
   always @(posedge clk or negedge rst_n) begin
@@ -665,12 +697,14 @@ module aw_kill_ctl #(
   end
 
   // an apb kill or rearm waits in pready while the mass-cancel fifo is nearly
-  // full or the map queue holds its apb share
+  // full, the map queue holds its apb share, or a client's reject-rate cause
+  // is being judged
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kc_kill_room <= 1'b0;
     end else begin
-      kc_kill_room <= (mc_count <= MC_ROOM[4:0]) && (q_count <= Q_APB[Q_CNT_W-1:0]);
+      kc_kill_room <= (mc_count <= MC_ROOM[4:0]) && (q_count <= Q_APB[Q_CNT_W-1:0]) &&
+          !probe_first && !probe_first_busy && !(probe_hold && !probe_ready);
     end
   end
 

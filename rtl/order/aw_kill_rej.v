@@ -1,6 +1,7 @@
 module aw_kill_rej (
     input  wire          clk,
     input  wire          rst_n,
+    input  wire [  63:0] ptp_time,
     input  wire [2047:0] cfg_rej_rate,
     input  wire [  63:0] cfg_rej_wr,
     input  wire          rp_dec_valid,
@@ -9,7 +10,13 @@ module aw_kill_rej (
     input  wire [   5:0] rp_dec_client,
     input  wire          rp_dec_sess_en,
     input  wire [  63:0] rp_dec_time,
+    input  wire          probe_first,
+    input  wire          probe_hold,
     input  wire [   5:0] probe_client,
+    output wire          probe_first_busy,
+    output reg           probe_first_done,
+    output reg           probe_first_over,
+    output wire          probe_ready,
     output wire          probe_over,
     output wire          rj_kill_valid,
     output wire [   5:0] rj_kill_client
@@ -34,8 +41,8 @@ module aw_kill_rej (
   integer                      i;
 
   // bucket of every client: level and tick of the last update
-  reg     [       LEVEL_W-1:0] level_q        [0:AW_N_CLIENT-1];
-  reg     [        TICK_W-1:0] tick_q         [0:AW_N_CLIENT-1];
+  reg     [       LEVEL_W-1:0] level_q           [0:AW_N_CLIENT-1];
+  reg     [        TICK_W-1:0] tick_q            [0:AW_N_CLIENT-1];
   reg     [   AW_N_CLIENT-1:0] tick_set_q;
 
   // rejects waiting for the engine
@@ -45,21 +52,43 @@ module aw_kill_rej (
   wire                         q_in_ready;
   wire    [          OP_W-1:0] q_data;
   wire    [     Q_COUNT_W-1:0] q_count;
-  wire                         busy;
-  wire                         issue;
-  wire                         issue_from_q;
-  wire    [          OP_W-1:0] issue_op;
-  wire    [   AW_CLIENT_W-1:0] issue_client;
+  wire                         rej_busy;
+  wire                         rej_issue;
+  wire                         rej_issue_from_q;
+  wire    [          OP_W-1:0] rej_op;
+  wire                         probe_idle;
+  wire                         first_issue;
+  wire                         fresh_issue;
+  reg     [   AW_CLIENT_W-1:0] issue_client;
+  reg     [        TICK_W-1:0] issue_tick;
+  wire    [        TICK_W-1:0] now_tick;
 
-  // engine stages; one reject at a time, because the next may be the same
-  // client's
-  reg     [               5:1] valid_q;
+  // rearm probes: the cause at a first write, judged behind the rejects
+  // already waiting, and a fresh judgement kept for the second write
+  reg                          first_pend_q;
+  reg     [   AW_CLIENT_W-1:0] first_client_q;
+  reg     [        TICK_W-1:0] first_tick_q;
+  wire                         fresh_cancel;
+  reg                          fresh_valid_q;
+  reg     [        TICK_W-1:0] fresh_tick_q;
+  reg     [        TICK_W-1:0] fresh_next_q;
+  reg                          fresh_over_q;
+  reg                          fresh_over_next_q;
+  reg                          over_s6;
+
+  // engine stages. Only one reject is in flight, because the next may be the
+  // same client's; probes write nothing and go between them.
+  reg     [               5:1] rej_q;
+  reg     [               6:1] first_q;
+  reg     [               6:1] fresh_q;
+  reg     [               6:1] cancel_q;
   reg     [               5:1] fill_q;
-  reg     [   AW_CLIENT_W-1:0] client_q       [            1:5];
-  reg     [        TICK_W-1:0] now_q          [            1:5];
-  reg     [       DELTA_W-1:0] leak_q         [            1:3];
-  reg                          on_q           [            1:5];
-  reg                          size_zero_q    [            2:5];
+  reg     [   AW_CLIENT_W-1:0] client_q          [            1:5];
+  reg     [        TICK_W-1:0] now_q             [            1:6];
+  reg     [       DELTA_W-1:0] leak_q            [            1:5];
+  reg                          on_q              [            1:6];
+  reg                          size_zero_q       [            2:5];
+  reg                          step_q            [            3:5];
   reg     [       LEVEL_W-1:0] level_s1;
   reg     [        TICK_W-1:0] prev_s1;
   reg                          prev_set_s1;
@@ -67,12 +96,13 @@ module aw_kill_rej (
   reg     [        TICK_W-1:0] span_s2;
   reg                          span_neg_s2;
   reg                          prev_set_s2;
-  reg     [         LEVEL_W:0] over_q         [            2:5];
-  reg     [         LEVEL_W:0] level_one_q    [            2:5];
+  reg     [         LEVEL_W:0] over_q            [            2:6];
+  reg     [         LEVEL_W:0] level_one_q       [            2:5];
   reg     [       DELTA_W-1:0] delta_s3;
   reg     [DELTA_W+PART_W-1:0] part_lo_s4;
   reg     [DELTA_W+PART_W-1:0] part_hi_s4;
   reg     [     PRODUCT_W-1:0] product_s5;
+  reg     [       PRODUCT_W:0] product_next_s6;
 
   wire    [            HALF:0] span_lo;
   wire    [       TICK_HI_W:0] span_hi_plain;
@@ -85,19 +115,36 @@ module aw_kill_rej (
   wire    [       LEVEL_W-1:0] level_next;
   wire                         write_back;
   wire                         kill;
-  wire    [         LEVEL_W:0] probe_level;
-  wire    [       DELTA_W-1:0] probe_size;
+  wire                         over_now;
 
   // every reject of an enabled session counts, except a kill reject
   assign dec_counts = rp_dec_valid && !rp_dec_accept && rp_dec_sess_en &&
       (rp_dec_reason != AW_RSN_KILLED);
   assign dec_op = {rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
+  assign now_tick = ptp_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
 
-  assign busy = |valid_q;
-  assign issue_from_q = q_valid && !busy;
-  assign issue = issue_from_q || (dec_counts && !q_valid && !busy);
-  assign issue_op = q_valid ? q_data : dec_op;
-  assign issue_client = issue_op[OP_W-1-:AW_CLIENT_W];
+  // issue: a reject when none is in flight, else a probe when no reject waits
+  assign rej_busy = |rej_q;
+  assign rej_issue_from_q = q_valid && !rej_busy;
+  assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && !rej_busy);
+  assign rej_op = q_valid ? q_data : dec_op;
+  assign probe_idle = !rej_busy && !q_valid && !dec_counts;
+  assign first_issue = first_pend_q && probe_idle;
+  assign fresh_issue = probe_hold && !first_pend_q && !probe_first && (first_q == 6'd0) &&
+      (fresh_q == 6'd0) && probe_idle;
+
+  always @(*) begin
+    if (rej_issue) begin
+      issue_client = rej_op[OP_W-1-:AW_CLIENT_W];
+      issue_tick   = rej_op[TICK_W-1:0];
+    end else if (first_issue) begin
+      issue_client = first_client_q;
+      issue_tick   = first_tick_q;
+    end else begin
+      issue_client = probe_client;
+      issue_tick   = now_tick;
+    end
+  end
 
   aw_fifo #(
       .DEPTH(Q_DEPTH),
@@ -105,22 +152,51 @@ module aw_kill_rej (
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (dec_counts && (q_valid || busy)),
+      .in_valid (dec_counts && (q_valid || rej_busy)),
       .in_ready (q_in_ready),
       .in_data  (dec_op),
       .out_valid(q_valid),
-      .out_ready(issue_from_q),
+      .out_ready(rej_issue_from_q),
       .out_data (q_data),
       .count    (q_count)
   );
 
+  // the first write's probe takes the tick of that write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pend_q <= 1'b0;
+    end else if (probe_first) begin
+      first_pend_q <= 1'b1;
+    end else if (first_issue) begin
+      first_pend_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (probe_first) begin
+      first_client_q <= probe_client;
+      first_tick_q   <= now_tick;
+    end
+  end
+
+  // a fresh probe stands until a counted reject or a REJECT_RATE write of its
+  // client, or the end of the pairing
+  assign fresh_cancel = !probe_hold || probe_first || cfg_rej_wr[probe_client] ||
+      (dec_counts && (rp_dec_client == probe_client));
+
   // stage 1: the client's bucket and configuration
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= 5'd0;
-      fill_q  <= 5'd0;
+      rej_q    <= 5'd0;
+      first_q  <= 6'd0;
+      fresh_q  <= 6'd0;
+      cancel_q <= 6'd0;
+      fill_q   <= 5'd0;
     end else begin
-      valid_q   <= {valid_q[4:1], issue};
+      rej_q <= {rej_q[4:1], rej_issue};
+      first_q <= {first_q[5:1], first_issue && !rej_issue};
+      fresh_q <= {fresh_q[5:1], fresh_issue && !rej_issue};
+      cancel_q <= {cancel_q[5:1], 1'b0} | {6{fresh_cancel}};
       fill_q[1] <= cfg_rej_wr[issue_client];
       for (i = 2; i <= 5; i = i + 1) begin
         fill_q[i] <= fill_q[i-1] || cfg_rej_wr[client_q[i-1]];
@@ -130,7 +206,7 @@ module aw_kill_rej (
 
   always @(posedge clk) begin
     client_q[1] <= issue_client;
-    now_q[1] <= issue_op[TICK_W-1:0];
+    now_q[1] <= issue_tick;
     level_s1 <= level_q[issue_client];
     prev_s1 <= tick_q[issue_client];
     prev_set_s1 <= tick_set_q[issue_client];
@@ -139,11 +215,11 @@ module aw_kill_rej (
     on_q[1] <= (cfg_rej_rate[issue_client*32+:32] != 32'd0);
     for (i = 2; i <= 5; i = i + 1) begin
       client_q[i] <= client_q[i-1];
-      now_q[i] <= now_q[i-1];
-      on_q[i] <= on_q[i-1];
+      leak_q[i]   <= leak_q[i-1];
     end
-    for (i = 2; i <= 3; i = i + 1) begin
-      leak_q[i] <= leak_q[i-1];
+    for (i = 2; i <= 6; i = i + 1) begin
+      now_q[i] <= now_q[i-1];
+      on_q[i]  <= on_q[i-1];
     end
   end
 
@@ -162,13 +238,15 @@ module aw_kill_rej (
     level_one_q[2] <= {1'b0, level_s1} + {{LEVEL_W{1'b0}}, 1'b1};
     size_zero_q[2] <= (size_s1 == {DELTA_W{1'b0}});
     for (i = 3; i <= 5; i = i + 1) begin
-      over_q[i] <= over_q[i-1];
       level_one_q[i] <= level_one_q[i-1];
       size_zero_q[i] <= size_zero_q[i-1];
     end
+    for (i = 3; i <= 6; i = i + 1) begin
+      over_q[i] <= over_q[i-1];
+    end
   end
 
-  // stage 3: ticks to leak, capped
+  // stage 3: ticks to leak, capped, and whether one tick more leaks more
   assign span_big = (span_s2[TICK_W-1:DELTA_W] != {(TICK_W - DELTA_W) {1'b0}});
 
   always @(posedge clk) begin
@@ -179,6 +257,9 @@ module aw_kill_rej (
     end else begin
       delta_s3 <= span_s2[DELTA_W-1:0];
     end
+    step_q[3] <= prev_set_s2 && !span_neg_s2 && !span_big && (span_s2[DELTA_W-1:0] != DELTA_MAX);
+    step_q[4] <= step_q[3];
+    step_q[5] <= step_q[4];
   end
 
   // stages 4 and 5: leak times ticks, as two 16 x 8 parts
@@ -199,7 +280,7 @@ module aw_kill_rej (
   assign kill = on_q[5] && (size_zero_q[5] ||
       (!over_q[5][LEVEL_W] && ({{(PRODUCT_W - LEVEL_W) {1'b0}}, over_q[5][LEVEL_W-1:0]} >=
       product_s5)));
-  assign write_back = valid_q[5] && !fill_q[5] && !cfg_rej_wr[client_q[5]];
+  assign write_back = rej_q[5] && !fill_q[5] && !cfg_rej_wr[client_q[5]];
 
   // a write of the client's REJECT_RATE empties the bucket and wins over a
   // reject in the engine
@@ -228,13 +309,50 @@ module aw_kill_rej (
   assign rj_kill_valid = write_back && kill;
   assign rj_kill_client = client_q[5];
 
-  // the level as of the last reject against the size, for a rearm
-  assign probe_level = {1'b0, level_q[probe_client]};
-  assign probe_size = cfg_rej_rate[probe_client*32+DELTA_W+:DELTA_W];
-  assign probe_over = (cfg_rej_rate[probe_client*32+:32] != 32'd0) &&
-      (probe_level > {2'b00, probe_size});
+  // probes: the cause is present while the leaked level is above the size,
+  // that is while the level less the size is above the leak. The leak one
+  // tick later is judged a stage after.
+  assign over_now = on_q[5] && !over_q[5][LEVEL_W] &&
+      ({{(PRODUCT_W - LEVEL_W) {1'b0}}, over_q[5][LEVEL_W-1:0]} > product_s5);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_first_done <= 1'b0;
+      probe_first_over <= 1'b0;
+      fresh_valid_q <= 1'b0;
+    end else begin
+      probe_first_done <= first_q[5];
+      if (first_q[5]) begin
+        probe_first_over <= over_now;
+      end
+      if (fresh_cancel) begin
+        fresh_valid_q <= 1'b0;
+      end else if (fresh_q[6] && !cancel_q[6]) begin
+        fresh_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    product_next_s6 <= {1'b0, product_s5} + {{(PRODUCT_W - DELTA_W + 1) {1'b0}},
+        step_q[5] ? leak_q[5] : {DELTA_W{1'b0}}};
+    over_s6 <= over_now;
+    if (fresh_q[6]) begin
+      fresh_over_q <= over_s6;
+      fresh_tick_q <= now_q[6];
+      fresh_next_q <= now_q[6] + {{(TICK_W - 1) {1'b0}}, 1'b1};
+      fresh_over_next_q <= on_q[6] && !over_q[6][LEVEL_W] &&
+          ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
+    end
+  end
+
+  assign probe_first_busy = first_pend_q || (first_q != 6'd0);
+  assign probe_ready = fresh_valid_q && (now_tick == fresh_tick_q);
+  assign probe_over = !fresh_valid_q || ((now_tick == fresh_tick_q) ? fresh_over_q :
+      (now_tick == fresh_next_q) ? fresh_over_next_q : 1'b1);
 
   wire unused_queue;
-  assign unused_queue = &{1'b0, q_in_ready, q_count, rp_dec_time[AW_REJ_TICK_SHIFT-1:0]};
+  assign unused_queue = &{1'b0, q_in_ready, q_count, rp_dec_time[AW_REJ_TICK_SHIFT-1:0],
+      ptp_time[AW_REJ_TICK_SHIFT-1:0]};
 
 endmodule

@@ -7,6 +7,8 @@ package aw_kill_tb_pkg;
   localparam bit [7:0] CAUSE_APB = 8'd1;
   localparam bit [7:0] CAUSE_PIN0 = 8'd2;
   localparam bit [7:0] CAUSE_PIN1 = 8'd3;
+  localparam bit [7:0] CAUSE_LINES = 8'd4;
+  localparam bit [7:0] CAUSE_REJECT = 8'd5;
   localparam bit [7:0] CAUSE_RESET = 8'd6;
 
   // one expected mass-cancel; pin kills have a time window and may name either pin
@@ -37,15 +39,33 @@ package aw_kill_tb_pkg;
       return $sformatf("scope %0d target %0d cause %p time [%0d,%0d]", scope, target, causes,
                        time_min, time_max);
     endfunction
+
+    // a kill event names the cause, scope and target, without the time
+    function bit fits_event(bit [31:0] data);
+      if ((data[17:16] != scope) || (data[15:0] != target) || (data[23:18] != 0)) return 0;
+      foreach (causes[index]) if (causes[index] == data[31:24]) return 1;
+      return 0;
+    endfunction
+
+    function kill_mc copy();
+      kill_mc other;
+      other = new(scope, target, causes[0], time_min, time_max);
+      other.causes = causes;
+      return other;
+    endfunction
   endclass
 
   // expected rearm result
   class kill_result;
     bit ok;
     longint unsigned deadline;
-    function new(bit ok, longint unsigned deadline);
+    bit [1:0] scope;
+    bit [15:0] target;
+    function new(bit ok, longint unsigned deadline, bit [1:0] scope = 0, bit [15:0] target = 0);
       this.ok = ok;
       this.deadline = deadline;
+      this.scope = scope;
+      this.target = target;
     endfunction
   endclass
 
@@ -62,6 +82,7 @@ package aw_kill_tb_pkg;
     bit [15:0] first_target;
     bit first_cause;
     kill_mc mcs[$];
+    kill_mc evts[$];
     kill_result results[$];
     int unsigned mc_total;
 
@@ -78,6 +99,7 @@ package aw_kill_tb_pkg;
       foreach (inst_map[index]) inst_map[index] = 0;
       first_valid = 0;
       mcs.delete();
+      evts.delete();
       results.delete();
       mc_total = 0;
     endfunction
@@ -118,8 +140,19 @@ package aw_kill_tb_pkg;
       put(scope, target, 1);
       // a global mass-cancel names no target
       mc = new(scope, (scope == SCOPE_GLOBAL) ? 16'd0 : target, cause, stamp, stamp);
+      add_mc(mc);
+    endfunction
+
+    // a new latch owes one mass-cancel and one kill event
+    function void add_mc(kill_mc mc);
       mcs.push_back(mc);
+      evts.push_back(mc.copy());
       mc_total++;
+    endfunction
+
+    function int find_event(bit [31:0] data);
+      foreach (evts[index]) if (evts[index].fits_event(data)) return index;
+      return -1;
     endfunction
 
     // every apb write; a rearm write pairs with the rearm write just before it
@@ -134,7 +167,7 @@ package aw_kill_tb_pkg;
       if (first_valid && (scope == first_scope) && (target == first_target)) begin
         ok = latched(scope, target) && !cause_now && !first_cause;
         if (ok) put(scope, target, 0);
-        result = new(ok, edge_now + 64);
+        result = new(ok, edge_now + 64, scope, target);
         results.push_back(result);
         first_valid = 0;
       end else begin

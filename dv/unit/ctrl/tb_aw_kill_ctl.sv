@@ -107,6 +107,36 @@ module tb_aw_kill_ctl;
   bit hold_reset = 1'b1;
   int mc_percent = 100;
 
+  // reject-rate buckets, written from the Credit and rate section
+  typedef struct {
+    bit valid;
+    bit [5:0] client;
+    bit counts;
+    bit [63:0] stamp;
+  } dec_t;
+
+  bit [63:0] rej_wr_req = '0;
+  longint unsigned ptp_jump = 0;
+
+  dec_t dec_q[$];
+  int rej_level[64];
+  longint unsigned rej_tick[64];
+  bit rej_set[64];
+  longint unsigned rej_free_edge = 0;
+  longint unsigned rej_due[$];
+  bit [5:0] rej_due_client[$];
+  int rej_kills = 0;
+
+  // all-lines-down trigger
+  bit seen_up = 0;
+  bit lines_pend = 0;
+  int lines_kills = 0;
+
+  // event ports
+  bit mc_evt_due = 0;
+  bit [31:0] mc_evt_data;
+  int unsigned checked_events = 0;
+
   // monitor state
   bit ready_seen = 0;
   bit first_mc_pending = 0;
@@ -200,8 +230,30 @@ module tb_aw_kill_ctl;
     return 0;
   endfunction
 
+  // reject level of a client leaked to a tick, above its bucket size
+  function automatic bit rej_present(bit [15:0] target, longint unsigned stamp);
+    longint unsigned u;
+    longint unsigned span;
+    longint level;
+    bit [31:0] cfg;
+    if (target > 63) return 0;
+    cfg = cfg_rej_rate[32*target+:32];
+    if (cfg == 0) return 0;
+    level = rej_level[target];
+    u = stamp >> 20;
+    if (rej_set[target] && (u >= rej_tick[target])) begin
+      span = u - rej_tick[target];
+      if (span > 65535) span = 65535;
+      level = level - longint'(cfg[15:0]) * longint'(span);
+      if (level < 0) level = 0;
+    end
+    return level > longint'(cfg[31:16]);
+  endfunction
+
   // cause present: a synchronized pin that is asserted and mapped to the scope
   function automatic bit cause_now(bit [1:0] scope, bit [15:0] target);
+    if ((scope == SCOPE_GLOBAL) && cfg_kill_auto && !seq_line_up[0] && !seq_line_up[1]) return 1;
+    if ((scope == SCOPE_CLIENT) && rej_present(target, ptp_time)) return 1;
     for (int pin = 0; pin < 2; pin++) begin
       if (sync_hist2[pin] && (pin_scope(
               pin
@@ -231,6 +283,51 @@ module tb_aw_kill_ctl;
     rp_mc_ready <= mc_gate.next();
     cmd_gap++;
     rp_gap++;
+    rp_dec_valid <= 1'b0;
+    rp_dec_accept <= 1'($urandom);
+    rp_dec_reason <= 8'($urandom);
+    rp_dec_client <= 6'($urandom);
+    rp_dec_sess_en <= 1'($urandom);
+    rp_dec_time <= {$urandom, $urandom};
+    cfg_rej_wr <= rej_wr_req;
+    rej_wr_req = '0;
+    if (ptp_jump != 0) begin
+      ptp_time <= ptp_time + ptp_jump;
+      ptp_jump = 0;
+    end
+    if (rst_n && ready_seen && (dec_q.size() != 0)) begin
+      dec_t dec;
+      dec = dec_q.pop_front();
+      if (dec.valid) begin
+        rp_dec_valid  <= 1'b1;
+        rp_dec_client <= dec.client;
+        rp_dec_time   <= dec.stamp;
+        case ($urandom_range(
+            3
+        ))
+          0: begin
+            rp_dec_accept  <= !dec.counts;
+            rp_dec_sess_en <= 1'b1;
+            rp_dec_reason  <= dec.counts ? 8'($urandom_range(12, 4)) : 8'd0;
+          end
+          1: begin
+            rp_dec_accept  <= 1'b0;
+            rp_dec_sess_en <= dec.counts;
+            rp_dec_reason  <= dec.counts ? 8'd1 : 8'($urandom_range(12, 1));
+          end
+          2: begin
+            rp_dec_accept  <= 1'b0;
+            rp_dec_sess_en <= 1'b1;
+            rp_dec_reason  <= dec.counts ? 8'd1 : 8'd3;
+          end
+          default: begin
+            rp_dec_accept  <= 1'b0;
+            rp_dec_sess_en <= 1'b1;
+            rp_dec_reason  <= dec.counts ? 8'($urandom_range(12, 4)) : 8'd3;
+          end
+        endcase
+      end
+    end
 
     if (!rst_n) begin
       apb_q.delete();
@@ -245,7 +342,10 @@ module tb_aw_kill_ctl;
         apb_sched.delete(next_edge);
         have_cmd = 1;
       end else if ((apb_q.size() != 0) && (cmd_gap >= cmd_gap_min) && !kq_wait) begin
-        if ((apb_q[0].kind != CMD_KILL) || (model.mcs.size() < MC_THROTTLE)) begin
+        // the control unit holds a kill or rearm write in pready while the
+        // kill controller has no room for it
+        if (((apb_q[0].kind != CMD_KILL) || (model.mcs.size() < MC_THROTTLE)) &&
+            (kc_kill_room || ((apb_q[0].kind != CMD_KILL) && (apb_q[0].kind != CMD_REARM)))) begin
           cmd = apb_q.pop_front();
           have_cmd = 1;
         end
@@ -332,6 +432,16 @@ module tb_aw_kill_ctl;
       ready_seen = 0;
       first_mc_pending = 1;
       kill_evt_count = 0;
+      foreach (rej_level[c]) begin
+        rej_level[c] = 0;
+        rej_set[c]   = 0;
+      end
+      rej_due.delete();
+      rej_due_client.delete();
+      rej_free_edge = 0;
+      seen_up = 0;
+      lines_pend = 0;
+      mc_evt_due = 0;
     end else begin
       check_outputs();
       take_inputs();
@@ -406,7 +516,21 @@ module tb_aw_kill_ctl;
         model.mcs.delete(index);
       end
     end
-    if (kc_kill_evt === 1'b1) kill_evt_count++;
+    if (kc_kill_evt === 1'b1) begin
+      kill_evt_count++;
+      checked_events++;
+      index = model.find_event(kc_evt_data[31:0]);
+      if (kc_evt_code[7:0] != 8'h01) fail($sformatf("kill event code %h", kc_evt_code[7:0]));
+      if (index < 0) fail($sformatf("unexpected kill event %h", kc_evt_data[31:0]));
+      else model.evts.delete(index);
+    end
+    if (mc_evt_due != (kc_evt_valid[3] === 1'b1)) begin
+      fail($sformatf("mass-cancel event %b, expected %b", kc_evt_valid[3], mc_evt_due));
+    end else if (mc_evt_due && (kc_evt_data[127:96] != mc_evt_data)) begin
+      fail($sformatf("mass-cancel event data %h, expected %h", kc_evt_data[127:96], mc_evt_data));
+    end
+    mc_evt_due  = (kc_mc_valid === 1'b1) && (rp_mc_ready === 1'b1);
+    mc_evt_data = {14'd0, kc_mc_scope, kc_mc_target};
 
     // rearm results in order
     if ((kc_rearm_ok === 1'b1) || (kc_rearm_refused === 1'b1)) begin
@@ -415,6 +539,15 @@ module tb_aw_kill_ctl;
         fail($sformatf("rearm result ok %b refused %b not expected", kc_rearm_ok, kc_rearm_refused
              ));
       end else begin
+        if ((kc_evt_data[63:32] != kc_evt_data[95:64]) ||
+            (kc_evt_data[63:32] != {14'd0, model.results[0].scope, model.results[0].target})) begin
+          fail($sformatf(
+               "rearm event data %h, expected scope %0d target %0d",
+               kc_evt_data[63:32],
+               model.results[0].scope,
+               model.results[0].target
+               ));
+        end
         if ((kc_rearm_ok !== model.results[0].ok) || (kc_rearm_refused !== !model.results[0].ok))
         begin
           fail($sformatf(
@@ -432,6 +565,36 @@ module tb_aw_kill_ctl;
       void'(model.results.pop_front());
     end
   endtask
+
+  // one counted reject: leak, count, and a kill when above the bucket size.
+  // The engine takes one reject at a time, six cycles each.
+  function automatic void take_reject(bit [5:0] client, bit [63:0] stamp);
+    longint unsigned u;
+    longint unsigned span;
+    longint level;
+    bit [31:0] cfg;
+    longint unsigned start;
+    cfg = cfg_rej_rate[32*client+:32];
+    level = rej_level[client];
+    u = stamp >> 20;
+    if (rej_set[client] && (u >= rej_tick[client])) begin
+      span = u - rej_tick[client];
+      if (span > 65535) span = 65535;
+      level = level - longint'(cfg[15:0]) * longint'(span);
+      if (level < 0) level = 0;
+    end
+    level = level + 1;
+    if (level > 65536) level = 65536;
+    rej_level[client] = int'(level);
+    rej_tick[client] = u;
+    rej_set[client] = 1;
+    start = (rej_free_edge > edge_count) ? rej_free_edge : edge_count;
+    rej_free_edge = start + 6;
+    if ((cfg != 0) && (level > longint'(cfg[31:16]))) begin
+      rej_due.push_back(start + 5);
+      rej_due_client.push_back(client);
+    end
+  endfunction
 
   task automatic take_inputs();
     bit [1:0] scope;
@@ -483,13 +646,38 @@ module tb_aw_kill_ctl;
           both = (pin == 0) && sync_hist2[1] && (pin_scope(1) == scope) &&
               ((scope == SCOPE_GLOBAL) || (pin_target(1) == target));
           if (both) mc.causes.push_back(CAUSE_PIN1);
-          model.mcs.push_back(mc);
-          model.mc_total++;
+          model.add_mc(mc);
         end
       end
     end
     sync_hist2 = sync_hist1;
     sync_hist1 = kill_pin;
+
+    // reject-rate kills latch five edges after the engine takes the decision
+    while ((rej_due.size() != 0) && (rej_due[0] <= edge_count)) begin
+      if (rej_due[0] != edge_count) fail("reject-rate kill model late");
+      if (!model.latched(SCOPE_CLIENT, 16'(rej_due_client[0]))) rej_kills++;
+      model.kill(SCOPE_CLIENT, 16'(rej_due_client[0]), CAUSE_REJECT, ptp_time);
+      void'(rej_due.pop_front());
+      void'(rej_due_client.pop_front());
+    end
+    if (rp_dec_valid && !rp_dec_accept && rp_dec_sess_en && (rp_dec_reason != 8'd3)) begin
+      take_reject(rp_dec_client, rp_dec_time);
+    end
+    foreach (cfg_rej_wr[c]) begin
+      if (cfg_rej_wr[c]) begin
+        rej_level[c] = 0;
+        rej_set[c]   = 0;
+      end
+    end
+
+    // all lines down, latched at the edge after the condition is seen
+    if (lines_pend && ready_seen) begin
+      if (!model.latched(SCOPE_GLOBAL, 0)) lines_kills++;
+      model.kill(SCOPE_GLOBAL, 0, CAUSE_LINES, ptp_time);
+    end
+    lines_pend = cfg_kill_auto && seen_up && !seq_line_up[0] && !seq_line_up[1];
+    seen_up = seen_up || seq_line_up[0] || seq_line_up[1];
 
     // reads see every map change up to and including the edge after their
     // sample edge, and load their bit at the edge after that
@@ -833,6 +1021,11 @@ module tb_aw_kill_ctl;
       foreach (model.mcs[index]) $display("  missing %s", model.mcs[index].show());
       fail($sformatf("%0d mass-cancel requests never came", model.mcs.size()));
     end
+    if (model.evts.size() != 0) begin
+      foreach (model.evts[index]) $display("  missing event %s", model.evts[index].show());
+      fail($sformatf("%0d kill events never came", model.evts.size()));
+      model.evts.delete();
+    end
     if (kill_evt_count != model.mc_total) begin
       fail($sformatf("%0d kill events, model %0d new latches", kill_evt_count, model.mc_total));
     end
@@ -852,6 +1045,204 @@ module tb_aw_kill_ctl;
     // the reset bench state follows the dut
     while (!ready_seen) @(posedge clk);
     quiet(20);
+  endtask
+
+  // decisions for the reject-rate buckets, eight cycles apart unless told
+  task automatic push_dec(bit [5:0] client, bit counts, int gap = 7);
+    dec_q.push_back('{1'b1, client, counts, ptp_time - 64'd40});
+    repeat (gap) dec_q.push_back('{1'b0, 6'd0, 1'b0, 64'd0});
+  endtask
+
+  task automatic set_rej(int client, int size, int leak);
+    @(negedge clk);
+    cfg_rej_rate[32*client+:32] = {16'(size), 16'(leak)};
+    rej_wr_req[client] = 1'b1;
+    wait_edges(2);
+  endtask
+
+  task automatic drain_decs();
+    while (dec_q.size() != 0) @(posedge clk);
+    wait_edges(20);
+  endtask
+
+  task automatic jump_ticks(longint unsigned ticks);
+    @(negedge clk);
+    ptp_jump = ticks << 20;
+    wait_edges(2);
+  endtask
+
+  // directed: the reject-rate kill, the cause at a rearm, leak, cap, pair
+  task automatic test_reject_rate();
+    set_rej(7, 3, 1);
+    // uncounted decisions first
+    repeat (6) push_dec(7, 0);
+    repeat (4) push_dec(7, 1);
+    drain_decs();
+    if (!kc_kill_client[7]) fail("reject-rate kill of client 7 not latched");
+    // refused while the level is above the size, accepted once it leaks
+    push_rearm(SCOPE_CLIENT, 7);
+    quiet(4);
+    jump_ticks(1);
+    push_rearm(SCOPE_CLIENT, 7);
+    quiet(4);
+    jump_ticks(1);
+    push_rearm(SCOPE_CLIENT, 7);
+    quiet(4);
+    if (kc_kill_client[7]) fail("client 7 not rearmed after the leak");
+
+    // a write of REJECT_RATE empties the bucket
+    push_dec(7, 1);
+    drain_decs();
+    set_rej(7, 3, 1);
+    repeat (3) push_dec(7, 1);
+    drain_decs();
+    if (kc_kill_client[7]) fail("client 7 killed after its bucket was emptied");
+
+    // a pair of rejects one cycle apart, the second over the size
+    push_dec(7, 1, 0);
+    push_dec(7, 1);
+    drain_decs();
+    if (!kc_kill_client[7]) fail("the second of a pair did not kill client 7");
+    set_rej(7, 3, 1);
+    jump_ticks(70000);
+    push_rearm(SCOPE_CLIENT, 7);
+    quiet(4);
+
+    // size zero kills on the first reject; a zero REJECT_RATE never kills
+    set_rej(9, 0, 100);
+    push_dec(9, 1);
+    set_rej(10, 0, 0);
+    repeat (5) push_dec(10, 1);
+    drain_decs();
+    push_rearm(SCOPE_CLIENT, 9);
+    quiet(4);
+    set_rej(9, 0, 0);
+    push_rearm(SCOPE_CLIENT, 9);
+    quiet(4);
+
+    // a large leak caps the span and empties the bucket
+    set_rej(11, 2, 16'hffff);
+    repeat (3) push_dec(11, 1);
+    drain_decs();
+    jump_ticks(100000);
+    push_rearm(SCOPE_CLIENT, 11);
+    quiet(4);
+    repeat (2) push_dec(11, 1);
+    drain_decs();
+    if (kc_kill_client[11]) fail("client 11 killed after a full leak");
+
+    // random decisions of a few clients with small buckets
+    for (int c = 0; c < 8; c++) set_rej(c + 20, $urandom_range(6), $urandom_range(3));
+    repeat (200) begin
+      push_dec(6'($urandom_range(27, 20)), 1'($urandom_range(3) != 0), $urandom_range(9
+               ) == 0 ? 0 : 7 + $urandom_range(8));
+      if ($urandom_range(30) == 0) jump_ticks($urandom_range(3));
+    end
+    drain_decs();
+    for (int c = 0; c < 8; c++) begin
+      jump_ticks(1);
+      push_rearm(SCOPE_CLIENT, 16'(c + 20));
+      quiet(2);
+    end
+    for (int c = 0; c < 64; c++) cfg_rej_rate[32*c+:32] = '0;
+    for (int c = 0; c < 64; c++) push_rearm(SCOPE_CLIENT, 16'(c));
+    quiet(10);
+  endtask
+
+  // directed: the all-lines-down kill, refused and accepted rearms
+  task automatic test_lines_down();
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(4);
+    @(negedge clk);
+    cfg_kill_auto = 1'b1;
+    seq_line_up   = 3'b100;
+    wait_edges(10);
+    if (kc_kill_global) fail("lines-down kill before any feed line was up");
+    @(negedge clk);
+    seq_line_up = 3'b101;
+    wait_edges(10);
+    @(negedge clk);
+    seq_line_up = 3'b100;
+    wait_edges(3);
+    if (!kc_kill_global) fail("lines-down kill not latched within 3 edges");
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(4);
+    @(negedge clk);
+    seq_line_up = 3'b010;
+    wait_edges(4);
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(4);
+    if (kc_kill_global) fail("global kill not rearmed with line B up");
+    @(negedge clk);
+    seq_line_up = 3'b000;
+    wait_edges(3);
+    if (!kc_kill_global) fail("second lines-down kill not latched");
+    @(negedge clk);
+    cfg_kill_auto = 1'b0;
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(4);
+    @(negedge clk);
+    seq_line_up = 3'b011;
+    wait_edges(4);
+  endtask
+
+  // directed: a pin kill while its earlier mass-cancel is owed, and while the
+  // map queue holds apb instrument kills that wait for their records
+  task automatic test_pin_owed();
+    longint unsigned base;
+    set_pin_map(0, SCOPE_CLIENT, 50);
+    set_pin_map(1, SCOPE_INST, 5555);
+    wait_edges(4);
+    mc_percent = 0;
+    base = edge_count + 10;
+    for (int client = 0; client < 14; client++) begin
+      apb_sched[base+5*client] = '{CMD_KILL, SCOPE_CLIENT, 16'(client)};
+    end
+    for (int inst = 0; inst < 4; inst++) begin
+      apb_sched[base+70+5*inst] = '{CMD_KILL, SCOPE_INST, 16'(6000 + 64 * inst)};
+    end
+    wait_edges(5 * 18 + 20);
+    last_inst = 16'd5555;
+    random_rp = 1;
+    set_pin(0, 1'b1);
+    wait_edges(PIN_SLACK + 4);
+    set_pin_map(0, SCOPE_CLIENT, 51);
+    wait_edges(PIN_SLACK + 4);
+    if (!kc_kill_client[50] || !kc_kill_client[51]) fail("pin 0 kills not latched while owed");
+    set_pin(1, 1'b1);
+    wait_edges(PIN_SLACK + 8);
+    set_pin(0, 1'b0);
+    set_pin(1, 1'b0);
+    wait_edges(6);
+    random_rp  = 0;
+    mc_percent = 100;
+    quiet(20);
+    push_rearm(SCOPE_CLIENT, 50);
+    push_rearm(SCOPE_CLIENT, 51);
+    push_rearm(SCOPE_INST, 5555);
+    for (int inst = 0; inst < 4; inst++) push_rearm(SCOPE_INST, 16'(6000 + 64 * inst));
+    for (int client = 0; client < 14; client++) push_rearm(SCOPE_CLIENT, 16'(client));
+    quiet(10);
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
+  // directed: instrument kills and rearms back to back, paced only by room
+  task automatic test_inst_burst();
+    cmd_gap_min = 2;
+    mc_percent  = 20;
+    random_rp   = 1;
+    for (int n = 0; n < 60; n++) begin
+      push_cmd(CMD_KILL, SCOPE_INST, 16'(7000 + 3 * n));
+      if (n % 3 == 2) push_rearm(SCOPE_INST, 16'(7000 + 3 * (n - 2)));
+    end
+    drain_cmds();
+    random_rp  = 0;
+    mc_percent = 100;
+    quiet(20);
+    for (int n = 0; n < 60; n++) push_rearm(SCOPE_INST, 16'(7000 + 3 * n));
+    quiet(10);
+    cmd_gap_min = CMD_GAP;
   endtask
 
   // cycle watchdog
@@ -882,6 +1273,11 @@ module tb_aw_kill_ctl;
     test_pin_backlog();
     test_rearm_broken();
     finish_checks();
+    test_reject_rate();
+    test_lines_down();
+    test_pin_owed();
+    test_inst_burst();
+    finish_checks();
 
     for (int round = 0; round < rounds; round++) begin
       mc_percent  = $urandom_range(100, 30);
@@ -897,6 +1293,8 @@ module tb_aw_kill_ctl;
 
     $display("tb_aw_kill_ctl: %0d reads, %0d mass-cancels, %0d rearm results, %0d queries checked",
              checked_reads, checked_mcs, checked_results, checked_queries);
+    $display("tb_aw_kill_ctl: %0d kill events, %0d reject-rate kills, %0d lines-down kills",
+             checked_events, rej_kills, lines_kills);
     if (errors != 0) begin
       $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
     end
