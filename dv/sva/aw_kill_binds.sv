@@ -37,7 +37,7 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .slot_free      (slot_free),
     .rmw_write      (rmw_write),
     .res_src        (res_src),
-    .rr_valid_q     (rr_valid_q),
+    .rr_valid_q     (rr_pend),
     .pin_latch_q    (pin_latch_q),
     .pin_take       (pin_take),
     .pin_inst       (pin_inst),

@@ -138,25 +138,6 @@ module aw_kill_ctl #(
   reg [AW_N_CLIENT-1:0] client_set;
   reg [AW_N_CHAN-1:0] chan_set;
 
-  // rearm pairing
-  reg rearm_first_q;
-  reg [AW_SCOPE_W-1:0] rearm_scope_q;
-  reg [AW_KILL_TARGET_W-1:0] rearm_target_q;
-  reg rearm_cause_q;
-  wire rearm_pin_cause;
-  wire rearm_cause_first;
-  wire rearm_cause_now;
-  wire rearm_pair;
-  wire rearm_absent;
-  wire rearm_client_ok;
-  wire rearm_chan_ok;
-  wire rearm_inst_ok;
-  reg rearm_latched;
-  wire rearm_scalar;
-  wire rearm_inst_push;
-  wire scalar_ok;
-  wire scalar_refused;
-
   // map ops
   wire apb_inst_push;
   reg q_push;
@@ -179,12 +160,6 @@ module aw_kill_ctl #(
   wire res_new_kill;
   wire [REC_W-1:0] res_rec;
 
-  // instrument rearm result
-  reg rr_valid_q;
-  reg rr_ok_q;
-  reg [INST_W-1:0] rr_inst_q;
-  wire rr_emit;
-
   // records
   reg [N_SLOT-1:0] slot_push;
   reg [N_SLOT*REC_W-1:0] slot_data;
@@ -195,9 +170,12 @@ module aw_kill_ctl #(
   wire [31:0] kill_evt_data;
   wire mc_evt_valid;
   wire [31:0] mc_evt_data;
-  reg rearm_evt_valid_q;
-  reg refused_evt_valid_q;
-  reg [AW_EVT_DATA_W-1:0] rearm_evt_data_q;
+  wire rearm_ok;
+  wire rearm_inst_push;
+  wire rr_pend;
+  wire rearm_evt_valid;
+  wire refused_evt_valid;
+  wire [AW_EVT_DATA_W-1:0] rearm_evt_data;
 
   // pin synchronizer
   aw_sync2 #(
@@ -390,75 +368,41 @@ module aw_kill_ctl #(
   // lines down and the reject rate latch after the others of the cycle
   wire lines_new;
   assign lines_new = lines_fire && !global_q && !global_set;
-  assign rej_new = rj_kill_valid && !client_q[rj_kill_client] && !client_set[rj_kill_client];
+  assign rej_new   = rj_kill_valid && !client_q[rj_kill_client] && !client_set[rj_kill_client];
 
-  // rearm pairing and cause check
-  assign rearm_pin_cause =
-      (pin_level[0] && (pin_scope[0] == ctl_rearm_scope) &&
-       ((ctl_rearm_scope == AW_SCOPE_GLOBAL) || (pin_target[0] == ctl_rearm_target))) ||
-      (pin_level[1] && (pin_scope[1] == ctl_rearm_scope) &&
-       ((ctl_rearm_scope == AW_SCOPE_GLOBAL) || (pin_target[1] == ctl_rearm_target)));
-  assign rearm_cause_first = rearm_pin_cause ||
-      ((ctl_rearm_scope == AW_SCOPE_GLOBAL) && lines_cause);
-  assign rearm_cause_now = rearm_cause_first ||
-      ((ctl_rearm_scope == AW_SCOPE_CLIENT) && rearm_client_ok && probe_over);
-  assign rearm_pair = apb_rearm && rearm_first_q && (ctl_rearm_scope == rearm_scope_q) &&
-      (ctl_rearm_target == rearm_target_q);
-  assign rearm_absent = !rearm_cause_now && !rearm_cause_q;
-  assign rearm_client_ok = (ctl_rearm_target[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0);
-  assign rearm_chan_ok = (ctl_rearm_target[AW_KILL_TARGET_W-1:AW_CHAN_W] == 0);
-  assign rearm_inst_ok = (ctl_rearm_target[AW_KILL_TARGET_W-1:INST_W] == 0);
-
-  always @(*) begin
-    case (ctl_rearm_scope)
-      AW_SCOPE_GLOBAL: rearm_latched = global_q;
-      AW_SCOPE_CLIENT:
-      rearm_latched = rearm_client_ok && client_q[ctl_rearm_target[AW_CLIENT_W-1:0]];
-      AW_SCOPE_CHANNEL: rearm_latched = rearm_chan_ok && chan_q[ctl_rearm_target[AW_CHAN_W-1:0]];
-      default: rearm_latched = 1'b0;
-    endcase
-  end
-
-  // an instrument rearm is judged by its map read, so its result comes later.
-  assign rearm_scalar = rearm_pair && (ctl_rearm_scope != AW_SCOPE_INST);
-  assign rearm_inst_push = rearm_pair && (ctl_rearm_scope == AW_SCOPE_INST) && rearm_absent &&
-      rearm_inst_ok;
-  assign scalar_ok = rearm_scalar && rearm_absent && rearm_latched;
-  assign scalar_refused = rearm_pair && !scalar_ok && !rearm_inst_push;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rearm_first_q  <= 1'b0;
-      rearm_scope_q  <= AW_SCOPE_GLOBAL;
-      rearm_target_q <= {AW_KILL_TARGET_W{1'b0}};
-      rearm_cause_q  <= 1'b0;
-    end else if (apb_rearm) begin
-      rearm_first_q <= !rearm_pair;
-      if (!rearm_pair) begin
-        rearm_scope_q  <= ctl_rearm_scope;
-        rearm_target_q <= ctl_rearm_target;
-        rearm_cause_q  <= rearm_cause_first;
-      end
-    end else begin
-      if (ctl_apb_write) begin
-        rearm_first_q <= 1'b0;
-      end
-      if (probe_first_done && probe_first_over) begin
-        rearm_cause_q <= 1'b1;
-      end
-    end
-  end
-
-  // the reject-rate cause of a client is judged by the bucket engine: at the
-  // first write behind the rejects already counted, and for the second write
-  // by a probe kept fresh while the pair is open. Writes wait in pready until
-  // the judgement is ready.
-  assign probe_first = apb_rearm && !rearm_pair && (ctl_rearm_scope == AW_SCOPE_CLIENT) &&
-      rearm_client_ok;
-  assign probe_hold = rearm_first_q && (rearm_scope_q == AW_SCOPE_CLIENT) &&
-      (rearm_target_q[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0);
-  assign probe_client = probe_first ? ctl_rearm_target[AW_CLIENT_W-1:0] :
-      rearm_target_q[AW_CLIENT_W-1:0];
+  // rearm pairs
+  aw_kill_rearm #(
+      .N_INST(N_INST)
+  ) u_rearm (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apb_rearm        (apb_rearm),
+      .ctl_rearm_scope  (ctl_rearm_scope),
+      .ctl_rearm_target (ctl_rearm_target),
+      .ctl_apb_write    (ctl_apb_write),
+      .global_q         (global_q),
+      .client_q         (client_q),
+      .chan_q           (chan_q),
+      .pin_level        (pin_level),
+      .cfg_pin_scope    (cfg_pin_scope),
+      .cfg_pin_target   (cfg_pin_target),
+      .lines_cause      (lines_cause),
+      .probe_first      (probe_first),
+      .probe_hold       (probe_hold),
+      .probe_client     (probe_client),
+      .probe_first_done (probe_first_done),
+      .probe_first_over (probe_first_over),
+      .probe_over       (probe_over),
+      .res_rearm        (rmw_write && (res_kind == OP_REARM)),
+      .res_old          (res_old),
+      .res_inst         (res_inst),
+      .rearm_ok         (rearm_ok),
+      .rearm_inst_push  (rearm_inst_push),
+      .rr_pend          (rr_pend),
+      .rearm_evt_valid  (rearm_evt_valid),
+      .refused_evt_valid(refused_evt_valid),
+      .rearm_evt_data   (rearm_evt_data)
+  );
 
   // scalar kill state; a latch wins over a rearm of the same cycle
   always @(posedge clk or negedge rst_n) begin
@@ -469,13 +413,13 @@ module aw_kill_ctl #(
     end else begin
       if (global_set || lines_fire) begin
         global_q <= 1'b1;
-      end else if (scalar_ok && (ctl_rearm_scope == AW_SCOPE_GLOBAL)) begin
+      end else if (rearm_ok && (ctl_rearm_scope == AW_SCOPE_GLOBAL)) begin
         global_q <= 1'b0;
       end
       for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
         if (client_set[i] || (rj_kill_valid && (rj_kill_client == i[AW_CLIENT_W-1:0]))) begin
           client_q[i] <= 1'b1;
-        end else if (scalar_ok && (ctl_rearm_scope == AW_SCOPE_CLIENT) &&
+        end else if (rearm_ok && (ctl_rearm_scope == AW_SCOPE_CLIENT) &&
                      (ctl_rearm_target[AW_CLIENT_W-1:0] == i[AW_CLIENT_W-1:0])) begin
           client_q[i] <= 1'b0;
         end
@@ -483,7 +427,7 @@ module aw_kill_ctl #(
       for (i = 0; i < AW_N_CHAN; i = i + 1) begin
         if (chan_set[i]) begin
           chan_q[i] <= 1'b1;
-        end else if (scalar_ok && (ctl_rearm_scope == AW_SCOPE_CHANNEL) &&
+        end else if (rearm_ok && (ctl_rearm_scope == AW_SCOPE_CHANNEL) &&
                      (ctl_rearm_target[AW_CHAN_W-1:0] == i[AW_CHAN_W-1:0])) begin
           chan_q[i] <= 1'b0;
         end
@@ -536,7 +480,7 @@ module aw_kill_ctl #(
     case (head_src)
       SRC_PIN0: head_free = slot_free[SLOT_PIN0_INST];
       SRC_PIN1: head_free = slot_free[SLOT_PIN1_INST];
-      default:  head_free = slot_free[SLOT_HOLD] && !rr_valid_q;
+      default:  head_free = slot_free[SLOT_HOLD] && !rr_pend;
     endcase
   end
 
@@ -578,29 +522,6 @@ module aw_kill_ctl #(
   assign res_rec = {
     AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, res_inst, res_cause, res_time
   };
-
-  // instrument rearm results wait for a cycle free of scalar results
-  assign rr_emit = rr_valid_q && !rearm_pair;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_valid_q <= 1'b0;
-      rr_ok_q    <= 1'b0;
-    end else begin
-      if (rmw_write && (res_kind == OP_REARM)) begin
-        rr_valid_q <= 1'b1;
-        rr_ok_q    <= res_old;
-      end else if (rr_emit) begin
-        rr_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rmw_write && (res_kind == OP_REARM)) begin
-      rr_inst_q <= res_inst;
-    end
-  end
 
   // records of new latches
   assign pin_slot_free = {slot_free[SLOT_PIN1], slot_free[SLOT_PIN0]};
@@ -679,23 +600,6 @@ module aw_kill_ctl #(
       .mc_evt_data(mc_evt_data)
   );
 
-  // rearm events
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rearm_evt_valid_q   <= 1'b0;
-      refused_evt_valid_q <= 1'b0;
-      rearm_evt_data_q    <= {AW_EVT_DATA_W{1'b0}};
-    end else begin
-      rearm_evt_valid_q   <= scalar_ok || (rr_emit && rr_ok_q);
-      refused_evt_valid_q <= scalar_refused || (rr_emit && !rr_ok_q);
-      if (rearm_pair && !rearm_inst_push) begin
-        rearm_evt_data_q <= {14'd0, ctl_rearm_scope, ctl_rearm_target};
-      end else if (rr_emit) begin
-        rearm_evt_data_q <= {14'd0, AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, rr_inst_q};
-      end
-    end
-  end
-
   // an apb kill or rearm waits in pready while the mass-cancel fifo is nearly
   // full, the map queue holds its apb share, or a client's reject-rate cause
   // is being judged
@@ -713,8 +617,8 @@ module aw_kill_ctl #(
   assign kc_kill_global = global_q;
   assign kc_kill_client = client_q;
   assign kc_kill_chan = chan_q;
-  assign kc_evt_valid = {mc_evt_valid, refused_evt_valid_q, rearm_evt_valid_q, kill_evt_valid};
+  assign kc_evt_valid = {mc_evt_valid, refused_evt_valid, rearm_evt_valid, kill_evt_valid};
   assign kc_evt_code = {AW_EVT_MASS_CANCEL, AW_EVT_REARM_REFUSED, AW_EVT_REARM, AW_EVT_KILL};
-  assign kc_evt_data = {mc_evt_data, rearm_evt_data_q, rearm_evt_data_q, kill_evt_data};
+  assign kc_evt_data = {mc_evt_data, rearm_evt_data, rearm_evt_data, kill_evt_data};
 
 endmodule
