@@ -58,11 +58,12 @@ Units
      - ``aw_ord_parse``
      - order framing and field checks, session map, ingress spacing
    * - Risk pipeline
-     - ``aw_risk_pipe``
-     - the 16 decision stages, notional multiply, output formatting and FIFOs
+     - ``aw_risk_pipe`` (``aw_credit_rate``, ``aw_credit_expo``, ``aw_exe_parse``)
+     - the 16 decision stages, notional multiply, token buckets, client exposure, execution reports, output
+       formatting and FIFOs
    * - Kill controller
-     - ``aw_kill_ctl``
-     - kill state of every scope, sources, rearm, mass-cancel requests
+     - ``aw_kill_ctl`` (``aw_kill_map``, ``aw_kill_rearm``, ``aw_kill_rej``, ``aw_kill_rec``)
+     - kill state of every scope, sources, reject-rate buckets, rearm, mass-cancel requests and kill events
    * - Control
      - ``aw_ctrl``
      - APB4 completer, registers, indirect table access, counters, interrupt
@@ -94,9 +95,11 @@ Order path
 
 The parser checks the frame and fields and maps the session to a client. The risk pipeline samples the table
 entry, channel epochs, watchdog state and time at one edge, evaluates the instrument gate, collar and quantity
-checks, computes the notional in a three-stage multiply, takes the kill state at the decision edge and formats
-the result. Output FIFOs absorb back-pressure. The parser throttles ``tready`` when the FIFOs could not take the
-orders in flight and leaves one slot free when the kill controller has a mass-cancel to send.
+checks, computes the notional in a three-stage multiply, refills the client's token bucket, checks the client's
+exposure, takes the kill state at the decision edge and formats the result. Output FIFOs absorb back-pressure.
+The parser throttles ``tready`` when the FIFOs could not take the orders in flight and leaves one slot free
+when the kill controller has a mass-cancel to send. Well-formed orders are at least 8 cycles apart, and the
+credit engines rely on it: no two orders touch a bucket or the exposure engine at once.
 
 Order pipeline stages
 ~~~~~~~~~~~~~~~~~~~~~
@@ -122,26 +125,68 @@ belongs to stage ``n``.
    * - 5
      - notional product
    * - 6
-     - table entry (loaded by the table); notional captured
+     - table entry (loaded by the table); notional captured; the client's bucket level, last tick and
+       ``RATE``
    * - 7
-     - entry flags; epoch of the entry's channel; class threshold and maximum quantity; collar compares
+     - entry flags; epoch of the entry's channel; class threshold and maximum quantity; collar compares;
+       the client's ``LIMIT``; low half of the tick span; tokens short of one and the bucket cap
    * - 8
      - watchdog state of the entry's channel as of edge 4 (dark, gap open and open time, which the watchdog
-       loads at edge 7 from the inputs of edge 4); threshold floor, quantity compare
+       loads at edge 7 from the inputs of edge 4); threshold floor, quantity compare; low half of the
+       headroom ``LIMIT`` minus notional; high half of the tick span
    * - 9
-     - both halves of the gap age; instrument kill map read request
+     - both halves of the gap age; instrument kill map read request; high half of the headroom; ticks to
+       credit, capped at 65,535
    * - 10
-     - threshold compare and gate reason; the kill controller samples the map address
+     - threshold compare and gate reason; the kill controller samples the map address; the two 16 x 8 parts
+       of rate times ticks; the order enters the exposure engine
    * - 11
-     - rate slot; the kill controller registers the map word
+     - the kill controller registers the map word; token product; the open exposure against the headroom
+       (both halves) and the low half of exposure plus notional
    * - 12
-     - exposure slot; kill scopes (the decision point)
+     - rate and exposure verdicts, the refilled level with and without one token, the high half of the new
+       exposure; kill scopes (the decision point)
    * - 13
-     - final reason and the decision
+     - final reason and the decision; an order that reached the RATE check writes its bucket back, and an
+       accepted new or replace order writes its exposure
    * - 14
      - message queue push
    * - 15
      - first output beat, valid in the cycle that ends at edge 16
+
+Token buckets
+~~~~~~~~~~~~~
+
+Each client's level, last tick and tick-set flag are in flops, read at edge 6 and written back at edge 13, so
+the write of one order is in place before the next order reads at its own edge 6. The refill is computed from
+the order's decision time without a divide: the tick span is a 54-bit difference in two halves, capped to 16
+bits, and multiplied by the rate as two 16 x 8 parts. The verdict needs no full sum, because with a cap of at
+least one token the refilled level is below one token exactly when the product is below the tokens short of
+one. A ``cfg_rate_wr`` pulse fills the bucket at once. An order whose client is filled between edges 6 and 13
+is judged on the bucket it read and does not write back, so the fill stands.
+
+Exposure engine
+~~~~~~~~~~~~~~~
+
+The open exposure of every client is in flops, reset to zero. One engine applies releases and reservations in
+the order of their apply edges, so every operation sees all earlier ones without forwarding. An order holds
+the engine from edge 10 to its write at edge 13: it compares the exposure against the headroom precomputed at
+edges 8 and 9 (exposure plus notional is above the limit exactly when the exposure is above the limit less the
+notional, and always when the notional is above the limit), and adds its notional when the final decision
+accepts it. A release takes two cycles, a low-half and a high-half subtraction whose borrow refuses a release
+larger than the exposure. Its report is checked one cycle after its last beat, six cycles before its apply
+edge. It enters the engine at the first free cycle in which it does not run into an order, and not ahead of an
+order whose decision point is before its apply edge. Reports end at least 4 cycles apart and orders 8, so a
+release due at or before an order's decision point always goes first, and one due after it waits at most
+until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
+directly and answers two cycles after the request.
+
+Execution reports
+~~~~~~~~~~~~~~~~~
+
+``aw_exe_parse`` checks each report at one beat per cycle and hands a well-formed release to the exposure
+engine or a malformed report to the event queue. Refused releases and malformed reports share the
+``AW_EVP_EXE`` port, a refusal first, and malformed reports wait in a four-entry queue behind it.
 
 Instrument table pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -183,9 +228,37 @@ Kill controller
 ~~~~~~~~~~~~~~~
 
 Kill state of the global, client and channel scopes is in flops, and the instrument map is a RAM of 64-bit words
-updated by read-modify-write (``aw_kill_map``). A kill latches at once. Its mass-cancel joins a queue towards the
-risk pipeline, and a pin whose mass-cancel finds the queue full keeps it owed and pushes it when there is room.
-A write to ``KILL_CMD`` waits in ``pready`` while the queue is nearly full.
+updated by read-modify-write (``aw_kill_map``). A latch is separate from its mass-cancel: every source sets its
+state bit in the cycle it fires, or pushes its instrument op into the map queue, whose queued and staged ops
+already override the map for reads. The first source of a cycle to latch a target owns its record, in the
+order reset or APB, pin 0, pin 1, all lines down, reject rate.
+
+Each new latch owes one mass-cancel and one kill event, kept in a record slot per source (reset, APB, APB
+instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
+events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
+Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has
+more than that room. A pin whose record finds its slot still owed keeps it in the pin's own register and
+latches at once, so a pin waits to latch only when two of its mass-cancels are still owed. An instrument kill
+of a pin waits only for a cycle in which APB does not use the map port. The map queue holds 8 ops, and APB
+writes stop at 3 through ``kc_kill_room``, so the pins always find room.
+
+``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
+than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
+
+The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a six-stage engine fed from the
+decision record of every order: tick span, capped ticks, leak times ticks in two 16 x 8 parts, then the level
+and the kill. One reject is in flight at a time, because the next may be the same client's. The kill latches
+six edges after the decision record, so it covers the client's next well-formed order. Rejects arrive 8 cycles
+apart except an order followed at once by a short frame, and after a short frame the next well-formed order is
+at least 15 cycles away, so a reject that waits behind another still latches in time. The engine also judges
+the reject-rate cause for a client rearm: at the first write, a probe queued behind the rejects already counted
+and taking the tick of the write; for the second write, probes repeated while the pair is open, each giving the
+answer for its tick and the next one. A counted reject or a ``REJECT_RATE`` write of the client drops the
+answer, and ``kc_kill_room`` holds the second write until a current answer is ready.
+
+The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
+since reset) and latches the global kill at the next edge, two edges after the line state changes. Rearm
+pairing and the causes (pins, lines down, reject rate) are in ``aw_kill_rearm``.
 
 Reset and initialization
 ------------------------
