@@ -36,6 +36,7 @@ module aw_credit_expo (
   reg     [          W-1:0] res_limit_s7;
   reg     [          W-1:0] res_notional_q     [           7:11];
   reg     [       HALF-1:0] res_head_lo_s8;
+  reg     [       HALF-1:0] res_limit_hi_s8;
   reg                       res_head_borrow_s8;
   reg     [       HALF-1:0] res_head_lo_q      [           9:10];
   reg     [       HALF-1:0] res_head_hi_q      [           9:10];
@@ -98,7 +99,7 @@ module aw_credit_expo (
   end
 
   assign res_head_lo_diff = {1'b0, res_limit_s7[HALF-1:0]} - {1'b0, res_notional_q[7][HALF-1:0]};
-  assign res_head_hi_diff = {1'b0, res_limit_s7[W-1:HALF]} -
+  assign res_head_hi_diff = {1'b0, res_limit_hi_s8} -
       {1'b0, res_notional_q[8][W-1:HALF]} - {{HALF{1'b0}}, res_head_borrow_s8};
 
   always @(posedge clk) begin
@@ -113,6 +114,7 @@ module aw_credit_expo (
     end
 
     res_head_lo_s8 <= res_head_lo_diff[HALF-1:0];
+    res_limit_hi_s8 <= res_limit_s7[W-1:HALF];
     res_head_borrow_s8 <= res_head_lo_diff[HALF];
     res_head_lo_q[9] <= res_head_lo_s8;
     res_head_hi_q[9] <= res_head_hi_diff[HALF-1:0];

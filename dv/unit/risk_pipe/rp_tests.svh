@@ -352,6 +352,19 @@ task automatic test_starve();
 endtask
 
 // random traffic, world changes, backpressure and resets
+// execution reports in the background while report_noise is set
+bit report_noise = 0;
+
+task automatic report_stream();
+  while (report_noise) begin
+    if ((exe_q.size() < 8) && !draining) begin
+      exe_send(6'($urandom_range(15)), 64'($urandom_range(40000)), ($urandom_range(5
+               ) == 0) ? $urandom_range(EXE_KINDS - 1, 1) : EXE_GOOD, $urandom_range(12));
+    end
+    @(negedge clk);
+  end
+endtask
+
 task automatic test_random();
   rp_frame f;
   int typ;
@@ -359,6 +372,12 @@ task automatic test_random();
   int kind;
   strict = 0;
   world_noise = 20;
+  for (int c = 0; c < 8; c++) w.limit[c] = 64'($urandom_range(300000));
+  for (int c = 8; c < 16; c++) set_rate(c, $urandom_range(6), $urandom_range(300));
+  report_noise = 1;
+  fork
+    report_stream();
+  join_none
   for (int phase = 0; phase < 6; phase++) begin
     case (phase)
       0: begin
@@ -447,8 +466,10 @@ task automatic test_random();
   strict = 0;
   me_ready_pct = 100;
   ses_ready_pct = 100;
+  report_noise = 0;
   drain();
   clear_kills();
+  check_exposure_all();
 endtask
 
 // one order per 8 cycles, every one accepted, with mass-cancels under load

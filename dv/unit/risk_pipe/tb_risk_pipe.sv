@@ -1207,9 +1207,12 @@ module tb_risk_pipe;
     end
   endfunction
 
+  bit draining = 0;
+
   task automatic drain();
     int quiet;
     quiet = 0;
+    draining = 1;
     while (quiet < 40) begin
       @(negedge clk);
       if (drv_q.size() == 0 && pending.size() == 0 && exp_me.size() == 0 &&
@@ -1222,6 +1225,7 @@ module tb_risk_pipe;
         quiet = 0;
       end
     end
+    draining = 0;
   endtask
 
   function automatic rp_frame order(byte unsigned typ, int inst, int price, int qty, int sess = 1);
