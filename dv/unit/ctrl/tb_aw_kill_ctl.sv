@@ -974,12 +974,18 @@ module tb_aw_kill_ctl;
     random_rp = 0;
   endtask
 
-  // random pin traffic, no apb
+  // random pin traffic, no apb, with rejects of a few clients counted
+  // beside it
   task automatic random_pins(int steps);
     bit [1:0] scope;
     bit [15:0] target;
     int pin;
     random_rp = 1;
+    for (int c = 40; c < 44; c++) set_rej(c, $urandom_range(8), $urandom_range(2));
+    repeat (steps / 2) begin
+      push_dec(6'($urandom_range(43, 40)), 1'($urandom_range(3) != 0), ($urandom_range(7
+               ) == 0) ? 0 : 7 + $urandom_range(12));
+    end
     repeat (steps) begin
       pin = $urandom_range(1);
       case ($urandom_range(
@@ -1003,6 +1009,7 @@ module tb_aw_kill_ctl;
       endcase
       wait_edges($urandom_range(12, 1));
     end
+    drain_decs();
     random_rp = 0;
   endtask
 
