@@ -71,3 +71,15 @@ bind aw_credit_expo aw_credit_expo_chk u_aw_credit_expo_chk (
     .rel_valid_s1 (rel_valid_s1),
     .rp_expo_valid(rp_expo_valid)
 );
+
+bind aw_risk_pipe aw_exe_parse_chk u_aw_exe_parse_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sys_ready       (sys_ready),
+    .s_exe_tready    (s_exe_tready),
+    .ep_rel_valid    (ep_rel_valid),
+    .ep_bad_valid    (ep_bad_valid),
+    .bad_evt_in_ready(bad_evt_in_ready),
+    .ex_refuse_valid (ex_refuse_valid),
+    .rp_evt_valid    (rp_evt_valid)
+);

@@ -13,6 +13,7 @@ dv/sva/aw_ord_parse_chk.sv
 dv/sva/aw_pkt_buf_chk.sv
 dv/sva/aw_risk_pipe_chk.sv
 dv/sva/aw_credit_expo_chk.sv
+dv/sva/aw_exe_parse_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_stale_wd_chk.sv
 dv/sva/aw_common_binds.sv

@@ -89,7 +89,7 @@ module aw_credit_expo (
   reg                       rb_pend_q;
   reg     [AW_CLIENT_W-1:0] rb_client_q;
 
-  // reservation: the headroom limit - notional over edges 7 to 9
+  // headroom, the limit less the notional, over edges 7 to 9
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_valid_q <= 6'd0;
@@ -219,8 +219,7 @@ module aw_credit_expo (
     end
   end
 
-  // release: low half of the difference, then the high half, whose borrow
-  // refuses a release larger than the open exposure
+  // release, refused by the borrow of its high half
   assign rel_expo = expo_q[head_client];
   assign rel_diff_lo = {1'b0, rel_expo[HALF-1:0]} - {1'b0, head_amount[HALF-1:0]};
   assign rel_diff_hi = {1'b0, rel_expo_hi_s1} - {1'b0, rel_amount_hi_s1} -
@@ -247,7 +246,7 @@ module aw_credit_expo (
     ex_refuse_client <= rel_client_s1;
   end
 
-  // exposure array; the engine never writes twice in one cycle
+  // exposure array
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < AW_N_CLIENT; i = i + 1) begin

@@ -27,7 +27,7 @@ module aw_credit_rate (
 
   integer                      i;
 
-  // bucket of every client: level in 1/256 tokens, tick of the last refill
+  // level in 1/256 tokens and tick of the last refill, per client
   reg     [       LEVEL_W-1:0] level_q        [0:AW_N_CLIENT-1];
   reg     [        TICK_W-1:0] tick_q         [0:AW_N_CLIENT-1];
   reg     [   AW_N_CLIENT-1:0] tick_set_q;
@@ -139,7 +139,7 @@ module aw_credit_rate (
     end
   end
 
-  // edge 8: high half; a negative span means the time went back
+  // edge 8: high half of the tick span
   assign span_hi = {1'b0, now_q[7][TICK_W-1:HALF]} - {1'b0, prev_hi_s7} -
       {{TICK_HI_W{1'b0}}, span_borrow_s7};
 

@@ -42,13 +42,12 @@ module aw_kill_rec #(
 
   integer                 i;
 
-  // slots: a record owes a kill event and a mass-cancel
+  // record slots
   reg     [   N_SLOT-1:0] evt_owed_q;
   reg     [   N_SLOT-1:0] mc_owed_q;
   reg     [    REC_W-1:0] data_q         [0:N_SLOT-1];
 
-  // reject-rate kills queue their mass-cancels; their kill events go straight
-  // to a register of their own
+  // reject-rate records
   reg                     rej_evt_q;
   reg     [    REC_W-1:0] rej_evt_data_q;
   wire                    rej_q_valid;

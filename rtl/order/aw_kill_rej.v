@@ -40,7 +40,7 @@ module aw_kill_rej (
 
   integer                      i;
 
-  // bucket of every client: level and tick of the last update
+  // level and tick of the last update, per client
   reg     [       LEVEL_W-1:0] level_q           [0:AW_N_CLIENT-1];
   reg     [        TICK_W-1:0] tick_q            [0:AW_N_CLIENT-1];
   reg     [   AW_N_CLIENT-1:0] tick_set_q;
@@ -77,7 +77,7 @@ module aw_kill_rej (
   reg                          over_s6;
 
   // engine stages. Only one reject is in flight, because the next may be the
-  // same client's; probes write nothing and go between them.
+  // same client's. Probes write nothing and go between rejects.
   reg     [               5:1] rej_q;
   reg     [               6:1] first_q;
   reg     [               6:1] fresh_q;
@@ -123,7 +123,7 @@ module aw_kill_rej (
   assign dec_op = {rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
   assign now_tick = ptp_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
 
-  // issue: a reject when none is in flight, else a probe when no reject waits
+  // issue
   assign rej_busy = |rej_q;
   assign rej_issue_from_q = q_valid && !rej_busy;
   assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && !rej_busy);
@@ -223,8 +223,7 @@ module aw_kill_rej (
     end
   end
 
-  // stage 2: tick span, the high half chosen by the low half's borrow; the
-  // level less the bucket size, and the level plus one
+  // stage 2: tick span, level less size, level plus one
   assign span_lo = {1'b0, now_q[1][HALF-1:0]} - {1'b0, prev_s1[HALF-1:0]};
   assign span_hi_plain = {1'b0, now_q[1][TICK_W-1:HALF]} - {1'b0, prev_s1[TICK_W-1:HALF]};
   assign span_hi_borrow = span_hi_plain - {{TICK_HI_W{1'b0}}, 1'b1};
