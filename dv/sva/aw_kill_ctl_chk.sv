@@ -39,6 +39,8 @@ module aw_kill_ctl_chk #(
     input logic [1:0] res_src,
     input logic rr_valid_q,
     input logic [1:0] pin_latch_q,
+    input logic [1:0] pin_rec_push,
+    input logic [1:0] pin_rec_in_ready,
     input logic [1:0] pin_take,
     input logic [1:0] pin_inst,
     input logic lines_down_q,
@@ -86,6 +88,9 @@ module aw_kill_ctl_chk #(
 
   a_rej_decision_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) rej_dec_wait |-> rej_dec_q_ready);
+
+  a_pin_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (pin_rec_push & ~pin_rec_in_ready) == '0);
 
   a_slot_free_on_push :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_push & ~slot_free) == '0);

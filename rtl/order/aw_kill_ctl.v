@@ -83,16 +83,19 @@ module aw_kill_ctl #(
   // an apb kill waits in pready while the mass-cancel fifo is nearly full
   localparam integer MC_ROOM = 12;
 
+  // a pin arms while its record queue can take the kill it latches
+  localparam integer PIN_REC_DEPTH = 4;
+  localparam integer PIN_REC_CNT_W = 3;
+  localparam integer PIN_REC_ARM = PIN_REC_DEPTH - 1;
+
   integer i;
 
   // pins
   wire [1:0] pin_level;
   reg [1:0] pin_done_q;
   reg [1:0] pin_latch_q;
-  reg [1:0] pin_rec_q;
   reg [AW_SCOPE_W-1:0] pin_scope_q[0:1];
   reg [AW_KILL_TARGET_W-1:0] pin_target_q[0:1];
-  reg [AW_TIME_W-1:0] pin_time_q[0:1];
   wire [AW_SCOPE_W-1:0] pin_scope[0:1];
   wire [AW_KILL_TARGET_W-1:0] pin_target[0:1];
   wire [1:0] pin_map_change;
@@ -101,7 +104,12 @@ module aw_kill_ctl #(
   reg [1:0] pin_valid;
   reg [1:0] pin_take;
   reg [1:0] pin_new;
-  reg [1:0] pin_push;
+  wire [1:0] pin_rec_push;
+  wire [1:0] pin_rec_valid;
+  wire [1:0] pin_rec_in_ready;
+  wire [REC_W-1:0] pin_rec_data[0:1];
+  wire [PIN_REC_CNT_W-1:0] pin_rec_count[0:1];
+  wire [1:0] pin_rec_room;
   wire [AW_CAUSE_W-1:0] pin_cause[0:1];
 
   // reset and apb
@@ -132,6 +140,9 @@ module aw_kill_ctl #(
 
   // kill state
   reg global_q;
+  wire global_live;
+  reg [AW_N_CLIENT-1:0] client_live;
+  reg [AW_N_CHAN-1:0] chan_live;
   reg [AW_N_CLIENT-1:0] client_q;
   reg [AW_N_CHAN-1:0] chan_q;
   reg global_set;
@@ -188,11 +199,13 @@ module aw_kill_ctl #(
       .q    (pin_level)
   );
 
-  // pin maps
+  // pin maps; a global map names no target
   assign pin_scope[0] = cfg_pin_scope[0+:AW_SCOPE_W];
   assign pin_scope[1] = cfg_pin_scope[AW_SCOPE_W+:AW_SCOPE_W];
-  assign pin_target[0] = cfg_pin_target[0+:AW_KILL_TARGET_W];
-  assign pin_target[1] = cfg_pin_target[AW_KILL_TARGET_W+:AW_KILL_TARGET_W];
+  assign pin_target[0] = (pin_scope[0] == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} :
+      cfg_pin_target[0+:AW_KILL_TARGET_W];
+  assign pin_target[1] = (pin_scope[1] == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} :
+      cfg_pin_target[AW_KILL_TARGET_W+:AW_KILL_TARGET_W];
   assign pin_map_change[0] = (pin_scope[0] != pin_scope_q[0]) || (pin_target[0] != pin_target_q[0]);
   assign pin_map_change[1] = (pin_scope[1] != pin_scope_q[1]) || (pin_target[1] != pin_target_q[1]);
   assign pin_cause[0] = AW_CAUSE_PIN0;
@@ -212,11 +225,13 @@ module aw_kill_ctl #(
   end
 
   // an asserted pin arms with the map of that cycle, once per assertion and
-  // again whenever its map changes, and latches at the next edge. Only a
-  // record still waiting for its slot, or an instrument kill that finds the
-  // map port taken by apb, holds a pin back.
-  assign pin_arm = pin_level & (~pin_done_q | pin_map_change) & ~pin_latch_q & ~pin_rec_q &
-      {2{ready_seen_q}};
+  // again whenever its map changes, and latches at the next edge. Only a full
+  // record queue, or an instrument kill that finds the map port taken by apb,
+  // holds a pin back.
+  assign pin_rec_room[0] = (pin_rec_count[0] < PIN_REC_ARM[PIN_REC_CNT_W-1:0]);
+  assign pin_rec_room[1] = (pin_rec_count[1] < PIN_REC_ARM[PIN_REC_CNT_W-1:0]);
+  assign pin_arm = pin_level & (~pin_done_q | pin_map_change) & (~pin_latch_q | pin_take) &
+      pin_rec_room & {2{ready_seen_q}};
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -238,31 +253,22 @@ module aw_kill_ctl #(
     if (!rst_n) begin
       pin_done_q  <= 2'b00;
       pin_latch_q <= 2'b00;
-      pin_rec_q   <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         pin_scope_q[i]  <= AW_SCOPE_GLOBAL;
         pin_target_q[i] <= {AW_KILL_TARGET_W{1'b0}};
-        pin_time_q[i]   <= {AW_TIME_W{1'b0}};
       end
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
-        if (pin_arm[i]) begin
-          pin_done_q[i] <= 1'b1;
-          pin_latch_q[i] <= 1'b1;
-          pin_scope_q[i] <= pin_scope[i];
-          pin_target_q[i] <= (pin_scope[i] == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} :
-              pin_target[i];
-        end else if (!pin_level[i]) begin
-          pin_done_q[i] <= 1'b0;
-        end
         if (pin_take[i]) begin
           pin_latch_q[i] <= 1'b0;
-          pin_time_q[i]  <= ptp_time;
         end
-        if (pin_take[i] && pin_new[i] && !pin_slot_free[i]) begin
-          pin_rec_q[i] <= 1'b1;
-        end else if (pin_rec_q[i] && pin_slot_free[i]) begin
-          pin_rec_q[i] <= 1'b0;
+        if (pin_arm[i]) begin
+          pin_done_q[i]   <= 1'b1;
+          pin_latch_q[i]  <= 1'b1;
+          pin_scope_q[i]  <= pin_scope[i];
+          pin_target_q[i] <= pin_target[i];
+        end else if (!pin_level[i]) begin
+          pin_done_q[i] <= 1'b0;
         end
       end
     end
@@ -308,6 +314,21 @@ module aw_kill_ctl #(
       .rj_kill_client  (rj_kill_client)
   );
 
+  // a kill that a rearm clears in the same cycle counts as absent, so a
+  // source latching it again owes a new mass-cancel
+  assign global_live = global_q && !(rearm_ok && (ctl_rearm_scope == AW_SCOPE_GLOBAL));
+
+  always @(*) begin
+    client_live = client_q;
+    chan_live   = chan_q;
+    if (rearm_ok && (ctl_rearm_scope == AW_SCOPE_CLIENT)) begin
+      client_live[ctl_rearm_target[AW_CLIENT_W-1:0]] = 1'b0;
+    end
+    if (rearm_ok && (ctl_rearm_scope == AW_SCOPE_CHANNEL)) begin
+      chan_live[ctl_rearm_target[AW_CHAN_W-1:0]] = 1'b0;
+    end
+  end
+
   // scalar latches of this cycle, in priority order for their records: apb
   // or reset, pin 0, pin 1, lines down, reject rate
   always @(*) begin
@@ -318,23 +339,23 @@ module aw_kill_ctl #(
     pin_new = 2'b00;
 
     if (reset_kill) begin
-      apb_new = !global_q;
+      apb_new = !global_live;
       global_set = 1'b1;
     end else if (apb_kill) begin
       case (ctl_kill_scope)
         AW_SCOPE_GLOBAL: begin
-          apb_new = !global_q;
+          apb_new = !global_live;
           global_set = 1'b1;
         end
         AW_SCOPE_CLIENT: begin
           if (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0) begin
-            apb_new = !client_q[ctl_kill_target[AW_CLIENT_W-1:0]];
+            apb_new = !client_live[ctl_kill_target[AW_CLIENT_W-1:0]];
             client_set[ctl_kill_target[AW_CLIENT_W-1:0]] = 1'b1;
           end
         end
         AW_SCOPE_CHANNEL: begin
           if (ctl_kill_target[AW_KILL_TARGET_W-1:AW_CHAN_W] == 0) begin
-            apb_new = !chan_q[ctl_kill_target[AW_CHAN_W-1:0]];
+            apb_new = !chan_live[ctl_kill_target[AW_CHAN_W-1:0]];
             chan_set[ctl_kill_target[AW_CHAN_W-1:0]] = 1'b1;
           end
         end
@@ -346,16 +367,16 @@ module aw_kill_ctl #(
       if (pin_take[i] && pin_valid[i]) begin
         case (pin_scope_q[i])
           AW_SCOPE_GLOBAL: begin
-            pin_new[i] = !global_q && !global_set;
+            pin_new[i] = !global_live && !global_set;
             global_set = 1'b1;
           end
           AW_SCOPE_CLIENT: begin
-            pin_new[i] = !client_q[pin_target_q[i][AW_CLIENT_W-1:0]] &&
+            pin_new[i] = !client_live[pin_target_q[i][AW_CLIENT_W-1:0]] &&
                 !client_set[pin_target_q[i][AW_CLIENT_W-1:0]];
             client_set[pin_target_q[i][AW_CLIENT_W-1:0]] = 1'b1;
           end
           AW_SCOPE_CHANNEL: begin
-            pin_new[i] = !chan_q[pin_target_q[i][AW_CHAN_W-1:0]] &&
+            pin_new[i] = !chan_live[pin_target_q[i][AW_CHAN_W-1:0]] &&
                 !chan_set[pin_target_q[i][AW_CHAN_W-1:0]];
             chan_set[pin_target_q[i][AW_CHAN_W-1:0]] = 1'b1;
           end
@@ -367,8 +388,8 @@ module aw_kill_ctl #(
 
   // lines down and the reject rate latch after the others of the cycle
   wire lines_new;
-  assign lines_new = lines_fire && !global_q && !global_set;
-  assign rej_new   = rj_kill_valid && !client_q[rj_kill_client] && !client_set[rj_kill_client];
+  assign lines_new = lines_fire && !global_live && !global_set;
+  assign rej_new   = rj_kill_valid && !client_live[rj_kill_client] && !client_set[rj_kill_client];
 
   // rearm pairs
   aw_kill_rearm #(
@@ -526,6 +547,39 @@ module aw_kill_ctl #(
   // records of new latches
   assign pin_slot_free = {slot_free[SLOT_PIN1], slot_free[SLOT_PIN0]};
 
+  // each pin queues the records of its scalar kills ahead of its slot
+  assign pin_rec_push = pin_take & pin_new;
+
+  aw_fifo #(
+      .DEPTH(PIN_REC_DEPTH),
+      .WIDTH(REC_W)
+  ) u_pin0_rec (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pin_rec_push[0]),
+      .in_ready (pin_rec_in_ready[0]),
+      .in_data  ({pin_scope_q[0], pin_target_q[0], pin_cause[0], ptp_time}),
+      .out_valid(pin_rec_valid[0]),
+      .out_ready(pin_slot_free[0]),
+      .out_data (pin_rec_data[0]),
+      .count    (pin_rec_count[0])
+  );
+
+  aw_fifo #(
+      .DEPTH(PIN_REC_DEPTH),
+      .WIDTH(REC_W)
+  ) u_pin1_rec (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pin_rec_push[1]),
+      .in_ready (pin_rec_in_ready[1]),
+      .in_data  ({pin_scope_q[1], pin_target_q[1], pin_cause[1], ptp_time}),
+      .out_valid(pin_rec_valid[1]),
+      .out_ready(pin_slot_free[1]),
+      .out_data (pin_rec_data[1]),
+      .count    (pin_rec_count[1])
+  );
+
   always @(*) begin
     slot_push = {N_SLOT{1'b0}};
     slot_data = {(N_SLOT * REC_W) {1'b0}};
@@ -549,19 +603,10 @@ module aw_kill_ctl #(
     slot_push[SLOT_PIN1_INST] = res_new_kill && (res_src == SRC_PIN1);
     slot_data[SLOT_PIN1_INST*REC_W+:REC_W] = res_rec;
 
-    // a pin record waits in the pin's register until its slot is free
-    for (i = 0; i < 2; i = i + 1) begin
-      pin_push[i] = (pin_take[i] && pin_new[i] && pin_slot_free[i]) ||
-          (pin_rec_q[i] && pin_slot_free[i]);
-    end
-    slot_push[SLOT_PIN0] = pin_push[0];
-    slot_data[SLOT_PIN0*REC_W+:REC_W] = {
-      pin_scope_q[0], pin_target_q[0], pin_cause[0], pin_rec_q[0] ? pin_time_q[0] : ptp_time
-    };
-    slot_push[SLOT_PIN1] = pin_push[1];
-    slot_data[SLOT_PIN1*REC_W+:REC_W] = {
-      pin_scope_q[1], pin_target_q[1], pin_cause[1], pin_rec_q[1] ? pin_time_q[1] : ptp_time
-    };
+    slot_push[SLOT_PIN0] = pin_rec_valid[0] && pin_slot_free[0];
+    slot_data[SLOT_PIN0*REC_W+:REC_W] = pin_rec_data[0];
+    slot_push[SLOT_PIN1] = pin_rec_valid[1] && pin_slot_free[1];
+    slot_data[SLOT_PIN1*REC_W+:REC_W] = pin_rec_data[1];
 
     slot_push[SLOT_LINES] = lines_new;
     slot_data[SLOT_LINES*REC_W+:REC_W] = {
@@ -620,5 +665,9 @@ module aw_kill_ctl #(
   assign kc_evt_valid = {mc_evt_valid, refused_evt_valid, rearm_evt_valid, kill_evt_valid};
   assign kc_evt_code = {AW_EVT_MASS_CANCEL, AW_EVT_REARM_REFUSED, AW_EVT_REARM, AW_EVT_KILL};
   assign kc_evt_data = {mc_evt_data, rearm_evt_data, rearm_evt_data, kill_evt_data};
+
+  // a pin arms only with room in its record queue
+  wire unused_pin_rec;
+  assign unused_pin_rec = &{1'b0, pin_rec_in_ready};
 
 endmodule

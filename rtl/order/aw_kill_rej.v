@@ -32,7 +32,8 @@ module aw_kill_rej (
   localparam integer PART_W = 8;
   localparam integer PRODUCT_W = 32;
   localparam integer DIFF_W = PRODUCT_W + 2;
-  localparam integer OP_W = AW_CLIENT_W + TICK_W;
+  localparam integer GEN_W = 2;
+  localparam integer OP_W = GEN_W + AW_CLIENT_W + TICK_W;
   localparam integer Q_DEPTH = 4;
   localparam integer Q_COUNT_W = 3;
   localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
@@ -56,6 +57,10 @@ module aw_kill_rej (
   wire                         rej_issue;
   wire                         rej_issue_from_q;
   wire    [          OP_W-1:0] rej_op;
+  wire                         dec_queue;
+  reg     [         GEN_W-1:0] gen_q             [0:AW_N_CLIENT-1];
+  wire                         issue_stale;
+  reg     [               5:1] stale_q;
   wire                         probe_idle;
   wire                         first_issue;
   wire                         fresh_issue;
@@ -66,6 +71,8 @@ module aw_kill_rej (
   // rearm probes: the cause at a first write, judged behind the rejects
   // already waiting, and a fresh judgement kept for the second write
   reg                          first_pend_q;
+  reg     [     Q_COUNT_W-1:0] ahead_q;
+  wire                         first_go;
   reg     [   AW_CLIENT_W-1:0] first_client_q;
   reg     [        TICK_W-1:0] first_tick_q;
   wire                         fresh_cancel;
@@ -120,22 +127,24 @@ module aw_kill_rej (
   // every reject of an enabled session counts, except a kill reject
   assign dec_counts = rp_dec_valid && !rp_dec_accept && rp_dec_sess_en &&
       (rp_dec_reason != AW_RSN_KILLED);
-  assign dec_op = {rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
+  assign dec_op = {gen_q[rp_dec_client], rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
   assign now_tick = ptp_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
 
   // issue
   assign rej_busy = |rej_q;
+  assign first_go = first_pend_q && (ahead_q == {Q_COUNT_W{1'b0}});
   assign rej_issue_from_q = q_valid && !rej_busy;
   assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && !rej_busy);
   assign rej_op = q_valid ? q_data : dec_op;
+  assign dec_queue = dec_counts && (q_valid || rej_busy);
   assign probe_idle = !rej_busy && !q_valid && !dec_counts;
-  assign first_issue = first_pend_q && probe_idle;
+  assign first_issue = first_go && !rej_issue;
   assign fresh_issue = probe_hold && !first_pend_q && !probe_first && (first_q == 6'd0) &&
       (fresh_q == 6'd0) && probe_idle;
 
   always @(*) begin
     if (rej_issue) begin
-      issue_client = rej_op[OP_W-1-:AW_CLIENT_W];
+      issue_client = rej_op[TICK_W+:AW_CLIENT_W];
       issue_tick   = rej_op[TICK_W-1:0];
     end else if (first_issue) begin
       issue_client = first_client_q;
@@ -146,13 +155,31 @@ module aw_kill_rej (
     end
   end
 
+  // a REJECT_RATE write empties the bucket, and a reject of the client that
+  // is still queued then is dropped with the count it held
+  assign issue_stale = (rej_op[OP_W-1-:GEN_W] != gen_q[issue_client]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
+        gen_q[i] <= {GEN_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
+        if (cfg_rej_wr[i]) begin
+          gen_q[i] <= gen_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
   aw_fifo #(
       .DEPTH(Q_DEPTH),
       .WIDTH(OP_W)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (dec_counts && (q_valid || rej_busy)),
+      .in_valid (dec_queue),
       .in_ready (q_in_ready),
       .in_data  (dec_op),
       .out_valid(q_valid),
@@ -161,14 +188,25 @@ module aw_kill_rej (
       .count    (q_count)
   );
 
-  // the first write's probe takes the tick of that write
+  // the first write's probe takes the tick of that write. It reads the
+  // buckets once every reject counted before the write has been written, and
+  // before any counted later can write, because a reject writes five cycles
+  // after it issues and issues only when the one before it is done.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_pend_q <= 1'b0;
+      ahead_q <= {Q_COUNT_W{1'b0}};
     end else if (probe_first) begin
       first_pend_q <= 1'b1;
-    end else if (first_issue) begin
-      first_pend_q <= 1'b0;
+      ahead_q <= q_count + {{(Q_COUNT_W - 1) {1'b0}}, rej_busy} -
+          {{(Q_COUNT_W - 1) {1'b0}}, rej_q[5]};
+    end else begin
+      if (first_issue) begin
+        first_pend_q <= 1'b0;
+      end
+      if (rej_q[5] && (ahead_q != {Q_COUNT_W{1'b0}})) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
     end
   end
 
@@ -188,16 +226,18 @@ module aw_kill_rej (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rej_q    <= 5'd0;
+      stale_q  <= 5'd0;
       first_q  <= 6'd0;
       fresh_q  <= 6'd0;
       cancel_q <= 6'd0;
       fill_q   <= 5'd0;
     end else begin
       rej_q <= {rej_q[4:1], rej_issue};
-      first_q <= {first_q[5:1], first_issue && !rej_issue};
+      stale_q <= {stale_q[4:1], rej_issue && issue_stale};
+      first_q <= {first_q[5:1], first_issue};
       fresh_q <= {fresh_q[5:1], fresh_issue && !rej_issue};
       cancel_q <= {cancel_q[5:1], 1'b0} | {6{fresh_cancel}};
-      fill_q[1] <= cfg_rej_wr[issue_client];
+      fill_q[1] <= cfg_rej_wr[issue_client] || (rej_issue && issue_stale);
       for (i = 2; i <= 5; i = i + 1) begin
         fill_q[i] <= fill_q[i-1] || cfg_rej_wr[client_q[i-1]];
       end
@@ -304,8 +344,9 @@ module aw_kill_rej (
     end
   end
 
-  // the kill is taken by the kill state at the write edge
-  assign rj_kill_valid = write_back && kill;
+  // the kill is taken by the kill state at the write edge, also when a
+  // REJECT_RATE write empties the bucket behind the reject
+  assign rj_kill_valid = rej_q[5] && !stale_q[5] && kill;
   assign rj_kill_client = client_q[5];
 
   // probes: the cause is present while the leaked level is above the size,
@@ -346,7 +387,7 @@ module aw_kill_rej (
   end
 
   assign probe_first_busy = first_pend_q || (first_q != 6'd0);
-  assign probe_ready = fresh_valid_q && (now_tick == fresh_tick_q);
+  assign probe_ready = fresh_valid_q && !fresh_cancel && (now_tick == fresh_tick_q);
   assign probe_over = !fresh_valid_q || ((now_tick == fresh_tick_q) ? fresh_over_q :
       (now_tick == fresh_next_q) ? fresh_over_next_q : 1'b1);
 

@@ -331,6 +331,7 @@ module tb_aw_kill_ctl;
 
     if (!rst_n) begin
       apb_q.delete();
+      dec_q.delete();
       apb_sched.delete();
       rp_sched.delete();
       kq_wait = 0;
@@ -933,13 +934,17 @@ module tb_aw_kill_ctl;
     bit [ 1:0] scope;
     bit [15:0] target;
     random_rp = 1;
+    for (int c = 40; c < 44; c++) set_rej(c, $urandom_range(8), $urandom_range(2));
+    repeat (commands / 2) begin
+      push_dec_random(40, 43);
+    end
     repeat (commands) begin
       scope = 2'($urandom_range(3));
       case (scope)
         SCOPE_GLOBAL: target = 16'($urandom_range(3));
         SCOPE_CLIENT:
         target = ($urandom_range(19) == 0) ? 16'($urandom_range(65535, 64)) :
-            16'($urandom_range(63));
+            ($urandom_range(3) == 0) ? 16'($urandom_range(43, 40)) : 16'($urandom_range(63));
         SCOPE_CHANNEL:
         target = ($urandom_range(19) == 0) ? 16'($urandom_range(65535, 32)) :
             16'($urandom_range(31));
@@ -971,6 +976,7 @@ module tb_aw_kill_ctl;
       while (apb_q.size() > 4) @(posedge clk);
     end
     drain_cmds();
+    drain_decs();
     random_rp = 0;
   endtask
 
@@ -983,8 +989,7 @@ module tb_aw_kill_ctl;
     random_rp = 1;
     for (int c = 40; c < 44; c++) set_rej(c, $urandom_range(8), $urandom_range(2));
     repeat (steps / 2) begin
-      push_dec(6'($urandom_range(43, 40)), 1'($urandom_range(3) != 0), ($urandom_range(7
-               ) == 0) ? 0 : 7 + $urandom_range(12));
+      push_dec_random(40, 43);
     end
     repeat (steps) begin
       pin = $urandom_range(1);
@@ -1058,6 +1063,20 @@ module tb_aw_kill_ctl;
   task automatic push_dec(bit [5:0] client, bit counts, int gap = 7);
     dec_q.push_back('{1'b1, client, counts, ptp_time - 64'd40});
     repeat (gap) dec_q.push_back('{1'b0, 6'd0, 1'b0, 64'd0});
+  endtask
+
+  // decisions as the risk pipeline makes them: well-formed orders 8 cycles
+  // apart, and now and then an order with a short frame right behind it,
+  // after which the next order is 15 cycles away
+  task automatic push_dec_random(int client_lo, int client_hi);
+    if ($urandom_range(7) == 0) begin
+      push_dec(6'($urandom_range(client_hi, client_lo)), 1'($urandom_range(3) != 0), 0);
+      push_dec(6'($urandom_range(client_hi, client_lo)), 1'($urandom_range(3) != 0),
+               14 + $urandom_range(6));
+    end else begin
+      push_dec(6'($urandom_range(client_hi, client_lo)), 1'($urandom_range(3) != 0),
+               7 + $urandom_range(12));
+    end
   endtask
 
   task automatic set_rej(int client, int size, int leak);
@@ -1141,8 +1160,7 @@ module tb_aw_kill_ctl;
     // random decisions of a few clients with small buckets
     for (int c = 0; c < 8; c++) set_rej(c + 20, $urandom_range(6), $urandom_range(3));
     repeat (200) begin
-      push_dec(6'($urandom_range(27, 20)), 1'($urandom_range(3) != 0), $urandom_range(9
-               ) == 0 ? 0 : 7 + $urandom_range(8));
+      push_dec_random(20, 27);
       if ($urandom_range(30) == 0) jump_ticks($urandom_range(3));
     end
     drain_decs();
