@@ -228,7 +228,7 @@ Kill controller
 ~~~~~~~~~~~~~~~
 
 Kill state of the global, client and channel scopes is in flops, and the instrument map is a RAM of 64-bit words
-updated by read-modify-write (``aw_kill_map``). A latch is separate from its mass-cancel: every source sets its
+updated by read-modify-write (``aw_kill_map``). A latch does not wait for its mass-cancel. Every source sets its
 state bit in the cycle it fires, or pushes its instrument op into the map queue, whose queued and staged ops
 already override the map for reads. The first source of a cycle to latch a target owns its record, in the
 order reset or APB, pin 0, pin 1, all lines down, reject rate.
@@ -237,10 +237,12 @@ Each new latch owes one mass-cancel and one kill event, kept in a record slot pe
 instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
 events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
 Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has
-more than that room. A pin whose record finds its slot still owed keeps it in the pin's own register and
-latches at once, so a pin waits to latch only when two of its mass-cancels are still owed. An instrument kill
-of a pin waits only for a cycle in which APB does not use the map port. The map queue holds 8 ops, and APB
-writes stop at 3 through ``kc_kill_room``, so the pins always find room.
+more than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms
+again in the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are
+still owed. An instrument kill of a pin waits only for a cycle in which APB does not use the map port. The map
+queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm
+that clears a target in the cycle a source latches it again is accepted, and the new latch owes its own
+mass-cancel.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
 than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
@@ -250,11 +252,16 @@ decision record of every order: tick span, capped ticks, leak times ticks in two
 and the kill. One reject is in flight at a time, because the next may be the same client's. The kill latches
 six edges after the decision record, so it covers the client's next well-formed order. Rejects arrive 8 cycles
 apart except an order followed at once by a short frame, and after a short frame the next well-formed order is
-at least 15 cycles away, so a reject that waits behind another still latches in time. The engine also judges
-the reject-rate cause for a client rearm: at the first write, a probe queued behind the rejects already counted
-and taking the tick of the write; for the second write, probes repeated while the pair is open, each giving the
+at least 15 cycles away, so a reject that waits behind another still latches in time. A ``REJECT_RATE`` write
+empties the bucket at once. A reject of the client already in the engine keeps its kill but not its count, and
+one still queued is dropped.
+
+The engine also judges the reject-rate cause for a client rearm. For the first write, a probe with the tick of
+the write reads the bucket once every reject counted before the write has been written, which is before any
+reject counted later can write. For the second write, probes repeat while the pair is open, each giving the
 answer for its tick and the next one. A counted reject or a ``REJECT_RATE`` write of the client drops the
-answer, and ``kc_kill_room`` holds the second write until a current answer is ready.
+answer, and ``kc_kill_room`` holds the second write until a current answer is ready. A reject whose decision
+record arrives in the cycle of a rearm write is not seen by that write.
 
 The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
 since reset) and latches the global kill at the next edge, two edges after the line state changes. Rearm
