@@ -62,7 +62,8 @@ Units
      - the 16 decision stages, notional multiply, token buckets, client exposure, execution reports, output
        formatting and FIFOs
    * - Kill controller
-     - ``aw_kill_ctl`` (``aw_kill_map``, ``aw_kill_rearm``, ``aw_kill_rej``, ``aw_kill_rec``)
+     - ``aw_kill_ctl`` (``aw_kill_map``, ``aw_kill_pin``, ``aw_kill_rearm``, ``aw_kill_rej``,
+       ``aw_kill_rec``)
      - kill state of every scope, sources, reject-rate buckets, rearm, mass-cancel requests and kill events
    * - Control
      - ``aw_ctrl``
@@ -264,8 +265,9 @@ answer, and ``kc_kill_room`` holds the second write until a current answer is re
 record arrives in the cycle of a rearm write is not seen by that write.
 
 The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
-since reset) and latches the global kill at the next edge, two edges after the line state changes. Rearm
-pairing and the causes (pins, lines down, reject rate) are in ``aw_kill_rearm``.
+since reset) and latches the global kill at the next edge, two edges after the line state changes. The pins
+and their record queues are in ``aw_kill_pin``, rearm pairing and the causes (pins, lines down, reject rate)
+in ``aw_kill_rearm``, and the record slots, the mass-cancel FIFO and the kill events in ``aw_kill_rec``.
 
 Reset and initialization
 ------------------------

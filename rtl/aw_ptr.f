@@ -33,6 +33,7 @@ rtl/order/aw_credit_rate.v
 rtl/order/aw_exe_parse.v
 rtl/order/aw_kill_ctl.v
 rtl/order/aw_kill_map.v
+rtl/order/aw_kill_pin.v
 rtl/order/aw_kill_rearm.v
 rtl/order/aw_kill_rec.v
 rtl/order/aw_kill_rej.v

@@ -83,34 +83,20 @@ module aw_kill_ctl #(
   // an apb kill waits in pready while the mass-cancel fifo is nearly full
   localparam integer MC_ROOM = 12;
 
-  // a pin arms while its record queue can take the kill it latches
-  localparam integer PIN_REC_DEPTH = 4;
-  localparam integer PIN_REC_CNT_W = 3;
-  localparam integer PIN_REC_ARM = PIN_REC_DEPTH - 1;
-
   integer i;
 
   // pins
   wire [1:0] pin_level;
-  reg [1:0] pin_done_q;
-  reg [1:0] pin_latch_q;
-  reg [AW_SCOPE_W-1:0] pin_scope_q[0:1];
-  reg [AW_KILL_TARGET_W-1:0] pin_target_q[0:1];
-  wire [AW_SCOPE_W-1:0] pin_scope[0:1];
-  wire [AW_KILL_TARGET_W-1:0] pin_target[0:1];
-  wire [1:0] pin_map_change;
-  wire [1:0] pin_arm;
-  reg [1:0] pin_inst;
-  reg [1:0] pin_valid;
-  reg [1:0] pin_take;
+  wire [2*AW_SCOPE_W-1:0] pin_scope_all;
+  wire [2*AW_KILL_TARGET_W-1:0] pin_target_all;
+  wire [AW_SCOPE_W-1:0] pin_kill_scope[0:1];
+  wire [AW_KILL_TARGET_W-1:0] pin_kill_target[0:1];
+  wire [1:0] pin_inst;
+  wire [1:0] pin_valid;
+  wire [1:0] pin_take;
   reg [1:0] pin_new;
-  wire [1:0] pin_rec_push;
   wire [1:0] pin_rec_valid;
-  wire [1:0] pin_rec_in_ready;
-  wire [REC_W-1:0] pin_rec_data[0:1];
-  wire [PIN_REC_CNT_W-1:0] pin_rec_count[0:1];
-  wire [1:0] pin_rec_room;
-  wire [AW_CAUSE_W-1:0] pin_cause[0:1];
+  wire [2*REC_W-1:0] pin_rec_data;
 
   // reset and apb
   reg ready_seen_q;
@@ -188,28 +174,36 @@ module aw_kill_ctl #(
   wire refused_evt_valid;
   wire [AW_EVT_DATA_W-1:0] rearm_evt_data;
 
-  // pin synchronizer
-  aw_sync2 #(
-      .WIDTH      (2),
-      .RESET_VALUE(2'b00)
-  ) u_pin_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (kill_pin),
-      .q    (pin_level)
+  // pins
+  aw_kill_pin #(
+      .N_INST(N_INST),
+      .REC_W (REC_W)
+  ) u_pin (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ptp_time      (ptp_time),
+      .kill_pin      (kill_pin),
+      .cfg_pin_scope (cfg_pin_scope),
+      .cfg_pin_target(cfg_pin_target),
+      .pin_enable    (ready_seen_q),
+      .map_busy      (apb_inst_push || rearm_inst_push),
+      .map_room      (q_pin_room_q),
+      .pin_new       (pin_new),
+      .pin_slot_free (pin_slot_free),
+      .pin_level     (pin_level),
+      .pin_take      (pin_take),
+      .pin_inst      (pin_inst),
+      .pin_valid     (pin_valid),
+      .pin_scope_all (pin_scope_all),
+      .pin_target_all(pin_target_all),
+      .pin_rec_valid (pin_rec_valid),
+      .pin_rec_data  (pin_rec_data)
   );
 
-  // pin maps; a global map names no target
-  assign pin_scope[0] = cfg_pin_scope[0+:AW_SCOPE_W];
-  assign pin_scope[1] = cfg_pin_scope[AW_SCOPE_W+:AW_SCOPE_W];
-  assign pin_target[0] = (pin_scope[0] == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} :
-      cfg_pin_target[0+:AW_KILL_TARGET_W];
-  assign pin_target[1] = (pin_scope[1] == AW_SCOPE_GLOBAL) ? {AW_KILL_TARGET_W{1'b0}} :
-      cfg_pin_target[AW_KILL_TARGET_W+:AW_KILL_TARGET_W];
-  assign pin_map_change[0] = (pin_scope[0] != pin_scope_q[0]) || (pin_target[0] != pin_target_q[0]);
-  assign pin_map_change[1] = (pin_scope[1] != pin_scope_q[1]) || (pin_target[1] != pin_target_q[1]);
-  assign pin_cause[0] = AW_CAUSE_PIN0;
-  assign pin_cause[1] = AW_CAUSE_PIN1;
+  assign pin_kill_scope[0] = pin_scope_all[0+:AW_SCOPE_W];
+  assign pin_kill_scope[1] = pin_scope_all[AW_SCOPE_W+:AW_SCOPE_W];
+  assign pin_kill_target[0] = pin_target_all[0+:AW_KILL_TARGET_W];
+  assign pin_kill_target[1] = pin_target_all[AW_KILL_TARGET_W+:AW_KILL_TARGET_W];
 
   // the reset kill
   assign reset_kill = sys_ready && !ready_seen_q;
@@ -221,56 +215,6 @@ module aw_kill_ctl #(
       ready_seen_q <= 1'b0;
     end else if (sys_ready) begin
       ready_seen_q <= 1'b1;
-    end
-  end
-
-  // an asserted pin arms with the map of that cycle, once per assertion and
-  // again whenever its map changes, and latches at the next edge. Only a full
-  // record queue, or an instrument kill that finds the map port taken by apb,
-  // holds a pin back.
-  assign pin_rec_room[0] = (pin_rec_count[0] < PIN_REC_ARM[PIN_REC_CNT_W-1:0]);
-  assign pin_rec_room[1] = (pin_rec_count[1] < PIN_REC_ARM[PIN_REC_CNT_W-1:0]);
-  assign pin_arm = pin_level & (~pin_done_q | pin_map_change) & (~pin_latch_q | pin_take) &
-      pin_rec_room & {2{ready_seen_q}};
-
-  always @(*) begin
-    for (i = 0; i < 2; i = i + 1) begin
-      pin_inst[i] = (pin_scope_q[i] == AW_SCOPE_INST);
-      case (pin_scope_q[i])
-        AW_SCOPE_GLOBAL: pin_valid[i] = 1'b1;
-        AW_SCOPE_CLIENT: pin_valid[i] = (pin_target_q[i][AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0);
-        AW_SCOPE_CHANNEL: pin_valid[i] = (pin_target_q[i][AW_KILL_TARGET_W-1:AW_CHAN_W] == 0);
-        default: pin_valid[i] = (pin_target_q[i][AW_KILL_TARGET_W-1:INST_W] == 0);
-      endcase
-    end
-    pin_take[0] = pin_latch_q[0] && (!pin_inst[0] || (!apb_inst_push && !rearm_inst_push &&
-        q_pin_room_q));
-    pin_take[1] = pin_latch_q[1] && (!pin_inst[1] || (!apb_inst_push && !rearm_inst_push &&
-        q_pin_room_q && !(pin_take[0] && pin_inst[0])));
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pin_done_q  <= 2'b00;
-      pin_latch_q <= 2'b00;
-      for (i = 0; i < 2; i = i + 1) begin
-        pin_scope_q[i]  <= AW_SCOPE_GLOBAL;
-        pin_target_q[i] <= {AW_KILL_TARGET_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (pin_take[i]) begin
-          pin_latch_q[i] <= 1'b0;
-        end
-        if (pin_arm[i]) begin
-          pin_done_q[i]   <= 1'b1;
-          pin_latch_q[i]  <= 1'b1;
-          pin_scope_q[i]  <= pin_scope[i];
-          pin_target_q[i] <= pin_target[i];
-        end else if (!pin_level[i]) begin
-          pin_done_q[i] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -365,20 +309,20 @@ module aw_kill_ctl #(
 
     for (i = 0; i < 2; i = i + 1) begin
       if (pin_take[i] && pin_valid[i]) begin
-        case (pin_scope_q[i])
+        case (pin_kill_scope[i])
           AW_SCOPE_GLOBAL: begin
             pin_new[i] = !global_live && !global_set;
             global_set = 1'b1;
           end
           AW_SCOPE_CLIENT: begin
-            pin_new[i] = !client_live[pin_target_q[i][AW_CLIENT_W-1:0]] &&
-                !client_set[pin_target_q[i][AW_CLIENT_W-1:0]];
-            client_set[pin_target_q[i][AW_CLIENT_W-1:0]] = 1'b1;
+            pin_new[i] = !client_live[pin_kill_target[i][AW_CLIENT_W-1:0]] &&
+                !client_set[pin_kill_target[i][AW_CLIENT_W-1:0]];
+            client_set[pin_kill_target[i][AW_CLIENT_W-1:0]] = 1'b1;
           end
           AW_SCOPE_CHANNEL: begin
-            pin_new[i] = !chan_live[pin_target_q[i][AW_CHAN_W-1:0]] &&
-                !chan_set[pin_target_q[i][AW_CHAN_W-1:0]];
-            chan_set[pin_target_q[i][AW_CHAN_W-1:0]] = 1'b1;
+            pin_new[i] = !chan_live[pin_kill_target[i][AW_CHAN_W-1:0]] &&
+                !chan_set[pin_kill_target[i][AW_CHAN_W-1:0]];
+            chan_set[pin_kill_target[i][AW_CHAN_W-1:0]] = 1'b1;
           end
           default: ;
         endcase
@@ -473,11 +417,11 @@ module aw_kill_ctl #(
       q_push_inst = ctl_rearm_target[INST_W-1:0];
     end else if (pin_take[0] && pin_inst[0] && pin_valid[0]) begin
       q_push_src   = SRC_PIN0;
-      q_push_inst  = pin_target_q[0][INST_W-1:0];
+      q_push_inst  = pin_kill_target[0][INST_W-1:0];
       q_push_cause = AW_CAUSE_PIN0;
     end else if (pin_take[1] && pin_inst[1] && pin_valid[1]) begin
       q_push_src   = SRC_PIN1;
-      q_push_inst  = pin_target_q[1][INST_W-1:0];
+      q_push_inst  = pin_kill_target[1][INST_W-1:0];
       q_push_cause = AW_CAUSE_PIN1;
     end else begin
       q_push = 1'b0;
@@ -547,39 +491,6 @@ module aw_kill_ctl #(
   // records of new latches
   assign pin_slot_free = {slot_free[SLOT_PIN1], slot_free[SLOT_PIN0]};
 
-  // each pin queues the records of its scalar kills ahead of its slot
-  assign pin_rec_push = pin_take & pin_new;
-
-  aw_fifo #(
-      .DEPTH(PIN_REC_DEPTH),
-      .WIDTH(REC_W)
-  ) u_pin0_rec (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pin_rec_push[0]),
-      .in_ready (pin_rec_in_ready[0]),
-      .in_data  ({pin_scope_q[0], pin_target_q[0], pin_cause[0], ptp_time}),
-      .out_valid(pin_rec_valid[0]),
-      .out_ready(pin_slot_free[0]),
-      .out_data (pin_rec_data[0]),
-      .count    (pin_rec_count[0])
-  );
-
-  aw_fifo #(
-      .DEPTH(PIN_REC_DEPTH),
-      .WIDTH(REC_W)
-  ) u_pin1_rec (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pin_rec_push[1]),
-      .in_ready (pin_rec_in_ready[1]),
-      .in_data  ({pin_scope_q[1], pin_target_q[1], pin_cause[1], ptp_time}),
-      .out_valid(pin_rec_valid[1]),
-      .out_ready(pin_slot_free[1]),
-      .out_data (pin_rec_data[1]),
-      .count    (pin_rec_count[1])
-  );
-
   always @(*) begin
     slot_push = {N_SLOT{1'b0}};
     slot_data = {(N_SLOT * REC_W) {1'b0}};
@@ -604,9 +515,9 @@ module aw_kill_ctl #(
     slot_data[SLOT_PIN1_INST*REC_W+:REC_W] = res_rec;
 
     slot_push[SLOT_PIN0] = pin_rec_valid[0] && pin_slot_free[0];
-    slot_data[SLOT_PIN0*REC_W+:REC_W] = pin_rec_data[0];
+    slot_data[SLOT_PIN0*REC_W+:REC_W] = pin_rec_data[0+:REC_W];
     slot_push[SLOT_PIN1] = pin_rec_valid[1] && pin_slot_free[1];
-    slot_data[SLOT_PIN1*REC_W+:REC_W] = pin_rec_data[1];
+    slot_data[SLOT_PIN1*REC_W+:REC_W] = pin_rec_data[REC_W+:REC_W];
 
     slot_push[SLOT_LINES] = lines_new;
     slot_data[SLOT_LINES*REC_W+:REC_W] = {
@@ -666,8 +577,5 @@ module aw_kill_ctl #(
   assign kc_evt_code = {AW_EVT_MASS_CANCEL, AW_EVT_REARM_REFUSED, AW_EVT_REARM, AW_EVT_KILL};
   assign kc_evt_data = {mc_evt_data, rearm_evt_data, rearm_evt_data, kill_evt_data};
 
-  // a pin arms only with room in its record queue
-  wire unused_pin_rec;
-  assign unused_pin_rec = &{1'b0, pin_rec_in_ready};
 
 endmodule

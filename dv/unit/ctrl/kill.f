@@ -4,6 +4,7 @@ rtl/common/aw_fifo.v
 rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f
 rtl/order/aw_kill_map.v
+rtl/order/aw_kill_pin.v
 rtl/order/aw_kill_rearm.v
 rtl/order/aw_kill_rej.v
 rtl/order/aw_kill_rec.v
