@@ -55,3 +55,31 @@ bind aw_risk_pipe aw_axis_chk #(
     .tready (m_ses_tready),
     .payload({m_ses_tdata, m_ses_tkeep, m_ses_tlast, m_ses_tuser})
 );
+
+bind aw_credit_expo aw_credit_expo_chk u_aw_credit_expo_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .res_valid_q  (res_valid_q),
+    .slot0_valid  (slot_valid_q[0]),
+    .slot1_valid  (slot_valid_q[1]),
+    .ep_rel_valid (ep_rel_valid),
+    .head_valid   (head_valid),
+    .head_age     (head_age),
+    .rel_go       (rel_go),
+    .rel_write    (rel_write),
+    .res_write    (res_write),
+    .rel_valid_s1 (rel_valid_s1),
+    .rp_expo_valid(rp_expo_valid)
+);
+
+bind aw_risk_pipe aw_exe_parse_chk u_aw_exe_parse_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sys_ready       (sys_ready),
+    .s_exe_tready    (s_exe_tready),
+    .ep_rel_valid    (ep_rel_valid),
+    .ep_bad_valid    (ep_bad_valid),
+    .bad_evt_in_ready(bad_evt_in_ready),
+    .ex_refuse_valid (ex_refuse_valid),
+    .rp_evt_valid    (rp_evt_valid)
+);
