@@ -721,8 +721,9 @@ nearly full, or an instrument map update still pending), so no kill or rearm is 
 A pin's latch does not depend on that queue.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
-same scope and target. The second write clears the kill when its cause was absent at both writes. Otherwise the
-rearm is refused, counted and logged. A rearm accepted at APB edge ``P`` clears the kill for decision points at
+same scope and target. The second write clears the kill when the kill is latched and its cause was absent at
+both writes. Otherwise the rearm is refused, counted and logged, so a rearm of a kill that is not latched is
+refused too. A rearm accepted at APB edge ``P`` clears the kill for decision points at
 ``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
 and passes a two-flop synchronizer. A pin's cause is present while the synchronized pin is high and its
 ``PIN_MAP`` names the scope and target being rearmed. The all-lines-down cause of the global scope is present

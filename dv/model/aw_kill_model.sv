@@ -265,7 +265,7 @@ class aw_kill_model;
           rearm_status = 2'b11;
           events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 6, 1);
           events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 6, 1);
-        end else if (pend_present == 1 || now == 1) begin
+        end else if (pend_present == 1 || now == 1 || !latched(key)) begin
           rearm_refused++;
           rearm_status = 2'b01;
           events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 6);

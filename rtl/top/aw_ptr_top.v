@@ -124,8 +124,7 @@ module aw_ptr_top #(
   wire                               ctl_expo_req;
   wire [           AW_CLIENT_W-1:0]  ctl_expo_client;
 
-  // control unit inputs from units merged separately: the event ports take
-  // the kill and sequencer events that exist today, and the rest is tied off
+  // event ports, in code order
   wire [         AW_N_EVT_PORT-1:0]  evt_valid;
   wire [AW_N_EVT_PORT*AW_EVT_CODE_W-1:0] evt_code;
   wire [AW_N_EVT_PORT*AW_EVT_DATA_W-1:0] evt_data;
@@ -269,26 +268,6 @@ module aw_ptr_top #(
   wire [         AW_EVT_CODE_W-1:0]  rp_evt_code;
   wire [         AW_EVT_DATA_W-1:0]  rp_evt_data;
 
-  // credit and kill configuration from the control unit, tied off until its
-  // registers are connected
-  wire [AW_N_CLIENT*AW_NOTIONAL_W-1:0] cfg_limit;
-  wire [          AW_N_CLIENT*32-1:0]  cfg_rate;
-  wire [             AW_N_CLIENT-1:0]  cfg_rate_wr;
-  wire [          AW_N_CLIENT*32-1:0]  cfg_rej_rate;
-  wire [             AW_N_CLIENT-1:0]  cfg_rej_wr;
-  wire                               cfg_kill_auto;
-  wire                               ctl_expo_req;
-  wire [           AW_CLIENT_W-1:0]  ctl_expo_client;
-
-  assign cfg_limit       = {(AW_N_CLIENT * AW_NOTIONAL_W) {1'b0}};
-  assign cfg_rate        = {(AW_N_CLIENT * 32) {1'b0}};
-  assign cfg_rate_wr     = {AW_N_CLIENT{1'b0}};
-  assign cfg_rej_rate    = {(AW_N_CLIENT * 32) {1'b0}};
-  assign cfg_rej_wr      = {AW_N_CLIENT{1'b0}};
-  assign cfg_kill_auto   = 1'b0;
-  assign ctl_expo_req    = 1'b0;
-  assign ctl_expo_client = {AW_CLIENT_W{1'b0}};
-
   // kill controller
   wire                               kc_init_done;
   wire                               kc_kill_global;
@@ -300,7 +279,6 @@ module aw_ptr_top #(
   wire [      AW_KILL_TARGET_W-1:0]  kc_mc_target;
   wire [            AW_CAUSE_W-1:0]  kc_mc_cause;
   wire [             AW_TIME_W-1:0]  kc_mc_time;
-  wire                               kc_kill_evt;
   wire                               kc_rearm_ok;
   wire                               kc_rearm_refused;
   wire [                       3:0]  kc_evt_valid;
@@ -327,33 +305,26 @@ module aw_ptr_top #(
   wire [                INST_W-1:0]  ctl_kq_inst;
 
   assign evt_valid = {
-    {(AW_EVP_WD - AW_EVP_LINE) {1'b0}},
-    seq_line_down_evt || seq_line_up_evt,
-    seq_resync_evt,
-    kc_rearm_refused,
-    kc_rearm_ok,
-    kc_kill_evt
+    wd_evt_valid,
+    kc_evt_valid[3],
+    rp_evt_valid,
+    seq_evt_valid,
+    kc_evt_valid[2:0]
   };
   assign evt_code = {
-    {(AW_N_EVT_PORT - AW_EVP_GAP) * AW_EVT_CODE_W{1'b0}},
-    seq_line_down_evt ? AW_EVT_LINE_DOWN : AW_EVT_LINE_UP,
-    AW_EVT_RESYNC,
-    AW_EVT_REARM_REFUSED,
-    AW_EVT_REARM,
-    AW_EVT_KILL
+    wd_evt_code,
+    kc_evt_code[3*AW_EVT_CODE_W+:AW_EVT_CODE_W],
+    rp_evt_code,
+    seq_evt_code,
+    kc_evt_code[0+:3*AW_EVT_CODE_W]
   };
   assign evt_data = {
-    {(AW_N_EVT_PORT - AW_EVP_LINE) * AW_EVT_DATA_W{1'b0}},
-    {(AW_EVT_DATA_W - AW_CHAN_W) {1'b0}},
-    seq_resync_chan,
-    {AW_EVP_RESYNC * AW_EVT_DATA_W{1'b0}}
+    wd_evt_data,
+    kc_evt_data[3*AW_EVT_DATA_W+:AW_EVT_DATA_W],
+    rp_evt_data,
+    seq_evt_data,
+    kc_evt_data[0+:3*AW_EVT_DATA_W]
   };
-  assign ctl_seq_ev_valid = {1'b0, seq_ev_valid};
-  assign ctl_seq_ev_code = {{AW_VERDICT_W{1'b0}}, seq_ev_code};
-  assign ctl_seq_ev_line = {{AW_LINE_W{1'b0}}, seq_ev_line};
-  assign seq_rtx_sent = 1'b0;
-  assign rp_expo_valid = ctl_expo_req;
-  assign rp_expo_value = 64'd0;
 
   aw_rst_sync u_rst_sync (
       .clk       (clk),
@@ -841,15 +812,9 @@ module aw_ptr_top #(
       .kc_kill_room    (kc_kill_room)
   );
 
-  // the control unit still takes the kill controller's events as pulses
-  assign kc_kill_evt      = kc_evt_valid[AW_EVP_KILL];
+  // the control unit takes the rearm outcomes as pulses too
   assign kc_rearm_ok      = kc_evt_valid[AW_EVP_REARM];
   assign kc_rearm_refused = kc_evt_valid[AW_EVP_REARM_REFUSED];
-
-  // event ports and the exposure readback, until the control unit takes them
-  wire unused_order_outputs;
-  assign unused_order_outputs = &{1'b0, rp_expo_valid, rp_expo_value, rp_evt_valid, rp_evt_code,
-      rp_evt_data, kc_evt_valid[3], kc_evt_code, kc_evt_data};
 
   // control, registers and interrupt
   aw_ctrl #(
