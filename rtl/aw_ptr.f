@@ -12,8 +12,14 @@ rtl/ctrl/aw_ctrl.v
 rtl/ctrl/aw_ctrl_cfg.v
 rtl/ctrl/aw_ctrl_cnt.v
 rtl/feed/aw_feed_arb.v
+rtl/feed/aw_feed_arb_claim.v
+rtl/feed/aw_feed_arb_hole.v
+rtl/feed/aw_feed_arb_in.v
+rtl/feed/aw_feed_arb_judge.v
 rtl/feed/aw_feed_arb_line.v
-rtl/feed/aw_feed_arb_look.v
+rtl/feed/aw_feed_arb_ops.v
+rtl/feed/aw_feed_arb_out.v
+rtl/feed/aw_feed_arb_scan.v
 rtl/feed/aw_feed_arb_walk.v
 rtl/feed/aw_feed_seq.v
 rtl/feed/aw_gap_rec.v

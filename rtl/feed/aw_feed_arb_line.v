@@ -6,8 +6,8 @@ module aw_feed_arb_line (
     input wire [2:0] rx_desc_valid,
     input wire [191:0] rx_desc_time,
     output wire [2:0] seq_line_up,
-    output wire seq_line_down_evt,
-    output wire seq_line_up_evt
+    output wire [2:0] arb_line_down_pulse,
+    output wire [2:0] arb_line_up_pulse
 );
 
   `include "aw_defs.vh"
@@ -23,8 +23,8 @@ module aw_feed_arb_line (
   reg [NL-1:0] alive_q;
   reg [NL-1:0] up_q;
   reg [1:0] turn_q;
-  reg up_evt_q;
-  reg down_evt_q;
+  reg [NL-1:0] up_evt_q;
+  reg [NL-1:0] down_evt_q;
 
   wire [NL-1:0] alive_next;
   wire [NL-1:0] turn_sel;
@@ -88,18 +88,18 @@ module aw_feed_arb_line (
     if (!rst_n) begin
       up_q <= {NL{1'b0}};
       turn_q <= 2'd0;
-      up_evt_q <= 1'b0;
-      down_evt_q <= 1'b0;
+      up_evt_q <= {NL{1'b0}};
+      down_evt_q <= {NL{1'b0}};
     end else begin
       turn_q <= (turn_q == 2'd2) ? 2'd0 : turn_q + 2'd1;
-      up_evt_q <= turn_alive && !turn_up;
-      down_evt_q <= !turn_alive && turn_up;
+      up_evt_q <= turn_sel & {NL{turn_alive && !turn_up}};
+      down_evt_q <= turn_sel & {NL{!turn_alive && turn_up}};
       up_q <= (up_q & ~turn_sel) | (alive_q & turn_sel);
     end
   end
 
   assign seq_line_up = up_q;
-  assign seq_line_up_evt = up_evt_q;
-  assign seq_line_down_evt = down_evt_q;
+  assign arb_line_up_pulse = up_evt_q;
+  assign arb_line_down_pulse = down_evt_q;
 
 endmodule

@@ -1,45 +1,28 @@
 module aw_feed_arb_walk #(
-    parameter integer CELL_W = 12,
-    parameter integer META_W = 111,
-    parameter integer META_HELD = 0,
-    parameter integer META_DIRECT = 1,
-    parameter integer META_CHAN_LSB = 2,
-    parameter integer META_SESS_LSB = 7,
-    parameter integer META_SEQ_LSB = 39,
-    parameter integer META_GEN_LSB = 103
+    parameter integer PAY_W = 12
 ) (
     input wire clk,
     input wire rst_n,
-    input wire walk_enable,
+    input wire odd,
     input wire walk_issue_ok,
-    input wire walk_hold_off,
     input wire wq_valid,
     input wire [4:0] wq_chan,
     output wire wq_ready,
+    input wire cancel,
+    input wire [4:0] cancel_chan,
     output wire [4:0] wk_chan,
     output wire [31:0] wk_chan_sel,
     input wire [63:0] wk_ch_e,
     input wire [10:0] wk_ch_r,
-    input wire wk_ch_known,
-    input wire wk_ch_last,
-    input wire wk_ch_exact,
-    input wire [31:0] wk_ch_sess,
-    input wire [7:0] wk_ch_gen,
     output wire wk_ring_re,
     output wire [14:0] wk_ring_addr_next,
-    input wire [CELL_W-1:0] ring_rdata,
-    output wire wk_meta_re,
-    input wire [META_W-1:0] meta_rdata,
-    output wire wk_hit,
-    output wire wk_hit_direct,
-    output wire [CELL_W-1:0] wk_hit_cell,
-    output wire [CELL_W-1:0] wk_hit_cell_next,
-    output wire [63:0] wk_hit_seq,
-    output wire wk_r_dec,
-    output wire wk_e_we,
-    output wire [63:0] wk_e_value,
+    input wire [PAY_W:0] ring_rdata,
+    output wire wk_emit,
+    output wire wk_emit_gap,
+    output wire [PAY_W-1:0] wk_emit_pay,
+    output wire [63:0] wk_emit_seq,
+    output wire [10:0] wk_r_dec,
     output wire wk_done,
-    output wire wk_miss_known,
     output wire wk_busy
 );
 
@@ -49,108 +32,93 @@ module aw_feed_arb_walk #(
   localparam [1:0] ST_LOAD = 2'd1;
   localparam [1:0] ST_START = 2'd2;
   localparam [1:0] ST_RUN = 2'd3;
-  localparam [1:0] MAX_IN_FLIGHT = 2'd3;
+  localparam [1:0] MAX_IN_FLIGHT = 2'd2;
+  localparam integer RW = AW_WINDOW_W + 1;
+  localparam [RW-1:0] R_ONE = {{(RW - 1) {1'b0}}, 1'b1};
 
   reg [1:0] state_q;
-  reg [4:0] chan_q;
+  reg [AW_CHAN_W-1:0] chan_q;
   reg [AW_N_CHAN-1:0] chan_sel_q;
   reg [63:0] start_e_q;
-  reg [10:0] start_r_q;
-  reg [31:0] issue_lo_q;
-  reg [31:0] issue_hi_q;
-  reg issue_lo_max_q;
-  reg [10:0] room_r_q;
-  reg room_exact_q;
+  reg [RW-1:0] start_r_q;
+  reg [31:0] pos_lo_q;
+  reg [31:0] pos_hi_q;
+  reg [RW-1:0] room_r_q;
 
-  // stage valids and payload
   reg v_w1;
   reg v_w2;
   reg v_w3;
-  reg v_w4;
-  reg v_w5;
   reg [63:0] seq_w1;
   reg [63:0] seq_w2;
   reg [63:0] seq_w3;
-  reg [63:0] seq_w4;
-  reg [63:0] seq_w5;
-  reg [CELL_W-1:0] cell_w2;
-  reg [CELL_W-1:0] cell_w3;
-  reg [CELL_W-1:0] cell_w4;
-  reg [CELL_W-1:0] cell_w5;
-  reg [META_W-1:0] meta_w4;
-  reg held_w5;
-  reg direct_w5;
-  reg chan_eq_w5;
-  reg sess_eq_w5;
-  reg seq_lo_eq_w5;
-  reg seq_hi_eq_w5;
-  reg gen_eq_w5;
-  reg [32:0] seq_inc_lo_w5;
+  reg gap_w2;
+  reg gap_w3;
+  reg [PAY_W-1:0] pay_w2;
+  reg [PAY_W-1:0] pay_w3;
+  reg [32:0] skip_lo_w3;
+  reg [31:0] skip_hi_w3;
+  reg [31:0] skip_hi_inc_w3;
 
   wire [1:0] in_flight;
-  wire known_room;
   wire issue;
+  wire cancel_hit;
+  wire emit;
+  wire [RW-1:0] dec;
+  wire last;
+  wire empty_run;
   wire flush;
-  wire hit_w5;
-  wire known_phase;
-  wire last_known;
-  wire done;
-  wire retry;
   wire [32:0] start_sub;
   wire [31:0] start_hi_dec;
-  wire [31:0] issue_inc;
-  wire [AW_WINDOW_W-1:0] issue_low_next;
+  wire [32:0] pos_inc;
+  wire [31:0] skip_hi;
 
-  // activation
-  assign wq_ready = walk_enable && (state_q == ST_IDLE);
+  assign wq_ready = (state_q == ST_IDLE);
   assign start_sub = {1'b0, start_e_q[31:0]} - {22'd0, start_r_q};
   assign start_hi_dec = start_e_q[63:32] - 32'd1;
+  assign cancel_hit = cancel && (cancel_chan == chan_q) && (state_q != ST_IDLE);
 
-  // issue on odd cycles while the ring port is free
-  assign in_flight = {1'b0, v_w1} + {1'b0, v_w2} + {1'b0, v_w3} + {1'b0, v_w4};
-  assign known_room = ({9'd0, in_flight} < room_r_q);
-  // issues fall on odd cycles and decisions on even ones, so a flush never
-  // meets an issue
-  assign issue = (state_q == ST_RUN) && walk_issue_ok && (in_flight < MAX_IN_FLIGHT) &&
-      (known_room || !room_exact_q);
-  assign issue_inc = issue_lo_q + 32'd1;
+  // issues fall on odd cycles and emits on even ones
+  assign in_flight = {1'b0, v_w1} + {1'b0, v_w2} + {1'b0, v_w3};
+  assign issue = (state_q == ST_RUN) && walk_issue_ok && !cancel_hit && (in_flight < MAX_IN_FLIGHT) &&
+      ({9'd0, in_flight} < room_r_q);
+  assign pos_inc = {1'b0, pos_lo_q} + 33'd1;
 
-  // below the known count every position is a certain hit. Past it the walk
-  // ends at the first position not held, unless a recent write may hide it.
-  assign hit_w5 = held_w5 && chan_eq_w5 && sess_eq_w5 && seq_lo_eq_w5 && seq_hi_eq_w5 && gen_eq_w5;
-  assign known_phase = wk_ch_known;
-  assign last_known = wk_ch_last;
-  assign retry = v_w5 && !hit_w5 && !known_phase && walk_hold_off;
-  assign done = v_w5 && !retry && (!hit_w5 || (known_phase && last_known && wk_ch_exact));
-  assign flush = done || retry;
+  // a gap mark covers its whole hole, so reads behind it are dropped and the
+  // walk restarts past the hole
+  assign emit = v_w3 && !cancel_hit;
+  assign dec = gap_w3 ? pay_w3[RW-1:0] : R_ONE;
+  assign last = emit && (wk_ch_r == dec);
+  // a channel queued again after a resync may have nothing left. Decisions
+  // fall on even cycles, when intake reads the walk flags.
+  assign empty_run = (state_q == ST_RUN) && !odd && (in_flight == 2'd0) && (wk_ch_r == {RW{1'b0}});
+  assign flush = cancel_hit || (emit && (gap_w3 || last));
+  assign skip_hi = skip_lo_w3[32] ? skip_hi_inc_w3 : skip_hi_w3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-      chan_q <= 5'd0;
+      chan_q <= {AW_CHAN_W{1'b0}};
       chan_sel_q <= {{(AW_N_CHAN - 1) {1'b0}}, 1'b1};
       v_w1 <= 1'b0;
       v_w2 <= 1'b0;
       v_w3 <= 1'b0;
-      v_w4 <= 1'b0;
-      v_w5 <= 1'b0;
     end else begin
       case (state_q)
         ST_IDLE: begin
-          if (wq_valid && wq_ready) begin
+          if (wq_valid) begin
             chan_q <= wq_chan;
             chan_sel_q <= {{(AW_N_CHAN - 1) {1'b0}}, 1'b1} << wq_chan;
             state_q <= ST_LOAD;
           end
         end
         ST_LOAD: begin
-          state_q <= ST_START;
+          state_q <= cancel_hit ? ST_IDLE : ST_START;
         end
         ST_START: begin
-          state_q <= ST_RUN;
+          state_q <= cancel_hit ? ST_IDLE : ST_RUN;
         end
         default: begin
-          if (done) begin
+          if (cancel_hit || last || empty_run) begin
             state_q <= ST_IDLE;
           end
         end
@@ -159,90 +127,66 @@ module aw_feed_arb_walk #(
       v_w1 <= issue;
       v_w2 <= v_w1 && !flush;
       v_w3 <= v_w2 && !flush;
-      v_w4 <= v_w3 && !flush;
-      v_w5 <= v_w4 && !flush;
     end
   end
 
-  // issue looks at the known count one cycle late, with this cycle's step
-  // taken off, to keep the channel mux off the ring address path. A count
-  // raised by intake in the same cycle is seen one issue later.
+  // the count is seen one cycle late with this cycle's step taken off, to
+  // keep the channel select off the ring address
   always @(posedge clk) begin
-    room_r_q <= wk_ch_r - {10'd0, wk_r_dec};
-    room_exact_q <= wk_ch_exact;
+    room_r_q <= wk_ch_r - (emit ? dec : {RW{1'b0}});
   end
 
-  // start position: next undecided sequence is E minus the known count. E
-  // and the count are taken in one cycle and subtracted in the next, to keep
-  // the channel select and the borrow chain in separate cycles.
+  // start position is E less the positions left
   always @(posedge clk) begin
     if (state_q == ST_LOAD) begin
       start_e_q <= wk_ch_e;
       start_r_q <= wk_ch_r;
     end
     if (state_q == ST_START) begin
-      issue_lo_q <= start_sub[31:0];
-      issue_hi_q <= start_sub[32] ? start_hi_dec : start_e_q[63:32];
-      issue_lo_max_q <= (start_sub[31:0] == 32'hffff_ffff);
-    end else if (retry) begin
-      issue_lo_q <= seq_w5[31:0];
-      issue_hi_q <= seq_w5[63:32];
-      issue_lo_max_q <= (seq_w5[31:0] == 32'hffff_ffff);
+      pos_lo_q <= start_sub[31:0];
+      pos_hi_q <= start_sub[32] ? start_hi_dec : start_e_q[63:32];
+    end else if (emit && gap_w3) begin
+      pos_lo_q <= skip_lo_w3[31:0];
+      pos_hi_q <= skip_hi;
     end else if (issue) begin
-      issue_lo_q <= issue_inc;
-      issue_lo_max_q <= (issue_lo_q == 32'hffff_fffe);
-      if (issue_lo_max_q) begin
-        issue_hi_q <= issue_hi_q + 32'd1;
+      pos_lo_q <= pos_inc[31:0];
+      if (pos_inc[32]) begin
+        pos_hi_q <= pos_hi_q + 32'd1;
       end
     end
   end
 
-  // ring data is registered, then used as the meta address
+  // ring data, then the decision
   always @(posedge clk) begin
-    seq_w1 <= {issue_hi_q, issue_lo_q};
+    seq_w1 <= {pos_hi_q, pos_lo_q};
     seq_w2 <= seq_w1;
-    cell_w2 <= ring_rdata;
+    gap_w2 <= ring_rdata[PAY_W];
+    pay_w2 <= ring_rdata[PAY_W-1:0];
     seq_w3 <= seq_w2;
-    cell_w3 <= cell_w2;
-    seq_w4 <= seq_w3;
-    cell_w4 <= cell_w3;
-    meta_w4 <= meta_rdata;
-    seq_w5 <= seq_w4;
-    cell_w5 <= cell_w4;
-    held_w5 <= meta_w4[META_HELD];
-    direct_w5 <= meta_w4[META_DIRECT];
-    chan_eq_w5 <= (meta_w4[META_CHAN_LSB+:AW_CHAN_W] == chan_q);
-    sess_eq_w5 <= (meta_w4[META_SESS_LSB+:AW_FSESS_W] == wk_ch_sess);
-    seq_lo_eq_w5 <= (meta_w4[META_SEQ_LSB+:32] == seq_w4[31:0]);
-    seq_hi_eq_w5 <= (meta_w4[META_SEQ_LSB+32+:32] == seq_w4[63:32]);
-    gen_eq_w5 <= (meta_w4[META_GEN_LSB+:AW_HOLD_GEN_W] == wk_ch_gen);
-    seq_inc_lo_w5 <= {1'b0, seq_w4[31:0]} + 33'd1;
+    gap_w3 <= gap_w2;
+    pay_w3 <= pay_w2;
+    skip_lo_w3 <= {1'b0, seq_w2[31:0]} + {{(33 - RW) {1'b0}}, pay_w2[RW-1:0]};
+    skip_hi_w3 <= seq_w2[63:32];
+    skip_hi_inc_w3 <= seq_w2[63:32] + 32'd1;
   end
 
   assign wk_chan = chan_q;
   assign wk_chan_sel = chan_sel_q;
   assign wk_ring_re = issue;
 
-  // ring address of the next cycle, for the registered ring port. The channel
-  // is loaded two cycles before the first issue.
-  assign issue_low_next = (state_q == ST_START) ? start_sub[AW_WINDOW_W-1:0] :
-      (retry ? seq_w5[AW_WINDOW_W-1:0] :
-      (issue ? issue_inc[AW_WINDOW_W-1:0] : issue_lo_q[AW_WINDOW_W-1:0]));
-  assign wk_ring_addr_next = {chan_q, issue_low_next};
+  // ring address of the next cycle, for the registered ring port
+  wire [AW_WINDOW_W-1:0] pos_next;
+  assign pos_next = (state_q == ST_START) ? start_sub[AW_WINDOW_W-1:0] :
+      ((emit && gap_w3) ? skip_lo_w3[AW_WINDOW_W-1:0] :
+      (issue ? pos_inc[AW_WINDOW_W-1:0] : pos_lo_q[AW_WINDOW_W-1:0]));
+  assign wk_ring_addr_next = {chan_q, pos_next};
 
-  assign wk_meta_re = v_w2;
-
-  assign wk_hit = v_w5 && hit_w5;
-  assign wk_hit_direct = direct_w5;
-  assign wk_hit_cell = cell_w5;
-  assign wk_hit_cell_next = cell_w4;
-  assign wk_hit_seq = seq_w5;
-  assign wk_r_dec = v_w5 && hit_w5 && known_phase;
-  assign wk_e_we = v_w5 && hit_w5 && !known_phase;
-  assign wk_e_value = {seq_w5[63:32] + {31'd0, seq_inc_lo_w5[32]}, seq_inc_lo_w5[31:0]};
-  assign wk_done = done;
-  assign wk_miss_known = v_w5 && !hit_w5 && known_phase;
-
+  assign wk_emit = emit;
+  assign wk_emit_gap = gap_w3;
+  assign wk_emit_pay = pay_w3;
+  assign wk_emit_seq = seq_w3;
+  assign wk_r_dec = emit ? dec : {RW{1'b0}};
+  assign wk_done = cancel_hit || last || empty_run;
   assign wk_busy = (state_q != ST_IDLE);
 
 endmodule

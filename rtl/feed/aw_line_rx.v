@@ -5,6 +5,7 @@ module aw_line_rx #(
     input  wire                         clk,
     input  wire                         rst_n,
     input  wire                         sys_ready,
+    input  wire                         seq_rx_room,
     input  wire [                 63:0] ptp_time,
     input  wire [                 63:0] s_tdata,
     input  wire [                  7:0] s_tkeep,
@@ -543,7 +544,8 @@ module aw_line_rx #(
       rx_late_e3 <= AW_RXERR_HEADER;
     end else if (rx_msg_bad_e2) begin
       rx_late_e3 <= AW_RXERR_MSG;
-    end else if (rx_nocell_e2) begin
+    end else if (rx_nocell_e2 || !seq_rx_room) begin
+      // the sequencer's intake queue of the line is full
       rx_late_e3 <= AW_RXERR_NO_CELL;
     end else begin
       rx_late_e3 <= AW_RXERR_NONE;

@@ -152,6 +152,7 @@ module aw_ptr_top #(
 
   // sequencing and recovery
   wire                               seq_init_done;
+  wire [                    NL-1:0]  seq_rx_room;
   wire                               seq_lop_valid;
   wire [              AW_LOP_W-1:0]  seq_lop_code;
   wire [                CELL_W-1:0]  seq_lop_pkt;
@@ -159,16 +160,73 @@ module aw_ptr_top #(
   wire [            AW_EPOCH_W-1:0]  seq_lop_epoch;
   wire [              AW_GAP_W-1:0]  seq_lop_slot;
   wire [  AW_N_CHAN*AW_EPOCH_W-1:0]  seq_chan_epoch;
+  wire [             AW_N_CHAN-1:0]  seq_rsy_pend;
   wire [                    NL-1:0]  seq_line_up;
-  wire                               seq_ev_valid;
-  wire [          AW_VERDICT_W-1:0]  seq_ev_code;
-  wire [             AW_LINE_W-1:0]  seq_ev_line;
-  wire [             AW_CHAN_W-1:0]  seq_ev_chan;
-  wire [             AW_TIME_W-1:0]  seq_ev_time;
+  wire [                       1:0]  seq_ev_valid;
+  wire [        2*AW_VERDICT_W-1:0]  seq_ev_code;
+  wire [           2*AW_LINE_W-1:0]  seq_ev_line;
+  wire [           2*AW_CHAN_W-1:0]  seq_ev_chan;
+  wire                               seq_hole_valid;
+  wire [              AW_HEV_W-1:0]  seq_hole_code;
+  wire [             AW_CHAN_W-1:0]  seq_hole_chan;
+  wire [              AW_SEQ_W-1:0]  seq_hole_lo;
+  wire [              AW_SEQ_W-1:0]  seq_hole_hi;
+  wire [             AW_TIME_W-1:0]  seq_hole_time;
+  wire [              AW_SEQ_W-1:0]  seq_hole_high;
+  wire [                       2:0]  seq_evt_valid;
+  wire [                      23:0]  seq_evt_code;
+  wire [                      95:0]  seq_evt_data;
+  wire                               seq_rtx_sent;
+
+  // register fields of the request frame; the control unit does not drive them yet
+  wire [                      47:0]  cfg_rtx_dst_mac;
+  wire [                      47:0]  cfg_rtx_src_mac;
+  wire [                      31:0]  cfg_rtx_src_ip;
+  wire [                      31:0]  cfg_rtx_dst_ip;
+  wire [                      15:0]  cfg_rtx_src_port;
+  wire [                      15:0]  cfg_rtx_dst_port;
+
+  assign cfg_rtx_dst_mac  = 48'd0;
+  assign cfg_rtx_src_mac  = 48'd0;
+  assign cfg_rtx_src_ip   = 32'd0;
+  assign cfg_rtx_dst_ip   = 32'd0;
+  assign cfg_rtx_src_port = 16'd0;
+  assign cfg_rtx_dst_port = 16'd0;
+
+  // single-port forms for the control unit and the watchdog, which do not
+  // take the event ports and the second outcome port yet
   wire                               seq_line_down_evt;
   wire                               seq_line_up_evt;
   wire                               seq_resync_evt;
   wire [             AW_CHAN_W-1:0]  seq_resync_chan;
+
+  assign seq_line_down_evt = seq_evt_valid[1] && (seq_evt_code[15:8] == AW_EVT_LINE_DOWN);
+  assign seq_line_up_evt   = seq_evt_valid[1] && (seq_evt_code[15:8] == AW_EVT_LINE_UP);
+  assign seq_resync_evt    = seq_evt_valid[0];
+  assign seq_resync_chan   = seq_evt_data[AW_CHAN_W-1:0];
+
+  wire unused_seq_new;
+  assign unused_seq_new = &{
+    1'b0,
+    seq_rsy_pend,
+    seq_ev_valid[1],
+    seq_ev_code[5:3],
+    seq_ev_line[3:2],
+    seq_ev_chan[9:5],
+    seq_hole_valid,
+    seq_hole_code,
+    seq_hole_chan,
+    seq_hole_lo,
+    seq_hole_hi,
+    seq_hole_time,
+    seq_hole_high,
+    seq_evt_valid[2],
+    seq_evt_code[23:16],
+    seq_evt_code[7:0],
+    seq_evt_data[95:32],
+    seq_evt_data[31:AW_CHAN_W],
+    seq_rtx_sent
+  };
 
   // decoder
   wire                               dec_pop_valid;
@@ -283,6 +341,7 @@ module aw_ptr_top #(
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .sys_ready       (sys_ready),
+      .seq_rx_room     (seq_rx_room[0]),
       .ptp_time        (ptp_time),
       .s_tdata         (s_fa_tdata),
       .s_tkeep         (s_fa_tkeep),
@@ -324,6 +383,7 @@ module aw_ptr_top #(
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .sys_ready       (sys_ready),
+      .seq_rx_room     (seq_rx_room[1]),
       .ptp_time        (ptp_time),
       .s_tdata         (s_fb_tdata),
       .s_tkeep         (s_fb_tkeep),
@@ -365,6 +425,7 @@ module aw_ptr_top #(
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .sys_ready       (sys_ready),
+      .seq_rx_room     (seq_rx_room[2]),
       .ptp_time        (ptp_time),
       .s_tdata         (s_rr_tdata),
       .s_tkeep         (s_rr_tkeep),
@@ -452,50 +513,64 @@ module aw_ptr_top #(
   aw_feed_seq #(
       .BUF_CELLS(BUF_CELLS)
   ) u_feed_seq (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .seq_init_done    (seq_init_done),
-      .ptp_time         (ptp_time),
-      .cfg_line_timeout (cfg_line_timeout),
-      .cfg_gap_timer    (cfg_gap_timer),
-      .cfg_retry_timer  (cfg_retry_timer),
-      .rx_desc_valid    (rx_desc_valid),
-      .rx_desc_chan     (rx_desc_chan),
-      .rx_desc_sess     (rx_desc_sess),
-      .rx_desc_seq      (rx_desc_seq),
-      .rx_desc_mcnt     (rx_desc_mcnt),
-      .rx_desc_first    (rx_desc_first),
-      .rx_desc_last     (rx_desc_last),
-      .rx_desc_time     (rx_desc_time),
-      .seq_lop_valid    (seq_lop_valid),
-      .pb_lop_ready     (pb_lop_ready),
-      .seq_lop_code     (seq_lop_code),
-      .seq_lop_pkt      (seq_lop_pkt),
-      .seq_lop_chan     (seq_lop_chan),
-      .seq_lop_epoch    (seq_lop_epoch),
-      .seq_lop_slot     (seq_lop_slot),
-      .pb_watermark     (pb_watermark),
-      .tbl_cm_valid     (tbl_cm_valid),
-      .tbl_cm_chan      (tbl_cm_chan),
-      .tbl_cm_seq       (tbl_cm_seq),
-      .tbl_cm_last      (tbl_cm_last),
-      .tbl_sweep_pass   (tbl_sweep_pass),
-      .seq_chan_epoch   (seq_chan_epoch),
-      .seq_line_up      (seq_line_up),
-      .seq_ev_valid     (seq_ev_valid),
-      .seq_ev_code      (seq_ev_code),
-      .seq_ev_line      (seq_ev_line),
-      .seq_ev_chan      (seq_ev_chan),
-      .seq_ev_time      (seq_ev_time),
-      .seq_line_down_evt(seq_line_down_evt),
-      .seq_line_up_evt  (seq_line_up_evt),
-      .seq_resync_evt   (seq_resync_evt),
-      .seq_resync_chan  (seq_resync_chan),
-      .m_rtx_tdata      (m_rtx_tdata),
-      .m_rtx_tkeep      (m_rtx_tkeep),
-      .m_rtx_tlast      (m_rtx_tlast),
-      .m_rtx_tvalid     (m_rtx_tvalid),
-      .m_rtx_tready     (m_rtx_tready)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .seq_init_done   (seq_init_done),
+      .ptp_time        (ptp_time),
+      .cfg_line_timeout(cfg_line_timeout),
+      .cfg_gap_timer   (cfg_gap_timer),
+      .cfg_retry_timer (cfg_retry_timer),
+      .cfg_rtx_dst_mac (cfg_rtx_dst_mac),
+      .cfg_rtx_src_mac (cfg_rtx_src_mac),
+      .cfg_rtx_src_ip  (cfg_rtx_src_ip),
+      .cfg_rtx_dst_ip  (cfg_rtx_dst_ip),
+      .cfg_rtx_src_port(cfg_rtx_src_port),
+      .cfg_rtx_dst_port(cfg_rtx_dst_port),
+      .rx_desc_valid   (rx_desc_valid),
+      .rx_desc_chan    (rx_desc_chan),
+      .rx_desc_sess    (rx_desc_sess),
+      .rx_desc_seq     (rx_desc_seq),
+      .rx_desc_mcnt    (rx_desc_mcnt),
+      .rx_desc_first   (rx_desc_first),
+      .rx_desc_last    (rx_desc_last),
+      .rx_desc_time    (rx_desc_time),
+      .seq_rx_room     (seq_rx_room),
+      .seq_lop_valid   (seq_lop_valid),
+      .pb_lop_ready    (pb_lop_ready),
+      .seq_lop_code    (seq_lop_code),
+      .seq_lop_pkt     (seq_lop_pkt),
+      .seq_lop_chan    (seq_lop_chan),
+      .seq_lop_epoch   (seq_lop_epoch),
+      .seq_lop_slot    (seq_lop_slot),
+      .pb_watermark    (pb_watermark),
+      .tbl_cm_valid    (tbl_cm_valid),
+      .tbl_cm_chan     (tbl_cm_chan),
+      .tbl_cm_seq      (tbl_cm_seq),
+      .tbl_cm_last     (tbl_cm_last),
+      .tbl_sweep_pass  (tbl_sweep_pass),
+      .seq_chan_epoch  (seq_chan_epoch),
+      .seq_rsy_pend    (seq_rsy_pend),
+      .seq_line_up     (seq_line_up),
+      .seq_ev_valid    (seq_ev_valid),
+      .seq_ev_code     (seq_ev_code),
+      .seq_ev_line     (seq_ev_line),
+      .seq_ev_chan     (seq_ev_chan),
+      .seq_hole_valid  (seq_hole_valid),
+      .seq_hole_code   (seq_hole_code),
+      .seq_hole_chan   (seq_hole_chan),
+      .seq_hole_lo     (seq_hole_lo),
+      .seq_hole_hi     (seq_hole_hi),
+      .seq_hole_time   (seq_hole_time),
+      .seq_hole_high   (seq_hole_high),
+      .seq_evt_valid   (seq_evt_valid),
+      .seq_evt_code    (seq_evt_code),
+      .seq_evt_data    (seq_evt_data),
+      .seq_rtx_sent    (seq_rtx_sent),
+      .m_rtx_tdata     (m_rtx_tdata),
+      .m_rtx_tkeep     (m_rtx_tkeep),
+      .m_rtx_tlast     (m_rtx_tlast),
+      .m_rtx_tvalid    (m_rtx_tvalid),
+      .m_rtx_tready    (m_rtx_tready)
   );
 
   // message decoder
@@ -581,11 +656,11 @@ module aw_ptr_top #(
       .ptp_time        (ptp_time),
       .cfg_line_timeout(cfg_line_timeout),
       .seq_line_up     (seq_line_up),
-      .seq_ev_valid    (seq_ev_valid),
-      .seq_ev_code     (seq_ev_code),
-      .seq_ev_line     (seq_ev_line),
-      .seq_ev_chan     (seq_ev_chan),
-      .seq_ev_time     (seq_ev_time),
+      .seq_ev_valid    (seq_ev_valid[0]),
+      .seq_ev_code     (seq_ev_code[2:0]),
+      .seq_ev_line     (seq_ev_line[1:0]),
+      .seq_ev_chan     (seq_ev_chan[4:0]),
+      .seq_ev_time     (ptp_time),
       .tbl_cm_valid    (tbl_cm_valid),
       .tbl_cm_chan     (tbl_cm_chan),
       .tbl_cm_seq      (tbl_cm_seq),
@@ -804,9 +879,9 @@ module aw_ptr_top #(
       .rx_drop_valid    (rx_drop_valid),
       .rx_drop_cause    (rx_drop_cause),
       .rx_frame         (rx_frame),
-      .seq_ev_valid     (seq_ev_valid),
-      .seq_ev_code      (seq_ev_code),
-      .seq_ev_line      (seq_ev_line),
+      .seq_ev_valid     (seq_ev_valid[0]),
+      .seq_ev_code      (seq_ev_code[2:0]),
+      .seq_ev_line      (seq_ev_line[1:0]),
       .tbl_cm_valid     (tbl_cm_valid),
       .tbl_cm_unknown   (tbl_cm_unknown),
       .tbl_cm_op        (tbl_cm_op),

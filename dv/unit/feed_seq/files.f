@@ -4,9 +4,15 @@ rtl/common/aw_skid.v
 rtl/common/aw_ram_1rw.v
 rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f
+rtl/feed/aw_feed_arb_in.v
+rtl/feed/aw_feed_arb_hole.v
+rtl/feed/aw_feed_arb_claim.v
+rtl/feed/aw_feed_arb_out.v
+rtl/feed/aw_feed_arb_judge.v
+rtl/feed/aw_feed_arb_scan.v
 rtl/feed/aw_feed_arb_walk.v
+rtl/feed/aw_feed_arb_ops.v
 rtl/feed/aw_feed_arb_line.v
-rtl/feed/aw_feed_arb_look.v
 rtl/feed/aw_feed_arb.v
 rtl/feed/aw_gap_rec.v
 rtl/feed/aw_feed_seq.v
@@ -14,8 +20,9 @@ dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_feed_arb_chk.sv
+dv/sva/aw_feed_arb_in_chk.sv
+dv/sva/aw_feed_arb_hole_chk.sv
+dv/sva/aw_feed_arb_judge_chk.sv
 dv/sva/aw_feed_seq_chk.sv
-dv/sva/aw_feed_arb_walk_chk.sv
-dv/sva/aw_feed_arb_look_chk.sv
 dv/sva/aw_feed_seq_binds.sv
 dv/unit/feed_seq/tb_feed_seq.sv

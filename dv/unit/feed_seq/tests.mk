@@ -1,6 +1,7 @@
-# feed sequencing: arbiter, reorder ring, advance and list ops
+# feed sequencing: arbiter, hole records, claims, reorder ring, walk and list ops
 FEED_SEQ_F := dv/unit/feed_seq/files.f
-FEED_SEQ_DUT := aw_feed_seq aw_feed_arb aw_feed_arb_walk aw_feed_arb_look aw_feed_arb_line aw_gap_rec \
+FEED_SEQ_DUT := aw_feed_seq aw_feed_arb aw_feed_arb_in aw_feed_arb_hole aw_feed_arb_claim aw_feed_arb_judge aw_feed_arb_out \
+  aw_feed_arb_scan aw_feed_arb_walk aw_feed_arb_ops aw_feed_arb_line aw_gap_rec \
   aw_fifo aw_skid aw_ram_1rw aw_ram_1r1w aw_fakeram_model aw_fakeregfile_model
 
 define feed_seq_test
@@ -27,6 +28,16 @@ $(eval $(call feed_seq_test,worst,1 2 3))
 $(eval $(call feed_seq_test,same,1 2 3))
 $(eval $(call feed_seq_test,apply_checks,1 2 3))
 $(eval $(call feed_seq_test,probe,1 2 3))
+$(eval $(call feed_seq_test,holes,1 2))
+$(eval $(call feed_seq_test,declare_other,1 2))
+$(eval $(call feed_seq_test,declare_ptp,1 2))
+$(eval $(call feed_seq_test,claim_confirm,1 2))
+$(eval $(call feed_seq_test,claim_succ,1 2))
+$(eval $(call feed_seq_test,claim_timeout,1 2))
+$(eval $(call feed_seq_test,forged,1 2))
+$(eval $(call feed_seq_test,below_e,1 2))
+$(eval $(call feed_seq_test,advance_meet,1 2 3))
+$(eval $(call feed_seq_test,backpressure_long,1 2 3))
 
 # the probe pattern with one more held packet between E and the highest sequence seen
 TESTS += feed_seq_probe_midhold
@@ -43,3 +54,11 @@ feed_seq_probe_multihold_TOP := tb_feed_seq
 feed_seq_probe_multihold_DUT := $(FEED_SEQ_DUT)
 feed_seq_probe_multihold_SEEDS := 1 2 3
 feed_seq_probe_multihold_ARGS := +TEST=probe +MIDHOLD=2
+
+# stalls of the list op port from short to longer than a gap timer
+TESTS += feed_seq_backpressure_stall
+feed_seq_backpressure_stall_F := $(FEED_SEQ_F)
+feed_seq_backpressure_stall_TOP := tb_feed_seq
+feed_seq_backpressure_stall_DUT := $(FEED_SEQ_DUT)
+feed_seq_backpressure_stall_SEEDS := 1 2
+feed_seq_backpressure_stall_ARGS := +TEST=backpressure_long +STALL=20000

@@ -14,6 +14,7 @@ module tb_line_rx;
       .clk             (clk),
       .rst_n           (vif.rst_n),
       .sys_ready       (vif.sys_ready),
+      .seq_rx_room     (1'b1),
       .ptp_time        (vif.ptp_time),
       .s_tdata         (vif.tdata),
       .s_tkeep         (vif.tkeep),

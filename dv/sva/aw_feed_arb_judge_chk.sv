@@ -1,0 +1,53 @@
+module aw_feed_arb_judge_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic odd,
+    input logic v_s2,
+    input logic decl_s2,
+    input logic synced_s2,
+    input logic h_loading,
+    input logic h_front_valid,
+    input logic [10:0] front_lo_s2,
+    input logic [63:0] e_s2,
+    input logic [63:0] hp_s2,
+    input logic [10:0] r_s2,
+    input logic [10:0] r_new,
+    input logic upd_r,
+    input logic head_take,
+    input logic [2:0] act,
+    input logic walk_s2
+);
+
+  // slots are judged on odd cycles
+  a_take_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) head_take |-> odd);
+
+  // the front record starts at E, and records exist exactly while E is below
+  // the next sequence above the highest seen
+  a_front_at_e :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (v_s2 && synced_s2 && !h_loading && h_front_valid) |-> (front_lo_s2 == e_s2[10:0]));
+
+  a_front_iff_hole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (v_s2 && synced_s2 && !h_loading) |-> (h_front_valid == (e_s2 != hp_s2)));
+
+  a_hp_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (v_s2 && synced_s2) |-> ((hp_s2 - e_s2) <= 64'd1024));
+
+  // a gap mark is written only while the walk is within a window of it, so
+  // the positions left never wrap
+  a_mark_near :
+  assert property (@(posedge clk) disable iff (!rst_n) (act == 3'd3) |-> !r_s2[10]);
+
+  a_r_known :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_r |-> !$isunknown(r_new));
+
+  a_walk_when_r :
+  assert property (@(posedge clk) disable iff (!rst_n) (v_s2 && !walk_s2) |-> (r_s2 == 11'd0));
+
+  wire unused_chk;
+  assign unused_chk = &{1'b0, decl_s2};
+
+endmodule

@@ -1,0 +1,78 @@
+module aw_feed_arb_scan (
+    input wire clk,
+    input wire rst_n,
+    input wire [63:0] ptp_time,
+    input wire [32:0] thr_ptp,
+    input wire [2047:0] front_time_flat,
+    input wire [31:0] front_valid,
+    input wire [31:0] front_loading,
+    output wire req_valid,
+    output wire [4:0] req_chan,
+    output wire [63:0] ptp_now,
+    input wire req_take
+);
+
+  `include "aw_defs.vh"
+
+  localparam integer NC = AW_N_CHAN;
+
+  integer i;
+
+  reg [63:0] time_q;
+  reg [AW_CHAN_W-1:0] idx_q;
+  reg [NC-1:0] sel_q;
+  reg [AW_TIME_W-1:0] ftime_a;
+  reg cand_b_q;
+  reg [AW_CHAN_W-1:0] chan_b_q;
+  reg [32:0] age_lo_b_q;
+  reg [32:0] age_hi_b_q;
+  reg req_valid_q;
+  reg [AW_CHAN_W-1:0] req_chan_q;
+  wire age_hi_zero;
+  wire expired_b;
+
+  // one channel per cycle; the time port is registered before the subtract
+  always @(*) begin
+    ftime_a = {AW_TIME_W{1'b0}};
+    for (i = 0; i < NC; i = i + 1) begin
+      ftime_a = ftime_a | (front_time_flat[i*AW_TIME_W+:AW_TIME_W] & {AW_TIME_W{sel_q[i]}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_q <= 64'd0;
+      idx_q <= {AW_CHAN_W{1'b0}};
+      sel_q <= {{(NC - 1) {1'b0}}, 1'b1};
+      cand_b_q <= 1'b0;
+      req_valid_q <= 1'b0;
+      req_chan_q <= {AW_CHAN_W{1'b0}};
+    end else begin
+      time_q <= ptp_time;
+      idx_q <= idx_q + 1'b1;
+      sel_q <= {sel_q[NC-2:0], sel_q[NC-1]};
+      cand_b_q <= |(front_valid & ~front_loading & sel_q);
+      if (req_take) begin
+        req_valid_q <= 1'b0;
+      end else if (!req_valid_q && cand_b_q && expired_b) begin
+        req_valid_q <= 1'b1;
+        req_chan_q  <= chan_b_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    chan_b_q   <= idx_q;
+    age_lo_b_q <= {1'b0, time_q[31:0]} - {1'b0, ftime_a[31:0]};
+    age_hi_b_q <= {1'b0, time_q[63:32]} - {1'b0, ftime_a[63:32]};
+  end
+
+  assign age_hi_zero = ((age_hi_b_q == 33'd0) && !age_lo_b_q[32]) ||
+      ((age_hi_b_q == 33'd1) && age_lo_b_q[32]);
+  assign expired_b = !age_hi_zero || ({1'b0, age_lo_b_q[31:0]} > thr_ptp);
+
+  assign req_valid = req_valid_q;
+  assign req_chan = req_chan_q;
+  assign ptp_now = time_q;
+
+endmodule
