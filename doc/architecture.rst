@@ -44,7 +44,8 @@ Units
      - cell RAM, link and descriptor RAMs, free list, held lists, apply queues, gap lists, occupancy
    * - Feed sequencer
      - ``aw_feed_seq`` (``aw_feed_arb``, ``aw_gap_rec``)
-     - per-channel sequence state, reorder ring, line timers, channel epochs, list operations
+     - per-channel sequence state, hole records, claims, reorder ring, line timers, channel epochs, gap slots,
+       list operations
    * - Message decoder
      - ``aw_msg_dec``
      - channel scheduling, cell reads, message split, update operations
@@ -82,8 +83,8 @@ packet's first cell, and to the sequencer.
 The sequencer judges descriptors in arrival order against the channel's expected sequence and tells the packet
 buffer what to do with each packet: hold it, queue it for application, move a held packet to the apply queue, or
 free it. Every list operation takes a fixed number of cycles, and whole lists are freed by one splice, so no
-operation walks a list. A held packet is found again through the reorder ring, an entry of which counts only
-when the descriptor's held state, channel, session, sequence and the channel's hold generation all match.
+operation walks a list. A held packet is found again through the reorder ring, which is read only at sequences
+that the channel's hole records show to be held.
 
 The decoder takes apply-queue heads round robin and sends one update per message to the table. The table reads,
 merges and writes one update per cycle, forwarding in-flight writes, and reports each update on its commit
@@ -166,18 +167,76 @@ ahead of need.
 Feed sequencer
 ~~~~~~~~~~~~~~
 
-Intake takes a descriptor on even cycles and the advance engine steps on odd ones, so the ring and every channel
-field have one user in any cycle. A descriptor between ``E`` and the highest sequence seen must look the ring
-up, and its lookup finishes four cycles after the next intake slot. The lookup therefore writes its own bank of
-the descriptor meta RAM, each ring entry names the bank of its cell, and the list operations leave through two
-queues filled and drained in turn, so a lookup never costs an intake slot. Each channel counts its open lookups,
-so checks of different sequences never wait for each other, and a check for a sequence whose lookup is still
-open is a duplicate at once. Each channel also keeps its lowest held sequence above ``E`` while that is known, so
-a packet at ``E`` learns at once whether its successor is held, and probes the ring only when the lowest is
-unknown after an advance of unknown length. A packet at ``E`` waits only for the lookups that decide it. Every ring and
-meta write is forwarded to the reads in flight for the same slot. A descriptor beyond the window waits while its
-channel's advance is running, so it is never judged against an ``E`` that is still moving. The meta RAM's held
-state is cleared by an init pass of ``BUF_CELLS`` cycles.
+The sequencer ``aw_feed_seq`` holds the arbiter ``aw_feed_arb`` and gap recovery ``aw_gap_rec``. The arbiter
+judges every descriptor and sends one ordered stream of list operations, declarations and resyncs to gap
+recovery, which stamps epochs, runs the gap slots and drives the packet buffer's list port. Each judged descriptor
+gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for a fill candidate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Holds
+   * - ``aw_feed_arb_in``
+     - one intake queue of 8 descriptors per line, the arrival order of the lines, the intake credit
+   * - ``aw_feed_arb_judge``
+     - per channel ``E``, the sequence after the highest seen (``HP``), the session and the walk count; slot
+       stages s1 and s2
+   * - ``aw_feed_arb_hole``
+     - up to 32 hole records per channel, their reveal times and the time of the hole at ``E``
+   * - ``aw_feed_arb_claim``
+     - one claim per feed line and channel, and the channel's run of packets below ``E``
+   * - ``aw_feed_arb_scan``
+     - declaration by ``ptp_time``
+   * - ``aw_feed_arb_walk``
+     - the walk that moves held successors in order through the reorder ring
+   * - ``aw_feed_arb_out``, ``aw_feed_arb_ops``
+     - slot stages s3 and s4 (operations, outcomes, hole events) and the operation queue
+   * - ``aw_feed_arb_line``
+     - line timers and their per-line pulses
+
+Intake issues a slot on even cycles and the walk reads the ring on odd ones, so the ring and every channel field
+have one writer in any cycle. A slot reads its channel's fields at s1 and decides at s2. It carries out exactly one
+action: the verdict of the descriptor at the head of the queues, a resync, the declaration of the hole at ``E``,
+or the declaration of an accepted claim's range. The descriptor stays at the head until the slot of its verdict,
+and each action is followed by a fresh look at the same descriptor. A declaration request from the scan takes
+a slot ahead of any descriptor.
+
+Hole records are kept in sequence order from index 0, each as the low 11 bits of its first and last sequence.
+Every record lies between ``E`` and ``E + 1023``, so 11-bit differences order them. The record at index 0 always
+starts at ``E``. Because the records are exact, a sequence between ``E`` and the highest seen is held exactly when
+no record contains it. Intake therefore needs no ring lookup, and every advance has a known length when it
+starts. A packet at ``E`` moves ``E`` to the next record, or to ``HP``, at once, and the walk count grows by the
+held run between. Reveal times sit in a RAM of 32 entries per channel. The two halves of a split record share one
+entry, which is freed with the last record that names it. The time of the hole at ``E`` is kept in flops and
+reloaded from the RAM two cycles after that hole is dropped, and a slot of the channel waits meanwhile.
+
+The hole at ``E`` is declared at a slot of its channel when the descriptor comes from the other feed line and its
+ingress time is later than the reveal time plus ``GAP_TIMER``, or when ``ptp_time`` at the slot is later than the
+reveal time plus ``GAP_TIMER`` plus 1 µs. So a descriptor is never judged ahead of a declaration that is due. The
+scan visits one channel per cycle and asks for a slot for a channel whose hole is due, so a channel without
+traffic sees its ``AW_LOP_GAP_DECLARE`` within 64 cycles of the deadline. A declaration writes a gap mark in the
+ring at ``E``, moves ``E`` past the hole and the held run above it, and adds both to the walk count. The walk
+issues the declaration when it reaches the mark, after the moves of earlier packets and before those of later
+ones, and then skips the hole.
+
+The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
+arrives while its channel's walk runs is held and moved by the walk, and its outcome is still ``applied``. A ring
+slot is written only while the walk is less than a window behind it. A packet that would write further ahead
+waits at s2 until the walk catches up, which takes at most two cycles per position left.
+
+A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. It waits at s2 until
+the channel's walk has finished, so that every packet the walk still owes is applied before the drop. An accepted
+claim resyncs the channel to the claimed sequence and session, and the next slot declares the range from the
+claim up to the accepting packet as one gap, with the count saturated at 4,097. Claims, their successor counts and
+their ingress times are kept per feed line in flops and compared in two 32-bit halves across s1 and s2, as are
+all 64-bit sequence and time compares.
+
+Each line's intake queue raises its bit of ``seq_rx_room`` while at least two entries are free, and a receiver
+drops a frame under NO_CELL when its bit is low at the frame's judge cycle. A descriptor reaches the queue five
+cycles after its judge cycle and frames are at least eight cycles apart, so at most one committed descriptor is on
+its way to a queue at any time. The queue therefore never overflows, however long the packet buffer holds the
+list port back.
 
 Kill controller
 ~~~~~~~~~~~~~~~

@@ -25,9 +25,10 @@ Plan review
      - A ring hit needs held state, channel, session, full sequence and the channel's hold generation to match.
        The generation advances on every held-list splice, and the init pass clears every descriptor's held state.
      - ``feed_seq_reset_mid`` (reset with 177 held packets, then the same sequences on the same cells),
-       ``feed_seq_reset_stale`` (after a reset, the advance crosses ring slots of packets held before it);
-       ``feed_dr01``; the ``RING_MATCH`` variant of ``model/feed_msgs.m``. The session-change half waits
-       for claim acceptance, which is not built.
+       ``feed_seq_reset_stale`` (after a reset, the advance crosses ring slots of packets held before it),
+       ``feed_seq_claim_confirm`` (held packets dropped by an accepted session claim, then the same sequences
+       held again in the new session); ``feed_dr01``; the
+       ``RING_MATCH`` variant of ``model/feed_msgs.m``.
    * - DR-02
      - Sixteen resyncs of one channel within one sweep pass bring the epoch back to an entry's old value, and a
        quote sixteen resyncs old passes the epoch check.
@@ -41,8 +42,8 @@ Plan review
      - high
      - A one-line jump needs 16 consecutive successors, a claim clears on its line's next in-window packet and
        expires after the line timeout, and a channel fed only packets below ``E`` for the line timeout resyncs.
-     - This build drops every jump and counts it: ``feed_seq_special``, ``feed_forged``. Claim acceptance is
-       not built.
+     - ``feed_seq_forged`` (forged jumps and sessions with the other line up and down),
+       ``feed_seq_claim_succ``, ``feed_seq_below_e``, ``feed_seq_special``, ``feed_forged``.
    * - DR-04
      - A reset clears exposure while the matching engine still holds orders, so after the reset a client can
        open its whole limit again on top of them.
@@ -88,7 +89,8 @@ Plan review
      - high
      - Hole age is measured against the other line's ingress times, and descriptors are judged in
        ingress-time order.
-     - Ingress-time order: ``feed_seq_dual_skew``. Gap declaration is not built.
+     - ``feed_seq_dual_skew`` (copies just inside the gap timer, no declaration), ``feed_seq_declare_other``
+       (a copy later than the gap timer declares).
    * - DR-10
      - Independent 1% losses drop the same packet on both lines about every 205 µs, and only a request can
        recover it.
@@ -114,7 +116,7 @@ Plan review
        sized like the gap slots overflows.
      - high
      - At least 32 hole records per channel with 11-bit offsets, and overflow resyncs the channel.
-     - Not built; no test yet.
+     - ``feed_seq_holes`` (splits at both edges and inside, a 33rd reveal and a split of the 32nd record).
 
 Second review
 -------------
@@ -134,7 +136,7 @@ Second review
      - high
      - An uncontradicted claim is accepted at its line's first later packet after the line timeout and counts as
        a gap until then.
-     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_CLAIM``). Claim acceptance is not built.
+     - ``feed_seq_claim_timeout``; ``model/feed_msgs.m`` (``FIX_CLAIM``).
    * - SR-2
      - A watermark resync clears every watchdog hole although ``E`` does not move, and a hole still open in the
        new epoch goes unseen.
@@ -154,7 +156,8 @@ Second review
      - high
      - The hole is also declared when ``ptp_time`` passes its reveal time plus the gap timer plus 1 µs,
        whatever the other line's state.
-     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_PTP_DECLARE``). Not built.
+     - ``feed_seq_declare_ptp`` (declared 38 cycles after the deadline); ``model/feed_msgs.m``
+       (``FIX_PTP_DECLARE``).
    * - SR-5
      - Watchdog holes close only when the highest sequence seen at fill time commits, so they last about twice
        as long as the arbiter's, 32 records overflow, and healthy feeds are blocked.

@@ -10,6 +10,8 @@ module tb_feed_seq;
   localparam int NC = 32;
   localparam int RELEASE_DELAY = 40;
   localparam int RX_DELAY = 4;
+  // scan of 32 channels, a slot, and the walk that issues the declaration
+  localparam int DECLARE_LATENCY = 64;
 
   // clock, reset and time
   logic clk = 1'b0;
@@ -1773,25 +1775,25 @@ module tb_feed_seq;
   longint unsigned ptp_deadline;
   task automatic sc_declare_ptp();
     longint unsigned t;
-    longint unsigned reveal_cycle;
+    longint unsigned deadline_cycle;
     int decl_before;
     t = cycle;
     for (int k = 0; k < 300; k++) begin
       if (k != 100) put(AW_LINE_A, 8, 32'h88, 64'd500 + k, t + 8 * k);
     end
-    reveal_cycle = t + 8 * 101;
-    while (cycle < reveal_cycle + 2 * RX_DELAY) @(posedge clk);
-    ptp_deadline = ptp_time + 64'd21_000;
+    while (model.ch[8].holes.size() == 0) @(posedge clk);
+    ptp_deadline = model.ch[8].holes[0].t + model.gap_timer + 64'd1_000;
     decl_before  = stub.declared;
     while (ptp_time <= ptp_deadline) @(posedge clk);
-    repeat (80) @(posedge clk);
-    if (stub.declared != decl_before + 1)
+    deadline_cycle = cycle;
+    while (stub.declared == decl_before && cycle < deadline_cycle + 200) @(posedge clk);
+    if (stub.declared != decl_before + 1 || declare_cycle[$] > deadline_cycle + DECLARE_LATENCY)
       tb_fail($sformatf(
-              "%0d declarations by 80 cycles past the deadline", stub.declared - decl_before));
-    else
-      $display(
-          "hole declared %0d cycles after the deadline", int'(declare_cycle[$] - (cycle - 80)) + 80
-      );
+              "%0d declarations, the last %0d cycles past the deadline",
+              stub.declared - decl_before,
+              declare_cycle[$] - deadline_cycle
+              ));
+    else $display("hole declared %0d cycles after the deadline", declare_cycle[$] - deadline_cycle);
     t = cycle;
     for (int k = 300; k < 400; k++) put(AW_LINE_A, 8, 32'h88, 64'd500 + k, t + 8 * (k - 300));
   endtask
@@ -1811,14 +1813,24 @@ module tb_feed_seq;
       put(AW_LINE_A, 9, 32'h99, 64'd5310 + k, t + 8 * k);
       put(AW_LINE_B, 9, 32'h99, 64'd5310 + k, t + 4 + 8 * k);
     end
-    // a session claim on B confirmed by A
+    // both lines lose 5410, so 5411 to 5430 are held in the old session
     t = t + 8 * 100;
-    put(AW_LINE_B, 9, 32'h9a, 64'd7, t);
-    put(AW_LINE_A, 9, 32'h9a, 64'd9, t + 8);
-    for (int k = 10; k < 60; k++) begin
-      put(AW_LINE_A, 9, 32'h9a, k, t + 8 * k);
-      put(AW_LINE_B, 9, 32'h9a, k, t + 4 + 8 * k);
+    for (int k = 0; k < 20; k++) begin
+      put(AW_LINE_A, 9, 32'h99, 64'd5411 + k, t + 8 * k);
+      put(AW_LINE_B, 9, 32'h99, 64'd5411 + k, t + 4 + 8 * k);
     end
+    // a session claim on B confirmed by A drops them, and the new session
+    // holds the same sequences on the same ring slots before its hole fills
+    t = t + 8 * 20;
+    put(AW_LINE_B, 9, 32'h9a, 64'd5405, t);
+    put(AW_LINE_A, 9, 32'h9a, 64'd5407, t + 8);
+    for (int k = 5408; k <= 5440; k++) begin
+      if (k != 5411) begin
+        put(AW_LINE_A, 9, 32'h9a, k, t + 8 * (k - 5406));
+        put(AW_LINE_B, 9, 32'h9a, k, t + 4 + 8 * (k - 5406));
+      end
+    end
+    put(AW_LINE_A, 9, 32'h9a, 64'd5411, t + 8 * 40);
   endtask
 
   // B down: A's jump is accepted after 16 consecutive successors
