@@ -1759,19 +1759,20 @@ module tb_feed_seq;
     put(AW_LINE_R, 6, 32'h66, 64'd2105, t + 2000);
   endtask
 
-  // A loses one packet and B runs a whole gap timer behind, so a B packet
+  // A loses three packets and B runs a whole gap timer behind, so a B packet
   // later than the reveal time plus the gap timer declares the hole
   task automatic sc_declare_other();
     longint unsigned t;
     t = cycle;
     for (int k = 0; k < 1000; k++) begin
-      if (k != 50) put(AW_LINE_A, 7, 32'h77, 64'd10_000 + k, t + 8 * k);
+      if (k < 50 || k > 52) put(AW_LINE_A, 7, 32'h77, 64'd10_000 + k, t + 8 * k);
       put(AW_LINE_B, 7, 32'h77, 64'd10_000 + k, t + 8 * (k + 1000));
     end
   endtask
 
-  // B never runs and A loses one packet, pauses past the reveal time plus the
-  // gap timer plus 1 us, then runs on: ptp_time declares the hole (SR-4)
+  // B never runs and A loses five packets, pauses past the reveal time plus the
+  // gap timer plus 1 us, then runs on: ptp_time declares the hole (SR-4).
+  // Then the same with A running throughout on another channel.
   longint unsigned ptp_deadline;
   task automatic sc_declare_ptp();
     longint unsigned t;
@@ -1779,7 +1780,7 @@ module tb_feed_seq;
     int decl_before;
     t = cycle;
     for (int k = 0; k < 300; k++) begin
-      if (k != 100) put(AW_LINE_A, 8, 32'h88, 64'd500 + k, t + 8 * k);
+      if (k < 100 || k > 104) put(AW_LINE_A, 8, 32'h88, 64'd500 + k, t + 8 * k);
     end
     while (model.ch[8].holes.size() == 0) @(posedge clk);
     ptp_deadline = model.ch[8].holes[0].t + model.gap_timer + 64'd1_000;
@@ -1796,6 +1797,14 @@ module tb_feed_seq;
     else $display("hole declared %0d cycles after the deadline", declare_cycle[$] - deadline_cycle);
     t = cycle;
     for (int k = 300; k < 400; k++) put(AW_LINE_A, 8, 32'h88, 64'd500 + k, t + 8 * (k - 300));
+
+    // A runs on without a pause, one frame of channel 18 per 16 cycles: its
+    // own packets later than the gap timer do not declare, and the first one
+    // judged after the deadline does
+    t = cycle + 8 * 100;
+    for (int k = 0; k < 700; k++) begin
+      if (k < 100 || k > 104) put(AW_LINE_A, 18, 32'h18, 64'd900 + k, t + 16 * k);
+    end
   endtask
 
   // a jump claim on A confirmed by B beyond the window and within 1,024 of it
@@ -1885,6 +1894,38 @@ module tb_feed_seq;
         for (int j = 0; j < 10; j++) put(AW_LINE_A, 14, 32'hee, 64'd50_000_000 + j, t + 3 + 8 * k);
       end
       if (k == 90) put(AW_LINE_A, 14, 32'hef, 64'd1, t + 3 + 8 * k);
+    end
+
+    // a session claim on A and a jump on B next to it do not confirm each
+    // other, since their sessions differ
+    while (!sched.empty()) @(posedge clk);
+    t = cycle + 8;
+    for (int k = 0; k < 100; k++) begin
+      if (k == 50) begin
+        put(AW_LINE_A, 19, 32'h1a, 64'd1700, t + 8 * k);
+        put(AW_LINE_B, 19, 32'h19, 64'd1800, t + 4 + 8 * k);
+      end else begin
+        put(AW_LINE_A, 19, 32'h19, 64'd100 + k, t + 8 * k);
+        put(AW_LINE_B, 19, 32'h19, 64'd100 + k, t + 4 + 8 * k);
+      end
+    end
+
+    // B up on channel 13 only: a forged run of 20 successors on channel 14
+    // is never accepted, and A's next in-window packet clears it
+    cfg_line_timeout = 32'd20_000;
+    t = t + 8 * 300;
+    for (int k = 0; k < 100; k++) put(AW_LINE_B, 13, 32'hdd, 64'd400 + k, t + 4 + 8 * k);
+    for (int k = 0; k < 120; k++) begin
+      if (k >= 20 && k < 40) put(AW_LINE_A, 14, 32'hee, 64'd70_000_000 + k, t + 8 * k);
+      else put(AW_LINE_A, 14, 32'hee, 64'd400 + k - ((k >= 40) ? 20 : 0), t + 8 * k);
+    end
+
+    // B silent past the line timeout: one forged packet and a short run on A
+    t = t + 8 * 120;
+    for (int k = 0; k < 1400; k++) begin
+      if (k == 1200) put(AW_LINE_A, 14, 32'hee, 64'd90_000_000, t + 8 * k);
+      else if (k > 1300 && k < 1312) put(AW_LINE_A, 14, 32'hee, 64'd91_000_000 + k, t + 8 * k);
+      else put(AW_LINE_A, 14, 32'hee, 64'd500 + k, t + 8 * k);
     end
   endtask
 
