@@ -90,3 +90,14 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .act(act),
     .walk_s2(walk_s2)
 );
+
+bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state_q(state_q),
+    .in_flight(in_flight),
+    .wk_ch_r(wk_ch_r),
+    .emit(emit),
+    .dec(dec),
+    .issue(issue)
+);

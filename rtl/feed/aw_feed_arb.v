@@ -134,8 +134,6 @@ module aw_feed_arb #(
   wire [AW_FSESS_W-1:0] wk_ch_sess;
   wire wq_push;
   wire [AW_CHAN_W-1:0] wq_push_chan;
-  wire cancel;
-  wire [AW_CHAN_W-1:0] cancel_chan;
   wire judge_ring_we_next;
   wire [RING_AW-1:0] judge_ring_addr_next;
   wire [RING_W-1:0] judge_ring_wdata_next;
@@ -178,8 +176,6 @@ module aw_feed_arb #(
       .wk_ch_sess(wk_ch_sess),
       .wq_push(wq_push),
       .wq_chan(wq_push_chan),
-      .cancel(cancel),
-      .cancel_chan(cancel_chan),
       .ring_we_next(judge_ring_we_next),
       .ring_addr_next(judge_ring_addr_next),
       .ring_wdata_next(judge_ring_wdata_next),
@@ -253,13 +249,10 @@ module aw_feed_arb #(
   ) u_walk (
       .clk(clk),
       .rst_n(rst_n),
-      .odd(odd),
       .walk_issue_ok(odd && op_room),
       .wq_valid(wq_valid),
       .wq_chan(wq_chan),
       .wq_ready(wq_ready),
-      .cancel(cancel),
-      .cancel_chan(cancel_chan),
       .wk_chan(wk_chan),
       .wk_chan_sel(wk_chan_sel),
       .wk_ch_e(wk_ch_e),

@@ -32,8 +32,6 @@ module aw_feed_arb_judge #(
     output reg [31:0] wk_ch_sess,
     output wire wq_push,
     output wire [4:0] wq_chan,
-    output wire cancel,
-    output wire [4:0] cancel_chan,
     output wire ring_we_next,
     output wire [14:0] ring_addr_next,
     output wire [PAY_W:0] ring_wdata_next,
@@ -346,9 +344,9 @@ module aw_feed_arb_judge #(
   assign mark_far_s2 = r_s2[RW-1];
 
   assign direct_s2 = cur_s2 && acc_flag_s2 && !below_s2 && !eq_e_s2;
-  // the hole at E is declared by a later packet of the other feed line, or
-  // by ptp_time; a descriptor checks both so that it is never judged ahead of
-  // a declaration that is due
+  // the hole at E is declared by a later packet of the other feed line or by
+  // ptp_time. A descriptor checks both, so it is never judged ahead of a
+  // declaration that is due.
   assign other_decl_s2 = pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
       ((((line_s2 == AW_LINE_B) != h_front_line_b) && h_front_late) || h_front_due);
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&
@@ -429,7 +427,6 @@ module aw_feed_arb_judge #(
   reg [AW_FSESS_W-1:0] sess_new;
   reg acc_set;
   reg acc_clear;
-  reg cancel_walk;
   reg [2:0] hev_code;
   reg hev_en;
   reg [2:0] cev_code;
@@ -476,7 +473,6 @@ module aw_feed_arb_judge #(
     sess_new = sess_s2;
     acc_set = 1'b0;
     acc_clear = 1'b0;
-    cancel_walk = 1'b0;
     do_clear = 1'b0;
     do_drop = 1'b0;
     do_inc = 1'b0;
@@ -494,7 +490,8 @@ module aw_feed_arb_judge #(
 
     case (act)
       ACT_RESYNC: begin
-        // drop the held packets, then restart the epoch at the new E
+        // drop the held packets, then restart the epoch at the new E. A resync
+        // waits for its channel's walk, so no move it owes is lost.
         op1_code = AW_LOP_FREE_HELD;
         op1_en = 1'b1;
         op2_code = AW_LOP_RESYNC;
@@ -510,14 +507,13 @@ module aw_feed_arb_judge #(
         set_sess = (rsy_cause == AW_RSY_CLAIM);
         sess_new = c_accept_sess;
         acc_set = (rsy_cause == AW_RSY_CLAIM);
-        cancel_walk = 1'b1;
         do_clear = 1'b1;
         claim_clear = 1'b1;
         cev_en = c_any;
       end
 
       ACT_MARK: begin
-        // the hole at E becomes a gap; the walk issues it in order
+        // the hole at E becomes a gap, issued in order by the walk
         ring_we = 1'b1;
         ring_gap = 1'b1;
         ring_slot = e_s2[AW_WINDOW_W-1:0];
@@ -698,18 +694,15 @@ module aw_feed_arb_judge #(
     end
   end
 
-  // walk queue entry and cancel, registered
+  // walk queue entry, registered
   reg wq_push_q;
-  reg cancel_q;
   reg [AW_CHAN_W-1:0] walk_chan_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_push_q <= 1'b0;
-      cancel_q  <= 1'b0;
     end else begin
       wq_push_q <= push_walk;
-      cancel_q  <= cancel_walk;
     end
   end
 
@@ -719,8 +712,6 @@ module aw_feed_arb_judge #(
 
   assign wq_push = wq_push_q;
   assign wq_chan = walk_chan_q;
-  assign cancel = cancel_q;
-  assign cancel_chan = walk_chan_q;
 
   // ring write, registered by the caller
   assign ring_we_next = ring_we;

@@ -3,13 +3,10 @@ module aw_feed_arb_walk #(
 ) (
     input wire clk,
     input wire rst_n,
-    input wire odd,
     input wire walk_issue_ok,
     input wire wq_valid,
     input wire [4:0] wq_chan,
     output wire wq_ready,
-    input wire cancel,
-    input wire [4:0] cancel_chan,
     output wire [4:0] wk_chan,
     output wire [31:0] wk_chan_sel,
     input wire [63:0] wk_ch_e,
@@ -61,11 +58,9 @@ module aw_feed_arb_walk #(
 
   wire [1:0] in_flight;
   wire issue;
-  wire cancel_hit;
   wire emit;
   wire [RW-1:0] dec;
   wire last;
-  wire empty_run;
   wire flush;
   wire [32:0] start_sub;
   wire [31:0] start_hi_dec;
@@ -75,23 +70,19 @@ module aw_feed_arb_walk #(
   assign wq_ready = (state_q == ST_IDLE);
   assign start_sub = {1'b0, start_e_q[31:0]} - {22'd0, start_r_q};
   assign start_hi_dec = start_e_q[63:32] - 32'd1;
-  assign cancel_hit = cancel && (cancel_chan == chan_q) && (state_q != ST_IDLE);
 
   // issues fall on odd cycles and emits on even ones
   assign in_flight = {1'b0, v_w1} + {1'b0, v_w2} + {1'b0, v_w3};
-  assign issue = (state_q == ST_RUN) && walk_issue_ok && !cancel_hit && (in_flight < MAX_IN_FLIGHT) &&
+  assign issue = (state_q == ST_RUN) && walk_issue_ok && (in_flight < MAX_IN_FLIGHT) &&
       ({9'd0, in_flight} < room_r_q);
   assign pos_inc = {1'b0, pos_lo_q} + 33'd1;
 
   // a gap mark covers its whole hole, so reads behind it are dropped and the
   // walk restarts past the hole
-  assign emit = v_w3 && !cancel_hit;
+  assign emit = v_w3;
   assign dec = gap_w3 ? pay_w3[RW-1:0] : R_ONE;
   assign last = emit && (wk_ch_r == dec);
-  // a channel queued again after a resync may have nothing left. Decisions
-  // fall on even cycles, when intake reads the walk flags.
-  assign empty_run = (state_q == ST_RUN) && !odd && (in_flight == 2'd0) && (wk_ch_r == {RW{1'b0}});
-  assign flush = cancel_hit || (emit && (gap_w3 || last));
+  assign flush = emit && (gap_w3 || last);
   assign skip_hi = skip_lo_w3[32] ? skip_hi_inc_w3 : skip_hi_w3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -112,13 +103,13 @@ module aw_feed_arb_walk #(
           end
         end
         ST_LOAD: begin
-          state_q <= cancel_hit ? ST_IDLE : ST_START;
+          state_q <= ST_START;
         end
         ST_START: begin
-          state_q <= cancel_hit ? ST_IDLE : ST_RUN;
+          state_q <= ST_RUN;
         end
         default: begin
-          if (cancel_hit || last || empty_run) begin
+          if (last) begin
             state_q <= ST_IDLE;
           end
         end
@@ -186,7 +177,7 @@ module aw_feed_arb_walk #(
   assign wk_emit_pay = pay_w3;
   assign wk_emit_seq = seq_w3;
   assign wk_r_dec = emit ? dec : {RW{1'b0}};
-  assign wk_done = cancel_hit || last || empty_run;
+  assign wk_done = last;
   assign wk_busy = (state_q != ST_IDLE);
 
 endmodule
