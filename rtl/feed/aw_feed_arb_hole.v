@@ -4,6 +4,7 @@ module aw_feed_arb_hole (
     input wire [31:0] sel_s1,
     input wire [63:0] time_s1,
     input wire [63:0] now_s1,
+    input wire [10:0] s_lo_s1,
     input wire [31:0] thr_gap,
     input wire [32:0] thr_ptp,
     input wire [4:0] chan_s2,
@@ -92,12 +93,52 @@ module aw_feed_arb_hole (
     end
   end
 
+  // s1: search. Every record lies in [E, E + 1023], so 11-bit differences
+  // order them.
+  reg [NR-1:0] in_s1;
+  reg [NR-1:0] eq_lo_s1;
+  reg [NR-1:0] eq_hi_s1;
+  reg [OW-1:0] diff_lo;
+  reg [OW-1:0] diff_hi;
+  reg [IW-1:0] alloc_s1;
+  reg alloc_found_s1;
+
+  always @(*) begin
+    for (j = 0; j < NR; j = j + 1) begin
+      diff_lo = s_lo_s1 - lo_s1[j*OW+:OW];
+      diff_hi = hi_s1[j*OW+:OW] - s_lo_s1;
+      in_s1[j] = v_s1[j] && !diff_lo[OW-1] && !diff_hi[OW-1];
+      eq_lo_s1[j] = (diff_lo == {OW{1'b0}});
+      eq_hi_s1[j] = (diff_hi == {OW{1'b0}});
+    end
+
+    alloc_s1 = {IW{1'b0}};
+    alloc_found_s1 = 1'b0;
+    for (j = NR - 1; j >= 0; j = j - 1) begin
+      if (tfree_s1[j]) begin
+        alloc_s1 = j[IW-1:0];
+        alloc_found_s1 = 1'b1;
+      end
+    end
+  end
+
+  reg [NR-1:0] in_rec;
+  reg [NR-1:0] eq_lo;
+  reg [NR-1:0] eq_hi;
+  reg [IW-1:0] alloc;
+  reg alloc_found;
+
   always @(posedge clk) begin
     v_s2 <= v_s1;
     lo_s2 <= lo_s1;
     hi_s2 <= hi_s1;
     t_s2 <= t_s1;
     tfree_s2 <= tfree_s1;
+    in_rec <= in_s1;
+    eq_lo <= eq_lo_s1;
+    eq_hi <= eq_hi_s1;
+    alloc <= alloc_s1;
+    alloc_found <= alloc_found_s1;
     fline_s2 <= |(fline_q & sel_s1);
     load_s2 <= |(load_q & sel_s1);
     age_lo_s2 <= {1'b0, time_s1[31:0]} - {1'b0, ftime_s1[31:0]};
@@ -106,36 +147,20 @@ module aw_feed_arb_hole (
     due_hi_s2 <= {1'b0, now_s1[63:32]} - {1'b0, ftime_s1[63:32]};
   end
 
-  // s2: search. Every record lies in [E, E + 1023], so 11-bit differences
-  // order them.
-  reg [NR-1:0] in_rec;
-  reg [NR-1:0] eq_lo;
-  reg [NR-1:0] eq_hi;
+  // s2: the record that holds S, the records above it and the first free one
   reg [NR-1:0] above;
   reg [NR-1:0] app;
-  reg [OW-1:0] diff_lo;
-  reg [OW-1:0] diff_hi;
-  reg [OW-1:0] k_lo;
   reg [OW-1:0] k_hi;
   reg [IW-1:0] k_t;
   reg [NR-1:0] ref_k;
   reg [NR-1:0] ref_0;
-  reg [IW-1:0] alloc;
-  reg alloc_found;
 
   always @(*) begin
-    k_lo = {OW{1'b0}};
     k_hi = {OW{1'b0}};
     k_t  = {IW{1'b0}};
     for (j = 0; j < NR; j = j + 1) begin
-      diff_lo = s_lo_s2 - lo_s2[j*OW+:OW];
-      diff_hi = hi_s2[j*OW+:OW] - s_lo_s2;
-      in_rec[j] = v_s2[j] && !diff_lo[OW-1] && !diff_hi[OW-1];
-      eq_lo[j] = (diff_lo == {OW{1'b0}});
-      eq_hi[j] = (diff_hi == {OW{1'b0}});
-      k_lo = k_lo | (lo_s2[j*OW+:OW] & {OW{in_rec[j]}});
       k_hi = k_hi | (hi_s2[j*OW+:OW] & {OW{in_rec[j]}});
-      k_t = k_t | (t_s2[j*IW+:IW] & {IW{in_rec[j]}});
+      k_t  = k_t | (t_s2[j*IW+:IW] & {IW{in_rec[j]}});
     end
     above[0] = 1'b0;
     app[0]   = !v_s2[0];
@@ -148,15 +173,6 @@ module aw_feed_arb_hole (
     for (j = 0; j < NR; j = j + 1) begin
       ref_k[j] = v_s2[j] && !in_rec[j] && (t_s2[j*IW+:IW] == k_t);
       ref_0[j] = v_s2[j] && (j != 0) && (t_s2[j*IW+:IW] == t_s2[0+:IW]);
-    end
-
-    alloc = {IW{1'b0}};
-    alloc_found = 1'b0;
-    for (j = NR - 1; j >= 0; j = j - 1) begin
-      if (tfree_s2[j]) begin
-        alloc = j[IW-1:0];
-        alloc_found = 1'b1;
-      end
     end
   end
 

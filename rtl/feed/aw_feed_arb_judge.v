@@ -244,6 +244,7 @@ module aw_feed_arb_judge #(
       .sel_s1(sel_s1),
       .time_s1(t_s1),
       .now_s1(now),
+      .s_lo_s1(s_s1[OW-1:0]),
       .thr_gap(cfg_gap_timer),
       .thr_ptp(thr_ptp_q),
       .chan_s2(c_s2),
