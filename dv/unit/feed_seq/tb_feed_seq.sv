@@ -1979,6 +1979,90 @@ module tb_feed_seq;
     end
   endtask
 
+  // everything at once: both lines with independent and joint losses,
+  // displacement, forged jumps and sessions, recovery copies, a short gap
+  // timer and line timeout, and a stalling list port
+  task automatic sc_chaos(int n, int nchan);
+    longint unsigned t;
+    longint unsigned next_seq[NC];
+    bit [31:0] sess[NC];
+    packet pa[$];
+    packet pb[$];
+    int loss;
+    if (!$value$plusargs("LOSS=%d", loss)) loss = 3;
+    if (!$value$plusargs("READY=%d", ready_pct)) ready_pct = 85;
+    int gap_ns;
+    if (!$value$plusargs("GAP=%d", gap_ns)) gap_ns = 3_000;
+    cfg_gap_timer = gap_ns;
+    cfg_line_timeout = 32'd30_000;
+    foreach (next_seq[c]) begin
+      next_seq[c] = 64'd1000 * (c + 1);
+      sess[c] = 32'hc0 + c;
+    end
+    t = cycle + 8;
+    for (int k = 0; k < n; k++) begin
+      int c;
+      int r;
+      packet p;
+      c = $urandom_range(nchan - 1);
+      r = $urandom_range(999);
+      if (r < 3) begin
+        // forged far jump on one line
+        p = new($urandom_range(1), c, sess[c], next_seq[c] + 2000 + $urandom_range(100_000), 0);
+        pa.push_back(p);
+      end else if (r < 5) begin
+        // forged session on one line
+        p = new($urandom_range(1), c, sess[c] + 32'h100, $urandom_range(5000), 0);
+        pa.push_back(p);
+      end else if (r < 6 && k > n / 2) begin
+        // the source changes session on both lines
+        sess[c] = sess[c] + 32'h1000;
+        next_seq[c] = $urandom_range(10_000);
+      end else if (r < 7) begin
+        // the source jumps forward on both lines
+        next_seq[c] += 1500 + $urandom_range(3000);
+      end else begin
+        bit lose_a;
+        bit lose_b;
+        lose_a = ($urandom_range(99) < loss);
+        lose_b = ($urandom_range(99) < loss);
+        if (!lose_a) begin
+          p = new(AW_LINE_A, c, sess[c], next_seq[c], 0);
+          pa.push_back(p);
+        end
+        if (!lose_b) begin
+          p = new(AW_LINE_B, c, sess[c], next_seq[c], 0);
+          pb.push_back(p);
+        end
+        if ($urandom_range(99) < 2) begin
+          p = new(AW_LINE_R, c, sess[c], next_seq[c] - $urandom_range(20), 0);
+          sched.add(p);
+        end
+        next_seq[c]++;
+      end
+    end
+    // local displacement on each line, and B behind A by up to 300 frames
+    for (int k = 1; k + 1 < pa.size(); k++) begin
+      if ($urandom_range(99) < 5) begin
+        int j;
+        packet tmp;
+        j = k + $urandom_range(30);
+        if (j >= pa.size()) j = pa.size() - 1;
+        tmp   = pa[k];
+        pa[k] = pa[j];
+        pa[j] = tmp;
+      end
+    end
+    foreach (pa[k]) begin
+      pa[k].at = t + 8 * k;
+      sched.add(pa[k]);
+    end
+    foreach (pb[k]) begin
+      pb[k].at = t + 8 * (k + $urandom_range(300));
+      sched.add(pb[k]);
+    end
+  endtask
+
   initial begin
     int seed;
     int skew;
@@ -2052,6 +2136,7 @@ module tb_feed_seq;
       "forged": sc_forged();
       "below_e": sc_below_e();
       "advance_meet": sc_advance_meet();
+      "chaos": sc_chaos(20_000, 6);
       "backpressure_long": begin
         if (!$value$plusargs("STALL=%d", stall)) stall = 5000;
         sc_backpressure_long(stall);

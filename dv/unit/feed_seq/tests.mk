@@ -38,6 +38,7 @@ $(eval $(call feed_seq_test,forged,1 2))
 $(eval $(call feed_seq_test,below_e,1 2))
 $(eval $(call feed_seq_test,advance_meet,1 2 3))
 $(eval $(call feed_seq_test,backpressure_long,1 2 3))
+$(eval $(call feed_seq_test,chaos,1 2 3 4 5 6))
 
 # the probe pattern with one more held packet between E and the highest sequence seen
 TESTS += feed_seq_probe_midhold
@@ -62,3 +63,16 @@ feed_seq_backpressure_stall_TOP := tb_feed_seq
 feed_seq_backpressure_stall_DUT := $(FEED_SEQ_DUT)
 feed_seq_backpressure_stall_SEEDS := 1 2
 feed_seq_backpressure_stall_ARGS := +TEST=backpressure_long +STALL=20000
+
+# the mixed run with heavy loss (hole records run out) and with a list port ready a fifth of the time
+TESTS += feed_seq_chaos_loss feed_seq_chaos_stall
+feed_seq_chaos_loss_F := $(FEED_SEQ_F)
+feed_seq_chaos_loss_TOP := tb_feed_seq
+feed_seq_chaos_loss_DUT := $(FEED_SEQ_DUT)
+feed_seq_chaos_loss_SEEDS := 1 2 3
+feed_seq_chaos_loss_ARGS := +TEST=chaos +LOSS=30 +GAP=50000
+feed_seq_chaos_stall_F := $(FEED_SEQ_F)
+feed_seq_chaos_stall_TOP := tb_feed_seq
+feed_seq_chaos_stall_DUT := $(FEED_SEQ_DUT)
+feed_seq_chaos_stall_SEEDS := 1 2 3
+feed_seq_chaos_stall_ARGS := +TEST=chaos +READY=20
