@@ -180,8 +180,8 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
    * - ``aw_feed_arb_in``
      - one intake queue of 8 descriptors per line, the arrival order of the lines, the intake credit
    * - ``aw_feed_arb_judge``
-     - per channel ``E``, the sequence after the highest seen (``HP``), the session and the walk count; slot
-       stages s1 and s2
+     - per channel ``E``, the sequence after the highest seen (``HP``), the session and the count of positions
+       left to the walk, and slot stages s1 and s2
    * - ``aw_feed_arb_hole``
      - up to 32 hole records per channel, their reveal times and the time of the hole at ``E``
    * - ``aw_feed_arb_claim``
