@@ -27,6 +27,7 @@ module aw_feed_arb_claim (
 );
 
   `include "aw_defs.vh"
+  `include "aw_feed_arith.vh"
 
   localparam integer NC = AW_N_CHAN;
   localparam integer CW = AW_CLAIM_CNT_W;
@@ -95,29 +96,36 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_s2[0:1];
   reg bv_s2;
   reg dlow_borrow_s2;
+  wire [32:0] dlow_lo_s1;
   reg [32:0] dlow_hi_s2;
   reg [32:0] dbt_lo_s2;
   reg [32:0] dbt_hi_s2;
   reg [AW_SEQ_W-1:0] blow_s2;
+
+  assign dlow_lo_s1 = sub_fast(seq_s1[31:0], blow_s1[31:0]);
+
+  // only the borrow of the low half is needed
+  wire unused_dlow;
+  assign unused_dlow = &{1'b0, dlow_lo_s1[31:0]};
 
   always @(posedge clk) begin
     for (i = 0; i < 2; i = i + 1) begin
       cv_s2[i] <= |(cv_q[i] & sel_s1);
       sess_eq_s2[i] <= (csess_s1[i] == sess_s1);
       next_eq_s2[i] <= (cnext_s1[i] == seq_s1);
-      dseq_lo_s2[i] <= {1'b0, seq_s1[31:0]} - {1'b0, cseq_s1[i][31:0]};
-      dseq_hi_s2[i] <= {1'b0, seq_s1[63:32]} - {1'b0, cseq_s1[i][63:32]};
-      dtime_lo_s2[i] <= {1'b0, time_s1[31:0]} - {1'b0, ctime_s1[i][31:0]};
-      dtime_hi_s2[i] <= {1'b0, time_s1[63:32]} - {1'b0, ctime_s1[i][63:32]};
+      dseq_lo_s2[i] <= sub_fast(seq_s1[31:0], cseq_s1[i][31:0]);
+      dseq_hi_s2[i] <= sub_fast(seq_s1[63:32], cseq_s1[i][63:32]);
+      dtime_lo_s2[i] <= sub_fast(time_s1[31:0], ctime_s1[i][31:0]);
+      dtime_hi_s2[i] <= sub_fast(time_s1[63:32], ctime_s1[i][63:32]);
       cseq_s2[i] <= cseq_s1[i];
       csess_s2[i] <= csess_s1[i];
       ccnt_s2[i] <= ccnt_s1[i];
     end
     bv_s2 <= |(bv_q & sel_s1);
-    dlow_borrow_s2 <= (seq_s1[31:0] < blow_s1[31:0]);
-    dlow_hi_s2 <= {1'b0, seq_s1[63:32]} - {1'b0, blow_s1[63:32]};
-    dbt_lo_s2 <= {1'b0, time_s1[31:0]} - {1'b0, btime_s1[31:0]};
-    dbt_hi_s2 <= {1'b0, time_s1[63:32]} - {1'b0, btime_s1[63:32]};
+    dlow_borrow_s2 <= dlow_lo_s1[32];
+    dlow_hi_s2 <= sub_fast(seq_s1[63:32], blow_s1[63:32]);
+    dbt_lo_s2 <= sub_fast(time_s1[31:0], btime_s1[31:0]);
+    dbt_hi_s2 <= sub_fast(time_s1[63:32], btime_s1[63:32]);
     blow_s2 <= blow_s1;
   end
 

@@ -35,6 +35,7 @@ module aw_feed_arb_hole (
 );
 
   `include "aw_defs.vh"
+  `include "aw_feed_arith.vh"
 
   localparam integer NC = AW_N_CHAN;
   localparam integer NR = AW_HOLE_PER_CHAN;
@@ -141,10 +142,10 @@ module aw_feed_arb_hole (
     alloc_found <= alloc_found_s1;
     fline_s2 <= |(fline_q & sel_s1);
     load_s2 <= |(load_q & sel_s1);
-    age_lo_s2 <= {1'b0, time_s1[31:0]} - {1'b0, ftime_s1[31:0]};
-    age_hi_s2 <= {1'b0, time_s1[63:32]} - {1'b0, ftime_s1[63:32]};
-    due_lo_s2 <= {1'b0, now_s1[31:0]} - {1'b0, ftime_s1[31:0]};
-    due_hi_s2 <= {1'b0, now_s1[63:32]} - {1'b0, ftime_s1[63:32]};
+    age_lo_s2 <= sub_fast(time_s1[31:0], ftime_s1[31:0]);
+    age_hi_s2 <= sub_fast(time_s1[63:32], ftime_s1[63:32]);
+    due_lo_s2 <= sub_fast(now_s1[31:0], ftime_s1[31:0]);
+    due_hi_s2 <= sub_fast(now_s1[63:32], ftime_s1[63:32]);
   end
 
   // s2: the record that holds S, the records above it and the first free one

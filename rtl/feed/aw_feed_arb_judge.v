@@ -56,6 +56,7 @@ module aw_feed_arb_judge #(
 );
 
   `include "aw_defs.vh"
+  `include "aw_feed_arith.vh"
 
   localparam integer NC = AW_N_CHAN;
   localparam integer OW = AW_HOLE_OFS_W;
@@ -157,7 +158,6 @@ module aw_feed_arb_judge #(
   reg [32:0] dh_lo_s2;
   reg [32:0] dh_hi_s2;
   reg [32:0] s_inc_lo_s2;
-  reg [52:0] e_up_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,12 +186,11 @@ module aw_feed_arb_judge #(
     acc_flag_s2 <= |(ch_acc & sel_s1);
     other_up_s2 <= (head_line == AW_LINE_A) ? line_up[AW_LINE_B] : line_up[AW_LINE_A];
     r_s2 <= r_c_s1 - ((|(wk_chan_sel & sel_s1)) ? wk_r_dec : {RW{1'b0}});
-    de_lo_s2 <= {1'b0, s_s1[31:0]} - {1'b0, e_s1[31:0]};
-    de_hi_s2 <= {1'b0, s_s1[63:32]} - {1'b0, e_s1[63:32]};
-    dh_lo_s2 <= {1'b0, s_s1[31:0]} - {1'b0, hp_s1[31:0]};
-    dh_hi_s2 <= {1'b0, s_s1[63:32]} - {1'b0, hp_s1[63:32]};
-    s_inc_lo_s2 <= {1'b0, s_s1[31:0]} + 33'd1;
-    e_up_s2 <= e_s1[63:11] + 53'd1;
+    de_lo_s2 <= sub_fast(s_s1[31:0], e_s1[31:0]);
+    de_hi_s2 <= sub_fast(s_s1[63:32], e_s1[63:32]);
+    dh_lo_s2 <= sub_fast(s_s1[31:0], hp_s1[31:0]);
+    dh_hi_s2 <= sub_fast(s_s1[63:32], hp_s1[63:32]);
+    s_inc_lo_s2 <= inc_fast(s_s1[31:0]);
   end
 
   // s2: position against E and against the next sequence above the highest
@@ -439,7 +438,7 @@ module aw_feed_arb_judge #(
   always @(*) begin
     // where E goes when the front record is dropped
     if (h_next_valid) begin
-      front_end = {((h_next_lo < e_lo_s2) ? e_up_s2 : e_s2[63:11]), h_next_lo};
+      front_end = {((h_next_lo < e_lo_s2) ? hp_s2[63:11] : e_s2[63:11]), h_next_lo};
       front_gap = h_next_lo - e_lo_s2;
     end else begin
       front_end = hp_s2;

@@ -13,6 +13,7 @@ module aw_feed_arb_scan (
 );
 
   `include "aw_defs.vh"
+  `include "aw_feed_arith.vh"
 
   localparam integer NC = AW_N_CHAN;
 
@@ -63,8 +64,8 @@ module aw_feed_arb_scan (
 
   always @(posedge clk) begin
     chan_b_q   <= idx_q;
-    age_lo_b_q <= {1'b0, time_q[31:0]} - {1'b0, ftime_a[31:0]};
-    age_hi_b_q <= {1'b0, time_q[63:32]} - {1'b0, ftime_a[63:32]};
+    age_lo_b_q <= sub_fast(time_q[31:0], ftime_a[31:0]);
+    age_hi_b_q <= sub_fast(time_q[63:32], ftime_a[63:32]);
   end
 
   assign age_hi_zero = ((age_hi_b_q == 33'd0) && !age_lo_b_q[32]) ||
