@@ -1238,9 +1238,9 @@ module tb_feed_seq;
     end
   endtask
 
-  // held packets left in the ring and meta by a reset in mid traffic: after
-  // it, the same channels sync just below them and advance across their ring
-  // slots, on cells never used before the reset
+  // held packets left in the ring by a reset in mid traffic: after it, the
+  // same channels sync just below them and walk across their ring slots, on
+  // cells never used before the reset
   task automatic sc_reset_stale();
     longint unsigned t;
     longint unsigned limit;
@@ -1290,7 +1290,7 @@ module tb_feed_seq;
              queued);
     do_reset();
 
-    // cells used before the reset stay out of use, so their stale meta is kept
+    // cells used before the reset stay out of use, so a stale slot shows
     stub.old_cell = used;
     foreach (stub.free_pool[i]) begin
       if (!used.exists(stub.free_pool[i])) pool.push_back(stub.free_pool[i]);
@@ -1320,11 +1320,11 @@ module tb_feed_seq;
     end
 
     // the stale slots again, on new cells: each packet is held normally and
-    // applied when E reaches it. A stale meta entry would make a check a DUP
-    // or an advance move a cell handed out before the reset.
+    // applied when E reaches it. A stale slot would make a hold a duplicate
+    // or a walk move a cell handed out before the reset.
     t = t + 200;
-    // channel 11: checks between E and H at stale sequences, then the fill,
-    // whose advances run into stale slots
+    // channel 11: holds between E and H at stale sequences, then the fill,
+    // whose walks run into stale slots
     stale_run(11, 8005, 8005, 0, t, none);
     stale_run(11, 8030, 8030, 0, t, none);
     stale_run(11, 8012, 8012, 0, t, none);
@@ -1334,8 +1334,8 @@ module tb_feed_seq;
     stale_run(11, 8013, 8013, 0, t, none);
     stale_run(11, 8015, 8019, 0, t, none);
     stale_run(11, 8021, 8029, 0, t, none);
-    // channel 12: an advance of unknown length over 9003 and 9004 reaches
-    // the stale 9005, then a probe of the stale 9006
+    // channel 12: a walk over 9003 and 9004 stops before the stale 9005 and
+    // 9006
     stale_run(12, 9001, 9001, 0, t, none);
     stale_run(12, 9003, 9004, 0, t, none);
     stale_run(12, 9020, 9020, 0, t, none);
@@ -1352,9 +1352,9 @@ module tb_feed_seq;
     stale_run(13, 9508, 9529, 0, t, none);
   endtask
 
-  // two channels with a hole at E on both lines; the leader's copies are held,
-  // then the lagging copies (checks that find a held duplicate) come on A and
-  // B at full rate while the recovery line also runs at full rate
+  // two channels with a hole at E on both lines. The leader's copies are
+  // held, then the lagging copies (held duplicates) come on A and B at full
+  // rate while the recovery line also runs at full rate.
   task automatic sc_starve(int n);
     longint unsigned t;
     packet p;
@@ -1380,11 +1380,10 @@ module tb_feed_seq;
     end
   endtask
 
-  // every line at one frame per 8 cycles with B four cycles behind A, so each
-  // lookup ends in the cycle of the next line's s4: checks that hold (A on
-  // channel 1, B on channel 2) and checks that find a duplicate (A on channel
-  // 2) against holds above H (A on 8, B on 7) and recovery drops, all while a
-  // long advance runs on channel 3. The holes are filled at the end.
+  // every line at one frame per 8 cycles with B four cycles behind A: holds
+  // inside holes (A on channel 1, B on channel 2) and held duplicates (A on
+  // channel 2) beside holds above H (A on 8, B on 7) and recovery drops, all
+  // while a long walk runs on channel 3. The holes are filled at the end.
   task automatic sc_worst(int n, int run);
     longint unsigned t;
     longint unsigned a1;
@@ -1445,12 +1444,10 @@ module tb_feed_seq;
     sched.add(p);
   endtask
 
-  // E stays behind a hole at 101 with H at 1000, and A and B send checks of
-  // distinct sequences on channel 1, so a lookup of that channel is nearly
-  // always open. In two frames of four B repeats A's sequence of that frame,
-  // four or two cycles behind, while the first check is still open. R runs
-  // alongside.
-  // The hole is filled at the end and the advance moves over every hold.
+  // E stays behind a hole at 101 with H at 1000, and A and B fill distinct
+  // sequences of the hole on channel 1. In two frames of four B repeats A's
+  // sequence of that frame, four or two cycles behind. R runs alongside. The
+  // hole is filled at the end and the walk moves over every hold.
   task automatic sc_same(int n);
     longint unsigned t;
     packet p;
@@ -1514,13 +1511,11 @@ module tb_feed_seq;
     end
   endfunction
 
-  // A sends the channel's E in every frame, an APPLY with holds above E
-  // (before the fix it waited while any lookup of its channel was open). B
-  // sends a check in every frame: a sequence between E and H, a fill of a
-  // hole or a repeat of a held one, so its lookup is open when A's APPLY
-  // comes; every 16th frame it is E+1, which A's probe must wait for. R
-  // sends a frame every 8 cycles. Every 100 frames B raises H instead, so
-  // the window keeps room. The holes are filled at the end.
+  // A sends the channel's E in every frame, an APPLY with holds above E. B
+  // sends a sequence between E and H in every frame, a fill of a hole or a
+  // repeat of a held one, and every 16th frame it is E+1. R sends a frame
+  // every 8 cycles. Every 100 frames B raises H instead, so the window keeps
+  // room. The holes are filled at the end.
   task automatic sc_apply_checks(int n);
     longint unsigned t;
     packet p;
@@ -1556,7 +1551,7 @@ module tb_feed_seq;
             s_b   = gen_e + 1000;
             gen_h = s_b;
           end else if (k % 16 == 5 && off_b <= off_a) begin
-            // the check that A's probe must wait for
+            // the successor of A's next packet
             s_b = gen_e + 1;
           end else begin
             s_b = gen_e + 1 + $urandom_range(int'(gen_h - gen_e - 2));
@@ -1581,8 +1576,7 @@ module tb_feed_seq;
   endtask
 
   // A and B send consecutive sequences in turn on one channel whose H is far
-  // above E, so every APPLY leaves holes above it (before the fix each
-  // started a probe of S+1 that the next APPLY waited for). R runs alongside.
+  // above E, so every APPLY leaves holes above it. R runs alongside.
   // Once E has passed H, one B frame holds a new far H instead. +MIDHOLD=1
   // holds the new H while the old one is still ahead, so a second hold sits
   // between E and H for a third of the run. +MIDHOLD=2 adds, every 40th B
