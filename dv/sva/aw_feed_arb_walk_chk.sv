@@ -1,57 +1,29 @@
-module aw_feed_arb_walk_chk #(
-    parameter int META_W = 111
-) (
+module aw_feed_arb_walk_chk (
     input logic clk,
     input logic rst_n,
-    input logic issue,
-    input logic v_w5,
-    input logic hit_w5,
-    input logic done,
-    input logic retry,
     input logic [1:0] state_q,
     input logic [1:0] in_flight,
-    input logic [4:0] chan_q,
-    input logic [63:0] seq_w5,
-    input logic [META_W-1:0] meta_w4,
-    input logic [31:0] wk_ch_sess,
-    input logic [7:0] wk_ch_gen
+    input logic [10:0] wk_ch_r,
+    input logic emit,
+    input logic [10:0] dec,
+    input logic issue
 );
 
   localparam logic [1:0] ST_RUN = 2'd3;
 
-  // an advance hit needs held state and every field to match
-  a_hit_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) (v_w5 && hit_w5) |-> ($past(
-      meta_w4[0]
-  ) && ($past(
-      meta_w4[6:2]
-  ) == chan_q) && ($past(
-      meta_w4[38:7]
-  ) == $past(
-      wk_ch_sess
-  )) && ($past(
-      meta_w4[102:39]
-  ) == seq_w5) && ($past(
-      meta_w4[110:103]
-  ) == $past(
-      wk_ch_gen
-  ))));
+  // a running walk always has positions left or reads in flight, so it ends
+  a_run_has_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == ST_RUN) |-> (wk_ch_r != 11'd0 || in_flight != 2'd0));
 
-  // issue only while running, never with a decision in the same cycle
-  a_issue_running :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (state_q == ST_RUN) && !v_w5);
+  // a step never takes more positions than are left
+  a_step_within :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> (dec != 11'd0 && dec <= wk_ch_r));
 
   a_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 2'd2);
 
-  // consecutive decisions are consecutive sequences
-  a_step_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (v_w5 && hit_w5 && !done) ##2 v_w5 |-> (seq_w5 == $past(
-      seq_w5, 2
-  ) + 64'd1));
-
-  a_done_or_retry :
-  assert property (@(posedge clk) disable iff (!rst_n) !(done && retry));
+  a_issue_running :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> (state_q == ST_RUN));
 
 endmodule
