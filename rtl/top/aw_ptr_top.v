@@ -128,8 +128,6 @@ module aw_ptr_top #(
   wire [         AW_N_EVT_PORT-1:0]  evt_valid;
   wire [AW_N_EVT_PORT*AW_EVT_CODE_W-1:0] evt_code;
   wire [AW_N_EVT_PORT*AW_EVT_DATA_W-1:0] evt_data;
-  wire                               rp_expo_valid;
-  wire [                      63:0]  rp_expo_value;
 
   // receivers
   wire [                    NL-1:0]  rx_free_take;

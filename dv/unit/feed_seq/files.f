@@ -14,6 +14,11 @@ rtl/feed/aw_feed_arb_walk.v
 rtl/feed/aw_feed_arb_ops.v
 rtl/feed/aw_feed_arb_line.v
 rtl/feed/aw_feed_arb.v
+rtl/feed/aw_gap_slots.v
+rtl/feed/aw_gap_timer.v
+rtl/feed/aw_gap_epoch.v
+rtl/feed/aw_gap_rtx.v
+rtl/feed/aw_gap_evt.v
 rtl/feed/aw_gap_rec.v
 rtl/feed/aw_feed_seq.v
 dv/sva/aw_fifo_chk.sv
@@ -26,4 +31,8 @@ dv/sva/aw_feed_arb_judge_chk.sv
 dv/sva/aw_feed_arb_walk_chk.sv
 dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_feed_seq_binds.sv
+dv/sva/aw_axis_chk.sv
+dv/sva/aw_gap_rec_chk.sv
+dv/sva/aw_gap_evt_chk.sv
+dv/sva/aw_gap_binds.sv
 dv/unit/feed_seq/tb_feed_seq.sv
