@@ -54,6 +54,8 @@ class aw_feed_rec;
   bit [2:0] op;
   bit unknown;
   bit last;
+  // may be dropped by a resync of its channel before it is applied
+  bit optional;
 
   function string text();
     return $sformatf("chan %0d seq 0x%0h epoch %0d inst %0d op %0d unknown %0d last %0d", chan, seq, epoch, inst, op,
@@ -70,6 +72,7 @@ class aw_feed_pkt;
   int count;
   bit [7:0] type_q[$];
   bit [15:0] inst_q[$];
+  // ptp_time at the edge that took the last beat, ns
   longint ingress;
 endclass
 
@@ -186,29 +189,123 @@ class aw_feed_rx_model;
   endfunction
 endclass
 
+// sequencer constants of the specification
+localparam int AW_FEED_GAP_SLOTS = 8;
+localparam int AW_FEED_GAP_MAX = 4096;
+localparam int AW_FEED_HOLE_RECORDS = 32;
+localparam int AW_FEED_RETRY_MAX = 3;
+localparam int AW_FEED_CLAIM_SUCCESSORS = 16;
+localparam longint AW_FEED_PTP_GRACE_NS = 1000;
+
+// resync causes as logged in event 0x04
+localparam int AW_RSY_RETRIES = 1;
+localparam int AW_RSY_GAP_LARGE = 2;
+localparam int AW_RSY_NO_SLOT = 3;
+localparam int AW_RSY_HOLES = 4;
+localparam int AW_RSY_CLAIM = 5;
+localparam int AW_RSY_WATERMARK = 6;
+localparam int AW_RSY_BELOW_E = 7;
+
+// event codes of the feed half
+localparam bit [7:0] AW_EVT_RESYNC = 8'h04;
+localparam bit [7:0] AW_EVT_LINE_DOWN = 8'h05;
+localparam bit [7:0] AW_EVT_LINE_UP = 8'h06;
+localparam bit [7:0] AW_EVT_GAP_DECLARED = 8'h07;
+localparam bit [7:0] AW_EVT_GAP_CLOSED = 8'h08;
+
 // a claim recorded by one feed line
 class aw_feed_claim;
   bit session_change;
   bit [31:0] session;
   longint unsigned seq;
+  longint unsigned last;
+  int successors;
   longint ingress;
+endclass
+
+// missing sequences lo to hi above E
+class aw_feed_hole;
+  longint unsigned lo;
+  longint unsigned hi;
+  longint reveal;
+  int line;
+endclass
+
+// a declared gap in one of the gap slots
+class aw_feed_gap;
+  int id;
+  int chan;
+  bit [31:0] session;
+  longint unsigned lo;
+  longint unsigned hi;
+  longint unsigned next;
+  longint declared;
+  longint requested;
+  int requests;
+  bit complete;
+  bit cancelled;
+  aw_feed_pkt fills[$];
+  bit [3:0] fill_epoch[$];
+  int released;
+endclass
+
+// a request frame the block owes on m_rtx
+class aw_feed_request;
+  int chan;
+  bit [31:0] session;
+  longint unsigned first;
+  int count;
+  longint due;
+  bit retry;
+  bit seen;
+  aw_feed_gap gap;
+
+  function string text();
+    return $sformatf("channel %0d session 0x%08h first 0x%0h count %0d%s due %0d ns", chan, session, first, count,
+                     retry ? " (retry)" : "", due);
+  endfunction
+endclass
+
+// one step of a channel's apply order: a queued packet or a gap
+class aw_feed_item;
+  aw_feed_pkt pkt;
+  aw_feed_gap gap;
+  bit [3:0] epoch;
+
+  function longint unsigned first_seq();
+    return pkt != null ? pkt.seq : gap.lo;
+  endfunction
+endclass
+
+class aw_feed_event;
+  bit [7:0] code;
+  bit [31:0] data;
+  longint at;
 endclass
 
 // sequencing state of one channel
 class aw_feed_chan;
+  int index;
   bit synced;
   longint unsigned expect_seq;
   bit [31:0] session;
   bit [3:0] epoch;
+  int advances;
   longint unsigned highest;
   aw_feed_pkt held[longint unsigned];
-  longint reveal[longint unsigned];
+  aw_feed_hole holes[$];
+  aw_feed_item order[$];
+  aw_feed_gap gaps[$];
   aw_feed_claim claim[2];
+  longint below_since = -1;
+  longint unsigned below_lowest;
+  longint last_fill_ns = -1;
+  longint timer_resync_ns = -1;
 endclass
 
-// Sequencing of the packets that passed the receivers, for traffic in which every packet
-// reaches the block on a feed line before the gap timer runs out. Anything that would need
-// gap recovery, a resync or an accepted claim is reported as outside the model.
+// Sequencing and gap recovery of the packets that passed the receivers, judged in ingress
+// order. Timer rules act in tick(); the block may act on them up to timer_slack_ns later, and
+// a packet of the channel judged inside that slack is counted as an undecided outcome.
 class aw_feed_seq_model;
   aw_feed_chan ch[AW_FEED_CHANNELS];
   aw_feed_rec expected[AW_FEED_CHANNELS][$];
@@ -216,9 +313,25 @@ class aw_feed_seq_model;
   int n_configured = 0;
   // the instrument id of a heartbeat is judged like any other message's
   bit heartbeat_id_checked = 0;
-  real cycle_ns = 2.56;
+
+  // registers
   longint gap_timer_ns = 20000;
-  bit line_seen[2];
+  longint retry_timer_ns = 250000;
+  longint line_timeout_ns = 1000000;
+  longint timer_slack_ns = 1000;
+
+  // a watermark resync is taken from the record stream when the test allows it
+  bit watermark_allowed = 0;
+
+  // line state
+  longint line_last[3];
+  bit line_up[3];
+
+  int slots_used;
+  int next_gap_id;
+  aw_feed_request requests[$];
+  aw_feed_event events[$];
+  aw_feed_gap all_gaps[$];
 
   // counts
   int unsigned applied;
@@ -228,18 +341,28 @@ class aw_feed_seq_model;
   int unsigned jumps;
   int unsigned session_claims;
   int unsigned recovery_drops;
+  int unsigned fills;
   int unsigned unknown_msgs;
   int unsigned table_msgs;
   int unsigned heartbeats;
   int unsigned outcome[3][8];
+  int unsigned undecided[3];
+  int unsigned resyncs;
+  int unsigned resync_cause[8];
+  int unsigned line_downs;
+  int unsigned gaps_declared;
+  int unsigned gaps_completed;
+  int unsigned request_frames;
   int unsigned outside;
   int unsigned late_fill_max;
+  int unsigned claims_accepted;
+  int unsigned watermark_resyncs;
 
   function new();
     reset();
   endfunction
 
-  // state after a reset of the block: every channel unsynchronized at epoch 0
+  // state after a reset of the block: every channel unsynchronized at epoch 0, every line down
   function void reset();
     applied = 0;
     records = 0;
@@ -248,20 +371,44 @@ class aw_feed_seq_model;
     jumps = 0;
     session_claims = 0;
     recovery_drops = 0;
+    fills = 0;
     unknown_msgs = 0;
     table_msgs = 0;
     heartbeats = 0;
+    resyncs = 0;
+    line_downs = 0;
+    gaps_declared = 0;
+    gaps_completed = 0;
+    request_frames = 0;
+    claims_accepted = 0;
+    watermark_resyncs = 0;
     foreach (outcome[l, o]) outcome[l][o] = 0;
+    foreach (undecided[l]) undecided[l] = 0;
+    foreach (resync_cause[k]) resync_cause[k] = 0;
     for (int c = 0; c < AW_FEED_CHANNELS; c++) begin
       ch[c] = new();
+      ch[c].index = c;
       expected[c].delete();
     end
-    line_seen = '{0, 0};
+    for (int l = 0; l < 3; l++) begin
+      line_last[l] = -1;
+      line_up[l] = 0;
+    end
+    slots_used = 0;
+    requests.delete();
+    events.delete();
+    all_gaps.delete();
   endfunction
 
   function int held_total();
     int n = 0;
     foreach (ch[c]) n += ch[c].held.num();
+    return n;
+  endfunction
+
+  function int open_gaps();
+    int n = 0;
+    foreach (all_gaps[i]) if (!all_gaps[i].complete && !all_gaps[i].cancelled) n++;
     return n;
   endfunction
 
@@ -274,14 +421,22 @@ class aw_feed_seq_model;
     $error("feed model: stimulus outside the model: %s", what);
   endfunction
 
-  function void apply(aw_feed_chan st, aw_feed_pkt p);
+  function void log_event(bit [7:0] code, bit [31:0] data, longint now);
+    aw_feed_event e = new();
+    e.code = code;
+    e.data = data;
+    e.at = now;
+    events.push_back(e);
+  endfunction
+
+  // records of one packet, in the epoch it was queued with
+  function void emit(aw_feed_pkt p, bit [3:0] epoch);
     aw_feed_rec r;
-    applied++;
     if (p.count == 0) begin
       r = new();
       r.chan = p.chan;
       r.seq = p.seq;
-      r.epoch = st.epoch;
+      r.epoch = epoch;
       r.op = 0;
       r.last = 1;
       expected[p.chan].push_back(r);
@@ -292,67 +447,299 @@ class aw_feed_seq_model;
       r = new();
       r.chan = p.chan;
       r.seq = p.seq;
-      r.epoch = st.epoch;
+      r.epoch = epoch;
       r.inst = p.inst_q[k];
       r.op = 3'(p.type_q[k]);
       r.unknown = is_unknown(p.chan, p.inst_q[k]) && (heartbeat_id_checked || r.op != 4);
       r.last = k == p.count - 1;
-      if (r.unknown) unknown_msgs++;
-      else if (r.op == 4) heartbeats++;
-      else table_msgs++;
       expected[p.chan].push_back(r);
       records++;
     end
   endfunction
 
-  // the fill of a missing sequence must come before the gap timer could declare it
-  function void filled(aw_feed_chan st, aw_feed_pkt p);
-    longint unsigned late;
-    if (!st.reveal.exists(p.seq)) return;
-    late = longint'(real'(p.ingress - st.reveal[p.seq]) * cycle_ns);
-    if (late > late_fill_max) late_fill_max = late;
-    if (late >= gap_timer_ns)
-      outside_model($sformatf("channel %0d sequence 0x%0h filled %0d ns after its hole was revealed", p.chan, p.seq,
-                              late));
-    st.reveal.delete(p.seq);
+  // moves the head of the apply order to the expected stream as far as no open gap blocks it
+  function void release_order(aw_feed_chan st);
+    while (st.order.size() != 0) begin
+      aw_feed_item it = st.order[0];
+      if (it.pkt != null) begin
+        emit(it.pkt, it.epoch);
+        void'(st.order.pop_front());
+        continue;
+      end
+      while (it.gap.released < it.gap.fills.size()) begin
+        emit(it.gap.fills[it.gap.released], it.gap.fill_epoch[it.gap.released]);
+        it.gap.released++;
+      end
+      if (!it.gap.complete) break;
+      void'(st.order.pop_front());
+    end
   endfunction
 
-  function void reveal(aw_feed_chan st, aw_feed_pkt p);
-    if (p.seq <= st.highest) return;
-    for (longint unsigned s = st.highest + 1; s < p.seq; s++) st.reveal[s] = p.ingress;
-    st.highest = p.seq;
+  function void queue(aw_feed_chan st, aw_feed_pkt p);
+    aw_feed_item it = new();
+    it.pkt = p;
+    it.epoch = st.epoch;
+    st.order.push_back(it);
+    release_order(st);
   endfunction
 
-  function void clear_claims(aw_feed_chan st);
+  // E moves over every held successor, each queued in turn
+  function void advance(aw_feed_chan st);
+    while (st.held.exists(st.expect_seq)) begin
+      queue(st, st.held[st.expect_seq]);
+      st.held.delete(st.expect_seq);
+      st.expect_seq++;
+    end
+  endfunction
+
+  // the pending records of a channel may be cut short by a resync
+  function void mark_optional(int chan);
+    foreach (expected[chan][i]) expected[chan][i].optional = 1;
+  endfunction
+
+  function void resync(aw_feed_chan st, int cause, longint unsigned new_e, bit drop_held, longint now);
+    st.advances++;
+    if (st.advances >= 15)
+      outside_model($sformatf("channel %0d: %0d resyncs, the epoch may wait for a sweep pass (DR-02)", st.index,
+                              st.advances));
+    st.epoch++;
+    resyncs++;
+    resync_cause[cause]++;
+    log_event(AW_EVT_RESYNC, {16'd0, 8'(cause), 3'd0, 5'(st.index)}, now);
+    foreach (st.gaps[i])
+      if (!st.gaps[i].complete && !st.gaps[i].cancelled) begin
+        st.gaps[i].cancelled = 1;
+        slots_used--;
+      end
+    st.gaps.delete();
+    st.order.delete();
+    mark_optional(st.index);
     st.claim[0] = null;
     st.claim[1] = null;
+    st.below_since = -1;
+    st.expect_seq = new_e;
+    if (drop_held) begin
+      st.held.delete();
+      st.holes.delete();
+      st.highest = new_e - 1;
+    end else begin
+      while (st.holes.size() != 0 && st.holes[0].hi < new_e) void'(st.holes.pop_front());
+      if (st.holes.size() != 0 && st.holes[0].lo < new_e) st.holes[0].lo = new_e;
+      if (st.highest < new_e - 1) st.highest = new_e - 1;
+    end
   endfunction
 
-  function void record_claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
-    aw_feed_claim c = new();
+  function aw_feed_request request(aw_feed_gap g, longint now, bit retry);
+    aw_feed_request q = new();
+    q.chan = g.chan;
+    q.session = g.session;
+    q.first = g.next;
+    q.count = int'(g.hi - g.next + 1);
+    q.due = now;
+    q.retry = retry;
+    q.gap = g;
+    g.requested = now;
+    g.requests++;
+    request_frames++;
+    requests.push_back(q);
+    return q;
+  endfunction
+
+  // the hole at E becomes a gap, or the channel resyncs past it
+  function void declare(aw_feed_chan st, longint now);
+    aw_feed_hole h = st.holes.pop_front();
+    longint unsigned count = h.hi - h.lo + 1;
+    if (count > AW_FEED_GAP_MAX) begin
+      resync(st, AW_RSY_GAP_LARGE, h.hi + 1, 0, now);
+    end else if (slots_used >= AW_FEED_GAP_SLOTS) begin
+      resync(st, AW_RSY_NO_SLOT, h.hi + 1, 0, now);
+    end else begin
+      aw_feed_gap g = new();
+      aw_feed_item it = new();
+      g.id = next_gap_id++;
+      g.chan = st.index;
+      g.session = st.session;
+      g.lo = h.lo;
+      g.hi = h.hi;
+      g.next = h.lo;
+      g.declared = now;
+      slots_used++;
+      gaps_declared++;
+      st.gaps.push_back(g);
+      all_gaps.push_back(g);
+      log_event(AW_EVT_GAP_DECLARED, {27'd0, 5'(st.index)}, now);
+      void'(request(g, now, 0));
+      it.gap = g;
+      it.epoch = st.epoch;
+      st.order.push_back(it);
+      st.expect_seq = h.hi + 1;
+    end
+    advance(st);
+    release_order(st);
+  endfunction
+
+  function aw_feed_gap awaiting(aw_feed_chan st, aw_feed_pkt p);
+    foreach (st.gaps[i])
+      if (!st.gaps[i].complete && !st.gaps[i].cancelled && st.gaps[i].session == p.session &&
+          st.gaps[i].next == p.seq && p.seq <= st.gaps[i].hi)
+        return st.gaps[i];
+    return null;
+  endfunction
+
+  function void append(aw_feed_chan st, aw_feed_gap g, aw_feed_pkt p, longint now);
+    g.fills.push_back(p);
+    g.fill_epoch.push_back(st.epoch);
+    g.next++;
+    fills++;
+    st.last_fill_ns = now;
+    outcome[p.line][AW_SEQ_FILL]++;
+    if (g.next > g.hi) begin
+      g.complete = 1;
+      slots_used--;
+      gaps_completed++;
+      log_event(AW_EVT_GAP_CLOSED, {27'd0, 5'(st.index)}, now);
+    end
+    release_order(st);
+  endfunction
+
+  // hole bookkeeping for a packet above E that is held
+  function void hole_fill(aw_feed_chan st, longint unsigned s);
+    foreach (st.holes[i]) begin
+      aw_feed_hole h = st.holes[i];
+      if (s < h.lo || s > h.hi) continue;
+      if (h.lo == h.hi) st.holes.delete(i);
+      else if (s == h.lo) h.lo++;
+      else if (s == h.hi) h.hi--;
+      else begin
+        aw_feed_hole upper = new();
+        upper.lo = s + 1;
+        upper.hi = h.hi;
+        upper.reveal = h.reveal;
+        upper.line = h.line;
+        h.hi = s - 1;
+        st.holes.insert(i + 1, upper);
+        if (st.holes.size() > AW_FEED_HOLE_RECORDS)
+          outside_model($sformatf("channel %0d: a split needs hole record %0d", st.index, st.holes.size()));
+      end
+      return;
+    end
+  endfunction
+
+  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p);
+    claims_accepted++;
+    if (c.session_change) st.session = c.session;
+    resync(st, AW_RSY_CLAIM, c.seq, 1, p.ingress);
+  endfunction
+
+  // a forward jump or session change; returns 1 when the packet is dropped
+  function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
+    aw_feed_claim mine = st.claim[p.line];
     aw_feed_claim other = st.claim[1-p.line];
-    c.session_change = session_change;
-    c.session = p.session;
-    c.seq = p.seq;
-    c.ingress = p.ingress;
-    st.claim[p.line] = c;
-    if (!line_seen[1-p.line])
-      outside_model($sformatf("claim on channel %0d while the other line has delivered nothing", p.chan));
     if (other != null && other.session == p.session &&
-        (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
-      outside_model($sformatf("claim on channel %0d (session 0x%0h sequence 0x%0h) confirmed by the other line",
-                              p.chan, p.session, p.seq));
+        (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW) begin
+      accept_claim(st, other, p);
+      return 0;
+    end
+    if (mine == null || mine.session != p.session || mine.session_change != session_change) begin
+      mine = new();
+      mine.session_change = session_change;
+      mine.session = p.session;
+      mine.seq = p.seq;
+      mine.last = p.seq;
+      mine.ingress = p.ingress;
+      st.claim[p.line] = mine;
+      return 1;
+    end
+    if (p.seq == mine.last + 1) mine.successors++;
+    else mine.successors = 0;
+    mine.last = p.seq;
+    if (p.ingress > mine.ingress + line_timeout_ns) begin
+      accept_claim(st, mine, p);
+      return 0;
+    end
+    if (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS) begin
+      accept_claim(st, mine, p);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // timer rules up to ptp time 'now'
+  function void tick(longint now);
+    for (int l = 0; l < 3; l++)
+      if (line_up[l] && now > line_last[l] + line_timeout_ns) begin
+        line_up[l] = 0;
+        line_downs++;
+        log_event(AW_EVT_LINE_DOWN, 32'(l), now);
+      end
+    foreach (ch[c]) begin
+      aw_feed_chan st = ch[c];
+      if (!st.synced) continue;
+      while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq &&
+             now > st.holes[0].reveal + gap_timer_ns + AW_FEED_PTP_GRACE_NS)
+        declare(st, now);
+      for (int i = 0; i < st.gaps.size(); i++) begin
+        aw_feed_gap g = st.gaps[i];
+        if (g.complete || g.cancelled || now < g.requested + retry_timer_ns) continue;
+        if (g.requests <= AW_FEED_RETRY_MAX) void'(request(g, now, 1));
+        else begin
+          resync(st, AW_RSY_RETRIES, st.expect_seq, 0, now);
+          st.timer_resync_ns = now;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // a packet judged within the slack of a timer rule of its channel may see either side of it
+  function void check_undecided(aw_feed_chan st, aw_feed_pkt p);
+    bit near = 0;
+    if (st.timer_resync_ns >= 0 && p.ingress >= st.timer_resync_ns && p.ingress <= st.timer_resync_ns + timer_slack_ns)
+      outside_model($sformatf("channel %0d sequence 0x%0h judged at a timed resync of its channel", p.chan, p.seq));
+    foreach (st.gaps[i]) begin
+      aw_feed_gap g = st.gaps[i];
+      if (g.complete || g.cancelled) continue;
+      if (p.ingress >= g.declared && p.ingress <= g.declared + timer_slack_ns) near = 1;
+      if (g.requests > AW_FEED_RETRY_MAX && p.ingress > g.requested + retry_timer_ns - 64 &&
+          p.ingress <= g.requested + retry_timer_ns + timer_slack_ns)
+        outside_model($sformatf("channel %0d sequence 0x%0h judged at the last retry deadline of gap 0x%0h", p.chan,
+                                p.seq, g.lo));
+    end
+    if (near) undecided[p.line]++;
+  endfunction
+
+  function void line_seen(int line, longint now);
+    if (!line_up[line]) begin
+      line_up[line] = 1;
+      log_event(AW_EVT_LINE_UP, 32'(line), now);
+    end
+    line_last[line] = now;
+  endfunction
+
+  // a packet from the recovery line: a gap fill or nothing
+  function void recovery(aw_feed_pkt p);
+    aw_feed_chan st = ch[p.chan];
+    aw_feed_gap g;
+    if (st.synced && p.session == st.session) begin
+      check_undecided(st, p);
+      g = awaiting(st, p);
+      if (g != null) begin
+        append(st, g, p, p.ingress);
+        return;
+      end
+    end
+    recovery_drops++;
+    outcome[2][AW_SEQ_RECOVERY]++;
   endfunction
 
   // a packet that passed a receiver, in ingress order
   function void packet(aw_feed_pkt p);
     aw_feed_chan st = ch[p.chan];
+    line_seen(p.line, p.ingress);
     if (p.line == 2) begin
-      recovery_drops++;
-      outcome[2][AW_SEQ_RECOVERY]++;
+      recovery(p);
       return;
     end
-    line_seen[p.line] = 1;
 
     if (!st.synced) begin
       st.synced = 1;
@@ -360,51 +747,145 @@ class aw_feed_seq_model;
       st.expect_seq = p.seq + 1;
       st.highest = p.seq;
       outcome[p.line][AW_SEQ_FIRST]++;
-      apply(st, p);
+      queue(st, p);
       return;
     end
+    check_undecided(st, p);
 
+    // a hole whose age the other line has passed is declared before this packet is judged
+    while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
+           p.ingress > st.holes[0].reveal + gap_timer_ns)
+      declare(st, p.ingress);
+    classify(st, p);
+  endfunction
+
+  // an accepted claim resyncs the channel, and the accepting packet is judged again in the new epoch
+  function void classify(aw_feed_chan st, aw_feed_pkt p);
     if (p.session != st.session) begin
-      session_claims++;
-      outcome[p.line][AW_SEQ_SESSION]++;
-      record_claim(st, p, 1);
+      if (claim(st, p, 1)) begin
+        session_claims++;
+        outcome[p.line][AW_SEQ_SESSION]++;
+        return;
+      end
+      classify(st, p);
       return;
     end
-
     if (p.seq >= st.expect_seq && p.seq - st.expect_seq >= AW_FEED_WINDOW) begin
-      jumps++;
-      outcome[p.line][AW_SEQ_JUMP]++;
-      record_claim(st, p, 0);
+      st.below_since = -1;
+      if (claim(st, p, 0)) begin
+        jumps++;
+        outcome[p.line][AW_SEQ_JUMP]++;
+        return;
+      end
+      classify(st, p);
       return;
     end
+    judge_in_session(st, p);
+  endfunction
 
-    // a packet of the session below E + 1024 contradicts any claim
-    clear_claims(st);
-    filled(st, p);
+  // a packet of the channel's session below E + 1024
+  function void judge_in_session(aw_feed_chan st, aw_feed_pkt p);
+    aw_feed_gap g;
+    st.claim[0] = null;
+    st.claim[1] = null;
+
     if (p.seq < st.expect_seq) begin
+      if (st.below_since < 0 || p.seq < st.below_lowest) st.below_lowest = p.seq;
+      if (st.below_since < 0) st.below_since = p.ingress;
+      else if (p.ingress - st.below_since >= line_timeout_ns) begin
+        resync(st, AW_RSY_BELOW_E, st.below_lowest, 1, p.ingress);
+        judge_in_session(st, p);
+        return;
+      end
+      g = awaiting(st, p);
+      if (g != null) begin
+        append(st, g, p, p.ingress);
+        return;
+      end
       duplicates++;
       outcome[p.line][AW_SEQ_DUPLICATE]++;
       return;
     end
-    reveal(st, p);
-    if (p.seq != st.expect_seq) begin
-      if (st.held.exists(p.seq)) begin
-        duplicates++;
-        outcome[p.line][AW_SEQ_DUPLICATE]++;
-      end else begin
-        st.held[p.seq] = p;
-        held_count++;
-        outcome[p.line][AW_SEQ_HELD]++;
-      end
+    st.below_since = -1;
+
+    if (p.seq == st.expect_seq) begin
+      outcome[p.line][AW_SEQ_APPLIED]++;
+      hole_fill(st, p.seq);
+      if (p.seq > st.highest) st.highest = p.seq;
+      queue(st, p);
+      st.expect_seq++;
+      advance(st);
       return;
     end
-    outcome[p.line][AW_SEQ_APPLIED]++;
-    apply(st, p);
-    st.expect_seq++;
-    while (st.held.exists(st.expect_seq)) begin
-      apply(st, st.held[st.expect_seq]);
-      st.held.delete(st.expect_seq);
-      st.expect_seq++;
+
+    if (st.held.exists(p.seq)) begin
+      duplicates++;
+      outcome[p.line][AW_SEQ_DUPLICATE]++;
+      return;
     end
+    if (p.seq <= st.highest) begin
+      hole_fill(st, p.seq);
+    end else begin
+      if (p.seq > st.highest + 1) begin
+        aw_feed_hole h;
+        if (st.holes.size() >= AW_FEED_HOLE_RECORDS) begin
+          resync(st, AW_RSY_HOLES, p.seq, 1, p.ingress);
+          judge_in_session(st, p);
+          return;
+        end
+        h = new();
+        h.lo = st.highest + 1;
+        h.hi = p.seq - 1;
+        h.reveal = p.ingress;
+        h.line = p.line;
+        st.holes.push_back(h);
+      end
+      st.highest = p.seq;
+    end
+    st.held[p.seq] = p;
+    held_count++;
+    outcome[p.line][AW_SEQ_HELD]++;
+  endfunction
+
+  // A watermark resync is not predicted: it is taken from the first record of the channel in
+  // the next epoch, which shows the first packet queued after it. Returns 0 when the record
+  // cannot be explained that way.
+  function bit watermark_resync(int chan, aw_feed_rec r, longint now);
+    aw_feed_chan st = ch[chan];
+    aw_feed_item keep[$];
+    bit has_gap = 0;
+    if (!watermark_allowed || r.epoch != 4'(st.epoch + 1)) return 0;
+    foreach (st.gaps[i]) if (!st.gaps[i].complete && !st.gaps[i].cancelled) has_gap = 1;
+    if (!has_gap) return 0;
+    watermark_resyncs++;
+    foreach (st.order[i]) if (st.order[i].first_seq() >= r.seq) keep.push_back(st.order[i]);
+    // gaps declared after the resync stay open and keep their place
+    begin
+      aw_feed_gap later[$];
+      foreach (keep[i]) if (keep[i].gap != null) later.push_back(keep[i].gap);
+      foreach (st.gaps[i]) begin
+        bit stays = 0;
+        foreach (later[k]) if (later[k] == st.gaps[i]) stays = 1;
+        if (!stays && !st.gaps[i].complete && !st.gaps[i].cancelled) begin
+          st.gaps[i].cancelled = 1;
+          slots_used--;
+          foreach (st.gaps[i].fills[k]) undecided[st.gaps[i].fills[k].line]++;
+        end
+      end
+      st.gaps = later;
+    end
+    st.advances++;
+    st.epoch++;
+    resyncs++;
+    resync_cause[AW_RSY_WATERMARK]++;
+    log_event(AW_EVT_RESYNC, {16'd0, 8'(AW_RSY_WATERMARK), 3'd0, 5'(chan)}, now);
+    mark_optional(chan);
+    foreach (keep[i]) begin
+      keep[i].epoch = st.epoch;
+      if (keep[i].gap != null) foreach (keep[i].gap.fill_epoch[k]) keep[i].gap.fill_epoch[k] = st.epoch;
+    end
+    st.order = keep;
+    release_order(st);
+    return 1;
   endfunction
 endclass

@@ -62,6 +62,8 @@ top_reset_mid_ARGS := +test=reset_mid +max_cycles=400000 $(TOP_ARGS)
 
 # feed tests; their corpora come from dv/top/feed/corpus.mk
 TESTS += feed_arb_target feed_msgs feed_corrupt feed_forged feed_session feed_dr01
+TESTS += feed_arb_joint feed_session_gap feed_watermark feed_forged_claim feed_retry_dead feed_gap_large \
+  feed_gaps_nine feed_hostile feed_reset_merge feed_dr09 feed_dr11 feed_sr1 feed_sr2 feed_sr4
 
 FEED_ARGS := +corpus=$(BUILD)/corpus $(TOP_ARGS)
 
@@ -100,6 +102,90 @@ feed_dr01_TOP := tb_top
 feed_dr01_DUT := aw_ptr_top
 feed_dr01_SEEDS := 1 2 3
 feed_dr01_ARGS := +test=feed_dr01 +max_cycles=400000 $(FEED_ARGS)
+
+feed_arb_joint_F := dv/top/top.f
+feed_arb_joint_TOP := tb_top
+feed_arb_joint_DUT := aw_ptr_top
+feed_arb_joint_SEEDS := 1 2 3
+feed_arb_joint_ARGS := +test=feed_arb_joint +max_cycles=400000 $(FEED_ARGS)
+
+feed_session_gap_F := dv/top/top.f
+feed_session_gap_TOP := tb_top
+feed_session_gap_DUT := aw_ptr_top
+feed_session_gap_SEEDS := 1 2
+feed_session_gap_ARGS := +test=feed_session_gap +max_cycles=400000 $(FEED_ARGS)
+
+feed_watermark_F := dv/top/top.f
+feed_watermark_TOP := tb_top
+feed_watermark_DUT := aw_ptr_top
+feed_watermark_SEEDS := 1 2
+feed_watermark_ARGS := +test=feed_watermark +max_cycles=300000 $(FEED_ARGS)
+
+feed_forged_claim_F := dv/top/top.f
+feed_forged_claim_TOP := tb_top
+feed_forged_claim_DUT := aw_ptr_top
+feed_forged_claim_SEEDS := 1 2
+feed_forged_claim_ARGS := +test=feed_forged_claim +max_cycles=400000 $(FEED_ARGS)
+
+feed_retry_dead_F := dv/top/top.f
+feed_retry_dead_TOP := tb_top
+feed_retry_dead_DUT := aw_ptr_top
+feed_retry_dead_SEEDS := 1 2
+feed_retry_dead_ARGS := +test=feed_retry_dead +max_cycles=400000 $(FEED_ARGS)
+
+feed_gap_large_F := dv/top/top.f
+feed_gap_large_TOP := tb_top
+feed_gap_large_DUT := aw_ptr_top
+feed_gap_large_SEEDS := 1 2
+feed_gap_large_ARGS := +test=feed_gap_large +max_cycles=300000 $(FEED_ARGS)
+
+feed_gaps_nine_F := dv/top/top.f
+feed_gaps_nine_TOP := tb_top
+feed_gaps_nine_DUT := aw_ptr_top
+feed_gaps_nine_SEEDS := 1 2
+feed_gaps_nine_ARGS := +test=feed_gaps_nine +max_cycles=400000 $(FEED_ARGS)
+
+feed_hostile_F := dv/top/top.f
+feed_hostile_TOP := tb_top
+feed_hostile_DUT := aw_ptr_top
+feed_hostile_SEEDS := 1 2 3
+feed_hostile_ARGS := +test=feed_hostile +max_cycles=400000 $(FEED_ARGS)
+
+feed_reset_merge_F := dv/top/top.f
+feed_reset_merge_TOP := tb_top
+feed_reset_merge_DUT := aw_ptr_top
+feed_reset_merge_SEEDS := 1 2
+feed_reset_merge_ARGS := +test=feed_reset_merge +max_cycles=400000 $(FEED_ARGS)
+
+feed_dr09_F := dv/top/top.f
+feed_dr09_TOP := tb_top
+feed_dr09_DUT := aw_ptr_top
+feed_dr09_SEEDS := 1 2
+feed_dr09_ARGS := +test=feed_dr09 +max_cycles=300000 $(FEED_ARGS)
+
+feed_dr11_F := dv/top/top.f
+feed_dr11_TOP := tb_top
+feed_dr11_DUT := aw_ptr_top
+feed_dr11_SEEDS := 1
+feed_dr11_ARGS := +test=feed_dr11 +max_cycles=600000 $(FEED_ARGS)
+
+feed_sr1_F := dv/top/top.f
+feed_sr1_TOP := tb_top
+feed_sr1_DUT := aw_ptr_top
+feed_sr1_SEEDS := 1 2
+feed_sr1_ARGS := +test=feed_sr1 +max_cycles=400000 $(FEED_ARGS)
+
+feed_sr2_F := dv/top/top.f
+feed_sr2_TOP := tb_top
+feed_sr2_DUT := aw_ptr_top
+feed_sr2_SEEDS := 1
+feed_sr2_ARGS := +test=feed_sr2 +max_cycles=400000 $(FEED_ARGS)
+
+feed_sr4_F := dv/top/top.f
+feed_sr4_TOP := tb_top
+feed_sr4_DUT := aw_ptr_top
+feed_sr4_SEEDS := 1 2
+feed_sr4_ARGS := +test=feed_sr4 +max_cycles=300000 $(FEED_ARGS)
 
 # after the seeds above, because it makes each run depend on its corpus
 include dv/top/feed/corpus.mk

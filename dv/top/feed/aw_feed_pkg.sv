@@ -10,6 +10,20 @@ package aw_feed_pkg;
   localparam bit [15:0] AW_FEED_MAP_GROUP = 16'h1000;
   localparam bit [15:0] AW_FEED_MAP_PORT = 16'h1004;
   localparam bit [15:0] AW_FEED_COUNTER = 16'h0100;
+  localparam bit [15:0] AW_FEED_LINE_TIMEOUT = 16'h0020;
+  localparam bit [15:0] AW_FEED_GAP_TIMER = 16'h0024;
+  localparam bit [15:0] AW_FEED_RETRY_TIMER = 16'h0028;
+  localparam bit [15:0] AW_FEED_RTX_DST_MAC_LO = 16'h0900;
+  localparam bit [15:0] AW_FEED_RTX_DST_MAC_HI = 16'h0904;
+  localparam bit [15:0] AW_FEED_RTX_SRC_MAC_LO = 16'h0908;
+  localparam bit [15:0] AW_FEED_RTX_SRC_MAC_HI = 16'h090C;
+  localparam bit [15:0] AW_FEED_RTX_SRC_IP = 16'h0910;
+  localparam bit [15:0] AW_FEED_RTX_DST_IP = 16'h0914;
+  localparam bit [15:0] AW_FEED_RTX_PORTS = 16'h0918;
+  localparam bit [15:0] AW_FEED_EVT_COUNT = 16'h0A00;
+  localparam bit [15:0] AW_FEED_EVT_CODE = 16'h0A0C;
+  localparam bit [15:0] AW_FEED_EVT_DATA = 16'h0A10;
+  localparam bit [15:0] AW_FEED_EVT_POP = 16'h0A14;
 
   // counter indices
   localparam int AW_CNT_RX_FRAMES = 0;
@@ -19,9 +33,16 @@ package aw_feed_pkg;
   localparam int AW_CNT_HEARTBEATS = 16;
   localparam int AW_CNT_APPLIED = 17;
   localparam int AW_CNT_SEQ = 32;
+  localparam int AW_CNT_KILLS = 56;
+  localparam int AW_CNT_REARMS = 57;
+  localparam int AW_CNT_REARMS_REFUSED = 58;
   localparam int AW_CNT_RESYNCS = 59;
+  localparam int AW_CNT_LINE_DOWN = 60;
   localparam int AW_CNT_EXE_REFUSED = 61;
   localparam int AW_CNT_RTX = 62;
+  localparam int AW_CNT_EVT_LOST = 63;
+  // events of a reset that the feed tests see: the reset kill and its mass-cancel
+  localparam int AW_FEED_RESET_EVENTS = 2;
 
   // cause that the receiver must give each corpus kind
   function automatic int aw_kind_cause(string kind);
@@ -68,6 +89,19 @@ package aw_feed_pkg;
       int beats = (n + 7) / 8;
       data = new[n];
       for (int i = 0; i < n; i++) data[i] = {nibble(hex[2*i]), nibble(hex[2*i+1])};
+      keep = new[beats];
+      user = new[beats];
+      foreach (keep[b]) begin
+        keep[b] = 8'hFF;
+        user[b] = 0;
+      end
+      if (n % 8 != 0) keep[beats-1] = 8'((1 << (n % 8)) - 1);
+    endfunction
+
+    function void set_bytes(const ref bit [7:0] d[]);
+      int n = d.size();
+      int beats = (n + 7) / 8;
+      data = d;
       keep = new[beats];
       user = new[beats];
       foreach (keep[b]) begin
@@ -264,7 +298,7 @@ package aw_feed_pkg;
           continue;
         end
         frames++;
-        env.arrive(line, f);
+        env.arrive(line, f, env.ctl != null ? longint'(env.ctl.ptp_time) : longint'(env.cycle * 2.56));
       end
     endtask
   endclass
@@ -309,8 +343,11 @@ package aw_feed_pkg;
   class aw_feed_arrival;
     int line;
     longint cycle;
+    longint ingress;
     aw_feed_frame f;
   endclass
+
+  `include "aw_feed_rtx.sv"
 
   class aw_feed_env;
     virtual aw_axis_if #(1) vif[3];
@@ -319,6 +356,7 @@ package aw_feed_pkg;
     virtual aw_apb_if apb_vif;
     virtual aw_ctl_if ctl;
     virtual aw_axis_if #(1) rtx;
+    aw_feed_rtx rtx_agent;
 
     // knobs
     string corpus_path = "build/corpus/msgs.txt";
@@ -338,6 +376,9 @@ package aw_feed_pkg;
     int drain_cycles = 40000;
     int n_inst = 16384;
     int n_configured = 1024;
+    longint line_timeout_ns = 1000000;
+    longint gap_timer_ns = 20000;
+    longint retry_timer_ns = 250000;
 
     aw_feed_corpus corpus;
     aw_feed_rx_model rx;
@@ -346,6 +387,7 @@ package aw_feed_pkg;
     aw_feed_arrival arrivals[$];
 
     longint cycle;
+    longint edge_ptp;
     longint phase_start;
     bit in_reset;
     bit started;
@@ -356,6 +398,7 @@ package aw_feed_pkg;
     longint first_seen[3] = '{-1, -1, -1};
     longint last_seen[3];
     int unsigned lost[2];
+    int unsigned joint_lost;
     int unsigned dups_sent[2];
     int unsigned swaps[3];
     int unsigned variants_sent[string];
@@ -367,6 +410,8 @@ package aw_feed_pkg;
     int unsigned unexpected;
     int unsigned rtx_beats;
     int unsigned errors;
+    bit mid_packet[AW_FEED_CHANNELS];
+    int unsigned optional_dropped;
 
     function new(virtual aw_axis_if #(1) vif_a, virtual aw_axis_if #(1) vif_b, virtual aw_axis_if #(1) vif_r,
                  virtual aw_commit_if cm);
@@ -393,12 +438,15 @@ package aw_feed_pkg;
       foreach (rx_drops[l, c]) rx_drops[l][c] = 0;
       foreach (passed[l]) passed[l] = 0;
       foreach (first_seen[l]) first_seen[l] = -1;
+      foreach (mid_packet[c]) mid_packet[c] = 0;
       seq.reset();
     endfunction
 
-    // counter values that the model predicts
-    function void expected_counters(ref longint unsigned value[int]);
+    // counter values that the model predicts, and how far each may stray from them
+    function void expected_counters(ref longint unsigned value[int], ref int unsigned slack[int]);
+      int unsigned events = AW_FEED_RESET_EVENTS + seq.events.size();
       value.delete();
+      slack.delete();
       for (int l = 0; l < 3; l++) value[AW_CNT_RX_FRAMES+l] = sent[l];
       for (int c = 1; c < AW_RX_CAUSES; c++) value[AW_CNT_RX_DROP+c] = rx_drops[0][c] + rx_drops[1][c] + rx_drops[2][c];
       value[AW_CNT_TABLE_MSGS] = seq.table_msgs;
@@ -406,10 +454,19 @@ package aw_feed_pkg;
       value[AW_CNT_HEARTBEATS] = seq.heartbeats;
       value[AW_CNT_APPLIED] = seq.applied;
       for (int k = 18; k < 32; k++) value[k] = 0;
-      for (int l = 0; l < 3; l++) for (int o = 0; o < 8; o++) value[AW_CNT_SEQ+8*l+o] = seq.outcome[l][o];
-      value[AW_CNT_RESYNCS] = 0;
+      for (int l = 0; l < 3; l++)
+        for (int o = 0; o < 8; o++) begin
+          value[AW_CNT_SEQ+8*l+o] = seq.outcome[l][o];
+          slack[AW_CNT_SEQ+8*l+o] = seq.undecided[l];
+        end
+      value[AW_CNT_KILLS] = 1;
+      value[AW_CNT_REARMS] = 0;
+      value[AW_CNT_REARMS_REFUSED] = 0;
+      value[AW_CNT_RESYNCS] = seq.resyncs;
+      value[AW_CNT_LINE_DOWN] = seq.line_downs;
       value[AW_CNT_EXE_REFUSED] = 0;
-      value[AW_CNT_RTX] = 0;
+      value[AW_CNT_RTX] = seq.request_frames;
+      value[AW_CNT_EVT_LOST] = events > 1024 ? events - 1024 : 0;
     endfunction
 
     function void fail(string what);
@@ -418,10 +475,11 @@ package aw_feed_pkg;
     endfunction
 
     // the last beat of a frame transferred at this edge
-    function void arrive(int line, aw_feed_frame f);
+    function void arrive(int line, aw_feed_frame f, longint ingress);
       aw_feed_arrival a = new();
       a.line = line;
       a.cycle = cycle;
+      a.ingress = ingress;
       a.f = f;
       arrivals.push_back(a);
       sent[line]++;
@@ -447,17 +505,48 @@ package aw_feed_pkg;
           continue;
         end
         passed[a.line]++;
-        p.ingress = a.cycle;
+        p.ingress = a.ingress;
         seq.packet(p);
       end
       arrivals.delete();
     endfunction
 
+    static function bit same_rec(aw_feed_rec e, aw_feed_rec r);
+      bit same = e.seq == r.seq && e.epoch == r.epoch && e.op == r.op && e.last == r.last;
+      if (e.op != 0) same = same && e.inst == r.inst && e.unknown == r.unknown;
+      return same;
+    endfunction
+
+    function void count_record(aw_feed_rec r);
+      if (r.op == 0) ;
+      else if (r.unknown) seq.unknown_msgs++;
+      else if (r.op == 4) seq.heartbeats++;
+      else seq.table_msgs++;
+      if (r.last) seq.applied++;
+    endfunction
+
     function void compare(aw_feed_rec r);
       aw_feed_rec e;
-      bit same;
       seen_records++;
       if (trace) $display("feed trace: cycle %0d commit %s", cycle, r.text());
+      forever begin
+        if (seq.expected[r.chan].size() != 0 && same_rec(seq.expected[r.chan][0], r)) begin
+          void'(seq.expected[r.chan].pop_front());
+          count_record(r);
+          mid_packet[r.chan] = !r.last;
+          return;
+        end
+        // the rest of a stream that a resync cut short is dropped whole, never inside a packet
+        if (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional && !mid_packet[r.chan]) begin
+          while (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional) begin
+            void'(seq.expected[r.chan].pop_front());
+            optional_dropped++;
+          end
+          continue;
+        end
+        if (seq.watermark_resync(r.chan, r, edge_ptp)) continue;
+        break;
+      end
       if (seq.expected[r.chan].size() == 0) begin
         unexpected++;
         if (unexpected <= 10) fail($sformatf("applied record not in the model's stream: %s", r.text()));
@@ -465,9 +554,7 @@ package aw_feed_pkg;
         return;
       end
       e = seq.expected[r.chan].pop_front();
-      same = e.seq == r.seq && e.epoch == r.epoch && e.op == r.op && e.last == r.last;
-      if (e.op != 0) same = same && e.inst == r.inst && e.unknown == r.unknown;
-      if (!same) begin
+      begin
         // a heartbeat whose only difference is its unknown flag is counted apart, so that
         // other mismatches stay visible past the first few
         bit heartbeat_only = e.op == 4 && r.op == 4 && e.seq == r.seq && e.epoch == r.epoch && e.inst == r.inst &&
@@ -487,6 +574,7 @@ package aw_feed_pkg;
     task watch();
       forever begin
         @(negedge vif[0].clk);
+        if (!in_reset) seq.tick(edge_ptp);
         judge_arrivals();
         if (cm.valid === 1'b1) begin
           aw_feed_rec r = new();
@@ -501,10 +589,8 @@ package aw_feed_pkg;
             fail($sformatf("commit during reset or initialization: %s", r.text()));
           end else compare(r);
         end
-        if (rtx != null && rtx.tvalid === 1'b1 && rtx.tready === 1'b1) begin
-          rtx_beats++;
-          if (rtx_beats == 1) fail($sformatf("retransmission request on m_rtx, first beat 0x%016h", rtx.tdata));
-        end
+        if (rtx != null && rtx.tvalid === 1'b1 && rtx.tready === 1'b1) rtx_beats++;
+        if (rtx_agent != null && !in_reset) rtx_agent.check_owed(edge_ptp);
       end
     endtask
 
@@ -527,6 +613,15 @@ package aw_feed_pkg;
       end
     endtask
 
+    // ptp_time as the block samples it at each rising edge
+    task sample_ptp();
+      forever begin
+        @(posedge vif[0].clk);
+        if (ctl != null) edge_ptp = longint'(ctl.ptp_time);
+        else edge_ptp = longint'(cycle * 2.56);
+      end
+    endtask
+
     // for a testbench that resets the block itself: call at the assertion and after initialization
     task enter_reset();
       in_reset = 1;
@@ -544,12 +639,19 @@ package aw_feed_pkg;
       if (rtx != null) rtx.tready = 1;
       seq.n_inst = n_inst;
       seq.n_configured = n_configured;
+      seq.line_timeout_ns = line_timeout_ns;
+      seq.gap_timer_ns = gap_timer_ns;
+      seq.retry_timer_ns = retry_timer_ns;
+      if (rtx != null && rtx_agent == null) rtx_agent = new(this, rtx);
       if ($test$plusargs("feed_beats"))
         fork
           trace_beats();
         join_none
       fork
         count_cycles();
+        sample_ptp();
+        if (rtx_agent != null) rtx_agent.monitor();
+        if (rtx_agent != null && rtx_agent.respond) rtx_agent.drive_ready();
         watch();
         drv[0].run();
         drv[1].run();
@@ -563,7 +665,8 @@ package aw_feed_pkg;
     endfunction
 
     function void place(int line, aw_feed_frame f, longint due);
-      aw_feed_frame c = f.copy();
+      aw_feed_frame c;
+      c = f.copy();
       c.due = due;
       c.apply_sideband();
       drv[line].q.push_back(c);
@@ -585,6 +688,7 @@ package aw_feed_pkg;
         aw_feed_frame chosen = null;
         bit gone[2];
         int slot = p.slot();
+        if (rtx_agent != null) rtx_agent.remember(p.chan, p.session, p.seq, p.good[0]);
 
         foreach (p.variant[k]) begin
           aw_feed_frame v = p.variant[k];
@@ -600,6 +704,7 @@ package aw_feed_pkg;
           gone[0] = 0;
           gone[1] = 0;
         end
+        if (gone[0] && gone[1]) joint_lost++;
 
         for (int l = 0; l < 2; l++) begin
           if (gone[l]) begin
@@ -648,6 +753,10 @@ package aw_feed_pkg;
       end
     endfunction
 
+    function void sort_lines();
+      for (int l = 0; l < 3; l++) drv[l].q.sort() with (item.due);
+    endfunction
+
     function bit lines_busy();
       for (int l = 0; l < 3; l++) if (drv[l].q.size() != 0 || drv[l].busy) return 1;
       return 0;
@@ -688,12 +797,17 @@ package aw_feed_pkg;
 
     // the model's stream is fully seen, with nothing left held
     function void final_check();
-      for (int c = 0; c < AW_FEED_CHANNELS; c++)
-        if (seq.expected[c].size() != 0)
-          fail($sformatf("channel %0d: %0d records of the model never applied, first %s", c,
-                         seq.expected[c].size(), seq.expected[c][0].text()));
+      for (int c = 0; c < AW_FEED_CHANNELS; c++) begin
+        int owed = 0;
+        foreach (seq.expected[c][i]) if (!seq.expected[c][i].optional) owed++;
+        if (owed != 0)
+          fail($sformatf("channel %0d: %0d records of the model never applied, first %s", c, owed,
+                         seq.expected[c][0].text()));
+      end
       if (seq.held_total() != 0)
         fail($sformatf("model still holds %0d packets: a hole was never filled", seq.held_total()));
+      if (seq.open_gaps() != 0) fail($sformatf("model still has %0d gaps open", seq.open_gaps()));
+      if (rtx_agent != null) rtx_agent.check_owed(edge_ptp + rtx_agent.slack_ns + 1);
       if (seq.outside != 0) fail($sformatf("%0d stimulus events outside the model", seq.outside));
     endfunction
 
@@ -727,6 +841,10 @@ package aw_feed_pkg;
     endfunction
   endclass
 
+  typedef class aw_feed_tests;
+
+  `include "aw_feed_plan.sv"
+
   // top-level feed tests; the testbench hands over the environment with apb_vif, ctl and rtx set
   class aw_feed_tests;
     static aw_feed_apb apb;
@@ -757,6 +875,20 @@ package aw_feed_pkg;
       if (env.vif[0].tready !== 1'b1 || env.vif[1].tready !== 1'b1 || env.vif[2].tready !== 1'b1)
         env.fail("feed tready low after initialization");
       env.in_reset = 0;
+      apb.write(AW_FEED_LINE_TIMEOUT, 32'(env.line_timeout_ns));
+      apb.write(AW_FEED_GAP_TIMER, 32'(env.gap_timer_ns));
+      apb.write(AW_FEED_RETRY_TIMER, 32'(env.retry_timer_ns));
+      // only tests that expect requests program the request registers
+      if (env.rtx_agent != null && env.rtx_agent.respond) begin
+        aw_feed_rtx_regs g = env.rtx_agent.regs;
+        apb.write(AW_FEED_RTX_DST_MAC_LO, g.dst_mac[31:0]);
+        apb.write(AW_FEED_RTX_DST_MAC_HI, {16'd0, g.dst_mac[47:32]});
+        apb.write(AW_FEED_RTX_SRC_MAC_LO, g.src_mac[31:0]);
+        apb.write(AW_FEED_RTX_SRC_MAC_HI, {16'd0, g.src_mac[47:32]});
+        apb.write(AW_FEED_RTX_SRC_IP, g.src_ip);
+        apb.write(AW_FEED_RTX_DST_IP, g.dst_ip);
+        apb.write(AW_FEED_RTX_PORTS, {g.src_port, g.dst_port});
+      end
       for (int r = 0; r < 3; r++)
         for (int c = 0; c < AW_FEED_CHANNELS; c++) begin
           apb.write(AW_FEED_MAP_GROUP + 16'(256 * r + 8 * c), env.rx.group[r][c]);
@@ -796,8 +928,26 @@ package aw_feed_pkg;
       end
       if ($value$plusargs("feed_packets=%d", packets)) env.max_packets = packets;
       env.trace = $test$plusargs("feed_trace");
-      env.start();
+      if (env.rtx != null && env.rtx_agent == null) env.rtx_agent = new(env, env.rtx);
+      env.rtx_agent.regs.randomize_fields();
+      if (aw_feed_rec_tests::setup(name, env)) begin
+        run_directed(name, env);
+        return;
+      end
       case (name)
+        "feed_arb_joint": begin
+          // DR-10: independent losses, so some packets are lost on both lines and recovered
+          env.corpus_path = {corpus_dir(), "/arb.txt"};
+          env.lead = $urandom_range(0, 1);
+          env.skew_cycles = $urandom_range(0, 7812);
+          env.loss = '{0.01, 0.01};
+          env.independent_loss = 1;
+          env.load_percent = 100;
+          env.rtx_agent.respond = 1;
+          env.rtx_agent.ready_percent = 70;
+          env.rtx_agent.rtt_cycles = aw_feed_plan::us(20);
+          env.rtx_agent.rtt_jitter = aw_feed_plan::us(10);
+        end
         "feed_arb_target": begin
           env.corpus_path = {corpus_dir(), "/arb.txt"};
           env.lead = $urandom_range(0, 1);
@@ -871,6 +1021,7 @@ package aw_feed_pkg;
         env.errors++;
         return;
       end
+      env.start();
       bring_up(env);
 
       if (env.trace) begin
@@ -901,25 +1052,145 @@ package aw_feed_pkg;
       end
       if (name == "feed_session")
         $display("MEASURE %s_session_claims %0d", name, env.seq.session_claims);
+      if (name == "feed_arb_joint") begin
+        $display("MEASURE %s_joint_losses %0d", name, env.joint_lost);
+        check_joint(env);
+      end
       if (env.errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d feed errors", env.errors);
     endtask
 
     static task check_counters(aw_feed_env env, string name);
       longint unsigned value[int];
-      bit [31:0] seen;
+      int unsigned slack[int];
+      bit [31:0] seen[int];
       int wrong = 0;
-      env.expected_counters(value);
+      env.expected_counters(value, slack);
+      foreach (value[k]) apb.read(AW_FEED_COUNTER + 16'(4 * k), seen[k]);
       foreach (value[k]) begin
-        apb.read(AW_FEED_COUNTER + 16'(4 * k), seen);
-        if (seen != 32'(value[k])) begin
+        longint diff = longint'(seen[k]) - longint'(32'(value[k]));
+        int unsigned allowed = slack.exists(k) ? slack[k] : 0;
+        if (diff > allowed || -diff > allowed) begin
           wrong++;
-          env.fail($sformatf("COUNTER[%0d] reads %0d, model %0d", k, seen, value[k]));
+          env.fail($sformatf("COUNTER[%0d] reads %0d, model %0d%s", k, seen[k], value[k],
+                             allowed != 0 ? $sformatf(" (%0d undecided)", allowed) : ""));
+        end
+      end
+      // undecided outcomes move between outcomes of one line, never out of it
+      for (int l = 0; l < 3; l++) begin
+        longint unsigned total_seen = 0;
+        longint unsigned total_model = 0;
+        for (int o = 0; o < 8; o++) begin
+          total_seen += seen[AW_CNT_SEQ+8*l+o];
+          total_model += value[AW_CNT_SEQ+8*l+o];
+        end
+        if (total_seen != total_model) begin
+          wrong++;
+          env.fail($sformatf("line %0d: %0d packets judged by the sequencer, model %0d", l, total_seen, total_model));
         end
       end
       $display("MEASURE %s_counters_checked %0d", name, value.num());
       $display("MEASURE %s_counters_wrong %0d", name, wrong);
+      $display("MEASURE %s_outcomes_undecided %0d", name,
+               env.seq.undecided[0] + env.seq.undecided[1] + env.seq.undecided[2]);
     endtask
+
+    // DR-10: the first requests ask for exactly the packets lost on both lines
+    static function void check_joint(aw_feed_env env);
+      int unsigned asked = 0;
+      foreach (env.seq.requests[i]) if (!env.seq.requests[i].retry) asked += env.seq.requests[i].count;
+      $display("MEASURE feed_arb_joint_packets_requested %0d", asked);
+      $display("MEASURE feed_arb_joint_request_frames %0d", env.rtx_agent.frames);
+      if (asked != env.joint_lost)
+        env.fail($sformatf("%0d packets requested, %0d lost on both lines", asked, env.joint_lost));
+    endfunction
+
+    // the feed events in the event log against the model's; gap slots are not compared
+    static task check_events(aw_feed_env env, string name);
+      bit [31:0] count;
+      int unsigned seen[string];
+      int unsigned want[string];
+      int unsigned closed_seen = 0;
+      int unsigned popped = 0;
+      apb.read(AW_FEED_EVT_COUNT, count);
+      if (AW_FEED_RESET_EVENTS + env.seq.events.size() > 1000) begin
+        $display("MEASURE %s_events_not_compared %0d", name, env.seq.events.size());
+        return;
+      end
+      repeat (count) begin
+        bit [31:0] code;
+        bit [31:0] data;
+        string k;
+        apb.read(AW_FEED_EVT_CODE, code);
+        apb.read(AW_FEED_EVT_DATA, data);
+        apb.write(AW_FEED_EVT_POP, 0);
+        popped++;
+        case (code[7:0])
+          AW_EVT_RESYNC: k = $sformatf("resync cause %0d channel %0d", data[15:8], data[4:0]);
+          AW_EVT_LINE_DOWN: k = $sformatf("line %0d down", data[1:0]);
+          AW_EVT_LINE_UP: k = $sformatf("line %0d up", data[1:0]);
+          AW_EVT_GAP_DECLARED: k = $sformatf("gap declared channel %0d", data[4:0]);
+          AW_EVT_GAP_CLOSED: begin
+            closed_seen++;
+            continue;
+          end
+          default: continue;
+        endcase
+        seen[k] = seen.exists(k) ? seen[k] + 1 : 1;
+      end
+      foreach (env.seq.events[i]) begin
+        aw_feed_event e = env.seq.events[i];
+        string k;
+        case (e.code)
+          AW_EVT_RESYNC: k = $sformatf("resync cause %0d channel %0d", e.data[15:8], e.data[4:0]);
+          AW_EVT_LINE_DOWN: k = $sformatf("line %0d down", e.data[1:0]);
+          AW_EVT_LINE_UP: k = $sformatf("line %0d up", e.data[1:0]);
+          AW_EVT_GAP_DECLARED: k = $sformatf("gap declared channel %0d", e.data[4:0]);
+          default: continue;
+        endcase
+        want[k] = want.exists(k) ? want[k] + 1 : 1;
+      end
+      foreach (want[k])
+        if (!seen.exists(k) || seen[k] != want[k])
+          env.fail($sformatf("event log: %0d of '%s', model %0d", seen.exists(k) ? seen[k] : 0, k, want[k]));
+      foreach (seen[k]) if (!want.exists(k)) env.fail($sformatf("event log: %0d of '%s', model none", seen[k], k));
+      if (closed_seen < env.seq.gaps_completed || closed_seen > env.seq.gaps_declared)
+        env.fail($sformatf("event log: %0d gaps closed, model %0d completed of %0d declared", closed_seen,
+                           env.seq.gaps_completed, env.seq.gaps_declared));
+      $display("MEASURE %s_events_read %0d", name, popped);
+    endtask
+
+    // a test that builds its own traffic
+    static task run_directed(string name, aw_feed_env env);
+      env.start();
+      bring_up(env);
+      aw_feed_rec_tests::run(name, env);
+      env.final_check();
+      check_counters(env, name);
+      check_events(env, name);
+      env.measure(name);
+      measure_recovery(env, name);
+      if (env.errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d feed errors", env.errors);
+    endtask
+
+    static function void measure_recovery(aw_feed_env env, string name);
+      $display("MEASURE %s_gaps_declared %0d", name, env.seq.gaps_declared);
+      $display("MEASURE %s_gaps_completed %0d", name, env.seq.gaps_completed);
+      $display("MEASURE %s_requests_owed %0d", name, env.seq.request_frames);
+      $display("MEASURE %s_requests_seen %0d", name, env.rtx_agent.frames);
+      $display("MEASURE %s_retries_seen %0d", name, env.rtx_agent.retries_seen);
+      $display("MEASURE %s_request_delay_max_ns %0d", name, env.rtx_agent.max_delay_ns);
+      $display("MEASURE %s_recovery_sent %0d", name, env.rtx_agent.sent_back);
+      $display("MEASURE %s_recovery_hostile %0d", name, env.rtx_agent.hostile);
+      $display("MEASURE %s_fills %0d", name, env.seq.fills);
+      $display("MEASURE %s_resyncs %0d", name, env.seq.resyncs);
+      for (int k = 1; k < 8; k++)
+        if (env.seq.resync_cause[k] != 0) $display("MEASURE %s_resync_cause_%0d %0d", name, k, env.seq.resync_cause[k]);
+      $display("MEASURE %s_claims_accepted %0d", name, env.seq.claims_accepted);
+      $display("MEASURE %s_watermark_resyncs %0d", name, env.seq.watermark_resyncs);
+      $display("MEASURE %s_records_cut_by_resync %0d", name, env.optional_dropped);
+    endfunction
 
     static function void measure_corrupt(aw_feed_env env);
       foreach (env.variants_sent[kind]) $display("MEASURE feed_corrupt_kind_%s %0d", kind, env.variants_sent[kind]);

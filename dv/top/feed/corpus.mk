@@ -1,6 +1,6 @@
 # frame corpora of the feed tests, built by scapy before any run that reads them
 CORPUS_DIR := $(BUILD)/corpus
-FEED_CORPUS_TESTS := feed_arb_target:arb feed_msgs:msgs feed_corrupt:corrupt feed_forged:forged \
+FEED_CORPUS_TESTS := feed_arb_target:arb feed_arb_joint:arb feed_msgs:msgs feed_corrupt:corrupt feed_forged:forged \
   feed_session:session feed_dr01:dr01
 
 $(CORPUS_DIR)/%.txt: dv/scripts/gen_corpus.py

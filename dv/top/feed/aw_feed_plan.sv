@@ -1,0 +1,390 @@
+// packets of the exchange laid onto the feed lines by a test, in cycles from the run's start
+class aw_feed_plan;
+  aw_feed_env env;
+  bit [31:0] session[AW_FEED_CHANNELS];
+  longint unsigned next[AW_FEED_CHANNELS];
+  int lead = 0;
+  int skew = 0;
+  // one quote on every n-th sequence of a channel, none when zero
+  int quote_every = 4;
+  int joint_lost;
+  int line_lost[2];
+  bit [7:0] empty[$];
+
+  function new(aw_feed_env env);
+    this.env = env;
+    for (int c = 0; c < AW_FEED_CHANNELS; c++) begin
+      session[c] = 32'h5E55_0000 + c;
+      next[c] = 64'h0123_4567_0000_0000 + 64'h10_0000 * c + $urandom_range(0, 4095);
+      env.rtx_agent.lib_first[c] = next[c];
+    end
+  endfunction
+
+  static function int us(real t);
+    return int'(t * 390.625);
+  endfunction
+
+  function void quote(int chan, longint unsigned seq, ref bit [7:0] m[$]);
+    bit [7:0] b[32];
+    bit [15:0] inst = 16'(chan + AW_FEED_CHANNELS * (seq % 4));
+    bit [31:0] bid = 32'(1000 + seq % 5000);
+    foreach (b[i]) b[i] = 0;
+    b[0] = 1;
+    b[1] = 32;
+    {b[3], b[2]} = inst;
+    {b[11], b[10], b[9], b[8]} = bid;
+    {b[15], b[14], b[13], b[12]} = 32'd100;
+    {b[19], b[18], b[17], b[16]} = bid + 5;
+    {b[23], b[22], b[21], b[20]} = 32'd200;
+    foreach (b[i]) m.push_back(b[i]);
+  endfunction
+
+  // the next packet of a channel, sent on the lines not lost at cycle t (lead) and t + skew (lag)
+  function longint unsigned put(int chan, longint t, bit lose_a = 0, bit lose_b = 0);
+    longint unsigned seq = next[chan]++;
+    put_seq(chan, seq, session[chan], t, lose_a, lose_b);
+    return seq;
+  endfunction
+
+  function void put_seq(int chan, longint unsigned seq, bit [31:0] sess, longint t, bit lose_a, bit lose_b);
+    bit [7:0] m[$];
+    bit lose[2];
+    aw_feed_frame f;
+    lose[0] = lose_a;
+    lose[1] = lose_b;
+    if (quote_every > 0 && seq % quote_every == 0) quote(chan, seq, m);
+    f = aw_feed_build::make(0, chan, sess, seq, m);
+    env.rtx_agent.remember(chan, sess, seq, f);
+    if (lose_a && lose_b) joint_lost++;
+    for (int l = 0; l < 2; l++) begin
+      if (lose[l]) begin
+        line_lost[l]++;
+        continue;
+      end
+      if (l != 0) f = aw_feed_build::make(l, chan, sess, seq, m);
+      env.place(l, f, env.phase_start + t + (l == lead ? 0 : skew));
+    end
+  endfunction
+
+  // a packet on one line only, with its own sequence and session
+  function void put_one(int line, int chan, longint unsigned seq, bit [31:0] sess, longint t);
+    bit [7:0] m[$];
+    aw_feed_frame f;
+    if (quote_every > 0 && seq % quote_every == 0) quote(chan, seq, m);
+    f = aw_feed_build::make(line, chan, sess, seq, m);
+    env.rtx_agent.remember(chan, sess, seq, f);
+    env.place(line, f, env.phase_start + t);
+  endfunction
+
+  // steady traffic: channels from..to in turn, one packet every 'period' cycles, from t0 to t1
+  function void steady(int from, int to, int period, longint t0, longint t1);
+    int c = from;
+    for (longint t = t0; t < t1; t += period) begin
+      void'(put(c, t));
+      c = c == to ? from : c + 1;
+    end
+  endfunction
+endclass
+
+// directed tests of gap recovery, resync and claims
+class aw_feed_rec_tests;
+  static function int us(real t);
+    return aw_feed_plan::us(t);
+  endfunction
+
+  // knobs of a test that builds its own traffic; returns 0 when the name is not one of these
+  static function bit setup(string name, aw_feed_env env);
+    aw_feed_rtx rtx = env.rtx_agent;
+    string directed[$] = '{"feed_session_gap", "feed_watermark", "feed_forged_claim", "feed_retry_dead",
+                            "feed_gap_large", "feed_gaps_nine", "feed_reset_merge", "feed_dr09", "feed_dr11",
+                            "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile"};
+    int found[$] = directed.find_index() with (item == name);
+    if (found.size() == 0) return 0;
+    env.n_configured = 128;
+    rtx.respond = 1;
+    rtx.ready_percent = 60;
+    rtx.rtt_cycles = us(20);
+    case (name)
+      "feed_session_gap": rtx.rtt_cycles = us(80);
+      "feed_watermark": begin
+        env.seq.watermark_allowed = 1;
+        rtx.rtt_cycles = us(60);
+        rtx.pace_cycles = us(2);
+      end
+      "feed_forged_claim": env.line_timeout_ns = 100000;
+      "feed_retry_dead": begin
+        env.retry_timer_ns = 30000;
+        rtx.drop_rate = 1.0;
+      end
+      "feed_gap_large": ;
+      "feed_gaps_nine": rtx.rtt_cycles = us(150);
+      "feed_reset_merge": rtx.pace_cycles = us(1);
+      "feed_dr09": rtx.rtt_cycles = us(10);
+      "feed_dr11": rtx.rtt_cycles = us(25);
+      "feed_sr1": env.line_timeout_ns = 100000;
+      "feed_sr2": begin
+        env.seq.watermark_allowed = 1;
+        env.retry_timer_ns = 1000000;
+        rtx.rtt_cycles = us(150);
+      end
+      "feed_sr4": rtx.rtt_cycles = us(10);
+      "feed_hostile": begin
+        env.retry_timer_ns = 40000;
+        rtx.rtt_cycles = us(15);
+        rtx.rtt_jitter = us(10);
+        rtx.drop_rate = 0.15;
+        rtx.dup_rate = 0.10;
+        rtx.delay_rate = 0.10;
+        rtx.delay_cycles = us(30);
+        rtx.corrupt_rate = 0.05;
+        rtx.wrong_session_rate = 0.05;
+        rtx.unrequested_rate = 0.05;
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
+  static task run(string name, aw_feed_env env);
+    aw_feed_plan plan;
+    env.start();
+    env.phase_start = env.cycle + 16;
+    plan = new(env);
+    case (name)
+      "feed_session_gap": session_gap(env, plan);
+      "feed_watermark": watermark(env, plan);
+      "feed_forged_claim": forged_claim(env, plan);
+      "feed_retry_dead": retry_dead(env, plan);
+      "feed_gap_large": gap_large(env, plan);
+      "feed_gaps_nine": gaps_nine(env, plan);
+      "feed_reset_merge": begin
+        reset_merge(env, plan);
+        return;
+      end
+      "feed_dr09": dr09(env, plan);
+      "feed_dr11": dr11(env, plan);
+      "feed_sr1": sr1(env, plan);
+      "feed_sr2": sr2(env, plan);
+      "feed_sr4": sr4(env, plan);
+      "feed_hostile": hostile(env, plan);
+      default: ;
+    endcase
+    finish(env);
+    $display("MEASURE %s_joint_losses %0d", name, plan.joint_lost);
+  endtask
+
+  static task finish(aw_feed_env env);
+    env.sort_lines();
+    do @(negedge env.vif[0].clk); while (env.lines_busy());
+    env.drain();
+  endtask
+
+  // a session change on both lines while an old-session gap waits for its retransmission
+  static function void session_gap(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(1.3);
+    for (int i = 0; i < 300; i++) begin
+      longint t = us(i);
+      bit lose = i >= 100 && i < 103;
+      for (int c = 0; c < 4; c++) void'(plan.put(c, t + 20 * c));
+      if (i == 150) begin
+        plan.session[5] = 32'h5E55_1005;
+        plan.next[5] = 1;
+      end
+      void'(plan.put(5, t + 90, lose, lose));
+    end
+  endfunction
+
+  // a full-rate channel whose retransmission comes late and is paced, so the buffer reaches its
+  // watermark while the fills are being merged
+  static function void watermark(aw_feed_env env, aw_feed_plan plan);
+    plan.quote_every = 0;
+    for (longint t = 0; t < us(160); t += 8) begin
+      bit lose = t >= us(10) && t < us(10) + 20 * 8;
+      void'(plan.put(7, t, lose, lose));
+    end
+    for (longint t = 4; t < us(200); t += us(2)) void'(plan.put(3, t));
+  endfunction
+
+  // DR-03: forged far-future packets on feed A with feed B up, then down
+  static function void forged_claim(aw_feed_env env, aw_feed_plan plan);
+    longint unsigned jump;
+    plan.skew = us(0.4);
+    // both lines until 60 us, feed A alone after it
+    for (int i = 0; i < 840; i++) begin
+      longint t = us(0.5 * i);
+      bit b_gone = i >= 120;
+      // the exchange moves channel 3 forward by 5,000 while only feed A carries it
+      if (i == 600) plan.next[3] += 5000;
+      for (int c = 0; c < 4; c++) void'(plan.put(c, t + 16 * c, 0, b_gone));
+    end
+    // one forged packet each, B up and then B down
+    plan.put_one(0, 1, plan.next[1] + 70000, plan.session[1], us(20) + 7);
+    plan.put_one(0, 1, plan.next[1] + 90000, plan.session[1], us(250) + 7);
+    // fifteen in a row: a claim and 14 successors, never accepted
+    jump = plan.next[2] + 100000;
+    for (int k = 0; k < 15; k++) plan.put_one(0, 2, jump + k, plan.session[2], us(260) + 40 + 8 * k);
+  endfunction
+
+  // a gap whose retransmission never comes: three retries, then a resync that keeps E
+  static function void retry_dead(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(2);
+    for (int i = 0; i < 320; i++) begin
+      for (int c = 0; c < 4; c++) begin
+        bit lose = c == 1 && i >= 20 && i < 25;
+        if (c == 1 && i >= 60 && i < 230) continue;
+        void'(plan.put(c, us(i) + 24 * c, lose, lose));
+      end
+    end
+  endfunction
+
+  // a loss of 4,100 packets on both lines is a confirmed jump, and a loss of 1,000 at low rate
+  // is recovered by one request
+  static function void gap_large(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(1.5);
+    for (int i = 0; i < 200; i++) begin
+      if (i == 40) plan.next[2] += 4100;
+      for (int c = 0; c < 3; c++) void'(plan.put(c, us(i) + 24 * c));
+    end
+    for (int i = 0; i < 100; i++) begin
+      if (i == 30) for (int k = 0; k < 1000; k++) void'(plan.put(4, us(2 * i), 1, 1));
+      void'(plan.put(4, us(2 * i) + 90));
+    end
+  endfunction
+
+  // nine gaps on nine channels while no retransmission has come back: the ninth finds no slot
+  static function void gaps_nine(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(0.5);
+    for (int i = 0; i < 300; i++) begin
+      for (int c = 0; c < 10; c++) begin
+        bit lose = (c < 9 && i == 20 + 3 * c) || (c == 9 && i == 230);
+        void'(plan.put(c, us(i) + 24 * c, lose, lose));
+      end
+    end
+  endfunction
+
+  // DR-09: feed A leads by about 20 us and loses one packet; feed B's copy arrives 7,812 cycles
+  // (no request) or 7,813 cycles (gap declared, then filled by that copy) after the reveal
+  static function void dr09(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    plan.skew = 7822;
+    plan.quote_every = 0;
+    for (int k = 0; k < 6; k++) begin
+      int c = k;
+      int spacing = k % 2 == 0 ? 10 : 9;
+      for (int i = 0; i < 40; i++) begin
+        void'(plan.put(c, t));
+        t += 12;
+      end
+      void'(plan.put(c, t, 1, 0));
+      t += spacing;
+      for (int i = 0; i < 40; i++) begin
+        void'(plan.put(c, t));
+        t += 12;
+      end
+      t += us(60);
+    end
+  endfunction
+
+  // DR-11: one gap each at full, half and quarter line rate, and 4,096 packets in five gaps at
+  // one packet per microsecond
+  static function void dr11(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    int period[3] = '{8, 16, 32};
+    int lost[3] = '{30, 300, 600};
+    plan.skew = 40;
+    plan.quote_every = 0;
+    for (int r = 0; r < 3; r++) begin
+      for (int i = 0; i < 4000; i++) begin
+        void'(plan.put(6, t, i >= 1000 && i < 1000 + lost[r], i >= 1000 && i < 1000 + lost[r]));
+        t += period[r];
+      end
+      t += us(80);
+    end
+    for (int g = 0; g < 5; g++) begin
+      for (int k = 0; k < (g == 4 ? 820 : 819); k++) void'(plan.put(8, t, 1, 1));
+      for (int i = 0; i < 25; i++) begin
+        void'(plan.put(8, t));
+        t += us(1);
+      end
+    end
+    t += us(30);
+  endfunction
+
+  // SR-1: feed B stops carrying channel 4 while staying up, and feed A loses 1,100 of its packets
+  static function void sr1(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(0.7);
+    for (int i = 0; i < 300; i++) begin
+      for (int c = 0; c < 3; c++) void'(plan.put(c, us(i) + 24 * c));
+      if (i == 40) plan.next[4] += 1100;
+      void'(plan.put(4, us(i) + 90, 0, i >= 20));
+    end
+  endfunction
+
+  // SR-2: channel 9 on feed A only: 0, 2, 4 with 1 and 3 lost; gap 1 is declared, channel 10's
+  // queue reaches the watermark and the resync of channel 9 must keep hole 3
+  static function void sr2(aw_feed_env env, aw_feed_plan plan);
+    longint unsigned base = plan.next[9];
+    plan.quote_every = 0;
+    plan.put_one(0, 9, base, plan.session[9], us(5));
+    plan.put_one(0, 9, base + 2, plan.session[9], us(10));
+    plan.put_one(0, 9, base + 4, plan.session[9], us(115));
+    env.rtx_agent.remember(9, plan.session[9], base + 1, aw_feed_build::make(0, 9, plan.session[9], base + 1,
+                                                                              plan.empty));
+    env.rtx_agent.remember(9, plan.session[9], base + 3, aw_feed_build::make(0, 9, plan.session[9], base + 3,
+                                                                              plan.empty));
+    for (longint t = 0; t < us(200); t += 8) begin
+      bit lose = t >= us(32) && t < us(32) + 10 * 8;
+      void'(plan.put(10, t + 4, lose, lose));
+    end
+  endfunction
+
+  // SR-4: feed B dead but not yet down, feed A loses one packet: requested at reveal + 21 us
+  static function void sr4(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(0.5);
+    for (int i = 0; i < 150; i++) begin
+      bit b_dead = i >= 30;
+      for (int c = 0; c < 2; c++) begin
+        bit lose = c == 1 && i == 60;
+        void'(plan.put(c, us(i) + 24 * c, lose, b_dead));
+      end
+    end
+  endfunction
+
+  // hostile recovery line: drops, delays, duplicates, corrupted, wrong-session and unrequested packets
+  static function void hostile(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = $urandom_range(0, us(15));
+    plan.quote_every = 3;
+    for (longint t = 0; t < us(220); t += 12) begin
+      int c = $urandom_range(0, 15);
+      bit joint = $urandom_range(0, 999) < 2;
+      bit lose_a = joint || $urandom_range(0, 999) < 5;
+      bit lose_b = joint || $urandom_range(0, 999) < 5;
+      void'(plan.put(c, t, lose_a, lose_b));
+    end
+  endfunction
+
+  // a reset while a gap is being merged, then traffic whose sequences recur
+  static task reset_merge(aw_feed_env env, aw_feed_plan plan);
+    aw_feed_plan again;
+    plan.skew = us(0.8);
+    for (int i = 0; i < 400; i++) begin
+      if (i == 20) for (int k = 0; k < 200; k++) void'(plan.put(0, us(i), 1, 1));
+      for (int c = 0; c < 4; c++) void'(plan.put(c, us(i) + 24 * c));
+    end
+    env.sort_lines();
+    // the 200 packets come back one per microsecond from about 61 us
+    while (env.cycle < env.phase_start + us(130)) @(negedge env.vif[0].clk);
+    $display("MEASURE feed_reset_merge_fills_before_reset %0d", env.seq.fills);
+    $display("MEASURE feed_reset_merge_gaps_open_at_reset %0d", env.seq.open_gaps());
+    if (env.seq.open_gaps() == 0) env.fail("no gap open at the reset; the test did not reach its case");
+    aw_feed_tests::reset_block(env, $urandom_range(4, 40));
+    env.phase_start = env.cycle + 16;
+    again = new(env);
+    again.skew = us(0.8);
+    for (int c = 0; c < 4; c++) again.next[c] = plan.next[c] - 300 + c;
+    for (int i = 0; i < 150; i++)
+      for (int c = 0; c < 4; c++) void'(again.put(c, us(i) + 24 * c, c == 2 && i == 30, c == 2 && i == 30));
+    finish(env);
+    $display("MEASURE feed_reset_merge_joint_losses %0d", plan.joint_lost + again.joint_lost);
+  endtask
+endclass
