@@ -240,6 +240,8 @@ class aw_feed_gap;
   longint unsigned hi;
   longint unsigned next;
   longint declared;
+  // declared by the ptp_time rule, which the block may act on a little later
+  bit by_time;
   longint requested;
   int requests;
   bit complete;
@@ -357,6 +359,7 @@ class aw_feed_seq_model;
   int unsigned late_fill_max;
   int unsigned claims_accepted;
   int unsigned watermark_resyncs;
+  int unsigned watermark_dropped;
 
   function new();
     reset();
@@ -382,6 +385,7 @@ class aw_feed_seq_model;
     request_frames = 0;
     claims_accepted = 0;
     watermark_resyncs = 0;
+    watermark_dropped = 0;
     foreach (outcome[l, o]) outcome[l][o] = 0;
     foreach (undecided[l]) undecided[l] = 0;
     foreach (resync_cause[k]) resync_cause[k] = 0;
@@ -546,7 +550,7 @@ class aw_feed_seq_model;
   endfunction
 
   // the hole at E becomes a gap, or the channel resyncs past it
-  function void declare(aw_feed_chan st, longint now);
+  function void declare(aw_feed_chan st, longint now, bit by_time);
     aw_feed_hole h = st.holes.pop_front();
     longint unsigned count = h.hi - h.lo + 1;
     if (count > AW_FEED_GAP_MAX) begin
@@ -563,6 +567,7 @@ class aw_feed_seq_model;
       g.hi = h.hi;
       g.next = h.lo;
       g.declared = now;
+      g.by_time = by_time;
       slots_used++;
       gaps_declared++;
       st.gaps.push_back(g);
@@ -677,7 +682,7 @@ class aw_feed_seq_model;
       if (!st.synced) continue;
       while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq &&
              now > st.holes[0].reveal + gap_timer_ns + AW_FEED_PTP_GRACE_NS)
-        declare(st, now);
+        declare(st, now, 1);
       for (int i = 0; i < st.gaps.size(); i++) begin
         aw_feed_gap g = st.gaps[i];
         if (g.complete || g.cancelled || now < g.requested + retry_timer_ns) continue;
@@ -699,7 +704,7 @@ class aw_feed_seq_model;
     foreach (st.gaps[i]) begin
       aw_feed_gap g = st.gaps[i];
       if (g.complete || g.cancelled) continue;
-      if (p.ingress >= g.declared && p.ingress <= g.declared + timer_slack_ns) near = 1;
+      if (g.by_time && p.ingress >= g.declared && p.ingress <= g.declared + timer_slack_ns) near = 1;
       if (g.requests > AW_FEED_RETRY_MAX && p.ingress > g.requested + retry_timer_ns - 64 &&
           p.ingress <= g.requested + retry_timer_ns + timer_slack_ns)
         outside_model($sformatf("channel %0d sequence 0x%0h judged at the last retry deadline of gap 0x%0h", p.chan,
@@ -755,7 +760,7 @@ class aw_feed_seq_model;
     // a hole whose age the other line has passed is declared before this packet is judged
     while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
            p.ingress > st.holes[0].reveal + gap_timer_ns)
-      declare(st, p.ingress);
+      declare(st, p.ingress, 0);
     classify(st, p);
   endfunction
 
@@ -858,7 +863,11 @@ class aw_feed_seq_model;
     foreach (st.gaps[i]) if (!st.gaps[i].complete && !st.gaps[i].cancelled) has_gap = 1;
     if (!has_gap) return 0;
     watermark_resyncs++;
-    foreach (st.order[i]) if (st.order[i].first_seq() >= r.seq) keep.push_back(st.order[i]);
+    foreach (st.order[i]) begin
+      if (st.order[i].first_seq() >= r.seq) keep.push_back(st.order[i]);
+      else if (st.order[i].pkt != null) watermark_dropped++;
+      else watermark_dropped += st.order[i].gap.fills.size() - st.order[i].gap.released;
+    end
     // gaps declared after the resync stay open and keep their place
     begin
       aw_feed_gap later[$];

@@ -464,6 +464,10 @@ package aw_feed_pkg;
       value[AW_CNT_REARMS_REFUSED] = 0;
       value[AW_CNT_RESYNCS] = seq.resyncs;
       value[AW_CNT_LINE_DOWN] = seq.line_downs;
+      // a line whose timeout ends while the counters are read may be counted either way
+      for (int l = 0; l < 3; l++)
+        if (seq.line_up[l] && seq.line_last[l] + seq.line_timeout_ns < edge_ptp + 20000)
+          slack[AW_CNT_LINE_DOWN] = slack.exists(AW_CNT_LINE_DOWN) ? slack[AW_CNT_LINE_DOWN] + 1 : 1;
       value[AW_CNT_EXE_REFUSED] = 0;
       value[AW_CNT_RTX] = seq.request_frames;
       value[AW_CNT_EVT_LOST] = events > 1024 ? events - 1024 : 0;
@@ -930,6 +934,7 @@ package aw_feed_pkg;
       env.trace = $test$plusargs("feed_trace");
       if (env.rtx != null && env.rtx_agent == null) env.rtx_agent = new(env, env.rtx);
       env.rtx_agent.regs.randomize_fields();
+      env.rtx_agent.selfcheck = $test$plusargs("feed_rtx_selfcheck");
       if (aw_feed_rec_tests::setup(name, env)) begin
         run_directed(name, env);
         return;
@@ -1101,6 +1106,7 @@ package aw_feed_pkg;
       foreach (env.seq.requests[i]) if (!env.seq.requests[i].retry) asked += env.seq.requests[i].count;
       $display("MEASURE feed_arb_joint_packets_requested %0d", asked);
       $display("MEASURE feed_arb_joint_request_frames %0d", env.rtx_agent.frames);
+      if (env.joint_lost == 0) env.fail("no packet lost on both lines; the test did not reach its case");
       if (asked != env.joint_lost)
         env.fail($sformatf("%0d packets requested, %0d lost on both lines", asked, env.joint_lost));
     endfunction
@@ -1189,6 +1195,7 @@ package aw_feed_pkg;
         if (env.seq.resync_cause[k] != 0) $display("MEASURE %s_resync_cause_%0d %0d", name, k, env.seq.resync_cause[k]);
       $display("MEASURE %s_claims_accepted %0d", name, env.seq.claims_accepted);
       $display("MEASURE %s_watermark_resyncs %0d", name, env.seq.watermark_resyncs);
+      $display("MEASURE %s_watermark_packets_dropped %0d", name, env.seq.watermark_dropped);
       $display("MEASURE %s_records_cut_by_resync %0d", name, env.optional_dropped);
     endfunction
 

@@ -132,13 +132,14 @@ class aw_feed_rec_tests;
         env.retry_timer_ns = 40000;
         rtx.rtt_cycles = us(15);
         rtx.rtt_jitter = us(10);
+        rtx.ready_percent = 40;
         rtx.drop_rate = 0.15;
-        rtx.dup_rate = 0.10;
-        rtx.delay_rate = 0.10;
+        rtx.dup_rate = 0.2;
+        rtx.delay_rate = 0.2;
         rtx.delay_cycles = us(30);
-        rtx.corrupt_rate = 0.05;
-        rtx.wrong_session_rate = 0.05;
-        rtx.unrequested_rate = 0.05;
+        rtx.corrupt_rate = 0.2;
+        rtx.wrong_session_rate = 0.2;
+        rtx.unrequested_rate = 0.3;
       end
       default: return 0;
     endcase
@@ -171,7 +172,56 @@ class aw_feed_rec_tests;
     endcase
     finish(env);
     $display("MEASURE %s_joint_losses %0d", name, plan.joint_lost);
+    reached(name, env);
   endtask
+
+  static function void need(aw_feed_env env, bit ok, string what);
+    if (!ok) env.fail($sformatf("the test did not reach its case: %s", what));
+  endfunction
+
+  // each test must have reached the case it was written for
+  static function void reached(string name, aw_feed_env env);
+    aw_feed_seq_model m = env.seq;
+    case (name)
+      "feed_session_gap": begin
+        need(env, m.gaps_declared == 1, "one old-session gap");
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 1, "one accepted session claim");
+      end
+      "feed_watermark": begin
+        need(env, m.watermark_resyncs == 1, "one watermark resync");
+        // the channel's queue behind the gap is the buffer's occupancy, one cell a packet
+        need(env, m.watermark_dropped > 3584 - 160 && m.watermark_dropped <= 3584,
+             $sformatf("%0d packets dropped by the watermark resync, seven eighths of 4,096 cells is 3,584",
+                       m.watermark_dropped));
+      end
+      "feed_forged_claim": begin
+        need(env, m.jumps >= 17, "forged jumps on feed A");
+        need(env, m.claims_accepted == 1, "one claim accepted after 16 successors");
+      end
+      "feed_retry_dead": begin
+        need(env, m.request_frames == 4, "a request and three retries");
+        need(env, m.resync_cause[AW_RSY_RETRIES] == 1, "one resync for exhausted retries");
+      end
+      "feed_gap_large": begin
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 1, "the 4,100-packet loss resyncs by a confirmed claim");
+        need(env, m.gaps_declared == 1 && m.requests[0].count == 1000, "one request for 1,000 packets");
+      end
+      "feed_gaps_nine": begin
+        need(env, m.gaps_declared == 9, "eight gaps, then one more after the slots free");
+        need(env, m.resync_cause[AW_RSY_NO_SLOT] == 1, "the ninth gap finds no slot");
+      end
+      "feed_dr09": need(env, m.gaps_declared == 3, "three gaps declared by the other line's copy");
+      "feed_dr11": need(env, m.gaps_declared == 8 && m.gaps_completed == 8, "eight gaps recovered");
+      "feed_sr1": need(env, m.claims_accepted == 1 && m.gaps_declared == 1, "a claim accepted at the timeout");
+      "feed_sr2": begin
+        need(env, m.watermark_resyncs == 2, "watermark resyncs of channels 9 and 10");
+        need(env, m.gaps_declared == 3, "gaps 1 and 3 of channel 9 and the gap of channel 10");
+      end
+      "feed_sr4": need(env, m.gaps_declared == 1, "one gap declared by time");
+      "feed_hostile": need(env, m.gaps_declared >= 5 && env.rtx_agent.hostile >= 5, "hostile answers to gaps");
+      default: ;
+    endcase
+  endfunction
 
   static task finish(aw_feed_env env);
     env.sort_lines();
@@ -299,6 +349,10 @@ class aw_feed_rec_tests;
         t += period[r];
       end
       t += us(80);
+    end
+    for (int i = 0; i < 5; i++) begin
+      void'(plan.put(8, t));
+      t += us(1);
     end
     for (int g = 0; g < 5; g++) begin
       for (int k = 0; k < (g == 4 ? 820 : 819); k++) void'(plan.put(8, t, 1, 1));

@@ -188,6 +188,7 @@ class aw_feed_rtx;
   real wrong_session_rate = 0.0;
   real unrequested_rate = 0.0;
   longint slack_ns = 4000;
+  bit selfcheck = 0;
 
   // packets the exchange sent, by channel, session and sequence
   aw_feed_frame archive[bit [127:0]];
@@ -349,6 +350,12 @@ class aw_feed_rtx;
   function void check_owed(longint now);
     foreach (env.seq.requests[i]) begin
       aw_feed_request r = env.seq.requests[i];
+      // environment check without a block that sends requests: the model's own requests are answered
+      if (selfcheck && !r.seen && now > r.due + 200) begin
+        r.seen = 1;
+        if (respond) answer(r.chan, r.session, r.first, r.count);
+        continue;
+      end
       if (!r.seen && now > r.due + slack_ns) begin
         r.seen = 1;
         report($sformatf("m_rtx request never sent: %s", r.text()));
