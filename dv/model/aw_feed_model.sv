@@ -852,16 +852,35 @@ class aw_feed_seq_model;
     outcome[p.line][AW_SEQ_HELD]++;
   endfunction
 
+  function longint oldest_gap(aw_feed_chan st);
+    longint at = -1;
+    foreach (st.gaps[i])
+      if (!st.gaps[i].complete && !st.gaps[i].cancelled && (at < 0 || st.gaps[i].declared < at))
+        at = st.gaps[i].declared;
+    return at;
+  endfunction
+
   // A watermark resync is not predicted: it is taken from the first record of the channel in
   // the next epoch, which shows the first packet queued after it. Returns 0 when the record
   // cannot be explained that way.
   function bit watermark_resync(int chan, aw_feed_rec r, longint now);
     aw_feed_chan st = ch[chan];
     aw_feed_item keep[$];
-    bit has_gap = 0;
+    longint mine;
     if (!watermark_allowed || r.epoch != 4'(st.epoch + 1)) return 0;
-    foreach (st.gaps[i]) if (!st.gaps[i].complete && !st.gaps[i].cancelled) has_gap = 1;
-    if (!has_gap) return 0;
+    mine = oldest_gap(st);
+    if (mine < 0) return 0;
+    // channels with an older open gap were resynced first, one at a time
+    foreach (ch[c]) begin
+      longint theirs = oldest_gap(ch[c]);
+      if (c == chan || theirs < 0 || theirs >= mine) continue;
+      foreach (ch[c].gaps[i])
+        if (!ch[c].gaps[i].complete && !ch[c].gaps[i].cancelled)
+          foreach (ch[c].gaps[i].fills[k]) undecided[ch[c].gaps[i].fills[k].line]++;
+      foreach (ch[c].order[i]) if (ch[c].order[i].pkt != null) watermark_dropped++;
+      watermark_resyncs++;
+      resync(ch[c], AW_RSY_WATERMARK, ch[c].expect_seq, 0, now);
+    end
     watermark_resyncs++;
     foreach (st.order[i]) begin
       if (st.order[i].first_seq() >= r.seq) keep.push_back(st.order[i]);

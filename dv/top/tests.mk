@@ -63,7 +63,8 @@ top_reset_mid_ARGS := +test=reset_mid +max_cycles=400000 $(TOP_ARGS)
 # feed tests; their corpora come from dv/top/feed/corpus.mk
 TESTS += feed_arb_target feed_msgs feed_corrupt feed_forged feed_session feed_dr01
 TESTS += feed_arb_joint feed_session_gap feed_watermark feed_forged_claim feed_retry_dead feed_gap_large \
-  feed_gaps_nine feed_hostile feed_reset_merge feed_dr09 feed_dr11 feed_sr1 feed_sr2 feed_sr4
+  feed_gaps_nine feed_hostile feed_reset_merge feed_dr09 feed_dr11 feed_sr1 feed_sr2 feed_sr4 feed_below_e \
+  feed_holes33
 
 FEED_ARGS := +corpus=$(BUILD)/corpus $(TOP_ARGS)
 
@@ -186,6 +187,18 @@ feed_sr4_TOP := tb_top
 feed_sr4_DUT := aw_ptr_top
 feed_sr4_SEEDS := 1 2
 feed_sr4_ARGS := +test=feed_sr4 +max_cycles=300000 $(FEED_ARGS)
+
+feed_below_e_F := dv/top/top.f
+feed_below_e_TOP := tb_top
+feed_below_e_DUT := aw_ptr_top
+feed_below_e_SEEDS := 1 2
+feed_below_e_ARGS := +test=feed_below_e +max_cycles=300000 $(FEED_ARGS)
+
+feed_holes33_F := dv/top/top.f
+feed_holes33_TOP := tb_top
+feed_holes33_DUT := aw_ptr_top
+feed_holes33_SEEDS := 1 2
+feed_holes33_ARGS := +test=feed_holes33 +max_cycles=300000 $(FEED_ARGS)
 
 # after the seeds above, because it makes each run depend on its corpus
 include dv/top/feed/corpus.mk

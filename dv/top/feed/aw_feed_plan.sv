@@ -97,7 +97,7 @@ class aw_feed_rec_tests;
     aw_feed_rtx rtx = env.rtx_agent;
     string directed[$] = '{"feed_session_gap", "feed_watermark", "feed_forged_claim", "feed_retry_dead",
                             "feed_gap_large", "feed_gaps_nine", "feed_reset_merge", "feed_dr09", "feed_dr11",
-                            "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile"};
+                            "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -108,7 +108,7 @@ class aw_feed_rec_tests;
       "feed_session_gap": rtx.rtt_cycles = us(80);
       "feed_watermark": begin
         env.seq.watermark_allowed = 1;
-        rtx.rtt_cycles = us(60);
+        rtx.rtt_cycles = us(40);
         rtx.pace_cycles = us(2);
       end
       "feed_forged_claim": env.line_timeout_ns = 100000;
@@ -128,6 +128,8 @@ class aw_feed_rec_tests;
         rtx.rtt_cycles = us(150);
       end
       "feed_sr4": rtx.rtt_cycles = us(10);
+      "feed_below_e": env.line_timeout_ns = 50000;
+      "feed_holes33": ;
       "feed_hostile": begin
         env.retry_timer_ns = 40000;
         rtx.rtt_cycles = us(15);
@@ -168,6 +170,8 @@ class aw_feed_rec_tests;
       "feed_sr2": sr2(env, plan);
       "feed_sr4": sr4(env, plan);
       "feed_hostile": hostile(env, plan);
+      "feed_below_e": below_e(env, plan);
+      "feed_holes33": holes33(env, plan);
       default: ;
     endcase
     finish(env);
@@ -219,6 +223,9 @@ class aw_feed_rec_tests;
       end
       "feed_sr4": need(env, m.gaps_declared == 1, "one gap declared by time");
       "feed_hostile": need(env, m.gaps_declared >= 5 && env.rtx_agent.hostile >= 5, "hostile answers to gaps");
+      "feed_below_e": need(env, m.resync_cause[AW_RSY_BELOW_E] == 1 && m.gaps_declared == 1,
+                           "one resync to the lowest packet below E, then its successors requested");
+      "feed_holes33": need(env, m.resync_cause[AW_RSY_HOLES] == 1, "one resync for a 33rd hole record");
       default: ;
     endcase
   endfunction
@@ -414,6 +421,39 @@ class aw_feed_rec_tests;
       bit lose_a = joint || $urandom_range(0, 999) < 5;
       bit lose_b = joint || $urandom_range(0, 999) < 5;
       void'(plan.put(c, t, lose_a, lose_b));
+    end
+  endfunction
+
+  // both lines rewind channel 4 by 300 sequences in its session and stay below E for the 50 us
+  // line timeout
+  // line timeout. Without skew, and with the rewound packets 3 us apart, no packet falls near the
+  // end of the timeout whichever packet starts it.
+  static function void below_e(aw_feed_env env, aw_feed_plan plan);
+    for (int i = 0; i < 250; i++) begin
+      for (int c = 0; c < 3; c++) void'(plan.put(c, us(i) + 24 * c));
+      if (i == 100) plan.next[4] -= 300;
+      if (i < 100 || i % 3 == 1) void'(plan.put(4, us(i) + 90));
+    end
+  endfunction
+
+  // 33 single losses on both lines, 0.4 us apart, reveal 33 holes before the first is declared
+  static function void holes33(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    plan.skew = us(0.5);
+    plan.quote_every = 0;
+    for (int i = 0; i < 20; i++) begin
+      void'(plan.put(5, t));
+      t += us(1);
+    end
+    for (int k = 0; k < 33; k++) begin
+      void'(plan.put(5, t, 1, 1));
+      void'(plan.put(5, t + us(0.2)));
+      t += us(0.4);
+    end
+    for (int i = 0; i < 100; i++) begin
+      void'(plan.put(5, t));
+      void'(plan.put(6, t + 40));
+      t += us(1);
     end
   endfunction
 

@@ -352,6 +352,11 @@ class aw_feed_rtx;
       aw_feed_request r = env.seq.requests[i];
       // environment check without a block that sends requests: the model's own requests are answered
       if (selfcheck && !r.seen && now > r.due + 200) begin
+        bit [7:0] want[60];
+        string hex = "";
+        regs.frame(r.chan, r.count, r.session, r.first, want);
+        foreach (want[k]) hex = {hex, $sformatf("%02x", want[k])};
+        $display("feed selfcheck: request %s frame %s", r.text(), hex);
         r.seen = 1;
         if (respond) answer(r.chan, r.session, r.first, r.count);
         continue;
