@@ -10,6 +10,7 @@ package aw_feed_pkg;
   localparam bit [15:0] AW_FEED_MAP_GROUP = 16'h1000;
   localparam bit [15:0] AW_FEED_MAP_PORT = 16'h1004;
   localparam bit [15:0] AW_FEED_COUNTER = 16'h0100;
+  localparam bit [15:0] AW_FEED_IRQ_STATUS = 16'h0010;
   localparam bit [15:0] AW_FEED_LINE_TIMEOUT = 16'h0020;
   localparam bit [15:0] AW_FEED_GAP_TIMER = 16'h0024;
   localparam bit [15:0] AW_FEED_RETRY_TIMER = 16'h0028;
@@ -1164,6 +1165,14 @@ package aw_feed_pkg;
         env.fail($sformatf("event log: %0d gaps closed, model %0d completed of %0d declared", closed_seen,
                            env.seq.gaps_completed, env.seq.gaps_declared));
       $display("MEASURE %s_events_read %0d", name, popped);
+      begin
+        bit [31:0] irq_status;
+        bit [2:0] want_irq = {env.seq.line_downs != 0, env.seq.resyncs != 0, 1'b1};
+        apb.read(AW_FEED_IRQ_STATUS, irq_status);
+        if (irq_status[2:0] != want_irq)
+          env.fail($sformatf("IRQ_STATUS reads 0x%0h, model KILL 1, RESYNC %0d, LINE_DOWN %0d", irq_status[2:0],
+                             want_irq[1], want_irq[2]));
+      end
     endtask
 
     // a test that builds its own traffic
