@@ -15,10 +15,16 @@ module aw_ram_1r1w #(
   // a read and a write of the same address in one cycle return the old data.
   // callers that need the new data forward it themselves.
 
+  // narrow entries are packed into lanes of a macro word. The write mask
+  // confines a write to its own lane, so no read-modify-write is needed, and a
+  // read of one lane while another lane of the word is written gets the old
+  // word, whose lane is still current.
+
   `include "aw_common.vh"
 
-  // register file macros of the asap7 platform
+  // register file macros of the asap7 platform, with a bit write mask
   localparam integer MACRO_COUNT = 3;
+  localparam integer MACRO_LANES_MAX = 64;
 
   function integer macro_depth;
     input integer index;
@@ -42,14 +48,25 @@ module aw_ram_1r1w #(
     end
   endfunction
 
-  // liberty area in um^2, rounded up
-  function integer macro_area;
+  // outline in nm, from the macro abstracts
+  function integer macro_size_x;
     input integer index;
     begin
       case (index)
-        0: macro_area = 276;
-        1: macro_area = 230;
-        default: macro_area = 83;
+        0: macro_size_x = 8360;
+        1: macro_size_x = 8360;
+        default: macro_size_x = 6080;
+      endcase
+    end
+  endfunction
+
+  function integer macro_size_y;
+    input integer index;
+    begin
+      case (index)
+        0: macro_size_y = 33600;
+        1: macro_size_y = 28000;
+        default: macro_size_y = 16800;
       endcase
     end
   endfunction
@@ -79,25 +96,32 @@ module aw_ram_1r1w #(
 
     end else begin : g_macro
 
-      localparam integer MACRO = best_macro(DEPTH, WIDTH);
+      localparam integer CHOICE = best_choice(DEPTH, WIDTH);
+      localparam integer MACRO = CHOICE / CHOICE_LANE_CODES;
+      localparam integer LANE_WIDTH = CHOICE % CHOICE_LANE_CODES;
+      localparam integer LANES = 1 << LANE_WIDTH;
       localparam integer MACRO_DEPTH = macro_depth(MACRO);
       localparam integer MACRO_WIDTH = macro_width(MACRO);
       localparam integer MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
-      localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-      localparam integer COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam integer WORDS = (DEPTH + LANES - 1) / LANES;
+      localparam integer ROWS = (WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
+      localparam integer COLS = (LANES * WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam integer WORD_BITS = LANES * WIDTH;
       localparam integer ROW_BITS = COLS * MACRO_WIDTH;
+      localparam integer SLOTS = ROWS * LANES;
       localparam integer ADDR_PAD_WIDTH =
-          (ADDR_WIDTH > MACRO_ADDR_WIDTH) ? ADDR_WIDTH : MACRO_ADDR_WIDTH;
+          (ADDR_WIDTH > LANE_WIDTH + MACRO_ADDR_WIDTH) ? ADDR_WIDTH : LANE_WIDTH + MACRO_ADDR_WIDTH;
+      localparam integer SEL_WIDTH = ADDR_PAD_WIDTH - MACRO_ADDR_WIDTH;
 
       wire [ADDR_PAD_WIDTH-1:0] rd_addr_pad;
       wire [ADDR_PAD_WIDTH-1:0] wr_addr_pad;
       wire [MACRO_ADDR_WIDTH-1:0] macro_rd_addr;
       wire [MACRO_ADDR_WIDTH-1:0] macro_wr_addr;
       wire [ROW_BITS-1:0] wr_data_pad;
-      wire [ROW_BITS-1:0] wr_mask;
       wire [ROWS*ROW_BITS-1:0] rd_data_rows;
-      wire [ROWS-1:0] rd_row_hit;
-      wire [ROWS-1:0] wr_row_hit;
+      wire [SLOTS*WIDTH-1:0] rd_data_slots;
+      wire [SLOTS-1:0] rd_slot_hit;
+      wire [SLOTS-1:0] wr_slot_hit;
 
       // address and data padding
       if (ADDR_PAD_WIDTH > ADDR_WIDTH) begin : g_addr_pad
@@ -108,62 +132,101 @@ module aw_ram_1r1w #(
         assign wr_addr_pad = wr_addr;
       end
 
-      if (ROW_BITS > WIDTH) begin : g_data_pad
-        assign wr_data_pad = {{(ROW_BITS - WIDTH) {1'b0}}, wr_data};
+      if (ROW_BITS > WORD_BITS) begin : g_data_pad
+        assign wr_data_pad = {{(ROW_BITS - WORD_BITS) {1'b0}}, {LANES{wr_data}}};
       end else begin : g_data_full
-        assign wr_data_pad = wr_data;
+        assign wr_data_pad = {LANES{wr_data}};
       end
 
-      assign macro_rd_addr = rd_addr_pad[MACRO_ADDR_WIDTH-1:0];
-      assign macro_wr_addr = wr_addr_pad[MACRO_ADDR_WIDTH-1:0];
-      assign wr_mask = {ROW_BITS{1'b1}};
+      assign macro_rd_addr = rd_addr_pad[LANE_WIDTH+:MACRO_ADDR_WIDTH];
+      assign macro_wr_addr = wr_addr_pad[LANE_WIDTH+:MACRO_ADDR_WIDTH];
 
-      // row decode and read mux
-      if (ROWS > 1) begin : g_rows
-        localparam integer ROW_SEL_WIDTH = ADDR_PAD_WIDTH - MACRO_ADDR_WIDTH;
+      // read data of every row and lane, row major
+      genvar slot_row, slot_lane;
+      for (slot_row = 0; slot_row < ROWS; slot_row = slot_row + 1) begin : g_slot_row
+        if (ROW_BITS > WORD_BITS) begin : g_pad
+          wire [ROW_BITS-WORD_BITS-1:0] unused_read_pad;
 
-        wire [ROW_SEL_WIDTH-1:0] rd_row_sel;
-        wire [ROW_SEL_WIDTH-1:0] wr_row_sel;
-        reg  [ROW_SEL_WIDTH-1:0] read_row_q;
-        genvar row_index;
+          assign unused_read_pad = rd_data_rows[(slot_row*ROW_BITS)+WORD_BITS+:ROW_BITS-WORD_BITS];
+        end
 
-        assign rd_row_sel = rd_addr_pad[ADDR_PAD_WIDTH-1:MACRO_ADDR_WIDTH];
-        assign wr_row_sel = wr_addr_pad[ADDR_PAD_WIDTH-1:MACRO_ADDR_WIDTH];
+        for (slot_lane = 0; slot_lane < LANES; slot_lane = slot_lane + 1) begin : g_slot_lane
+          assign rd_data_slots[(slot_row*LANES+slot_lane)*WIDTH+:WIDTH] =
+              rd_data_rows[(slot_row*ROW_BITS)+(slot_lane*WIDTH)+:WIDTH];
+        end
+      end
 
-        for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_hit
-          assign rd_row_hit[row_index] = (rd_row_sel == row_index);
-          assign wr_row_hit[row_index] = (wr_row_sel == row_index);
+      // slot decode and read mux; the slot is the address without its macro
+      // word bits, the row above the lane
+      if (SEL_WIDTH > 0) begin : g_slots
+        wire [SEL_WIDTH-1:0] rd_sel;
+        wire [SEL_WIDTH-1:0] wr_sel;
+        reg  [SEL_WIDTH-1:0] read_sel_q;
+        genvar sel_bit, slot;
+
+        for (sel_bit = 0; sel_bit < SEL_WIDTH; sel_bit = sel_bit + 1) begin : g_sel
+          if (sel_bit < LANE_WIDTH) begin : g_lane_bit
+            assign rd_sel[sel_bit] = rd_addr_pad[sel_bit];
+            assign wr_sel[sel_bit] = wr_addr_pad[sel_bit];
+          end else begin : g_row_bit
+            assign rd_sel[sel_bit] = rd_addr_pad[sel_bit+MACRO_ADDR_WIDTH];
+            assign wr_sel[sel_bit] = wr_addr_pad[sel_bit+MACRO_ADDR_WIDTH];
+          end
+        end
+
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_hit
+          assign rd_slot_hit[slot] = (rd_sel == slot);
+          assign wr_slot_hit[slot] = (wr_sel == slot);
         end
 
         always @(posedge clk) begin
           if (rd_en) begin
-            read_row_q <= rd_row_sel;
+            read_sel_q <= rd_sel;
           end
         end
 
-        assign rd_data = rd_data_rows[read_row_q*ROW_BITS+:WIDTH];
-      end else begin : g_one_row
-        assign rd_row_hit = 1'b1;
-        assign wr_row_hit = 1'b1;
-        assign rd_data    = rd_data_rows[WIDTH-1:0];
+        assign rd_data = rd_data_slots[read_sel_q*WIDTH+:WIDTH];
+      end else begin : g_one_slot
+        assign rd_slot_hit = 1'b1;
+        assign wr_slot_hit = 1'b1;
+        assign rd_data     = rd_data_slots;
       end
 
-      // macro tiles
-      genvar row, col;
+      // macro tiles; a tile is enabled only for the lanes it holds
+      genvar row, col, lane, tile_bit;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
-        wire tile_rd_enable;
-        wire tile_wr_enable;
-
-        assign tile_rd_enable = rd_en && rd_row_hit[row];
-        assign tile_wr_enable = wr_en && wr_row_hit[row];
-
         for (col = 0; col < COLS; col = col + 1) begin : g_col
+          wire [LANES-1:0] tile_rd_lanes;
+          wire [LANES-1:0] tile_wr_lanes;
+          wire tile_rd_enable;
+          wire tile_wr_enable;
           wire [MACRO_WIDTH-1:0] tile_wr_data;
           wire [MACRO_WIDTH-1:0] tile_wr_mask;
           wire [MACRO_WIDTH-1:0] tile_rd_data;
 
+          for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            if ((lane * WIDTH < (col + 1) * MACRO_WIDTH) &&
+                ((lane + 1) * WIDTH > col * MACRO_WIDTH)) begin : g_held
+              assign tile_rd_lanes[lane] = rd_slot_hit[row*LANES+lane];
+              assign tile_wr_lanes[lane] = wr_slot_hit[row*LANES+lane];
+            end else begin : g_other
+              assign tile_rd_lanes[lane] = 1'b0;
+              assign tile_wr_lanes[lane] = 1'b0;
+            end
+          end
+
+          for (tile_bit = 0; tile_bit < MACRO_WIDTH; tile_bit = tile_bit + 1) begin : g_mask
+            if (col * MACRO_WIDTH + tile_bit < WORD_BITS) begin : g_lane_bit
+              assign tile_wr_mask[tile_bit] =
+                  wr_slot_hit[row*LANES+(col*MACRO_WIDTH+tile_bit)/WIDTH];
+            end else begin : g_pad_bit
+              assign tile_wr_mask[tile_bit] = 1'b0;
+            end
+          end
+
+          assign tile_rd_enable = rd_en && (|tile_rd_lanes);
+          assign tile_wr_enable = wr_en && (|tile_wr_lanes);
           assign tile_wr_data = wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH];
-          assign tile_wr_mask = wr_mask[col*MACRO_WIDTH+:MACRO_WIDTH];
           assign rd_data_rows[(row*ROW_BITS)+(col*MACRO_WIDTH)+:MACRO_WIDTH] = tile_rd_data;
 
           case (MACRO)

@@ -13,8 +13,9 @@ module aw_ram_1rw #(
 
   `include "aw_common.vh"
 
-  // single-port macros of the asap7 platform
+  // single-port macros of the asap7 platform, none with a write mask
   localparam integer MACRO_COUNT = 15;
+  localparam integer MACRO_LANES_MAX = 1;
 
   function integer macro_depth;
     input integer index;
@@ -62,26 +63,49 @@ module aw_ram_1rw #(
     end
   endfunction
 
-  // liberty area in um^2, rounded up
-  function integer macro_area;
+  // outline in nm, from the macro abstracts
+  function integer macro_size_x;
     input integer index;
     begin
       case (index)
-        0: macro_area = 3354;
-        1: macro_area = 2752;
-        2: macro_area = 344;
-        3: macro_area = 366;
-        4: macro_area = 344;
-        5: macro_area = 1518;
-        6: macro_area = 57;
-        7: macro_area = 68;
-        8: macro_area = 76;
-        9: macro_area = 1376;
-        10: macro_area = 688;
-        11: macro_area = 172;
-        12: macro_area = 62;
-        13: macro_area = 54;
-        default: macro_area = 60;
+        0: macro_size_x = 20330;
+        1: macro_size_x = 33250;
+        2: macro_size_x = 8360;
+        3: macro_size_x = 8930;
+        4: macro_size_x = 16720;
+        5: macro_size_x = 33250;
+        6: macro_size_x = 5510;
+        7: macro_size_x = 13110;
+        8: macro_size_x = 14630;
+        9: macro_size_x = 16720;
+        10: macro_size_x = 16720;
+        11: macro_size_x = 4180;
+        12: macro_size_x = 6080;
+        13: macro_size_x = 5320;
+        default: macro_size_x = 5890;
+      endcase
+    end
+  endfunction
+
+  function integer macro_size_y;
+    input integer index;
+    begin
+      case (index)
+        0: macro_size_y = 166600;
+        1: macro_size_y = 84000;
+        2: macro_size_y = 42000;
+        3: macro_size_y = 42000;
+        4: macro_size_y = 21600;
+        5: macro_size_y = 46800;
+        6: macro_size_y = 11200;
+        7: macro_size_y = 6000;
+        8: macro_size_y = 6000;
+        9: macro_size_y = 84000;
+        10: macro_size_y = 42000;
+        11: macro_size_y = 42000;
+        12: macro_size_y = 11200;
+        13: macro_size_y = 11200;
+        default: macro_size_y = 11200;
       endcase
     end
   endfunction
@@ -109,7 +133,7 @@ module aw_ram_1rw #(
 
     end else begin : g_macro
 
-      localparam integer MACRO = best_macro(DEPTH, WIDTH);
+      localparam integer MACRO = best_choice(DEPTH, WIDTH) / CHOICE_LANE_CODES;
       localparam integer MACRO_DEPTH = macro_depth(MACRO);
       localparam integer MACRO_WIDTH = macro_width(MACRO);
       localparam integer MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);

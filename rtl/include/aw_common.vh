@@ -5,7 +5,8 @@
 // ram mapping
 localparam integer AW_RAM_FLOP_MAX_BITS = 4096;
 
-// rough area of a macro's halo and its share of the read mux, in um^2. It is
-// added to each tile so that tiny macros are not tiled by the hundred.
-localparam integer AW_RAM_TILE_COST = 100;
+// keep-out that layout places around every macro, in nm. A macro is costed at
+// its outline grown by this halo, so that small macros are not tiled by the
+// hundred.
+localparam integer AW_RAM_HALO = 10000;
 /* verilator lint_on UNUSEDPARAM */

@@ -1,50 +1,62 @@
-  // macro choice shared by the ram wrappers; each wrapper defines MACRO_COUNT,
-  // macro_depth, macro_width and macro_area before it includes this file
+  // macro choice shared by the ram wrappers. Each wrapper defines MACRO_COUNT,
+  // MACRO_LANES_MAX, macro_depth, macro_width, macro_size_x and macro_size_y
+  // before it includes this file.
+
+  // choice code: macro index times CHOICE_LANE_CODES plus log2 of the lanes
+  localparam integer CHOICE_LANE_CODES = 8;
+
+  // placed area in um^2
+  function integer macro_footprint;
+    input integer index;
+    begin
+      macro_footprint = ((macro_size_x(index) + 2 * AW_RAM_HALO) / 10) *
+          ((macro_size_y(index) + 2 * AW_RAM_HALO) / 10) / 10000;
+    end
+  endfunction
+
   function integer macro_tiles;
     input integer index;
+    input integer lanes;
     input integer depth;
     input integer width;
+    integer words;
     begin
-      macro_tiles = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
-          ((width + macro_width(index) - 1) / macro_width(index));
+      words = (depth + lanes - 1) / lanes;
+      macro_tiles = ((words + macro_depth(index) - 1) / macro_depth(index)) *
+          ((lanes * width + macro_width(index) - 1) / macro_width(index));
     end
   endfunction
 
-  function integer macro_cost;
-    input integer index;
-    input integer depth;
-    input integer width;
-    begin
-      macro_cost = macro_tiles(index, depth, width) * (macro_area(index) + AW_RAM_TILE_COST);
-    end
-  endfunction
-
-  // the macros cost about the same area per bit, so the choice mostly
-  // minimizes unused rows and columns. Ties go to fewer tiles.
-  function integer best_macro;
+  // entries may share a macro word in a power-of-two number of lanes, which
+  // only a macro with a write mask allows. The choice takes the least placed
+  // area, then the fewest tiles, then the fewest lanes.
+  function integer best_choice;
     input integer depth;
     input integer width;
     integer index;
-    integer best;
+    integer lane_log;
+    integer lanes;
+    integer cost;
+    integer tiles;
+    integer best_cost;
+    integer best_tiles;
     begin
-      best = 0;
-      for (index = 1; index < MACRO_COUNT; index = index + 1) begin
-        if ((macro_cost(
-                index, depth, width
-            ) < macro_cost(
-                best, depth, width
-            )) || ((macro_cost(
-                index, depth, width
-            ) == macro_cost(
-                best, depth, width
-            )) && (macro_tiles(
-                index, depth, width
-            ) < macro_tiles(
-                best, depth, width
-            )))) begin
-          best = index;
+      best_choice = 0;
+      best_tiles  = macro_tiles(0, 1, depth, width);
+      best_cost   = best_tiles * macro_footprint(0);
+      for (index = 0; index < MACRO_COUNT; index = index + 1) begin
+        for (lane_log = 0; lane_log < CHOICE_LANE_CODES; lane_log = lane_log + 1) begin
+          lanes = 1 << lane_log;
+          if ((lanes <= MACRO_LANES_MAX) && (lanes <= depth)) begin
+            tiles = macro_tiles(index, lanes, depth, width);
+            cost  = tiles * macro_footprint(index);
+            if ((cost < best_cost) || ((cost == best_cost) && (tiles < best_tiles))) begin
+              best_choice = index * CHOICE_LANE_CODES + lane_log;
+              best_tiles  = tiles;
+              best_cost   = cost;
+            end
+          end
         end
       end
-      best_macro = best;
     end
   endfunction

@@ -5,7 +5,7 @@ module tb_aw_ram;
   import aw_common_tb_pkg::*;
 
   localparam realtime HALF_PERIOD = 1.28ns;
-  localparam int HARNESSES = 9;
+  localparam int HARNESSES = 14;
 
   logic clk = 1'b0;
   logic start = 1'b0;
@@ -16,8 +16,8 @@ module tb_aw_ram;
 
   always #(HALF_PERIOD) clk = ~clk;
 
-  // flop arrays, and macro tilings with partial rows, padded columns and
-  // padded addresses
+  // flop arrays, and macro tilings with partial rows, padded columns,
+  // padded addresses and packed lanes
   aw_ram_harness #(
       .IS_1RW(1'b1),
       .DEPTH (64),
@@ -133,6 +133,76 @@ module tb_aw_ram;
       .done(done[8]),
       .errors(errors[8]),
       .reads(reads[8])
+  );
+
+  // lanes that straddle two tiles
+  aw_ram_harness #(
+      .IS_1RW(1'b0),
+      .DEPTH (4096),
+      .WIDTH (12)
+  ) u_1r1w_lanes_straddle (
+      .clk(clk),
+      .start(start),
+      .cycles(cycles),
+      .done(done[9]),
+      .errors(errors[9]),
+      .reads(reads[9])
+  );
+
+  // two lanes over a partial last row
+  aw_ram_harness #(
+      .IS_1RW(1'b0),
+      .DEPTH (700),
+      .WIDTH (24)
+  ) u_1r1w_lanes_rows (
+      .clk(clk),
+      .start(start),
+      .cycles(cycles),
+      .done(done[10]),
+      .errors(errors[10]),
+      .reads(reads[10])
+  );
+
+  // a partial last word
+  aw_ram_harness #(
+      .IS_1RW(1'b0),
+      .DEPTH (1000),
+      .WIDTH (18)
+  ) u_1r1w_lanes_partial (
+      .clk(clk),
+      .start(start),
+      .cycles(cycles),
+      .done(done[11]),
+      .errors(errors[11]),
+      .reads(reads[11])
+  );
+
+  // sixteen lanes in one tile
+  aw_ram_harness #(
+      .IS_1RW(1'b0),
+      .DEPTH (2048),
+      .WIDTH (4)
+  ) u_1r1w_lanes_one_tile (
+      .clk(clk),
+      .start(start),
+      .cycles(cycles),
+      .done(done[12]),
+      .errors(errors[12]),
+      .reads(reads[12])
+  );
+
+  // deep single-port macros
+  aw_ram_harness #(
+      .IS_1RW(1'b1),
+      .DEPTH (32768),
+      .WIDTH (9)
+  ) u_1rw_deep (
+      .clk(clk),
+      .start(start),
+      .cycles(cycles),
+      .done(done[13]),
+      .errors(errors[13]),
+      .reads(reads[13])
   );
 
   initial begin
