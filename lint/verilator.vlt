@@ -16,10 +16,15 @@ lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'seq_line_up_evt'*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'seq_resync_chan'*"
 // input for the all-lines-down kill trigger, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*aw_kill_ctl.v" -match "*'seq_line_up'*"
-// inputs for the watchdog's hole tracking, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'seq_line_up'*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'seq_ev_code'*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'tbl_cm_*"
+// sequencer outcome fields the watchdog no longer reads; the outcome ports replace them
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'seq_ev_chan'*"
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'seq_ev_time'*"
+// the watchdog event port waits for the event log
+lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'wd_evt_*"
+// the watchdog's hole queue never fills; its bound checker asserts that
+lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'hev_in_ready'*"
+// padding columns of a ram whose width is not a multiple of the macro width
+lint_off -rule UNUSEDSIGNAL -file "*aw_ram_1r1w.v" -match "*'rd_data_rows'*"
 // the macro models fill whole 32-bit words of random power-up data and keep the macro's width
 lint_off -rule UNUSEDSIGNAL -file "*aw_fakeram_model.v" -match "*'fill'*"
 lint_off -rule UNUSEDSIGNAL -file "*aw_fakeregfile_model.v" -match "*'fill'*"

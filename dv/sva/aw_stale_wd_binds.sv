@@ -3,11 +3,18 @@ bind aw_stale_wd aw_stale_wd_chk u_aw_stale_wd_chk (
     .rst_n           (rst_n),
     .ptp_time        (ptp_time),
     .cfg_line_timeout(cfg_line_timeout),
-    .seq_ev_valid    (seq_ev_valid),
-    .seq_ev_line     (seq_ev_line),
-    .seq_ev_chan     (seq_ev_chan),
-    .seq_ev_time     (seq_ev_time),
+    .rx_desc_valid   (rx_desc_valid),
+    .rx_desc_chan    (rx_desc_chan),
+    .rx_desc_time    (rx_desc_time),
+    .seq_rsy_pend    (seq_rsy_pend),
+    .hev_push        (hev_valid_s3),
+    .hev_room        (hev_in_ready),
+    .upd_valid       (upd_valid),
+    .upd_head_valid  (upd_head_valid),
+    .upd_f0_valid    (upd_f0_valid),
     .wd_dark         (wd_dark),
     .wd_open         (wd_open),
-    .wd_since        (wd_since)
+    .wd_since        (wd_since),
+    .wd_evt_valid    (wd_evt_valid),
+    .wd_evt_code     (wd_evt_code)
 );

@@ -6,13 +6,20 @@ module aw_stale_wd_chk #(
     input logic rst_n,
     input logic [63:0] ptp_time,
     input logic [31:0] cfg_line_timeout,
-    input logic seq_ev_valid,
-    input logic [1:0] seq_ev_line,
-    input logic [4:0] seq_ev_chan,
-    input logic [63:0] seq_ev_time,
+    input logic [1:0] rx_desc_valid,
+    input logic [9:0] rx_desc_chan,
+    input logic [127:0] rx_desc_time,
+    input logic [N_CHAN-1:0] seq_rsy_pend,
+    input logic hev_push,
+    input logic hev_room,
+    input logic upd_valid,
+    input logic upd_head_valid,
+    input logic upd_f0_valid,
     input logic [N_CHAN-1:0] wd_dark,
     input logic [N_CHAN-1:0] wd_open,
-    input logic [64*N_CHAN-1:0] wd_since
+    input logic [64*N_CHAN-1:0] wd_since,
+    input logic wd_evt_valid,
+    input logic [7:0] wd_evt_code
 );
 
   // shadow of the line-silence rule
@@ -20,23 +27,29 @@ module aw_stale_wd_chk #(
   logic [63:0] shadow_last[2*N_CHAN];
   logic [63:0] shadow_now;
   logic [31:0] shadow_timeout;
+  logic [N_CHAN-1:0] shadow_pend;
   logic [N_CHAN-1:0] shadow_dark;
   logic [N_CHAN-1:0] shadow_dark_q[LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_seen <= '0;
-    end else if (seq_ev_valid && (seq_ev_line <= 2'd1)) begin
-      shadow_seen[{seq_ev_chan, seq_ev_line[0]}] <= 1'b1;
+    end else begin
+      for (int line = 0; line < 2; line++) begin
+        if (rx_desc_valid[line]) shadow_seen[{rx_desc_chan[line*5+:5], line[0]}] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (seq_ev_valid && (seq_ev_line <= 2'd1)) begin
-      shadow_last[{seq_ev_chan, seq_ev_line[0]}] <= seq_ev_time;
+    for (int line = 0; line < 2; line++) begin
+      if (rx_desc_valid[line]) begin
+        shadow_last[{rx_desc_chan[line*5+:5], line[0]}] <= rx_desc_time[line*64+:64];
+      end
     end
     shadow_now <= ptp_time;
     shadow_timeout <= cfg_line_timeout;
+    shadow_pend <= seq_rsy_pend;
   end
 
   always_comb begin
@@ -48,6 +61,7 @@ module aw_stale_wd_chk #(
           shadow_dark[chan] = 1'b0;
         end
       end
+      if (shadow_pend[chan]) shadow_dark[chan] = 1'b1;
     end
   end
 
@@ -79,8 +93,19 @@ module aw_stale_wd_chk #(
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wd_dark, wd_open, wd_since}));
 
-  // gap holes are not built yet
-  a_gap_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (wd_open == '0) && (wd_since == '0));
+  // hole queue and engine
+  a_hole_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hev_push |-> hev_room);
+
+  a_head_entry_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (upd_valid && upd_f0_valid) |-> upd_head_valid);
+
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n) wd_evt_valid |-> (wd_evt_code == 8'h0b));
+
+  for (genvar chan = 0; chan < N_CHAN; chan++) begin : g_closed
+    a_closed_since :
+    assert property (@(posedge clk) disable iff (!rst_n) !wd_open[chan] |-> (wd_since[chan*64+:64] == '0));
+  end
 
 endmodule

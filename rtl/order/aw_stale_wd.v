@@ -3,20 +3,27 @@ module aw_stale_wd (
     input wire rst_n,
     input wire [63:0] ptp_time,
     input wire [31:0] cfg_line_timeout,
-    input wire [2:0] seq_line_up,
-    input wire seq_ev_valid,
-    input wire [2:0] seq_ev_code,
-    input wire [1:0] seq_ev_line,
-    input wire [4:0] seq_ev_chan,
-    input wire [63:0] seq_ev_time,
+    input wire [1:0] rx_desc_valid,
+    input wire [9:0] rx_desc_chan,
+    input wire [127:0] rx_desc_time,
+    input wire seq_hole_valid,
+    input wire [2:0] seq_hole_code,
+    input wire [4:0] seq_hole_chan,
+    input wire [63:0] seq_hole_lo,
+    input wire [63:0] seq_hole_hi,
+    input wire [63:0] seq_hole_time,
+    input wire [63:0] seq_hole_high,
+    input wire [31:0] seq_rsy_pend,
     input wire tbl_cm_valid,
     input wire [4:0] tbl_cm_chan,
     input wire [63:0] tbl_cm_seq,
-    input wire [2:0] tbl_cm_op,
     input wire tbl_cm_last,
     output wire [31:0] wd_dark,
     output wire [31:0] wd_open,
-    output wire [2047:0] wd_since
+    output wire [2047:0] wd_since,
+    output reg wd_evt_valid,
+    output reg [7:0] wd_evt_code,
+    output reg [31:0] wd_evt_data
 );
 
   `include "aw_defs.vh"
@@ -30,13 +37,107 @@ module aw_stale_wd (
   integer slot;
   integer chan;
 
-  // sampled time, timeout and event
+  // sampled time, timeout and deliveries
   reg [AW_TIME_W-1:0] now_s1;
   reg [WORD_W-1:0] timeout_s1;
-  reg ev_valid_s1;
-  reg [AW_CHAN_W:0] ev_slot_s1;
-  reg [AW_TIME_W-1:0] ev_time_s1;
-  wire ev_feed;
+  reg [N_FEED-1:0] ev_valid_s1;
+  reg [AW_CHAN_W-1:0] ev_chan_s1[0:N_FEED-1];
+  reg [AW_TIME_W-1:0] ev_time_s1[0:N_FEED-1];
+  reg [AW_N_CHAN-1:0] rsy_pend_s1;
+  reg [AW_N_CHAN-1:0] rsy_pend_s2;
+  reg [AW_N_CHAN-1:0] rsy_pend_s3;
+
+  // hole events
+  localparam integer HEV_DEPTH = 16;
+  localparam integer HEV_BACKLOG = 8;
+  localparam integer HEV_COUNT_W = $clog2(HEV_DEPTH + 1);
+  localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 6 * AW_SEQ_W;
+  reg hev_valid_s1;
+  reg [AW_HEV_W-1:0] hev_code_s1;
+  reg [AW_CHAN_W-1:0] hev_chan_s1;
+  reg [AW_SEQ_W-1:0] hev_lo_s1;
+  reg [AW_SEQ_W-1:0] hev_hi_s1;
+  reg [AW_TIME_W-1:0] hev_time_s1;
+  reg [AW_SEQ_W-1:0] hev_high_s1;
+  reg hev_valid_s2;
+  reg [AW_HEV_W-1:0] hev_code_s2;
+  reg [AW_CHAN_W-1:0] hev_chan_s2;
+  reg [AW_SEQ_W-1:0] hev_lo_s2;
+  reg [AW_SEQ_W-1:0] hev_hi_s2;
+  reg [AW_TIME_W-1:0] hev_time_s2;
+  reg [AW_SEQ_W-1:0] hev_high_s2;
+  reg [WORD_W:0] hev_lo_dec_s2;
+  reg [WORD_W:0] hev_hi_inc_s2;
+  reg hev_valid_s3;
+  reg [AW_HEV_W-1:0] hev_code_s3;
+  reg [AW_CHAN_W-1:0] hev_chan_s3;
+  reg [AW_SEQ_W-1:0] hev_lo_s3;
+  reg [AW_SEQ_W-1:0] hev_hi_s3;
+  reg [AW_TIME_W-1:0] hev_time_s3;
+  reg [AW_SEQ_W-1:0] hev_high_s3;
+  reg [AW_SEQ_W-1:0] hev_lo_dec_s3;
+  reg [AW_SEQ_W-1:0] hev_hi_inc_s3;
+  wire [HEV_W-1:0] hev_in_data;
+  wire hev_in_ready;
+  wire hev_out_valid;
+  wire hev_out_ready;
+  wire [HEV_W-1:0] hev_out_data;
+  wire [HEV_COUNT_W-1:0] hev_count;
+  wire [AW_HEV_W-1:0] hev_code;
+  wire [AW_CHAN_W-1:0] hev_chan;
+  wire [AW_SEQ_W-1:0] hev_lo;
+  wire [AW_SEQ_W-1:0] hev_lo_dec;
+  wire [AW_SEQ_W-1:0] hev_hi;
+  wire [AW_SEQ_W-1:0] hev_hi_inc;
+  wire [AW_TIME_W-1:0] hev_time;
+  wire [AW_SEQ_W-1:0] hev_high;
+  wire hev_backlog;
+
+  // commits
+  reg cm_valid_s1;
+  reg [AW_CHAN_W-1:0] cm_chan_s1;
+  reg [AW_SEQ_W-1:0] cm_seq_s1;
+
+  // between the hole engine and the output side
+  wire [AW_N_CHAN-1:0] adv_req;
+  wire adv_take;
+  wire [AW_CHAN_W-1:0] adv_take_chan;
+  wire [AW_N_CHAN*AW_SEQ_W-1:0] st_commit_seq;
+  wire [AW_N_CHAN-1:0] st_head_valid;
+  wire [AW_N_CHAN*5-1:0] st_head_slot;
+  wire [AW_N_CHAN*2-1:0] st_pops;
+  wire [AW_N_CHAN*2-1:0] st_pop_epoch;
+  wire [AW_N_CHAN-1:0] st_mark_set;
+  wire [AW_N_CHAN*AW_SEQ_W-1:0] st_mark_seq;
+  wire upd_valid;
+  wire [AW_CHAN_W-1:0] upd_chan;
+  wire [1:0] upd_epoch;
+  wire upd_head_valid;
+  wire [4:0] upd_head_slot;
+  wire upd_f0_valid;
+  wire upd_f0_closing;
+  wire [AW_SEQ_W-1:0] upd_f0_thr;
+  wire upd_f0_after_valid;
+  wire [AW_TIME_W-1:0] upd_f0_after_time;
+  wire upd_f1_valid;
+  wire upd_f1_closing;
+  wire [AW_SEQ_W-1:0] upd_f1_thr;
+  wire upd_f1_after_valid;
+  wire [AW_TIME_W-1:0] upd_f1_after_time;
+  wire upd_cur_valid;
+  wire [AW_TIME_W-1:0] upd_cur_time;
+  wire upd_adv_again;
+  wire upd_same_head;
+  wire upd_mark_hole;
+  wire upd_mark_unrec;
+  wire [AW_TIME_W-1:0] upd_mark_time;
+  wire [AW_SEQ_W-1:0] upd_mark_seq;
+  wire upd_mark_clear;
+  wire upd_claim_open;
+  wire upd_claim_clear;
+  wire [AW_TIME_W-1:0] upd_claim_time;
+  wire ovf_valid;
+  wire [AW_CHAN_W-1:0] ovf_chan;
 
   // last delivery per channel and feed line
   reg [N_SLOT-1:0] seen_q;
@@ -72,20 +173,26 @@ module aw_stale_wd (
   reg [N_SLOT-1:0] alive;
   reg [AW_N_CHAN-1:0] dark_q;
 
-  // event capture
-  assign ev_feed = seq_ev_valid && ((seq_ev_line == AW_LINE_A) || (seq_ev_line == AW_LINE_B));
-
+  // deliveries of feed lines a and b
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid_s1 <= 1'b0;
+      ev_valid_s1 <= {N_FEED{1'b0}};
+      rsy_pend_s1 <= {AW_N_CHAN{1'b0}};
+      rsy_pend_s2 <= {AW_N_CHAN{1'b0}};
+      rsy_pend_s3 <= {AW_N_CHAN{1'b0}};
     end else begin
-      ev_valid_s1 <= ev_feed;
+      ev_valid_s1 <= rx_desc_valid;
+      rsy_pend_s1 <= seq_rsy_pend;
+      rsy_pend_s2 <= rsy_pend_s1;
+      rsy_pend_s3 <= rsy_pend_s2;
     end
   end
 
   always @(posedge clk) begin
-    ev_slot_s1 <= {seq_ev_chan, seq_ev_line[0]};
-    ev_time_s1 <= seq_ev_time;
+    for (slot = 0; slot < N_FEED; slot = slot + 1) begin
+      ev_chan_s1[slot] <= rx_desc_chan[slot*AW_CHAN_W+:AW_CHAN_W];
+      ev_time_s1[slot] <= rx_desc_time[slot*AW_TIME_W+:AW_TIME_W];
+    end
     now_s1 <= ptp_time;
     timeout_s1 <= cfg_line_timeout;
   end
@@ -95,14 +202,20 @@ module aw_stale_wd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_q <= {N_SLOT{1'b0}};
-    end else if (ev_valid_s1) begin
-      seen_q[ev_slot_s1] <= 1'b1;
+    end else begin
+      for (slot = 0; slot < N_FEED; slot = slot + 1) begin
+        if (ev_valid_s1[slot]) begin
+          seen_q[{ev_chan_s1[slot], slot[0]}] <= 1'b1;
+        end
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (ev_valid_s1) begin
-      last_q[ev_slot_s1] <= ev_time_s1;
+    for (slot = 0; slot < N_FEED; slot = slot + 1) begin
+      if (ev_valid_s1[slot]) begin
+        last_q[{ev_chan_s1[slot], slot[0]}] <= ev_time_s1[slot];
+      end
     end
   end
 
@@ -178,14 +291,217 @@ module aw_stale_wd (
       dark_q <= {AW_N_CHAN{1'b1}};
     end else begin
       for (chan = 0; chan < AW_N_CHAN; chan = chan + 1) begin
-        dark_q[chan] <= !alive[2*chan] && !alive[2*chan+1];
+        dark_q[chan] <= (!alive[2*chan] && !alive[2*chan+1]) || rsy_pend_s3[chan];
       end
     end
   end
 
-  // gap holes come with the staleness timing work
-  assign wd_dark  = dark_q;
-  assign wd_open  = {AW_N_CHAN{1'b0}};
-  assign wd_since = {(AW_N_CHAN * AW_TIME_W) {1'b0}};
+  assign wd_dark = dark_q;
+
+  // hole events: lo minus one and hi plus one, in halves
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hev_valid_s1 <= 1'b0;
+      hev_valid_s2 <= 1'b0;
+      hev_valid_s3 <= 1'b0;
+    end else begin
+      hev_valid_s1 <= seq_hole_valid;
+      hev_valid_s2 <= hev_valid_s1;
+      hev_valid_s3 <= hev_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    hev_code_s1 <= seq_hole_code;
+    hev_chan_s1 <= seq_hole_chan;
+    hev_lo_s1 <= seq_hole_lo;
+    hev_hi_s1 <= seq_hole_hi;
+    hev_time_s1 <= seq_hole_time;
+    hev_high_s1 <= seq_hole_high;
+    hev_code_s2 <= hev_code_s1;
+    hev_chan_s2 <= hev_chan_s1;
+    hev_lo_s2 <= hev_lo_s1;
+    hev_hi_s2 <= hev_hi_s1;
+    hev_time_s2 <= hev_time_s1;
+    hev_high_s2 <= hev_high_s1;
+    hev_lo_dec_s2 <= {1'b0, hev_lo_s1[WORD_W-1:0]} - 1'b1;
+    hev_hi_inc_s2 <= {1'b0, hev_hi_s1[WORD_W-1:0]} + 1'b1;
+    hev_code_s3 <= hev_code_s2;
+    hev_chan_s3 <= hev_chan_s2;
+    hev_lo_s3 <= hev_lo_s2;
+    hev_hi_s3 <= hev_hi_s2;
+    hev_time_s3 <= hev_time_s2;
+    hev_high_s3 <= hev_high_s2;
+    hev_lo_dec_s3 <= {
+      hev_lo_s2[AW_SEQ_W-1:WORD_W] - {{(WORD_W - 1) {1'b0}}, hev_lo_dec_s2[WORD_W]},
+      hev_lo_dec_s2[WORD_W-1:0]
+    };
+    hev_hi_inc_s3 <= {
+      hev_hi_s2[AW_SEQ_W-1:WORD_W] + {{(WORD_W - 1) {1'b0}}, hev_hi_inc_s2[WORD_W]},
+      hev_hi_inc_s2[WORD_W-1:0]
+    };
+  end
+
+  assign hev_in_data = {
+    hev_code_s3,
+    hev_chan_s3,
+    hev_lo_s3,
+    hev_lo_dec_s3,
+    hev_hi_s3,
+    hev_hi_inc_s3,
+    hev_time_s3,
+    hev_high_s3
+  };
+
+  // the queue covers the engine's same-channel spacing; the sequencer
+  // judges at most one descriptor per two cycles
+  aw_fifo #(
+      .DEPTH(HEV_DEPTH),
+      .WIDTH(HEV_W)
+  ) u_hev_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hev_valid_s3),
+      .in_ready (hev_in_ready),
+      .in_data  (hev_in_data),
+      .out_valid(hev_out_valid),
+      .out_ready(hev_out_ready),
+      .out_data (hev_out_data),
+      .count    (hev_count)
+  );
+
+  assign {hev_code, hev_chan, hev_lo, hev_lo_dec, hev_hi, hev_hi_inc, hev_time, hev_high} =
+      hev_out_data;
+  assign hev_backlog = (hev_count >= HEV_BACKLOG[HEV_COUNT_W-1:0]);
+
+  // last record of each packet, taken at the order's edge 5
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_valid_s1 <= 1'b0;
+    end else begin
+      cm_valid_s1 <= tbl_cm_valid && tbl_cm_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    cm_chan_s1 <= tbl_cm_chan;
+    cm_seq_s1  <= tbl_cm_seq;
+  end
+
+  aw_stale_wd_hole u_hole (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ev_valid          (hev_out_valid),
+      .ev_ready          (hev_out_ready),
+      .ev_code           (hev_code),
+      .ev_chan           (hev_chan),
+      .ev_lo             (hev_lo),
+      .ev_lo_dec         (hev_lo_dec),
+      .ev_hi             (hev_hi),
+      .ev_hi_inc         (hev_hi_inc),
+      .ev_time           (hev_time),
+      .ev_high           (hev_high),
+      .ev_backlog        (hev_backlog),
+      .adv_req           (adv_req),
+      .adv_take          (adv_take),
+      .adv_take_chan     (adv_take_chan),
+      .st_commit_seq     (st_commit_seq),
+      .st_head_valid     (st_head_valid),
+      .st_head_slot      (st_head_slot),
+      .st_pops           (st_pops),
+      .st_pop_epoch      (st_pop_epoch),
+      .st_mark_set       (st_mark_set),
+      .st_mark_seq       (st_mark_seq),
+      .upd_valid         (upd_valid),
+      .upd_chan          (upd_chan),
+      .upd_epoch         (upd_epoch),
+      .upd_head_valid    (upd_head_valid),
+      .upd_head_slot     (upd_head_slot),
+      .upd_f0_valid      (upd_f0_valid),
+      .upd_f0_closing    (upd_f0_closing),
+      .upd_f0_thr        (upd_f0_thr),
+      .upd_f0_after_valid(upd_f0_after_valid),
+      .upd_f0_after_time (upd_f0_after_time),
+      .upd_f1_valid      (upd_f1_valid),
+      .upd_f1_closing    (upd_f1_closing),
+      .upd_f1_thr        (upd_f1_thr),
+      .upd_f1_after_valid(upd_f1_after_valid),
+      .upd_f1_after_time (upd_f1_after_time),
+      .upd_cur_valid     (upd_cur_valid),
+      .upd_cur_time      (upd_cur_time),
+      .upd_adv_again     (upd_adv_again),
+      .upd_same_head     (upd_same_head),
+      .upd_mark_hole     (upd_mark_hole),
+      .upd_mark_unrec    (upd_mark_unrec),
+      .upd_mark_time     (upd_mark_time),
+      .upd_mark_seq      (upd_mark_seq),
+      .upd_mark_clear    (upd_mark_clear),
+      .upd_claim_open    (upd_claim_open),
+      .upd_claim_clear   (upd_claim_clear),
+      .upd_claim_time    (upd_claim_time),
+      .ovf_valid         (ovf_valid),
+      .ovf_chan          (ovf_chan)
+  );
+
+  aw_stale_wd_out u_out (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cm_valid          (cm_valid_s1),
+      .cm_chan           (cm_chan_s1),
+      .cm_seq            (cm_seq_s1),
+      .upd_valid         (upd_valid),
+      .upd_chan          (upd_chan),
+      .upd_epoch         (upd_epoch),
+      .upd_head_valid    (upd_head_valid),
+      .upd_head_slot     (upd_head_slot),
+      .upd_f0_valid      (upd_f0_valid),
+      .upd_f0_closing    (upd_f0_closing),
+      .upd_f0_thr        (upd_f0_thr),
+      .upd_f0_after_valid(upd_f0_after_valid),
+      .upd_f0_after_time (upd_f0_after_time),
+      .upd_f1_valid      (upd_f1_valid),
+      .upd_f1_closing    (upd_f1_closing),
+      .upd_f1_thr        (upd_f1_thr),
+      .upd_f1_after_valid(upd_f1_after_valid),
+      .upd_f1_after_time (upd_f1_after_time),
+      .upd_cur_valid     (upd_cur_valid),
+      .upd_cur_time      (upd_cur_time),
+      .upd_adv_again     (upd_adv_again),
+      .upd_same_head     (upd_same_head),
+      .upd_mark_hole     (upd_mark_hole),
+      .upd_mark_unrec    (upd_mark_unrec),
+      .upd_mark_time     (upd_mark_time),
+      .upd_mark_seq      (upd_mark_seq),
+      .upd_mark_clear    (upd_mark_clear),
+      .upd_claim_open    (upd_claim_open),
+      .upd_claim_clear   (upd_claim_clear),
+      .upd_claim_time    (upd_claim_time),
+      .adv_req           (adv_req),
+      .adv_take          (adv_take),
+      .adv_take_chan     (adv_take_chan),
+      .st_commit_seq     (st_commit_seq),
+      .st_head_valid     (st_head_valid),
+      .st_head_slot      (st_head_slot),
+      .st_pops           (st_pops),
+      .st_pop_epoch      (st_pop_epoch),
+      .st_mark_set       (st_mark_set),
+      .st_mark_seq       (st_mark_seq),
+      .wd_open           (wd_open),
+      .wd_since          (wd_since)
+  );
+
+  // hole not recorded
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_evt_valid <= 1'b0;
+    end else begin
+      wd_evt_valid <= ovf_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    wd_evt_code <= AW_EVT_WD_OVERFLOW;
+    wd_evt_data <= {{(AW_EVT_DATA_W - AW_CHAN_W) {1'b0}}, ovf_chan};
+  end
 
 endmodule

@@ -208,6 +208,20 @@ module aw_ptr_top #(
   wire [             AW_N_CHAN-1:0]  wd_dark;
   wire [             AW_N_CHAN-1:0]  wd_open;
   wire [   AW_N_CHAN*AW_TIME_W-1:0]  wd_since;
+  wire                               wd_evt_valid;
+  wire [         AW_EVT_CODE_W-1:0]  wd_evt_code;
+  wire [         AW_EVT_DATA_W-1:0]  wd_evt_data;
+
+  // hole events and resync waits of the sequencer, tied off until its
+  // gap recovery drives them
+  wire                               seq_hole_valid = 1'b0;
+  wire [              AW_HEV_W-1:0]  seq_hole_code = {AW_HEV_W{1'b0}};
+  wire [             AW_CHAN_W-1:0]  seq_hole_chan = {AW_CHAN_W{1'b0}};
+  wire [              AW_SEQ_W-1:0]  seq_hole_lo = {AW_SEQ_W{1'b0}};
+  wire [              AW_SEQ_W-1:0]  seq_hole_hi = {AW_SEQ_W{1'b0}};
+  wire [             AW_TIME_W-1:0]  seq_hole_time = {AW_TIME_W{1'b0}};
+  wire [              AW_SEQ_W-1:0]  seq_hole_high = {AW_SEQ_W{1'b0}};
+  wire [             AW_N_CHAN-1:0]  seq_rsy_pend = {AW_N_CHAN{1'b0}};
 
   // order parser
   wire                               op_ord_valid;
@@ -580,20 +594,27 @@ module aw_ptr_top #(
       .rst_n           (rst_sync_n),
       .ptp_time        (ptp_time),
       .cfg_line_timeout(cfg_line_timeout),
-      .seq_line_up     (seq_line_up),
-      .seq_ev_valid    (seq_ev_valid),
-      .seq_ev_code     (seq_ev_code),
-      .seq_ev_line     (seq_ev_line),
-      .seq_ev_chan     (seq_ev_chan),
-      .seq_ev_time     (seq_ev_time),
+      .rx_desc_valid   (rx_desc_valid[1:0]),
+      .rx_desc_chan    (rx_desc_chan[2*AW_CHAN_W-1:0]),
+      .rx_desc_time    (rx_desc_time[2*AW_TIME_W-1:0]),
+      .seq_hole_valid  (seq_hole_valid),
+      .seq_hole_code   (seq_hole_code),
+      .seq_hole_chan   (seq_hole_chan),
+      .seq_hole_lo     (seq_hole_lo),
+      .seq_hole_hi     (seq_hole_hi),
+      .seq_hole_time   (seq_hole_time),
+      .seq_hole_high   (seq_hole_high),
+      .seq_rsy_pend    (seq_rsy_pend),
       .tbl_cm_valid    (tbl_cm_valid),
       .tbl_cm_chan     (tbl_cm_chan),
       .tbl_cm_seq      (tbl_cm_seq),
-      .tbl_cm_op       (tbl_cm_op),
       .tbl_cm_last     (tbl_cm_last),
       .wd_dark         (wd_dark),
       .wd_open         (wd_open),
-      .wd_since        (wd_since)
+      .wd_since        (wd_since),
+      .wd_evt_valid    (wd_evt_valid),
+      .wd_evt_code     (wd_evt_code),
+      .wd_evt_data     (wd_evt_data)
   );
 
   // order parser

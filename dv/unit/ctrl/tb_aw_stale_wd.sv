@@ -6,10 +6,20 @@ module tb_aw_stale_wd;
 
   localparam realtime HALF_PERIOD = 1.28ns;
   localparam int N_CHAN = 32;
+  localparam int N_REC = 32;
   localparam int LATENCY = 3;
+  localparam int GAP_LATENCY = 2;
+  localparam int HOLE_SETTLE = 40;
+
+  localparam logic [2:0] HEV_OPEN = 3'd1;
+  localparam logic [2:0] HEV_FILL = 3'd2;
+  localparam logic [2:0] HEV_RESYNC = 3'd3;
+  localparam logic [2:0] HEV_CLAIM_OPEN = 3'd4;
+  localparam logic [2:0] HEV_CLAIM_CLEAR = 3'd5;
 
   // Reference of the dark rule: a channel is dark while neither feed line
-  // has delivered one of its descriptors within the line timeout.
+  // has delivered one of its descriptors within the line timeout, or while
+  // its resync waits for a sweep pass.
   class dark_model;
     bit seen[N_CHAN][2];
     longint unsigned last[N_CHAN][2];
@@ -23,13 +33,146 @@ module tb_aw_stale_wd;
       last[chan][line] = stamp;
     endfunction
 
-    function bit [N_CHAN-1:0] dark(longint unsigned now, bit [31:0] timeout);
+    function bit [N_CHAN-1:0] dark(longint unsigned now, bit [31:0] timeout, bit [N_CHAN-1:0] pend);
       bit silent[2];
       for (int chan = 0; chan < N_CHAN; chan++) begin
         for (int line = 0; line < 2; line++) begin
           silent[line] = !seen[chan][line] || ((now - last[chan][line]) >= 64'(timeout));
         end
-        dark[chan] = silent[0] && silent[1];
+        dark[chan] = (silent[0] && silent[1]) || pend[chan];
+      end
+    endfunction
+  endclass
+
+  // Reference of the gap rule, from the specification's staleness watchdog
+  // section: open holes with their reveal times, split by fills, closing at
+  // the commit of the sequence before the next open hole (or the highest
+  // seen at the fill), the overflow mark and the claim.
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned stamp;
+    bit open;
+    longint unsigned close;
+  } hole_t;
+
+  class gap_model;
+    hole_t holes[N_CHAN][$];
+    bit mark_set[N_CHAN];
+    longint unsigned mark_seq[N_CHAN];
+    longint unsigned mark_time[N_CHAN];
+    bit claim_set[N_CHAN];
+    longint unsigned claim_time[N_CHAN];
+    int unsigned not_recorded;
+
+    function void reset();
+      for (int chan = 0; chan < N_CHAN; chan++) begin
+        holes[chan].delete();
+        mark_set[chan]  = 0;
+        claim_set[chan] = 0;
+      end
+      not_recorded = 0;
+    endfunction
+
+    function void overflow(int chan, longint unsigned stamp, longint unsigned seq);
+      if (!mark_set[chan]) begin
+        mark_set[chan]  = 1;
+        mark_time[chan] = stamp;
+      end
+      mark_seq[chan] = seq;
+      not_recorded++;
+    endfunction
+
+    function void insert(int chan, hole_t hole);
+      int index = 0;
+      while ((index < holes[chan].size()) && (holes[chan][index].lo < hole.lo)) index++;
+      holes[chan].insert(index, hole);
+    endfunction
+
+    function void open_hole(int chan, longint unsigned lo, longint unsigned hi,
+                            longint unsigned stamp);
+      hole_t hole;
+      if (holes[chan].size() >= N_REC) begin
+        overflow(chan, stamp, hi + 1);
+        return;
+      end
+      if (mark_set[chan]) mark_seq[chan] = hi + 1;
+      hole.lo = lo;
+      hole.hi = hi;
+      hole.stamp = stamp;
+      hole.open = 1;
+      hole.close = 0;
+      insert(chan, hole);
+    endfunction
+
+    function void fill(int chan, longint unsigned seq, longint unsigned high);
+      int index = -1;
+      foreach (holes[chan][i]) begin
+        if (holes[chan][i].open && (holes[chan][i].lo <= seq) && (seq <= holes[chan][i].hi)) begin
+          index = i;
+        end
+      end
+      if (index < 0) return;
+      if ((holes[chan][index].lo == seq) && (holes[chan][index].hi == seq)) begin
+        longint unsigned close = high;
+        for (int i = index + 1; i < holes[chan].size(); i++) begin
+          if (holes[chan][i].open) begin
+            close = holes[chan][i].lo - 1;
+            break;
+          end
+        end
+        holes[chan][index].open  = 0;
+        holes[chan][index].close = close;
+      end else if (holes[chan][index].lo == seq) begin
+        holes[chan][index].lo = seq + 1;
+      end else if (holes[chan][index].hi == seq) begin
+        holes[chan][index].hi = seq - 1;
+      end else if (holes[chan].size() >= N_REC) begin
+        overflow(chan, holes[chan][index].stamp, high);
+        holes[chan][index].hi = seq - 1;
+      end else begin
+        hole_t upper = holes[chan][index];
+        upper.lo = seq + 1;
+        holes[chan][index].hi = seq - 1;
+        holes[chan].insert(index + 1, upper);
+      end
+    endfunction
+
+    function void resync(int chan, longint unsigned lo);
+      hole_t kept[$];
+      foreach (holes[chan][i]) begin
+        if (holes[chan][i].hi >= lo) begin
+          kept.push_back(holes[chan][i]);
+          if (kept[$].open && (kept[$].lo < lo)) kept[$].lo = lo;
+        end
+      end
+      holes[chan] = kept;
+      if (mark_set[chan] && (mark_seq[chan] < lo)) mark_set[chan] = 0;
+    endfunction
+
+    function void commit(int chan, longint unsigned seq);
+      hole_t kept[$];
+      foreach (holes[chan][i]) begin
+        if (holes[chan][i].open || (holes[chan][i].close > seq)) kept.push_back(holes[chan][i]);
+      end
+      holes[chan] = kept;
+      if (mark_set[chan] && (mark_seq[chan] <= seq)) mark_set[chan] = 0;
+    endfunction
+
+    function void state(int chan, output bit open, output longint unsigned since);
+      open  = 0;
+      since = 0;
+      foreach (holes[chan][i]) begin
+        if (!open || (holes[chan][i].stamp < since)) since = holes[chan][i].stamp;
+        open = 1;
+      end
+      if (mark_set[chan]) begin
+        if (!open || (mark_time[chan] < since)) since = mark_time[chan];
+        open = 1;
+      end
+      if (claim_set[chan]) begin
+        if (!open || (claim_time[chan] < since)) since = claim_time[chan];
+        open = 1;
       end
     endfunction
   endclass
@@ -38,30 +181,46 @@ module tb_aw_stale_wd;
   logic rst_n = 1'b0;
   logic [63:0] ptp_time;
   logic [31:0] cfg_line_timeout = 32'd300;
-  logic [2:0] seq_line_up = '0;
-  logic seq_ev_valid = 1'b0;
-  logic [2:0] seq_ev_code = '0;
-  logic [1:0] seq_ev_line = '0;
-  logic [4:0] seq_ev_chan = '0;
-  logic [63:0] seq_ev_time = '0;
+  logic [1:0] rx_desc_valid = '0;
+  logic [9:0] rx_desc_chan = '0;
+  logic [127:0] rx_desc_time = '0;
+  logic seq_hole_valid = 1'b0;
+  logic [2:0] seq_hole_code = '0;
+  logic [4:0] seq_hole_chan = '0;
+  logic [63:0] seq_hole_lo = '0;
+  logic [63:0] seq_hole_hi = '0;
+  logic [63:0] seq_hole_time = '0;
+  logic [63:0] seq_hole_high = '0;
+  logic [31:0] seq_rsy_pend = '0;
   logic tbl_cm_valid = 1'b0;
   logic [4:0] tbl_cm_chan = '0;
   logic [63:0] tbl_cm_seq = '0;
-  logic [2:0] tbl_cm_op = '0;
   logic tbl_cm_last = 1'b0;
   logic [31:0] wd_dark;
   logic [31:0] wd_open;
   logic [2047:0] wd_since;
+  logic wd_evt_valid;
+  logic [7:0] wd_evt_code;
+  logic [31:0] wd_evt_data;
 
   dark_model model;
+  gap_model gaps;
   bit [N_CHAN-1:0] expect_dark[longint unsigned];
+  bit [N_CHAN-1:0] expect_open[longint unsigned];
+  longint unsigned expect_since[longint unsigned][N_CHAN];
+  longint unsigned settle_until[N_CHAN];
   longint unsigned edge_count = 0;
   longint unsigned last_reset_edge = 0;
   int unsigned errors = 0;
   int unsigned checked = 0;
+  int unsigned gap_checked = 0;
+  int unsigned gap_changes = 0;
   int unsigned dark_edges = 0;
+  int unsigned wd_events = 0;
   int event_percent = 20;
   int stamp_lead = 0;
+  bit random_feed = 1'b1;
+  bit trace = 1'b0;
   bit [31:0] hot_chans = '1;
 
   always #(HALF_PERIOD) clk = ~clk;
@@ -71,45 +230,58 @@ module tb_aw_stale_wd;
       .rst_n           (rst_n),
       .ptp_time        (ptp_time),
       .cfg_line_timeout(cfg_line_timeout),
-      .seq_line_up     (seq_line_up),
-      .seq_ev_valid    (seq_ev_valid),
-      .seq_ev_code     (seq_ev_code),
-      .seq_ev_line     (seq_ev_line),
-      .seq_ev_chan     (seq_ev_chan),
-      .seq_ev_time     (seq_ev_time),
+      .rx_desc_valid   (rx_desc_valid),
+      .rx_desc_chan    (rx_desc_chan),
+      .rx_desc_time    (rx_desc_time),
+      .seq_hole_valid  (seq_hole_valid),
+      .seq_hole_code   (seq_hole_code),
+      .seq_hole_chan   (seq_hole_chan),
+      .seq_hole_lo     (seq_hole_lo),
+      .seq_hole_hi     (seq_hole_hi),
+      .seq_hole_time   (seq_hole_time),
+      .seq_hole_high   (seq_hole_high),
+      .seq_rsy_pend    (seq_rsy_pend),
       .tbl_cm_valid    (tbl_cm_valid),
       .tbl_cm_chan     (tbl_cm_chan),
       .tbl_cm_seq      (tbl_cm_seq),
-      .tbl_cm_op       (tbl_cm_op),
       .tbl_cm_last     (tbl_cm_last),
       .wd_dark         (wd_dark),
       .wd_open         (wd_open),
-      .wd_since        (wd_since)
+      .wd_since        (wd_since),
+      .wd_evt_valid    (wd_evt_valid),
+      .wd_evt_code     (wd_evt_code),
+      .wd_evt_data     (wd_evt_data)
   );
 
-  // events carry an ingress time a little behind ptp_time, and in some rounds
-  // up to a few hundred ns ahead of it
+  // descriptors carry an ingress time a little behind ptp_time, and in some
+  // rounds up to a few hundred ns ahead of it
   always @(negedge clk) begin
     int chan;
     ptp_time <= ptp_time + 64'($urandom_range(3, 1));
-    seq_ev_valid <= ($urandom_range(99) < event_percent);
-    do chan = $urandom_range(N_CHAN - 1); while (!hot_chans[chan]);
-    seq_ev_chan <= 5'(chan);
-    seq_ev_line <= 2'($urandom_range(2));
-    seq_ev_code <= 3'($urandom());
-    seq_ev_time <= ptp_time - 64'($urandom_range(60)) + 64'($urandom_range(stamp_lead));
-    seq_line_up <= 3'($urandom());
-    tbl_cm_valid <= 1'($urandom());
-    tbl_cm_chan <= 5'($urandom());
-    tbl_cm_op <= 3'($urandom());
+    if (random_feed) begin
+      for (int line = 0; line < 2; line++) begin
+        rx_desc_valid[line] <= ($urandom_range(99) < event_percent);
+        do chan = $urandom_range(N_CHAN - 1); while (!hot_chans[chan]);
+        rx_desc_chan[line*5+:5] <= 5'(chan);
+        rx_desc_time[line*64+:64] <= ptp_time - 64'($urandom_range(60)) +
+            64'($urandom_range(stamp_lead));
+      end
+      seq_rsy_pend <= ($urandom_range(9) == 0) ? 32'($urandom()) & 32'($urandom()) : '0;
+    end
   end
 
-  // dark at edge n reflects events, ptp_time and the timeout sampled three edges before
+  // Dark at edge n reflects deliveries, ptp_time and the timeout sampled
+  // three edges before. The gap state at edge n reflects the commits sampled
+  // two edges before; a channel's hole events are given time to settle.
   always @(posedge clk) begin
     edge_count++;
     if (!rst_n) begin
       model.reset();
+      gaps.reset();
       expect_dark.delete();
+      expect_open.delete();
+      expect_since.delete();
+      foreach (settle_until[chan]) settle_until[chan] = edge_count + HOLE_SETTLE;
       last_reset_edge = edge_count;
     end else begin
       if (expect_dark.exists(edge_count - LATENCY - 1)) begin
@@ -124,13 +296,80 @@ module tb_aw_stale_wd;
         errors++;
         $error("tb_aw_stale_wd: edge %0d: dark %h after reset", edge_count, wd_dark);
       end
-      if ((wd_open !== '0) || (wd_since !== '0)) begin
-        errors++;
-        $error("tb_aw_stale_wd: gap outputs not zero");
+      if (expect_open.exists(edge_count - GAP_LATENCY - 1)) begin
+        for (int chan = 0; chan < N_CHAN; chan++) begin
+          if (edge_count < settle_until[chan]) continue;
+          gap_checked++;
+          if ((wd_open[chan] !== expect_open[edge_count-GAP_LATENCY-1][chan]) ||
+              (expect_open[edge_count-GAP_LATENCY-1][chan] &&
+               (wd_since[chan*64+:64] !== expect_since[edge_count-GAP_LATENCY-1][chan]))) begin
+            errors++;
+            $error("tb_aw_stale_wd: edge %0d: channel %0d open %b since %0d, model %b %0d",
+                   edge_count, chan, wd_open[chan], wd_since[chan*64+:64],
+                   expect_open[edge_count-GAP_LATENCY-1][chan],
+                   expect_since[edge_count-GAP_LATENCY-1][chan]);
+          end
+        end
+        expect_open.delete(edge_count - GAP_LATENCY - 1);
+        expect_since.delete(edge_count - GAP_LATENCY - 1);
       end
-      if (seq_ev_valid && (seq_ev_line <= 1)) model.deliver(seq_ev_chan, seq_ev_line, seq_ev_time);
-      expect_dark[edge_count] = model.dark(ptp_time, cfg_line_timeout);
+      if (wd_evt_valid) begin
+        wd_events++;
+        if ((wd_evt_code !== 8'h0b) || (wd_evt_data[31:5] !== '0)) begin
+          errors++;
+          $error("tb_aw_stale_wd: event code %h data %h", wd_evt_code, wd_evt_data);
+        end
+      end
+
+      for (int line = 0; line < 2; line++) begin
+        if (rx_desc_valid[line]) begin
+          model.deliver(rx_desc_chan[line*5+:5], line, rx_desc_time[line*64+:64]);
+        end
+      end
+      expect_dark[edge_count] = model.dark(ptp_time, cfg_line_timeout, seq_rsy_pend);
       dark_edges += $countones(expect_dark[edge_count]);
+
+      if (trace && seq_hole_valid) begin
+        $display("trace %0d: hole code %0d chan %0d lo %0d hi %0d time %0d high %0d", edge_count,
+                 seq_hole_code, seq_hole_chan, seq_hole_lo, seq_hole_hi, seq_hole_time,
+                 seq_hole_high);
+      end
+      if (trace && tbl_cm_valid) begin
+        $display("trace %0d: commit chan %0d seq %0d last %b", edge_count, tbl_cm_chan, tbl_cm_seq,
+                 tbl_cm_last);
+      end
+      if (seq_hole_valid) begin
+        case (seq_hole_code)
+          HEV_OPEN: gaps.open_hole(seq_hole_chan, seq_hole_lo, seq_hole_hi, seq_hole_time);
+          HEV_FILL: gaps.fill(seq_hole_chan, seq_hole_lo, seq_hole_high);
+          HEV_RESYNC: gaps.resync(seq_hole_chan, seq_hole_lo);
+          HEV_CLAIM_OPEN: begin
+            if (!gaps.claim_set[seq_hole_chan]) begin
+              gaps.claim_set[seq_hole_chan]  = 1;
+              gaps.claim_time[seq_hole_chan] = seq_hole_time;
+            end
+          end
+          HEV_CLAIM_CLEAR: gaps.claim_set[seq_hole_chan] = 0;
+          default: ;
+        endcase
+        settle_until[seq_hole_chan] = edge_count + HOLE_SETTLE;
+      end
+      if (tbl_cm_valid && tbl_cm_last) gaps.commit(tbl_cm_chan, tbl_cm_seq);
+      for (int chan = 0; chan < N_CHAN; chan++) begin
+        bit open;
+        longint unsigned since;
+        gaps.state(chan, open, since);
+        expect_open[edge_count][chan] = open;
+        expect_since[edge_count][chan] = since;
+      end
+      if (expect_open.exists(edge_count - 1)) begin
+        for (int chan = 0; chan < N_CHAN; chan++) begin
+          if ((expect_open[edge_count][chan] != expect_open[edge_count-1][chan]) ||
+              (expect_since[edge_count][chan] != expect_since[edge_count-1][chan])) begin
+            gap_changes++;
+          end
+        end
+      end
     end
   end
 
@@ -138,18 +377,252 @@ module tb_aw_stale_wd;
     repeat (cycles) @(negedge clk);
   endtask
 
+  task automatic hole(logic [2:0] code, int chan, longint unsigned lo, longint unsigned hi,
+                      longint unsigned stamp, longint unsigned high);
+    @(negedge clk);
+    seq_hole_valid <= 1'b1;
+    seq_hole_code <= code;
+    seq_hole_chan <= 5'(chan);
+    seq_hole_lo <= lo;
+    seq_hole_hi <= hi;
+    seq_hole_time <= stamp;
+    seq_hole_high <= high;
+    @(negedge clk);
+    seq_hole_valid <= 1'b0;
+  endtask
+
+  task automatic settle();
+    phase(HOLE_SETTLE + 4);
+  endtask
+
+  task automatic commit(int chan, longint unsigned seq, bit last = 1'b1);
+    @(negedge clk);
+    tbl_cm_valid <= 1'b1;
+    tbl_cm_chan <= 5'(chan);
+    tbl_cm_seq <= seq;
+    tbl_cm_last <= last;
+    @(negedge clk);
+    tbl_cm_valid <= 1'b0;
+    tbl_cm_last  <= 1'b0;
+  endtask
+
+  // one commit per cycle from first to last, each packet one record
+  task automatic drain(int chan, longint unsigned first, longint unsigned last, int gap = 0);
+    for (longint unsigned seq = first; seq <= last; seq++) begin
+      @(negedge clk);
+      tbl_cm_valid <= 1'b1;
+      tbl_cm_chan <= 5'(chan);
+      tbl_cm_seq <= seq;
+      tbl_cm_last <= 1'b1;
+      if (gap > 0) begin
+        @(negedge clk);
+        tbl_cm_valid <= 1'b0;
+        phase(gap - 1);
+      end
+    end
+    @(negedge clk);
+    tbl_cm_valid <= 1'b0;
+    tbl_cm_last  <= 1'b0;
+  endtask
+
+  function automatic longint unsigned now_time();
+    return ptp_time;
+  endfunction
+
+  // directed hole cases
+  task automatic run_holes(longint unsigned base);
+    longint unsigned t0;
+    int chan;
+
+    // one hole: open until the commit of the highest seen at its fill
+    chan = 3;
+    t0 = now_time();
+    hole(HEV_OPEN, chan, base + 10, base + 10, t0, base + 11);
+    settle();
+    drain(chan, base + 1, base + 9, 3);
+    hole(HEV_FILL, chan, base + 10, 0, 0, base + 14);
+    settle();
+    commit(chan, base + 10, 1'b0);
+    drain(chan, base + 10, base + 14, 5);
+    phase(8);
+
+    // split, and the close sequence before the next open hole (SR-5)
+    chan = 4;
+    hole(HEV_OPEN, chan, base + 20, base + 29, now_time(), 0);
+    phase(3);
+    hole(HEV_OPEN, chan, base + 35, base + 36, now_time(), 0);
+    phase(3);
+    hole(HEV_OPEN, chan, base + 40, base + 40, now_time(), 0);
+    settle();
+    hole(HEV_FILL, chan, base + 25, 0, 0, base + 41);
+    hole(HEV_FILL, chan, base + 29, 0, 0, base + 41);
+    hole(HEV_FILL, chan, base + 35, 0, 0, base + 41);
+    settle();
+    for (longint unsigned seq = base + 20; seq <= base + 24; seq++) begin
+      hole(HEV_FILL, chan, seq, 0, 0, base + 41);
+      phase(6);
+    end
+    settle();
+    drain(chan, base + 19, base + 25, 4);
+    hole(HEV_FILL, chan, base + 27, 0, 0, base + 41);
+    hole(HEV_FILL, chan, base + 26, 0, 0, base + 41);
+    hole(HEV_FILL, chan, base + 28, 0, 0, base + 41);
+    settle();
+    // backlog behind the filled holes stays visible until applied (DR-12)
+    drain(chan, base + 26, base + 35, 3);
+    hole(HEV_FILL, chan, base + 40, 0, 0, base + 44);
+    settle();
+    hole(HEV_FILL, chan, base + 36, 0, 0, base + 44);
+    settle();
+    drain(chan, base + 36, base + 45, 3);
+    phase(8);
+
+    // resync keeps the holes at and above its E (SR-2)
+    chan = 5;
+    hole(HEV_OPEN, chan, base + 50, base + 51, now_time(), 0);
+    phase(5);
+    hole(HEV_OPEN, chan, base + 55, base + 55, now_time(), 0);
+    phase(5);
+    hole(HEV_OPEN, chan, base + 60, base + 63, now_time(), 0);
+    settle();
+    hole(HEV_RESYNC, chan, base + 53, 0, 0, 0);
+    settle();
+    hole(HEV_RESYNC, chan, base + 62, 0, 0, 0);
+    settle();
+    hole(HEV_FILL, chan, base + 55, 0, 0, base + 64);
+    settle();
+    drain(chan, base + 62, base + 65, 4);
+    hole(HEV_FILL, chan, base + 62, 0, 0, base + 66);
+    hole(HEV_FILL, chan, base + 63, 0, 0, base + 66);
+    settle();
+    drain(chan, base + 62, base + 66, 4);
+    phase(8);
+
+    // a claim counts as a hole from its time until it clears
+    chan = 6;
+    hole(HEV_OPEN, chan, base + 70, base + 70, now_time(), 0);
+    settle();
+    hole(HEV_CLAIM_OPEN, chan, 0, 0, now_time(), 0);
+    settle();
+    hole(HEV_FILL, chan, base + 70, 0, 0, base + 72);
+    settle();
+    drain(chan, base + 70, base + 73, 3);
+    hole(HEV_CLAIM_OPEN, chan, 0, 0, now_time(), 0);
+    settle();
+    hole(HEV_CLAIM_CLEAR, chan, 0, 0, 0, 0);
+    settle();
+    hole(HEV_CLAIM_OPEN, chan, 0, 0, now_time(), 0);
+    settle();
+    hole(HEV_OPEN, chan, base + 80, base + 80, now_time(), 0);
+    settle();
+    hole(HEV_CLAIM_CLEAR, chan, 0, 0, 0, 0);
+    settle();
+    hole(HEV_FILL, chan, base + 80, 0, 0, base + 81);
+    settle();
+    drain(chan, base + 80, base + 81, 5);
+    phase(8);
+  endtask
+
+  // more holes than records: the overflow mark, its event and its close
+  task automatic run_overflow(int chan, longint unsigned base);
+    int events_before;
+    events_before = wd_events;
+    for (int hole_index = 0; hole_index < N_REC + 3; hole_index++) begin
+      hole(HEV_OPEN, chan, base + 2 * hole_index, base + 2 * hole_index, now_time(), 0);
+      phase(6);
+    end
+    settle();
+    if (wd_events - events_before != 3) begin
+      errors++;
+      $error("tb_aw_stale_wd: %0d overflow events, expected 3", wd_events - events_before);
+    end
+    // a split with every record in use sends its upper part to the mark
+    hole(HEV_OPEN, chan + 1, base + 1, base + 9, now_time(), 0);
+    for (int hole_index = 1; hole_index < N_REC; hole_index++) begin
+      hole(HEV_OPEN, chan + 1, base + 10 + 2 * hole_index, base + 10 + 2 * hole_index, now_time(),
+           0);
+      phase(5);
+    end
+    settle();
+    hole(HEV_FILL, chan + 1, base + 5, 0, 0, base + 80);
+    settle();
+    for (longint unsigned seq = base + 1; seq <= base + 4; seq++) begin
+      hole(HEV_FILL, chan + 1, seq, 0, 0, base + 80);
+      phase(5);
+    end
+    settle();
+    drain(chan + 1, base + 1, base + 11, 4);
+    // the mark goes at the commit of its sequence, after the fills
+    for (int hole_index = 0; hole_index < N_REC + 3; hole_index++) begin
+      hole(HEV_FILL, chan, base + 2 * hole_index, 0, 0, base + 2 * N_REC + 8);
+      phase(5);
+    end
+    settle();
+    drain(chan, base, base + 2 * N_REC + 10, 3);
+    hole(HEV_RESYNC, chan + 1, base + 200, 0, 0, 0);
+    settle();
+  endtask
+
+  // random hole traffic on a few channels, each hole filled later and
+  // committed in order
+  task automatic run_random(int rounds, longint unsigned base);
+    longint unsigned next_seq[N_CHAN];
+    longint unsigned committed[N_CHAN];
+    longint unsigned missing[N_CHAN][$];
+    for (int chan = 0; chan < N_CHAN; chan++) begin
+      next_seq[chan]  = base;
+      committed[chan] = base - 1;
+    end
+    for (int round = 0; round < rounds; round++) begin
+      int chan = 8 + $urandom_range(7);
+      case ($urandom_range(9))
+        0, 1, 2: begin
+          int width = $urandom_range(3, 1);
+          hole(HEV_OPEN, chan, next_seq[chan] + 1, next_seq[chan] + width, now_time(),
+               next_seq[chan] + width + 1);
+          for (int seq = 1; seq <= width; seq++) missing[chan].push_back(next_seq[chan] + seq);
+          next_seq[chan] += width + 2;
+        end
+        3, 4, 5: begin
+          if (missing[chan].size() != 0) begin
+            int pick = $urandom_range(missing[chan].size() - 1);
+            hole(HEV_FILL, chan, missing[chan][pick], 0, 0, next_seq[chan]);
+            missing[chan].delete(pick);
+          end
+        end
+        default: begin
+          longint unsigned limit = next_seq[chan];
+          foreach (missing[chan][i]) if (missing[chan][i] < limit) limit = missing[chan][i];
+          if (committed[chan] + 1 < limit) begin
+            longint unsigned upto;
+            upto = committed[chan] + 1 + $urandom_range(int'(limit - committed[chan] - 2));
+            settle();
+            drain(chan, committed[chan] + 1, upto, $urandom_range(3, 2));
+            committed[chan] = upto;
+          end
+        end
+      endcase
+      phase($urandom_range(3));
+    end
+    settle();
+  endtask
+
   initial begin
     int unsigned limit;
-    limit = plusarg_or("max_cycles", 200000);
+    limit = plusarg_or("max_cycles", 400000);
     repeat (limit) @(posedge clk);
     $fatal(1, "tb_aw_stale_wd: watchdog expired after %0d cycles", limit);
   end
 
   initial begin
     model = new();
+    gaps = new();
+    trace = $test$plusargs("trace");
     ptp_time = 64'h0000_0000_ffff_f000;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    // dark rule under random deliveries
     for (int round = 0; round < 40; round++) begin
       event_percent = $urandom_range(40);
       stamp_lead = ($urandom_range(3) == 0) ? 300 : 0;
@@ -184,8 +657,23 @@ module tb_aw_stale_wd;
         rst_n = 1'b1;
       end
     end
+
+    // gap rule, with sequences across the word boundary
+    event_percent = 10;
+    run_holes(64'h0000_0000_ffff_ffe0);
+    run_holes(64'h0123_4567_0000_0100);
+    run_overflow(20, 64'h0000_0002_0000_0000);
+    run_random(plusarg_or("rounds", 600), 64'h0000_0000_ffff_fe00);
+
     phase(10);
     $display("tb_aw_stale_wd: %0d edges checked, %0d dark channel-edges", checked, dark_edges);
+    $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d changes, %0d events",
+             gap_checked, gap_changes, wd_events);
+    if (gaps.not_recorded != wd_events) begin
+      errors++;
+      $error("tb_aw_stale_wd: %0d events, model %0d holes not recorded", wd_events,
+             gaps.not_recorded);
+    end
     if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
     $display("TEST PASSED");
     $finish;

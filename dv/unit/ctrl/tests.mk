@@ -14,6 +14,6 @@ ctrl_regs_ARGS := +transfers=1500
 
 ctrl_wd_F := dv/unit/ctrl/wd.f
 ctrl_wd_TOP := tb_aw_stale_wd
-ctrl_wd_DUT := aw_stale_wd
+ctrl_wd_DUT := aw_stale_wd aw_stale_wd_hole aw_stale_wd_out aw_fifo aw_fakeregfile_model
 ctrl_wd_SEEDS := 1 2 3
 ctrl_wd_ARGS :=

@@ -1,0 +1,716 @@
+module aw_stale_wd_hole (
+    input wire clk,
+    input wire rst_n,
+
+    // hole events in sequencer order
+    input wire ev_valid,
+    output wire ev_ready,
+    input wire [2:0] ev_code,
+    input wire [4:0] ev_chan,
+    input wire [63:0] ev_lo,
+    input wire [63:0] ev_lo_dec,
+    input wire [63:0] ev_hi,
+    input wire [63:0] ev_hi_inc,
+    input wire [63:0] ev_time,
+    input wire [63:0] ev_high,
+    input wire ev_backlog,
+
+    // head advance requests from the commit side
+    input wire [31:0] adv_req,
+    output reg adv_take,
+    output reg [4:0] adv_take_chan,
+
+    // channel state
+    input wire [2047:0] st_commit_seq,
+    input wire [  31:0] st_head_valid,
+    input wire [ 159:0] st_head_slot,
+    input wire [  63:0] st_pops,
+    input wire [  63:0] st_pop_epoch,
+    input wire [  31:0] st_mark_set,
+    input wire [2047:0] st_mark_seq,
+
+    // channel update, one per operation
+    output reg upd_valid,
+    output reg [4:0] upd_chan,
+    output reg [1:0] upd_epoch,
+    output reg upd_head_valid,
+    output reg [4:0] upd_head_slot,
+    output reg upd_f0_valid,
+    output reg upd_f0_closing,
+    output reg [63:0] upd_f0_thr,
+    output reg upd_f0_after_valid,
+    output reg [63:0] upd_f0_after_time,
+    output reg upd_f1_valid,
+    output reg upd_f1_closing,
+    output reg [63:0] upd_f1_thr,
+    output reg upd_f1_after_valid,
+    output reg [63:0] upd_f1_after_time,
+    output reg upd_cur_valid,
+    output reg [63:0] upd_cur_time,
+    output reg upd_adv_again,
+    output reg upd_same_head,
+    output reg upd_mark_hole,
+    output reg upd_mark_unrec,
+    output reg [63:0] upd_mark_time,
+    output reg [63:0] upd_mark_seq,
+    output reg upd_mark_clear,
+    output reg upd_claim_open,
+    output reg upd_claim_clear,
+    output reg [63:0] upd_claim_time,
+
+    // hole not recorded
+    output reg ovf_valid,
+    output reg [4:0] ovf_chan
+);
+
+  `include "aw_defs.vh"
+
+  localparam integer N_SLOT = AW_HOLE_PER_CHAN;
+  localparam integer SLOT_IDX_W = 5;
+  localparam integer WORD_W = AW_SEQ_W / 2;
+
+  // slot fields: the low field holds the first missing sequence minus one
+  // while the hole is open, and its close sequence once it is filled
+  localparam integer F_VALID = 0;
+  localparam integer F_OPEN = 1;
+  localparam integer F_MEMBER = 2;
+  localparam integer F_NEXT_VALID = 3;
+  localparam integer F_NEXT = 4;
+  localparam integer F_LOW = F_NEXT + SLOT_IDX_W;
+  localparam integer F_HIGH = F_LOW + AW_SEQ_W;
+  localparam integer F_TIME = F_HIGH + AW_SEQ_W;
+  localparam integer SLOT_W = F_TIME + AW_TIME_W;
+  localparam integer ROW_W = N_SLOT * SLOT_W;
+
+  // operations
+  localparam [2:0] OP_ADV = 3'd0;
+  localparam integer OP_W = 3;
+  localparam integer N_STAGE = 4;
+
+  integer slot;
+  integer other;
+
+  // channel in flight at stages 1 to 4
+  reg [N_STAGE-1:0] busy_valid;
+  reg [4:0] busy_chan[0:N_STAGE-1];
+  reg [31:0] chan_busy;
+
+  // rows written since reset
+  reg [31:0] row_live_q;
+
+  // stage 0: pick
+  reg [31:0] adv_ready;
+  reg adv_any;
+  reg [4:0] adv_chan;
+  reg ev_pick;
+  reg op_pick;
+  reg [4:0] pick_chan;
+
+  // stage 1: row read
+  reg op_s1;
+  reg [OP_W-1:0] code_s1;
+  reg [4:0] chan_s1;
+  reg [63:0] lo_s1;
+  reg [63:0] lo_dec_s1;
+  reg [63:0] hi_s1;
+  reg [63:0] hi_inc_s1;
+  reg [63:0] time_s1;
+  reg [63:0] high_s1;
+  wire [ROW_W-1:0] row_rd_data;
+
+  // stage 2: compares
+  reg op_s2;
+  reg [OP_W-1:0] code_s2;
+  reg [4:0] chan_s2;
+  reg [63:0] lo_s2;
+  reg [63:0] lo_dec_s2;
+  reg [63:0] hi_s2;
+  reg [63:0] hi_inc_s2;
+  reg [63:0] time_s2;
+  reg [63:0] high_s2;
+  reg [ROW_W-1:0] row_s2;
+  reg [63:0] commit_seq_s2;
+  reg head_valid_s2;
+  reg [4:0] head_slot_s2;
+  reg [1:0] pops_s2;
+  reg [1:0] epoch_s2;
+  reg mark_set_s2;
+  reg [63:0] mark_seq_s2;
+  reg [63:0] key_a;
+
+  // stage 3: combine
+  reg op_s3;
+  reg [OP_W-1:0] code_s3;
+  reg [4:0] chan_s3;
+  reg [63:0] lo_s3;
+  reg [63:0] lo_dec_s3;
+  reg [63:0] hi_s3;
+  reg [63:0] hi_inc_s3;
+  reg [63:0] time_s3;
+  reg [63:0] high_s3;
+  reg [ROW_W-1:0] row_s3;
+  reg head_valid_s3;
+  reg [4:0] head_slot_s3;
+  reg [1:0] pops_s3;
+  reg [1:0] epoch_s3;
+  reg mark_set_s3;
+  reg [N_SLOT-1:0] lm_hi_lt_a;
+  reg [N_SLOT-1:0] lm_hi_eq_a;
+  reg [N_SLOT-1:0] lm_lo_lt_a;
+  reg [N_SLOT-1:0] hi_hi_lt_b;
+  reg [N_SLOT-1:0] hi_hi_eq_b;
+  reg [N_SLOT-1:0] hi_lo_lt_b;
+  reg [N_SLOT-1:0] hi_lo_eq_b;
+  reg [N_SLOT-1:0] lm_hi_eq_d;
+  reg [N_SLOT-1:0] lm_lo_eq_d;
+  reg [N_SLOT-1:0] lm_hi_lt_k;
+  reg [N_SLOT-1:0] lm_hi_eq_k;
+  reg [N_SLOT-1:0] lm_lo_le_k;
+  reg mark_hi_lt_lo;
+  reg mark_hi_eq_lo;
+  reg mark_lo_lt_lo;
+  reg mark_hi_lt_k;
+  reg mark_hi_eq_k;
+  reg mark_lo_le_k;
+
+  // slot views of the stage 3 row
+  reg [N_SLOT-1:0] s_valid;
+  reg [N_SLOT-1:0] s_open;
+  reg [N_SLOT-1:0] s_member;
+  reg [N_SLOT-1:0] s_next_valid;
+  reg [SLOT_IDX_W-1:0] s_next[0:N_SLOT-1];
+  reg [63:0] s_low[0:N_SLOT-1];
+  reg [63:0] s_high[0:N_SLOT-1];
+  reg [63:0] s_time[0:N_SLOT-1];
+
+  // stage 3 decisions
+  reg [N_SLOT-1:0] low_below_a;
+  reg [N_SLOT-1:0] high_below_b;
+  reg [N_SLOT-1:0] high_at_b;
+  reg [N_SLOT-1:0] low_at_d;
+  reg [N_SLOT-1:0] closed;
+  reg [N_SLOT-1:0] kept;
+  reg [N_SLOT-1:0] hit;
+  reg hit_any;
+  reg [SLOT_IDX_W-1:0] hit_slot;
+  reg free_any;
+  reg [SLOT_IDX_W-1:0] free_slot;
+  reg [N_SLOT-1:0] removed;
+  reg [N_SLOT-1:0] trimmed;
+  reg [N_SLOT-1:0] pointed;
+  reg [N_SLOT-1:0] first_open;
+  reg first_open_any;
+  reg [SLOT_IDX_W-1:0] first_open_slot;
+  reg tail_member;
+  reg mark_below_lo;
+  reg mark_reached;
+  reg [N_SLOT-1:0] n_valid;
+  reg [N_SLOT-1:0] n_open;
+  reg [N_SLOT-1:0] n_member;
+  reg [N_SLOT-1:0] n_next_valid;
+  reg [SLOT_IDX_W-1:0] n_next[0:N_SLOT-1];
+  reg [63:0] n_low[0:N_SLOT-1];
+  reg [63:0] n_high[0:N_SLOT-1];
+  reg [63:0] n_time[0:N_SLOT-1];
+  reg [ROW_W-1:0] row_next;
+  reg hop1_valid;
+  reg [SLOT_IDX_W-1:0] hop1_slot;
+  reg hop2_valid;
+  reg [SLOT_IDX_W-1:0] hop2_slot;
+  reg base_valid;
+  reg [SLOT_IDX_W-1:0] base_slot;
+  reg h_valid;
+  reg [SLOT_IDX_W-1:0] h_slot;
+  reg h_popped;
+  reg [N_SLOT-1:0] hop_free;
+  reg mark_hole;
+  reg mark_unrec;
+  reg [63:0] mark_time;
+  reg [63:0] mark_seq;
+  reg mark_clear;
+  reg overflow;
+
+  // stage 4: head entry, row write and update
+  reg op_s4;
+  reg [OP_W-1:0] code_s4;
+  reg [4:0] chan_s4;
+  reg [63:0] time_s4;
+  reg [ROW_W-1:0] row_s4;
+  reg [1:0] epoch_s4;
+  reg h_valid_s4;
+  reg [SLOT_IDX_W-1:0] h_slot_s4;
+  reg h_popped_s4;
+  reg mark_hole_s4;
+  reg mark_unrec_s4;
+  reg [63:0] mark_time_s4;
+  reg [63:0] mark_seq_s4;
+  reg mark_clear_s4;
+  reg overflow_s4;
+  reg [SLOT_W-1:0] head_entry;
+  reg [SLOT_IDX_W-1:0] head_next;
+  reg [SLOT_W-1:0] next_entry;
+  reg [SLOT_IDX_W-1:0] next_next;
+  reg [AW_TIME_W-1:0] after_time;
+
+  // stage 0: an advance request goes first unless the event queue backs up;
+  // a channel with an operation in flight waits, so that its row is read
+  // only after the previous write
+  always @(*) begin
+    chan_busy = 32'd0;
+    for (slot = 0; slot < N_STAGE; slot = slot + 1) begin
+      if (busy_valid[slot]) begin
+        chan_busy[busy_chan[slot]] = 1'b1;
+      end
+    end
+    adv_ready = adv_req & ~chan_busy;
+    adv_any   = 1'b0;
+    adv_chan  = 5'd0;
+    for (slot = AW_N_CHAN - 1; slot >= 0; slot = slot - 1) begin
+      if (adv_ready[slot]) begin
+        adv_any  = 1'b1;
+        adv_chan = slot[4:0];
+      end
+    end
+    ev_pick   = ev_valid && !chan_busy[ev_chan] && (!adv_any || ev_backlog);
+    op_pick   = ev_pick || adv_any;
+    pick_chan = ev_pick ? ev_chan : adv_chan;
+  end
+
+  assign ev_ready = ev_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adv_take <= 1'b0;
+      adv_take_chan <= 5'd0;
+    end else begin
+      adv_take <= op_pick && !ev_pick;
+      adv_take_chan <= adv_chan;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_s1 <= 1'b0;
+      op_s2 <= 1'b0;
+      op_s3 <= 1'b0;
+      op_s4 <= 1'b0;
+    end else begin
+      op_s1 <= op_pick;
+      op_s2 <= op_s1;
+      op_s3 <= op_s2;
+      op_s4 <= op_s3;
+    end
+  end
+
+  always @(*) begin
+    busy_valid   = {op_s4, op_s3, op_s2, op_s1};
+    busy_chan[0] = chan_s1;
+    busy_chan[1] = chan_s2;
+    busy_chan[2] = chan_s3;
+    busy_chan[3] = chan_s4;
+  end
+
+  always @(posedge clk) begin
+    code_s1 <= ev_pick ? ev_code : OP_ADV;
+    chan_s1 <= pick_chan;
+    lo_s1 <= ev_lo;
+    lo_dec_s1 <= ev_lo_dec;
+    hi_s1 <= ev_hi;
+    hi_inc_s1 <= ev_hi_inc;
+    time_s1 <= ev_time;
+    high_s1 <= ev_high;
+  end
+
+  // one row per channel
+  aw_ram_1r1w #(
+      .DEPTH(AW_N_CHAN),
+      .WIDTH(ROW_W)
+  ) u_rows (
+      .clk    (clk),
+      .rd_en  (op_pick),
+      .rd_addr(pick_chan),
+      .rd_data(row_rd_data),
+      .wr_en  (op_s4),
+      .wr_addr(chan_s4),
+      .wr_data(row_s4)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_live_q <= 32'd0;
+    end else if (op_s4) begin
+      row_live_q[chan_s4] <= 1'b1;
+    end
+  end
+
+  // stage 1: row and channel state
+  always @(posedge clk) begin
+    code_s2 <= code_s1;
+    chan_s2 <= chan_s1;
+    lo_s2 <= lo_s1;
+    lo_dec_s2 <= lo_dec_s1;
+    hi_s2 <= hi_s1;
+    hi_inc_s2 <= hi_inc_s1;
+    time_s2 <= time_s1;
+    high_s2 <= high_s1;
+    row_s2 <= row_live_q[chan_s1] ? row_rd_data : {ROW_W{1'b0}};
+    commit_seq_s2 <= st_commit_seq[chan_s1*64+:64];
+    head_valid_s2 <= st_head_valid[chan_s1];
+    head_slot_s2 <= st_head_slot[chan_s1*5+:5];
+    pops_s2 <= st_pops[chan_s1*2+:2];
+    epoch_s2 <= st_pop_epoch[chan_s1*2+:2];
+    mark_set_s2 <= st_mark_set[chan_s1];
+    mark_seq_s2 <= st_mark_seq[chan_s1*64+:64];
+  end
+
+  // stage 2: every slot against the event and the commit sequence, in
+  // halves. A resync tests first missing sequences against its lo minus one.
+  always @(*) begin
+    key_a = (code_s2 == AW_HEV_RESYNC) ? lo_dec_s2 : lo_s2;
+  end
+
+  always @(posedge clk) begin
+    code_s3 <= code_s2;
+    chan_s3 <= chan_s2;
+    lo_s3 <= lo_s2;
+    lo_dec_s3 <= lo_dec_s2;
+    hi_s3 <= hi_s2;
+    hi_inc_s3 <= hi_inc_s2;
+    time_s3 <= time_s2;
+    high_s3 <= high_s2;
+    row_s3 <= row_s2;
+    head_valid_s3 <= head_valid_s2;
+    head_slot_s3 <= head_slot_s2;
+    pops_s3 <= pops_s2;
+    epoch_s3 <= epoch_s2;
+    mark_set_s3 <= mark_set_s2;
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      lm_hi_lt_a[slot] <= row_s2[slot*SLOT_W+F_LOW+WORD_W+:WORD_W] < key_a[63:WORD_W];
+      lm_hi_eq_a[slot] <= row_s2[slot*SLOT_W+F_LOW+WORD_W+:WORD_W] == key_a[63:WORD_W];
+      lm_lo_lt_a[slot] <= row_s2[slot*SLOT_W+F_LOW+:WORD_W] < key_a[WORD_W-1:0];
+      hi_hi_lt_b[slot] <= row_s2[slot*SLOT_W+F_HIGH+WORD_W+:WORD_W] < lo_s2[63:WORD_W];
+      hi_hi_eq_b[slot] <= row_s2[slot*SLOT_W+F_HIGH+WORD_W+:WORD_W] == lo_s2[63:WORD_W];
+      hi_lo_lt_b[slot] <= row_s2[slot*SLOT_W+F_HIGH+:WORD_W] < lo_s2[WORD_W-1:0];
+      hi_lo_eq_b[slot] <= row_s2[slot*SLOT_W+F_HIGH+:WORD_W] == lo_s2[WORD_W-1:0];
+      lm_hi_eq_d[slot] <= row_s2[slot*SLOT_W+F_LOW+WORD_W+:WORD_W] == lo_dec_s2[63:WORD_W];
+      lm_lo_eq_d[slot] <= row_s2[slot*SLOT_W+F_LOW+:WORD_W] == lo_dec_s2[WORD_W-1:0];
+      lm_hi_lt_k[slot] <= row_s2[slot*SLOT_W+F_LOW+WORD_W+:WORD_W] < commit_seq_s2[63:WORD_W];
+      lm_hi_eq_k[slot] <= row_s2[slot*SLOT_W+F_LOW+WORD_W+:WORD_W] == commit_seq_s2[63:WORD_W];
+      lm_lo_le_k[slot] <= row_s2[slot*SLOT_W+F_LOW+:WORD_W] <= commit_seq_s2[WORD_W-1:0];
+    end
+    mark_hi_lt_lo <= mark_seq_s2[63:WORD_W] < lo_s2[63:WORD_W];
+    mark_hi_eq_lo <= mark_seq_s2[63:WORD_W] == lo_s2[63:WORD_W];
+    mark_lo_lt_lo <= mark_seq_s2[WORD_W-1:0] < lo_s2[WORD_W-1:0];
+    mark_hi_lt_k  <= mark_seq_s2[63:WORD_W] < commit_seq_s2[63:WORD_W];
+    mark_hi_eq_k  <= mark_seq_s2[63:WORD_W] == commit_seq_s2[63:WORD_W];
+    mark_lo_le_k  <= mark_seq_s2[WORD_W-1:0] <= commit_seq_s2[WORD_W-1:0];
+  end
+
+  // stage 3: slot views and compare results
+  always @(*) begin
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      s_valid[slot] = row_s3[slot*SLOT_W+F_VALID];
+      s_open[slot] = row_s3[slot*SLOT_W+F_OPEN];
+      s_member[slot] = row_s3[slot*SLOT_W+F_MEMBER];
+      s_next_valid[slot] = row_s3[slot*SLOT_W+F_NEXT_VALID];
+      s_next[slot] = row_s3[slot*SLOT_W+F_NEXT+:SLOT_IDX_W];
+      s_low[slot] = row_s3[slot*SLOT_W+F_LOW+:AW_SEQ_W];
+      s_high[slot] = row_s3[slot*SLOT_W+F_HIGH+:AW_SEQ_W];
+      s_time[slot] = row_s3[slot*SLOT_W+F_TIME+:AW_TIME_W];
+      low_below_a[slot] = lm_hi_lt_a[slot] || (lm_hi_eq_a[slot] && lm_lo_lt_a[slot]);
+      high_below_b[slot] = hi_hi_lt_b[slot] || (hi_hi_eq_b[slot] && hi_lo_lt_b[slot]);
+      high_at_b[slot] = hi_hi_eq_b[slot] && hi_lo_eq_b[slot];
+      low_at_d[slot] = lm_hi_eq_d[slot] && lm_lo_eq_d[slot];
+      closed[slot] = lm_hi_lt_k[slot] || (lm_hi_eq_k[slot] && lm_lo_le_k[slot]);
+    end
+    mark_below_lo = mark_hi_lt_lo || (mark_hi_eq_lo && mark_lo_lt_lo);
+    mark_reached  = mark_hi_lt_k || (mark_hi_eq_k && mark_lo_le_k);
+  end
+
+  // A filled hole that is not a member of the head chain frees its slot once
+  // its close sequence is committed. Members leave only through an advance.
+  always @(*) begin
+    kept = s_valid & ~(~s_open & ~s_member & closed);
+
+    hit = kept & s_open & low_below_a & ~high_below_b;
+    hit_any = 1'b0;
+    hit_slot = {SLOT_IDX_W{1'b0}};
+    for (slot = N_SLOT - 1; slot >= 0; slot = slot - 1) begin
+      if (hit[slot]) begin
+        hit_any  = 1'b1;
+        hit_slot = slot[SLOT_IDX_W-1:0];
+      end
+    end
+
+    free_any  = 1'b0;
+    free_slot = {SLOT_IDX_W{1'b0}};
+    for (slot = N_SLOT - 1; slot >= 0; slot = slot - 1) begin
+      if (!kept[slot]) begin
+        free_any  = 1'b1;
+        free_slot = slot[SLOT_IDX_W-1:0];
+      end
+    end
+
+    tail_member = 1'b0;
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      if (kept[slot] && !s_next_valid[slot] && s_member[slot]) begin
+        tail_member = 1'b1;
+      end
+    end
+
+    removed = kept & high_below_b;
+    trimmed = kept & s_open & low_below_a & ~high_below_b;
+  end
+
+  // lowest open hole left by a resync: the open hole that no other open hole
+  // points to
+  always @(*) begin
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      pointed[slot] = 1'b0;
+      for (other = 0; other < N_SLOT; other = other + 1) begin
+        if (kept[other] && !removed[other] && s_open[other] && s_next_valid[other] &&
+            (s_next[other] == slot[SLOT_IDX_W-1:0])) begin
+          pointed[slot] = 1'b1;
+        end
+      end
+      first_open[slot] = kept[slot] && !removed[slot] && s_open[slot] && !pointed[slot];
+    end
+    first_open_any  = 1'b0;
+    first_open_slot = {SLOT_IDX_W{1'b0}};
+    for (slot = N_SLOT - 1; slot >= 0; slot = slot - 1) begin
+      if (first_open[slot]) begin
+        first_open_any  = 1'b1;
+        first_open_slot = slot[SLOT_IDX_W-1:0];
+      end
+    end
+  end
+
+  // new row and head
+  always @(*) begin
+    n_valid = kept;
+    n_open = s_open;
+    n_member = s_member & kept;
+    n_next_valid = s_next_valid;
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      n_next[slot] = s_next[slot];
+      n_low[slot]  = s_low[slot];
+      n_high[slot] = s_high[slot];
+      n_time[slot] = s_time[slot];
+    end
+
+    // step the head over the pops made on the output side since the last
+    // update, and over a head whose close sequence is already committed
+    hop1_valid = s_next_valid[head_slot_s3];
+    hop1_slot  = s_next[head_slot_s3];
+    hop2_valid = s_next_valid[hop1_slot];
+    hop2_slot  = s_next[hop1_slot];
+    hop_free   = {N_SLOT{1'b0}};
+    base_valid = head_valid_s3;
+    base_slot  = head_slot_s3;
+    if (head_valid_s3 && (pops_s3 != 2'd0)) begin
+      hop_free[head_slot_s3] = 1'b1;
+      base_valid = hop1_valid;
+      base_slot = hop1_slot;
+      if (pops_s3 != 2'd1) begin
+        hop_free[hop1_slot] = hop1_valid;
+        base_valid = hop1_valid && hop2_valid;
+        base_slot = hop2_slot;
+      end
+    end
+    h_valid  = base_valid;
+    h_slot   = base_slot;
+    h_popped = 1'b0;
+    if (base_valid && kept[base_slot] && !s_open[base_slot] && closed[base_slot]) begin
+      hop_free[base_slot] = 1'b1;
+      h_valid = s_next_valid[base_slot];
+      h_slot = s_next[base_slot];
+      h_popped = 1'b1;
+    end
+    mark_hole  = 1'b0;
+    mark_unrec = 1'b0;
+    mark_time  = time_s3;
+    mark_seq   = hi_inc_s3;
+    mark_clear = 1'b0;
+    overflow   = 1'b0;
+
+    case (code_s3)
+      AW_HEV_OPEN: begin
+        mark_hole = 1'b1;
+        if (free_any) begin
+          n_valid[free_slot] = 1'b1;
+          n_open[free_slot] = 1'b1;
+          n_member[free_slot] = !h_valid || tail_member;
+          n_next_valid[free_slot] = 1'b0;
+          n_next[free_slot] = {SLOT_IDX_W{1'b0}};
+          n_low[free_slot] = lo_dec_s3;
+          n_high[free_slot] = hi_s3;
+          n_time[free_slot] = time_s3;
+          for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+            if (kept[slot] && !s_next_valid[slot]) begin
+              n_next_valid[slot] = 1'b1;
+              n_next[slot] = free_slot;
+            end
+          end
+          if (!h_valid) begin
+            h_valid = 1'b1;
+            h_slot  = free_slot;
+          end
+        end else begin
+          mark_unrec = 1'b1;
+          overflow   = 1'b1;
+        end
+      end
+
+      AW_HEV_FILL: begin
+        if (hit_any) begin
+          if (low_at_d[hit_slot] && high_at_b[hit_slot]) begin
+            // last missing sequence: the close sequence is the one before the
+            // next open hole, or the highest seen
+            n_open[hit_slot] = 1'b0;
+            n_low[hit_slot]  = s_next_valid[hit_slot] ? s_low[s_next[hit_slot]] : high_s3;
+            for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+              if (kept[slot] && s_open[slot] && s_next_valid[slot] &&
+                  (s_next[slot] == hit_slot)) begin
+                n_next_valid[slot] = s_next_valid[hit_slot];
+                n_next[slot] = s_next[hit_slot];
+              end
+            end
+            if (s_member[hit_slot] && s_next_valid[hit_slot]) begin
+              n_member[s_next[hit_slot]] = 1'b1;
+            end
+          end else if (low_at_d[hit_slot]) begin
+            n_low[hit_slot] = lo_s3;
+          end else if (high_at_b[hit_slot]) begin
+            n_high[hit_slot] = lo_dec_s3;
+          end else if (free_any) begin
+            n_valid[free_slot] = 1'b1;
+            n_open[free_slot] = 1'b1;
+            n_member[free_slot] = 1'b0;
+            n_next_valid[free_slot] = s_next_valid[hit_slot];
+            n_next[free_slot] = s_next[hit_slot];
+            n_low[free_slot] = lo_s3;
+            n_high[free_slot] = s_high[hit_slot];
+            n_time[free_slot] = s_time[hit_slot];
+            n_high[hit_slot] = lo_dec_s3;
+            n_next_valid[hit_slot] = 1'b1;
+            n_next[hit_slot] = free_slot;
+          end else begin
+            // no slot for the upper part of a split: it joins the mark
+            n_high[hit_slot] = lo_dec_s3;
+            mark_hole = 1'b1;
+            mark_unrec = 1'b1;
+            mark_time = s_time[hit_slot];
+            mark_seq = high_s3;
+            overflow = 1'b1;
+          end
+        end
+      end
+
+      AW_HEV_RESYNC: begin
+        n_valid = kept & ~removed;
+        for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+          if (trimmed[slot]) begin
+            n_low[slot] = lo_dec_s3;
+          end
+        end
+        if (h_valid && removed[h_slot]) begin
+          n_member = {N_SLOT{1'b0}};
+          h_valid  = first_open_any;
+          h_slot   = first_open_slot;
+          h_popped = 1'b0;
+          if (first_open_any) begin
+            n_member[first_open_slot] = 1'b1;
+          end
+        end
+        mark_clear = mark_set_s3 && mark_below_lo;
+      end
+
+      OP_ADV: begin
+        mark_clear = mark_set_s3 && mark_reached;
+      end
+
+      default: begin
+      end
+    endcase
+    n_valid  = n_valid & ~hop_free;
+    n_member = n_member & ~hop_free;
+
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      row_next[slot*SLOT_W+F_VALID] = n_valid[slot];
+      row_next[slot*SLOT_W+F_OPEN] = n_open[slot];
+      row_next[slot*SLOT_W+F_MEMBER] = n_member[slot];
+      row_next[slot*SLOT_W+F_NEXT_VALID] = n_next_valid[slot];
+      row_next[slot*SLOT_W+F_NEXT+:SLOT_IDX_W] = n_next[slot];
+      row_next[slot*SLOT_W+F_LOW+:AW_SEQ_W] = n_low[slot];
+      row_next[slot*SLOT_W+F_HIGH+:AW_SEQ_W] = n_high[slot];
+      row_next[slot*SLOT_W+F_TIME+:AW_TIME_W] = n_time[slot];
+    end
+  end
+
+  always @(posedge clk) begin
+    code_s4 <= code_s3;
+    chan_s4 <= chan_s3;
+    time_s4 <= time_s3;
+    row_s4 <= row_next;
+    epoch_s4 <= epoch_s3;
+    h_valid_s4 <= h_valid;
+    h_slot_s4 <= h_slot;
+    h_popped_s4 <= h_popped;
+    mark_hole_s4 <= mark_hole;
+    mark_unrec_s4 <= mark_unrec;
+    mark_time_s4 <= mark_time;
+    mark_seq_s4 <= mark_seq;
+    mark_clear_s4 <= mark_clear;
+    overflow_s4 <= overflow;
+  end
+
+  // stage 4: head entry and the entry after it
+  always @(*) begin
+    head_entry = row_s4[h_slot_s4*SLOT_W+:SLOT_W];
+    head_next  = head_entry[F_NEXT+:SLOT_IDX_W];
+    next_entry = row_s4[head_next*SLOT_W+:SLOT_W];
+    next_next  = next_entry[F_NEXT+:SLOT_IDX_W];
+    after_time = row_s4[next_next*SLOT_W+F_TIME+:AW_TIME_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+      ovf_valid <= 1'b0;
+    end else begin
+      upd_valid <= op_s4;
+      ovf_valid <= op_s4 && overflow_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    upd_chan <= chan_s4;
+    ovf_chan <= chan_s4;
+    upd_epoch <= epoch_s4;
+    upd_head_valid <= h_valid_s4;
+    upd_head_slot <= h_slot_s4;
+    upd_f0_valid <= h_valid_s4;
+    upd_f0_closing <= !head_entry[F_OPEN];
+    upd_f0_thr <= head_entry[F_LOW+:AW_SEQ_W];
+    upd_f0_after_valid <= head_entry[F_NEXT_VALID];
+    upd_f0_after_time <= next_entry[F_TIME+:AW_TIME_W];
+    upd_f1_valid <= h_valid_s4 && head_entry[F_NEXT_VALID];
+    upd_f1_closing <= !next_entry[F_OPEN];
+    upd_f1_thr <= next_entry[F_LOW+:AW_SEQ_W];
+    upd_f1_after_valid <= next_entry[F_NEXT_VALID];
+    upd_f1_after_time <= after_time;
+    upd_cur_valid <= h_valid_s4;
+    upd_cur_time <= head_entry[F_TIME+:AW_TIME_W];
+    upd_adv_again <= h_popped_s4;
+    upd_same_head <= (code_s4 == OP_ADV) && !h_popped_s4;
+    upd_mark_hole <= mark_hole_s4;
+    upd_mark_unrec <= mark_unrec_s4;
+    upd_mark_time <= mark_time_s4;
+    upd_mark_seq <= mark_seq_s4;
+    upd_mark_clear <= mark_clear_s4;
+    upd_claim_open <= (code_s4 == AW_HEV_CLAIM_OPEN);
+    upd_claim_clear <= (code_s4 == AW_HEV_CLAIM_CLEAR);
+    upd_claim_time <= time_s4;
+  end
+
+endmodule

@@ -1,0 +1,483 @@
+module aw_stale_wd_out (
+    input wire clk,
+    input wire rst_n,
+
+    // last records of packets, registered at the order's edge 5
+    input wire cm_valid,
+    input wire [4:0] cm_chan,
+    input wire [63:0] cm_seq,
+
+    // channel update from the hole engine
+    input wire upd_valid,
+    input wire [4:0] upd_chan,
+    input wire [1:0] upd_epoch,
+    input wire upd_head_valid,
+    input wire [4:0] upd_head_slot,
+    input wire upd_f0_valid,
+    input wire upd_f0_closing,
+    input wire [63:0] upd_f0_thr,
+    input wire upd_f0_after_valid,
+    input wire [63:0] upd_f0_after_time,
+    input wire upd_f1_valid,
+    input wire upd_f1_closing,
+    input wire [63:0] upd_f1_thr,
+    input wire upd_f1_after_valid,
+    input wire [63:0] upd_f1_after_time,
+    input wire upd_cur_valid,
+    input wire [63:0] upd_cur_time,
+    input wire upd_adv_again,
+    input wire upd_same_head,
+    input wire upd_mark_hole,
+    input wire upd_mark_unrec,
+    input wire [63:0] upd_mark_time,
+    input wire [63:0] upd_mark_seq,
+    input wire upd_mark_clear,
+    input wire upd_claim_open,
+    input wire upd_claim_clear,
+    input wire [63:0] upd_claim_time,
+
+    // head advance requests
+    output wire [31:0] adv_req,
+    input wire adv_take,
+    input wire [4:0] adv_take_chan,
+
+    // channel state for the hole engine
+    output wire [2047:0] st_commit_seq,
+    output wire [  31:0] st_head_valid,
+    output wire [ 159:0] st_head_slot,
+    output wire [  63:0] st_pops,
+    output wire [  63:0] st_pop_epoch,
+    output wire [  31:0] st_mark_set,
+    output wire [2047:0] st_mark_seq,
+
+    output wire [  31:0] wd_open,
+    output wire [2047:0] wd_since
+);
+
+  `include "aw_defs.vh"
+
+  localparam integer WORD_W = AW_TIME_W / 2;
+
+  integer chan;
+
+  // channel state
+  reg [63:0] commit_seq_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] head_valid_q;
+  reg [4:0] head_slot_q[0:AW_N_CHAN-1];
+  reg [1:0] pops_q[0:AW_N_CHAN-1];
+  reg [1:0] pop_epoch_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] f0_valid_q;
+  reg [AW_N_CHAN-1:0] f0_closing_q;
+  reg [63:0] f0_thr_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] f0_after_valid_q;
+  reg [63:0] f0_after_time_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] f1_valid_q;
+  reg [AW_N_CHAN-1:0] f1_closing_q;
+  reg [63:0] f1_thr_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] f1_after_valid_q;
+  reg [63:0] f1_after_time_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] cur_valid_q;
+  reg [63:0] cur_time_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] mark_set_q;
+  reg [63:0] mark_seq_q[0:AW_N_CHAN-1];
+  reg [63:0] mark_time_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] claim_set_q;
+  reg [63:0] claim_time_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] adv_req_q;
+  reg [AW_N_CHAN-1:0] refresh_req_q;
+  reg [AW_N_CHAN-1:0] open_q;
+  reg [63:0] since_q[0:AW_N_CHAN-1];
+
+  // stage a: pick and compare
+  reg refresh_any;
+  reg [4:0] refresh_chan;
+  wire a_valid;
+  wire [4:0] a_chan;
+  wire a_eng_hit;
+  reg [63:0] a_thr;
+  reg [63:0] a_mark_seq;
+  reg [63:0] a_cur_time;
+  reg [63:0] a_after_time;
+  reg [63:0] a_mark_time;
+  reg [63:0] a_claim_time;
+
+  // stage b: decide
+  reg b_valid;
+  reg b_commit;
+  reg [4:0] b_chan;
+  reg [63:0] b_seq;
+  reg b_eng_hit;
+  reg b_eng_same;
+  reg b_f0_ok;
+  reg b_cur_valid;
+  reg [63:0] b_cur_time;
+  reg b_after_valid;
+  reg [63:0] b_after_time;
+  reg b_mark_set;
+  reg [63:0] b_mark_time;
+  reg b_claim_set;
+  reg [63:0] b_claim_time;
+  reg [2:0] b_x_thr;
+  reg [2:0] b_x_mark;
+  reg [2:0] b_after_mark;
+  reg [2:0] b_after_claim;
+  reg [2:0] b_cur_mark;
+  reg [2:0] b_cur_claim;
+  reg [2:0] b_mark_claim;
+
+  // previous decision, forwarded to the next one of the same channel
+  reg prev_valid;
+  reg [4:0] prev_chan;
+  reg prev_pop;
+  reg prev_mark_clear;
+  reg prev_after_valid;
+  reg [63:0] prev_after_time;
+  reg prev_after_mark;
+  reg prev_after_claim;
+
+  reg same_prev;
+  reg eng_now;
+  reg eng_keep;
+  reg stale;
+  reg shift_valid;
+  reg shift_closing;
+  reg [63:0] shift_thr;
+  reg shift_after_valid;
+  reg [63:0] shift_after_time;
+  reg f0_ok;
+  reg cur_valid;
+  reg [63:0] cur_time;
+  reg cur_mark;
+  reg cur_claim;
+  reg mark_set;
+  reg reach_thr;
+  reg reach_mark;
+  reg pop;
+  reg mark_clear;
+  reg chain_valid;
+  reg [63:0] chain_time;
+  reg chain_mark;
+  reg chain_claim;
+  reg mark_live;
+  reg mark_claim;
+  reg open_next;
+  reg [63:0] since_next;
+
+  // a commit takes the slot; a refresh waits for a free one
+  always @(*) begin
+    refresh_any  = 1'b0;
+    refresh_chan = 5'd0;
+    for (chan = AW_N_CHAN - 1; chan >= 0; chan = chan - 1) begin
+      if (refresh_req_q[chan]) begin
+        refresh_any  = 1'b1;
+        refresh_chan = chan[4:0];
+      end
+    end
+  end
+
+  assign a_valid = cm_valid || refresh_any;
+  assign a_chan = cm_valid ? cm_chan : refresh_chan;
+  assign a_eng_hit = upd_valid && (upd_chan == a_chan);
+
+  always @(*) begin
+    a_thr = f0_thr_q[a_chan];
+    a_mark_seq = mark_seq_q[a_chan];
+    a_cur_time = cur_time_q[a_chan];
+    a_after_time = f0_after_time_q[a_chan];
+    a_mark_time = mark_time_q[a_chan];
+    a_claim_time = claim_time_q[a_chan];
+  end
+
+  // stage a compares in halves: {high above or below, high equal, low}
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid  <= 1'b0;
+      b_commit <= 1'b0;
+    end else begin
+      b_valid  <= a_valid;
+      b_commit <= cm_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    b_chan <= a_chan;
+    b_seq <= cm_seq;
+    b_eng_hit <= a_eng_hit;
+    b_eng_same <= upd_same_head;
+    b_f0_ok <= f0_valid_q[a_chan] && f0_closing_q[a_chan];
+    b_cur_valid <= cur_valid_q[a_chan];
+    b_cur_time <= a_cur_time;
+    b_after_valid <= f0_after_valid_q[a_chan];
+    b_after_time <= a_after_time;
+    b_mark_set <= mark_set_q[a_chan];
+    b_mark_time <= a_mark_time;
+    b_claim_set <= claim_set_q[a_chan];
+    b_claim_time <= a_claim_time;
+    b_x_thr <= {
+      cm_seq[63:WORD_W] > a_thr[63:WORD_W],
+      cm_seq[63:WORD_W] == a_thr[63:WORD_W],
+      cm_seq[WORD_W-1:0] >= a_thr[WORD_W-1:0]
+    };
+    b_x_mark <= {
+      cm_seq[63:WORD_W] > a_mark_seq[63:WORD_W],
+      cm_seq[63:WORD_W] == a_mark_seq[63:WORD_W],
+      cm_seq[WORD_W-1:0] >= a_mark_seq[WORD_W-1:0]
+    };
+    b_after_mark <= {
+      a_after_time[63:WORD_W] < a_mark_time[63:WORD_W],
+      a_after_time[63:WORD_W] == a_mark_time[63:WORD_W],
+      a_after_time[WORD_W-1:0] <= a_mark_time[WORD_W-1:0]
+    };
+    b_after_claim <= {
+      a_after_time[63:WORD_W] < a_claim_time[63:WORD_W],
+      a_after_time[63:WORD_W] == a_claim_time[63:WORD_W],
+      a_after_time[WORD_W-1:0] <= a_claim_time[WORD_W-1:0]
+    };
+    b_cur_mark <= {
+      a_cur_time[63:WORD_W] < a_mark_time[63:WORD_W],
+      a_cur_time[63:WORD_W] == a_mark_time[63:WORD_W],
+      a_cur_time[WORD_W-1:0] <= a_mark_time[WORD_W-1:0]
+    };
+    b_cur_claim <= {
+      a_cur_time[63:WORD_W] < a_claim_time[63:WORD_W],
+      a_cur_time[63:WORD_W] == a_claim_time[63:WORD_W],
+      a_cur_time[WORD_W-1:0] <= a_claim_time[WORD_W-1:0]
+    };
+    b_mark_claim <= {
+      a_mark_time[63:WORD_W] < a_claim_time[63:WORD_W],
+      a_mark_time[63:WORD_W] == a_claim_time[63:WORD_W],
+      a_mark_time[WORD_W-1:0] <= a_claim_time[WORD_W-1:0]
+    };
+  end
+
+  // stage b. A decision whose channel took an engine update that moved its
+  // head after its state was read changes nothing but the commit sequence,
+  // and asks the engine to check the head again, so that no pop uses a
+  // replaced head entry. An update that only refills the entry after the
+  // head is merged with the pop.
+  always @(*) begin
+    same_prev = prev_valid && (prev_chan == b_chan);
+    eng_now = upd_valid && (upd_chan == b_chan);
+    eng_keep = eng_now && (upd_epoch == pop_epoch_q[b_chan]);
+    stale = (b_eng_hit && !b_eng_same) || (eng_now && !upd_same_head);
+    if (eng_keep) begin
+      shift_valid = upd_f1_valid;
+      shift_closing = upd_f1_closing;
+      shift_thr = upd_f1_thr;
+      shift_after_valid = upd_f1_after_valid;
+      shift_after_time = upd_f1_after_time;
+    end else begin
+      shift_valid = f1_valid_q[b_chan];
+      shift_closing = f1_closing_q[b_chan];
+      shift_thr = f1_thr_q[b_chan];
+      shift_after_valid = f1_after_valid_q[b_chan];
+      shift_after_time = f1_after_time_q[b_chan];
+    end
+
+    f0_ok = b_f0_ok;
+    cur_valid = b_cur_valid;
+    cur_time = b_cur_time;
+    cur_mark = b_cur_mark[2] || (b_cur_mark[1] && b_cur_mark[0]);
+    cur_claim = b_cur_claim[2] || (b_cur_claim[1] && b_cur_claim[0]);
+    mark_set = b_mark_set;
+    if (same_prev && prev_pop) begin
+      f0_ok = 1'b0;
+      cur_valid = prev_after_valid;
+      cur_time = prev_after_time;
+      cur_mark = prev_after_mark;
+      cur_claim = prev_after_claim;
+    end
+    if (same_prev && prev_mark_clear) begin
+      mark_set = 1'b0;
+    end
+
+    reach_thr = b_x_thr[2] || (b_x_thr[1] && b_x_thr[0]);
+    reach_mark = b_x_mark[2] || (b_x_mark[1] && b_x_mark[0]);
+    pop = b_valid && b_commit && f0_ok && reach_thr && !stale;
+    mark_clear = b_valid && b_commit && mark_set && reach_mark && !stale;
+
+    if (pop) begin
+      chain_valid = b_after_valid;
+      chain_time  = b_after_time;
+      chain_mark  = b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
+      chain_claim = b_after_claim[2] || (b_after_claim[1] && b_after_claim[0]);
+    end else begin
+      chain_valid = cur_valid;
+      chain_time  = cur_time;
+      chain_mark  = cur_mark;
+      chain_claim = cur_claim;
+    end
+    mark_live  = mark_set && !mark_clear;
+    mark_claim = b_mark_claim[2] || (b_mark_claim[1] && b_mark_claim[0]);
+
+    // oldest of the head chain, the overflow mark and the claim
+    open_next  = chain_valid || mark_live || b_claim_set;
+    since_next = {AW_TIME_W{1'b0}};
+    if (chain_valid && (!mark_live || chain_mark) && (!b_claim_set || chain_claim)) begin
+      since_next = chain_time;
+    end else if (mark_live && (!b_claim_set || mark_claim)) begin
+      since_next = b_mark_time;
+    end else if (b_claim_set) begin
+      since_next = b_claim_time;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid <= 1'b0;
+      prev_pop <= 1'b0;
+      prev_mark_clear <= 1'b0;
+    end else begin
+      prev_valid <= b_valid && !stale;
+      prev_pop <= pop;
+      prev_mark_clear <= mark_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    prev_chan <= b_chan;
+    prev_after_valid <= b_after_valid;
+    prev_after_time <= b_after_time;
+    prev_after_mark <= b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
+    prev_after_claim <= b_after_claim[2] || (b_after_claim[1] && b_after_claim[0]);
+  end
+
+  // control state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= {AW_N_CHAN{1'b0}};
+      f0_valid_q <= {AW_N_CHAN{1'b0}};
+      f0_closing_q <= {AW_N_CHAN{1'b0}};
+      f0_after_valid_q <= {AW_N_CHAN{1'b0}};
+      f1_valid_q <= {AW_N_CHAN{1'b0}};
+      f1_closing_q <= {AW_N_CHAN{1'b0}};
+      f1_after_valid_q <= {AW_N_CHAN{1'b0}};
+      cur_valid_q <= {AW_N_CHAN{1'b0}};
+      mark_set_q <= {AW_N_CHAN{1'b0}};
+      claim_set_q <= {AW_N_CHAN{1'b0}};
+      adv_req_q <= {AW_N_CHAN{1'b0}};
+      refresh_req_q <= {AW_N_CHAN{1'b0}};
+      open_q <= {AW_N_CHAN{1'b0}};
+      for (chan = 0; chan < AW_N_CHAN; chan = chan + 1) begin
+        commit_seq_q[chan] <= {AW_SEQ_W{1'b0}};
+        head_slot_q[chan] <= 5'd0;
+        pops_q[chan] <= 2'd0;
+        pop_epoch_q[chan] <= 2'd0;
+        f0_thr_q[chan] <= {AW_SEQ_W{1'b0}};
+        f0_after_time_q[chan] <= {AW_TIME_W{1'b0}};
+        f1_thr_q[chan] <= {AW_SEQ_W{1'b0}};
+        f1_after_time_q[chan] <= {AW_TIME_W{1'b0}};
+        cur_time_q[chan] <= {AW_TIME_W{1'b0}};
+        mark_seq_q[chan] <= {AW_SEQ_W{1'b0}};
+        mark_time_q[chan] <= {AW_TIME_W{1'b0}};
+        claim_time_q[chan] <= {AW_TIME_W{1'b0}};
+        since_q[chan] <= {AW_TIME_W{1'b0}};
+      end
+    end else begin
+      // requests taken by the engine
+      if (adv_take) begin
+        adv_req_q[adv_take_chan] <= 1'b0;
+      end
+      if (!cm_valid && refresh_any) begin
+        refresh_req_q[refresh_chan] <= 1'b0;
+      end
+
+      // engine update; a pop since the engine read the head voids its head
+      // fields and the engine runs the head again
+      if (upd_valid) begin
+        refresh_req_q[upd_chan] <= 1'b1;
+        if (upd_epoch == pop_epoch_q[upd_chan]) begin
+          head_valid_q[upd_chan] <= upd_head_valid;
+          head_slot_q[upd_chan] <= upd_head_slot;
+          pops_q[upd_chan] <= 2'd0;
+          f0_valid_q[upd_chan] <= upd_f0_valid;
+          f0_closing_q[upd_chan] <= upd_f0_closing;
+          f0_thr_q[upd_chan] <= upd_f0_thr;
+          f0_after_valid_q[upd_chan] <= upd_f0_after_valid;
+          f0_after_time_q[upd_chan] <= upd_f0_after_time;
+          f1_valid_q[upd_chan] <= upd_f1_valid;
+          f1_closing_q[upd_chan] <= upd_f1_closing;
+          f1_thr_q[upd_chan] <= upd_f1_thr;
+          f1_after_valid_q[upd_chan] <= upd_f1_after_valid;
+          f1_after_time_q[upd_chan] <= upd_f1_after_time;
+          cur_valid_q[upd_chan] <= upd_cur_valid;
+          cur_time_q[upd_chan] <= upd_cur_time;
+          if (upd_adv_again) begin
+            adv_req_q[upd_chan] <= 1'b1;
+          end
+        end else begin
+          adv_req_q[upd_chan] <= 1'b1;
+        end
+        if (upd_mark_clear) begin
+          mark_set_q[upd_chan] <= 1'b0;
+        end
+        if (upd_mark_hole) begin
+          if (mark_set_q[upd_chan]) begin
+            mark_seq_q[upd_chan] <= upd_mark_seq;
+          end else if (upd_mark_unrec) begin
+            mark_set_q[upd_chan]  <= 1'b1;
+            mark_seq_q[upd_chan]  <= upd_mark_seq;
+            mark_time_q[upd_chan] <= upd_mark_time;
+          end
+        end
+        if (upd_claim_open && !claim_set_q[upd_chan]) begin
+          claim_set_q[upd_chan]  <= 1'b1;
+          claim_time_q[upd_chan] <= upd_claim_time;
+        end
+        if (upd_claim_clear) begin
+          claim_set_q[upd_chan] <= 1'b0;
+        end
+      end
+
+      // decision
+      if (b_valid) begin
+        if (b_commit) begin
+          commit_seq_q[b_chan] <= b_seq;
+          if (pop || stale) begin
+            adv_req_q[b_chan] <= 1'b1;
+          end
+        end
+        if (stale) begin
+          refresh_req_q[b_chan] <= 1'b1;
+        end else begin
+          open_q[b_chan]  <= open_next;
+          since_q[b_chan] <= since_next;
+        end
+        // the next head entry moves up; the engine refills the one after it
+        if (pop) begin
+          pops_q[b_chan] <= eng_keep ? 2'd1 : pops_q[b_chan] + 2'd1;
+          pop_epoch_q[b_chan] <= pop_epoch_q[b_chan] + 2'd1;
+          cur_valid_q[b_chan] <= b_after_valid;
+          cur_time_q[b_chan] <= b_after_time;
+          f0_valid_q[b_chan] <= shift_valid;
+          f0_closing_q[b_chan] <= shift_closing;
+          f0_thr_q[b_chan] <= shift_thr;
+          f0_after_valid_q[b_chan] <= shift_after_valid;
+          f0_after_time_q[b_chan] <= shift_after_time;
+          f1_valid_q[b_chan] <= 1'b0;
+        end
+        if (mark_clear) begin
+          mark_set_q[b_chan] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  genvar index;
+  generate
+    for (index = 0; index < AW_N_CHAN; index = index + 1) begin : g_flat
+      assign st_commit_seq[index*64+:64] = commit_seq_q[index];
+      assign st_head_slot[index*5+:5] = head_slot_q[index];
+      assign st_pop_epoch[index*2+:2] = pop_epoch_q[index];
+      assign st_pops[index*2+:2] = pops_q[index];
+      assign st_mark_seq[index*64+:64] = mark_seq_q[index];
+      assign wd_since[index*64+:64] = since_q[index];
+    end
+  endgenerate
+
+  assign st_head_valid = head_valid_q;
+  assign st_mark_set = mark_set_q;
+  assign adv_req = adv_req_q;
+  assign wd_open = open_q;
+
+endmodule
