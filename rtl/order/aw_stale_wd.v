@@ -124,6 +124,11 @@ module aw_stale_wd (
   wire [AW_SEQ_W-1:0] upd_f1_thr;
   wire upd_f1_after_valid;
   wire [AW_TIME_W-1:0] upd_f1_after_time;
+  wire upd_f2_valid;
+  wire upd_f2_closing;
+  wire [AW_SEQ_W-1:0] upd_f2_thr;
+  wire upd_f2_after_valid;
+  wire [AW_TIME_W-1:0] upd_f2_after_time;
   wire upd_cur_valid;
   wire [AW_TIME_W-1:0] upd_cur_time;
   wire upd_adv_again;
@@ -427,6 +432,11 @@ module aw_stale_wd (
       .upd_f1_thr        (upd_f1_thr),
       .upd_f1_after_valid(upd_f1_after_valid),
       .upd_f1_after_time (upd_f1_after_time),
+      .upd_f2_valid      (upd_f2_valid),
+      .upd_f2_closing    (upd_f2_closing),
+      .upd_f2_thr        (upd_f2_thr),
+      .upd_f2_after_valid(upd_f2_after_valid),
+      .upd_f2_after_time (upd_f2_after_time),
       .upd_cur_valid     (upd_cur_valid),
       .upd_cur_time      (upd_cur_time),
       .upd_adv_again     (upd_adv_again),
@@ -464,6 +474,11 @@ module aw_stale_wd (
       .upd_f1_thr        (upd_f1_thr),
       .upd_f1_after_valid(upd_f1_after_valid),
       .upd_f1_after_time (upd_f1_after_time),
+      .upd_f2_valid      (upd_f2_valid),
+      .upd_f2_closing    (upd_f2_closing),
+      .upd_f2_thr        (upd_f2_thr),
+      .upd_f2_after_valid(upd_f2_after_valid),
+      .upd_f2_after_time (upd_f2_after_time),
       .upd_cur_valid     (upd_cur_valid),
       .upd_cur_time      (upd_cur_time),
       .upd_adv_again     (upd_adv_again),

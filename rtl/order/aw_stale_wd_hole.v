@@ -45,6 +45,11 @@ module aw_stale_wd_hole (
     output reg [63:0] upd_f1_thr,
     output reg upd_f1_after_valid,
     output reg [63:0] upd_f1_after_time,
+    output reg upd_f2_valid,
+    output reg upd_f2_closing,
+    output reg [63:0] upd_f2_thr,
+    output reg upd_f2_after_valid,
+    output reg [63:0] upd_f2_after_time,
     output reg upd_cur_valid,
     output reg [63:0] upd_cur_time,
     output reg upd_adv_again,
@@ -217,6 +222,8 @@ module aw_stale_wd_hole (
   reg [SLOT_IDX_W-1:0] hop1_slot;
   reg hop2_valid;
   reg [SLOT_IDX_W-1:0] hop2_slot;
+  reg hop3_valid;
+  reg [SLOT_IDX_W-1:0] hop3_slot;
   reg base_valid;
   reg [SLOT_IDX_W-1:0] base_slot;
   reg h_valid;
@@ -250,7 +257,9 @@ module aw_stale_wd_hole (
   reg [SLOT_IDX_W-1:0] head_next;
   reg [SLOT_W-1:0] next_entry;
   reg [SLOT_IDX_W-1:0] next_next;
-  reg [AW_TIME_W-1:0] after_time;
+  reg [SLOT_W-1:0] next2_entry;
+  reg [SLOT_IDX_W-1:0] next2_next;
+  reg [AW_TIME_W-1:0] after2_time;
 
   // stage 0: an advance request goes first unless the event queue backs up;
   // a channel with an operation in flight waits, so that its row is read
@@ -504,6 +513,8 @@ module aw_stale_wd_hole (
     hop1_slot  = s_next[head_slot_s3];
     hop2_valid = s_next_valid[hop1_slot];
     hop2_slot  = s_next[hop1_slot];
+    hop3_valid = s_next_valid[hop2_slot];
+    hop3_slot  = s_next[hop2_slot];
     hop_free   = {N_SLOT{1'b0}};
     base_valid = head_valid_s3;
     base_slot  = head_slot_s3;
@@ -515,6 +526,11 @@ module aw_stale_wd_hole (
         hop_free[hop1_slot] = hop1_valid;
         base_valid = hop1_valid && hop2_valid;
         base_slot = hop2_slot;
+      end
+      if (pops_s3 == 2'd3) begin
+        hop_free[hop2_slot] = hop1_valid && hop2_valid;
+        base_valid = hop1_valid && hop2_valid && hop3_valid;
+        base_slot = hop3_slot;
       end
     end
     h_valid  = base_valid;
@@ -666,11 +682,13 @@ module aw_stale_wd_hole (
 
   // stage 4: head entry and the entry after it
   always @(*) begin
-    head_entry = row_s4[h_slot_s4*SLOT_W+:SLOT_W];
-    head_next  = head_entry[F_NEXT+:SLOT_IDX_W];
-    next_entry = row_s4[head_next*SLOT_W+:SLOT_W];
-    next_next  = next_entry[F_NEXT+:SLOT_IDX_W];
-    after_time = row_s4[next_next*SLOT_W+F_TIME+:AW_TIME_W];
+    head_entry  = row_s4[h_slot_s4*SLOT_W+:SLOT_W];
+    head_next   = head_entry[F_NEXT+:SLOT_IDX_W];
+    next_entry  = row_s4[head_next*SLOT_W+:SLOT_W];
+    next_next   = next_entry[F_NEXT+:SLOT_IDX_W];
+    next2_entry = row_s4[next_next*SLOT_W+:SLOT_W];
+    next2_next  = next2_entry[F_NEXT+:SLOT_IDX_W];
+    after2_time = row_s4[next2_next*SLOT_W+F_TIME+:AW_TIME_W];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -698,7 +716,12 @@ module aw_stale_wd_hole (
     upd_f1_closing <= !next_entry[F_OPEN];
     upd_f1_thr <= next_entry[F_LOW+:AW_SEQ_W];
     upd_f1_after_valid <= next_entry[F_NEXT_VALID];
-    upd_f1_after_time <= after_time;
+    upd_f1_after_time <= next2_entry[F_TIME+:AW_TIME_W];
+    upd_f2_valid <= h_valid_s4 && head_entry[F_NEXT_VALID] && next_entry[F_NEXT_VALID];
+    upd_f2_closing <= !next2_entry[F_OPEN];
+    upd_f2_thr <= next2_entry[F_LOW+:AW_SEQ_W];
+    upd_f2_after_valid <= next2_entry[F_NEXT_VALID];
+    upd_f2_after_time <= after2_time;
     upd_cur_valid <= h_valid_s4;
     upd_cur_time <= head_entry[F_TIME+:AW_TIME_W];
     upd_adv_again <= h_popped_s4;

@@ -23,6 +23,11 @@ module aw_stale_wd_out (
     input wire [63:0] upd_f1_thr,
     input wire upd_f1_after_valid,
     input wire [63:0] upd_f1_after_time,
+    input wire upd_f2_valid,
+    input wire upd_f2_closing,
+    input wire [63:0] upd_f2_thr,
+    input wire upd_f2_after_valid,
+    input wire [63:0] upd_f2_after_time,
     input wire upd_cur_valid,
     input wire [63:0] upd_cur_time,
     input wire upd_adv_again,
@@ -135,7 +140,24 @@ module aw_stale_wd_out (
   reg prev_after_mark;
   reg prev_after_claim;
 
+  // engine update, shifted by the pops made since the engine read the channel
+  reg [1:0] upd_lag;
+  reg upd_keep;
+  reg ap_f0_valid;
+  reg ap_f0_closing;
+  reg [63:0] ap_f0_thr;
+  reg ap_f0_after_valid;
+  reg [63:0] ap_f0_after_time;
+  reg ap_f1_valid;
+  reg ap_f1_closing;
+  reg [63:0] ap_f1_thr;
+  reg ap_f1_after_valid;
+  reg [63:0] ap_f1_after_time;
+  reg ap_cur_valid;
+  reg [63:0] ap_cur_time;
+
   reg same_prev;
+  reg pop_room;
   reg eng_now;
   reg eng_keep;
   reg stale;
@@ -250,6 +272,51 @@ module aw_stale_wd_out (
     };
   end
 
+  always @(*) begin
+    upd_lag = pop_epoch_q[upd_chan] - upd_epoch;
+    upd_keep = (upd_lag != 2'd3);
+    ap_f1_valid = 1'b0;
+    ap_f1_closing = upd_f2_closing;
+    ap_f1_thr = upd_f2_thr;
+    ap_f1_after_valid = upd_f2_after_valid;
+    ap_f1_after_time = upd_f2_after_time;
+    case (upd_lag)
+      2'd0: begin
+        ap_f0_valid = upd_f0_valid;
+        ap_f0_closing = upd_f0_closing;
+        ap_f0_thr = upd_f0_thr;
+        ap_f0_after_valid = upd_f0_after_valid;
+        ap_f0_after_time = upd_f0_after_time;
+        ap_f1_valid = upd_f1_valid;
+        ap_f1_closing = upd_f1_closing;
+        ap_f1_thr = upd_f1_thr;
+        ap_f1_after_valid = upd_f1_after_valid;
+        ap_f1_after_time = upd_f1_after_time;
+        ap_cur_valid = upd_cur_valid;
+        ap_cur_time = upd_cur_time;
+      end
+      2'd1: begin
+        ap_f0_valid = upd_f1_valid;
+        ap_f0_closing = upd_f1_closing;
+        ap_f0_thr = upd_f1_thr;
+        ap_f0_after_valid = upd_f1_after_valid;
+        ap_f0_after_time = upd_f1_after_time;
+        ap_f1_valid = upd_f2_valid;
+        ap_cur_valid = upd_f0_after_valid;
+        ap_cur_time = upd_f0_after_time;
+      end
+      default: begin
+        ap_f0_valid = upd_f2_valid;
+        ap_f0_closing = upd_f2_closing;
+        ap_f0_thr = upd_f2_thr;
+        ap_f0_after_valid = upd_f2_after_valid;
+        ap_f0_after_time = upd_f2_after_time;
+        ap_cur_valid = upd_f1_after_valid;
+        ap_cur_time = upd_f1_after_time;
+      end
+    endcase
+  end
+
   // stage b. A decision whose channel took an engine update that moved its
   // head after its state was read changes nothing but the commit sequence,
   // and asks the engine to check the head again, so that no pop uses a
@@ -258,15 +325,17 @@ module aw_stale_wd_out (
   always @(*) begin
     same_prev = prev_valid && (prev_chan == b_chan);
     eng_now = upd_valid && (upd_chan == b_chan);
-    eng_keep = eng_now && (upd_epoch == pop_epoch_q[b_chan]);
+    eng_keep = eng_now && upd_keep;
     stale = (b_eng_hit && !b_eng_same) || (eng_now && !upd_same_head);
     if (eng_keep) begin
-      shift_valid = upd_f1_valid;
-      shift_closing = upd_f1_closing;
-      shift_thr = upd_f1_thr;
-      shift_after_valid = upd_f1_after_valid;
-      shift_after_time = upd_f1_after_time;
+      shift_valid = ap_f1_valid;
+      shift_closing = ap_f1_closing;
+      shift_thr = ap_f1_thr;
+      shift_after_valid = ap_f1_after_valid;
+      shift_after_time = ap_f1_after_time;
+      pop_room = (upd_lag != 2'd3);
     end else begin
+      pop_room = (pops_q[b_chan] != 2'd3);
       shift_valid = f1_valid_q[b_chan];
       shift_closing = f1_closing_q[b_chan];
       shift_thr = f1_thr_q[b_chan];
@@ -293,7 +362,7 @@ module aw_stale_wd_out (
 
     reach_thr = b_x_thr[2] || (b_x_thr[1] && b_x_thr[0]);
     reach_mark = b_x_mark[2] || (b_x_mark[1] && b_x_mark[0]);
-    pop = b_valid && b_commit && f0_ok && reach_thr && !stale;
+    pop = b_valid && b_commit && f0_ok && reach_thr && !stale && pop_room;
     mark_clear = b_valid && b_commit && mark_set && reach_mark && !stale;
 
     if (pop) begin
@@ -382,26 +451,26 @@ module aw_stale_wd_out (
         refresh_req_q[refresh_chan] <= 1'b0;
       end
 
-      // engine update; a pop since the engine read the head voids its head
-      // fields and the engine runs the head again
+      // engine update; entries the pops since the engine's read have used
+      // are skipped
       if (upd_valid) begin
         refresh_req_q[upd_chan] <= 1'b1;
-        if (upd_epoch == pop_epoch_q[upd_chan]) begin
+        if (upd_keep) begin
           head_valid_q[upd_chan] <= upd_head_valid;
           head_slot_q[upd_chan] <= upd_head_slot;
-          pops_q[upd_chan] <= 2'd0;
-          f0_valid_q[upd_chan] <= upd_f0_valid;
-          f0_closing_q[upd_chan] <= upd_f0_closing;
-          f0_thr_q[upd_chan] <= upd_f0_thr;
-          f0_after_valid_q[upd_chan] <= upd_f0_after_valid;
-          f0_after_time_q[upd_chan] <= upd_f0_after_time;
-          f1_valid_q[upd_chan] <= upd_f1_valid;
-          f1_closing_q[upd_chan] <= upd_f1_closing;
-          f1_thr_q[upd_chan] <= upd_f1_thr;
-          f1_after_valid_q[upd_chan] <= upd_f1_after_valid;
-          f1_after_time_q[upd_chan] <= upd_f1_after_time;
-          cur_valid_q[upd_chan] <= upd_cur_valid;
-          cur_time_q[upd_chan] <= upd_cur_time;
+          pops_q[upd_chan] <= upd_lag;
+          f0_valid_q[upd_chan] <= ap_f0_valid;
+          f0_closing_q[upd_chan] <= ap_f0_closing;
+          f0_thr_q[upd_chan] <= ap_f0_thr;
+          f0_after_valid_q[upd_chan] <= ap_f0_after_valid;
+          f0_after_time_q[upd_chan] <= ap_f0_after_time;
+          f1_valid_q[upd_chan] <= ap_f1_valid;
+          f1_closing_q[upd_chan] <= ap_f1_closing;
+          f1_thr_q[upd_chan] <= ap_f1_thr;
+          f1_after_valid_q[upd_chan] <= ap_f1_after_valid;
+          f1_after_time_q[upd_chan] <= ap_f1_after_time;
+          cur_valid_q[upd_chan] <= ap_cur_valid;
+          cur_time_q[upd_chan] <= ap_cur_time;
           if (upd_adv_again) begin
             adv_req_q[upd_chan] <= 1'b1;
           end
@@ -445,7 +514,7 @@ module aw_stale_wd_out (
         end
         // the next head entry moves up; the engine refills the one after it
         if (pop) begin
-          pops_q[b_chan] <= eng_keep ? 2'd1 : pops_q[b_chan] + 2'd1;
+          pops_q[b_chan] <= (eng_keep ? upd_lag : pops_q[b_chan]) + 2'd1;
           pop_epoch_q[b_chan] <= pop_epoch_q[b_chan] + 2'd1;
           cur_valid_q[b_chan] <= b_after_valid;
           cur_time_q[b_chan] <= b_after_time;

@@ -373,6 +373,23 @@ module tb_aw_stale_wd;
     end
   end
 
+  // per-cycle view of one channel inside the unit, for debugging
+  int trace_chan = -1;
+  always @(posedge clk) begin
+    if (trace && (trace_chan >= 0) && rst_n) begin
+      $display("trace %0d: b %b/%b ch %0d seq %0d pop %b stale %b | f0 %b/%b thr %0d f1 %b/%b thr %0d pops %0d ep %0d | upd %b ch %0d lag %0d same %b | adv %b open %b since %0d",
+               edge_count, u_dut.u_out.b_valid, u_dut.u_out.b_commit, u_dut.u_out.b_chan,
+               u_dut.u_out.b_seq, u_dut.u_out.pop, u_dut.u_out.stale,
+               u_dut.u_out.f0_valid_q[trace_chan], u_dut.u_out.f0_closing_q[trace_chan],
+               u_dut.u_out.f0_thr_q[trace_chan], u_dut.u_out.f1_valid_q[trace_chan],
+               u_dut.u_out.f1_closing_q[trace_chan], u_dut.u_out.f1_thr_q[trace_chan],
+               u_dut.u_out.pops_q[trace_chan], u_dut.u_out.pop_epoch_q[trace_chan],
+               u_dut.u_out.upd_valid, u_dut.u_out.upd_chan, u_dut.u_out.upd_lag,
+               u_dut.u_out.upd_same_head, u_dut.u_out.adv_req_q[trace_chan],
+               wd_open[trace_chan], wd_since[trace_chan*64+:64]);
+    end
+  end
+
   task automatic phase(int cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -563,6 +580,24 @@ module tb_aw_stale_wd;
     settle();
   endtask
 
+  // single-sequence holes filled in order, so that each fill makes a chain
+  // member, then committed at one packet per gap + 1 cycles
+  task automatic run_chain(int chan, longint unsigned base, int holes, int gap);
+    for (int hole_index = 0; hole_index < holes; hole_index++) begin
+      hole(HEV_OPEN, chan, base + 2 * hole_index, base + 2 * hole_index, now_time(),
+           base + 2 * hole_index + 1);
+      phase(4);
+    end
+    settle();
+    for (int hole_index = 0; hole_index < holes; hole_index++) begin
+      hole(HEV_FILL, chan, base + 2 * hole_index, 0, 0, base + 2 * holes);
+      phase(4);
+    end
+    settle();
+    drain(chan, base - 1, base + 2 * holes + 1, gap);
+    settle();
+  endtask
+
   // random hole traffic on a few channels, each hole filled later and
   // committed in order
   task automatic run_random(int rounds, longint unsigned base);
@@ -618,6 +653,7 @@ module tb_aw_stale_wd;
     model = new();
     gaps = new();
     trace = $test$plusargs("trace");
+    void'($value$plusargs("trace_chan=%d", trace_chan));
     ptp_time = 64'h0000_0000_ffff_f000;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -660,6 +696,18 @@ module tb_aw_stale_wd;
 
     // gap rule, with sequences across the word boundary
     event_percent = 10;
+    if ($test$plusargs("burst")) begin
+      run_chain(24, 64'h0000_0000_ffff_fff0, 12, 0);
+      run_chain(25, 64'h0000_0000_0000_1000, 31, 0);
+      phase(10);
+      $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d changes", gap_checked,
+               gap_changes);
+      if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+    run_chain(24, 64'h0000_0000_ffff_fff0, 12, 1);
+    run_chain(25, 64'h0000_0000_0000_1000, 31, 2);
     run_holes(64'h0000_0000_ffff_ffe0);
     run_holes(64'h0123_4567_0000_0100);
     run_overflow(20, 64'h0000_0002_0000_0000);

@@ -17,3 +17,11 @@ ctrl_wd_TOP := tb_aw_stale_wd
 ctrl_wd_DUT := aw_stale_wd aw_stale_wd_hole aw_stale_wd_out aw_fifo aw_fakeregfile_model
 ctrl_wd_SEEDS := 1 2 3
 ctrl_wd_ARGS :=
+
+# watchdog: closes of consecutive head-chain holes at one packet per cycle
+TESTS += ctrl_wd_burst
+ctrl_wd_burst_F := dv/unit/ctrl/wd.f
+ctrl_wd_burst_TOP := tb_aw_stale_wd
+ctrl_wd_burst_DUT := $(ctrl_wd_DUT)
+ctrl_wd_burst_SEEDS := 1
+ctrl_wd_burst_ARGS := +burst
