@@ -122,6 +122,7 @@ module aw_stale_wd_hole (
   reg [63:0] time_s1;
   reg [63:0] high_s1;
   wire [ROW_W-1:0] row_rd_data;
+  wire follow_s1;
 
   // stage 2: compares
   reg op_s2;
@@ -261,9 +262,10 @@ module aw_stale_wd_hole (
   reg [SLOT_IDX_W-1:0] next2_next;
   reg [AW_TIME_W-1:0] after2_time;
 
-  // stage 0: an advance request goes first unless the event queue backs up;
-  // a channel with an operation in flight waits, so that its row is read
-  // only after the previous write
+  // stage 0: an advance request goes first unless the event queue backs up.
+  // A channel waits while it has an operation in stage 1, 2 or 4. One in
+  // stage 3 may be followed at once, because its new row and head are
+  // forwarded from stage 4 into the follower's stage 1.
   always @(*) begin
     chan_busy = 32'd0;
     for (slot = 0; slot < N_STAGE; slot = slot + 1) begin
@@ -312,7 +314,7 @@ module aw_stale_wd_hole (
   end
 
   always @(*) begin
-    busy_valid   = {op_s4, op_s3, op_s2, op_s1};
+    busy_valid   = {op_s4, 1'b0, op_s2, op_s1};
     busy_chan[0] = chan_s1;
     busy_chan[1] = chan_s2;
     busy_chan[2] = chan_s3;
@@ -352,7 +354,10 @@ module aw_stale_wd_hole (
     end
   end
 
-  // stage 1: row and channel state
+  // stage 1: row and channel state, from the previous operation of the
+  // channel when it is in stage 4
+  assign follow_s1 = op_s4 && (chan_s4 == chan_s1);
+
   always @(posedge clk) begin
     code_s2 <= code_s1;
     chan_s2 <= chan_s1;
@@ -362,11 +367,21 @@ module aw_stale_wd_hole (
     hi_inc_s2 <= hi_inc_s1;
     time_s2 <= time_s1;
     high_s2 <= high_s1;
-    row_s2 <= row_live_q[chan_s1] ? row_rd_data : {ROW_W{1'b0}};
+    if (follow_s1) begin
+      row_s2 <= row_s4;
+    end else begin
+      row_s2 <= row_live_q[chan_s1] ? row_rd_data : {ROW_W{1'b0}};
+    end
     commit_seq_s2 <= st_commit_seq[chan_s1*64+:64];
-    head_valid_s2 <= st_head_valid[chan_s1];
-    head_slot_s2 <= st_head_slot[chan_s1*5+:5];
-    pops_s2 <= st_pops[chan_s1*2+:2];
+    if (follow_s1) begin
+      head_valid_s2 <= h_valid_s4;
+      head_slot_s2 <= h_slot_s4;
+      pops_s2 <= st_pop_epoch[chan_s1*2+:2] - epoch_s4;
+    end else begin
+      head_valid_s2 <= st_head_valid[chan_s1];
+      head_slot_s2 <= st_head_slot[chan_s1*5+:5];
+      pops_s2 <= st_pops[chan_s1*2+:2];
+    end
     epoch_s2 <= st_pop_epoch[chan_s1*2+:2];
     mark_set_s2 <= st_mark_set[chan_s1];
     mark_seq_s2 <= st_mark_seq[chan_s1*64+:64];
@@ -462,7 +477,7 @@ module aw_stale_wd_hole (
 
     tail_member = 1'b0;
     for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-      if (kept[slot] && !s_next_valid[slot] && s_member[slot]) begin
+      if (kept[slot] && !s_open[slot] && !s_next_valid[slot] && s_member[slot]) begin
         tail_member = 1'b1;
       end
     end

@@ -81,6 +81,7 @@ module tb_aw_stale_wd;
       end
       mark_seq[chan] = seq;
       not_recorded++;
+      if (trace) $display("trace: model overflow chan %0d count %0d", chan, not_recorded);
     endfunction
 
     function void insert(int chan, hole_t hole);
@@ -315,6 +316,7 @@ module tb_aw_stale_wd;
       end
       if (wd_evt_valid) begin
         wd_events++;
+        if (trace) $display("trace %0d: event chan %0d count %0d", edge_count, wd_evt_data[4:0], wd_events);
         if ((wd_evt_code !== 8'h0b) || (wd_evt_data[31:5] !== '0)) begin
           errors++;
           $error("tb_aw_stale_wd: event code %h data %h", wd_evt_code, wd_evt_data);
@@ -600,7 +602,7 @@ module tb_aw_stale_wd;
 
   // random hole traffic on a few channels, each hole filled later and
   // committed in order
-  task automatic run_random(int rounds, longint unsigned base);
+  task automatic run_random(int rounds, longint unsigned base, int first, int chans);
     longint unsigned next_seq[N_CHAN];
     longint unsigned committed[N_CHAN];
     longint unsigned missing[N_CHAN][$];
@@ -609,18 +611,18 @@ module tb_aw_stale_wd;
       committed[chan] = base - 1;
     end
     for (int round = 0; round < rounds; round++) begin
-      int chan = 8 + $urandom_range(7);
+      int chan = first + $urandom_range(chans - 1);
       case ($urandom_range(9))
-        0, 1, 2: begin
+        0, 1: begin
           int width = $urandom_range(3, 1);
           hole(HEV_OPEN, chan, next_seq[chan] + 1, next_seq[chan] + width, now_time(),
                next_seq[chan] + width + 1);
           for (int seq = 1; seq <= width; seq++) missing[chan].push_back(next_seq[chan] + seq);
           next_seq[chan] += width + 2;
         end
-        3, 4, 5: begin
+        2, 3, 4, 5: begin
           if (missing[chan].size() != 0) begin
-            int pick = $urandom_range(missing[chan].size() - 1);
+            int pick = $urandom_range(1) ? 0 : $urandom_range(missing[chan].size() - 1);
             hole(HEV_FILL, chan, missing[chan][pick], 0, 0, next_seq[chan]);
             missing[chan].delete(pick);
           end
@@ -711,7 +713,8 @@ module tb_aw_stale_wd;
     run_holes(64'h0000_0000_ffff_ffe0);
     run_holes(64'h0123_4567_0000_0100);
     run_overflow(20, 64'h0000_0002_0000_0000);
-    run_random(plusarg_or("rounds", 600), 64'h0000_0000_ffff_fe00);
+    run_random(plusarg_or("rounds", 600), 64'h0000_0000_ffff_fe00, 8, 8);
+    run_random(plusarg_or("rounds", 600) / 2, 64'h0000_0001_0000_0000, 18, 1);
 
     phase(10);
     $display("tb_aw_stale_wd: %0d edges checked, %0d dark channel-edges", checked, dark_edges);

@@ -15,7 +15,7 @@ ctrl_regs_ARGS := +transfers=1500
 ctrl_wd_F := dv/unit/ctrl/wd.f
 ctrl_wd_TOP := tb_aw_stale_wd
 ctrl_wd_DUT := aw_stale_wd aw_stale_wd_hole aw_stale_wd_out aw_fifo aw_fakeregfile_model
-ctrl_wd_SEEDS := 1 2 3
+ctrl_wd_SEEDS := 1 2 3 4 5
 ctrl_wd_ARGS :=
 
 # watchdog: closes of consecutive head-chain holes at one packet per cycle
@@ -25,3 +25,11 @@ ctrl_wd_burst_TOP := tb_aw_stale_wd
 ctrl_wd_burst_DUT := $(ctrl_wd_DUT)
 ctrl_wd_burst_SEEDS := 1
 ctrl_wd_burst_ARGS := +burst
+
+# watchdog: longer random hole traffic
+TESTS += ctrl_wd_long
+ctrl_wd_long_F := dv/unit/ctrl/wd.f
+ctrl_wd_long_TOP := tb_aw_stale_wd
+ctrl_wd_long_DUT := $(ctrl_wd_DUT)
+ctrl_wd_long_SEEDS := 6 7 8
+ctrl_wd_long_ARGS := +rounds=6000 +max_cycles=2000000
