@@ -52,8 +52,8 @@ Units
      - ``aw_inst_tbl``
      - table RAM, feed read-modify-write pipeline, band multiply, order read port, commit records
    * - Staleness watchdog
-     - ``aw_stale_wd``
-     - per-channel line state and gap-open time
+     - ``aw_stale_wd`` (``aw_stale_wd_hole``, ``aw_stale_wd_out``)
+     - per-line liveness, hole records, head chain, overflow mark and claim per channel
    * - Order parser
      - ``aw_ord_parse``
      - order framing and field checks, session map, ingress spacing
@@ -186,6 +186,135 @@ Kill state of the global, client and channel scopes is in flops, and the instrum
 updated by read-modify-write (``aw_kill_map``). A kill latches at once. Its mass-cancel joins a queue towards the
 risk pipeline, and a pin whose mass-cancel finds the queue full keeps it owed and pushes it when there is room.
 A write to ``KILL_CMD`` waits in ``pready`` while the queue is nearly full.
+
+Staleness watchdog
+~~~~~~~~~~~~~~~~~~
+
+The watchdog has three parts. The liveness part keeps the last ingress time of every channel on feed lines A and
+B, taken from the receivers' descriptors, and compares each with ``ptp_time`` minus ``LINE_TIMEOUT`` in halves
+over three stages. A channel is dark when neither line is live or when the sequencer holds its resync for a sweep
+pass (``seq_rsy_pend``). The hole engine (``aw_stale_wd_hole``) keeps the hole records and applies the
+sequencer's hole events. The output side (``aw_stale_wd_out``) holds the per-channel state that the orders see,
+applies the table's commits, and loads ``wd_open`` and ``wd_since``.
+
+Hole records
+^^^^^^^^^^^^
+
+Each channel has one row of 32 slots in a two-port RAM. A slot is a hole record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid, open
+     - 2
+     - the slot holds a hole; the hole still has a missing sequence
+   * - member
+     - 1
+     - the hole is on the head chain (below)
+   * - next
+     - 6
+     - while open, the next open hole above it; once filled, the next open hole as it was at the fill
+   * - low
+     - 64
+     - while open, the first missing sequence minus one; once filled, the close sequence
+   * - high
+     - 64
+     - the last missing sequence
+   * - time
+     - 64
+     - the reveal time
+
+Holes do not overlap, and because packets are judged in ingress-time order the reveal times rise with the
+sequence numbers. The ``next`` pointers therefore only point upwards, and a filled hole's close sequence is the
+``low`` field of its ``next`` hole, or the fill's highest sequence seen when there is none, with no arithmetic. A
+fill in the middle of a hole takes a free slot for the upper part. A filled hole is freed when the last
+committed sequence of its channel reaches its close sequence, which the engine tests for every slot on each
+operation of the channel.
+
+The channel's open time is the reveal time of its lowest hole. The holes that will be the lowest in turn form
+the head chain: the lowest hole, and after each filled member the hole its ``next`` names. A filled hole that is
+not a member closes no later than the member below it, and its reveal time is later, so it never sets the open
+time. Members are freed only when the output side has passed them.
+
+Hole engine
+^^^^^^^^^^^
+
+Hole events pass a two-stage precompute of ``lo - 1`` and ``hi + 1`` into a 16-entry queue. The engine takes one
+operation per cycle, either a queued event or an advance request from the output side, which goes first unless
+the queue holds 8 or more events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - pick; row read issued
+   * - 1
+     - row and channel state registered
+   * - 2
+     - every slot against the event's sequence and the last committed sequence, in 32-bit halves
+   * - 3
+     - hit, free slot, split, fill, close sequence, resync removal, head step and lazy frees; the new row
+   * - 4
+     - row write; the head and the two holes after it on the chain; update to the output side
+
+A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
+the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 11 edges after
+it is presented when nothing waits, so an order sees it when its sample point is 8 or more edges later.
+
+Output side
+^^^^^^^^^^^
+
+Per channel, the output side holds the head's reveal time, the two chain entries after it (close sequence and the
+reveal time of the next member), the overflow mark, the claim, the last committed sequence and the outputs. A
+commit presented in the cycle ending at edge 5 is registered there, compared with the head entry's close sequence
+and the mark's sequence in halves, and decides at edge 7. A pop moves the second entry up, loads the next member's
+reveal time and asks the engine to advance the head. The new open time is the oldest of the chain, the mark and
+the claim, chosen from time comparisons made in the compare stage.
+
+An engine update carries three chain entries. Pops made between the engine's read and the update skip the
+entries they used, so that closes of consecutive members at least 4 cycles apart are applied at their commit.
+An update that moved the head while a decision was in flight voids that decision's pop, and the engine then steps
+over a head whose close sequence is already committed. Idle cycles refresh the outputs of channels whose state the
+engine changed.
+
+The overflow mark is kept on the output side. A hole that finds no free slot sets it, or a fill whose upper part
+finds none, with the hole's reveal time when the mark is not set, and every later hole of the channel moves the
+mark's sequence up. A commit at or above the mark's sequence clears it, as does a resync above it.
+
+Cost
+^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Hole records
+     - 32 rows of 6,432 bits (205,824 bits), 140 register-file macros of 32 x 46
+   * - Engine pipeline rows (stages 2 to 4)
+     - 19,296 flops
+   * - Output side, per channel 662 bits
+     - 21,184 flops
+   * - Event queue
+     - 6,272 flops
+   * - Line liveness
+     - about 4,200 flops
+
+Limits
+^^^^^^
+
+- Closes of consecutive head-chain members less than 4 cycles apart are applied late, by up to the engine's
+  latency, which blocks orders longer than the rule. ``ctrl_wd_burst`` drains such a chain at one packet per cycle.
+- The engine follows a busy channel every third cycle at best. Hole events of one channel at more than one per 3
+  cycles for long, together with advances, fill the queue; an assertion catches it.
+- A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain, and a session
+  resync removes only the holes below the sequence it carries.
+- One claim is kept per channel. A second claim keeps the first one's time until a clear.
 
 Reset and initialization
 ------------------------

@@ -133,6 +133,7 @@ module aw_stale_wd (
   wire [AW_TIME_W-1:0] upd_cur_time;
   wire upd_adv_again;
   wire upd_same_head;
+  wire upd_head_reset;
   wire upd_mark_hole;
   wire upd_mark_unrec;
   wire [AW_TIME_W-1:0] upd_mark_time;
@@ -441,6 +442,7 @@ module aw_stale_wd (
       .upd_cur_time      (upd_cur_time),
       .upd_adv_again     (upd_adv_again),
       .upd_same_head     (upd_same_head),
+      .upd_head_reset    (upd_head_reset),
       .upd_mark_hole     (upd_mark_hole),
       .upd_mark_unrec    (upd_mark_unrec),
       .upd_mark_time     (upd_mark_time),
@@ -483,6 +485,7 @@ module aw_stale_wd (
       .upd_cur_time      (upd_cur_time),
       .upd_adv_again     (upd_adv_again),
       .upd_same_head     (upd_same_head),
+      .upd_head_reset    (upd_head_reset),
       .upd_mark_hole     (upd_mark_hole),
       .upd_mark_unrec    (upd_mark_unrec),
       .upd_mark_time     (upd_mark_time),

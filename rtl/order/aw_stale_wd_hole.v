@@ -54,6 +54,7 @@ module aw_stale_wd_hole (
     output reg [63:0] upd_cur_time,
     output reg upd_adv_again,
     output reg upd_same_head,
+    output reg upd_head_reset,
     output reg upd_mark_hole,
     output reg upd_mark_unrec,
     output reg [63:0] upd_mark_time,
@@ -230,6 +231,7 @@ module aw_stale_wd_hole (
   reg h_valid;
   reg [SLOT_IDX_W-1:0] h_slot;
   reg h_popped;
+  reg h_reset;
   reg [N_SLOT-1:0] hop_free;
   reg mark_hole;
   reg mark_unrec;
@@ -248,6 +250,7 @@ module aw_stale_wd_hole (
   reg h_valid_s4;
   reg [SLOT_IDX_W-1:0] h_slot_s4;
   reg h_popped_s4;
+  reg h_reset_s4;
   reg mark_hole_s4;
   reg mark_unrec_s4;
   reg [63:0] mark_time_s4;
@@ -551,6 +554,7 @@ module aw_stale_wd_hole (
     h_valid  = base_valid;
     h_slot   = base_slot;
     h_popped = 1'b0;
+    h_reset  = 1'b0;
     if (base_valid && kept[base_slot] && !s_open[base_slot] && closed[base_slot]) begin
       hop_free[base_slot] = 1'b1;
       h_valid = s_next_valid[base_slot];
@@ -649,6 +653,7 @@ module aw_stale_wd_hole (
           h_valid  = first_open_any;
           h_slot   = first_open_slot;
           h_popped = 1'b0;
+          h_reset  = 1'b1;
           if (first_open_any) begin
             n_member[first_open_slot] = 1'b1;
           end
@@ -687,6 +692,7 @@ module aw_stale_wd_hole (
     h_valid_s4 <= h_valid;
     h_slot_s4 <= h_slot;
     h_popped_s4 <= h_popped;
+    h_reset_s4 <= h_reset || h_popped;
     mark_hole_s4 <= mark_hole;
     mark_unrec_s4 <= mark_unrec;
     mark_time_s4 <= mark_time;
@@ -741,6 +747,7 @@ module aw_stale_wd_hole (
     upd_cur_time <= head_entry[F_TIME+:AW_TIME_W];
     upd_adv_again <= h_popped_s4;
     upd_same_head <= (code_s4 == OP_ADV) && !h_popped_s4;
+    upd_head_reset <= h_reset_s4;
     upd_mark_hole <= mark_hole_s4;
     upd_mark_unrec <= mark_unrec_s4;
     upd_mark_time <= mark_time_s4;

@@ -32,6 +32,7 @@ module aw_stale_wd_out (
     input wire [63:0] upd_cur_time,
     input wire upd_adv_again,
     input wire upd_same_head,
+    input wire upd_head_reset,
     input wire upd_mark_hole,
     input wire upd_mark_unrec,
     input wire [63:0] upd_mark_time,
@@ -273,7 +274,9 @@ module aw_stale_wd_out (
   end
 
   always @(*) begin
-    upd_lag = pop_epoch_q[upd_chan] - upd_epoch;
+    // a head the engine replaced or stepped on its own starts a new chain,
+    // so pops made since its read are not applied to it
+    upd_lag = upd_head_reset ? 2'd0 : pop_epoch_q[upd_chan] - upd_epoch;
     upd_keep = (upd_lag != 2'd3);
     ap_f1_valid = 1'b0;
     ap_f1_closing = upd_f2_closing;

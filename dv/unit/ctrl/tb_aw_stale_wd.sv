@@ -264,8 +264,11 @@ module tb_aw_stale_wd;
         rx_desc_valid[line] <= ($urandom_range(99) < event_percent);
         do chan = $urandom_range(N_CHAN - 1); while (!hot_chans[chan]);
         rx_desc_chan[line*5+:5] <= 5'(chan);
-        rx_desc_time[line*64+:64] <= ptp_time - 64'($urandom_range(60)) +
-            64'($urandom_range(stamp_lead));
+        rx_desc_time[line*64+:64] <= ptp_time - 64'($urandom_range(
+            60
+        )) + 64'($urandom_range(
+            stamp_lead
+        ));
       end
       seq_rsy_pend <= ($urandom_range(9) == 0) ? 32'($urandom()) & 32'($urandom()) : '0;
     end
@@ -316,7 +319,8 @@ module tb_aw_stale_wd;
       end
       if (wd_evt_valid) begin
         wd_events++;
-        if (trace) $display("trace %0d: event chan %0d count %0d", edge_count, wd_evt_data[4:0], wd_events);
+        if (trace)
+          $display("trace %0d: event chan %0d count %0d", edge_count, wd_evt_data[4:0], wd_events);
         if ((wd_evt_code !== 8'h0b) || (wd_evt_data[31:5] !== '0)) begin
           errors++;
           $error("tb_aw_stale_wd: event code %h data %h", wd_evt_code, wd_evt_data);
@@ -361,7 +365,7 @@ module tb_aw_stale_wd;
         bit open;
         longint unsigned since;
         gaps.state(chan, open, since);
-        expect_open[edge_count][chan] = open;
+        expect_open[edge_count][chan]  = open;
         expect_since[edge_count][chan] = since;
       end
       if (expect_open.exists(edge_count - 1)) begin
@@ -379,16 +383,16 @@ module tb_aw_stale_wd;
   int trace_chan = -1;
   always @(posedge clk) begin
     if (trace && (trace_chan >= 0) && rst_n) begin
-      $display("trace %0d: b %b/%b ch %0d seq %0d pop %b stale %b | f0 %b/%b thr %0d f1 %b/%b thr %0d pops %0d ep %0d | upd %b ch %0d lag %0d same %b | adv %b open %b since %0d",
-               edge_count, u_dut.u_out.b_valid, u_dut.u_out.b_commit, u_dut.u_out.b_chan,
-               u_dut.u_out.b_seq, u_dut.u_out.pop, u_dut.u_out.stale,
-               u_dut.u_out.f0_valid_q[trace_chan], u_dut.u_out.f0_closing_q[trace_chan],
-               u_dut.u_out.f0_thr_q[trace_chan], u_dut.u_out.f1_valid_q[trace_chan],
-               u_dut.u_out.f1_closing_q[trace_chan], u_dut.u_out.f1_thr_q[trace_chan],
-               u_dut.u_out.pops_q[trace_chan], u_dut.u_out.pop_epoch_q[trace_chan],
-               u_dut.u_out.upd_valid, u_dut.u_out.upd_chan, u_dut.u_out.upd_lag,
-               u_dut.u_out.upd_same_head, u_dut.u_out.adv_req_q[trace_chan],
-               wd_open[trace_chan], wd_since[trace_chan*64+:64]);
+      $display(
+          "trace %0d: b %b/%b ch %0d seq %0d pop %b stale %b | f0 %b/%b thr %0d f1 %b/%b thr %0d pops %0d ep %0d | upd %b ch %0d lag %0d same %b | adv %b open %b since %0d",
+          edge_count, u_dut.u_out.b_valid, u_dut.u_out.b_commit, u_dut.u_out.b_chan,
+          u_dut.u_out.b_seq, u_dut.u_out.pop, u_dut.u_out.stale, u_dut.u_out.f0_valid_q[trace_chan],
+          u_dut.u_out.f0_closing_q[trace_chan], u_dut.u_out.f0_thr_q[trace_chan],
+          u_dut.u_out.f1_valid_q[trace_chan], u_dut.u_out.f1_closing_q[trace_chan],
+          u_dut.u_out.f1_thr_q[trace_chan], u_dut.u_out.pops_q[trace_chan],
+          u_dut.u_out.pop_epoch_q[trace_chan], u_dut.u_out.upd_valid, u_dut.u_out.upd_chan,
+          u_dut.u_out.upd_lag, u_dut.u_out.upd_same_head, u_dut.u_out.adv_req_q[trace_chan],
+          wd_open[trace_chan], wd_since[trace_chan*64+:64]);
     end
   end
 
@@ -417,9 +421,9 @@ module tb_aw_stale_wd;
   task automatic commit(int chan, longint unsigned seq, bit last = 1'b1);
     @(negedge clk);
     tbl_cm_valid <= 1'b1;
-    tbl_cm_chan <= 5'(chan);
-    tbl_cm_seq <= seq;
-    tbl_cm_last <= last;
+    tbl_cm_chan  <= 5'(chan);
+    tbl_cm_seq   <= seq;
+    tbl_cm_last  <= last;
     @(negedge clk);
     tbl_cm_valid <= 1'b0;
     tbl_cm_last  <= 1'b0;
@@ -430,9 +434,9 @@ module tb_aw_stale_wd;
     for (longint unsigned seq = first; seq <= last; seq++) begin
       @(negedge clk);
       tbl_cm_valid <= 1'b1;
-      tbl_cm_chan <= 5'(chan);
-      tbl_cm_seq <= seq;
-      tbl_cm_last <= 1'b1;
+      tbl_cm_chan  <= 5'(chan);
+      tbl_cm_seq   <= seq;
+      tbl_cm_last  <= 1'b1;
       if (gap > 0) begin
         @(negedge clk);
         tbl_cm_valid <= 1'b0;
@@ -455,7 +459,7 @@ module tb_aw_stale_wd;
 
     // one hole: open until the commit of the highest seen at its fill
     chan = 3;
-    t0 = now_time();
+    t0   = now_time();
     hole(HEV_OPEN, chan, base + 10, base + 10, t0, base + 11);
     settle();
     drain(chan, base + 1, base + 9, 3);
@@ -603,16 +607,18 @@ module tb_aw_stale_wd;
   // random hole traffic on a few channels, each hole filled later and
   // committed in order
   task automatic run_random(int rounds, longint unsigned base, int first, int chans);
-    longint unsigned next_seq[N_CHAN];
+    longint unsigned next_seq [N_CHAN];
     longint unsigned committed[N_CHAN];
-    longint unsigned missing[N_CHAN][$];
+    longint unsigned missing  [N_CHAN] [$];
     for (int chan = 0; chan < N_CHAN; chan++) begin
       next_seq[chan]  = base;
       committed[chan] = base - 1;
     end
     for (int round = 0; round < rounds; round++) begin
       int chan = first + $urandom_range(chans - 1);
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0, 1: begin
           int width = $urandom_range(3, 1);
           hole(HEV_OPEN, chan, next_seq[chan] + 1, next_seq[chan] + width, now_time(),
@@ -653,7 +659,7 @@ module tb_aw_stale_wd;
 
   initial begin
     model = new();
-    gaps = new();
+    gaps  = new();
     trace = $test$plusargs("trace");
     void'($value$plusargs("trace_chan=%d", trace_chan));
     ptp_time = 64'h0000_0000_ffff_f000;
