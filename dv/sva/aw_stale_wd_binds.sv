@@ -18,3 +18,20 @@ bind aw_stale_wd aw_stale_wd_chk u_aw_stale_wd_chk (
     .wd_evt_valid    (wd_evt_valid),
     .wd_evt_code     (wd_evt_code)
 );
+
+bind aw_stale_wd_hole aw_stale_wd_hole_chk u_aw_stale_wd_hole_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .op_s3        (op_s3),
+    .head_valid_s3(head_valid_s3),
+    .head_slot_s3 (head_slot_s3),
+    .pops_s3      (pops_s3),
+    .s_valid      (s_valid),
+    .s_open       (s_open),
+    .s_member     (s_member),
+    .hit          (hit),
+    .chan_busy    (chan_busy),
+    .ev_valid     (ev_valid),
+    .ev_ready     (ev_ready),
+    .ev_chan      (ev_chan)
+);

@@ -14,6 +14,7 @@ dv/sva/aw_pkt_buf_chk.sv
 dv/sva/aw_risk_pipe_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_stale_wd_chk.sv
+dv/sva/aw_stale_wd_hole_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_ctrl_binds.sv
 dv/sva/aw_feed_seq_binds.sv

@@ -9,6 +9,7 @@ dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_stale_wd_chk.sv
+dv/sva/aw_stale_wd_hole_chk.sv
 dv/sva/aw_stale_wd_binds.sv
 dv/unit/common/aw_common_tb_pkg.sv
 dv/unit/ctrl/tb_aw_stale_wd.sv
