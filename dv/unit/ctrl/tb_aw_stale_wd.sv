@@ -429,7 +429,8 @@ module tb_aw_stale_wd;
     tbl_cm_last  <= 1'b0;
   endtask
 
-  // one commit per cycle from first to last, each packet one record
+  // one commit per gap + 1 cycles from first to last, each packet one record;
+  // a negative gap alternates one and two cycles
   task automatic drain(int chan, longint unsigned first, longint unsigned last, int gap = 0);
     for (longint unsigned seq = first; seq <= last; seq++) begin
       @(negedge clk);
@@ -437,7 +438,10 @@ module tb_aw_stale_wd;
       tbl_cm_chan  <= 5'(chan);
       tbl_cm_seq   <= seq;
       tbl_cm_last  <= 1'b1;
-      if (gap > 0) begin
+      if ((gap < 0) && seq[0]) begin
+        @(negedge clk);
+        tbl_cm_valid <= 1'b0;
+      end else if (gap > 0) begin
         @(negedge clk);
         tbl_cm_valid <= 1'b0;
         phase(gap - 1);
@@ -707,6 +711,7 @@ module tb_aw_stale_wd;
     if ($test$plusargs("burst")) begin
       run_chain(24, 64'h0000_0000_ffff_fff0, 12, 0);
       run_chain(25, 64'h0000_0000_0000_1000, 31, 0);
+      run_chain(26, 64'h0000_0000_0000_2000, 31, -1);
       phase(10);
       $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d changes", gap_checked,
                gap_changes);
