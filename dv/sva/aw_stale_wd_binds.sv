@@ -11,7 +11,7 @@ bind aw_stale_wd aw_stale_wd_chk u_aw_stale_wd_chk (
     .hev_room        (hev_in_ready),
     .upd_valid       (upd_valid),
     .upd_head_valid  (upd_head_valid),
-    .upd_f0_valid    (upd_f0_valid),
+    .upd_f0_valid    (upd_e_valid[0]),
     .wd_dark         (wd_dark),
     .wd_open         (wd_open),
     .wd_since        (wd_since),

@@ -35,21 +35,11 @@ module aw_stale_wd_hole (
     output reg [1:0] upd_epoch,
     output reg upd_head_valid,
     output reg [4:0] upd_head_slot,
-    output reg upd_f0_valid,
-    output reg upd_f0_closing,
-    output reg [63:0] upd_f0_thr,
-    output reg upd_f0_after_valid,
-    output reg [63:0] upd_f0_after_time,
-    output reg upd_f1_valid,
-    output reg upd_f1_closing,
-    output reg [63:0] upd_f1_thr,
-    output reg upd_f1_after_valid,
-    output reg [63:0] upd_f1_after_time,
-    output reg upd_f2_valid,
-    output reg upd_f2_closing,
-    output reg [63:0] upd_f2_thr,
-    output reg upd_f2_after_valid,
-    output reg [63:0] upd_f2_after_time,
+    output reg [3:0] upd_e_valid,
+    output reg [3:0] upd_e_closing,
+    output reg [255:0] upd_e_thr,
+    output reg [3:0] upd_e_after_valid,
+    output reg [255:0] upd_e_after_time,
     output reg upd_cur_valid,
     output reg [63:0] upd_cur_time,
     output reg upd_adv_again,
@@ -92,6 +82,7 @@ module aw_stale_wd_hole (
   localparam [2:0] OP_ADV = 3'd0;
   localparam integer OP_W = 3;
   localparam integer N_STAGE = 4;
+  localparam integer N_ENTRY = 4;
 
   integer slot;
   integer other;
@@ -257,13 +248,8 @@ module aw_stale_wd_hole (
   reg [63:0] mark_seq_s4;
   reg mark_clear_s4;
   reg overflow_s4;
-  reg [SLOT_W-1:0] head_entry;
-  reg [SLOT_IDX_W-1:0] head_next;
-  reg [SLOT_W-1:0] next_entry;
-  reg [SLOT_IDX_W-1:0] next_next;
-  reg [SLOT_W-1:0] next2_entry;
-  reg [SLOT_IDX_W-1:0] next2_next;
-  reg [AW_TIME_W-1:0] after2_time;
+  reg [N_ENTRY:0] chain_valid;
+  reg [SLOT_IDX_W-1:0] chain_slot[0:N_ENTRY];
 
   // stage 0: an advance request goes first unless the event queue backs up.
   // A channel waits while it has an operation in stage 1, 2 or 4. One in
@@ -701,15 +687,14 @@ module aw_stale_wd_hole (
     overflow_s4 <= overflow;
   end
 
-  // stage 4: head entry and the entry after it
+  // stage 4: the head chain, four entries and the reveal time after each
   always @(*) begin
-    head_entry  = row_s4[h_slot_s4*SLOT_W+:SLOT_W];
-    head_next   = head_entry[F_NEXT+:SLOT_IDX_W];
-    next_entry  = row_s4[head_next*SLOT_W+:SLOT_W];
-    next_next   = next_entry[F_NEXT+:SLOT_IDX_W];
-    next2_entry = row_s4[next_next*SLOT_W+:SLOT_W];
-    next2_next  = next2_entry[F_NEXT+:SLOT_IDX_W];
-    after2_time = row_s4[next2_next*SLOT_W+F_TIME+:AW_TIME_W];
+    chain_valid[0] = h_valid_s4;
+    chain_slot[0]  = h_slot_s4;
+    for (slot = 1; slot <= N_ENTRY; slot = slot + 1) begin
+      chain_valid[slot] = chain_valid[slot-1] && row_s4[chain_slot[slot-1]*SLOT_W+F_NEXT_VALID];
+      chain_slot[slot]  = row_s4[chain_slot[slot-1]*SLOT_W+F_NEXT+:SLOT_IDX_W];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -728,23 +713,15 @@ module aw_stale_wd_hole (
     upd_epoch <= epoch_s4;
     upd_head_valid <= h_valid_s4;
     upd_head_slot <= h_slot_s4;
-    upd_f0_valid <= h_valid_s4;
-    upd_f0_closing <= !head_entry[F_OPEN];
-    upd_f0_thr <= head_entry[F_LOW+:AW_SEQ_W];
-    upd_f0_after_valid <= head_entry[F_NEXT_VALID];
-    upd_f0_after_time <= next_entry[F_TIME+:AW_TIME_W];
-    upd_f1_valid <= h_valid_s4 && head_entry[F_NEXT_VALID];
-    upd_f1_closing <= !next_entry[F_OPEN];
-    upd_f1_thr <= next_entry[F_LOW+:AW_SEQ_W];
-    upd_f1_after_valid <= next_entry[F_NEXT_VALID];
-    upd_f1_after_time <= next2_entry[F_TIME+:AW_TIME_W];
-    upd_f2_valid <= h_valid_s4 && head_entry[F_NEXT_VALID] && next_entry[F_NEXT_VALID];
-    upd_f2_closing <= !next2_entry[F_OPEN];
-    upd_f2_thr <= next2_entry[F_LOW+:AW_SEQ_W];
-    upd_f2_after_valid <= next2_entry[F_NEXT_VALID];
-    upd_f2_after_time <= after2_time;
+    for (slot = 0; slot < N_ENTRY; slot = slot + 1) begin
+      upd_e_valid[slot] <= chain_valid[slot];
+      upd_e_closing[slot] <= !row_s4[chain_slot[slot]*SLOT_W+F_OPEN];
+      upd_e_thr[slot*64+:64] <= row_s4[chain_slot[slot]*SLOT_W+F_LOW+:AW_SEQ_W];
+      upd_e_after_valid[slot] <= chain_valid[slot+1];
+      upd_e_after_time[slot*64+:64] <= row_s4[chain_slot[slot+1]*SLOT_W+F_TIME+:AW_TIME_W];
+    end
     upd_cur_valid <= h_valid_s4;
-    upd_cur_time <= head_entry[F_TIME+:AW_TIME_W];
+    upd_cur_time <= row_s4[h_slot_s4*SLOT_W+F_TIME+:AW_TIME_W];
     upd_adv_again <= h_popped_s4;
     upd_same_head <= (code_s4 == OP_ADV) && !h_popped_s4;
     upd_head_reset <= h_reset_s4;

@@ -13,21 +13,11 @@ module aw_stale_wd_out (
     input wire [1:0] upd_epoch,
     input wire upd_head_valid,
     input wire [4:0] upd_head_slot,
-    input wire upd_f0_valid,
-    input wire upd_f0_closing,
-    input wire [63:0] upd_f0_thr,
-    input wire upd_f0_after_valid,
-    input wire [63:0] upd_f0_after_time,
-    input wire upd_f1_valid,
-    input wire upd_f1_closing,
-    input wire [63:0] upd_f1_thr,
-    input wire upd_f1_after_valid,
-    input wire [63:0] upd_f1_after_time,
-    input wire upd_f2_valid,
-    input wire upd_f2_closing,
-    input wire [63:0] upd_f2_thr,
-    input wire upd_f2_after_valid,
-    input wire [63:0] upd_f2_after_time,
+    input wire [3:0] upd_e_valid,
+    input wire [3:0] upd_e_closing,
+    input wire [255:0] upd_e_thr,
+    input wire [3:0] upd_e_after_valid,
+    input wire [255:0] upd_e_after_time,
     input wire upd_cur_valid,
     input wire [63:0] upd_cur_time,
     input wire upd_adv_again,
@@ -64,7 +54,13 @@ module aw_stale_wd_out (
 
   localparam integer WORD_W = AW_TIME_W / 2;
 
+  // head chain entries held per channel, and entries in an engine update
+  localparam integer N_FRONT = 3;
+  localparam integer N_ENTRY = 4;
+
   integer chan;
+  integer entry;
+  reg [31:0] lag_index;
 
   // channel state
   reg [63:0] commit_seq_q[0:AW_N_CHAN-1];
@@ -72,16 +68,11 @@ module aw_stale_wd_out (
   reg [4:0] head_slot_q[0:AW_N_CHAN-1];
   reg [1:0] pops_q[0:AW_N_CHAN-1];
   reg [1:0] pop_epoch_q[0:AW_N_CHAN-1];
-  reg [AW_N_CHAN-1:0] f0_valid_q;
-  reg [AW_N_CHAN-1:0] f0_closing_q;
-  reg [63:0] f0_thr_q[0:AW_N_CHAN-1];
-  reg [AW_N_CHAN-1:0] f0_after_valid_q;
-  reg [63:0] f0_after_time_q[0:AW_N_CHAN-1];
-  reg [AW_N_CHAN-1:0] f1_valid_q;
-  reg [AW_N_CHAN-1:0] f1_closing_q;
-  reg [63:0] f1_thr_q[0:AW_N_CHAN-1];
-  reg [AW_N_CHAN-1:0] f1_after_valid_q;
-  reg [63:0] f1_after_time_q[0:AW_N_CHAN-1];
+  reg [N_FRONT-1:0] fr_valid_q[0:AW_N_CHAN-1];
+  reg [N_FRONT-1:0] fr_closing_q[0:AW_N_CHAN-1];
+  reg [63:0] fr_thr_q[0:AW_N_CHAN*N_FRONT-1];
+  reg [N_FRONT-1:0] fr_after_valid_q[0:AW_N_CHAN-1];
+  reg [63:0] fr_after_time_q[0:AW_N_CHAN*N_FRONT-1];
   reg [AW_N_CHAN-1:0] cur_valid_q;
   reg [63:0] cur_time_q[0:AW_N_CHAN-1];
   reg [AW_N_CHAN-1:0] mark_set_q;
@@ -144,16 +135,11 @@ module aw_stale_wd_out (
   // engine update, shifted by the pops made since the engine read the channel
   reg [1:0] upd_lag;
   reg upd_keep;
-  reg ap_f0_valid;
-  reg ap_f0_closing;
-  reg [63:0] ap_f0_thr;
-  reg ap_f0_after_valid;
-  reg [63:0] ap_f0_after_time;
-  reg ap_f1_valid;
-  reg ap_f1_closing;
-  reg [63:0] ap_f1_thr;
-  reg ap_f1_after_valid;
-  reg [63:0] ap_f1_after_time;
+  reg [N_FRONT:0] ap_valid;
+  reg [N_FRONT:0] ap_closing;
+  reg [63:0] ap_thr[0:N_FRONT];
+  reg [N_FRONT:0] ap_after_valid;
+  reg [63:0] ap_after_time[0:N_FRONT];
   reg ap_cur_valid;
   reg [63:0] ap_cur_time;
 
@@ -162,11 +148,11 @@ module aw_stale_wd_out (
   reg eng_now;
   reg eng_keep;
   reg stale;
-  reg shift_valid;
-  reg shift_closing;
-  reg [63:0] shift_thr;
-  reg shift_after_valid;
-  reg [63:0] shift_after_time;
+  reg [N_FRONT-1:0] shift_valid;
+  reg [N_FRONT-1:0] shift_closing;
+  reg [63:0] shift_thr[0:N_FRONT-1];
+  reg [N_FRONT-1:0] shift_after_valid;
+  reg [63:0] shift_after_time[0:N_FRONT-1];
   reg f0_ok;
   reg cur_valid;
   reg [63:0] cur_time;
@@ -203,10 +189,10 @@ module aw_stale_wd_out (
   assign a_eng_hit = upd_valid && (upd_chan == a_chan);
 
   always @(*) begin
-    a_thr = f0_thr_q[a_chan];
+    a_thr = fr_thr_q[a_chan*N_FRONT];
     a_mark_seq = mark_seq_q[a_chan];
     a_cur_time = cur_time_q[a_chan];
-    a_after_time = f0_after_time_q[a_chan];
+    a_after_time = fr_after_time_q[a_chan*N_FRONT];
     a_mark_time = mark_time_q[a_chan];
     a_claim_time = claim_time_q[a_chan];
   end
@@ -227,10 +213,10 @@ module aw_stale_wd_out (
     b_seq <= cm_seq;
     b_eng_hit <= a_eng_hit;
     b_eng_same <= upd_same_head;
-    b_f0_ok <= f0_valid_q[a_chan] && f0_closing_q[a_chan];
+    b_f0_ok <= fr_valid_q[a_chan][0] && fr_closing_q[a_chan][0];
     b_cur_valid <= cur_valid_q[a_chan];
     b_cur_time <= a_cur_time;
-    b_after_valid <= f0_after_valid_q[a_chan];
+    b_after_valid <= fr_after_valid_q[a_chan][0];
     b_after_time <= a_after_time;
     b_mark_set <= mark_set_q[a_chan];
     b_mark_time <= a_mark_time;
@@ -276,48 +262,30 @@ module aw_stale_wd_out (
   always @(*) begin
     // a head the engine replaced or stepped on its own starts a new chain,
     // so pops made since its read are not applied to it
-    upd_lag = upd_head_reset ? 2'd0 : pop_epoch_q[upd_chan] - upd_epoch;
-    upd_keep = (upd_lag != 2'd3);
-    ap_f1_valid = 1'b0;
-    ap_f1_closing = upd_f2_closing;
-    ap_f1_thr = upd_f2_thr;
-    ap_f1_after_valid = upd_f2_after_valid;
-    ap_f1_after_time = upd_f2_after_time;
-    case (upd_lag)
-      2'd0: begin
-        ap_f0_valid = upd_f0_valid;
-        ap_f0_closing = upd_f0_closing;
-        ap_f0_thr = upd_f0_thr;
-        ap_f0_after_valid = upd_f0_after_valid;
-        ap_f0_after_time = upd_f0_after_time;
-        ap_f1_valid = upd_f1_valid;
-        ap_f1_closing = upd_f1_closing;
-        ap_f1_thr = upd_f1_thr;
-        ap_f1_after_valid = upd_f1_after_valid;
-        ap_f1_after_time = upd_f1_after_time;
-        ap_cur_valid = upd_cur_valid;
-        ap_cur_time = upd_cur_time;
+    upd_lag   = upd_head_reset ? 2'd0 : pop_epoch_q[upd_chan] - upd_epoch;
+    upd_keep  = 1'b1;
+    lag_index = {30'd0, upd_lag};
+    for (entry = 0; entry <= N_FRONT; entry = entry + 1) begin
+      ap_valid[entry] = 1'b0;
+      ap_closing[entry] = 1'b0;
+      ap_thr[entry] = {AW_SEQ_W{1'b0}};
+      ap_after_valid[entry] = 1'b0;
+      ap_after_time[entry] = {AW_TIME_W{1'b0}};
+      if (entry + lag_index < N_ENTRY) begin
+        ap_valid[entry] = upd_e_valid[entry+lag_index];
+        ap_closing[entry] = upd_e_closing[entry+lag_index];
+        ap_thr[entry] = upd_e_thr[(entry+lag_index)*64+:64];
+        ap_after_valid[entry] = upd_e_after_valid[entry+lag_index];
+        ap_after_time[entry] = upd_e_after_time[(entry+lag_index)*64+:64];
       end
-      2'd1: begin
-        ap_f0_valid = upd_f1_valid;
-        ap_f0_closing = upd_f1_closing;
-        ap_f0_thr = upd_f1_thr;
-        ap_f0_after_valid = upd_f1_after_valid;
-        ap_f0_after_time = upd_f1_after_time;
-        ap_f1_valid = upd_f2_valid;
-        ap_cur_valid = upd_f0_after_valid;
-        ap_cur_time = upd_f0_after_time;
-      end
-      default: begin
-        ap_f0_valid = upd_f2_valid;
-        ap_f0_closing = upd_f2_closing;
-        ap_f0_thr = upd_f2_thr;
-        ap_f0_after_valid = upd_f2_after_valid;
-        ap_f0_after_time = upd_f2_after_time;
-        ap_cur_valid = upd_f1_after_valid;
-        ap_cur_time = upd_f1_after_time;
-      end
-    endcase
+    end
+    if (upd_lag == 2'd0) begin
+      ap_cur_valid = upd_cur_valid;
+      ap_cur_time  = upd_cur_time;
+    end else begin
+      ap_cur_valid = upd_e_after_valid[lag_index-1];
+      ap_cur_time  = upd_e_after_time[(lag_index-1)*64+:64];
+    end
   end
 
   // stage b. A decision whose channel took an engine update that moved its
@@ -330,20 +298,27 @@ module aw_stale_wd_out (
     eng_now = upd_valid && (upd_chan == b_chan);
     eng_keep = eng_now && upd_keep;
     stale = (b_eng_hit && !b_eng_same) || (eng_now && !upd_same_head);
-    if (eng_keep) begin
-      shift_valid = ap_f1_valid;
-      shift_closing = ap_f1_closing;
-      shift_thr = ap_f1_thr;
-      shift_after_valid = ap_f1_after_valid;
-      shift_after_time = ap_f1_after_time;
-      pop_room = (upd_lag != 2'd3);
-    end else begin
-      pop_room = (pops_q[b_chan] != 2'd3);
-      shift_valid = f1_valid_q[b_chan];
-      shift_closing = f1_closing_q[b_chan];
-      shift_thr = f1_thr_q[b_chan];
-      shift_after_valid = f1_after_valid_q[b_chan];
-      shift_after_time = f1_after_time_q[b_chan];
+    pop_room = ((eng_keep ? upd_lag : pops_q[b_chan]) != 2'd3);
+    for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
+      if (eng_keep) begin
+        shift_valid[entry] = ap_valid[entry+1];
+        shift_closing[entry] = ap_closing[entry+1];
+        shift_thr[entry] = ap_thr[entry+1];
+        shift_after_valid[entry] = ap_after_valid[entry+1];
+        shift_after_time[entry] = ap_after_time[entry+1];
+      end else if (entry + 1 < N_FRONT) begin
+        shift_valid[entry] = fr_valid_q[b_chan][entry+1];
+        shift_closing[entry] = fr_closing_q[b_chan][entry+1];
+        shift_thr[entry] = fr_thr_q[b_chan*N_FRONT+entry+1];
+        shift_after_valid[entry] = fr_after_valid_q[b_chan][entry+1];
+        shift_after_time[entry] = fr_after_time_q[b_chan*N_FRONT+entry+1];
+      end else begin
+        shift_valid[entry] = 1'b0;
+        shift_closing[entry] = 1'b0;
+        shift_thr[entry] = {AW_SEQ_W{1'b0}};
+        shift_after_valid[entry] = 1'b0;
+        shift_after_time[entry] = {AW_TIME_W{1'b0}};
+      end
     end
 
     f0_ok = b_f0_ok;
@@ -418,27 +393,24 @@ module aw_stale_wd_out (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= {AW_N_CHAN{1'b0}};
-      f0_valid_q <= {AW_N_CHAN{1'b0}};
-      f0_closing_q <= {AW_N_CHAN{1'b0}};
-      f0_after_valid_q <= {AW_N_CHAN{1'b0}};
-      f1_valid_q <= {AW_N_CHAN{1'b0}};
-      f1_closing_q <= {AW_N_CHAN{1'b0}};
-      f1_after_valid_q <= {AW_N_CHAN{1'b0}};
       cur_valid_q <= {AW_N_CHAN{1'b0}};
       mark_set_q <= {AW_N_CHAN{1'b0}};
       claim_set_q <= {AW_N_CHAN{1'b0}};
       adv_req_q <= {AW_N_CHAN{1'b0}};
       refresh_req_q <= {AW_N_CHAN{1'b0}};
       open_q <= {AW_N_CHAN{1'b0}};
+      for (chan = 0; chan < AW_N_CHAN * N_FRONT; chan = chan + 1) begin
+        fr_thr_q[chan] <= {AW_SEQ_W{1'b0}};
+        fr_after_time_q[chan] <= {AW_TIME_W{1'b0}};
+      end
       for (chan = 0; chan < AW_N_CHAN; chan = chan + 1) begin
         commit_seq_q[chan] <= {AW_SEQ_W{1'b0}};
         head_slot_q[chan] <= 5'd0;
         pops_q[chan] <= 2'd0;
         pop_epoch_q[chan] <= 2'd0;
-        f0_thr_q[chan] <= {AW_SEQ_W{1'b0}};
-        f0_after_time_q[chan] <= {AW_TIME_W{1'b0}};
-        f1_thr_q[chan] <= {AW_SEQ_W{1'b0}};
-        f1_after_time_q[chan] <= {AW_TIME_W{1'b0}};
+        fr_valid_q[chan] <= {N_FRONT{1'b0}};
+        fr_closing_q[chan] <= {N_FRONT{1'b0}};
+        fr_after_valid_q[chan] <= {N_FRONT{1'b0}};
         cur_time_q[chan] <= {AW_TIME_W{1'b0}};
         mark_seq_q[chan] <= {AW_SEQ_W{1'b0}};
         mark_time_q[chan] <= {AW_TIME_W{1'b0}};
@@ -462,18 +434,15 @@ module aw_stale_wd_out (
           head_valid_q[upd_chan] <= upd_head_valid;
           head_slot_q[upd_chan] <= upd_head_slot;
           pops_q[upd_chan] <= upd_lag;
-          f0_valid_q[upd_chan] <= ap_f0_valid;
-          f0_closing_q[upd_chan] <= ap_f0_closing;
-          f0_thr_q[upd_chan] <= ap_f0_thr;
-          f0_after_valid_q[upd_chan] <= ap_f0_after_valid;
-          f0_after_time_q[upd_chan] <= ap_f0_after_time;
-          f1_valid_q[upd_chan] <= ap_f1_valid;
-          f1_closing_q[upd_chan] <= ap_f1_closing;
-          f1_thr_q[upd_chan] <= ap_f1_thr;
-          f1_after_valid_q[upd_chan] <= ap_f1_after_valid;
-          f1_after_time_q[upd_chan] <= ap_f1_after_time;
+          for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
+            fr_valid_q[upd_chan][entry] <= ap_valid[entry];
+            fr_closing_q[upd_chan][entry] <= ap_closing[entry];
+            fr_thr_q[upd_chan*N_FRONT+entry] <= ap_thr[entry];
+            fr_after_valid_q[upd_chan][entry] <= ap_after_valid[entry];
+            fr_after_time_q[upd_chan*N_FRONT+entry] <= ap_after_time[entry];
+          end
           cur_valid_q[upd_chan] <= ap_cur_valid;
-          cur_time_q[upd_chan] <= ap_cur_time;
+          cur_time_q[upd_chan]  <= ap_cur_time;
           if (upd_adv_again) begin
             adv_req_q[upd_chan] <= 1'b1;
           end
@@ -521,12 +490,13 @@ module aw_stale_wd_out (
           pop_epoch_q[b_chan] <= pop_epoch_q[b_chan] + 2'd1;
           cur_valid_q[b_chan] <= b_after_valid;
           cur_time_q[b_chan] <= b_after_time;
-          f0_valid_q[b_chan] <= shift_valid;
-          f0_closing_q[b_chan] <= shift_closing;
-          f0_thr_q[b_chan] <= shift_thr;
-          f0_after_valid_q[b_chan] <= shift_after_valid;
-          f0_after_time_q[b_chan] <= shift_after_time;
-          f1_valid_q[b_chan] <= 1'b0;
+          for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
+            fr_valid_q[b_chan][entry] <= shift_valid[entry];
+            fr_closing_q[b_chan][entry] <= shift_closing[entry];
+            fr_thr_q[b_chan*N_FRONT+entry] <= shift_thr[entry];
+            fr_after_valid_q[b_chan][entry] <= shift_after_valid[entry];
+            fr_after_time_q[b_chan*N_FRONT+entry] <= shift_after_time[entry];
+          end
         end
         if (mark_clear) begin
           mark_set_q[b_chan] <= 1'b0;

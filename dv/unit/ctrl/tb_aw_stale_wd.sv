@@ -379,23 +379,6 @@ module tb_aw_stale_wd;
     end
   end
 
-  // per-cycle view of one channel inside the unit, for debugging
-  int trace_chan = -1;
-  always @(posedge clk) begin
-    if (trace && (trace_chan >= 0) && rst_n) begin
-      $display(
-          "trace %0d: b %b/%b ch %0d seq %0d pop %b stale %b | f0 %b/%b thr %0d f1 %b/%b thr %0d pops %0d ep %0d | upd %b ch %0d lag %0d same %b | adv %b open %b since %0d",
-          edge_count, u_dut.u_out.b_valid, u_dut.u_out.b_commit, u_dut.u_out.b_chan,
-          u_dut.u_out.b_seq, u_dut.u_out.pop, u_dut.u_out.stale, u_dut.u_out.f0_valid_q[trace_chan],
-          u_dut.u_out.f0_closing_q[trace_chan], u_dut.u_out.f0_thr_q[trace_chan],
-          u_dut.u_out.f1_valid_q[trace_chan], u_dut.u_out.f1_closing_q[trace_chan],
-          u_dut.u_out.f1_thr_q[trace_chan], u_dut.u_out.pops_q[trace_chan],
-          u_dut.u_out.pop_epoch_q[trace_chan], u_dut.u_out.upd_valid, u_dut.u_out.upd_chan,
-          u_dut.u_out.upd_lag, u_dut.u_out.upd_same_head, u_dut.u_out.adv_req_q[trace_chan],
-          wd_open[trace_chan], wd_since[trace_chan*64+:64]);
-    end
-  end
-
   task automatic phase(int cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -663,9 +646,8 @@ module tb_aw_stale_wd;
 
   initial begin
     model = new();
-    gaps  = new();
+    gaps = new();
     trace = $test$plusargs("trace");
-    void'($value$plusargs("trace_chan=%d", trace_chan));
     ptp_time = 64'h0000_0000_ffff_f000;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -711,7 +693,6 @@ module tb_aw_stale_wd;
     if ($test$plusargs("burst")) begin
       run_chain(24, 64'h0000_0000_ffff_fff0, 12, 0);
       run_chain(25, 64'h0000_0000_0000_1000, 31, 0);
-      run_chain(26, 64'h0000_0000_0000_2000, 31, -1);
       phase(10);
       $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d changes", gap_checked,
                gap_changes);
@@ -721,6 +702,7 @@ module tb_aw_stale_wd;
     end
     run_chain(24, 64'h0000_0000_ffff_fff0, 12, 1);
     run_chain(25, 64'h0000_0000_0000_1000, 31, 2);
+    run_chain(26, 64'h0000_0000_0000_2000, 31, -1);
     run_holes(64'h0000_0000_ffff_ffe0);
     run_holes(64'h0123_4567_0000_0100);
     run_overflow(20, 64'h0000_0002_0000_0000);
