@@ -4,9 +4,9 @@ module aw_stale_wd_hole_chk #(
     input logic clk,
     input logic rst_n,
     input logic op_s3,
-    input logic head_valid_s3,
-    input logic [4:0] head_slot_s3,
-    input logic [1:0] pops_s3,
+    input logic [N_SLOT-1:0] hop_free_s3,
+    input logic base_valid_s3,
+    input logic [4:0] base_slot_s3,
     input logic [N_SLOT-1:0] s_valid,
     input logic [N_SLOT-1:0] s_open,
     input logic [N_SLOT-1:0] s_member,
@@ -20,13 +20,12 @@ module aw_stale_wd_hole_chk #(
   // a head the output side has passed is a filled member
   a_popped_head_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (op_s3 && head_valid_s3 && (pops_s3 != 2'd0)) |->
-      (s_valid[head_slot_s3] && !s_open[head_slot_s3] && s_member[head_slot_s3]));
+      op_s3 |-> ((hop_free_s3 & ~(s_valid & ~s_open & s_member)) == '0));
 
   // the head is always a member of its own chain
   a_head_member :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (op_s3 && head_valid_s3) |-> (s_valid[head_slot_s3] && s_member[head_slot_s3]));
+      (op_s3 && base_valid_s3) |-> (s_valid[base_slot_s3] && s_member[base_slot_s3]));
 
   // holes never overlap, so a fill hits at most one
   a_one_hit :

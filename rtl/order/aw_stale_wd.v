@@ -105,7 +105,7 @@ module aw_stale_wd (
   wire [AW_N_CHAN*AW_SEQ_W-1:0] st_commit_seq;
   wire [AW_N_CHAN-1:0] st_head_valid;
   wire [AW_N_CHAN*5-1:0] st_head_slot;
-  wire [AW_N_CHAN*2-1:0] st_pops;
+  wire [AW_N_CHAN*3-1:0] st_pops;
   wire [AW_N_CHAN*2-1:0] st_pop_epoch;
   wire [AW_N_CHAN-1:0] st_mark_set;
   wire [AW_N_CHAN*AW_SEQ_W-1:0] st_mark_seq;

@@ -24,7 +24,7 @@ module aw_stale_wd_hole (
     input wire [2047:0] st_commit_seq,
     input wire [  31:0] st_head_valid,
     input wire [ 159:0] st_head_slot,
-    input wire [  63:0] st_pops,
+    input wire [  95:0] st_pops,
     input wire [  63:0] st_pop_epoch,
     input wire [  31:0] st_mark_set,
     input wire [2047:0] st_mark_seq,
@@ -83,6 +83,7 @@ module aw_stale_wd_hole (
   localparam integer OP_W = 3;
   localparam integer N_STAGE = 4;
   localparam integer N_ENTRY = 4;
+  localparam integer MAX_POPS = 4;
 
   integer slot;
   integer other;
@@ -130,7 +131,12 @@ module aw_stale_wd_hole (
   reg [63:0] commit_seq_s2;
   reg head_valid_s2;
   reg [4:0] head_slot_s2;
-  reg [1:0] pops_s2;
+  reg [2:0] pops_s2;
+  reg [N_SLOT-1:0] hop_free_d;
+  reg hop_valid_d;
+  reg [SLOT_IDX_W-1:0] hop_slot_d;
+  reg [SLOT_IDX_W-1:0] hop_walk;
+  reg hop_walk_valid;
   reg [1:0] epoch_s2;
   reg mark_set_s2;
   reg [63:0] mark_seq_s2;
@@ -147,9 +153,9 @@ module aw_stale_wd_hole (
   reg [63:0] time_s3;
   reg [63:0] high_s3;
   reg [ROW_W-1:0] row_s3;
-  reg head_valid_s3;
-  reg [4:0] head_slot_s3;
-  reg [1:0] pops_s3;
+  reg [N_SLOT-1:0] hop_free_s3;
+  reg base_valid_s3;
+  reg [SLOT_IDX_W-1:0] base_slot_s3;
   reg [1:0] epoch_s3;
   reg mark_set_s3;
   reg [N_SLOT-1:0] lm_hi_lt_a;
@@ -211,12 +217,6 @@ module aw_stale_wd_hole (
   reg [63:0] n_high[0:N_SLOT-1];
   reg [63:0] n_time[0:N_SLOT-1];
   reg [ROW_W-1:0] row_next;
-  reg hop1_valid;
-  reg [SLOT_IDX_W-1:0] hop1_slot;
-  reg hop2_valid;
-  reg [SLOT_IDX_W-1:0] hop2_slot;
-  reg hop3_valid;
-  reg [SLOT_IDX_W-1:0] hop3_slot;
   reg base_valid;
   reg [SLOT_IDX_W-1:0] base_slot;
   reg h_valid;
@@ -365,11 +365,11 @@ module aw_stale_wd_hole (
     if (follow_s1) begin
       head_valid_s2 <= h_valid_s4;
       head_slot_s2 <= h_slot_s4;
-      pops_s2 <= st_pop_epoch[chan_s1*2+:2] - epoch_s4;
+      pops_s2 <= {1'b0, st_pop_epoch[chan_s1*2+:2] - epoch_s4};
     end else begin
       head_valid_s2 <= st_head_valid[chan_s1];
       head_slot_s2 <= st_head_slot[chan_s1*5+:5];
-      pops_s2 <= st_pops[chan_s1*2+:2];
+      pops_s2 <= st_pops[chan_s1*3+:3];
     end
     epoch_s2 <= st_pop_epoch[chan_s1*2+:2];
     mark_set_s2 <= st_mark_set[chan_s1];
@@ -382,6 +382,23 @@ module aw_stale_wd_hole (
     key_a = (code_s2 == AW_HEV_RESYNC) ? lo_dec_s2 : lo_s2;
   end
 
+  // step the head over the pops made on the output side since the last
+  // update; the stepped-over members are freed
+  always @(*) begin
+    hop_free_d = {N_SLOT{1'b0}};
+    hop_walk = head_slot_s2;
+    hop_walk_valid = head_valid_s2;
+    for (slot = 0; slot < MAX_POPS; slot = slot + 1) begin
+      if (hop_walk_valid && (slot < pops_s2)) begin
+        hop_free_d[hop_walk] = 1'b1;
+        hop_walk_valid = row_s2[hop_walk*SLOT_W+F_NEXT_VALID];
+        hop_walk = row_s2[hop_walk*SLOT_W+F_NEXT+:SLOT_IDX_W];
+      end
+    end
+    hop_valid_d = hop_walk_valid;
+    hop_slot_d  = hop_walk;
+  end
+
   always @(posedge clk) begin
     code_s3 <= code_s2;
     chan_s3 <= chan_s2;
@@ -392,9 +409,9 @@ module aw_stale_wd_hole (
     time_s3 <= time_s2;
     high_s3 <= high_s2;
     row_s3 <= row_s2;
-    head_valid_s3 <= head_valid_s2;
-    head_slot_s3 <= head_slot_s2;
-    pops_s3 <= pops_s2;
+    hop_free_s3 <= hop_free_d;
+    base_valid_s3 <= hop_valid_d;
+    base_slot_s3 <= hop_slot_d;
     epoch_s3 <= epoch_s2;
     mark_set_s3 <= mark_set_s2;
     for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
@@ -511,36 +528,14 @@ module aw_stale_wd_hole (
       n_time[slot] = s_time[slot];
     end
 
-    // step the head over the pops made on the output side since the last
-    // update, and over a head whose close sequence is already committed
-    hop1_valid = s_next_valid[head_slot_s3];
-    hop1_slot  = s_next[head_slot_s3];
-    hop2_valid = s_next_valid[hop1_slot];
-    hop2_slot  = s_next[hop1_slot];
-    hop3_valid = s_next_valid[hop2_slot];
-    hop3_slot  = s_next[hop2_slot];
-    hop_free   = {N_SLOT{1'b0}};
-    base_valid = head_valid_s3;
-    base_slot  = head_slot_s3;
-    if (head_valid_s3 && (pops_s3 != 2'd0)) begin
-      hop_free[head_slot_s3] = 1'b1;
-      base_valid = hop1_valid;
-      base_slot = hop1_slot;
-      if (pops_s3 != 2'd1) begin
-        hop_free[hop1_slot] = hop1_valid;
-        base_valid = hop1_valid && hop2_valid;
-        base_slot = hop2_slot;
-      end
-      if (pops_s3 == 2'd3) begin
-        hop_free[hop2_slot] = hop1_valid && hop2_valid;
-        base_valid = hop1_valid && hop2_valid && hop3_valid;
-        base_slot = hop3_slot;
-      end
-    end
-    h_valid  = base_valid;
-    h_slot   = base_slot;
+    // a head whose close sequence is already committed leaves at once
+    hop_free = hop_free_s3;
+    base_valid = base_valid_s3;
+    base_slot = base_slot_s3;
+    h_valid = base_valid;
+    h_slot = base_slot;
     h_popped = 1'b0;
-    h_reset  = 1'b0;
+    h_reset = 1'b0;
     if (base_valid && kept[base_slot] && !s_open[base_slot] && closed[base_slot]) begin
       hop_free[base_slot] = 1'b1;
       h_valid = s_next_valid[base_slot];

@@ -41,7 +41,7 @@ module aw_stale_wd_out (
     output wire [2047:0] st_commit_seq,
     output wire [  31:0] st_head_valid,
     output wire [ 159:0] st_head_slot,
-    output wire [  63:0] st_pops,
+    output wire [  95:0] st_pops,
     output wire [  63:0] st_pop_epoch,
     output wire [  31:0] st_mark_set,
     output wire [2047:0] st_mark_seq,
@@ -55,8 +55,9 @@ module aw_stale_wd_out (
   localparam integer WORD_W = AW_TIME_W / 2;
 
   // head chain entries held per channel, and entries in an engine update
-  localparam integer N_FRONT = 3;
+  localparam integer N_FRONT = 4;
   localparam integer N_ENTRY = 4;
+  localparam integer MAX_POPS = 4;
 
   integer chan;
   integer entry;
@@ -66,7 +67,7 @@ module aw_stale_wd_out (
   reg [63:0] commit_seq_q[0:AW_N_CHAN-1];
   reg [AW_N_CHAN-1:0] head_valid_q;
   reg [4:0] head_slot_q[0:AW_N_CHAN-1];
-  reg [1:0] pops_q[0:AW_N_CHAN-1];
+  reg [2:0] pops_q[0:AW_N_CHAN-1];
   reg [1:0] pop_epoch_q[0:AW_N_CHAN-1];
   reg [N_FRONT-1:0] fr_valid_q[0:AW_N_CHAN-1];
   reg [N_FRONT-1:0] fr_closing_q[0:AW_N_CHAN-1];
@@ -91,6 +92,11 @@ module aw_stale_wd_out (
   wire a_valid;
   wire [4:0] a_chan;
   wire a_eng_hit;
+  reg a_f0_ok;
+  reg a_after_valid;
+  reg a_cur_valid;
+  reg a_mark_set;
+  reg a_claim_set;
   reg [63:0] a_thr;
   reg [63:0] a_mark_seq;
   reg [63:0] a_cur_time;
@@ -103,8 +109,6 @@ module aw_stale_wd_out (
   reg b_commit;
   reg [4:0] b_chan;
   reg [63:0] b_seq;
-  reg b_eng_hit;
-  reg b_eng_same;
   reg b_f0_ok;
   reg b_cur_valid;
   reg [63:0] b_cur_time;
@@ -188,13 +192,50 @@ module aw_stale_wd_out (
   assign a_chan = cm_valid ? cm_chan : refresh_chan;
   assign a_eng_hit = upd_valid && (upd_chan == a_chan);
 
+  // state as it stands after an engine update for the channel that lands at
+  // the end of this cycle, so that stage b decides on it
   always @(*) begin
-    a_thr = fr_thr_q[a_chan*N_FRONT];
-    a_mark_seq = mark_seq_q[a_chan];
-    a_cur_time = cur_time_q[a_chan];
-    a_after_time = fr_after_time_q[a_chan*N_FRONT];
-    a_mark_time = mark_time_q[a_chan];
+    if (a_eng_hit) begin
+      a_f0_ok = ap_valid[0] && ap_closing[0];
+      a_thr = ap_thr[0];
+      a_after_valid = ap_after_valid[0];
+      a_after_time = ap_after_time[0];
+      a_cur_valid = ap_cur_valid;
+      a_cur_time = ap_cur_time;
+    end else begin
+      a_f0_ok = fr_valid_q[a_chan][0] && fr_closing_q[a_chan][0];
+      a_thr = fr_thr_q[a_chan*N_FRONT];
+      a_after_valid = fr_after_valid_q[a_chan][0];
+      a_after_time = fr_after_time_q[a_chan*N_FRONT];
+      a_cur_valid = cur_valid_q[a_chan];
+      a_cur_time = cur_time_q[a_chan];
+    end
+    a_mark_set   = mark_set_q[a_chan];
+    a_mark_seq   = mark_seq_q[a_chan];
+    a_mark_time  = mark_time_q[a_chan];
+    a_claim_set  = claim_set_q[a_chan];
     a_claim_time = claim_time_q[a_chan];
+    if (a_eng_hit) begin
+      if (upd_mark_clear) begin
+        a_mark_set = 1'b0;
+      end
+      if (upd_mark_hole) begin
+        if (mark_set_q[a_chan]) begin
+          a_mark_seq = upd_mark_seq;
+        end else if (upd_mark_unrec) begin
+          a_mark_set  = 1'b1;
+          a_mark_seq  = upd_mark_seq;
+          a_mark_time = upd_mark_time;
+        end
+      end
+      if (upd_claim_open && !claim_set_q[a_chan]) begin
+        a_claim_set  = 1'b1;
+        a_claim_time = upd_claim_time;
+      end
+      if (upd_claim_clear) begin
+        a_claim_set = 1'b0;
+      end
+    end
   end
 
   // stage a compares in halves: {high above or below, high equal, low}
@@ -211,16 +252,14 @@ module aw_stale_wd_out (
   always @(posedge clk) begin
     b_chan <= a_chan;
     b_seq <= cm_seq;
-    b_eng_hit <= a_eng_hit;
-    b_eng_same <= upd_same_head;
-    b_f0_ok <= fr_valid_q[a_chan][0] && fr_closing_q[a_chan][0];
-    b_cur_valid <= cur_valid_q[a_chan];
+    b_f0_ok <= a_f0_ok;
+    b_cur_valid <= a_cur_valid;
     b_cur_time <= a_cur_time;
-    b_after_valid <= fr_after_valid_q[a_chan][0];
+    b_after_valid <= a_after_valid;
     b_after_time <= a_after_time;
-    b_mark_set <= mark_set_q[a_chan];
+    b_mark_set <= a_mark_set;
     b_mark_time <= a_mark_time;
-    b_claim_set <= claim_set_q[a_chan];
+    b_claim_set <= a_claim_set;
     b_claim_time <= a_claim_time;
     b_x_thr <= {
       cm_seq[63:WORD_W] > a_thr[63:WORD_W],
@@ -288,17 +327,17 @@ module aw_stale_wd_out (
     end
   end
 
-  // stage b. A decision whose channel took an engine update that moved its
-  // head after its state was read changes nothing but the commit sequence,
-  // and asks the engine to check the head again, so that no pop uses a
-  // replaced head entry. An update that only refills the entry after the
-  // head is merged with the pop.
+  // stage b. A decision whose channel takes, at the same edge, an engine
+  // update that moved its head changes nothing but the commit sequence, and
+  // asks the engine to check the head again, so that no pop uses a replaced
+  // head entry. An update that only refills the entries after the head is
+  // merged with the pop.
   always @(*) begin
     same_prev = prev_valid && (prev_chan == b_chan);
     eng_now = upd_valid && (upd_chan == b_chan);
     eng_keep = eng_now && upd_keep;
-    stale = (b_eng_hit && !b_eng_same) || (eng_now && !upd_same_head);
-    pop_room = ((eng_keep ? upd_lag : pops_q[b_chan]) != 2'd3);
+    stale = eng_now && !upd_same_head;
+    pop_room = ((eng_keep ? {1'b0, upd_lag} : pops_q[b_chan]) != MAX_POPS[2:0]);
     for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
       if (eng_keep) begin
         shift_valid[entry] = ap_valid[entry+1];
@@ -406,7 +445,7 @@ module aw_stale_wd_out (
       for (chan = 0; chan < AW_N_CHAN; chan = chan + 1) begin
         commit_seq_q[chan] <= {AW_SEQ_W{1'b0}};
         head_slot_q[chan] <= 5'd0;
-        pops_q[chan] <= 2'd0;
+        pops_q[chan] <= 3'd0;
         pop_epoch_q[chan] <= 2'd0;
         fr_valid_q[chan] <= {N_FRONT{1'b0}};
         fr_closing_q[chan] <= {N_FRONT{1'b0}};
@@ -433,7 +472,7 @@ module aw_stale_wd_out (
         if (upd_keep) begin
           head_valid_q[upd_chan] <= upd_head_valid;
           head_slot_q[upd_chan] <= upd_head_slot;
-          pops_q[upd_chan] <= upd_lag;
+          pops_q[upd_chan] <= {1'b0, upd_lag};
           for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
             fr_valid_q[upd_chan][entry] <= ap_valid[entry];
             fr_closing_q[upd_chan][entry] <= ap_closing[entry];
@@ -486,7 +525,7 @@ module aw_stale_wd_out (
         end
         // the next head entry moves up; the engine refills the one after it
         if (pop) begin
-          pops_q[b_chan] <= (eng_keep ? upd_lag : pops_q[b_chan]) + 2'd1;
+          pops_q[b_chan] <= (eng_keep ? {1'b0, upd_lag} : pops_q[b_chan]) + 3'd1;
           pop_epoch_q[b_chan] <= pop_epoch_q[b_chan] + 2'd1;
           cur_valid_q[b_chan] <= b_after_valid;
           cur_time_q[b_chan] <= b_after_time;
@@ -511,7 +550,7 @@ module aw_stale_wd_out (
       assign st_commit_seq[index*64+:64] = commit_seq_q[index];
       assign st_head_slot[index*5+:5] = head_slot_q[index];
       assign st_pop_epoch[index*2+:2] = pop_epoch_q[index];
-      assign st_pops[index*2+:2] = pops_q[index];
+      assign st_pops[index*3+:3] = pops_q[index];
       assign st_mark_seq[index*64+:64] = mark_seq_q[index];
       assign wd_since[index*64+:64] = since_q[index];
     end
