@@ -256,11 +256,12 @@ the queue holds 8 or more events.
    * - 1
      - row and channel state registered
    * - 2
-     - every slot against the event's sequence and the last committed sequence, in 32-bit halves
+     - every slot against the event's sequence and the last committed sequence, in 32-bit halves; the head
+       walked over the pops made since the last update
    * - 3
-     - hit, free slot, split, fill, close sequence, resync removal, head step and lazy frees; the new row
+     - hit, free slot, split, fill, close sequence, resync removal, late pop and lazy frees; the new row
    * - 4
-     - row write; the head and the two holes after it on the chain; update to the output side
+     - row write; the head and the three members after it; update to the output side
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
 the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 11 edges after
@@ -269,18 +270,19 @@ it is presented when nothing waits, so an order sees it when its sample point is
 Output side
 ^^^^^^^^^^^
 
-Per channel, the output side holds the head's reveal time, the two chain entries after it (close sequence and the
-reveal time of the next member), the overflow mark, the claim, the last committed sequence and the outputs. A
-commit presented in the cycle ending at edge 5 is registered there, compared with the head entry's close sequence
-and the mark's sequence in halves, and decides at edge 7. A pop moves the second entry up, loads the next member's
-reveal time and asks the engine to advance the head. The new open time is the oldest of the chain, the mark and
-the claim, chosen from time comparisons made in the compare stage.
+Per channel, the output side holds the head's reveal time, the four chain entries from the head on (close
+sequence and the reveal time of the next member), the overflow mark, the claim, the last committed sequence and
+the outputs. A commit presented in the cycle ending at edge 5 is registered there, compared with the head entry's
+close sequence and the mark's sequence in halves, and decides at edge 7. A pop moves the entries up, loads the
+next member's reveal time and asks the engine to advance the head. The new open time is the oldest of the chain,
+the mark and the claim, chosen from time comparisons made in the compare stage.
 
-An engine update carries three chain entries. Pops made between the engine's read and the update skip the
-entries they used, so that closes of consecutive members at least 4 cycles apart are applied at their commit.
-An update that moved the head while a decision was in flight voids that decision's pop, and the engine then steps
-over a head whose close sequence is already committed. Idle cycles refresh the outputs of channels whose state the
-engine changed.
+An engine update carries four chain entries. Pops made between the engine's read and the update skip the entries
+they used, and an update that lands while a commit is being compared is the state the commit is compared with.
+Consecutive members close at least two commits apart, and these are applied at their commit down to one commit
+per cycle. An update that moves the head at the edge where a commit decides voids that commit's pop, and the
+engine then steps over a head whose close sequence is already committed. Idle cycles refresh the outputs of
+channels whose state the engine changed.
 
 The overflow mark is kept on the output side. A hole that finds no free slot sets it, or a fill whose upper part
 finds none, with the hole's reveal time when the mark is not set, and every later hole of the channel moves the
@@ -298,8 +300,8 @@ Cost
      - 32 rows of 6,432 bits (205,824 bits), 140 register-file macros of 32 x 46
    * - Engine pipeline rows (stages 2 to 4)
      - 19,296 flops
-   * - Output side, per channel 662 bits
-     - 21,184 flops
+   * - Output side, 925 bits per channel
+     - 29,600 flops
    * - Event queue
      - 6,272 flops
    * - Line liveness
@@ -308,10 +310,9 @@ Cost
 Limits
 ^^^^^^
 
-- Closes of consecutive head-chain members less than 4 cycles apart are applied late, by up to the engine's
-  latency, which blocks orders longer than the rule. ``ctrl_wd_burst`` drains such a chain at one packet per cycle.
 - The engine follows a busy channel every third cycle at best. Hole events of one channel at more than one per 3
   cycles for long, together with advances, fill the queue; an assertion catches it.
+- Four pops can be made between two engine updates of a channel; a fifth waits for the next update.
 - A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain, and a session
   resync removes only the holes below the sequence it carries.
 - One claim is kept per channel. A second claim keeps the first one's time until a clear.
