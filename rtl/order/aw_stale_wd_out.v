@@ -138,7 +138,6 @@ module aw_stale_wd_out (
 
   // engine update, shifted by the pops made since the engine read the channel
   reg [1:0] upd_lag;
-  reg upd_keep;
   reg [N_FRONT:0] ap_valid;
   reg [N_FRONT:0] ap_closing;
   reg [63:0] ap_thr[0:N_FRONT];
@@ -150,7 +149,6 @@ module aw_stale_wd_out (
   reg same_prev;
   reg pop_room;
   reg eng_now;
-  reg eng_keep;
   reg stale;
   reg [N_FRONT-1:0] shift_valid;
   reg [N_FRONT-1:0] shift_closing;
@@ -302,7 +300,6 @@ module aw_stale_wd_out (
     // a head the engine replaced or stepped on its own starts a new chain,
     // so pops made since its read are not applied to it
     upd_lag   = upd_head_reset ? 2'd0 : pop_epoch_q[upd_chan] - upd_epoch;
-    upd_keep  = 1'b1;
     lag_index = {30'd0, upd_lag};
     for (entry = 0; entry <= N_FRONT; entry = entry + 1) begin
       ap_valid[entry] = 1'b0;
@@ -335,11 +332,10 @@ module aw_stale_wd_out (
   always @(*) begin
     same_prev = prev_valid && (prev_chan == b_chan);
     eng_now = upd_valid && (upd_chan == b_chan);
-    eng_keep = eng_now && upd_keep;
     stale = eng_now && !upd_same_head;
-    pop_room = ((eng_keep ? {1'b0, upd_lag} : pops_q[b_chan]) != MAX_POPS[2:0]);
+    pop_room = ((eng_now ? {1'b0, upd_lag} : pops_q[b_chan]) != MAX_POPS[2:0]);
     for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
-      if (eng_keep) begin
+      if (eng_now) begin
         shift_valid[entry] = ap_valid[entry+1];
         shift_closing[entry] = ap_closing[entry+1];
         shift_thr[entry] = ap_thr[entry+1];
@@ -469,23 +465,19 @@ module aw_stale_wd_out (
       // are skipped
       if (upd_valid) begin
         refresh_req_q[upd_chan] <= 1'b1;
-        if (upd_keep) begin
-          head_valid_q[upd_chan] <= upd_head_valid;
-          head_slot_q[upd_chan] <= upd_head_slot;
-          pops_q[upd_chan] <= {1'b0, upd_lag};
-          for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
-            fr_valid_q[upd_chan][entry] <= ap_valid[entry];
-            fr_closing_q[upd_chan][entry] <= ap_closing[entry];
-            fr_thr_q[upd_chan*N_FRONT+entry] <= ap_thr[entry];
-            fr_after_valid_q[upd_chan][entry] <= ap_after_valid[entry];
-            fr_after_time_q[upd_chan*N_FRONT+entry] <= ap_after_time[entry];
-          end
-          cur_valid_q[upd_chan] <= ap_cur_valid;
-          cur_time_q[upd_chan]  <= ap_cur_time;
-          if (upd_adv_again) begin
-            adv_req_q[upd_chan] <= 1'b1;
-          end
-        end else begin
+        head_valid_q[upd_chan] <= upd_head_valid;
+        head_slot_q[upd_chan] <= upd_head_slot;
+        pops_q[upd_chan] <= {1'b0, upd_lag};
+        for (entry = 0; entry < N_FRONT; entry = entry + 1) begin
+          fr_valid_q[upd_chan][entry] <= ap_valid[entry];
+          fr_closing_q[upd_chan][entry] <= ap_closing[entry];
+          fr_thr_q[upd_chan*N_FRONT+entry] <= ap_thr[entry];
+          fr_after_valid_q[upd_chan][entry] <= ap_after_valid[entry];
+          fr_after_time_q[upd_chan*N_FRONT+entry] <= ap_after_time[entry];
+        end
+        cur_valid_q[upd_chan] <= ap_cur_valid;
+        cur_time_q[upd_chan]  <= ap_cur_time;
+        if (upd_adv_again) begin
           adv_req_q[upd_chan] <= 1'b1;
         end
         if (upd_mark_clear) begin
@@ -525,7 +517,7 @@ module aw_stale_wd_out (
         end
         // the next head entry moves up; the engine refills the one after it
         if (pop) begin
-          pops_q[b_chan] <= (eng_keep ? {1'b0, upd_lag} : pops_q[b_chan]) + 3'd1;
+          pops_q[b_chan] <= (eng_now ? {1'b0, upd_lag} : pops_q[b_chan]) + 3'd1;
           pop_epoch_q[b_chan] <= pop_epoch_q[b_chan] + 2'd1;
           cur_valid_q[b_chan] <= b_after_valid;
           cur_time_q[b_chan] <= b_after_time;
