@@ -265,7 +265,9 @@ the queue holds 8 or more events.
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
 the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 11 edges after
-it is presented when nothing waits, so an order sees it when its sample point is 8 or more edges later.
+it is presented when nothing waits, so an order sees it when its sample point is 8 or more edges later. A hole's
+age counts from its reveal time and thresholds are at least 1,000 ns, so this latency shows only in removals by a
+resync or a cleared claim, which orders see that much later.
 
 Output side
 ^^^^^^^^^^^
@@ -316,6 +318,8 @@ Limits
 - A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain, and a session
   resync removes only the holes below the sequence it carries.
 - One claim is kept per channel. A second claim keeps the first one's time until a clear.
+- A fill must reach the watchdog before the commit of its close sequence is presented. A head that is filled only
+  after its close sequence was committed leaves at the channel's next commit.
 
 Reset and initialization
 ------------------------
