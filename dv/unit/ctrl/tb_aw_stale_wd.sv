@@ -63,7 +63,7 @@ module tb_aw_stale_wd;
     longint unsigned mark_time[N_CHAN];
     bit claim_set[N_CHAN];
     longint unsigned claim_time[N_CHAN];
-    int unsigned not_recorded;
+    int unsigned not_recorded = 0;
 
     function void reset();
       for (int chan = 0; chan < N_CHAN; chan++) begin
@@ -71,7 +71,6 @@ module tb_aw_stale_wd;
         mark_set[chan]  = 0;
         claim_set[chan] = 0;
       end
-      not_recorded = 0;
     endfunction
 
     function void overflow(int chan, longint unsigned stamp, longint unsigned seq);
@@ -706,6 +705,24 @@ module tb_aw_stale_wd;
     run_holes(64'h0000_0000_ffff_ffe0);
     run_holes(64'h0123_4567_0000_0100);
     run_overflow(20, 64'h0000_0002_0000_0000);
+
+    // a reset with holes, a mark and a claim on record forgets them all
+    hole(HEV_OPEN, 28, 100, 104, now_time(), 0);
+    hole(HEV_CLAIM_OPEN, 29, 0, 0, now_time(), 0);
+    hole(HEV_FILL, 28, 102, 0, 0, 110);
+    settle();
+    @(negedge clk);
+    rst_n = 1'b0;
+    phase(2);
+    rst_n = 1'b1;
+    settle();
+    hole(HEV_OPEN, 28, 200, 200, now_time(), 0);
+    settle();
+    drain(28, 199, 199);
+    hole(HEV_FILL, 28, 200, 0, 0, 201);
+    settle();
+    drain(28, 200, 201, 3);
+    settle();
     run_random(plusarg_or("rounds", 600), 64'h0000_0000_ffff_fe00, 8, 8);
     run_random(plusarg_or("rounds", 600) / 2, 64'h0000_0001_0000_0000, 18, 1);
 
