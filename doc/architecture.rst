@@ -242,9 +242,8 @@ time. Members are freed only when the output side has passed them.
 Hole engine
 ^^^^^^^^^^^
 
-Hole events pass a two-stage precompute of ``lo - 1`` and ``hi + 1`` into a 16-entry queue. The engine takes one
-operation per cycle, either a queued event or an advance request from the output side, which goes first unless
-the queue holds 8 or more events.
+Hole events are registered into a 16-entry queue. The engine takes one operation per cycle, either a queued event
+or an advance request from the output side, which goes first unless the queue holds 8 or more events.
 
 .. list-table::
    :header-rows: 1
@@ -252,9 +251,9 @@ the queue holds 8 or more events.
    * - Stage
      - Work
    * - 0
-     - pick; row read issued
+     - pick; row read issued; low halves of ``lo - 1`` and ``hi + 1``
    * - 1
-     - row and channel state registered
+     - row and channel state registered; high halves of ``lo - 1`` and ``hi + 1``
    * - 2
      - every slot against the event's sequence and the last committed sequence, in 32-bit halves; the head
        walked over the pops made since the last update
@@ -264,8 +263,8 @@ the queue holds 8 or more events.
      - row write; the head and the three members after it; update to the output side
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
-the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 11 edges after
-it is presented when nothing waits, so an order sees it when its sample point is 8 or more edges later. A hole's
+the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 9 edges after
+it is presented when nothing waits, so an order sees it when its sample point is 6 or more edges later. A hole's
 age counts from its reveal time and thresholds are at least 1,000 ns, so this latency shows only in removals by a
 resync or a cleared claim, which orders see that much later.
 
@@ -305,7 +304,7 @@ Cost
    * - Output side, 925 bits per channel
      - 29,600 flops
    * - Event queue
-     - 6,272 flops
+     - 4,224 flops
    * - Line liveness
      - about 4,200 flops
 

@@ -7,7 +7,7 @@ bind aw_stale_wd aw_stale_wd_chk u_aw_stale_wd_chk (
     .rx_desc_chan    (rx_desc_chan),
     .rx_desc_time    (rx_desc_time),
     .seq_rsy_pend    (seq_rsy_pend),
-    .hev_push        (hev_valid_s3),
+    .hev_push        (hev_valid_s1),
     .hev_room        (hev_in_ready),
     .upd_valid       (upd_valid),
     .upd_head_valid  (upd_head_valid),

@@ -51,7 +51,7 @@ module aw_stale_wd (
   localparam integer HEV_DEPTH = 16;
   localparam integer HEV_BACKLOG = 8;
   localparam integer HEV_COUNT_W = $clog2(HEV_DEPTH + 1);
-  localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 6 * AW_SEQ_W;
+  localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 4 * AW_SEQ_W;
   reg hev_valid_s1;
   reg [AW_HEV_W-1:0] hev_code_s1;
   reg [AW_CHAN_W-1:0] hev_chan_s1;
@@ -59,24 +59,6 @@ module aw_stale_wd (
   reg [AW_SEQ_W-1:0] hev_hi_s1;
   reg [AW_TIME_W-1:0] hev_time_s1;
   reg [AW_SEQ_W-1:0] hev_high_s1;
-  reg hev_valid_s2;
-  reg [AW_HEV_W-1:0] hev_code_s2;
-  reg [AW_CHAN_W-1:0] hev_chan_s2;
-  reg [AW_SEQ_W-1:0] hev_lo_s2;
-  reg [AW_SEQ_W-1:0] hev_hi_s2;
-  reg [AW_TIME_W-1:0] hev_time_s2;
-  reg [AW_SEQ_W-1:0] hev_high_s2;
-  reg [WORD_W:0] hev_lo_dec_s2;
-  reg [WORD_W:0] hev_hi_inc_s2;
-  reg hev_valid_s3;
-  reg [AW_HEV_W-1:0] hev_code_s3;
-  reg [AW_CHAN_W-1:0] hev_chan_s3;
-  reg [AW_SEQ_W-1:0] hev_lo_s3;
-  reg [AW_SEQ_W-1:0] hev_hi_s3;
-  reg [AW_TIME_W-1:0] hev_time_s3;
-  reg [AW_SEQ_W-1:0] hev_high_s3;
-  reg [AW_SEQ_W-1:0] hev_lo_dec_s3;
-  reg [AW_SEQ_W-1:0] hev_hi_inc_s3;
   wire [HEV_W-1:0] hev_in_data;
   wire hev_in_ready;
   wire hev_out_valid;
@@ -86,9 +68,7 @@ module aw_stale_wd (
   wire [AW_HEV_W-1:0] hev_code;
   wire [AW_CHAN_W-1:0] hev_chan;
   wire [AW_SEQ_W-1:0] hev_lo;
-  wire [AW_SEQ_W-1:0] hev_lo_dec;
   wire [AW_SEQ_W-1:0] hev_hi;
-  wire [AW_SEQ_W-1:0] hev_hi_inc;
   wire [AW_TIME_W-1:0] hev_time;
   wire [AW_SEQ_W-1:0] hev_high;
   wire hev_backlog;
@@ -294,60 +274,25 @@ module aw_stale_wd (
 
   assign wd_dark = dark_q;
 
-  // hole events: lo minus one and hi plus one, in halves
+  // hole events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hev_valid_s1 <= 1'b0;
-      hev_valid_s2 <= 1'b0;
-      hev_valid_s3 <= 1'b0;
     end else begin
       hev_valid_s1 <= seq_hole_valid;
-      hev_valid_s2 <= hev_valid_s1;
-      hev_valid_s3 <= hev_valid_s2;
     end
   end
 
   always @(posedge clk) begin
     hev_code_s1 <= seq_hole_code;
     hev_chan_s1 <= seq_hole_chan;
-    hev_lo_s1 <= seq_hole_lo;
-    hev_hi_s1 <= seq_hole_hi;
+    hev_lo_s1   <= seq_hole_lo;
+    hev_hi_s1   <= seq_hole_hi;
     hev_time_s1 <= seq_hole_time;
     hev_high_s1 <= seq_hole_high;
-    hev_code_s2 <= hev_code_s1;
-    hev_chan_s2 <= hev_chan_s1;
-    hev_lo_s2 <= hev_lo_s1;
-    hev_hi_s2 <= hev_hi_s1;
-    hev_time_s2 <= hev_time_s1;
-    hev_high_s2 <= hev_high_s1;
-    hev_lo_dec_s2 <= {1'b0, hev_lo_s1[WORD_W-1:0]} - 1'b1;
-    hev_hi_inc_s2 <= {1'b0, hev_hi_s1[WORD_W-1:0]} + 1'b1;
-    hev_code_s3 <= hev_code_s2;
-    hev_chan_s3 <= hev_chan_s2;
-    hev_lo_s3 <= hev_lo_s2;
-    hev_hi_s3 <= hev_hi_s2;
-    hev_time_s3 <= hev_time_s2;
-    hev_high_s3 <= hev_high_s2;
-    hev_lo_dec_s3 <= {
-      hev_lo_s2[AW_SEQ_W-1:WORD_W] - {{(WORD_W - 1) {1'b0}}, hev_lo_dec_s2[WORD_W]},
-      hev_lo_dec_s2[WORD_W-1:0]
-    };
-    hev_hi_inc_s3 <= {
-      hev_hi_s2[AW_SEQ_W-1:WORD_W] + {{(WORD_W - 1) {1'b0}}, hev_hi_inc_s2[WORD_W]},
-      hev_hi_inc_s2[WORD_W-1:0]
-    };
   end
 
-  assign hev_in_data = {
-    hev_code_s3,
-    hev_chan_s3,
-    hev_lo_s3,
-    hev_lo_dec_s3,
-    hev_hi_s3,
-    hev_hi_inc_s3,
-    hev_time_s3,
-    hev_high_s3
-  };
+  assign hev_in_data = {hev_code_s1, hev_chan_s1, hev_lo_s1, hev_hi_s1, hev_time_s1, hev_high_s1};
 
   // the queue covers the engine's same-channel spacing; the sequencer
   // judges at most one descriptor per two cycles
@@ -357,7 +302,7 @@ module aw_stale_wd (
   ) u_hev_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (hev_valid_s3),
+      .in_valid (hev_valid_s1),
       .in_ready (hev_in_ready),
       .in_data  (hev_in_data),
       .out_valid(hev_out_valid),
@@ -366,8 +311,7 @@ module aw_stale_wd (
       .count    (hev_count)
   );
 
-  assign {hev_code, hev_chan, hev_lo, hev_lo_dec, hev_hi, hev_hi_inc, hev_time, hev_high} =
-      hev_out_data;
+  assign {hev_code, hev_chan, hev_lo, hev_hi, hev_time, hev_high} = hev_out_data;
   assign hev_backlog = (hev_count >= HEV_BACKLOG[HEV_COUNT_W-1:0]);
 
   // last record of each packet, taken at the order's edge 5
@@ -392,9 +336,7 @@ module aw_stale_wd (
       .ev_code          (hev_code),
       .ev_chan          (hev_chan),
       .ev_lo            (hev_lo),
-      .ev_lo_dec        (hev_lo_dec),
       .ev_hi            (hev_hi),
-      .ev_hi_inc        (hev_hi_inc),
       .ev_time          (hev_time),
       .ev_high          (hev_high),
       .ev_backlog       (hev_backlog),

@@ -8,9 +8,7 @@ module aw_stale_wd_hole (
     input wire [2:0] ev_code,
     input wire [4:0] ev_chan,
     input wire [63:0] ev_lo,
-    input wire [63:0] ev_lo_dec,
     input wire [63:0] ev_hi,
-    input wire [63:0] ev_hi_inc,
     input wire [63:0] ev_time,
     input wire [63:0] ev_high,
     input wire ev_backlog,
@@ -109,9 +107,9 @@ module aw_stale_wd_hole (
   reg [OP_W-1:0] code_s1;
   reg [4:0] chan_s1;
   reg [63:0] lo_s1;
-  reg [63:0] lo_dec_s1;
+  reg [WORD_W:0] lo_dec_s1;
   reg [63:0] hi_s1;
-  reg [63:0] hi_inc_s1;
+  reg [WORD_W:0] hi_inc_s1;
   reg [63:0] time_s1;
   reg [63:0] high_s1;
   wire [ROW_W-1:0] row_rd_data;
@@ -314,9 +312,9 @@ module aw_stale_wd_hole (
     code_s1 <= ev_pick ? ev_code : OP_ADV;
     chan_s1 <= pick_chan;
     lo_s1 <= ev_lo;
-    lo_dec_s1 <= ev_lo_dec;
+    lo_dec_s1 <= {1'b0, ev_lo[WORD_W-1:0]} - 1'b1;
     hi_s1 <= ev_hi;
-    hi_inc_s1 <= ev_hi_inc;
+    hi_inc_s1 <= {1'b0, ev_hi[WORD_W-1:0]} + 1'b1;
     time_s1 <= ev_time;
     high_s1 <= ev_high;
   end
@@ -351,9 +349,13 @@ module aw_stale_wd_hole (
     code_s2 <= code_s1;
     chan_s2 <= chan_s1;
     lo_s2 <= lo_s1;
-    lo_dec_s2 <= lo_dec_s1;
+    lo_dec_s2 <= {
+      lo_s1[AW_SEQ_W-1:WORD_W] - {{(WORD_W - 1) {1'b0}}, lo_dec_s1[WORD_W]}, lo_dec_s1[WORD_W-1:0]
+    };
     hi_s2 <= hi_s1;
-    hi_inc_s2 <= hi_inc_s1;
+    hi_inc_s2 <= {
+      hi_s1[AW_SEQ_W-1:WORD_W] + {{(WORD_W - 1) {1'b0}}, hi_inc_s1[WORD_W]}, hi_inc_s1[WORD_W-1:0]
+    };
     time_s2 <= time_s1;
     high_s2 <= high_s1;
     if (follow_s1) begin
