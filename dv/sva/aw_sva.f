@@ -21,6 +21,7 @@ dv/sva/aw_credit_expo_chk.sv
 dv/sva/aw_exe_parse_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_stale_wd_chk.sv
+dv/sva/aw_stale_wd_hole_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_ctrl_binds.sv
 dv/sva/aw_ctrl_evt_binds.sv
