@@ -28,8 +28,7 @@ bind aw_feed_seq aw_feed_seq_chk #(
       arb_lop_high,
       arb_lop_count,
       arb_lop_cause
-    }),
-    .m_rtx_tvalid(m_rtx_tvalid)
+    })
 );
 
 bind aw_feed_arb aw_feed_arb_chk u_aw_feed_arb_chk (

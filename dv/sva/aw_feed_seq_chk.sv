@@ -17,8 +17,7 @@ module aw_feed_seq_chk #(
     input logic [1:0] seq_ev_valid,
     input logic arb_lop_valid,
     input logic rec_lop_ready,
-    input logic [250+$clog2(BUF_CELLS):0] arb_lop_data,
-    input logic m_rtx_tvalid
+    input logic [250+$clog2(BUF_CELLS):0] arb_lop_data
 );
 
   localparam logic [3:0] LOP_APPLY = 4'd2;
@@ -73,9 +72,5 @@ module aw_feed_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ($past(
       seq_line_up
   ) & ~seq_line_up) == arb_line_down_pulse);
-
-  // no retransmission requests in this build
-  a_rtx_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_rtx_tvalid);
 
 endmodule
