@@ -1159,4 +1159,5 @@ which also marks its time unset. Every reject of an order whose session is enabl
 KILLED. At the reject's decision point the bucket first leaks: with ``u = t >> 20``, ``J`` becomes ``max(0, J -
 leak x min(u - U, 65,535))`` (no leak while ``U`` is unset, none when ``u`` is below ``U``), ``U`` takes ``u``,
 and then ``J`` grows by one. When ``J`` is then above the bucket size and ``REJECT_RATE[c]`` is not zero, client
-``c`` is killed with cause 5. The kill covers every later order of the client. ``J`` stops growing at 65,536.
+``c`` is killed with cause 5. The kill latches within 8 edges after that reject's decision point and covers every
+later order of the client. ``J`` stops growing at 65,536.

@@ -22,6 +22,7 @@ module aw_feed_seq_chk #(
 
   localparam logic [3:0] LOP_APPLY = 4'd2;
   localparam logic [3:0] LOP_MOVE_HELD = 4'd3;
+  localparam logic [3:0] LOP_GAP_APPEND = 4'd6;
 
   // list op ports: held until taken
   a_lop_valid_held :
@@ -51,11 +52,11 @@ module aw_feed_seq_chk #(
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) seq_init_done |=> seq_init_done);
 
-  // only apply-queue entries carry an epoch
+  // only apply-queue and gap-list entries carry an epoch
   a_epoch_only_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seq_lop_valid && (seq_lop_code != LOP_APPLY) && (seq_lop_code != LOP_MOVE_HELD)) |->
-      (seq_lop_epoch == 4'd0));
+      (seq_lop_valid && (seq_lop_code != LOP_APPLY) && (seq_lop_code != LOP_MOVE_HELD) &&
+      (seq_lop_code != LOP_GAP_APPEND)) |-> (seq_lop_epoch == 4'd0));
 
   // each line pulse matches a change of seq_line_up
   a_line_pulse_one :
