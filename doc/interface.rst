@@ -413,11 +413,19 @@ its epoch advances.
 Recovery limits
 ~~~~~~~~~~~~~~~
 
-A gapped channel's later packets wait in the packet buffer. When one channel carries a full line of
-minimum-size packets (one per 20.48 ns), the buffer reaches seven eighths of 4,096 cells about 73 µs after the
-gap, so a gap is recoverable only when the request's round trip ends before that. With the default gap timer
-and a 50 µs round trip, that is a gap of about 160 packets, and a retry at 250 µs is reached only on a channel
-below about a quarter of line rate. Other channels keep draining meanwhile.
+A hole must be declared before the packets behind it reach ``E + 1024``, because a later packet beyond the window
+is a forward jump. A loss on both feed lines of ``k`` consecutive packets is therefore recovered only when fewer
+than ``1024 - k`` packets of its channel arrive between the reveal and the declaration (the gap timer, plus the
+skew when the other line lags). A larger loss is confirmed as a jump by both lines and resyncs the channel. When
+one channel carries a full line of minimum-size packets (one per 20.48 ns, about 977 in 20 µs), only a loss of
+a few tens of packets can be recovered, while a channel at one thirty-second of line rate recovers a loss of
+about 990. Since a hole never spans more than 1,023 packets, a gap larger than 4,096 packets (resync cause 2)
+cannot arise from the feed lines.
+
+A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the
+buffer reaches seven eighths of 4,096 cells about 73 µs after the gap, so a request's round trip must end before
+that, and a retry at 250 µs is reached only on a channel below about a quarter of line rate. Other channels keep
+draining meanwhile.
 
 Instrument table
 ----------------
