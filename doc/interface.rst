@@ -349,7 +349,9 @@ having a gap open since the claim's ingress time. A packet of the current sessio
 feed line contradicts and clears the claim.
 
 An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
-and the dropped claim packet is recovered like any other missing packet. An accepted session claim resyncs the
+and the dropped claim packet is recovered like any other missing packet. The sequences from the claim up to the
+accepting packet then form a hole revealed at the accepting packet's ingress time, which is filled or declared by
+the rules of Holes and gaps, never at once. An accepted session claim resyncs the
 channel to the new session, and every hole record of the old session is removed. A single forged packet
 therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the line
 timeout, the channel resyncs to the lowest of them.
