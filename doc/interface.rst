@@ -294,8 +294,8 @@ and counted under the first failing check in this order:
        status above 1
    * - 11
      - NO_CELL
-     - the packet buffer had no free cell for the packet, or the sequencer's intake queue of the line was full at
-       the frame's last beat
+     - the packet buffer had no free cell for the packet, or the sequencer's intake queue of the line had fewer
+       than two of its eight entries free when the frame was judged
 
 The checks are applied in this order to every frame. A frame that is not IPv4 is judged on the bytes where the
 IPv4 header would stand, so it is usually counted under LENGTH rather than PROTO.
@@ -731,7 +731,7 @@ nearly full, or an instrument map update still pending), so no kill or rearm is 
 A pin's latch does not depend on that queue.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
-same scope and target. The second write clears the kill when the kill is latched and its cause was absent at
+same scope and target. A write refused for its ``pstrb`` does not count as a write between them. The second write clears the kill when the kill is latched and its cause was absent at
 both writes. Otherwise the rearm is refused, counted and logged, so a rearm of a kill that is not latched is
 refused too. A rearm accepted at APB edge ``P`` clears the kill for decision points at
 ``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
@@ -764,6 +764,10 @@ highest sequence seen, and every later hole while the mark is set moves the mark
 channel then counts as having a gap open since the mark's time until the table commits the mark's sequence or a
 resync removes it. Each hole that is not recorded adds one to ``WD_OVERFLOW`` and logs event 0x0B. An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its
 channel's oldest open hole is at least the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
+
+Every age is an unsigned difference of ``ptp_time`` values. A step of ``ptp_time`` backward, or forward by more
+than ``LINE_TIMEOUT``, therefore makes the lines look silent and the channels dark until packets arrive again, so
+the block errs toward blocking, and with ``KILL_AUTO[0]`` set toward the all-lines-down kill.
 
 Contention
 ----------
@@ -1101,7 +1105,8 @@ oldest entry through ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DA
 to ``EVT_POP``. The oldest entry changes only by ``EVT_POP``, so its four registers always belong to one entry. A
 write to ``EVT_POP`` on an empty ring does nothing. Events of one cycle are all logged, in the order of their
 codes, and each is stamped with ``ptp_time`` of the cycle in which its unit reported it (at most 4 cycles after
-the event). When the ring is full, a new event is dropped and counter 63 counts it.
+the event). When the ring is full, a new event is dropped and counter 63 counts it. An event is also dropped and
+counted when its port already has four events waiting for the ring, or sixteen cycles with events are waiting.
 
 .. list-table::
    :header-rows: 1
@@ -1147,7 +1152,10 @@ the event). When the ring is full, a new event is dropped and counter 63 counts 
 Credit and rate
 ---------------
 
-Exposure, tokens and the reject bucket are taken at the decision point (edge 12). The decision time ``t`` below
+Exposure, tokens and the reject bucket are taken at the decision point (edge 12). A write to ``LIMIT_HI``,
+``RATE`` or ``REJECT_RATE`` that completes at APB edge ``P`` applies to every order whose decision point is ``P +
+8`` or later. An order whose decision point lies between ``P + 1`` and ``P + 7`` may see the client's state before
+or after the write, and its own effect on a bucket may be lost to the write. The decision time ``t`` below
 is ``ptp_time`` at the order's sample point (edge 4), as carried in its message.
 
 Each client has an open exposure, zero after reset. A new or replace order that reaches the EXPOSURE check is
