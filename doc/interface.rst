@@ -369,7 +369,8 @@ another resyncs. A record is split when the other line fills a sequence inside i
 missing sequences only.
 
 The hole at ``E`` is declared a gap when the other feed line delivers a packet whose ingress time is later than
-the reveal time plus ``GAP_TIMER`` (20 µs by default), or when ``ptp_time`` passes the reveal time plus
+the reveal time plus ``GAP_TIMER`` (20 µs by default), and the declaration takes effect before any packet of that
+ingress time is judged, or when ``ptp_time`` passes the reveal time plus
 ``GAP_TIMER`` plus 1 µs, whatever the other line's state. The second rule bounds the loss when the other line has
 stopped but is not yet down. A declared gap takes one of 8 gap slots and sends a retransmission request for its
 range on ``m_rtx``. ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
