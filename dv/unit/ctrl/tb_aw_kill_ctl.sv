@@ -769,6 +769,14 @@ module tb_aw_kill_ctl;
       push_rearm(2'(scope), (scope == 1) ? 16'd5 : (scope == 2) ? 16'd7 : 16'd1234);
     end
     push_cmd(CMD_QUERY, SCOPE_INST, 1234);
+
+    // nothing is latched any more, and targets out of range never are
+    for (int scope = 0; scope < 4; scope++) begin
+      push_rearm(2'(scope), (scope == 1) ? 16'd5 : (scope == 2) ? 16'd7 : 16'd1234);
+    end
+    for (int scope = 1; scope < 4; scope++) begin
+      push_rearm(2'(scope), (scope == 1) ? 16'd64 : (scope == 2) ? 16'd40 : 16'hffff);
+    end
     quiet(20);
   endtask
 
