@@ -434,24 +434,35 @@ again in the cycle its previous kill latches, so a pin waits to latch only when 
 still owed. An instrument kill of a pin waits only for a cycle in which APB does not use the map port. The map
 queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm
 that clears a target in the cycle a source latches it again is accepted, and the new latch owes its own
-mass-cancel.
+mass-cancel. A rearm pair is refused when its target is not latched at the second write. A global, client or
+channel rearm is judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and
+a target outside its scope's range is refused at once.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
 than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
 
-The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a six-stage engine fed from the
-decision record of every order: tick span, capped ticks, leak times ticks in two 16 x 8 parts, then the level
-and the kill. One reject is in flight at a time, because the next may be the same client's. The kill latches
-six edges after the decision record, so it covers the client's next well-formed order. Rejects arrive 8 cycles
-apart except an order followed at once by a short frame, and after a short frame the next well-formed order is
-at least 15 cycles away, so a reject that waits behind another still latches in time. A ``REJECT_RATE`` write
-empties the bucket at once. A reject of the client already in the engine keeps its kill but not its count, and
-one still queued is dropped.
+The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a pipelined engine fed from the
+decision record of every order, which is presented one edge after the decision point: tick span, capped ticks,
+leak times ticks in two 16 x 8 parts, then the level and the kill at stage 5. The engine can take a reject in
+every cycle, and rejects of different clients overlap. A reject whose client still has a reject in flight is
+slow: it takes the tick of that reject as its last tick, reads the level again at stage 5, when the earlier
+reject has written it, and is judged at stage 6. A kill therefore latches 7 edges after the reject's decision
+point, or 8 edges for the second of two rejects of one client less than six cycles apart.
+
+Rejects arrive 8 cycles apart except an order followed at once by a short frame, and the next frame is then at
+least 8 cycles away. Two cases that this spacing excludes make a reject wait: a slow reject of its own client
+in flight, and a slow reject taken in the cycle before, which keeps two judgements out of one cycle (an
+assertion checks it). A reject also waits while a first-write rearm probe of its own client waits for older
+rejects (below).
+
+A ``REJECT_RATE`` write empties the bucket at once. A reject of the client already in the engine keeps its kill
+but not its count, and one still queued is dropped. A slow reject that meets such a write before its stage 5 is
+judged on the emptied bucket.
 
 The engine also judges the reject-rate cause for a client rearm. For the first write, a probe with the tick of
-the write reads the bucket once every reject counted before the write has been written, which is before any
-reject counted later can write. For the second write, probes repeat while the pair is open, each giving the
-answer for its tick and the next one. A counted reject or a ``REJECT_RATE`` write of the client drops the
+the write reads the bucket once every reject counted before the write has been written. While it waits for
+them, rejects of its client counted later are held in the queue, so none of them can write first. For the
+second write, probes repeat while the pair is open, each giving the answer for its tick and the next one. A counted reject or a ``REJECT_RATE`` write of the client drops the
 answer, and ``kc_kill_room`` holds the second write until a current answer is ready. A reject whose decision
 record arrives in the cycle of a rearm write is not seen by that write.
 

@@ -33,6 +33,8 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .rej_q_in_ready  (u_rec.rej_q_in_ready),
     .rej_dec_wait    (u_rej.dec_queue),
     .rej_dec_q_ready (u_rej.q_in_ready),
+    .rej_stage_q     (u_rej.rej_q),
+    .rej_slow_q      (u_rej.slow_q),
     .slot_push       (slot_push),
     .slot_free       (slot_free),
     .rmw_write       (rmw_write),

@@ -33,6 +33,8 @@ module aw_kill_ctl_chk #(
     input logic rej_q_in_ready,
     input logic rej_dec_wait,
     input logic rej_dec_q_ready,
+    input logic [6:1] rej_stage_q,
+    input logic [6:1] rej_slow_q,
     input logic [N_SLOT-1:0] slot_push,
     input logic [N_SLOT-1:0] slot_free,
     input logic rmw_write,
@@ -88,6 +90,12 @@ module aw_kill_ctl_chk #(
 
   a_rej_decision_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) rej_dec_wait |-> rej_dec_q_ready);
+
+  // a fast reject is judged at stage 5 and a slow one at stage 6, never both
+  // in one cycle
+  a_rej_one_judge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rej_stage_q[5] && !rej_slow_q[5] && rej_stage_q[6] && rej_slow_q[6]));
 
   a_pin_record_room :
   assert property (@(posedge clk) disable iff (!rst_n) (pin_rec_push & ~pin_rec_in_ready) == '0);
@@ -177,5 +185,11 @@ module aw_kill_ctl_chk #(
 
   c_reject_kill :
   cover property (@(posedge clk) disable iff (!rst_n) rej_push);
+
+  c_reject_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n) rej_stage_q[1] && (rej_stage_q[5:2] != '0));
+
+  c_reject_slow :
+  cover property (@(posedge clk) disable iff (!rst_n) rej_stage_q[6] && rej_slow_q[6]);
 
 endmodule

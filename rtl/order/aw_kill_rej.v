@@ -36,6 +36,7 @@ module aw_kill_rej (
   localparam integer OP_W = GEN_W + AW_CLIENT_W + TICK_W;
   localparam integer Q_DEPTH = 4;
   localparam integer Q_COUNT_W = 3;
+  localparam integer AHEAD_W = 4;
   localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
   localparam [DELTA_W-1:0] DELTA_MAX = AW_TICK_DELTA_MAX[DELTA_W-1:0];
 
@@ -60,7 +61,15 @@ module aw_kill_rej (
   wire                         dec_queue;
   reg     [         GEN_W-1:0] gen_q             [0:AW_N_CLIENT-1];
   wire                         issue_stale;
-  reg     [               5:1] stale_q;
+  reg     [               6:1] stale_q;
+  wire    [   AW_CLIENT_W-1:0] cand_client;
+  reg     [               6:1] cand_same;
+  wire                         cand_slow_busy;
+  wire                         cand_fast_hit;
+  reg     [        TICK_W-1:0] cand_prev;
+  wire                         cand_later;
+  wire                         cand_held;
+  wire                         rej_can;
   wire                         probe_idle;
   wire                         first_issue;
   wire                         fresh_issue;
@@ -71,7 +80,9 @@ module aw_kill_rej (
   // rearm probes: the cause at a first write, judged behind the rejects
   // already waiting, and a fresh judgement kept for the second write
   reg                          first_pend_q;
-  reg     [     Q_COUNT_W-1:0] ahead_q;
+  reg     [       AHEAD_W-1:0] ahead_q;
+  reg     [     Q_COUNT_W-1:0] older_q;
+  wire    [       AHEAD_W-1:0] inflight_ahead;
   wire                         first_go;
   reg     [   AW_CLIENT_W-1:0] first_client_q;
   reg     [        TICK_W-1:0] first_tick_q;
@@ -83,18 +94,19 @@ module aw_kill_rej (
   reg                          fresh_over_next_q;
   reg                          over_s6;
 
-  // engine stages. Only one reject is in flight, because the next may be the
-  // same client's. Probes write nothing and go between rejects.
-  reg     [               5:1] rej_q;
+  // engine stages. Probes write nothing and go between rejects.
+  reg     [               6:1] rej_q;
+  reg     [               6:1] slow_q;
   reg     [               6:1] first_q;
   reg     [               6:1] fresh_q;
   reg     [               6:1] cancel_q;
-  reg     [               5:1] fill_q;
-  reg     [   AW_CLIENT_W-1:0] client_q          [            1:5];
+  reg     [               6:1] fill_q;
+  reg     [   AW_CLIENT_W-1:0] client_q          [            1:6];
   reg     [        TICK_W-1:0] now_q             [            1:6];
   reg     [       DELTA_W-1:0] leak_q            [            1:5];
   reg                          on_q              [            1:6];
-  reg                          size_zero_q       [            2:5];
+  reg                          size_zero_q       [            2:6];
+  reg     [       DELTA_W-1:0] size_q            [            2:5];
   reg                          step_q            [            3:5];
   reg     [       LEVEL_W-1:0] level_s1;
   reg     [        TICK_W-1:0] prev_s1;
@@ -109,7 +121,27 @@ module aw_kill_rej (
   reg     [DELTA_W+PART_W-1:0] part_lo_s4;
   reg     [DELTA_W+PART_W-1:0] part_hi_s4;
   reg     [     PRODUCT_W-1:0] product_s5;
+  reg     [     PRODUCT_W-1:0] product_s6;
   reg     [       PRODUCT_W:0] product_next_s6;
+
+  // a reject that follows one of its own client still in flight rereads
+  // the level at stage 5 and is judged at stage 6
+  wire    [       LEVEL_W-1:0] slow_level;
+  reg     [         LEVEL_W:0] slow_over_s6;
+  reg     [         LEVEL_W:0] slow_one_s6;
+
+  // judged op: a fast one at stage 5 or a slow one at stage 6
+  wire                         judge_slow;
+  wire                         judge_valid;
+  wire    [   AW_CLIENT_W-1:0] judge_client;
+  wire    [        TICK_W-1:0] judge_tick;
+  wire    [         LEVEL_W:0] judge_one;
+  wire    [         LEVEL_W:0] judge_over;
+  wire    [     PRODUCT_W-1:0] judge_product;
+  wire                         judge_on;
+  wire                         judge_size_zero;
+  wire                         judge_fill;
+  wire                         judge_stale;
 
   wire    [            HALF:0] span_lo;
   wire    [       TICK_HI_W:0] span_hi_plain;
@@ -130,13 +162,39 @@ module aw_kill_rej (
   assign dec_op = {gen_q[rp_dec_client], rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
   assign now_tick = ptp_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
 
-  // issue
+  // issue. Rejects of different clients overlap in the engine. A reject
+  // whose client has a fast op in flight that will write takes that op's
+  // tick as its last tick and goes slow. It waits only behind a slow op of its client, in
+  // the cycle after any slow issue (so that two ops never judge together),
+  // and while a first rearm probe of its client waits for older rejects, so
+  // that it cannot write before the probe reads.
   assign rej_busy = |rej_q;
-  assign first_go = first_pend_q && (ahead_q == {Q_COUNT_W{1'b0}});
-  assign rej_issue_from_q = q_valid && !rej_busy;
-  assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && !rej_busy);
+  assign first_go = first_pend_q && (ahead_q == {AHEAD_W{1'b0}});
   assign rej_op = q_valid ? q_data : dec_op;
-  assign dec_queue = dec_counts && (q_valid || rej_busy);
+  assign cand_client = rej_op[TICK_W+:AW_CLIENT_W];
+
+  always @(*) begin
+    cand_prev = now_q[5];
+    for (i = 6; i >= 1; i = i - 1) begin
+      cand_same[i] = rej_q[i] && (client_q[i] == cand_client);
+    end
+    for (i = 5; i >= 1; i = i - 1) begin
+      if (cand_same[i] && !slow_q[i] && !fill_q[i]) begin
+        cand_prev = now_q[i];
+      end
+    end
+  end
+
+  assign cand_slow_busy = |(cand_same & slow_q);
+  assign cand_fast_hit = |(cand_same[5:1] & ~slow_q[5:1] & ~fill_q[5:1]);
+  assign cand_later = !q_valid || (older_q == {Q_COUNT_W{1'b0}});
+  assign cand_held = (first_pend_q && (ahead_q != {AHEAD_W{1'b0}}) && cand_later &&
+      (cand_client == first_client_q)) || (probe_first && !q_valid &&
+      (inflight_ahead != {AHEAD_W{1'b0}}) && (cand_client == probe_client));
+  assign rej_can = !cand_slow_busy && !(rej_q[1] && slow_q[1]) && !cand_held;
+  assign rej_issue_from_q = q_valid && rej_can;
+  assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && rej_can);
+  assign dec_queue = dec_counts && (q_valid || !rej_can);
   assign probe_idle = !rej_busy && !q_valid && !dec_counts;
   assign first_issue = first_go && !rej_issue;
   assign fresh_issue = probe_hold && !first_pend_q && !probe_first && (first_q == 6'd0) &&
@@ -189,23 +247,30 @@ module aw_kill_rej (
   );
 
   // the first write's probe takes the tick of that write. It reads the
-  // buckets once every reject counted before the write has been written, and
-  // before any counted later can write, because a reject writes five cycles
-  // after it issues and issues only when the one before it is done.
+  // buckets once every reject counted before the write has been written.
+  // Rejects of its client counted later are held until it has issued, and
+  // older_q tells the queue entries counted before the write from later ones.
+  assign inflight_ahead = {3'd0, rej_q[1]} + {3'd0, rej_q[2]} + {3'd0, rej_q[3]} +
+      {3'd0, rej_q[4]} + {3'd0, rej_q[5] && slow_q[5]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_pend_q <= 1'b0;
-      ahead_q <= {Q_COUNT_W{1'b0}};
+      ahead_q <= {AHEAD_W{1'b0}};
+      older_q <= {Q_COUNT_W{1'b0}};
     end else if (probe_first) begin
       first_pend_q <= 1'b1;
-      ahead_q <= q_count + {{(Q_COUNT_W - 1) {1'b0}}, rej_busy} -
-          {{(Q_COUNT_W - 1) {1'b0}}, rej_q[5]};
+      ahead_q <= {1'b0, q_count} + inflight_ahead;
+      older_q <= q_count - {{(Q_COUNT_W - 1) {1'b0}}, rej_issue_from_q};
     end else begin
       if (first_issue) begin
         first_pend_q <= 1'b0;
       end
-      if (rej_q[5] && (ahead_q != {Q_COUNT_W{1'b0}})) begin
+      if (judge_valid && (ahead_q != {AHEAD_W{1'b0}})) begin
         ahead_q <= ahead_q - 1'b1;
+      end
+      if (rej_issue_from_q && (older_q != {Q_COUNT_W{1'b0}})) begin
+        older_q <= older_q - 1'b1;
       end
     end
   end
@@ -225,20 +290,22 @@ module aw_kill_rej (
   // stage 1: the client's bucket and configuration
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rej_q    <= 5'd0;
-      stale_q  <= 5'd0;
+      rej_q    <= 6'd0;
+      slow_q   <= 6'd0;
+      stale_q  <= 6'd0;
       first_q  <= 6'd0;
       fresh_q  <= 6'd0;
       cancel_q <= 6'd0;
-      fill_q   <= 5'd0;
+      fill_q   <= 6'd0;
     end else begin
-      rej_q <= {rej_q[4:1], rej_issue};
-      stale_q <= {stale_q[4:1], rej_issue && issue_stale};
+      rej_q <= {rej_q[5:1], rej_issue};
+      slow_q <= {slow_q[5:1], rej_issue && cand_fast_hit};
+      stale_q <= {stale_q[5:1], rej_issue && issue_stale};
       first_q <= {first_q[5:1], first_issue};
       fresh_q <= {fresh_q[5:1], fresh_issue && !rej_issue};
       cancel_q <= {cancel_q[5:1], 1'b0} | {6{fresh_cancel}};
       fill_q[1] <= cfg_rej_wr[issue_client] || (rej_issue && issue_stale);
-      for (i = 2; i <= 5; i = i + 1) begin
+      for (i = 2; i <= 6; i = i + 1) begin
         fill_q[i] <= fill_q[i-1] || cfg_rej_wr[client_q[i-1]];
       end
     end
@@ -248,14 +315,21 @@ module aw_kill_rej (
     client_q[1] <= issue_client;
     now_q[1] <= issue_tick;
     level_s1 <= level_q[issue_client];
-    prev_s1 <= tick_q[issue_client];
-    prev_set_s1 <= tick_set_q[issue_client];
+    if (rej_issue && cand_fast_hit) begin
+      prev_s1 <= cand_prev;
+      prev_set_s1 <= 1'b1;
+    end else begin
+      prev_s1 <= tick_q[issue_client];
+      prev_set_s1 <= tick_set_q[issue_client];
+    end
     leak_q[1] <= cfg_rej_rate[issue_client*32+:DELTA_W];
-    size_s1 <= cfg_rej_rate[issue_client*32+DELTA_W+:DELTA_W];
-    on_q[1] <= (cfg_rej_rate[issue_client*32+:32] != 32'd0);
+    size_s1   <= cfg_rej_rate[issue_client*32+DELTA_W+:DELTA_W];
+    on_q[1]   <= (cfg_rej_rate[issue_client*32+:32] != 32'd0);
     for (i = 2; i <= 5; i = i + 1) begin
+      leak_q[i] <= leak_q[i-1];
+    end
+    for (i = 2; i <= 6; i = i + 1) begin
       client_q[i] <= client_q[i-1];
-      leak_q[i]   <= leak_q[i-1];
     end
     for (i = 2; i <= 6; i = i + 1) begin
       now_q[i] <= now_q[i-1];
@@ -276,8 +350,12 @@ module aw_kill_rej (
     over_q[2] <= {1'b0, level_s1} - {2'b00, size_s1};
     level_one_q[2] <= {1'b0, level_s1} + {{LEVEL_W{1'b0}}, 1'b1};
     size_zero_q[2] <= (size_s1 == {DELTA_W{1'b0}});
+    size_q[2] <= size_s1;
     for (i = 3; i <= 5; i = i + 1) begin
       level_one_q[i] <= level_one_q[i-1];
+      size_q[i] <= size_q[i-1];
+    end
+    for (i = 3; i <= 6; i = i + 1) begin
       size_zero_q[i] <= size_zero_q[i-1];
     end
     for (i = 3; i <= 6; i = i + 1) begin
@@ -308,18 +386,40 @@ module aw_kill_rej (
     product_s5 <= {{PART_W{1'b0}}, part_lo_s4} + {part_hi_s4, {PART_W{1'b0}}};
   end
 
-  // stage 6: the leaked level plus one, and the kill. The level after the
-  // leak and the new reject is above the size exactly when the level less
-  // the size is at least the leak, or the size is zero.
-  assign after = {{(DIFF_W - LEVEL_W - 1) {1'b0}}, level_one_q[5]} - {2'b00, product_s5};
+  // slow ops: the level their fast predecessor has written by now
+  assign slow_level = level_q[client_q[5]];
+
+  always @(posedge clk) begin
+    product_s6   <= product_s5;
+    slow_one_s6  <= {1'b0, slow_level} + {{LEVEL_W{1'b0}}, 1'b1};
+    slow_over_s6 <= {1'b0, slow_level} - {2'b00, size_q[5]};
+  end
+
+  // the judged op
+  assign judge_slow = rej_q[6] && slow_q[6];
+  assign judge_valid = judge_slow || (rej_q[5] && !slow_q[5]);
+  assign judge_client = judge_slow ? client_q[6] : client_q[5];
+  assign judge_tick = judge_slow ? now_q[6] : now_q[5];
+  assign judge_one = judge_slow ? slow_one_s6 : level_one_q[5];
+  assign judge_over = judge_slow ? slow_over_s6 : over_q[5];
+  assign judge_product = judge_slow ? product_s6 : product_s5;
+  assign judge_on = judge_slow ? on_q[6] : on_q[5];
+  assign judge_size_zero = judge_slow ? size_zero_q[6] : size_zero_q[5];
+  assign judge_fill = judge_slow ? fill_q[6] : fill_q[5];
+  assign judge_stale = judge_slow ? stale_q[6] : stale_q[5];
+
+  // the leaked level plus one, and the kill. The level after the leak and
+  // the new reject is above the size exactly when the level less the size
+  // is at least the leak, or the size is zero.
+  assign after = {{(DIFF_W - LEVEL_W - 1) {1'b0}}, judge_one} - {2'b00, judge_product};
   assign after_pos = !after[DIFF_W-1] && (after != {DIFF_W{1'b0}});
   assign after_top = (after[DIFF_W-2:LEVEL_W-1] != {(DIFF_W - LEVEL_W) {1'b0}});
   assign level_next = !after_pos ? {{(LEVEL_W - 1) {1'b0}}, 1'b1} :
       after_top ? LEVEL_MAX : after[LEVEL_W-1:0];
-  assign kill = on_q[5] && (size_zero_q[5] ||
-      (!over_q[5][LEVEL_W] && ({{(PRODUCT_W - LEVEL_W) {1'b0}}, over_q[5][LEVEL_W-1:0]} >=
-      product_s5)));
-  assign write_back = rej_q[5] && !fill_q[5] && !cfg_rej_wr[client_q[5]];
+  assign kill = judge_on && (judge_size_zero ||
+      (!judge_over[LEVEL_W] && ({{(PRODUCT_W - LEVEL_W) {1'b0}}, judge_over[LEVEL_W-1:0]} >=
+      judge_product)));
+  assign write_back = judge_valid && !judge_fill && !cfg_rej_wr[judge_client];
 
   // a write of the client's REJECT_RATE empties the bucket and wins over a
   // reject in the engine
@@ -335,9 +435,9 @@ module aw_kill_rej (
         if (cfg_rej_wr[i]) begin
           level_q[i] <= {LEVEL_W{1'b0}};
           tick_set_q[i] <= 1'b0;
-        end else if (write_back && (client_q[5] == i[AW_CLIENT_W-1:0])) begin
+        end else if (write_back && (judge_client == i[AW_CLIENT_W-1:0])) begin
           level_q[i] <= level_next;
-          tick_q[i] <= now_q[5];
+          tick_q[i] <= judge_tick;
           tick_set_q[i] <= 1'b1;
         end
       end
@@ -346,8 +446,8 @@ module aw_kill_rej (
 
   // the kill is taken by the kill state at the write edge, also when a
   // REJECT_RATE write empties the bucket behind the reject
-  assign rj_kill_valid = rej_q[5] && !stale_q[5] && kill;
-  assign rj_kill_client = client_q[5];
+  assign rj_kill_valid = judge_valid && !judge_stale && kill;
+  assign rj_kill_client = judge_client;
 
   // probes: the cause is present while the leaked level is above the size,
   // that is while the level less the size is above the leak. The leak one

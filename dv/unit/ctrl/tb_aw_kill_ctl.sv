@@ -122,7 +122,10 @@ module tb_aw_kill_ctl;
   int rej_level[64];
   longint unsigned rej_tick[64];
   bit rej_set[64];
-  longint unsigned rej_free_edge = 0;
+  longint rej_last_start = -100;
+  longint rej_slow_start = -100;
+  longint rej_start[64];
+  bit rej_slow[64];
   longint unsigned rej_due[$];
   bit [5:0] rej_due_client[$];
   int rej_kills = 0;
@@ -439,7 +442,12 @@ module tb_aw_kill_ctl;
       end
       rej_due.delete();
       rej_due_client.delete();
-      rej_free_edge = 0;
+      rej_last_start = -100;
+      rej_slow_start = -100;
+      foreach (rej_start[c]) begin
+        rej_start[c] = -100;
+        rej_slow[c]  = 0;
+      end
       seen_up = 0;
       lines_pend = 0;
       mc_evt_due = 0;
@@ -568,13 +576,17 @@ module tb_aw_kill_ctl;
   endtask
 
   // one counted reject: leak, count, and a kill when above the bucket size.
-  // The engine takes one reject at a time, six cycles each.
+  // The engine takes rejects in order, at most one a cycle. A reject that
+  // finds a fast one of its client in flight (taken 1 to 5 cycles before) is
+  // slow and latches a cycle later. It waits while a slow one of its client
+  // is in flight, and nothing is taken in the cycle after a slow one.
   function automatic void take_reject(bit [5:0] client, bit [63:0] stamp);
     longint unsigned u;
     longint unsigned span;
     longint level;
     bit [31:0] cfg;
-    longint unsigned start;
+    longint start;
+    bit slow;
     cfg = cfg_rej_rate[32*client+:32];
     level = rej_level[client];
     u = stamp >> 20;
@@ -589,10 +601,17 @@ module tb_aw_kill_ctl;
     rej_level[client] = int'(level);
     rej_tick[client] = u;
     rej_set[client] = 1;
-    start = (rej_free_edge > edge_count) ? rej_free_edge : edge_count;
-    rej_free_edge = start + 6;
+    start = longint'(edge_count);
+    if (start <= rej_last_start) start = rej_last_start + 1;
+    if (rej_slow[client] && (start - rej_start[client] <= 6)) start = rej_start[client] + 7;
+    if (start == rej_slow_start + 1) start++;
+    slow = !rej_slow[client] && (start - rej_start[client] <= 5);
+    rej_last_start = start;
+    rej_start[client] = start;
+    rej_slow[client] = slow;
+    if (slow) rej_slow_start = start;
     if ((cfg != 0) && (level > longint'(cfg[31:16]))) begin
-      rej_due.push_back(start + 5);
+      rej_due.push_back(longint unsigned'(start + (slow ? 6 : 5)));
       rej_due_client.push_back(client);
     end
   endfunction
