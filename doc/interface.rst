@@ -718,7 +718,9 @@ The kill state has a global bit, 64 client bits, 32 channel bits and one bit per
 Sources are:
 
 - an APB write to ``KILL_CMD`` naming a scope and target;
-- ``kill_pin[i]`` going high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default);
+- ``kill_pin[i]`` high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default). The pin latches
+  the kill its map names when it rises, when initialization ends with the pin high, and when a write to
+  ``PIN_MAP[i]`` names another kill while the pin stays high;
 - both feed lines down (global, cause 4) while ``KILL_AUTO[0]`` is set, and a client's reject rate over its
   threshold (client scope, cause 5), described under Credit and rate;
 - leaving initialization (global, cause ``RESET``).
@@ -736,7 +738,8 @@ same scope and target. A write refused for its ``pstrb`` does not count as a wri
 both writes. Otherwise the rearm is refused, counted and logged, so a rearm of a kill that is not latched is
 refused too. A rearm accepted at APB edge ``P`` clears the kill for decision points at
 ``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
-and passes a two-flop synchronizer. A pin's cause is present while the synchronized pin is high and its
+and passes a two-flop synchronizer, and within 4 edges of the end of initialization or of the ``PIN_MAP`` write
+completing at APB edge ``P`` (by ``P + 4``) in the other two cases. A pin's cause is present while the synchronized pin is high and its
 ``PIN_MAP`` names the scope and target being rearmed. The all-lines-down cause of the global scope is present
 while ``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software enables the trigger once a feed
 line is up. The reject-rate cause of a client is present while its reject level, leaked to ``ptp_time`` at the
