@@ -38,6 +38,8 @@ class aw_line_model;
   int up_events;
   bit irq_line_down;
   longint irq_unsure_until;
+  bit down_armed;
+  longint down_hi;
 
   function new(aw_cfg_model cfg, aw_evt_sink events);
     this.cfg = cfg;
@@ -54,6 +56,7 @@ class aw_line_model;
     end
     irq_line_down = 0;
     irq_unsure_until = 0;
+    down_armed = 0;
   endfunction
 
   function void frame(int l, longint e);
@@ -112,11 +115,34 @@ class aw_line_model;
         events.add(8'h05, l, 32'h3, pend_lo[l], e + 4);
         irq_line_down = 1;
         if (e + 8 > irq_unsure_until) irq_unsure_until = e + 8;
-        if (l < 2 && state[0] == 0 && state[1] == 0 && cfg.kill_auto[0] && (was_up[0] || was_up[1]) && kill != null)
-          void'(kill.latch(0, 0, AW_CAUSE_LINES, pend_lo[l], e + 6, pend_lo[l], e + 4));
       end
       pend_lo[l] = -1;
     end
+    auto_kill_step(e);
+  endfunction
+
+  // last edge at which line l may still be up, with no further frame
+  function longint up_until(int l);
+    if (frames[l].size() == 0) return -1;
+    return frames[l][$] + timeout_cycles() + SLACK;
+  endfunction
+
+  // The block may latch as soon as neither feed line is surely up, so the expectation is added then rather
+  // than once both are surely down, when the mass-cancel may already have been sent.
+  function void auto_kill_step(longint e);
+    longint hi;
+    if (both_down(e) == 0) begin
+      if (down_armed && e <= down_hi)
+        aw_report::fail("model", $sformatf("feed line up again at edge %0d inside the lines-down window", e));
+      down_armed = 0;
+      return;
+    end
+    if (down_armed || kill == null || !cfg.kill_auto[0] || !(was_up[0] || was_up[1])) return;
+    hi = (up_until(0) > up_until(1)) ? up_until(0) : up_until(1);
+    if (hi < e) hi = e;
+    down_armed = 1;
+    down_hi = hi;
+    void'(kill.latch(0, 0, AW_CAUSE_LINES, e, hi + 6, e, hi + 4));
   endfunction
 endclass
 

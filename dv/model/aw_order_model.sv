@@ -285,6 +285,13 @@ class aw_expo_point;
   bit [63:0] values[$];
 endclass
 
+// counter 61 as the model sees it from one edge on
+class aw_refused_point;
+  longint at;
+  int lo;
+  int hi;
+endclass
+
 // an execution report waiting for its apply edge
 class aw_exe_rec;
   longint apply_edge;
@@ -328,6 +335,7 @@ endclass
 // exposure, token buckets and reject buckets of every client
 class aw_credit_model;
   localparam int MAX_WORLDS = 16;
+  localparam int REFUSED_LAG = 8;
   aw_cfg_model cfg;
   aw_kill_model kill;
   aw_credit_state worlds[64][$];
@@ -338,6 +346,9 @@ class aw_credit_model;
   int exe_refused_malformed;
   int exe_refused_negative;
   int exe_refused_unsure;
+  int malformed_base;
+  aw_refused_point refused_hist[$];
+  longint exe_edge;
   int rate_rejects;
   int expo_rejects;
   int rate_kills;
@@ -357,6 +368,7 @@ class aw_credit_model;
     exe_refused_malformed = 0;
     exe_refused_negative = 0;
     exe_refused_unsure = 0;
+    malformed_base = 0;
     for (int c = 0; c < 64; c++) begin
       aw_credit_state w = new();
       worlds[c].delete();
@@ -365,6 +377,8 @@ class aw_credit_model;
       last_release_edge[c] = -100;
       note(c, 0);
     end
+    refused_hist.delete();
+    refused_note(0);
   endfunction
 
   function void note(int c, longint at);
@@ -394,6 +408,7 @@ class aw_credit_model;
   // register writes at APB edge p
   function void apb_write(bit [15:0] a, bit [31:0] d);
     int c;
+    if (a == 16'h0200) clear_refused();
     if (a < 16'h2000 || a >= 16'h2400) return;
     c = a[9:4];
     if (a[3:0] == 4'h8)
@@ -494,7 +509,7 @@ class aw_credit_model;
       aw_report::fail("model", $sformatf("reject-rate kill of client %0d undecided at decision point %0d", c, d));
     if (triggers != 0 && quiet == 0) begin
       rate_kills++;
-      void'(kill.latch(1, 16'(c), AW_CAUSE_RATE, d + 1, d + 8, d - 1, d + 6));
+      void'(kill.latch(1, 16'(c), AW_CAUSE_RATE, d + 1, d + 8, d, d + 8));
     end
     if (AW_RATE inside {found}) rate_rejects++;
     if (AW_EXPOSURE inside {found}) expo_rejects++;
@@ -560,6 +575,7 @@ class aw_credit_model;
 
   // releases applied at edge e, before the reservations of the same edge
   function void exe_step(longint e);
+    exe_edge = e;
     while (exe_q.size() > 0 && exe_q[0].apply_edge <= e) begin
       aw_exe_rec x = exe_q.pop_front();
       int c = x.client_byte[5:0];
@@ -586,12 +602,49 @@ class aw_credit_model;
       last_release_edge[c] = e;
       note(c, e);
     end
+    refused_note(e);
+  endfunction
+
+  // COUNTER_CLEAR restarts counter 61. A report still waiting for its apply edge could be counted on
+  // either side of the clear, so the tests clear only while no report is in flight.
+  function void clear_refused();
+    if (exe_q.size() != 0 || refused_hist[$].at > exe_edge - REFUSED_LAG)
+      aw_report::fail("model", "COUNTER_CLEAR written while an execution report may still be counted");
+    malformed_base = exe_refused_malformed;
+    for (int c = 0; c < 64; c++) foreach (worlds[c][i]) worlds[c][i].refused = 0;
+    refused_hist.delete();
+    refused_note(exe_edge);
+  endfunction
+
+  function void refused_note(longint e);
+    aw_refused_point p;
+    int lo;
+    int hi;
+    refused_range(lo, hi);
+    if (refused_hist.size() != 0 && refused_hist[$].lo == lo && refused_hist[$].hi == hi) return;
+    p = new();
+    p.at = e;
+    p.lo = lo;
+    p.hi = hi;
+    refused_hist.push_back(p);
+    while (refused_hist.size() > 2 && refused_hist[1].at < e - 4 * REFUSED_LAG) void'(refused_hist.pop_front());
+  endfunction
+
+  // The specification gives no latency from a report's apply edge to counter 61, so a read completing at
+  // edge p may miss the refusals of the last REFUSED_LAG edges.
+  function void refused_at_read(longint p, output int lo, output int hi);
+    lo = refused_hist[0].lo;
+    hi = refused_hist[0].hi;
+    foreach (refused_hist[i]) begin
+      if (refused_hist[i].at <= p - REFUSED_LAG) lo = refused_hist[i].lo;
+      if (refused_hist[i].at <= p) hi = refused_hist[i].hi;
+    end
   endfunction
 
   // refused reports counted in counter 61: the lowest and highest the worlds allow
   function void refused_range(output int lo, output int hi);
-    lo = exe_refused_malformed;
-    hi = exe_refused_malformed;
+    lo = exe_refused_malformed - malformed_base;
+    hi = exe_refused_malformed - malformed_base;
     for (int c = 0; c < 64; c++) begin
       int mn = 1 << 30;
       int mx = 0;

@@ -319,8 +319,8 @@ class aw_test;
       env.apb.read(16'h3000 + 8 * c, v);
       env.apb.read(16'h3004 + 8 * c, v);
     end
-    env.credit.refused_range(lo, hi);
     env.apb.read(16'h0100 + 4 * 61, v);
+    env.credit.refused_at_read(env.apb.last_edge, lo, hi);
     if (v < lo || v > hi)
       aw_report::fail("counter", $sformatf("counter 61 (reports refused) %0d, expected %0d to %0d", v, lo, hi));
   endtask
