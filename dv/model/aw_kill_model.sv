@@ -193,12 +193,22 @@ class aw_kill_model;
     return spans[key][$].end_lo == AW_NEVER;
   endfunction
 
+  // a target outside its scope's range latches nothing
+  function bit in_range(bit [1:0] scope, bit [15:0] target);
+    case (scope)
+      2'd1: return target < 64;
+      2'd2: return target < 32;
+      2'd3: return target < cfg.n_inst;
+      default: return 1;
+    endcase
+  endfunction
+
   function aw_mc_exp latch(bit [1:0] scope, bit [15:0] target, int cause, longint start_lo, longint start_hi,
                            longint time_lo_edge, longint time_hi_edge);
     int unsigned key = aw_kill_key(scope, target);
     aw_kill_span s;
     aw_mc_exp m;
-    if (latched(key)) return null;
+    if (latched(key) || !in_range(scope, target)) return null;
     s = new();
     s.start_lo = start_lo;
     s.start_hi = start_hi;

@@ -72,6 +72,25 @@ class aw_test_events extends aw_test_credit_base;
     missing(upto, dropped, overflow);
   endtask
 
+  // EVT_COUNT stays zero, and the next event is the only entry
+  task empty_pops(int n);
+    bit [31:0] v;
+    env.apb.check(16'h0A00, 0, '1, "EVT_COUNT before popping an empty ring");
+    repeat (n) env.apb.write(16'h0A14, 0);
+    env.apb.check(16'h0A00, 0, '1, "EVT_COUNT after popping an empty ring");
+    env.apb.write(16'h0040, (3 << 16) | 16'(env.n_inst));
+    cycles(20);
+    env.apb.check(16'h0A00, 0, '1, "EVT_COUNT after a kill outside its scope's range");
+    kill_cmd(2, 30);
+    cycles(100);
+    env.apb.check(16'h0A00, 2, '1, "EVT_COUNT after one kill and its mass-cancel");
+    env.apb.check(16'h0A0C, 8'h01, '1, "EVT_CODE of the first entry after an empty pop");
+    env.apb.check(16'h0A10, {8'(AW_CAUSE_APB), 6'd0, 2'd2, 16'd30}, '1, "EVT_DATA of the first entry after an empty pop");
+    rearm_kill(2, 30);
+    cycles(40);
+    drain_ring();
+  endtask
+
   task drain_ring();
     int n;
     int dropped;
@@ -187,9 +206,8 @@ class aw_test_events extends aw_test_credit_base;
     // reset kill, line up, global rearm and the reset mass-cancel
     drain_ring();
 
-    // pop on an empty ring does nothing
-    env.apb.write(16'h0A14, 0);
-    env.apb.check(16'h0A00, 0, '1, "EVT_COUNT after popping an empty ring");
+    // pops on an empty ring do nothing
+    empty_pops(3);
 
     // a kill, a refused rearm, a refused report, in one cycle at some of these offsets
     for (int off = 0; off < 12; off++) begin
@@ -249,7 +267,8 @@ class aw_test_events extends aw_test_credit_base;
       aw_report::fail("counter", $sformatf("counter 63 grew by %0d, %0d events dropped", v - lost, dropped));
     if (dropped != 1100 - 1024) aw_report::fail("event", $sformatf("%0d events dropped, expected 76", dropped));
 
-    // logging resumes after the ring is emptied
+    // logging resumes after the ring is emptied, with pops on the empty ring between
+    empty_pops(2);
     kill_cmd(1, client_of(17));
     cycles(100);
     rearm_kill(1, client_of(17));
@@ -258,6 +277,9 @@ class aw_test_events extends aw_test_credit_base;
 
     counters_under_traffic();
     cycles(200);
+    drain_ring();
+    empty_pops(1);
+    env.apb.check(16'h0070, env.tbl.watch.overflows, '1, "WD_OVERFLOW");
     aw_report::measure("event_entries_read", entries_read);
   endtask
 endclass
