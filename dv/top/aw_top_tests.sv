@@ -947,6 +947,7 @@ class aw_test_kills extends aw_test;
   endtask
 
   virtual task body();
+    bit [31:0] refused;
     bring_up();
     for (int i = 0; i < 32; i++) if (i < 30) quote(i, price_of(i), price_of(i) + 10);
     cycles(2000);
@@ -1058,6 +1059,17 @@ class aw_test_kills extends aw_test;
     cycles(100);
     rearm_kill(1, client_of(7));
     cycles(200);
+
+    // rearms of a kill that is not latched and of a target outside its range are refused
+    env.apb.read(16'h0100 + 4 * 58, refused);
+    rearm_kill(1, client_of(7));
+    cycles(20);
+    env.apb.check(16'h0068, 1, 3, "REARM_STATUS of a kill not latched");
+    rearm_kill(2, 40);
+    cycles(20);
+    env.apb.check(16'h0068, 1, 3, "REARM_STATUS of a channel outside the range");
+    env.apb.check(16'h0100 + 4 * 58, refused + 2, '1, "counter 58 after two refused rearms");
+    check_kill_regs();
     orders_on = 0;
   endtask
 endclass
