@@ -12,6 +12,7 @@ class aw_mc_exp;
   longint before_edge;
   longint latch_edge;
   bit seen;
+  longint unsigned seen_time;
 endclass
 
 // decision points from start to end are covered, each bound known within lo..hi
@@ -25,8 +26,11 @@ endclass
 
 // line up and down state from the frames that passed their receiver, with the timeout's slack
 class aw_line_model;
+  // a frame passes its receiver within UP_MAX cycles of its last beat; ptp_time rounding may end the
+  // timeout up to EARLY cycles before its length in cycles
   static int UP_MAX = 64;
-  static int SLACK = 256;
+  static int EARLY = 2;
+  static int DOWN_LAG = 4;
   aw_cfg_model cfg;
   aw_evt_sink events;
   aw_kill_model kill;
@@ -76,8 +80,8 @@ class aw_line_model;
     bit maybe_up = 0;
     foreach (frames[l][i]) begin
       longint f = frames[l][i];
-      if (f <= e - UP_MAX && e - f < t - SLACK) sure_up = 1;
-      if (f <= e && e - f < t + SLACK) maybe_up = 1;
+      if (f <= e - UP_MAX && e - f < t - EARLY) sure_up = 1;
+      if (f <= e && e - f < t + UP_MAX + DOWN_LAG) maybe_up = 1;
     end
     return sure_up ? 1 : (maybe_up ? 2 : 0);
   endfunction
@@ -121,10 +125,10 @@ class aw_line_model;
     auto_kill_step(e);
   endfunction
 
-  // last edge at which line l may still be up, with no further frame
+  // first edge at which line l is surely down, with no further frame
   function longint up_until(int l);
     if (frames[l].size() == 0) return -1;
-    return frames[l][$] + timeout_cycles() + SLACK;
+    return frames[l][$] + timeout_cycles() + UP_MAX + DOWN_LAG;
   endfunction
 
   // The block may latch as soon as neither feed line is surely up, so the expectation is added then rather

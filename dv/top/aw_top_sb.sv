@@ -127,6 +127,7 @@ class aw_scoreboard;
       return;
     end
     m.seen = 1;
+    m.seen_time = t;
     mass_cancels++;
     kill.events.add(8'h0A, {14'd0, scope, target[15:0]}, (scope == 0) ? 32'h3_0000 : 32'h3_FFFF, f.first_valid - 8,
                     f.last_xfer + 4);

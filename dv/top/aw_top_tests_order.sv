@@ -307,6 +307,42 @@ class aw_test_auto_kill extends aw_test_credit_base;
     env.apb.write(16'h200C + 16 * c, 0);
   endtask
 
+  // The kill latches within 4 edges of the second line going down, and the line-down event is stamped within
+  // 4 cycles of it, so the two times differ by at most 4 cycles.
+  task lines_down_kill_time();
+    bit [31:0] count;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [31:0] code;
+    longint unsigned down_time = 0;
+    longint unsigned kill_time = 0;
+    int downs = 0;
+    longint diff;
+    foreach (env.kill.mc_q[i])
+      if (env.kill.mc_q[i].cause == AW_CAUSE_LINES && env.kill.mc_q[i].seen) kill_time = env.kill.mc_q[i].seen_time;
+    env.apb.read(16'h0A00, count);
+    for (int k = 0; k < count; k++) begin
+      env.apb.read(16'h0A04, lo);
+      env.apb.read(16'h0A08, hi);
+      env.apb.read(16'h0A0C, code);
+      env.apb.write(16'h0A14, 0);
+      if (code[7:0] == 8'h05 && {hi, lo} <= kill_time + 100) begin
+        down_time = {hi, lo};
+        downs++;
+      end
+    end
+    if (kill_time == 0 || downs < 2) begin
+      aw_report::fail("kill", $sformatf("lines-down kill: mass-cancel seen %0d, line-down entries %0d", kill_time != 0,
+                                        downs));
+      return;
+    end
+    diff = longint'(kill_time) - longint'(down_time);
+    aw_report::measure("lines_down_kill_minus_line_down_event_ns", diff);
+    if (diff < -11 || diff > 11)
+      aw_report::fail("kill", $sformatf("lines-down kill time %0d, second line-down event stamped %0d", kill_time,
+                                        down_time));
+  endtask
+
   task lines_down_kill();
     bit [255:0] none[$];
     env.apb.write(16'h0020, 20000);
@@ -317,6 +353,7 @@ class aw_test_auto_kill extends aw_test_credit_base;
     cycles(9000);
     if (!env.kill.global_latched()) aw_report::fail("model", "lines-down kill expected");
     check_kill_regs();
+    lines_down_kill_time();
     send_order(make_order(1, 0, 5, mid_price(5), 1, 1));
     rearm_kill(0, 0);
     cycles(20);
