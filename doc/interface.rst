@@ -304,7 +304,8 @@ Entry ``c`` of a line's channel map (registers ``MAP_GROUP``, with the address's
 and ``MAP_PORT``) maps an IPv4 destination address
 and UDP destination port to channel ``c``. When several enabled entries match, the lowest-numbered one gives
 the channel. The map is sampled once per frame, at its eighth beat. The ingress time of a packet is ``ptp_time`` at the edge that takes
-its last beat. All three receivers have the same fixed latency, so packets reach the arbiter in ingress-time
+its last beat. All three receivers have the same fixed latency (a frame's result is known 6 cycles after its
+last beat), so packets reach the arbiter in ingress-time
 order.
 
 Feed sequencing
@@ -746,8 +747,9 @@ line is up. The reject-rate cause of a client is present while its reject level,
 write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
 
 The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up, while
-``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down. The recovery
-line takes no part in it.
+``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down, or of the
+write that sets ``KILL_AUTO[0]`` while both lines are already down in that way. The recovery line takes no part
+in it.
 
 Staleness watchdog
 ------------------
@@ -947,7 +949,7 @@ error.
      - COUNTER_CLEAR
      - WO
      -
-     - any write clears every counter
+     - any write clears the 64 counters (not ``WD_OVERFLOW``)
    * - 0x0400 + 16k
      - CLASS_BAND[k]
      - RW
@@ -1058,7 +1060,9 @@ flags, and sets its epoch to its channel's current epoch. A remove command clear
 Counters
 --------
 
-Each counter is 32 bits and wraps. Every increment counts, however many meet in one cycle.
+Each counter is 32 bits and wraps. Every increment counts, however many meet in one cycle. A read of a counter
+that completes at APB edge ``P`` includes every event its unit reported at or before edge ``P - 8``, and may or
+may not include later ones.
 
 .. list-table::
    :header-rows: 1
