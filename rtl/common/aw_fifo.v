@@ -23,9 +23,10 @@ module aw_fifo #(
   localparam [COUNT_WIDTH-1:0] COUNT_FULL = DEPTH[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = {{(COUNT_WIDTH - 1) {1'b0}}, 1'b1};
 
-  // the array spans every pointer value, so no read index is out of range;
-  // entries past RING_LAST are never written and are trimmed by synthesis
-  reg [WIDTH-1:0] ring[0:(1<<PTR_WIDTH)-1];
+  // the ring holds exactly RING_DEPTH words and is read by pointer match,
+  // so no read passes its end
+  reg [WIDTH-1:0] ring[0:RING_LAST];
+  reg [WIDTH-1:0] ring_head;
   reg [PTR_WIDTH-1:0] wr_ptr_q;
   reg [PTR_WIDTH-1:0] rd_ptr_q;
   reg [COUNT_WIDTH-1:0] ring_count_q;
@@ -43,6 +44,8 @@ module aw_fifo #(
   wire ring_read;
   reg [COUNT_WIDTH-1:0] ring_count_next;
   reg [COUNT_WIDTH-1:0] count_next;
+  integer read_index;
+  integer write_index;
 
   // handshakes
   assign push = in_valid && in_ready_q;
@@ -95,13 +98,23 @@ module aw_fifo #(
     end
   end
 
+  // ring read
+  always @(*) begin
+    ring_head = {WIDTH{1'b0}};
+    for (read_index = 0; read_index < RING_DEPTH; read_index = read_index + 1) begin
+      ring_head = ring_head | ({WIDTH{rd_ptr_q == read_index[PTR_WIDTH-1:0]}} & ring[read_index]);
+    end
+  end
+
   // storage
   always @(posedge clk) begin
-    if (ring_write) begin
-      ring[wr_ptr_q] <= in_data;
+    for (write_index = 0; write_index < RING_DEPTH; write_index = write_index + 1) begin
+      if (ring_write && (wr_ptr_q == write_index[PTR_WIDTH-1:0])) begin
+        ring[write_index] <= in_data;
+      end
     end
     if (ring_read) begin
-      out_data_q <= ring[rd_ptr_q];
+      out_data_q <= ring_head;
     end else if (bypass) begin
       out_data_q <= in_data;
     end
