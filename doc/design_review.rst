@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it, and a second set of cases was
 found later by reading the plan against the requirements. Each row gives the failing case, its severity, the
-fix or the reason for none, and the test or run that covers it. A row whose part is not built yet says so, and
-its rule stands in the specification (doc/interface.rst) until then.
+fix or the reason for none, and the test or run that covers it. The plan was reviewed again once gap recovery,
+the watchdog's hole records and the credit checks were designed, and the findings of that review, of the review of
+the built sequencer and of verification are listed in the later tables.
 
 Plan review
 -----------
@@ -35,7 +36,9 @@ Plan review
      - high
      - An epoch may advance only while fewer than 15 advances have been made since the start of the last
        completed sweep pass, and a write whose epoch lags its channel's sets the stale flag.
-     - Stale flag on lagging writes: ``inst_tbl_random``. The resync and the sweeper are not built; no test yet.
+     - Stale flag on lagging writes: ``inst_tbl_random``; the sweeper marks every lagging entry and keeps it
+       stale across 16 advances: ``inst_tbl_sweep``, ``inst_tbl_sweep_1k``; the advance limit and the deferred
+       advance with the channel dark: ``gap_rec_resync``. No top-level test runs 16 resyncs of one channel.
    * - DR-03
      - With feed B down, one forged far-future packet on feed A is accepted, and every real packet is then
        dropped as a duplicate forever.
@@ -43,7 +46,8 @@ Plan review
      - A one-line jump needs 16 consecutive successors, a claim clears on its line's next in-window packet and
        expires after the line timeout, and a channel fed only packets below ``E`` for the line timeout resyncs.
      - ``feed_seq_forged`` (forged jumps and sessions with the other line up and down),
-       ``feed_seq_claim_succ``, ``feed_seq_below_e``, ``feed_seq_special``, ``feed_forged``.
+       ``feed_seq_claim_succ``, ``feed_seq_below_e``, ``feed_seq_special``, ``feed_forged``,
+       ``feed_forged_claim`` and ``feed_below_e`` at the top level.
    * - DR-04
      - A reset clears exposure while the matching engine still holds orders, so after the reset a client can
        open its whole limit again on top of them.
@@ -63,16 +67,17 @@ Plan review
        one is filled, and an order is accepted against an old quote.
      - high
      - The watchdog keeps every open hole of a channel, at least 32.
-     - Hole tracking is not built. ``model/feed_msgs.m`` checks that every missing sequence is covered by a
-       hole record.
+     - ``ctrl_wd``, ``ctrl_wd_long`` (overlapping holes, splits, random traffic against a model),
+       ``top_stale``, ``top_gap_threshold``; ``model/feed_msgs.m`` checks that every missing sequence is covered
+       by a hole record.
    * - DR-07
      - A gap whose revealing packet is freed by a resync, or whose last message is dropped as unknown, never
        sees a commit and blocks the channel until reset.
      - high
      - A resync clears the channel's holes, and every packet ends in exactly one operation with the
        last-of-packet mark, even when its last message is dropped.
-     - Last-of-packet mark: ``msg_dec_random``, ``inst_tbl_random``, ``feed_msgs``. The resync half is not
-       built.
+     - Last-of-packet mark: ``msg_dec_random``, ``inst_tbl_random``, ``feed_msgs``; a record without the mark
+       does not close: ``ctrl_wd``. Resync removal: ``ctrl_wd``, ``feed_watermark``, ``feed_sr2``.
    * - DR-08
      - The table entry is read before the revealing packet commits and the watchdog is asked two cycles later,
        so the order passes against the pre-gap quote.
@@ -81,8 +86,8 @@ Plan review
        same-edge table writes visible.
      - ``inst_tbl_dr08`` (writes at the read edge and either side), ``risk_pipe_directed`` (entry, epoch and
        dark state changing at edges 3, 4 and 5), ``top_order_gate`` (a quote crossing the instrument at the
-       sample edge and either side). The gap-threshold half, ``top_gap_threshold``, fails until the watchdog
-       tracks holes and is listed as a known issue.
+       sample edge and either side), ``top_gap_threshold`` (a gap threshold expiring at the sample edge and
+       either side, in each of the 8 classes).
    * - DR-09
      - Feed A leads by 20 µs and loses a packet, and feed B's copy arrives just before the gap timer expires but
        is classified after it, so a needless request is sent.
@@ -97,26 +102,30 @@ Plan review
      - medium
      - The arbitration target is run without joint losses (no request allowed) and with independent losses
        (requests for exactly the joint losses).
-     - ``feed_arb_target`` runs without joint losses. The independent-loss run waits for recovery.
+     - ``feed_arb_target`` (no joint losses, no request), ``feed_arb_joint`` (independent losses, requests for
+       exactly the joint losses).
    * - DR-11
      - One channel at full line rate fills the buffer to the watermark 73 µs after a gap, so only about 160
        packets can be recovered and the 250 µs retry is never reached.
      - medium
      - The specification states the recovery limits as a function of channel rate, and other channels keep
        draining.
-     - Not built; no test yet.
+     - ``feed_dr11`` (recoveries at several channel rates), ``feed_watermark`` (a resync forced by the
+       watermark in mid-merge). The window sets a tighter limit than the buffer; see VF-1.
    * - DR-12
      - A gap closes when its revealing packet commits while a backlog of 72 µs is still queued behind it, and
        orders pass against old quotes.
      - high
      - A filled hole closes only when the table has committed the sequence the rule names.
-     - Not built. ``model/feed_msgs.m`` (``FIX_CLOSE_SEQ``).
+     - ``ctrl_wd`` (backlog behind a filled hole), ``top_stale``; ``model/feed_msgs.m`` (``FIX_CLOSE_SEQ``).
    * - DR-13
      - At 1% loss and 20 µs of skew more than 25 holes are open on a channel several times a second, so a pool
        sized like the gap slots overflows.
      - high
      - At least 32 hole records per channel with 11-bit offsets, and overflow resyncs the channel.
-     - ``feed_seq_holes`` (splits at both edges and inside, a 33rd reveal and a split of the 32nd record).
+     - ``feed_seq_holes`` (splits at both edges and inside, a 33rd reveal and a split of the 32nd record),
+       ``feed_holes33`` at the top level; the watchdog's own records and overflow mark: ``ctrl_wd``,
+       ``top_recovery``.
 
 Second review
 -------------
@@ -136,13 +145,14 @@ Second review
      - high
      - An uncontradicted claim is accepted at its line's first later packet after the line timeout and counts as
        a gap until then.
-     - ``feed_seq_claim_timeout``; ``model/feed_msgs.m`` (``FIX_CLAIM``).
+     - ``feed_seq_claim_timeout``, ``feed_sr1``; ``model/feed_msgs.m`` (``FIX_CLAIM``).
    * - SR-2
      - A watermark resync clears every watchdog hole although ``E`` does not move, and a hole still open in the
        new epoch goes unseen.
      - high
      - A resync removes only the holes below the ``E`` from which the new epoch continues.
-     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_RESYNC_HOLES``). Not built.
+     - ``ctrl_wd`` (resync with holes above the new ``E``), ``feed_sr2``; ``model/feed_msgs.m``
+       (``FIX_RESYNC_HOLES``).
    * - SR-3
      - A reset cuts an ``m_me`` message short, and the matching engine joins the partial message to the
        mass-cancel that follows, so the mass-cancel is lost.
@@ -156,7 +166,7 @@ Second review
      - high
      - The hole is also declared when ``ptp_time`` passes its reveal time plus the gap timer plus 1 µs,
        whatever the other line's state.
-     - ``feed_seq_declare_ptp`` (declared 38 cycles after the deadline); ``model/feed_msgs.m``
+     - ``feed_seq_declare_ptp`` (declared 38 cycles after the deadline), ``feed_sr4``; ``model/feed_msgs.m``
        (``FIX_PTP_DECLARE``).
    * - SR-5
      - Watchdog holes close only when the highest sequence seen at fill time commits, so they last about twice
@@ -164,7 +174,8 @@ Second review
      - high
      - A filled hole closes at the sequence just before the next open hole, or the highest seen when there is
        none.
-     - Rule in the specification; ``model/feed_msgs.m`` (``FIX_CLOSE_SEQ``). Not built.
+     - ``ctrl_wd`` (close sequences of consecutive holes), ``top_stale``; ``model/feed_msgs.m``
+       (``FIX_CLOSE_SEQ``).
 
 Protocol model findings
 -----------------------
@@ -193,3 +204,83 @@ the top-level test plan (dv/top/README.rst).
        progress is still moving.
      - Such a descriptor waits while its channel's advance is pending or running (``feed_seq_rate`` and
        ``feed_seq_dual_skew`` run this case).
+
+Review of the built sequencer and order path
+--------------------------------------------
+
+These faults were found by reading the first build of the sequencer and the kill controller.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IR-1
+     - The packet buffer holds off the sequencer for 64 cycles, the descriptor queues fill, and the next
+       descriptor is lost with its cells.
+     - high
+     - The sequencer gives each receiver an intake credit, and a receiver drops a frame under NO_CELL when its
+       line's queue has fewer than two free entries, so no descriptor can be lost.
+     - ``feed_seq_backpressure_long``, ``feed_seq_backpressure_stall`` (stalls of 5,000 and 20,000 cycles).
+   * - IR-2
+     - After an advance of unknown length the lowest held sequence is unknown, and each packet at ``E`` probes
+       the ring, with no proved bound on intake.
+     - medium
+     - Exact hole records replace the probe, so every advance has a known length and intake never reads the
+       ring for it.
+     - ``feed_seq_worst``, ``feed_seq_rate``.
+   * - IR-3
+     - A packet at ``E`` met during an advance is counted as held and then moved, so the outcome counters
+       depend on timing.
+     - medium
+     - Every packet gets the outcome the specification's table gives it.
+     - ``feed_seq_advance_meet``, ``feed_corrupt`` (every counter against the model).
+   * - IR-4
+     - A pin fires while its previous mass-cancel is still owed, or while map operations are queued, and misses
+       its 3-to-7-edge latch window.
+     - high
+     - Every source latches its state bit in the cycle it fires, apart from the mass-cancel queue.
+     - ``ctrl_kill``, ``top_pin_busy``.
+   * - IR-5
+     - A burst of instrument rearms overflows the four-entry map queue.
+     - high
+     - ``KILL_CMD`` and ``REARM`` wait in ``pready`` while the map queue could not take them.
+     - ``ctrl_kill`` (bursts of instrument kills and rearms).
+
+Verification findings
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VF-1
+     - One channel carries a full line and both lines lose 50 packets. About 977 later packets arrive in the
+       20 µs before the declaration, so the window overflows, both lines confirm a forward jump and the channel
+       resyncs. The buffer limit of DR-11 is never reached, and no hole can exceed 1,023 packets.
+     - medium
+     - None in this release. The specification states the limit the window sets (Recovery limits), and a gap
+       larger than 4,096 packets cannot arise from the feed lines.
+     - ``feed_dr11``, ``feed_gap_large``.
+   * - VF-2
+     - A session change with skew: the lagging line's in-window packets of the old session clear the leading
+       line's claim, so the first packets of the new session are dropped as duplicates and never requested.
+     - medium
+     - None in this release; the instruments stay blocked by the epoch until quoted again. Listed in the
+       README's known issues.
+     - ``feed_session_gap`` shows it.
+   * - VF-3
+     - A packet of feed A and the declaring packet of feed B have the same ingress time, and the two orders of
+       judgement give different outcome counters.
+     - low
+     - The specification states that a declaration acts on every packet of its ingress time.
+     - ``feed_retry_dead``.
