@@ -352,7 +352,9 @@ feed line contradicts and clears the claim.
 An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
 and the dropped claim packet is recovered like any other missing packet. The sequences from the claim up to the
 accepting packet then form a hole revealed at the accepting packet's ingress time, which is filled or declared by
-the rules of Holes and gaps, never at once. An accepted session claim resyncs the
+the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
+that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,
+when the hole exceeds 4,096 packets). An accepted session claim resyncs the
 channel to the new session, and every hole record of the old session is removed. A single forged packet
 therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the line
 timeout, the channel resyncs to the lowest of them.
