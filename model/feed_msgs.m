@@ -1,38 +1,51 @@
 const
   W: 3;
   LEN: 6;
-  FORGED: 6;
+  F1: 6;
+  F2: 7;
+  NONE: 8;
   FSEQ: 8;
-  NREC: 2;
+  FSUCC: 11;
+  NAH: 2;
+  NWD: 2;
+  NLIST: 2;
   MAXGAP: 2;
   MAXRETRY: 1;
   QLEN: 5;
-  EPMAX: 7;
 
-  -- rule variants (true is the decided rule)
+  -- rule variants (true or the highest value is the decided rule)
   FIX_CLAIM: true;
   FIX_RESYNC_HOLES: true;
   FIX_PTP_DECLARE: true;
   FIX_CLOSE_SEQ: true;
   RING_MATCH: 2;
+  GAP_ORDER: 2;
+  FREE_DONE: true;
+  RESYNC_HELD: 2;
+  BELOW_E: true;
+  BELOW_E_HIGH: true;
+  WIDE_ACCEPT: true;
+  WD_MARK: true;
 
-  -- cut for run time: one channel, one gap slot, one retry, one duplicate, one forgery and one
-  -- watermark crossing per run; line A never dies; middle splits of a hole, descriptor reuse,
-  -- the below-E resync rule and message splitting inside a packet are not modeled
+  -- cut for run time: one channel, one gap slot with two buffer lists, one retry, one duplicate,
+  -- one forged claim with one successor and one watermark crossing per run; line A never dies;
+  -- middle splits of a hole, descriptor reuse and message splitting inside a packet are not modeled
 
 type
-  seq_t: 0..10;
+  seq_t: 0..15;
   sess_t: 0..1;
-  idx_t: 0..LEN;
+  idx_t: 0..NONE;
   line_t: 0..1;
   gen_t: 0..3;
-  ep_t: 0..EPMAX;
-  rec_t: 0..NREC-1;
   slot_t: 0..W-1;
+  ah_t: 0..NAH-1;
+  wr_t: 0..NWD-1;
+  list_t: 0..NLIST-1;
   q_t: 0..QLEN-1;
   bstate_t: enum { B_CARRY, B_NOCARRY, B_DEAD, B_DOWN };
-  hst_t: enum { H_FREE, H_OPEN, H_GAP, H_CLOSE };
+  wst_t: enum { W_FREE, W_OPEN, W_CLOSE };
   gst_t: enum { G_NONE, G_MISSING, G_SEEN, G_COMMITTED, G_DISCARDED };
+  cause_t: enum { C_RETRIES, C_LARGE, C_NOSLOT, C_HOLES, C_CLAIM, C_WATERMARK, C_BELOW };
 
   ring_t: record
     held: boolean;
@@ -43,14 +56,27 @@ type
     freed: boolean;
   end;
 
-  hole_t: record
-    st: hst_t;
-    wd: boolean;
+  -- arbiter hole record
+  ahole_t: record
+    valid: boolean;
+    lo: seq_t;
+    hi: seq_t;
+    rl: line_t;
+  end;
+
+  -- watchdog hole record
+  whole_t: record
+    st: wst_t;
     rv: seq_t;
     lo: seq_t;
     hi: seq_t;
     close: seq_t;
-    rl: line_t;
+  end;
+
+  mark_t: record
+    set: boolean;
+    rv: seq_t;
+    seq: seq_t;
   end;
 
   gap_t: record
@@ -58,8 +84,19 @@ type
     lo: seq_t;
     hi: seq_t;
     next: seq_t;
-    drain: seq_t;
+    list: list_t;
     retries: 0..MAXRETRY;
+  end;
+
+  -- gap list in the packet buffer
+  glist_t: record
+    used: boolean;
+    done: boolean;
+    old: boolean;
+    ahead: 0..QLEN;
+    rank: list_t;
+    head: seq_t;
+    tail: seq_t;
   end;
 
   recovery_t: record
@@ -76,9 +113,15 @@ type
     sess: sess_t;
   end;
 
+  watch_t: record
+    valid: boolean;
+    aged: boolean;
+    low: seq_t;
+  end;
+
   qent_t: record
     idx: idx_t;
-    ep: ep_t;
+    old: boolean;
   end;
 
 var
@@ -86,7 +129,10 @@ var
   pos: array [line_t] of idx_t;
   bst: bstate_t;
   dup_used: boolean;
-  forge_used: boolean;
+  f1_sent: boolean;
+  f2_sent: boolean;
+  forged_ok: boolean;
+  fsess: sess_t;
   wm_used: boolean;
   rcv: recovery_t;
 
@@ -97,43 +143,67 @@ var
   gen: gen_t;
   ring: array [slot_t] of ring_t;
   claim: array [line_t] of claim_t;
-  hole: array [rec_t] of hole_t;
+  ah: array [ah_t] of ahole_t;
+  watch: watch_t;
 
-  -- gap recovery
-  ep: ep_t;
+  -- gap recovery and packet buffer
   gap: gap_t;
+  lst: array [list_t] of glist_t;
   q: array [q_t] of qent_t;
   qn: 0..QLEN;
 
+  -- watchdog
+  wr: array [wr_t] of whole_t;
+  mark: mark_t;
+
   -- ghost
-  gst: array [0..LEN-1] of gst_t;
-  stale: array [0..LEN-1] of boolean;
-  last_idx: idx_t;
-  last_ep: ep_t;
+  gst: array [0..NONE-1] of gst_t;
+  stale: array [0..NONE-1] of boolean;
+  cn: seq_t;
   cf: seq_t;
 
--- stream: session 0 carries 1..4, session 1 restarts at 2
+-- stream: session 0 carries 1..4, session 1 restarts at 2, and line A may forge two packets
+function InStream(i: idx_t): boolean;
+begin
+  if i < LEN then return true; endif;
+  if i = F1 then return f1_sent; endif;
+  if i = F2 then return f2_sent; endif;
+  return false;
+end;
+
 function SessOf(i: idx_t): sess_t;
 begin
-  if i < 4 then return 0; else return 1; endif;
+  if i < 4 then return 0; endif;
+  if i < LEN then return 1; endif;
+  return fsess;
 end;
 
 function SeqOf(i: idx_t): seq_t;
 begin
-  if i < 4 then return i + 1; else return i - 2; endif;
+  if i < 4 then return i + 1; endif;
+  if i < LEN then return i - 2; endif;
+  if i = F1 then return FSEQ; endif;
+  return FSUCC;
 end;
 
 function IdxOf(s: sess_t; n: seq_t): idx_t;
 begin
-  if s = 0 & n >= 1 & n <= 4 then return n - 1; endif;
-  if s = 1 & n >= 2 & n <= 3 then return n + 2; endif;
-  return LEN;
+  for j: 0..NONE-1 do
+    if InStream(j) & SessOf(j) = s & SeqOf(j) = n then return j; endif;
+  endfor;
+  return NONE;
 end;
 
 function Live(l: line_t): boolean;
 begin
   if l = 0 then return true; endif;
   return bst = B_CARRY | bst = B_NOCARRY;
+end;
+
+function Carries(l: line_t): boolean;
+begin
+  if l = 0 then return true; endif;
+  return bst = B_CARRY;
 end;
 
 function Hit(k: slot_t; s: seq_t): boolean;
@@ -145,20 +215,51 @@ begin
   return true;
 end;
 
+function Held(n: seq_t): boolean;
+var k: slot_t;
+begin
+  k := n % W;
+  return ring[k].held & !ring[k].freed & ring[k].seq = n & ring[k].sess = sess & ring[k].gen = gen;
+end;
+
+function InArbHole(n: seq_t): boolean;
+begin
+  return exists r: ah_t do ah[r].valid & ah[r].lo <= n & n <= ah[r].hi endexists;
+end;
+
+function FreeList(): boolean;
+begin
+  return exists k: list_t do !lst[k].used endexists;
+end;
+
+-- the decoder is taken to drain a done gap list before the next declaration needs its place
+function DeclareReady(r: ah_t): boolean;
+begin
+  return FreeList() | gap.valid | ah[r].hi - ah[r].lo + 1 > MAXGAP;
+end;
+
+-- the publisher's stream continues past a correct E well within the line timeout, so the
+-- timeout of packets below E can pass only when E is beyond the whole stream of the session
+function AboveStream(): boolean;
+begin
+  return !exists j: 0..LEN-1 do SessOf(j) = sess & SeqOf(j) + 1 >= E endexists;
+end;
+
 -- ghost bookkeeping
 procedure GhostSee(i: idx_t; s: seq_t);
 begin
-  if i = LEN then error "forged packet accepted"; endif;
-  for j: 0..LEN-1 do
-    if SessOf(j) = sess & SeqOf(j) > hi & SeqOf(j) < s & gst[j] = G_NONE then
+  if i = NONE then error "packet outside the stream accepted"; endif;
+  if i >= LEN & !forged_ok then error "forged packet accepted other than after a claim's line timeout"; endif;
+  for j: 0..NONE-1 do
+    if InStream(j) & SessOf(j) = sess & SeqOf(j) > hi & SeqOf(j) < s & gst[j] = G_NONE then
       gst[j] := G_MISSING;
       stale[j] := true;
     endif;
   endfor;
   if gst[i] = G_NONE then
     gst[i] := G_SEEN;
-    stale[i] := exists j: 0..LEN-1 do
-      SessOf(j) = sess & SeqOf(j) < s & gst[j] = G_MISSING endexists;
+    stale[i] := exists j: 0..NONE-1 do
+      InStream(j) & SessOf(j) = sess & SeqOf(j) < s & gst[j] = G_MISSING endexists;
   elsif gst[i] = G_MISSING then
     gst[i] := G_SEEN;
   else
@@ -174,52 +275,99 @@ begin
   endif;
 end;
 
--- watchdog close sequence
-function CloseSeq(r: rec_t): seq_t;
+-- watchdog
+procedure FreeRecord(r: wr_t);
+begin
+  wr[r].st := W_FREE;
+  undefine wr[r].rv;
+  undefine wr[r].lo;
+  undefine wr[r].hi;
+  undefine wr[r].close;
+end;
+
+procedure ClearMark();
+begin
+  mark.set := false;
+  undefine mark.rv;
+  undefine mark.seq;
+end;
+
+function CloseSeq(r: wr_t): seq_t;
 var n: seq_t;
 begin
   n := hi;
   if FIX_CLOSE_SEQ then
-    for o: rec_t do
-      if o != r & hole[o].st != H_FREE & hole[o].wd & hole[o].rv > hole[r].rv & hole[o].rv - 1 < n then
-        n := hole[o].rv - 1;
+    for o: wr_t do
+      if o != r & wr[o].st != W_FREE & wr[o].rv > wr[r].rv & wr[o].rv - 1 < n then
+        n := wr[o].rv - 1;
       endif;
     endfor;
   endif;
   return n;
 end;
 
-procedure FreeHole(r: rec_t);
+-- a hole [lo, s-1] revealed by the packet at s
+procedure WdOpen(lo: seq_t; s: seq_t);
+var f: 0..NWD;
 begin
-  hole[r].st := H_FREE;
-  hole[r].wd := false;
-  undefine hole[r].rv;
-  undefine hole[r].lo;
-  undefine hole[r].hi;
-  undefine hole[r].close;
-  undefine hole[r].rl;
+  f := NWD;
+  for r: wr_t do
+    if wr[r].st = W_FREE then f := r; endif;
+  endfor;
+  if f != NWD then
+    wr[f].st := W_OPEN;
+    wr[f].rv := lo;
+    wr[f].lo := lo;
+    wr[f].hi := s - 1;
+  elsif WD_MARK then
+    if !mark.set then
+      mark.set := true;
+      mark.rv := lo;
+    endif;
+    mark.seq := s;
+  endif;
 end;
 
--- a position inside a hole record arrived
-procedure FillHole(s: seq_t);
+procedure WdFill(s: seq_t);
 begin
-  for r: rec_t do
-    if (hole[r].st = H_OPEN | hole[r].st = H_GAP) & hole[r].lo <= s & s <= hole[r].hi then
-      if hole[r].lo = hole[r].hi then
-        if hole[r].wd then
-          hole[r].st := H_CLOSE;
-          hole[r].close := CloseSeq(r);
-          undefine hole[r].lo;
-          undefine hole[r].hi;
-          undefine hole[r].rl;
-          if hole[r].close < cf then FreeHole(r); endif;
-        else
-          FreeHole(r);
-        endif;
-      elsif s = hole[r].lo then
-        hole[r].lo := s + 1;
-      elsif s = hole[r].hi then
-        hole[r].hi := s - 1;
+  for r: wr_t do
+    if wr[r].st = W_OPEN & wr[r].lo <= s & s <= wr[r].hi then
+      if wr[r].lo = wr[r].hi then
+        wr[r].st := W_CLOSE;
+        wr[r].close := CloseSeq(r);
+        undefine wr[r].lo;
+        undefine wr[r].hi;
+        if wr[r].close < cf then FreeRecord(r); endif;
+      elsif s = wr[r].lo then
+        wr[r].lo := s + 1;
+      elsif s = wr[r].hi then
+        wr[r].hi := s - 1;
+      else
+        error "middle split unreachable at window 3";
+      endif;
+    endif;
+  endfor;
+end;
+
+-- arbiter hole records
+procedure FreeArbHole(r: ah_t);
+begin
+  ah[r].valid := false;
+  undefine ah[r].lo;
+  undefine ah[r].hi;
+  undefine ah[r].rl;
+end;
+
+procedure ArbFill(s: seq_t);
+begin
+  for r: ah_t do
+    if ah[r].valid & ah[r].lo <= s & s <= ah[r].hi then
+      if ah[r].lo = ah[r].hi then
+        FreeArbHole(r);
+      elsif s = ah[r].lo then
+        ah[r].lo := s + 1;
+      elsif s = ah[r].hi then
+        ah[r].hi := s - 1;
       else
         error "middle split unreachable at window 3";
       endif;
@@ -231,7 +379,7 @@ procedure Enqueue(i: idx_t);
 begin
   if qn = QLEN then error "apply queue overflow"; endif;
   q[qn].idx := i;
-  q[qn].ep := ep;
+  q[qn].old := false;
   qn := qn + 1;
 end;
 
@@ -262,26 +410,63 @@ begin
   undefine claim[l].sess;
 end;
 
-procedure Resync(ne: seq_t; free_held: boolean; ns: sess_t);
-var s: seq_t;
+procedure ClearWatch();
 begin
-  if ep = EPMAX then error "epoch budget exceeded"; endif;
-  ep := ep + 1;
+  watch.valid := false;
+  watch.aged := false;
+  undefine watch.low;
+end;
 
-  -- cancel gaps and free the apply queue
-  if gap.valid then
-    s := gap.drain;
-    while s < gap.next do
-      GhostDiscard(IdxOf(sess, s));
-      s := s + 1;
-    endwhile;
-  endif;
+procedure ClearGap();
+begin
   gap.valid := false;
   undefine gap.lo;
   undefine gap.hi;
   undefine gap.next;
-  undefine gap.drain;
+  undefine gap.list;
   undefine gap.retries;
+end;
+
+procedure FreeGapList(k: list_t);
+var s: seq_t;
+begin
+  s := lst[k].head;
+  while s < lst[k].tail do
+    GhostDiscard(IdxOf(sess, s));
+    s := s + 1;
+  endwhile;
+  for o: list_t do
+    if lst[o].used & lst[o].rank > lst[k].rank then lst[o].rank := lst[o].rank - 1; endif;
+  endfor;
+  lst[k].used := false;
+  lst[k].done := false;
+  lst[k].old := false;
+  undefine lst[k].ahead;
+  undefine lst[k].rank;
+  undefine lst[k].head;
+  undefine lst[k].tail;
+end;
+
+-- every resync cancels the gaps and frees the apply queue; E and the held packets depend on the cause
+procedure Resync(c: cause_t; ne: seq_t; ns: sess_t);
+var drop: boolean;
+begin
+  if RESYNC_HELD = 2 then
+    drop := c = C_HOLES | c = C_CLAIM | c = C_BELOW;
+  else
+    drop := RESYNC_HELD = 0;
+  endif;
+
+  -- FREE_GAP for the open slot, then FREE_APPLY
+  if gap.valid then
+    FreeGapList(gap.list);
+    ClearGap();
+  endif;
+  for k: list_t do
+    if lst[k].used then
+      if FREE_DONE then FreeGapList(k); else lst[k].old := true; endif;
+    endif;
+  endfor;
   for j: q_t do
     if j < qn then GhostDiscard(q[j].idx); endif;
     undefine q[j];
@@ -289,7 +474,7 @@ begin
   qn := 0;
 
   -- held list splice
-  if free_held then
+  if drop then
     for k: slot_t do
       if ring[k].held & !ring[k].freed then
         ring[k].freed := true;
@@ -299,110 +484,150 @@ begin
     gen := (gen + 1) % 4;
   endif;
 
-  -- hole records
-  for r: rec_t do
-    if hole[r].st != H_FREE then
-      if ns != sess then
-        FreeHole(r);
-      elsif FIX_RESYNC_HOLES then
-        if (hole[r].st = H_CLOSE & hole[r].close < ne) | (hole[r].st != H_CLOSE & hole[r].hi < ne) then
-          FreeHole(r);
-        endif;
-      else
-        if hole[r].st = H_OPEN then hole[r].wd := false; else FreeHole(r); endif;
+  -- arbiter hole records
+  for r: ah_t do
+    if ah[r].valid & (ns != sess | c = C_BELOW | ah[r].hi < ne) then FreeArbHole(r); endif;
+  endfor;
+
+  -- watchdog records below the new E
+  for r: wr_t do
+    if wr[r].st != W_FREE then
+      if ns != sess | !FIX_RESYNC_HOLES then
+        FreeRecord(r);
+      elsif (wr[r].st = W_CLOSE & wr[r].close < ne) | (wr[r].st = W_OPEN & wr[r].hi < ne) then
+        FreeRecord(r);
       endif;
     endif;
   endfor;
+  if mark.set & (ns != sess | !FIX_RESYNC_HOLES | mark.seq < ne) then ClearMark(); endif;
 
-  -- ghost: everything below the new start is skipped
-  for j: 0..LEN-1 do
-    if (ns != sess & SessOf(j) = sess) | (SessOf(j) = ns & SeqOf(j) < ne) then GhostDiscard(j); endif;
+  -- ghost: below the new start is skipped, and after a move back the rest is expected again
+  for j: 0..NONE-1 do
+    if InStream(j) then
+      if (ns != sess & SessOf(j) = sess) | (SessOf(j) = ns & SeqOf(j) < ne) then
+        GhostDiscard(j);
+      elsif c = C_BELOW & SessOf(j) = ns then
+        gst[j] := G_NONE;
+        stale[j] := false;
+      endif;
+    endif;
   endfor;
 
   if ns != sess then
     sess := ns;
     hi := ne - 1;
     cf := ne;
+  elsif c = C_BELOW then
+    if BELOW_E_HIGH then hi := ne - 1; endif;
+    cf := ne;
   elsif hi < ne - 1 then
     hi := ne - 1;
   endif;
   E := ne;
+  cn := ne;
+  ClearWatch();
 
   -- what is still waiting is stale only behind a hole of the new epoch
-  for j: 0..LEN-1 do
-    if gst[j] = G_SEEN then
-      stale[j] := exists m: 0..LEN-1 do
-        SessOf(m) = sess & SeqOf(m) < SeqOf(j) & gst[m] = G_MISSING endexists;
+  for j: 0..NONE-1 do
+    if InStream(j) & gst[j] = G_SEEN then
+      stale[j] := exists m: 0..NONE-1 do
+        InStream(m) & SessOf(m) = sess & SeqOf(m) < SeqOf(j) & gst[m] = G_MISSING endexists;
     endif;
   endfor;
 
-  if !free_held then Advance(); endif;
+  if !drop then Advance(); endif;
 end;
 
--- gap declaration for the hole at E
-procedure Declare(r: rec_t);
+-- the hole [lo, h] at E becomes a gap, or the channel resyncs past it
+procedure DeclareRange(lo: seq_t; h: seq_t);
+var k: list_t;
 begin
-  if hole[r].hi - hole[r].lo + 1 > MAXGAP | gap.valid then
-    Resync(hole[r].hi + 1, false, sess);
+  if h - lo + 1 > MAXGAP then
+    Resync(C_LARGE, h + 1, sess);
+  elsif gap.valid then
+    Resync(C_NOSLOT, h + 1, sess);
   else
+    if !FreeList() then error "gap list overflow"; endif;
+    for o: list_t do
+      if !lst[o].used then k := o; endif;
+    endfor;
+    lst[k].used := true;
+    lst[k].done := false;
+    lst[k].old := false;
+    lst[k].ahead := qn;
+    lst[k].rank := 0;
+    for o: list_t do
+      if o != k & lst[o].used then lst[k].rank := lst[k].rank + 1; endif;
+    endfor;
+    lst[k].head := lo;
+    lst[k].tail := lo;
     gap.valid := true;
-    gap.lo := hole[r].lo;
-    gap.hi := hole[r].hi;
-    gap.next := hole[r].lo;
-    gap.drain := hole[r].lo;
+    gap.lo := lo;
+    gap.hi := h;
+    gap.next := lo;
+    gap.list := k;
     gap.retries := 0;
     rcv.active := true;
     rcv.sess := sess;
-    rcv.next := hole[r].lo;
-    rcv.hi := hole[r].hi;
-    if hole[r].wd then
-      hole[r].st := H_GAP;
-      undefine hole[r].rl;
-    else
-      FreeHole(r);
-    endif;
-    E := gap.hi + 1;
+    rcv.next := lo;
+    rcv.hi := h;
+    E := h + 1;
     Advance();
   endif;
 end;
 
-procedure GapAppend(s: seq_t);
-var i: idx_t;
+procedure Declare(r: ah_t);
+var lo: seq_t;
+var h: seq_t;
 begin
-  i := IdxOf(sess, s);
-  GhostSee(i, s);
+  lo := ah[r].lo;
+  h := ah[r].hi;
+  FreeArbHole(r);
+  DeclareRange(lo, h);
+end;
+
+procedure GapAppend(s: seq_t);
+var k: list_t;
+begin
+  GhostSee(IdxOf(sess, s), s);
+  k := gap.list;
+  if lst[k].tail != s then error "gap list appended out of order"; endif;
+  lst[k].tail := s + 1;
   gap.next := s + 1;
-  FillHole(s);
+  WdFill(s);
+  if s = gap.hi then
+    lst[k].done := true;
+    ClearGap();
+  endif;
 end;
 
 -- hold or apply a current-session packet in [E, E+W)
 procedure InWindow(l: line_t; s: seq_t; i: idx_t);
 var k: slot_t;
-var f: 0..NREC;
+var f: 0..NAH;
 begin
   k := s % W;
   if Hit(k, s) then return; endif;
 
   -- new hole or fill of a known one
   if s > hi + 1 then
-    f := NREC;
-    for r: rec_t do
-      if hole[r].st = H_FREE then f := r; endif;
+    f := NAH;
+    for r: ah_t do
+      if !ah[r].valid then f := r; endif;
     endfor;
-    if f = NREC then
-      Resync(s, true, sess);
+    if f = NAH then
+      Resync(C_HOLES, s, sess);
       GhostSee(i, s);
       hi := s;
       Enqueue(i);
       E := s + 1;
       return;
     endif;
-    hole[f].st := H_OPEN;
-    hole[f].wd := true;
-    hole[f].rv := hi + 1;
-    hole[f].lo := hi + 1;
-    hole[f].hi := s - 1;
-    hole[f].rl := l;
+    ah[f].valid := true;
+    ah[f].lo := hi + 1;
+    ah[f].hi := s - 1;
+    ah[f].rl := l;
+    WdOpen(hi + 1, s);
     GhostSee(i, s);
     hi := s;
   elsif s > hi then
@@ -410,7 +635,8 @@ begin
     hi := s;
   else
     GhostSee(i, s);
-    FillHole(s);
+    ArbFill(s);
+    WdFill(s);
   endif;
 
   if s = E then
@@ -435,14 +661,21 @@ procedure Accept(l: line_t; ps: sess_t; s: seq_t; i: idx_t; ne: seq_t);
 begin
   ClearClaim(0);
   ClearClaim(1);
-  Resync(ne, true, ps);
+  Resync(C_CLAIM, ne, ps);
   if s < E + W then
     InWindow(l, s, i);
+  elsif WIDE_ACCEPT then
+    -- the hole before the accepting packet is declared at once
+    WdOpen(E, s);
+    GhostSee(i, s);
+    hi := s;
+    DeclareRange(E, s - 1);
+    if E != s then error "accepted packet not at E after its hole"; endif;
+    Enqueue(i);
+    E := s + 1;
+    Advance();
   else
-    claim[l].valid := true;
-    claim[l].aged := false;
-    claim[l].seq := s;
-    claim[l].sess := ps;
+    error "packet that accepted a claim dropped as a new claim";
   endif;
 end;
 
@@ -465,10 +698,11 @@ begin
   -- successor on the claiming line
   if claim[l].valid & claim[l].sess = ps & s > claim[l].seq then
     if FIX_CLAIM & claim[l].aged then
+      if i >= LEN then forged_ok := true; endif;
       Accept(l, ps, s, i, claim[l].seq);
       return;
     endif;
-    if l = 0 & bst = B_DOWN then
+    if l = 0 & bst = B_DOWN & s = claim[l].seq + 1 then
       Accept(l, ps, s, i, claim[l].seq);
       return;
     endif;
@@ -484,18 +718,48 @@ begin
   claim[l].sess := ps;
 end;
 
+-- a packet judged after a resync that moved E
+procedure Judge(l: line_t; s: seq_t; i: idx_t);
+begin
+  if s >= E + W then
+    Claim(l, sess, s, i);
+  elsif s >= E then
+    InWindow(l, s, i);
+  endif;
+end;
+
+-- a current-session packet below E
+procedure Below(l: line_t; s: seq_t; i: idx_t);
+var low: seq_t;
+begin
+  if watch.valid & watch.aged then
+    if !BELOW_E then error "channel fed only packets below E past the line timeout"; endif;
+    low := watch.low;
+    if s < low then low := s; endif;
+    Resync(C_BELOW, low, sess);
+    Judge(l, s, i);
+    return;
+  endif;
+
+  if gap.valid & s = gap.next & s <= gap.hi then GapAppend(s); endif;
+
+  -- a watch below a correct E is always ended by the stream within the timeout, so it is not kept
+  if !watch.valid & AboveStream() then
+    watch.valid := true;
+    watch.aged := false;
+    watch.low := s;
+  elsif watch.valid & s < watch.low then
+    watch.low := s;
+  endif;
+end;
+
 -- a feed line packet reaches the arbiter
 procedure Feed(l: line_t; i: idx_t);
 var ps: sess_t;
 var s: seq_t;
 begin
-  if i = FORGED then
-    ps := sess;
-    s := FSEQ;
-  else
-    ps := SessOf(i);
-    s := SeqOf(i);
-  endif;
+  ps := SessOf(i);
+  s := SeqOf(i);
 
   -- contradiction of claims
   if ps = sess & s < E + W then
@@ -507,39 +771,49 @@ begin
     endif;
   endif;
 
+  if ps = sess & s >= E then ClearWatch(); endif;
+
   if ps != sess | s >= E + W then
     Claim(l, ps, s, i);
   elsif s < E then
-    if gap.valid & s = gap.next & s <= gap.hi then GapAppend(s); endif;
+    Below(l, s, i);
   else
     InWindow(l, s, i);
   endif;
 end;
 
-procedure Commit(i: idx_t);
+procedure Commit(i: idx_t; old: boolean);
 begin
-  if i = LEN then error "forged packet committed"; endif;
+  if old then error "packet of an old epoch committed"; endif;
+  if i = NONE then error "packet outside the stream committed"; endif;
   if gst[i] != G_SEEN then error "packet committed twice, unseen or after discard"; endif;
   if SessOf(i) != sess then error "old-session packet committed"; endif;
-  if last_idx != LEN then
-    if i <= last_idx then error "applied stream not increasing"; endif;
-  endif;
+  if SeqOf(i) != cn then error "applied out of sequence within an epoch"; endif;
   gst[i] := G_COMMITTED;
   stale[i] := false;
-  last_idx := i;
-  last_ep := ep;
+  cn := cn + 1;
   cf := SeqOf(i) + 1;
-  for r: rec_t do
-    if hole[r].st = H_CLOSE then
-      if hole[r].close < cf then FreeHole(r); endif;
+  for r: wr_t do
+    if wr[r].st = W_CLOSE then
+      if wr[r].close < cf then FreeRecord(r); endif;
     endif;
   endfor;
+  if mark.set & mark.seq < cf then ClearMark(); endif;
+end;
+
+-- the list that holds the channel's head: the first in open order with nothing queued ahead
+function HeadList(k: list_t): boolean;
+begin
+  if !lst[k].used then return false; endif;
+  if GAP_ORDER = 0 then return true; endif;
+  if lst[k].ahead != 0 then return false; endif;
+  return !exists o: list_t do lst[o].used & lst[o].ahead = 0 & lst[o].rank < lst[k].rank endexists;
 end;
 
 -- feed lines
 ruleset l: line_t do
   rule "line delivers"
-    pos[l] < LEN & (l = 0 | bst = B_CARRY)
+    pos[l] < LEN & Carries(l)
   ==>
   var i: idx_t;
   begin
@@ -549,14 +823,14 @@ ruleset l: line_t do
   end;
 
   rule "line loses"
-    pos[l] < LEN & (l = 0 | bst = B_CARRY)
+    pos[l] < LEN & Carries(l)
   ==>
   begin
     pos[l] := pos[l] + 1;
   end;
 
   rule "line duplicates"
-    !dup_used & pos[l] > 0 & (l = 0 | bst = B_CARRY)
+    !dup_used & pos[l] > 0 & Carries(l)
   ==>
   begin
     dup_used := true;
@@ -572,9 +846,9 @@ ruleset l: line_t do
   end;
 
   -- descriptor time of a live line passes reveal time plus gap timer
-  ruleset r: rec_t do
+  ruleset r: ah_t do
     rule "line time passes gap deadline"
-      hole[r].st = H_OPEN & hole[r].lo = E & hole[r].rl != l & Live(l)
+      ah[r].valid & ah[r].lo = E & ah[r].rl != l & Live(l) & DeclareReady(r)
     ==>
     begin
       Declare(r);
@@ -582,12 +856,32 @@ ruleset l: line_t do
   end;
 end;
 
+-- the forger uses the channel's session, and sends its successor while its claim stands, line B carries
+-- nothing of the channel and no duplicate was sent (cut for run time)
 rule "line A forges a far-future sequence"
-  !forge_used
+  !f1_sent
 ==>
 begin
-  forge_used := true;
-  Feed(0, FORGED);
+  f1_sent := true;
+  fsess := sess;
+  Feed(0, F1);
+end;
+
+rule "line A forges a successor"
+  f1_sent & !f2_sent & bst = B_NOCARRY & !dup_used & claim[0].valid & claim[0].seq = FSEQ
+  & claim[0].sess = fsess
+==>
+begin
+  f2_sent := true;
+  Feed(0, F2);
+end;
+
+-- live lines bring nothing at or above E for the line timeout
+rule "line timeout of packets below E"
+  watch.valid & !watch.aged & AboveStream()
+==>
+begin
+  watch.aged := true;
 end;
 
 rule "line B stops carrying the channel"
@@ -611,14 +905,14 @@ begin
   bst := B_DOWN;
 end;
 
-ruleset r: rec_t do
+ruleset r: ah_t do
   rule "ptp time passes gap deadline"
-    hole[r].st = H_OPEN & hole[r].lo = E
+    ah[r].valid & ah[r].lo = E & DeclareReady(r)
   ==>
   begin
-    if FIX_PTP_DECLARE | (hole[r].rl = 0 & bst = B_DOWN) then
+    if FIX_PTP_DECLARE | (ah[r].rl = 0 & bst = B_DOWN) then
       Declare(r);
-    elsif hole[r].rl = 0 & bst = B_DEAD then
+    elsif ah[r].rl = 0 & bst = B_DEAD then
       error "hole at E undeclared past its deadline while the other line is silent";
     endif;
   end;
@@ -629,7 +923,9 @@ rule "recovery delivers"
   rcv.active
 ==>
 begin
-  if gap.valid & rcv.sess = sess & rcv.next = gap.next & rcv.next <= gap.hi then GapAppend(rcv.next); endif;
+  if gap.valid & rcv.sess = sess & rcv.next = gap.next & rcv.next <= gap.hi & IdxOf(sess, rcv.next) != NONE then
+    GapAppend(rcv.next);
+  endif;
   if rcv.next = rcv.hi then
     rcv.active := false;
     undefine rcv.sess;
@@ -655,7 +951,7 @@ begin
 end;
 
 rule "retry timer"
-  gap.valid & gap.next <= gap.hi
+  gap.valid
 ==>
 begin
   if gap.retries < MAXRETRY then
@@ -665,7 +961,7 @@ begin
     rcv.next := gap.next;
     rcv.hi := gap.hi;
   else
-    Resync(E, false, sess);
+    Resync(C_RETRIES, E, sess);
   endif;
 end;
 
@@ -674,38 +970,38 @@ rule "watermark resync"
 ==>
 begin
   wm_used := true;
-  Resync(E, false, sess);
+  Resync(C_WATERMARK, E, sess);
 end;
 
 -- decoder and table commit
-rule "commit gap list head"
-  gap.valid & gap.drain < gap.next & !(qn > 0 & SeqOf(q[0].idx) < gap.lo)
-==>
-begin
-  Commit(IdxOf(sess, gap.drain));
-  if gap.drain = gap.hi then
-    gap.valid := false;
-    undefine gap.lo;
-    undefine gap.hi;
-    undefine gap.next;
-    undefine gap.drain;
-    undefine gap.retries;
-  else
-    gap.drain := gap.drain + 1;
-  endif;
+ruleset k: list_t do
+  rule "commit gap list head"
+    HeadList(k) & lst[k].head < lst[k].tail
+  ==>
+  begin
+    Commit(IdxOf(sess, lst[k].head), lst[k].old);
+    lst[k].head := lst[k].head + 1;
+    if lst[k].done & lst[k].head = lst[k].tail then
+      FreeGapList(k);
+    endif;
+  end;
 end;
 
 rule "commit apply queue head"
-  qn > 0 & !(gap.valid & gap.lo < SeqOf(q[0].idx))
+  qn > 0 & (GAP_ORDER = 0 | !exists k: list_t do HeadList(k) endexists)
 ==>
 begin
-  if q[0].ep != ep then error "apply queue entry of an old epoch"; endif;
-  Commit(q[0].idx);
+  Commit(q[0].idx, q[0].old);
   for j: 0..QLEN-2 do
     q[j] := q[j + 1];
   endfor;
   undefine q[QLEN - 1];
   qn := qn - 1;
+  for k: list_t do
+    if lst[k].used & lst[k].ahead > 0 & (GAP_ORDER = 2 | lst[k].rank = 0) then
+      lst[k].ahead := lst[k].ahead - 1;
+    endif;
+  endfor;
 end;
 
 startstate
@@ -714,7 +1010,10 @@ begin
   pos[1] := 0;
   bst := B_CARRY;
   dup_used := false;
-  forge_used := false;
+  f1_sent := false;
+  f2_sent := false;
+  forged_ok := false;
+  fsess := 0;
   wm_used := false;
   rcv.active := false;
   E := 1;
@@ -729,31 +1028,39 @@ begin
     claim[l].valid := false;
     claim[l].aged := false;
   endfor;
-  for r: rec_t do
-    hole[r].st := H_FREE;
-    hole[r].wd := false;
+  for r: ah_t do
+    ah[r].valid := false;
   endfor;
-  ep := 0;
+  watch.valid := false;
+  watch.aged := false;
   gap.valid := false;
+  for k: list_t do
+    lst[k].used := false;
+    lst[k].done := false;
+    lst[k].old := false;
+  endfor;
   qn := 0;
-  for j: 0..LEN-1 do
+  for r: wr_t do
+    wr[r].st := W_FREE;
+  endfor;
+  mark.set := false;
+  for j: 0..NONE-1 do
     gst[j] := G_NONE;
     stale[j] := false;
   endfor;
-  last_idx := LEN;
-  last_ep := 0;
+  cn := 1;
   cf := 1;
 end;
 
 invariant "stale packet covered by a watchdog hole"
-  forall j: 0..LEN-1 do
-    stale[j] -> exists r: rec_t do
-      hole[r].st != H_FREE & hole[r].wd & hole[r].rv <= SeqOf(j) endexists
+  forall j: 0..NONE-1 do
+    stale[j] -> (exists r: wr_t do wr[r].st != W_FREE & wr[r].rv <= SeqOf(j) endexists
+                 | (mark.set & mark.rv <= SeqOf(j)))
   endforall;
 
 invariant "filled hole outlives its own backlog"
-  forall r: rec_t do forall o: rec_t do
-    (hole[r].st = H_CLOSE & hole[o].st != H_FREE & hole[o].wd & hole[o].rv > hole[r].rv) -> cf <= hole[o].rv
+  forall r: wr_t do forall o: wr_t do
+    (wr[r].st = W_CLOSE & wr[o].st != W_FREE & wr[o].rv > wr[r].rv) -> cf <= wr[o].rv
   endforall endforall;
 
 invariant "live ring entries lie in the window"
@@ -761,5 +1068,10 @@ invariant "live ring entries lie in the window"
     (ring[k].held & !ring[k].freed) -> (ring[k].sess = sess & ring[k].seq > E & ring[k].seq < E + W)
   endforall;
 
+invariant "every sequence from E to the highest seen is held or in a hole record"
+  forall n: seq_t do
+    (n >= E & n <= hi) -> (Held(n) | InArbHole(n))
+  endforall;
+
 liveness "channel drains"
-  qn = 0 & !gap.valid & forall r: rec_t do hole[r].st != H_OPEN endforall;
+  qn = 0 & !gap.valid & forall k: list_t do !lst[k].used endforall & forall r: ah_t do !ah[r].valid endforall;
