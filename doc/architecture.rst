@@ -401,8 +401,10 @@ watchdog removes the same records.
 
 An epoch advance is made at once while the channel has none owed and fewer than 15 were made since the start of the
 last completed sweep pass. Otherwise it is owed, ``seq_rsy_pend`` is set for the channel, and each owed advance is
-made as soon as the budget allows, which is after a later ``tbl_sweep_pass``. Up to 15 advances can be owed, and a
-resync beyond that makes no further advance.
+made as soon as the budget allows, which is after a later ``tbl_sweep_pass``. Up to 14 advances can be owed, one
+fewer than the budget, and a resync beyond that makes no further advance. With 15 owed, a packet stamped while
+the channel is dark and decoded after the last owed advance can meet a stamp equal to the channel's epoch again
+(``model/feed_epoch.m`` shows the case).
 
 While ``pb_watermark`` is high and no watermark resync is running, the channel of the oldest open slot is resynced.
 The next watermark resync waits until that resync's ``FREE_APPLY`` has been taken by the buffer and 16 more cycles

@@ -5,7 +5,7 @@
 const
   EPOCHS: 8;
   ADV_MAX: EPOCHS - 1;
-  MAX_OWED: EPOCHS - 1;
+  MAX_OWED: EPOCHS - 2;
   DARK_WHILE_OWED: true;
   COUNT_FROM_START: true;
   STALE_ON_WRITE: true;

@@ -13,6 +13,7 @@ module aw_gap_epoch (
   localparam integer NC = AW_N_CHAN;
   localparam integer CW = AW_EPOCH_CNT_W;
   localparam [CW-1:0] ADV_MAX = AW_EPOCH_ADV_MAX[CW-1:0];
+  localparam [CW-1:0] OWED_MAX = AW_EPOCH_OWED_MAX[CW-1:0];
   localparam [CW-1:0] CNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
 
   genvar chan;
@@ -36,7 +37,9 @@ module aw_gap_epoch (
 
       always @(*) begin
         owed_next = owed_q;
-        if (request && !advance && (owed_q != ADV_MAX)) begin
+        // one owed advance fewer than the budget, so a packet stamped while advances are owed can never
+        // see its stamp come round again before the sweep marks it
+        if (request && !advance && (owed_q != OWED_MAX)) begin
           owed_next = owed_q + CNT_ONE;
         end else if (!request && advance) begin
           owed_next = owed_q - CNT_ONE;

@@ -293,6 +293,7 @@ localparam integer AW_REJ_LEVEL_MAX = 65536;
 localparam integer AW_GAP_CNT_W = 13;
 localparam integer AW_GAP_RETRY_W = 2;
 localparam integer AW_EPOCH_ADV_MAX = 15;
+localparam integer AW_EPOCH_OWED_MAX = 14;
 localparam integer AW_EPOCH_CNT_W = 4;
 localparam integer AW_GAP_WM_SETTLE = 16;
 localparam integer AW_GAP_WM_SETTLE_W = 5;
