@@ -409,6 +409,14 @@ Later packets carry the new epoch. What happens to ``E`` and the held packets de
    * - accepted jump or session claim
      - the claimed sequence
      - dropped
+   * - lines below ``E``
+     - the lowest sequence delivered below ``E``
+     - dropped
+
+The highest sequence seen becomes the new ``E`` minus one wherever ``E`` is set. A resync that sets ``E`` below
+its old value (a session claim, or lines below ``E``) removes every watchdog hole record of the channel, its
+overflow mark and its claim, because the records above the new ``E`` belong to a stream that will not be filled
+again. The watch for lines below ``E`` ends at any packet of the current session at or above ``E``.
 
 A channel's epoch may advance only while fewer than 15 advances have been made since the start of the last
 completed table sweep pass. The sweep visits every table entry and marks stale every entry whose epoch lags its
