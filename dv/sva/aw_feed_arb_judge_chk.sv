@@ -15,7 +15,9 @@ module aw_feed_arb_judge_chk (
     input logic upd_r,
     input logic head_take,
     input logic [2:0] act,
-    input logic walk_s2
+    input logic walk_s2,
+    input logic owed_s2,
+    input logic fill_cand_s2
 );
 
   // slots are judged on odd cycles
@@ -46,6 +48,14 @@ module aw_feed_arb_judge_chk (
 
   a_walk_when_r :
   assert property (@(posedge clk) disable iff (!rst_n) (v_s2 && !walk_s2) |-> (r_s2 == 11'd0));
+
+  // a declaration still in the ring belongs to a walk that will issue it,
+  // and no fill candidate of its channel passes it
+  a_owed_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) (v_s2 && owed_s2) |-> walk_s2);
+
+  a_fill_after_decl :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_take && fill_cand_s2) |-> !owed_s2);
 
   wire unused_chk;
   assign unused_chk = &{1'b0, decl_s2};

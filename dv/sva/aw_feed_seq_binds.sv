@@ -87,7 +87,9 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .upd_r(upd_r),
     .head_take(head_take),
     .act(act),
-    .walk_s2(walk_s2)
+    .walk_s2(walk_s2),
+    .owed_s2(owed_s2),
+    .fill_cand_s2(fill_cand_s2)
 );
 
 bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (

@@ -76,6 +76,7 @@ module aw_feed_arb #(
   wire [AW_SEQ_W-1:0] head_seq;
   wire [CELL_W-1:0] head_cell;
   wire [AW_TIME_W-1:0] head_time;
+  wire [NC-1:0] head_twin_sel;
   wire head_take;
 
   aw_feed_arb_in #(
@@ -98,7 +99,8 @@ module aw_feed_arb #(
       .head_sess(head_sess),
       .head_seq(head_seq),
       .head_cell(head_cell),
-      .head_time(head_time)
+      .head_time(head_time),
+      .head_twin_sel(head_twin_sel)
   );
 
   // line silence
@@ -121,7 +123,7 @@ module aw_feed_arb #(
   wire [AW_CHAN_W-1:0] req_chan;
   wire [AW_TIME_W-1:0] ptp_now;
   wire req_take;
-  wire [32:0] thr_ptp;
+  wire [32:0] thr_scan;
   wire [NC*AW_TIME_W-1:0] front_time_flat;
   wire [NC-1:0] front_valid;
   wire [NC-1:0] front_loading;
@@ -129,6 +131,9 @@ module aw_feed_arb #(
   wire [AW_CHAN_W-1:0] wk_chan;
   wire [RW-1:0] wk_r_dec;
   wire wk_done;
+  wire wk_emit;
+  wire wk_emit_gap;
+  wire [AW_SEQ_W-1:0] wk_emit_seq;
   wire [AW_SEQ_W-1:0] wk_ch_e;
   wire [RW-1:0] wk_ch_r;
   wire [AW_FSESS_W-1:0] wk_ch_sess;
@@ -161,16 +166,20 @@ module aw_feed_arb #(
       .head_seq(head_seq),
       .head_cell(head_cell),
       .head_time(head_time),
+      .head_twin_sel(head_twin_sel),
       .head_take(head_take),
       .req_valid(req_valid),
       .req_chan(req_chan),
       .now(ptp_now),
       .req_take(req_take),
-      .thr_ptp(thr_ptp),
+      .thr_scan(thr_scan),
       .op_room(op_room),
       .wk_chan_sel(wk_chan_sel),
       .wk_r_dec(wk_r_dec),
       .wk_done(wk_done),
+      .wk_emit(wk_emit),
+      .wk_emit_gap(wk_emit_gap),
+      .wk_emit_lo(wk_emit_seq[AW_HOLE_OFS_W-1:0]),
       .wk_ch_e(wk_ch_e),
       .wk_ch_r(wk_ch_r),
       .wk_ch_sess(wk_ch_sess),
@@ -204,7 +213,7 @@ module aw_feed_arb #(
       .clk(clk),
       .rst_n(rst_n),
       .ptp_time(ptp_time),
-      .thr_ptp(thr_ptp),
+      .thr_scan(thr_scan),
       .front_time_flat(front_time_flat),
       .front_valid(front_valid),
       .front_loading(front_loading),
@@ -223,10 +232,7 @@ module aw_feed_arb #(
   wire wk_ring_re;
   wire [RING_AW-1:0] wk_ring_addr_next;
   wire [RING_W-1:0] ring_rdata;
-  wire wk_emit;
-  wire wk_emit_gap;
   wire [PAY_W-1:0] wk_emit_pay;
-  wire [AW_SEQ_W-1:0] wk_emit_seq;
   wire wk_busy;
 
   aw_fifo #(

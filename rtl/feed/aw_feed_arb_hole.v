@@ -3,7 +3,7 @@ module aw_feed_arb_hole (
     input wire rst_n,
     input wire [31:0] sel_s1,
     input wire [63:0] time_s1,
-    input wire [63:0] now_s1,
+    input wire [63:0] head_time_s1,
     input wire [10:0] s_lo_s1,
     input wire [31:0] thr_gap,
     input wire [32:0] thr_ptp,
@@ -22,6 +22,7 @@ module aw_feed_arb_hole (
     output wire front_line_b_s2,
     output wire front_late_s2,
     output wire front_due_s2,
+    output wire front_head_past_s2,
     output wire [10:0] front_hi_s2,
     output wire next_valid_s2,
     output wire [10:0] next_lo_s2,
@@ -74,8 +75,8 @@ module aw_feed_arb_hole (
   reg load_s2;
   reg [32:0] age_lo_s2;
   reg [32:0] age_hi_s2;
-  reg [32:0] due_lo_s2;
-  reg [32:0] due_hi_s2;
+  reg [32:0] head_lo_s2;
+  reg [32:0] head_hi_s2;
 
   always @(*) begin
     v_s1 = {NR{1'b0}};
@@ -144,8 +145,8 @@ module aw_feed_arb_hole (
     load_s2 <= |(load_q & sel_s1);
     age_lo_s2 <= sub_fast(time_s1[31:0], ftime_s1[31:0]);
     age_hi_s2 <= sub_fast(time_s1[63:32], ftime_s1[63:32]);
-    due_lo_s2 <= sub_fast(now_s1[31:0], ftime_s1[31:0]);
-    due_hi_s2 <= sub_fast(now_s1[63:32], ftime_s1[63:32]);
+    head_lo_s2 <= sub_fast(head_time_s1[31:0], ftime_s1[31:0]);
+    head_hi_s2 <= sub_fast(head_time_s1[63:32], ftime_s1[63:32]);
   end
 
   // s2: the record that holds S, the records above it and the first free one
@@ -200,16 +201,18 @@ module aw_feed_arb_hole (
   assign next_lo_s2 = lo_s2[OW+:OW];
   assign loading_s2 = load_s2;
 
-  // age of the front hole against the packet's ingress time and against
-  // ptp_time, both halves joined
+  // age of the front hole at the slot's time (a packet's ingress time, or
+  // ptp_time for a declaration slot) and at the intake head's ingress time,
+  // both halves joined
   wire age_hi_zero;
-  wire due_hi_zero;
+  wire head_hi_zero;
   assign age_hi_zero = ((age_hi_s2 == 33'd0) && !age_lo_s2[32]) ||
       ((age_hi_s2 == 33'd1) && age_lo_s2[32]);
-  assign due_hi_zero = ((due_hi_s2 == 33'd0) && !due_lo_s2[32]) ||
-      ((due_hi_s2 == 33'd1) && due_lo_s2[32]);
+  assign head_hi_zero = ((head_hi_s2 == 33'd0) && !head_lo_s2[32]) ||
+      ((head_hi_s2 == 33'd1) && head_lo_s2[32]);
   assign front_late_s2 = !age_hi_zero || (age_lo_s2[31:0] > thr_gap);
-  assign front_due_s2 = !due_hi_zero || ({1'b0, due_lo_s2[31:0]} > thr_ptp);
+  assign front_due_s2 = !age_hi_zero || ({1'b0, age_lo_s2[31:0]} > thr_ptp);
+  assign front_head_past_s2 = !head_hi_zero || ({1'b0, head_lo_s2[31:0]} > thr_ptp);
 
   // s2: next records of the channel
   reg [NR-1:0] v_new;

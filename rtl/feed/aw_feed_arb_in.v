@@ -18,7 +18,8 @@ module aw_feed_arb_in #(
     output wire [31:0] head_sess,
     output wire [63:0] head_seq,
     output wire [CELL_W-1:0] head_cell,
-    output wire [63:0] head_time
+    output wire [63:0] head_time,
+    output wire [31:0] head_twin_sel
 );
 
   `include "aw_defs.vh"
@@ -146,6 +147,9 @@ module aw_feed_arb_in #(
   assign head_seq = head[D_SEQ_LSB+:AW_SEQ_W];
   assign head_cell = head[D_CELL_LSB+:CELL_W];
   assign head_time = head[D_TIME_LSB+:AW_TIME_W];
+
+  // a feed B descriptor of the same ingress time waits behind a feed A head
+  assign head_twin_sel = (pick[0] && remain[1]) ? in_head_sel[NC+:NC] : {NC{1'b0}};
 
   // queue status is read only by the bound checker
   wire unused_status;

@@ -17,16 +17,20 @@ module aw_feed_arb_judge #(
     input wire [63:0] head_seq,
     input wire [CELL_W-1:0] head_cell,
     input wire [63:0] head_time,
+    input wire [31:0] head_twin_sel,
     output wire head_take,
     input wire req_valid,
     input wire [4:0] req_chan,
     input wire [63:0] now,
     output wire req_take,
-    output wire [32:0] thr_ptp,
+    output wire [32:0] thr_scan,
     input wire op_room,
     input wire [31:0] wk_chan_sel,
     input wire [10:0] wk_r_dec,
     input wire wk_done,
+    input wire wk_emit,
+    input wire wk_emit_gap,
+    input wire [10:0] wk_emit_lo,
     output reg [63:0] wk_ch_e,
     output reg [10:0] wk_ch_r,
     output reg [31:0] wk_ch_sess,
@@ -61,27 +65,26 @@ module aw_feed_arb_judge #(
   localparam integer NC = AW_N_CHAN;
   localparam integer OW = AW_HOLE_OFS_W;
   localparam integer RW = AW_WINDOW_W + 1;
-  localparam integer CNT_W = AW_GAP_COUNT_W;
   localparam [RW-1:0] R_ONE = {{(RW - 1) {1'b0}}, 1'b1};
   localparam [OW-1:0] OFS_ONE = {{(OW - 1) {1'b0}}, 1'b1};
-  localparam [32:0] GAP_MAX_LO = 33'd4096;
 
   // actions of a slot
   localparam [2:0] ACT_NONE = 3'd0;
   localparam [2:0] ACT_VERDICT = 3'd1;
   localparam [2:0] ACT_RESYNC = 3'd2;
   localparam [2:0] ACT_MARK = 3'd3;
-  localparam [2:0] ACT_DIRECT = 3'd4;
 
   integer i;
 
   reg odd_q;
   reg [32:0] thr_ptp_q;
+  reg [32:0] thr_scan_q;
 
   // channel state
   reg [NC-1:0] ch_synced;
   reg [NC-1:0] ch_walk;
-  reg [NC-1:0] ch_acc;
+  reg [NC-1:0] ch_owed;
+  reg [OW-1:0] ch_mark[0:NC-1];
   reg [AW_FSESS_W-1:0] ch_sess[0:NC-1];
   reg [AW_SEQ_W-1:0] ch_e[0:NC-1];
   reg [AW_SEQ_W-1:0] ch_hp[0:NC-1];
@@ -91,14 +94,18 @@ module aw_feed_arb_judge #(
     if (!rst_n) begin
       odd_q <= 1'b0;
       thr_ptp_q <= 33'd0;
+      thr_scan_q <= 33'd0;
     end else begin
       odd_q <= !odd_q;
       thr_ptp_q <= {1'b0, cfg_gap_timer} + {1'b0, AW_DECLARE_SLACK_NS};
+      // the scan waits a little longer, so that every descriptor that arrived
+      // by the deadline has left the receivers
+      thr_scan_q <= {1'b0, cfg_gap_timer} + {1'b0, AW_DECLARE_SLACK_NS + AW_SCAN_MARGIN_NS};
     end
   end
 
   assign odd = odd_q;
-  assign thr_ptp = thr_ptp_q;
+  assign thr_scan = thr_scan_q;
 
   // s1: a declaration request takes the slot ahead of a descriptor
   wire issue_s1;
@@ -135,8 +142,23 @@ module aw_feed_arb_judge #(
     end
   end
 
+  // the walk issues the last declaration marked on its channel
+  reg [OW-1:0] wk_mark;
+  wire wk_mark_done;
+
+  always @(*) begin
+    wk_mark = {OW{1'b0}};
+    for (i = 0; i < NC; i = i + 1) begin
+      wk_mark = wk_mark | (ch_mark[i] & {OW{wk_chan_sel[i]}});
+    end
+  end
+
+  assign wk_mark_done = wk_emit && wk_emit_gap && (wk_emit_lo == wk_mark);
+
   reg v_s2;
   reg decl_s2;
+  reg head_v_s2;
+  reg twin_s2;
   reg [1:0] line_s2;
   reg [AW_CHAN_W-1:0] c_s2;
   reg [AW_FSESS_W-1:0] sess_s2;
@@ -150,7 +172,7 @@ module aw_feed_arb_judge #(
   reg synced_s2;
   reg sess_eq_s2;
   reg walk_s2;
-  reg acc_flag_s2;
+  reg owed_s2;
   reg other_up_s2;
   reg [RW-1:0] r_s2;
   reg [32:0] de_lo_s2;
@@ -170,6 +192,8 @@ module aw_feed_arb_judge #(
   // the walk's write of this cycle is applied to the fields read here
   always @(posedge clk) begin
     decl_s2 <= decl_s1;
+    head_v_s2 <= head_valid;
+    twin_s2 <= |(head_twin_sel & sel_s1);
     line_s2 <= decl_s1 ? AW_LINE_R : head_line;
     c_s2 <= c_s1;
     sess_s2 <= head_sess;
@@ -183,7 +207,7 @@ module aw_feed_arb_judge #(
     synced_s2 <= |(ch_synced & sel_s1);
     sess_eq_s2 <= (head_sess == sess_c_s1);
     walk_s2 <= |(ch_walk & sel_s1 & ~(wk_chan_sel &{NC{wk_done}}));
-    acc_flag_s2 <= |(ch_acc & sel_s1);
+    owed_s2 <= |(ch_owed & sel_s1 & ~(wk_chan_sel &{NC{wk_mark_done}}));
     other_up_s2 <= (head_line == AW_LINE_A) ? line_up[AW_LINE_B] : line_up[AW_LINE_A];
     r_s2 <= r_c_s1 - ((|(wk_chan_sel & sel_s1)) ? wk_r_dec : {RW{1'b0}});
     de_lo_s2 <= sub_fast(s_s1[31:0], e_s1[31:0]);
@@ -224,6 +248,7 @@ module aw_feed_arb_judge #(
   wire h_front_line_b;
   wire h_front_late;
   wire h_front_due;
+  wire h_front_head_past;
   wire [OW-1:0] h_front_hi;
   wire h_next_valid;
   wire [OW-1:0] h_next_lo;
@@ -242,7 +267,7 @@ module aw_feed_arb_judge #(
       .rst_n(rst_n),
       .sel_s1(sel_s1),
       .time_s1(t_s1),
-      .now_s1(now),
+      .head_time_s1(head_time),
       .s_lo_s1(s_s1[OW-1:0]),
       .thr_gap(cfg_gap_timer),
       .thr_ptp(thr_ptp_q),
@@ -261,6 +286,7 @@ module aw_feed_arb_judge #(
       .front_line_b_s2(h_front_line_b),
       .front_late_s2(h_front_late),
       .front_due_s2(h_front_due),
+      .front_head_past_s2(h_front_head_past),
       .front_hi_s2(h_front_hi),
       .next_valid_s2(h_next_valid),
       .next_lo_s2(h_next_lo),
@@ -325,7 +351,7 @@ module aw_feed_arb_judge #(
   wire ring_far_s2;
   wire mark_far_s2;
   wire [RW:0] ring_span_s2;
-  wire direct_s2;
+  wire fill_cand_s2;
   wire other_decl_s2;
   wire holes_s2;
 
@@ -343,12 +369,15 @@ module aw_feed_arb_judge #(
   assign ring_far_s2 = inwin_cur_s2 && ring_span_s2[RW];
   assign mark_far_s2 = r_s2[RW-1];
 
-  assign direct_s2 = cur_s2 && acc_flag_s2 && !below_s2 && !eq_e_s2;
+  // a fill candidate waits for the declarations still in the ring, so that
+  // gap recovery has opened their gaps before it judges the candidate
+  assign fill_cand_s2 = below_cur_s2 || (pkt_s2 && !feed_s2 && synced_s2 && sess_eq_s2);
   // the hole at E is declared by a later packet of the other feed line or by
   // ptp_time. A descriptor checks both, so it is never judged ahead of a
-  // declaration that is due.
+  // declaration that is due. A feed B packet of the channel with the same
+  // ingress time declares ahead of the feed A packet judged before it.
   assign other_decl_s2 = pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
-      ((((line_s2 == AW_LINE_B) != h_front_line_b) && h_front_late) || h_front_due);
+      (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due);
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&
       (reveal_s2 ? !eq_hp_s2 : (lt_hp_s2 && h_in_hole && h_split));
 
@@ -366,7 +395,10 @@ module aw_feed_arb_judge #(
     if (v_s2 && h_loading && synced_s2) begin
       stall = 1'b1;
     end else if (decl_s2) begin
-      if (v_s2 && synced_s2 && h_front_valid && h_front_due && !mark_far_s2) begin
+      // a descriptor that arrived by the deadline is judged first, and the
+      // scan asks again
+      if (v_s2 && synced_s2 && h_front_valid && h_front_due && !mark_far_s2 &&
+          (!head_v_s2 || h_front_head_past)) begin
         act = ACT_MARK;
       end
     end else if (v_s2) begin
@@ -375,8 +407,6 @@ module aw_feed_arb_judge #(
         rsy_cause = AW_RSY_CLAIM;
         rsy_seq = c_accept_seq;
         stall = walk_s2;
-      end else if (direct_s2) begin
-        act = ACT_DIRECT;
       end else if (other_decl_s2) begin
         act   = ACT_MARK;
         stall = mark_far_s2;
@@ -388,7 +418,7 @@ module aw_feed_arb_judge #(
       end else if (holes_s2) begin
         act   = ACT_RESYNC;
         stall = walk_s2;
-      end else if (ring_far_s2) begin
+      end else if (ring_far_s2 || (fill_cand_s2 && owed_s2)) begin
         stall = 1'b1;
       end else begin
         act = ACT_VERDICT;
@@ -410,7 +440,6 @@ module aw_feed_arb_judge #(
   reg op2_en;
   reg [AW_SEQ_W-1:0] op_seq;
   reg [AW_FSESS_W-1:0] op_sess;
-  reg [CNT_W-1:0] op_count;
   reg ring_we;
   reg ring_gap;
   reg [AW_WINDOW_W-1:0] ring_slot;
@@ -425,10 +454,10 @@ module aw_feed_arb_judge #(
   reg start;
   reg set_sess;
   reg [AW_FSESS_W-1:0] sess_new;
-  reg acc_set;
-  reg acc_clear;
+  reg mark_set;
   reg [2:0] hev_code;
   reg hev_en;
+  reg hev_all;
   reg [2:0] cev_code;
   reg cev_en;
   reg [AW_SEQ_W-1:0] front_end;
@@ -456,7 +485,6 @@ module aw_feed_arb_judge #(
     op2_en = 1'b0;
     op_seq = s_s2;
     op_sess = sess_s2;
-    op_count = {CNT_W{1'b0}};
     ring_we = 1'b0;
     ring_gap = 1'b0;
     ring_slot = s_s2[AW_WINDOW_W-1:0];
@@ -471,8 +499,7 @@ module aw_feed_arb_judge #(
     start = 1'b0;
     set_sess = 1'b0;
     sess_new = sess_s2;
-    acc_set = 1'b0;
-    acc_clear = 1'b0;
+    mark_set = 1'b0;
     do_clear = 1'b0;
     do_drop = 1'b0;
     do_inc = 1'b0;
@@ -485,6 +512,7 @@ module aw_feed_arb_judge #(
     claim_clear = 1'b0;
     hev_code = AW_HEV_OPEN;
     hev_en = 1'b0;
+    hev_all = 1'b0;
     cev_code = AW_HEV_CLAIM_CLEAR;
     cev_en = 1'b0;
 
@@ -506,10 +534,14 @@ module aw_feed_arb_judge #(
         r_new = {RW{1'b0}};
         set_sess = (rsy_cause == AW_RSY_CLAIM);
         sess_new = c_accept_sess;
-        acc_set = (rsy_cause == AW_RSY_CLAIM);
         do_clear = 1'b1;
         claim_clear = 1'b1;
         cev_en = c_any;
+        // the watchdog hears of the resync before any hole of the new epoch.
+        // A new session removes every record of the old one.
+        hev_en = 1'b1;
+        hev_code = AW_HEV_RESYNC;
+        hev_all = (rsy_cause == AW_RSY_CLAIM) && (c_accept_sess != sess_c_s2);
       end
 
       ACT_MARK: begin
@@ -523,28 +555,13 @@ module aw_feed_arb_judge #(
         e_new = front_end;
         r_new = r_s2 + front_gap;
         push_walk = !walk_s2;
+        mark_set = 1'b1;
         do_drop = 1'b1;
-      end
-
-      ACT_DIRECT: begin
-        // an accepted claim's packet lies beyond the window: the missing range
-        // is declared at once, and the packet is judged in the next slot
-        op1_code = AW_LOP_GAP_DECLARE;
-        op1_en = 1'b1;
-        op_seq = e_s2;
-        op_sess = sess_c_s2;
-        op_count = (de_hi_zero && (de_lo_s2 <= GAP_MAX_LO)) ? de_lo_s2[CNT_W-1:0] : AW_GAP_COUNT_OVER;
-        upd_e = 1'b1;
-        upd_hp = 1'b1;
-        e_new = s_s2;
-        hp_new = s_s2;
-        acc_clear = 1'b1;
       end
 
       ACT_VERDICT: begin
         ev_en = 1'b1;
         op1_en = 1'b1;
-        acc_clear = acc_flag_s2;
         if (!feed_s2) begin
           if (synced_s2 && sess_eq_s2) begin
             op1_code = AW_LOP_FILL_CAND;
@@ -637,8 +654,9 @@ module aw_feed_arb_judge #(
     if (!rst_n) begin
       ch_synced <= {NC{1'b0}};
       ch_walk <= {NC{1'b0}};
-      ch_acc <= {NC{1'b0}};
+      ch_owed <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
+        ch_mark[i] <= {OW{1'b0}};
         ch_sess[i] <= {AW_FSESS_W{1'b0}};
         ch_e[i] <= {AW_SEQ_W{1'b0}};
         ch_hp[i] <= {AW_SEQ_W{1'b0}};
@@ -663,10 +681,9 @@ module aw_feed_arb_judge #(
       if (push_walk) begin
         ch_walk[c_s2] <= 1'b1;
       end
-      if (acc_set) begin
-        ch_acc[c_s2] <= 1'b1;
-      end else if (acc_clear) begin
-        ch_acc[c_s2] <= 1'b0;
+      if (mark_set) begin
+        ch_owed[c_s2] <= 1'b1;
+        ch_mark[c_s2] <= e_lo_s2;
       end
 
       for (i = 0; i < NC; i = i + 1) begin
@@ -676,6 +693,9 @@ module aw_feed_arb_judge #(
           end
           if (wk_done) begin
             ch_walk[i] <= 1'b0;
+          end
+          if (wk_mark_done) begin
+            ch_owed[i] <= 1'b0;
           end
         end
       end
@@ -739,10 +759,10 @@ module aw_feed_arb_judge #(
       .op_sess_s2(op_sess),
       .time_s2(t_s2),
       .hp_s2(hp_s2),
-      .count_s2(op_count),
       .cause_s2(rsy_cause),
       .hev_en_s2(hev_en),
       .hev_code_s2(hev_code),
+      .hev_all_s2(hev_all),
       .cev_en_s2(cev_en),
       .cev_code_s2(cev_code),
       .op_first_valid(op_first_valid),

@@ -18,10 +18,10 @@ module aw_feed_arb_out #(
     input wire [31:0] op_sess_s2,
     input wire [63:0] time_s2,
     input wire [63:0] hp_s2,
-    input wire [12:0] count_s2,
     input wire [2:0] cause_s2,
     input wire hev_en_s2,
     input wire [2:0] hev_code_s2,
+    input wire hev_all_s2,
     input wire cev_en_s2,
     input wire [2:0] cev_code_s2,
     output wire op_first_valid,
@@ -60,10 +60,10 @@ module aw_feed_arb_out #(
   reg [AW_FSESS_W-1:0] sess_s3;
   reg [AW_TIME_W-1:0] t_s3;
   reg [AW_SEQ_W-1:0] hp_s3;
-  reg [CNT_W-1:0] count_s3;
   reg [AW_RSY_W-1:0] cause_s3;
   reg hev_s3;
   reg [2:0] hev_code_s3;
+  reg hev_all_s3;
   reg cev_s3;
   reg [2:0] cev_code_s3;
 
@@ -95,9 +95,9 @@ module aw_feed_arb_out #(
     sess_s3 <= op_sess_s2;
     t_s3 <= time_s2;
     hp_s3 <= hp_s2;
-    count_s3 <= count_s2;
     cause_s3 <= cause_s2;
     hev_code_s3 <= hev_code_s2;
+    hev_all_s3 <= hev_all_s2;
     cev_code_s3 <= cev_code_s2;
   end
 
@@ -123,7 +123,6 @@ module aw_feed_arb_out #(
   reg [AW_FSESS_W-1:0] sess_s4;
   reg [AW_TIME_W-1:0] t_s4;
   reg [AW_SEQ_W-1:0] high_s4;
-  reg [CNT_W-1:0] count_s4;
   reg [AW_RSY_W-1:0] cause_s4;
   reg cev_s4;
   reg [2:0] cev_code_s4;
@@ -166,7 +165,6 @@ module aw_feed_arb_out #(
     sess_s4 <= sess_s3;
     t_s4 <= t_s3;
     high_s4 <= high_s3;
-    count_s4 <= count_s3;
     cause_s4 <= cause_s3;
     cev_code_s4 <= cev_code_s3;
 
@@ -178,10 +176,24 @@ module aw_feed_arb_out #(
     if (hev_s3) begin
       hole_code_q <= hev_code_s3;
       hole_chan_q <= c_s3;
-      hole_lo_q   <= (hev_code_s3 == AW_HEV_OPEN) ? hp_s3 : s_s3;
-      hole_hi_q   <= (hev_code_s3 == AW_HEV_OPEN) ? s_dec_s3 : s_s3;
       hole_time_q <= t_s3;
-      hole_high_q <= high_s3;
+      case (hev_code_s3)
+        AW_HEV_OPEN: begin
+          hole_lo_q   <= hp_s3;
+          hole_hi_q   <= s_dec_s3;
+          hole_high_q <= high_s3;
+        end
+        AW_HEV_RESYNC: begin
+          hole_lo_q   <= seq_s3 | {AW_SEQ_W{hev_all_s3}};
+          hole_hi_q   <= seq_s3 | {AW_SEQ_W{hev_all_s3}};
+          hole_high_q <= {AW_SEQ_W{1'b0}};
+        end
+        default: begin
+          hole_lo_q   <= s_s3;
+          hole_hi_q   <= s_s3;
+          hole_high_q <= high_s3;
+        end
+      endcase
     end else begin
       hole_code_q <= cev_code_s4;
       hole_chan_q <= c_s4;
@@ -192,14 +204,15 @@ module aw_feed_arb_out #(
     end
   end
 
-  // op fields: code, cell, channel, seq, line, time, session, high, count, cause
+  // op fields: code, cell, channel, seq, line, time, session, high, count, cause.
+  // Only the walk's declarations carry a count.
   assign op_first_valid = op1_s4;
   assign op_second_valid = op2_s4;
   assign op_first_data = {
-    op1_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, count_s4, cause_s4
+    op1_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, {CNT_W{1'b0}}, cause_s4
   };
   assign op_second_data = {
-    op2_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, count_s4, cause_s4
+    op2_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, {CNT_W{1'b0}}, cause_s4
   };
 
   assign ev_valid = ev_valid_q;

@@ -2,7 +2,7 @@ module aw_feed_arb_scan (
     input wire clk,
     input wire rst_n,
     input wire [63:0] ptp_time,
-    input wire [32:0] thr_ptp,
+    input wire [32:0] thr_scan,
     input wire [2047:0] front_time_flat,
     input wire [31:0] front_valid,
     input wire [31:0] front_loading,
@@ -70,7 +70,7 @@ module aw_feed_arb_scan (
 
   assign age_hi_zero = ((age_hi_b_q == 33'd0) && !age_lo_b_q[32]) ||
       ((age_hi_b_q == 33'd1) && age_lo_b_q[32]);
-  assign expired_b = !age_hi_zero || ({1'b0, age_lo_b_q[31:0]} > thr_ptp);
+  assign expired_b = !age_hi_zero || ({1'b0, age_lo_b_q[31:0]} > thr_scan);
 
   assign req_valid = req_valid_q;
   assign req_chan = req_chan_q;

@@ -222,6 +222,7 @@ module aw_gap_rec #(
   wire [AW_CHAN_W-1:0] old_chan;
   wire stamped;
   wire rsy_final;
+  wire rsy_own;
 
   reg rec_ev_valid_q;
   reg [AW_VERDICT_W-1:0] rec_ev_code_q;
@@ -450,6 +451,9 @@ module aw_gap_rec #(
   assign stamped = (b_code_q == AW_LOP_APPLY) || (b_code_q == AW_LOP_MOVE_HELD);
   assign rsy_final = b_valid_q && b_rsy_q && (scan_vec == {NG{1'b0}}) && out_ready && hole_room;
 
+  // the arbiter tells the watchdog of its own resyncs, in judge order
+  assign rsy_own = b_int_q || (b_code_q != AW_LOP_RESYNC);
+
   always @(*) begin
     b_done = 1'b0;
     to_rsy = 1'b0;
@@ -490,7 +494,7 @@ module aw_gap_rec #(
         out_push = 1'b1;
         out_code = AW_LOP_FREE_APPLY;
         rsy_push = 1'b1;
-        hole_push = 1'b1;
+        hole_push = rsy_own;
         e_write = 1'b1;
         e_base_in = b_e_base_q;
         e_add_in = b_e_add_q;

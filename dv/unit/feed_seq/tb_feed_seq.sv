@@ -10,8 +10,10 @@ module tb_feed_seq;
   localparam int NC = 32;
   localparam int RELEASE_DELAY = 40;
   localparam int RX_DELAY = 4;
-  // scan of 32 channels, a slot, and the walk that issues the declaration
-  localparam int DECLARE_LATENCY = 64;
+  // scan margin and a round of 32 channels, a slot, and the walk that issues
+  // the declaration
+  localparam int DECLARE_LATENCY = 96;
+  localparam int NG = AW_N_GAP;
 
   // clock, reset and time
   logic clk = 1'b0;
@@ -80,7 +82,8 @@ module tb_feed_seq;
       .ptp_time(ptp_time),
       .cfg_line_timeout(cfg_line_timeout),
       .cfg_gap_timer(cfg_gap_timer),
-      .cfg_retry_timer(32'd250_000),
+      // gaps are never retried, so the fill outcomes follow the op order alone
+      .cfg_retry_timer(32'hffff_ffff),
       .cfg_rtx_dst_mac(48'd0),
       .cfg_rtx_src_mac(48'd0),
       .cfg_rtx_src_ip(32'd0),
@@ -143,6 +146,7 @@ module tb_feed_seq;
     longint unsigned at;
     int pcell;
     bit [63:0] time_ns;
+    longint unsigned delivered_at;
 
     function new(int line, int chan, bit [31:0] sess, longint unsigned seq, longint unsigned at);
       this.line = line;
@@ -199,7 +203,6 @@ module tb_feed_seq;
     bit bv;
     longint unsigned btime;
     longint unsigned blow;
-    bit acc;
     exp_op_t ops[$];
     exp_hev_t hev[$];
   endclass
@@ -219,6 +222,15 @@ module tb_feed_seq;
     longint unsigned gap_timer;
     longint unsigned line_timeout;
     bit [2:0] line_up;
+
+    // gap slots of gap recovery, as the declarations reach it
+    bit gap_v[NG];
+    int gap_chan[NG];
+    bit [31:0] gap_sess[NG];
+    longint unsigned gap_next[NG];
+    longint unsigned gap_last[NG];
+    int fills;
+    int gap_resyncs;
 
     function new();
       foreach (ch[c]) ch[c] = new();
@@ -295,6 +307,9 @@ module tb_feed_seq;
       push_op(c, AW_LOP_RESYNC, 0, s, 0, cause, sess);
       r.held.delete();
       r.holes.delete();
+      // a new session clears every watchdog record of the old one
+      if (sess != r.sess) hev(c, AW_HEV_RESYNC, '1, '1, t, 0);
+      else hev(c, AW_HEV_RESYNC, s, s, t, 0);
       if (r.cl[0].v || r.cl[1].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
       r.cl[0].v = 1'b0;
       r.cl[1].v = 1'b0;
@@ -302,14 +317,43 @@ module tb_feed_seq;
       r.e = s;
       r.hp = s;
       r.sess = sess;
-      r.acc = (cause == AW_RSY_CLAIM);
       resyncs[cause]++;
     endfunction
 
-    function void ptp_due(int c, longint unsigned now);
-      chan_ref r;
-      r = ch[c];
-      while (r.synced && r.holes.size() > 0 && now - r.holes[0].t > gap_timer + 1000) mark(c);
+    function void cancel_gaps(int c);
+      for (int k = 0; k < NG; k++) if (gap_v[k] && gap_chan[k] == c) gap_v[k] = 1'b0;
+    endfunction
+
+    // a declaration as gap recovery takes it: a slot, or a resync of its own
+    function void gap_declared(int c, bit [31:0] sess, longint unsigned seq, int count);
+      int free;
+      free = -1;
+      for (int k = NG - 1; k >= 0; k--) if (!gap_v[k]) free = k;
+      if (count > AW_GAP_MAX || free < 0) begin
+        cancel_gaps(c);
+        gap_resyncs++;
+        return;
+      end
+      gap_v[free] = 1'b1;
+      gap_chan[free] = c;
+      gap_sess[free] = sess;
+      gap_next[free] = seq;
+      gap_last[free] = seq + count - 1;
+    endfunction
+
+    // the outcome of a fill candidate as gap recovery takes it
+    function void fill_cand(int c, int line, bit [31:0] sess, longint unsigned seq);
+      for (int k = 0; k < NG; k++) begin
+        if (gap_v[k] && gap_chan[k] == c && gap_sess[k] == sess && gap_next[k] == seq &&
+            seq <= gap_last[k]) begin
+          outcome(1, line, AW_VERDICT_FILL, c);
+          fills++;
+          gap_next[k]++;
+          if (gap_next[k] > gap_last[k]) gap_v[k] = 1'b0;
+          return;
+        end
+      end
+      outcome(1, line, (line == AW_LINE_R) ? AW_VERDICT_REC_DROP : AW_VERDICT_DUP, c);
     endfunction
 
     function int in_hole(chan_ref r, longint unsigned s);
@@ -382,7 +426,7 @@ module tb_feed_seq;
     endfunction
 
     // one slot of the arbiter: an action, or the verdict (1)
-    function int step(packet p, longint unsigned now, bit other_up);
+    function int step(packet p, longint unsigned now, bit other_up, bit twin);
       chan_ref r;
       int c;
       bit cur;
@@ -410,7 +454,6 @@ module tb_feed_seq;
       if (p.line == AW_LINE_R) begin
         if (r.synced && r.sess == p.sess) begin
           exp_fill[p.pcell] = 1'b1;
-          outcome(1, p.line, AW_VERDICT_REC_DROP, c);
         end else begin
           exp_free[p.pcell] = 1'b1;
           outcome(0, p.line, AW_VERDICT_REC_DROP, c);
@@ -434,19 +477,9 @@ module tb_feed_seq;
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         return 2;
       end
-      if (cur && r.acc && !below && !eq) begin
-        longint unsigned n;
-        n = p.seq - r.e;
-        push_op(c, AW_LOP_GAP_DECLARE, 0, r.e, (n > AW_GAP_MAX) ? AW_GAP_MAX + 1 : int'(n), 0,
-                r.sess);
-        declares++;
-        r.e   = p.seq;
-        r.hp  = p.seq;
-        r.acc = 1'b0;
-        return 4;
-      end
-      if (r.holes.size() > 0 && ((line_b != r.holes[0].line_b &&
-            p.time_ns - r.holes[0].t > gap_timer) || now - r.holes[0].t > gap_timer + 1000)) begin
+      // both rules are measured at the packet's ingress time
+      if (r.holes.size() > 0 && (((line_b != r.holes[0].line_b || twin) &&
+            p.time_ns - r.holes[0].t > gap_timer) || p.time_ns - r.holes[0].t > gap_timer + 1000)) begin
         mark(c);
         return 3;
       end
@@ -464,7 +497,6 @@ module tb_feed_seq;
       end
 
       // verdict
-      r.acc = 1'b0;
       if (!cur) begin
         exp_free[p.pcell] = 1'b1;
         outcome(0, p.line, AW_VERDICT_SESSION, c);
@@ -473,7 +505,6 @@ module tb_feed_seq;
       end
       if (below) begin
         exp_fill[p.pcell] = 1'b1;
-        outcome(1, p.line, AW_VERDICT_DUP, c);
         contra(c, p.time_ns);
         if (!r.bv) begin
           r.bv = 1'b1;
@@ -601,7 +632,7 @@ module tb_feed_seq;
     endfunction
 
     function void take(int code, int pcell, int chan, longint unsigned seq, int count, int cause,
-                       bit [31:0] sess);
+                       bit [31:0] sess, int line);
       chan_ref r;
       exp_op_t o;
       ops++;
@@ -611,10 +642,14 @@ module tb_feed_seq;
         AW_LOP_FREE_PKT, AW_LOP_FILL_CAND: begin
           if (old_cell.exists(pcell))
             fail($sformatf("op %0d names pcell %0d, handed out before the reset", code, pcell));
-          if (code == AW_LOP_FREE_PKT && model.exp_free.exists(pcell)) model.exp_free.delete(pcell);
-          else if (code == AW_LOP_FILL_CAND && model.exp_fill.exists(pcell))
+          if (code == AW_LOP_FREE_PKT && model.exp_free.exists(pcell)) begin
+            model.exp_free.delete(pcell);
+          end else if (code == AW_LOP_FILL_CAND && model.exp_fill.exists(pcell)) begin
             model.exp_fill.delete(pcell);
-          else fail($sformatf("unexpected op %0d pcell %0d", code, pcell));
+            model.fill_cand(chan, line, sess, seq);
+          end else begin
+            fail($sformatf("unexpected op %0d pcell %0d", code, pcell));
+          end
           free_pool.push_back(pcell);
         end
         AW_LOP_HOLD: begin
@@ -685,6 +720,7 @@ module tb_feed_seq;
                  ));
           else void'(r.ops.pop_front());
           declared++;
+          model.gap_declared(chan, sess, seq, count);
           if (count > AW_GAP_MAX) started[chan] = 1'b0;
           next_apply[chan] = seq + count;
         end
@@ -720,6 +756,7 @@ module tb_feed_seq;
                  o.cause
                  ));
           else void'(r.ops.pop_front());
+          model.cancel_gaps(chan);
           resynced++;
           started[chan] = 1'b1;
           next_apply[chan] = seq;
@@ -828,6 +865,7 @@ module tb_feed_seq;
           packet p;
           p = sched.pipe[l].pop_front();
           void'(sched.pipe_at[l].pop_front());
+          p.delivered_at = cycle;
           sched.delivered[l].push_back(p);
           rx_desc_valid[l] <= 1'b1;
           rx_desc_chan[l*AW_CHAN_W+:AW_CHAN_W] <= p.chan[4:0];
@@ -855,6 +893,7 @@ module tb_feed_seq;
           tb_fail($sformatf("line %0d judged with nothing delivered", l));
         end else begin
           int act;
+          bit twin;
           p = sched.delivered[l][0];
           if (p.seq != dut.u_arb.u_judge.s_s2 || p.chan != dut.u_arb.u_judge.c_s2)
             tb_fail($sformatf(
@@ -862,7 +901,11 @@ module tb_feed_seq;
                     ));
           model.line_timeout = cfg_line_timeout;
           model.gap_timer = cfg_gap_timer;
-          act = model.step(p, dut.u_arb.u_judge.now_s2, dut.u_arb.u_judge.other_up_s2);
+          // a B packet of the same channel and ingress time declares ahead of A's
+          twin = (l == AW_LINE_A) && sched.delivered[AW_LINE_B].size() > 0 &&
+              sched.delivered[AW_LINE_B][0].delivered_at == p.delivered_at &&
+              sched.delivered[AW_LINE_B][0].chan == p.chan;
+          act = model.step(p, dut.u_arb.u_judge.now_s2, dut.u_arb.u_judge.other_up_s2, twin);
           if (act != dut.u_arb.u_judge.act)
             tb_fail($sformatf(
                     "line %0d channel %0d seq %0d: slot action %0d, model %0d",
@@ -885,7 +928,7 @@ module tb_feed_seq;
     if (rst_n && stub != null) begin
       if (dut.arb_lop_valid && dut.rec_lop_ready) begin
         stub.take(dut.arb_lop_code, dut.arb_lop_pkt, dut.arb_lop_chan, dut.arb_lop_seq,
-                  dut.arb_lop_count, dut.arb_lop_cause, dut.arb_lop_sess);
+                  dut.arb_lop_count, dut.arb_lop_cause, dut.arb_lop_sess, dut.arb_lop_line);
         if (dut.arb_lop_code == AW_LOP_GAP_DECLARE) declare_cycle.push_back(cycle);
       end
       for (int port = 0; port < 2; port++) begin
@@ -928,6 +971,9 @@ module tb_feed_seq;
           if (h.code == AW_HEV_FILL)
             ok = ok && h.lo == dut.arb_hole_lo && h.high == dut.arb_hole_high;
           if (h.code == AW_HEV_CLAIM_OPEN) ok = ok && h.t == dut.arb_hole_time;
+          if (h.code == AW_HEV_RESYNC)
+            ok = ok && h.lo == dut.arb_hole_lo && h.hi == dut.arb_hole_hi && h.t == dut.arb_hole_time &&
+                dut.arb_hole_high == 0;
           if (!ok) begin
             ev_errors++;
             $error(
@@ -1072,6 +1118,8 @@ module tb_feed_seq;
              model.verdicts[AW_VERDICT_START]);
     $display("resyncs: holes %0d claim %0d below E %0d", model.resyncs[AW_RSY_HOLES],
              model.resyncs[AW_RSY_CLAIM], model.resyncs[AW_RSY_BELOW_E]);
+    $display("gap fills %0d, resyncs by gap recovery at a declaration %0d", model.fills,
+             model.gap_resyncs);
     $display("input fifo peak fill A %0d B %0d R %0d", max_fill[0], max_fill[1], max_fill[2]);
     $display("packets at E held behind a running walk and moved by it: %0d", stub.late_holds);
   endfunction
@@ -1794,7 +1842,7 @@ module tb_feed_seq;
 
     // A runs on without a pause, one frame of channel 18 per 16 cycles: its
     // own packets later than the gap timer do not declare, and the first one
-    // judged after the deadline does
+    // that arrives after the deadline does
     t = cycle + 8 * 100;
     for (int k = 0; k < 700; k++) begin
       if (k < 100 || k > 104) put(AW_LINE_A, 18, 32'h18, 64'd900 + k, t + 16 * k);

@@ -327,7 +327,7 @@ module tb_gap_rec;
     endfunction
 
     function void resync(int chan, int cause, longint unsigned e, longint unsigned at,
-                         bit check_time);
+                         bit check_time, bit arb_cause = 1'b0);
       for (int k = 0; k < NG; k++) begin
         if (slot_valid[k] && slot_chan[k] == chan) begin
           exp_lop(AW_LOP_FREE_GAP, 0, chan, 0, k);
@@ -336,7 +336,8 @@ module tb_gap_rec;
       end
       exp_lop(AW_LOP_FREE_APPLY, 0, chan, 0, 0);
       exp_evt(0, AW_EVT_RESYNC, {16'd0, 5'd0, 3'(cause), 3'd0, 5'(chan)});
-      exp_hole(AW_HEV_RESYNC, chan, e, at, check_time, 0);
+      // the arbiter sends the hole event of its own resyncs
+      if (!arb_cause) exp_hole(AW_HEV_RESYNC, chan, e, at, check_time, 0);
       advance(chan);
       e_seq[chan] = e;
       resyncs_by_cause[cause]++;
@@ -399,7 +400,7 @@ module tb_gap_rec;
           end
         end
         AW_LOP_RESYNC: begin
-          resync(o.chan, o.cause, o.seq, o.at, 1);
+          resync(o.chan, o.cause, o.seq, o.at, 1, 1);
         end
         default: begin
           exp_lop(o.code, o.pkt, o.chan, 0, 0);
