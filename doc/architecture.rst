@@ -313,14 +313,27 @@ held run between. Reveal times sit in a RAM of 32 entries per channel. The two h
 entry, which is freed with the last record that names it. The time of the hole at ``E`` is kept in flops and
 reloaded from the RAM two cycles after that hole is dropped, and a slot of the channel waits meanwhile.
 
-The hole at ``E`` is declared at a slot of its channel when the descriptor comes from the other feed line and its
-ingress time is later than the reveal time plus ``GAP_TIMER``, or when ``ptp_time`` at the slot is later than the
-reveal time plus ``GAP_TIMER`` plus 1 µs. So a descriptor is never judged ahead of a declaration that is due. The
-scan visits one channel per cycle and asks for a slot for a channel whose hole is due, so a channel without
-traffic sees its ``AW_LOP_GAP_DECLARE`` within 64 cycles of the deadline. A declaration writes a gap mark in the
-ring at ``E``, moves ``E`` past the hole and the held run above it, and adds both to the walk count. The walk
+The hole at ``E`` is declared at a slot of its channel when the descriptor's ingress time is later than the reveal
+time plus ``GAP_TIMER`` and the descriptor comes from the other feed line, or when its ingress time is later than
+the reveal time plus ``GAP_TIMER`` plus 1 µs. A feed A descriptor also declares when a feed B descriptor of the
+same channel arrived in the same cycle, which means the same ingress time, because the feed B packet would declare
+before either is judged. So a descriptor is never judged ahead of a declaration that is due, and never behind one
+that fell due after its ingress time.
+
+The scan visits one channel per cycle and asks for a slot for a channel whose hole is due by ``ptp_time``. Its
+threshold is 40 ns above the deadline, so that every descriptor that arrived by the deadline has left the
+receivers. The slot declares only when the intake is empty or the descriptor at its head arrived after the
+deadline. Otherwise that descriptor is judged first and the scan asks again on its next visit. A channel without
+traffic sees its ``AW_LOP_GAP_DECLARE`` within about 64 cycles of the deadline. A declaration writes a gap mark in
+the ring at ``E``, moves ``E`` past the hole and the held run above it, and adds both to the walk count. The walk
 issues the declaration when it reaches the mark, after the moves of earlier packets and before those of later
 ones, and then skips the hole.
+
+A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) waits at s2 while its
+channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its last
+mark, and the wait ends when the walk issues the declaration at that position. Gap recovery therefore has opened
+the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the gap it
+declared (DR-09).
 
 The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
 arrives while its channel's walk runs is held and moved by the walk, and its outcome is still ``applied``. A ring
@@ -328,11 +341,18 @@ slot is written only while the walk is less than a window behind it. A packet th
 waits at s2 until the walk catches up, which takes at most two cycles per position left.
 
 A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. It waits at s2 until
-the channel's walk has finished, so that every packet the walk still owes is applied before the drop. An accepted
-claim resyncs the channel to the claimed sequence and session, and the next slot declares the range from the
-claim up to the accepting packet as one gap, with the count saturated at 4,097. Claims, their successor counts and
-their ingress times are kept per feed line in flops and compared in two 32-bit halves across s1 and s2, as are
-all 64-bit sequence and time compares.
+the channel's walk has finished, so that every packet the walk still owes is applied before the drop. Intake on
+every line waits with it, for up to about 4,000 cycles after a long advance, and the receivers drop frames under
+NO_CELL meanwhile. The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
+new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones for an accepted session claim, so that every
+record of the old session is removed.
+
+An accepted claim resyncs the channel to the claimed sequence and session with ``E`` and ``HP`` at the claimed
+sequence, and the accepting packet is judged again in the new epoch. Within the window it reveals the range from
+the claim up to itself as a hole with its own ingress time, which is then filled or declared like any other.
+Beyond the window it is a jump and starts a new claim. Claims, their successor counts and their ingress times are
+kept per feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and
+time compares.
 
 Each line's intake queue raises its bit of ``seq_rx_room`` while at least two entries are free, and a receiver
 drops a frame under NO_CELL when its bit is low at the frame's judge cycle. A descriptor reaches the queue five
@@ -391,9 +411,9 @@ four-stage pipeline that runs all the time, with the other fields delayed alongs
 the cycle after each frame's last beat.
 
 A resync, from any cause, frees the channel's slots one per cycle (``FREE_GAP``), then its apply queue
-(``FREE_APPLY``). In the cycle of ``FREE_APPLY`` it logs event 0x04, requests the epoch advance and sends the
-watchdog a RESYNC hole event. The hole event's ``lo`` and ``hi`` are the ``E`` from which the new epoch continues.
-The block keeps each channel's ``E`` from the operation stream as a base and a small addend (the sequence after the
+(``FREE_APPLY``). In the cycle of ``FREE_APPLY`` it logs event 0x04 and requests the epoch advance. For its own
+causes it also sends the watchdog a RESYNC hole event, whose ``lo`` and ``hi`` are the ``E`` from which the new
+epoch continues. The arbiter sends that event for its causes. The block keeps each channel's ``E`` from the operation stream as a base and a small addend (the sequence after the
 last apply or move, the sequence after a declared gap, or the arbiter's resync sequence), and the hole path adds
 them over two stages. For a gap larger than 4,096 packets the count is saturated at 4,097, so ``lo`` is the first
 missing sequence plus 4,097. That is at or below the true ``E`` and above every sequence of the hole, so the
@@ -409,8 +429,8 @@ The next watermark resync waits until that resync's ``FREE_APPLY`` has been take
 have passed, which covers the buffer's list update and its watermark register.
 
 A FILL hole event carries the fill's sequence in ``lo`` and ``hi``, its ingress time and the operation's ``high``.
-A RESYNC hole event carries the arbiter's time for the arbiter's causes and ``ptp_time`` for the block's own, and
-zero in ``high``. The arbiter's hole events have no ready, so they always take the output register of the hole
+A RESYNC hole event carries the time of the arbiter's operation for a declaration that finds no slot or is too
+large, ``ptp_time`` for retries and the watermark, and zero in ``high``. The arbiter's hole events have no ready, so they always take the output register of the hole
 stream. The block's own events (FILL and RESYNC) wait in a four-entry queue for cycles without an arbiter event,
 and the execute stage makes a new one only when the queue and the two adder stages before it have room. Line
 changes from the arbiter's line timers are kept as six pending bits and logged one per cycle, downs before ups and
@@ -638,8 +658,7 @@ Limits
 - The engine follows a busy channel every third cycle at best. Hole events of one channel at more than one per 3
   cycles for long, together with advances, fill the queue; an assertion catches it.
 - Four pops can be made between two engine updates of a channel; a fifth waits for the next update.
-- A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain, and a session
-  resync removes only the holes below the sequence it carries.
+- A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain.
 - One claim is kept per channel. A second claim keeps the first one's time until a clear.
 - A fill must reach the watchdog before the commit of its close sequence is presented. A head that is filled only
   after its close sequence was committed leaves at the channel's next commit.
