@@ -294,8 +294,8 @@ and counted under the first failing check in this order:
        status above 1
    * - 11
      - NO_CELL
-     - the packet buffer had no free cell for the packet, or the sequencer's intake queue of the line was full at
-       the frame's last beat
+     - the packet buffer had no free cell for the packet, or the sequencer's intake queue of the line had fewer
+       than two of its eight entries free when the frame was judged
 
 The checks are applied in this order to every frame. A frame that is not IPv4 is judged on the bytes where the
 IPv4 header would stand, so it is usually counted under LENGTH rather than PROTO.
@@ -304,7 +304,8 @@ Entry ``c`` of a line's channel map (registers ``MAP_GROUP``, with the address's
 and ``MAP_PORT``) maps an IPv4 destination address
 and UDP destination port to channel ``c``. When several enabled entries match, the lowest-numbered one gives
 the channel. The map is sampled once per frame, at its eighth beat. The ingress time of a packet is ``ptp_time`` at the edge that takes
-its last beat. All three receivers have the same fixed latency, so packets reach the arbiter in ingress-time
+its last beat. All three receivers have the same fixed latency (a frame's result is known 6 cycles after its
+last beat), so packets reach the arbiter in ingress-time
 order.
 
 Feed sequencing
@@ -369,7 +370,8 @@ another resyncs. A record is split when the other line fills a sequence inside i
 missing sequences only.
 
 The hole at ``E`` is declared a gap when the other feed line delivers a packet whose ingress time is later than
-the reveal time plus ``GAP_TIMER`` (20 µs by default), or when ``ptp_time`` passes the reveal time plus
+the reveal time plus ``GAP_TIMER`` (20 µs by default), and the declaration takes effect before any packet of that
+ingress time is judged, or when ``ptp_time`` passes the reveal time plus
 ``GAP_TIMER`` plus 1 µs, whatever the other line's state. The second rule bounds the loss when the other line has
 stopped but is not yet down. A declared gap takes one of 8 gap slots and sends a retransmission request for its
 range on ``m_rtx``. ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
@@ -717,7 +719,9 @@ The kill state has a global bit, 64 client bits, 32 channel bits and one bit per
 Sources are:
 
 - an APB write to ``KILL_CMD`` naming a scope and target;
-- ``kill_pin[i]`` going high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default);
+- ``kill_pin[i]`` high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default). The pin latches
+  the kill its map names when it rises, when initialization ends with the pin high, and when a write to
+  ``PIN_MAP[i]`` names another kill while the pin stays high;
 - both feed lines down (global, cause 4) while ``KILL_AUTO[0]`` is set, and a client's reject rate over its
   threshold (client scope, cause 5), described under Credit and rate;
 - leaving initialization (global, cause ``RESET``).
@@ -731,19 +735,21 @@ nearly full, or an instrument map update still pending), so no kill or rearm is 
 A pin's latch does not depend on that queue.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
-same scope and target. The second write clears the kill when the kill is latched and its cause was absent at
+same scope and target. A write refused for its ``pstrb`` does not count as a write between them. The second write clears the kill when the kill is latched and its cause was absent at
 both writes. Otherwise the rearm is refused, counted and logged, so a rearm of a kill that is not latched is
 refused too. A rearm accepted at APB edge ``P`` clears the kill for decision points at
 ``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
-and passes a two-flop synchronizer. A pin's cause is present while the synchronized pin is high and its
+and passes a two-flop synchronizer, and within 4 edges of the end of initialization or of the ``PIN_MAP`` write
+completing at APB edge ``P`` (by ``P + 4``) in the other two cases. A pin's cause is present while the synchronized pin is high and its
 ``PIN_MAP`` names the scope and target being rearmed. The all-lines-down cause of the global scope is present
 while ``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software enables the trigger once a feed
 line is up. The reject-rate cause of a client is present while its reject level, leaked to ``ptp_time`` at the
 write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
 
 The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up, while
-``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down. The recovery
-line takes no part in it.
+``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down, or of the
+write that sets ``KILL_AUTO[0]`` while both lines are already down in that way. The recovery line takes no part
+in it.
 
 Staleness watchdog
 ------------------
@@ -764,6 +770,10 @@ highest sequence seen, and every later hole while the mark is set moves the mark
 channel then counts as having a gap open since the mark's time until the table commits the mark's sequence or a
 resync removes it. Each hole that is not recorded adds one to ``WD_OVERFLOW`` and logs event 0x0B. An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its
 channel's oldest open hole is at least the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
+
+Every age is an unsigned difference of ``ptp_time`` values. A step of ``ptp_time`` backward, or forward by more
+than ``LINE_TIMEOUT``, therefore makes the lines look silent and the channels dark until packets arrive again, so
+the block errs toward blocking, and with ``KILL_AUTO[0]`` set toward the all-lines-down kill.
 
 Contention
 ----------
@@ -939,7 +949,7 @@ error.
      - COUNTER_CLEAR
      - WO
      -
-     - any write clears every counter
+     - any write clears the 64 counters (not ``WD_OVERFLOW``)
    * - 0x0400 + 16k
      - CLASS_BAND[k]
      - RW
@@ -1050,7 +1060,9 @@ flags, and sets its epoch to its channel's current epoch. A remove command clear
 Counters
 --------
 
-Each counter is 32 bits and wraps. Every increment counts, however many meet in one cycle.
+Each counter is 32 bits and wraps. Every increment counts, however many meet in one cycle. A read of a counter
+that completes at APB edge ``P`` includes every event its unit reported at or before edge ``P - 8``, and may or
+may not include later ones.
 
 .. list-table::
    :header-rows: 1
@@ -1101,7 +1113,8 @@ oldest entry through ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DA
 to ``EVT_POP``. The oldest entry changes only by ``EVT_POP``, so its four registers always belong to one entry. A
 write to ``EVT_POP`` on an empty ring does nothing. Events of one cycle are all logged, in the order of their
 codes, and each is stamped with ``ptp_time`` of the cycle in which its unit reported it (at most 4 cycles after
-the event). When the ring is full, a new event is dropped and counter 63 counts it.
+the event). When the ring is full, a new event is dropped and counter 63 counts it. An event is also dropped and
+counted when its port already has four events waiting for the ring, or sixteen cycles with events are waiting.
 
 .. list-table::
    :header-rows: 1
@@ -1147,7 +1160,10 @@ the event). When the ring is full, a new event is dropped and counter 63 counts 
 Credit and rate
 ---------------
 
-Exposure, tokens and the reject bucket are taken at the decision point (edge 12). The decision time ``t`` below
+Exposure, tokens and the reject bucket are taken at the decision point (edge 12). A write to ``LIMIT_HI``,
+``RATE`` or ``REJECT_RATE`` that completes at APB edge ``P`` applies to every order whose decision point is ``P +
+8`` or later. An order whose decision point lies between ``P + 1`` and ``P + 7`` may see the client's state before
+or after the write, and its own effect on a bucket may be lost to the write. The decision time ``t`` below
 is ``ptp_time`` at the order's sample point (edge 4), as carried in its message.
 
 Each client has an open exposure, zero after reset. A new or replace order that reaches the EXPOSURE check is
