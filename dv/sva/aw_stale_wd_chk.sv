@@ -12,6 +12,14 @@ module aw_stale_wd_chk #(
     input logic [N_CHAN-1:0] seq_rsy_pend,
     input logic hev_push,
     input logic hev_room,
+    input logic hev_hole,
+    input logic hev_direct,
+    input logic hev_merge,
+    input logic hev_start,
+    input logic [4:0] hev_chan,
+    input logic mg_drain,
+    input logic [4:0] mg_chan,
+    input logic [N_CHAN-1:0] mg_pend,
     input logic upd_valid,
     input logic upd_head_valid,
     input logic upd_f0_valid,
@@ -96,6 +104,19 @@ module aw_stale_wd_chk #(
   // hole queue and engine
   a_hole_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) hev_push |-> hev_room);
+
+  // every hole event is queued or merged, exactly one way
+  a_hole_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hev_hole |-> $onehot({hev_direct, hev_merge, hev_start}));
+
+  // a channel with a merged entry pending never queues an event of its own
+  a_merged_order :
+  assert property (@(posedge clk) disable iff (!rst_n) hev_direct |-> !mg_pend[hev_chan]);
+
+  a_drain_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mg_drain |-> (mg_pend[mg_chan] && !(hev_hole && (hev_chan == mg_chan))));
 
   a_head_entry_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) (upd_valid && upd_f0_valid) |-> upd_head_valid);

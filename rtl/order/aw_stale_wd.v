@@ -47,11 +47,12 @@ module aw_stale_wd (
   reg [AW_N_CHAN-1:0] rsy_pend_s2;
   reg [AW_N_CHAN-1:0] rsy_pend_s3;
 
-  // hole events
+  // hole events; code 7 is the merged entry of a channel, known to the engine
   localparam integer HEV_DEPTH = 16;
   localparam integer HEV_BACKLOG = 8;
   localparam integer HEV_COUNT_W = $clog2(HEV_DEPTH + 1);
   localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 4 * AW_SEQ_W;
+  localparam [AW_HEV_W-1:0] HEV_MERGED = 3'd7;
   reg hev_valid_s1;
   reg [AW_HEV_W-1:0] hev_code_s1;
   reg [AW_CHAN_W-1:0] hev_chan_s1;
@@ -72,6 +73,28 @@ module aw_stale_wd (
   wire [AW_TIME_W-1:0] hev_time;
   wire [AW_SEQ_W-1:0] hev_high;
   wire hev_backlog;
+  wire hev_push;
+  wire [HEV_W-1:0] hev_merged_data;
+
+  // events of a channel merged while the queue is full
+  wire hev_hole_s1;
+  wire hev_merge;
+  wire hev_direct;
+  wire hev_start;
+  reg [AW_N_CHAN-1:0] mg_pend_q;
+  reg [AW_N_CHAN-1:0] mg_resync_q;
+  reg [AW_N_CHAN-1:0] mg_open_q;
+  reg [AW_N_CHAN-1:0] mg_inc_q;
+  reg [AW_TIME_W-1:0] mg_time_q[0:AW_N_CHAN-1];
+  reg [AW_SEQ_W-1:0] mg_seq_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] mg_ready;
+  reg mg_any;
+  reg [AW_CHAN_W-1:0] mg_chan;
+  wire mg_drain;
+
+  // claims bypass the queue
+  wire cl_valid;
+  wire cl_open;
 
   // commits
   reg cm_valid_s1;
@@ -88,7 +111,9 @@ module aw_stale_wd (
   wire [AW_N_CHAN*3-1:0] st_pops;
   wire [AW_N_CHAN*2-1:0] st_pop_epoch;
   wire [AW_N_CHAN-1:0] st_mark_set;
+  wire [AW_N_CHAN-1:0] st_mark_loss;
   wire [AW_N_CHAN*AW_SEQ_W-1:0] st_mark_seq;
+  wire [AW_N_CHAN*AW_TIME_W-1:0] st_mark_time;
   wire upd_valid;
   wire [AW_CHAN_W-1:0] upd_chan;
   wire [1:0] upd_epoch;
@@ -109,9 +134,7 @@ module aw_stale_wd (
   wire [AW_TIME_W-1:0] upd_mark_time;
   wire [AW_SEQ_W-1:0] upd_mark_seq;
   wire upd_mark_clear;
-  wire upd_claim_open;
-  wire upd_claim_clear;
-  wire [AW_TIME_W-1:0] upd_claim_time;
+  wire upd_mark_loss;
   wire ovf_valid;
   wire [AW_CHAN_W-1:0] ovf_chan;
 
@@ -292,17 +315,122 @@ module aw_stale_wd (
     hev_high_s1 <= seq_hole_high;
   end
 
-  assign hev_in_data = {hev_code_s1, hev_chan_s1, hev_lo_s1, hev_hi_s1, hev_time_s1, hev_high_s1};
+  // route: claims to the output side, a channel with a merged entry
+  // pending keeps merging, the rest to the queue while it has room
+  assign cl_valid = hev_valid_s1 &&
+      ((hev_code_s1 == AW_HEV_CLAIM_OPEN) || (hev_code_s1 == AW_HEV_CLAIM_CLEAR));
+  assign cl_open = (hev_code_s1 == AW_HEV_CLAIM_OPEN);
+  assign hev_hole_s1 = hev_valid_s1 && !cl_valid;
+  assign hev_merge = hev_hole_s1 && mg_pend_q[hev_chan_s1];
+  assign hev_direct = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && hev_in_ready;
+  assign hev_start = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && !hev_in_ready;
 
-  // the queue covers the engine's same-channel spacing; the sequencer
-  // judges at most one descriptor per two cycles
+  // a merged entry leaves in a cycle when the queue has room that no event
+  // takes, and never while its channel merges
+  always @(*) begin
+    mg_ready = mg_pend_q;
+    if (hev_hole_s1) begin
+      mg_ready[hev_chan_s1] = 1'b0;
+    end
+    mg_any  = 1'b0;
+    mg_chan = {AW_CHAN_W{1'b0}};
+    for (chan = AW_N_CHAN - 1; chan >= 0; chan = chan - 1) begin
+      if (mg_ready[chan]) begin
+        mg_any  = 1'b1;
+        mg_chan = chan[AW_CHAN_W-1:0];
+      end
+    end
+  end
+
+  assign mg_drain = mg_any && hev_in_ready && !hev_direct;
+
+  // The merged sequence is the last one seen by its events: an open's last
+  // missing sequence (the mark takes it plus one) or a fill's highest seen.
+  // A run of resyncs alone is replayed as the last resync.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mg_pend_q   <= {AW_N_CHAN{1'b0}};
+      mg_resync_q <= {AW_N_CHAN{1'b0}};
+      mg_open_q   <= {AW_N_CHAN{1'b0}};
+      mg_inc_q    <= {AW_N_CHAN{1'b0}};
+    end else begin
+      if (mg_drain) begin
+        mg_pend_q[mg_chan] <= 1'b0;
+      end
+      if (hev_start || hev_merge) begin
+        mg_pend_q[hev_chan_s1] <= 1'b1;
+        case (hev_code_s1)
+          AW_HEV_OPEN: begin
+            mg_resync_q[hev_chan_s1] <= 1'b0;
+            mg_open_q[hev_chan_s1]   <= 1'b1;
+            mg_inc_q[hev_chan_s1]    <= 1'b1;
+          end
+          AW_HEV_FILL: begin
+            mg_resync_q[hev_chan_s1] <= 1'b0;
+            mg_inc_q[hev_chan_s1]    <= 1'b0;
+            if (hev_start) begin
+              mg_open_q[hev_chan_s1] <= 1'b0;
+            end
+          end
+          default: begin
+            if (hev_start) begin
+              mg_resync_q[hev_chan_s1] <= 1'b1;
+              mg_open_q[hev_chan_s1]   <= 1'b0;
+              mg_inc_q[hev_chan_s1]    <= 1'b0;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hev_start || hev_merge) begin
+      case (hev_code_s1)
+        AW_HEV_OPEN: begin
+          mg_seq_q[hev_chan_s1] <= hev_hi_s1;
+          if (hev_start || !mg_open_q[hev_chan_s1]) begin
+            mg_time_q[hev_chan_s1] <= hev_time_s1;
+          end
+        end
+        AW_HEV_FILL: begin
+          mg_seq_q[hev_chan_s1] <= hev_high_s1;
+          if (hev_start) begin
+            mg_time_q[hev_chan_s1] <= hev_time_s1;
+          end
+        end
+        default: begin
+          if (hev_start || mg_resync_q[hev_chan_s1]) begin
+            mg_seq_q[hev_chan_s1] <= hev_lo_s1;
+          end
+          if (hev_start) begin
+            mg_time_q[hev_chan_s1] <= hev_time_s1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign hev_merged_data = {
+    mg_resync_q[mg_chan] ? AW_HEV_RESYNC : HEV_MERGED,
+    mg_chan,
+    mg_resync_q[mg_chan] ? mg_seq_q[mg_chan] : {{(AW_SEQ_W - 1) {1'b0}}, mg_inc_q[mg_chan]},
+    mg_seq_q[mg_chan],
+    mg_time_q[mg_chan],
+    mg_seq_q[mg_chan]
+  };
+
+  assign hev_push = hev_direct || mg_drain;
+  assign hev_in_data = hev_direct ?
+      {hev_code_s1, hev_chan_s1, hev_lo_s1, hev_hi_s1, hev_time_s1, hev_high_s1} : hev_merged_data;
+
   aw_fifo #(
       .DEPTH(HEV_DEPTH),
       .WIDTH(HEV_W)
   ) u_hev_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (hev_valid_s1),
+      .in_valid (hev_push),
       .in_ready (hev_in_ready),
       .in_data  (hev_in_data),
       .out_valid(hev_out_valid),
@@ -349,7 +477,9 @@ module aw_stale_wd (
       .st_pops          (st_pops),
       .st_pop_epoch     (st_pop_epoch),
       .st_mark_set      (st_mark_set),
+      .st_mark_loss     (st_mark_loss),
       .st_mark_seq      (st_mark_seq),
+      .st_mark_time     (st_mark_time),
       .upd_valid        (upd_valid),
       .upd_chan         (upd_chan),
       .upd_epoch        (upd_epoch),
@@ -370,9 +500,7 @@ module aw_stale_wd (
       .upd_mark_time    (upd_mark_time),
       .upd_mark_seq     (upd_mark_seq),
       .upd_mark_clear   (upd_mark_clear),
-      .upd_claim_open   (upd_claim_open),
-      .upd_claim_clear  (upd_claim_clear),
-      .upd_claim_time   (upd_claim_time),
+      .upd_mark_loss    (upd_mark_loss),
       .ovf_valid        (ovf_valid),
       .ovf_chan         (ovf_chan)
   );
@@ -403,9 +531,11 @@ module aw_stale_wd (
       .upd_mark_time    (upd_mark_time),
       .upd_mark_seq     (upd_mark_seq),
       .upd_mark_clear   (upd_mark_clear),
-      .upd_claim_open   (upd_claim_open),
-      .upd_claim_clear  (upd_claim_clear),
-      .upd_claim_time   (upd_claim_time),
+      .upd_mark_loss    (upd_mark_loss),
+      .cl_valid         (cl_valid),
+      .cl_open          (cl_open),
+      .cl_chan          (hev_chan_s1),
+      .cl_time          (hev_time_s1),
       .adv_req          (adv_req),
       .adv_take         (adv_take),
       .adv_take_chan    (adv_take_chan),
@@ -415,7 +545,9 @@ module aw_stale_wd (
       .st_pops          (st_pops),
       .st_pop_epoch     (st_pop_epoch),
       .st_mark_set      (st_mark_set),
+      .st_mark_loss     (st_mark_loss),
       .st_mark_seq      (st_mark_seq),
+      .st_mark_time     (st_mark_time),
       .wd_open          (wd_open),
       .wd_since         (wd_since)
   );

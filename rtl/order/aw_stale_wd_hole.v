@@ -25,7 +25,9 @@ module aw_stale_wd_hole (
     input wire [  95:0] st_pops,
     input wire [  63:0] st_pop_epoch,
     input wire [  31:0] st_mark_set,
+    input wire [  31:0] st_mark_loss,
     input wire [2047:0] st_mark_seq,
+    input wire [2047:0] st_mark_time,
 
     // channel update, one per operation
     output reg upd_valid,
@@ -48,9 +50,7 @@ module aw_stale_wd_hole (
     output reg [63:0] upd_mark_time,
     output reg [63:0] upd_mark_seq,
     output reg upd_mark_clear,
-    output reg upd_claim_open,
-    output reg upd_claim_clear,
-    output reg [63:0] upd_claim_time,
+    output reg upd_mark_loss,
 
     // hole not recorded
     output reg ovf_valid,
@@ -76,8 +76,9 @@ module aw_stale_wd_hole (
   localparam integer SLOT_W = F_TIME + AW_TIME_W;
   localparam integer ROW_W = N_SLOT * SLOT_W;
 
-  // operations
+  // operations: the hole event codes, an advance, and a merged entry
   localparam [2:0] OP_ADV = 3'd0;
+  localparam [2:0] OP_MERGED = 3'd7;
   localparam integer OP_W = 3;
   localparam integer N_STAGE = 4;
   localparam integer N_ENTRY = 4;
@@ -137,7 +138,9 @@ module aw_stale_wd_hole (
   reg hop_walk_valid;
   reg [1:0] epoch_s2;
   reg mark_set_s2;
+  reg mark_loss_s2;
   reg [63:0] mark_seq_s2;
+  reg [63:0] mark_time_s2;
   reg [63:0] key_a;
 
   // stage 3: combine
@@ -156,6 +159,9 @@ module aw_stale_wd_hole (
   reg [SLOT_IDX_W-1:0] base_slot_s3;
   reg [1:0] epoch_s3;
   reg mark_set_s3;
+  reg mark_loss_s3;
+  reg [63:0] mark_seq_s3;
+  reg [63:0] mark_time_s3;
   reg [N_SLOT-1:0] lm_hi_lt_a;
   reg [N_SLOT-1:0] lm_hi_eq_a;
   reg [N_SLOT-1:0] lm_lo_lt_a;
@@ -227,13 +233,19 @@ module aw_stale_wd_hole (
   reg [63:0] mark_time;
   reg [63:0] mark_seq;
   reg mark_clear;
+  reg mark_loss;
   reg overflow;
+  reg merged;
+  reg [63:0] cover_time;
+  reg mark_after_set;
+  reg mark_after_loss;
+  reg [63:0] mark_after_seq;
+  reg [63:0] mark_after_time;
 
   // stage 4: head entry, row write and update
   reg op_s4;
   reg [OP_W-1:0] code_s4;
   reg [4:0] chan_s4;
-  reg [63:0] time_s4;
   reg [ROW_W-1:0] row_s4;
   reg [1:0] epoch_s4;
   reg h_valid_s4;
@@ -245,7 +257,21 @@ module aw_stale_wd_hole (
   reg [63:0] mark_time_s4;
   reg [63:0] mark_seq_s4;
   reg mark_clear_s4;
+  reg mark_loss_s4;
   reg overflow_s4;
+  reg merged_s4;
+  reg [63:0] cover_time_s4;
+  reg [63:0] old_time_s4;
+  reg old_hi_lt_s4;
+  reg old_hi_eq_s4;
+  reg old_lo_le_s4;
+  reg old_set_s4;
+  reg mark_after_set_s4;
+  reg mark_after_loss_s4;
+  reg [63:0] mark_after_seq_s4;
+  reg [63:0] mark_after_time_s4;
+  reg [63:0] merged_time;
+  reg [63:0] fwd_mark_time;
   reg [N_ENTRY:0] chain_valid;
   reg [SLOT_IDX_W-1:0] chain_slot[0:N_ENTRY];
 
@@ -374,8 +400,17 @@ module aw_stale_wd_hole (
       pops_s2 <= st_pops[chan_s1*3+:3];
     end
     epoch_s2 <= st_pop_epoch[chan_s1*2+:2];
-    mark_set_s2 <= st_mark_set[chan_s1];
-    mark_seq_s2 <= st_mark_seq[chan_s1*64+:64];
+    if (follow_s1) begin
+      mark_set_s2  <= mark_after_set_s4;
+      mark_loss_s2 <= mark_after_loss_s4;
+      mark_seq_s2  <= mark_after_seq_s4;
+      mark_time_s2 <= fwd_mark_time;
+    end else begin
+      mark_set_s2  <= st_mark_set[chan_s1];
+      mark_loss_s2 <= st_mark_loss[chan_s1];
+      mark_seq_s2  <= st_mark_seq[chan_s1*64+:64];
+      mark_time_s2 <= st_mark_time[chan_s1*64+:64];
+    end
   end
 
   // stage 2: every slot against the event and the commit sequence, in
@@ -416,6 +451,9 @@ module aw_stale_wd_hole (
     base_slot_s3 <= hop_slot_d;
     epoch_s3 <= epoch_s2;
     mark_set_s3 <= mark_set_s2;
+    mark_loss_s3 <= mark_loss_s2;
+    mark_seq_s3 <= mark_seq_s2;
+    mark_time_s3 <= mark_time_s2;
     for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
       lm_hi_lt_a[slot] <= row_s2[slot*SLOT_W+F_LOW+WORD_W+:WORD_W] < key_a[63:WORD_W];
       lm_hi_eq_a[slot] <= row_s2[slot*SLOT_W+F_LOW+WORD_W+:WORD_W] == key_a[63:WORD_W];
@@ -549,7 +587,10 @@ module aw_stale_wd_hole (
     mark_time  = time_s3;
     mark_seq   = hi_inc_s3;
     mark_clear = 1'b0;
+    mark_loss  = 1'b0;
     overflow   = 1'b0;
+    merged     = 1'b0;
+    cover_time = base_valid_s3 ? s_time[base_slot_s3] : time_s3;
 
     case (code_s3)
       AW_HEV_OPEN: begin
@@ -580,6 +621,11 @@ module aw_stale_wd_hole (
       end
 
       AW_HEV_FILL: begin
+        // a mark that stands for lost events also covers their fills
+        if (mark_set_s3 && mark_loss_s3) begin
+          mark_hole = 1'b1;
+          mark_seq  = high_s3;
+        end
         if (hit_any) begin
           if (low_at_d[hit_slot] && high_at_b[hit_slot]) begin
             // last missing sequence: the close sequence is the one before the
@@ -648,11 +694,41 @@ module aw_stale_wd_hole (
         mark_clear = mark_set_s3 && mark_reached;
       end
 
+      // Events merged while the queue was full: the records cannot be
+      // replayed, so every one is dropped and the mark takes over from the
+      // oldest hole up to the highest sequence the events saw.
+      OP_MERGED: begin
+        merged = 1'b1;
+        n_valid = {N_SLOT{1'b0}};
+        n_member = {N_SLOT{1'b0}};
+        h_valid = 1'b0;
+        h_slot = {SLOT_IDX_W{1'b0}};
+        h_popped = 1'b0;
+        h_reset = 1'b1;
+        mark_hole = 1'b1;
+        mark_unrec = 1'b1;
+        mark_loss = 1'b1;
+        mark_seq = lo_s3[0] ? hi_inc_s3 : high_s3;
+        overflow = 1'b1;
+      end
+
       default: begin
       end
     endcase
     n_valid  = n_valid & ~hop_free;
     n_member = n_member & ~hop_free;
+
+    // the mark as the output side will hold it, for a follower of the channel
+    mark_after_set = merged || (!mark_clear && (mark_set_s3 || (mark_hole && mark_unrec)));
+    mark_after_loss = merged || (!mark_clear && mark_set_s3 && mark_loss_s3);
+    mark_after_seq = mark_seq_s3;
+    mark_after_time = mark_time_s3;
+    if (mark_hole && (mark_set_s3 || mark_unrec)) begin
+      mark_after_seq = mark_seq;
+    end
+    if (mark_hole && mark_unrec && !mark_set_s3) begin
+      mark_after_time = mark_time;
+    end
 
     for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
       row_next[slot*SLOT_W+F_VALID] = n_valid[slot];
@@ -669,7 +745,6 @@ module aw_stale_wd_hole (
   always @(posedge clk) begin
     code_s4 <= code_s3;
     chan_s4 <= chan_s3;
-    time_s4 <= time_s3;
     row_s4 <= row_next;
     epoch_s4 <= epoch_s3;
     h_valid_s4 <= h_valid;
@@ -681,7 +756,29 @@ module aw_stale_wd_hole (
     mark_time_s4 <= mark_time;
     mark_seq_s4 <= mark_seq;
     mark_clear_s4 <= mark_clear;
+    mark_loss_s4 <= mark_loss;
     overflow_s4 <= overflow;
+    merged_s4 <= merged;
+    cover_time_s4 <= cover_time;
+    old_time_s4 <= mark_time_s3;
+    old_set_s4 <= mark_set_s3;
+    old_hi_lt_s4 <= mark_time_s3[63:WORD_W] < cover_time[63:WORD_W];
+    old_hi_eq_s4 <= mark_time_s3[63:WORD_W] == cover_time[63:WORD_W];
+    old_lo_le_s4 <= mark_time_s3[WORD_W-1:0] <= cover_time[WORD_W-1:0];
+    mark_after_set_s4 <= mark_after_set;
+    mark_after_loss_s4 <= mark_after_loss;
+    mark_after_seq_s4 <= mark_after_seq;
+    mark_after_time_s4 <= mark_after_time;
+  end
+
+  // a merged entry keeps a standing mark's time when that is older than the
+  // holes it drops
+  always @(*) begin
+    merged_time = cover_time_s4;
+    if (old_set_s4 && (old_hi_lt_s4 || (old_hi_eq_s4 && old_lo_le_s4))) begin
+      merged_time = old_time_s4;
+    end
+    fwd_mark_time = merged_s4 ? merged_time : mark_after_time_s4;
   end
 
   // stage 4: the head chain, four entries and the reveal time after each
@@ -724,12 +821,10 @@ module aw_stale_wd_hole (
     upd_head_reset <= h_reset_s4;
     upd_mark_hole <= mark_hole_s4;
     upd_mark_unrec <= mark_unrec_s4;
-    upd_mark_time <= mark_time_s4;
+    upd_mark_time <= merged_s4 ? merged_time : mark_time_s4;
     upd_mark_seq <= mark_seq_s4;
     upd_mark_clear <= mark_clear_s4;
-    upd_claim_open <= (code_s4 == AW_HEV_CLAIM_OPEN);
-    upd_claim_clear <= (code_s4 == AW_HEV_CLAIM_CLEAR);
-    upd_claim_time <= time_s4;
+    upd_mark_loss <= mark_loss_s4;
   end
 
 endmodule

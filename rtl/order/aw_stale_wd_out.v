@@ -28,9 +28,13 @@ module aw_stale_wd_out (
     input wire [63:0] upd_mark_time,
     input wire [63:0] upd_mark_seq,
     input wire upd_mark_clear,
-    input wire upd_claim_open,
-    input wire upd_claim_clear,
-    input wire [63:0] upd_claim_time,
+    input wire upd_mark_loss,
+
+    // claims, straight from the sequencer
+    input wire cl_valid,
+    input wire cl_open,
+    input wire [4:0] cl_chan,
+    input wire [63:0] cl_time,
 
     // head advance requests
     output wire [31:0] adv_req,
@@ -44,7 +48,9 @@ module aw_stale_wd_out (
     output wire [  95:0] st_pops,
     output wire [  63:0] st_pop_epoch,
     output wire [  31:0] st_mark_set,
+    output wire [  31:0] st_mark_loss,
     output wire [2047:0] st_mark_seq,
+    output wire [2047:0] st_mark_time,
 
     output wire [  31:0] wd_open,
     output wire [2047:0] wd_since
@@ -77,6 +83,7 @@ module aw_stale_wd_out (
   reg [AW_N_CHAN-1:0] cur_valid_q;
   reg [63:0] cur_time_q[0:AW_N_CHAN-1];
   reg [AW_N_CHAN-1:0] mark_set_q;
+  reg [AW_N_CHAN-1:0] mark_loss_q;
   reg [63:0] mark_seq_q[0:AW_N_CHAN-1];
   reg [63:0] mark_time_q[0:AW_N_CHAN-1];
   reg [AW_N_CHAN-1:0] claim_set_q;
@@ -92,6 +99,7 @@ module aw_stale_wd_out (
   wire a_valid;
   wire [4:0] a_chan;
   wire a_eng_hit;
+  wire a_cl_hit;
   reg a_f0_ok;
   reg a_after_valid;
   reg a_cur_valid;
@@ -189,6 +197,7 @@ module aw_stale_wd_out (
   assign a_valid = cm_valid || refresh_any;
   assign a_chan = cm_valid ? cm_chan : refresh_chan;
   assign a_eng_hit = upd_valid && (upd_chan == a_chan);
+  assign a_cl_hit = cl_valid && (cl_chan == a_chan);
 
   // state as it stands after an engine update for the channel that lands at
   // the end of this cycle, so that stage b decides on it
@@ -218,19 +227,21 @@ module aw_stale_wd_out (
         a_mark_set = 1'b0;
       end
       if (upd_mark_hole) begin
-        if (mark_set_q[a_chan]) begin
-          a_mark_seq = upd_mark_seq;
-        end else if (upd_mark_unrec) begin
+        if (upd_mark_loss || (!mark_set_q[a_chan] && upd_mark_unrec)) begin
           a_mark_set  = 1'b1;
           a_mark_seq  = upd_mark_seq;
           a_mark_time = upd_mark_time;
+        end else if (mark_set_q[a_chan]) begin
+          a_mark_seq = upd_mark_seq;
         end
       end
-      if (upd_claim_open && !claim_set_q[a_chan]) begin
+    end
+    if (a_cl_hit) begin
+      if (cl_open && !claim_set_q[a_chan]) begin
         a_claim_set  = 1'b1;
-        a_claim_time = upd_claim_time;
+        a_claim_time = cl_time;
       end
-      if (upd_claim_clear) begin
+      if (!cl_open) begin
         a_claim_set = 1'b0;
       end
     end
@@ -430,6 +441,7 @@ module aw_stale_wd_out (
       head_valid_q <= {AW_N_CHAN{1'b0}};
       cur_valid_q <= {AW_N_CHAN{1'b0}};
       mark_set_q <= {AW_N_CHAN{1'b0}};
+      mark_loss_q <= {AW_N_CHAN{1'b0}};
       claim_set_q <= {AW_N_CHAN{1'b0}};
       adv_req_q <= {AW_N_CHAN{1'b0}};
       refresh_req_q <= {AW_N_CHAN{1'b0}};
@@ -481,23 +493,30 @@ module aw_stale_wd_out (
           adv_req_q[upd_chan] <= 1'b1;
         end
         if (upd_mark_clear) begin
-          mark_set_q[upd_chan] <= 1'b0;
+          mark_set_q[upd_chan]  <= 1'b0;
+          mark_loss_q[upd_chan] <= 1'b0;
         end
         if (upd_mark_hole) begin
-          if (mark_set_q[upd_chan]) begin
-            mark_seq_q[upd_chan] <= upd_mark_seq;
-          end else if (upd_mark_unrec) begin
+          if (upd_mark_loss || (!mark_set_q[upd_chan] && upd_mark_unrec)) begin
             mark_set_q[upd_chan]  <= 1'b1;
+            mark_loss_q[upd_chan] <= upd_mark_loss;
             mark_seq_q[upd_chan]  <= upd_mark_seq;
             mark_time_q[upd_chan] <= upd_mark_time;
+          end else if (mark_set_q[upd_chan]) begin
+            mark_seq_q[upd_chan] <= upd_mark_seq;
           end
         end
-        if (upd_claim_open && !claim_set_q[upd_chan]) begin
-          claim_set_q[upd_chan]  <= 1'b1;
-          claim_time_q[upd_chan] <= upd_claim_time;
+      end
+
+      // claims
+      if (cl_valid) begin
+        refresh_req_q[cl_chan] <= 1'b1;
+        if (cl_open && !claim_set_q[cl_chan]) begin
+          claim_set_q[cl_chan]  <= 1'b1;
+          claim_time_q[cl_chan] <= cl_time;
         end
-        if (upd_claim_clear) begin
-          claim_set_q[upd_chan] <= 1'b0;
+        if (!cl_open) begin
+          claim_set_q[cl_chan] <= 1'b0;
         end
       end
 
@@ -530,7 +549,8 @@ module aw_stale_wd_out (
           end
         end
         if (mark_clear) begin
-          mark_set_q[b_chan] <= 1'b0;
+          mark_set_q[b_chan]  <= 1'b0;
+          mark_loss_q[b_chan] <= 1'b0;
         end
       end
     end
@@ -544,12 +564,14 @@ module aw_stale_wd_out (
       assign st_pop_epoch[index*2+:2] = pop_epoch_q[index];
       assign st_pops[index*3+:3] = pops_q[index];
       assign st_mark_seq[index*64+:64] = mark_seq_q[index];
+      assign st_mark_time[index*64+:64] = mark_time_q[index];
       assign wd_since[index*64+:64] = since_q[index];
     end
   endgenerate
 
   assign st_head_valid = head_valid_q;
   assign st_mark_set = mark_set_q;
+  assign st_mark_loss = mark_loss_q;
   assign adv_req = adv_req_q;
   assign wd_open = open_q;
 
