@@ -1,6 +1,7 @@
 module aw_stale_wd_chk #(
     parameter int N_CHAN  = 32,
-    parameter int LATENCY = 3
+    parameter int LATENCY = 3,
+    parameter int MERGE_WAIT = 3 * N_CHAN + 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -115,8 +116,15 @@ module aw_stale_wd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) hev_direct |-> !mg_pend[hev_chan]);
 
   a_drain_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mg_drain |-> (mg_pend[mg_chan] && !(hev_hole && (hev_chan == mg_chan))));
+  assert property (@(posedge clk) disable iff (!rst_n) mg_drain |-> mg_pend[mg_chan]);
+
+  // the queue frees a place at least every third cycle while it is full and
+  // merged entries leave round robin, so none waits for long
+  for (genvar chan = 0; chan < N_CHAN; chan++) begin : g_merge_wait
+    a_merge_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $rose(mg_pend[chan]) |-> ##[1:MERGE_WAIT] !mg_pend[chan]);
+  end
 
   a_head_entry_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) (upd_valid && upd_f0_valid) |-> upd_head_valid);

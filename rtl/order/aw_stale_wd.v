@@ -87,10 +87,21 @@ module aw_stale_wd (
   reg [AW_N_CHAN-1:0] mg_inc_q;
   reg [AW_TIME_W-1:0] mg_time_q[0:AW_N_CHAN-1];
   reg [AW_SEQ_W-1:0] mg_seq_q[0:AW_N_CHAN-1];
-  reg [AW_N_CHAN-1:0] mg_ready;
+  reg [AW_CHAN_W-1:0] mg_last_q;
+  reg [AW_N_CHAN-1:0] mg_above;
   reg mg_any;
   reg [AW_CHAN_W-1:0] mg_chan;
   wire mg_drain;
+  wire mg_same;
+  reg nx_resync;
+  reg nx_open;
+  reg nx_inc;
+  reg [AW_TIME_W-1:0] nx_time;
+  reg [AW_SEQ_W-1:0] nx_seq;
+  reg out_resync;
+  reg out_inc;
+  reg [AW_TIME_W-1:0] out_time;
+  reg [AW_SEQ_W-1:0] out_seq;
 
   // claims bypass the queue
   wire cl_valid;
@@ -322,102 +333,108 @@ module aw_stale_wd (
   assign cl_open = (hev_code_s1 == AW_HEV_CLAIM_OPEN);
   assign hev_hole_s1 = hev_valid_s1 && !cl_valid;
   assign hev_merge = hev_hole_s1 && mg_pend_q[hev_chan_s1];
-  assign hev_direct = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && hev_in_ready;
-  assign hev_start = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && !hev_in_ready;
+  assign hev_direct = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && hev_in_ready && !mg_any;
+  assign hev_start = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && !(hev_in_ready && !mg_any);
 
-  // a merged entry leaves in a cycle when the queue has room that no event
-  // takes, and never while its channel merges
+  // Merged entries take the queue's room ahead of new events, round robin,
+  // so that each leaves within a bounded time however busy the stream is.
   always @(*) begin
-    mg_ready = mg_pend_q;
-    if (hev_hole_s1) begin
-      mg_ready[hev_chan_s1] = 1'b0;
-    end
     mg_any  = 1'b0;
     mg_chan = {AW_CHAN_W{1'b0}};
     for (chan = AW_N_CHAN - 1; chan >= 0; chan = chan - 1) begin
-      if (mg_ready[chan]) begin
+      mg_above[chan] = mg_pend_q[chan] && (chan > mg_last_q);
+      if (mg_pend_q[chan]) begin
         mg_any  = 1'b1;
+        mg_chan = chan[AW_CHAN_W-1:0];
+      end
+    end
+    for (chan = AW_N_CHAN - 1; chan >= 0; chan = chan - 1) begin
+      if (mg_above[chan]) begin
         mg_chan = chan[AW_CHAN_W-1:0];
       end
     end
   end
 
-  assign mg_drain = mg_any && hev_in_ready && !hev_direct;
+  assign mg_drain = mg_any && hev_in_ready;
+  assign mg_same = hev_merge && mg_drain && (mg_chan == hev_chan_s1);
 
-  // The merged sequence is the last one seen by its events: an open's last
+  // The merged sequence is the last one its events saw: an open's last
   // missing sequence (the mark takes it plus one) or a fill's highest seen.
-  // A run of resyncs alone is replayed as the last resync.
+  // A run of resyncs alone is replayed as the last of them.
+  always @(*) begin
+    nx_resync = mg_resync_q[hev_chan_s1] && !hev_start;
+    nx_open = mg_open_q[hev_chan_s1] && !hev_start;
+    nx_inc = mg_inc_q[hev_chan_s1];
+    nx_time = hev_start ? hev_time_s1 : mg_time_q[hev_chan_s1];
+    nx_seq = mg_seq_q[hev_chan_s1];
+    case (hev_code_s1)
+      AW_HEV_OPEN: begin
+        nx_resync = 1'b0;
+        nx_open = 1'b1;
+        nx_inc = 1'b1;
+        nx_seq = hev_hi_s1;
+        if (!mg_open_q[hev_chan_s1] || hev_start) begin
+          nx_time = hev_time_s1;
+        end
+      end
+      AW_HEV_FILL: begin
+        nx_resync = 1'b0;
+        nx_inc = 1'b0;
+        nx_seq = hev_high_s1;
+      end
+      default: begin
+        if (hev_start || mg_resync_q[hev_chan_s1]) begin
+          nx_resync = 1'b1;
+          nx_inc = 1'b0;
+          nx_seq = hev_lo_s1;
+        end
+      end
+    endcase
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mg_pend_q   <= {AW_N_CHAN{1'b0}};
       mg_resync_q <= {AW_N_CHAN{1'b0}};
       mg_open_q   <= {AW_N_CHAN{1'b0}};
       mg_inc_q    <= {AW_N_CHAN{1'b0}};
+      mg_last_q   <= {AW_CHAN_W{1'b0}};
     end else begin
       if (mg_drain) begin
         mg_pend_q[mg_chan] <= 1'b0;
+        mg_last_q <= mg_chan;
       end
-      if (hev_start || hev_merge) begin
-        mg_pend_q[hev_chan_s1] <= 1'b1;
-        case (hev_code_s1)
-          AW_HEV_OPEN: begin
-            mg_resync_q[hev_chan_s1] <= 1'b0;
-            mg_open_q[hev_chan_s1]   <= 1'b1;
-            mg_inc_q[hev_chan_s1]    <= 1'b1;
-          end
-          AW_HEV_FILL: begin
-            mg_resync_q[hev_chan_s1] <= 1'b0;
-            mg_inc_q[hev_chan_s1]    <= 1'b0;
-            if (hev_start) begin
-              mg_open_q[hev_chan_s1] <= 1'b0;
-            end
-          end
-          default: begin
-            if (hev_start) begin
-              mg_resync_q[hev_chan_s1] <= 1'b1;
-              mg_open_q[hev_chan_s1]   <= 1'b0;
-              mg_inc_q[hev_chan_s1]    <= 1'b0;
-            end
-          end
-        endcase
+      if ((hev_start || hev_merge) && !mg_same) begin
+        mg_pend_q[hev_chan_s1]   <= 1'b1;
+        mg_resync_q[hev_chan_s1] <= nx_resync;
+        mg_open_q[hev_chan_s1]   <= nx_open;
+        mg_inc_q[hev_chan_s1]    <= nx_inc;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (hev_start || hev_merge) begin
-      case (hev_code_s1)
-        AW_HEV_OPEN: begin
-          mg_seq_q[hev_chan_s1] <= hev_hi_s1;
-          if (hev_start || !mg_open_q[hev_chan_s1]) begin
-            mg_time_q[hev_chan_s1] <= hev_time_s1;
-          end
-        end
-        AW_HEV_FILL: begin
-          mg_seq_q[hev_chan_s1] <= hev_high_s1;
-          if (hev_start) begin
-            mg_time_q[hev_chan_s1] <= hev_time_s1;
-          end
-        end
-        default: begin
-          if (hev_start || mg_resync_q[hev_chan_s1]) begin
-            mg_seq_q[hev_chan_s1] <= hev_lo_s1;
-          end
-          if (hev_start) begin
-            mg_time_q[hev_chan_s1] <= hev_time_s1;
-          end
-        end
-      endcase
+    if ((hev_start || hev_merge) && !mg_same) begin
+      mg_time_q[hev_chan_s1] <= nx_time;
+      mg_seq_q[hev_chan_s1]  <= nx_seq;
     end
   end
 
+  // a merged entry leaving in the cycle its channel merges takes the event along
+  always @(*) begin
+    out_resync = mg_same ? nx_resync : mg_resync_q[mg_chan];
+    out_inc = mg_same ? nx_inc : mg_inc_q[mg_chan];
+    out_time = mg_same ? nx_time : mg_time_q[mg_chan];
+    out_seq = mg_same ? nx_seq : mg_seq_q[mg_chan];
+  end
+
   assign hev_merged_data = {
-    mg_resync_q[mg_chan] ? AW_HEV_RESYNC : HEV_MERGED,
+    out_resync ? AW_HEV_RESYNC : HEV_MERGED,
     mg_chan,
-    mg_resync_q[mg_chan] ? mg_seq_q[mg_chan] : {{(AW_SEQ_W - 1) {1'b0}}, mg_inc_q[mg_chan]},
-    mg_seq_q[mg_chan],
-    mg_time_q[mg_chan],
-    mg_seq_q[mg_chan]
+    out_resync ? out_seq : {{(AW_SEQ_W - 1) {1'b0}}, out_inc},
+    out_seq,
+    out_time,
+    out_seq
   };
 
   assign hev_push = hev_direct || mg_drain;

@@ -10,6 +10,8 @@ module tb_aw_stale_wd;
   localparam int LATENCY = 3;
   localparam int GAP_LATENCY = 2;
   localparam int HOLE_SETTLE = 40;
+  // edges a model state must have stood before the unit has to show it
+  localparam int COVER_LAG = 200;
 
   localparam logic [2:0] HEV_OPEN = 3'd1;
   localparam logic [2:0] HEV_FILL = 3'd2;
@@ -214,6 +216,11 @@ module tb_aw_stale_wd;
   int unsigned errors = 0;
   int unsigned checked = 0;
   int unsigned gap_checked = 0;
+  int unsigned cover_checked = 0;
+  bit [N_CHAN-1:0] loose = '0;
+  longint unsigned stable_from[N_CHAN];
+  bit prev_open[N_CHAN];
+  longint unsigned prev_since[N_CHAN];
   int unsigned gap_changes = 0;
   int unsigned dark_edges = 0;
   int unsigned wd_events = 0;
@@ -285,6 +292,11 @@ module tb_aw_stale_wd;
       expect_open.delete();
       expect_since.delete();
       foreach (settle_until[chan]) settle_until[chan] = edge_count + HOLE_SETTLE;
+      foreach (stable_from[chan]) begin
+        stable_from[chan] = edge_count;
+        prev_open[chan]   = 1'b0;
+        prev_since[chan]  = 0;
+      end
       last_reset_edge = edge_count;
     end else begin
       if (expect_dark.exists(edge_count - LATENCY - 1)) begin
@@ -301,7 +313,7 @@ module tb_aw_stale_wd;
       end
       if (expect_open.exists(edge_count - GAP_LATENCY - 1)) begin
         for (int chan = 0; chan < N_CHAN; chan++) begin
-          if (edge_count < settle_until[chan]) continue;
+          if ((edge_count < settle_until[chan]) || loose[chan]) continue;
           gap_checked++;
           if ((wd_open[chan] !== expect_open[edge_count-GAP_LATENCY-1][chan]) ||
               (expect_open[edge_count-GAP_LATENCY-1][chan] &&
@@ -372,6 +384,25 @@ module tb_aw_stale_wd;
           if ((expect_open[edge_count][chan] != expect_open[edge_count-1][chan]) ||
               (expect_since[edge_count][chan] != expect_since[edge_count-1][chan])) begin
             gap_changes++;
+          end
+        end
+      end
+
+      // A gap the model has shown unchanged for COVER_LAG edges must be shown
+      // at least as old by the unit, whatever its queue has merged.
+      for (int chan = 0; chan < N_CHAN; chan++) begin
+        if ((expect_open[edge_count][chan] != prev_open[chan]) ||
+            (expect_since[edge_count][chan] != prev_since[chan])) begin
+          stable_from[chan] = edge_count;
+        end
+        prev_open[chan]  = expect_open[edge_count][chan];
+        prev_since[chan] = expect_since[edge_count][chan];
+        if (prev_open[chan] && (edge_count >= stable_from[chan] + COVER_LAG)) begin
+          cover_checked++;
+          if ((wd_open[chan] !== 1'b1) || (wd_since[chan*64+:64] > prev_since[chan])) begin
+            errors++;
+            $error("tb_aw_stale_wd: edge %0d: channel %0d open %b since %0d, model open since %0d",
+                   edge_count, chan, wd_open[chan], wd_since[chan*64+:64], prev_since[chan]);
           end
         end
       end
@@ -636,6 +667,120 @@ module tb_aw_stale_wd;
     settle();
   endtask
 
+  // One channel at the sequencer's worst same-channel rate: feed A reveals a
+  // one-packet hole with every packet, feed B fills it, and the recovery line
+  // fills an older gap, each at one packet per period cycles. A period of
+  // zero presents an event in every cycle. A quieter channel runs alongside.
+  // Gap fills are committed as they arrive and the rest after the gap.
+  task automatic run_flood(int chan, int quiet, longint unsigned base, int gap, int rounds,
+                           int period);
+    longint unsigned high = base + gap;
+    longint unsigned fill_next = base;
+    longint unsigned committed = base - 1;
+    longint unsigned quiet_next = base;
+    longint unsigned quiet_done = base - 1;
+    longint unsigned fill_due[$];
+    int unsigned events_before = wd_events;
+    int step = 0;
+    int step_len = (period == 0) ? 3 : period;
+
+    loose[chan]  = 1'b1;
+    loose[quiet] = 1'b1;
+    hole(HEV_OPEN, chan, base, base + gap - 1, now_time(), base + gap);
+    settle();
+    drain(chan, base - 2, base - 1, 1);
+    for (int round = 0; round < rounds; round++) begin
+      for (int cycle = 0; cycle < step_len; cycle++) begin
+        @(negedge clk);
+        seq_hole_valid <= 1'b0;
+        tbl_cm_valid   <= 1'b0;
+        tbl_cm_last    <= 1'b0;
+        step++;
+        if ((period == 0) || (cycle == 0) || (cycle == 3) || (cycle == 5)) begin
+          int kind = (period == 0) ? cycle : ((cycle == 0) ? 0 : ((cycle == 3) ? 1 : 2));
+          seq_hole_valid <= 1'b1;
+          seq_hole_chan  <= 5'(chan);
+          seq_hole_time  <= now_time();
+          case (kind)
+            0: begin
+              seq_hole_code <= HEV_OPEN;
+              seq_hole_lo   <= high + 1;
+              seq_hole_hi   <= high + 1;
+              seq_hole_high <= high + 2;
+              high += 2;
+            end
+            1: begin
+              seq_hole_code <= HEV_FILL;
+              seq_hole_lo   <= high - 1;
+              seq_hole_hi   <= high - 1;
+              seq_hole_high <= high;
+            end
+            default: begin
+              if ((fill_next < base + gap) && ((round % 4) != 3)) begin
+                seq_hole_code <= HEV_FILL;
+                seq_hole_lo   <= fill_next;
+                seq_hole_hi   <= fill_next;
+                seq_hole_high <= high;
+                fill_due.push_back(fill_next);
+                fill_next++;
+              end else if ((round % 4) == 3) begin
+                // the quiet channel: a hole and its fill, then commits
+                seq_hole_chan <= 5'(quiet);
+                seq_hole_code <= (quiet_next[0]) ? HEV_FILL : HEV_OPEN;
+                seq_hole_lo   <= quiet_next | 64'd1;
+                seq_hole_hi   <= quiet_next | 64'd1;
+                seq_hole_high <= (quiet_next | 64'd1) + 1;
+                quiet_next++;
+              end else begin
+                seq_hole_valid <= 1'b0;
+              end
+            end
+          endcase
+        end
+        // one commit every other cycle, behind the fills by some 20 cycles
+        if ((step % 2) == 1) begin
+          if ((fill_due.size() > 12) && (fill_due[0] == committed + 1)) begin
+            tbl_cm_valid <= 1'b1;
+            tbl_cm_last  <= 1'b1;
+            tbl_cm_chan  <= 5'(chan);
+            tbl_cm_seq   <= fill_due.pop_front();
+            committed++;
+          end else if ((quiet_done + 2 < quiet_next) && (quiet_next[0] == 1'b0)) begin
+            tbl_cm_valid <= 1'b1;
+            tbl_cm_last  <= 1'b1;
+            tbl_cm_chan  <= 5'(quiet);
+            tbl_cm_seq   <= quiet_done + 1;
+            quiet_done++;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    seq_hole_valid <= 1'b0;
+    tbl_cm_valid   <= 1'b0;
+    tbl_cm_last    <= 1'b0;
+    settle();
+    $display("tb_aw_stale_wd: flood on channel %0d, %0d events, %0d gap fills, %0d merged entries",
+             chan, 3 * rounds, fill_next - base, wd_events - events_before);
+
+    // what the gap still misses, then every packet in order
+    while (fill_next < base + gap) begin
+      hole(HEV_FILL, chan, fill_next, 0, 0, high);
+      fill_next++;
+    end
+    settle();
+    drain(chan, committed + 1, high, 1);
+    drain(quiet, quiet_done + 1, quiet_next + 1, 1);
+    settle();
+    loose[chan]  = 1'b0;
+    loose[quiet] = 1'b0;
+    settle();
+    if (wd_open[chan] || wd_open[quiet]) begin
+      errors++;
+      $error("tb_aw_stale_wd: channels %0d and %0d still open after the flood", chan, quiet);
+    end
+  endtask
+
   initial begin
     int unsigned limit;
     limit = plusarg_or("max_cycles", 400000);
@@ -689,6 +834,23 @@ module tb_aw_stale_wd;
 
     // gap rule, with sequences across the word boundary
     event_percent = 10;
+    if ($test$plusargs("flood")) begin
+      int rounds;
+      rounds = plusarg_or("rounds", 1000);
+      run_flood(9, 12, 64'h0000_0000_ffff_f000, 1000, rounds, 8);
+      run_flood(9, 12, 64'h0000_0001_0000_4000, 200, rounds / 4, 0);
+      run_chain(24, 64'h0000_0000_0000_1000, 31, 0);
+      phase(10);
+      $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d cover checks",
+               gap_checked, cover_checked);
+      if (wd_events == 0) begin
+        errors++;
+        $error("tb_aw_stale_wd: the flood never filled the event queue");
+      end
+      if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("burst")) begin
       run_chain(24, 64'h0000_0000_ffff_fff0, 12, 0);
       run_chain(25, 64'h0000_0000_0000_1000, 31, 0);

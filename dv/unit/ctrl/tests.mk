@@ -51,3 +51,11 @@ ctrl_wd_long_TOP := tb_aw_stale_wd
 ctrl_wd_long_DUT := $(ctrl_wd_DUT)
 ctrl_wd_long_SEEDS := 6 7 8
 ctrl_wd_long_ARGS := +rounds=6000 +max_cycles=2000000
+
+# watchdog: one channel's hole events at the sequencer's worst rate fill the queue
+TESTS += ctrl_wd_flood
+ctrl_wd_flood_F := dv/unit/ctrl/wd.f
+ctrl_wd_flood_TOP := tb_aw_stale_wd
+ctrl_wd_flood_DUT := $(ctrl_wd_DUT)
+ctrl_wd_flood_SEEDS := 1 2
+ctrl_wd_flood_ARGS := +flood +rounds=1000 +max_cycles=2000000
