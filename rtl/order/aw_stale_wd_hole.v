@@ -137,6 +137,7 @@ module aw_stale_wd_hole (
   reg [SLOT_IDX_W-1:0] hop_walk;
   reg hop_walk_valid;
   reg [1:0] epoch_s2;
+  reg reset_follow_s2;
   reg mark_set_s2;
   reg mark_loss_s2;
   reg [63:0] mark_seq_s2;
@@ -390,16 +391,22 @@ module aw_stale_wd_hole (
       row_s2 <= row_live_q[chan_s1] ? row_rd_data : {ROW_W{1'b0}};
     end
     commit_seq_s2 <= st_commit_seq[chan_s1*64+:64];
+
+    // Pops made before a new head lands belong to the old chain, which the
+    // output side drops with the update. A follower of such an operation
+    // therefore walks none of them and counts its own pops from the cycle
+    // after, when the update has landed.
     if (follow_s1) begin
       head_valid_s2 <= h_valid_s4;
       head_slot_s2 <= h_slot_s4;
-      pops_s2 <= {1'b0, st_pop_epoch[chan_s1*2+:2] - epoch_s4};
+      pops_s2 <= h_reset_s4 ? 3'd0 : {1'b0, st_pop_epoch[chan_s1*2+:2] - epoch_s4};
     end else begin
       head_valid_s2 <= st_head_valid[chan_s1];
       head_slot_s2 <= st_head_slot[chan_s1*5+:5];
       pops_s2 <= st_pops[chan_s1*3+:3];
     end
     epoch_s2 <= st_pop_epoch[chan_s1*2+:2];
+    reset_follow_s2 <= follow_s1 && h_reset_s4;
     if (follow_s1) begin
       mark_set_s2  <= mark_after_set_s4;
       mark_loss_s2 <= mark_after_loss_s4;
@@ -449,7 +456,7 @@ module aw_stale_wd_hole (
     hop_free_s3 <= hop_free_d;
     base_valid_s3 <= hop_valid_d;
     base_slot_s3 <= hop_slot_d;
-    epoch_s3 <= epoch_s2;
+    epoch_s3 <= reset_follow_s2 ? st_pop_epoch[chan_s2*2+:2] : epoch_s2;
     mark_set_s3 <= mark_set_s2;
     mark_loss_s3 <= mark_loss_s2;
     mark_seq_s3 <= mark_seq_s2;

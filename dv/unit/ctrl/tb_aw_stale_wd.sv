@@ -10,7 +10,7 @@ module tb_aw_stale_wd;
   localparam int LATENCY = 3;
   localparam int GAP_LATENCY = 2;
   localparam int HOLE_SETTLE = 40;
-  // edges a model state must have stood before the unit has to show it
+  // cycles after its presentation by which any hole must show in the outputs
   localparam int COVER_LAG = 200;
 
   localparam logic [2:0] HEV_OPEN = 3'd1;
@@ -218,9 +218,7 @@ module tb_aw_stale_wd;
   int unsigned gap_checked = 0;
   int unsigned cover_checked = 0;
   bit [N_CHAN-1:0] loose = '0;
-  longint unsigned stable_from[N_CHAN];
-  bit prev_open[N_CHAN];
-  longint unsigned prev_since[N_CHAN];
+  longint unsigned time_history[COVER_LAG];
   int unsigned gap_changes = 0;
   int unsigned dark_edges = 0;
   int unsigned wd_events = 0;
@@ -292,11 +290,6 @@ module tb_aw_stale_wd;
       expect_open.delete();
       expect_since.delete();
       foreach (settle_until[chan]) settle_until[chan] = edge_count + HOLE_SETTLE;
-      foreach (stable_from[chan]) begin
-        stable_from[chan] = edge_count;
-        prev_open[chan]   = 1'b0;
-        prev_since[chan]  = 0;
-      end
       last_reset_edge = edge_count;
     end else begin
       if (expect_dark.exists(edge_count - LATENCY - 1)) begin
@@ -388,24 +381,26 @@ module tb_aw_stale_wd;
         end
       end
 
-      // A gap the model has shown unchanged for COVER_LAG edges must be shown
-      // at least as old by the unit, whatever its queue has merged.
-      for (int chan = 0; chan < N_CHAN; chan++) begin
-        if ((expect_open[edge_count][chan] != prev_open[chan]) ||
-            (expect_since[edge_count][chan] != prev_since[chan])) begin
-          stable_from[chan] = edge_count;
-        end
-        prev_open[chan]  = expect_open[edge_count][chan];
-        prev_since[chan] = expect_since[edge_count][chan];
-        if (prev_open[chan] && (edge_count >= stable_from[chan] + COVER_LAG)) begin
-          cover_checked++;
-          if ((wd_open[chan] !== 1'b1) || (wd_since[chan*64+:64] > prev_since[chan])) begin
-            errors++;
-            $error("tb_aw_stale_wd: edge %0d: channel %0d open %b since %0d, model open since %0d",
-                   edge_count, chan, wd_open[chan], wd_since[chan*64+:64], prev_since[chan]);
+      // A gap whose oldest hole was presented COVER_LAG cycles ago or more
+      // must show at least as old, whatever the unit's queue has merged.
+      // Holes carry ptp_time of their presentation.
+      if (edge_count >= last_reset_edge + COVER_LAG) begin
+        longint unsigned aged;
+        aged = time_history[edge_count%COVER_LAG];
+        for (int chan = 0; chan < N_CHAN; chan++) begin
+          if (expect_open[edge_count][chan] && (expect_since[edge_count][chan] <= aged)) begin
+            cover_checked++;
+            if ((wd_open[chan] !== 1'b1) ||
+                (wd_since[chan*64+:64] > expect_since[edge_count][chan])) begin
+              errors++;
+              $error("tb_aw_stale_wd: edge %0d: channel %0d open %b since %0d, model open since %0d",
+                     edge_count, chan, wd_open[chan], wd_since[chan*64+:64],
+                     expect_since[edge_count][chan]);
+            end
           end
         end
       end
+      time_history[edge_count%COVER_LAG] = ptp_time;
     end
   end
 
@@ -686,7 +681,9 @@ module tb_aw_stale_wd;
 
     loose[chan]  = 1'b1;
     loose[quiet] = 1'b1;
-    hole(HEV_OPEN, chan, base, base + gap - 1, now_time(), base + gap);
+    if (gap != 0) begin
+      hole(HEV_OPEN, chan, base, base + gap - 1, now_time(), base + gap);
+    end
     settle();
     drain(chan, base - 2, base - 1, 1);
     for (int round = 0; round < rounds; round++) begin
@@ -739,7 +736,14 @@ module tb_aw_stale_wd;
         end
         // one commit every other cycle, behind the fills by some 20 cycles
         if ((step % 2) == 1) begin
-          if ((fill_due.size() > 12) && (fill_due[0] == committed + 1)) begin
+          if ((gap == 0) && (committed + 200 < high)) begin
+            // no gap: the table trails the stream by some 100 packets
+            committed++;
+            tbl_cm_valid <= 1'b1;
+            tbl_cm_last  <= 1'b1;
+            tbl_cm_chan  <= 5'(chan);
+            tbl_cm_seq   <= committed;
+          end else if ((fill_due.size() > 12) && (fill_due[0] == committed + 1)) begin
             tbl_cm_valid <= 1'b1;
             tbl_cm_last  <= 1'b1;
             tbl_cm_chan  <= 5'(chan);
@@ -763,13 +767,15 @@ module tb_aw_stale_wd;
     $display("tb_aw_stale_wd: flood on channel %0d, %0d events, %0d gap fills, %0d merged entries",
              chan, 3 * rounds, fill_next - base, wd_events - events_before);
 
-    // what the gap still misses, then every packet in order
+    // in-order packets raise the highest seen, then the gap's last fills
+    // and every packet in order
+    high += 100;
     while (fill_next < base + gap) begin
       hole(HEV_FILL, chan, fill_next, 0, 0, high);
       fill_next++;
     end
     settle();
-    drain(chan, committed + 1, high, 1);
+    drain(chan, committed + 1, high, 3);
     drain(quiet, quiet_done + 1, quiet_next + 1, 1);
     settle();
     loose[chan]  = 1'b0;
@@ -839,7 +845,20 @@ module tb_aw_stale_wd;
       rounds = plusarg_or("rounds", 1000);
       run_flood(9, 12, 64'h0000_0000_ffff_f000, 1000, rounds, 8);
       run_flood(9, 12, 64'h0000_0001_0000_4000, 200, rounds / 4, 0);
-      run_chain(24, 64'h0000_0000_0000_1000, 31, 0);
+      run_flood(9, 12, 64'h0000_0001_0001_0000, 0, rounds, 8);
+      run_flood(9, 12, 64'h0000_0001_0002_0000, 0, rounds / 4, 0);
+      // a channel leaves a flood with every record free
+      begin
+        int unsigned events_before;
+        events_before = wd_events;
+        run_chain(9, 64'h0000_0001_0003_0000, 31, 0);
+        run_chain(12, 64'h0000_0001_0003_0000, 31, 0);
+        if (wd_events != events_before) begin
+          errors++;
+          $error("tb_aw_stale_wd: %0d overflow events after the floods",
+                 wd_events - events_before);
+        end
+      end
       phase(10);
       $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d cover checks",
                gap_checked, cover_checked);
