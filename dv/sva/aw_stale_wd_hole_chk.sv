@@ -1,5 +1,6 @@
 module aw_stale_wd_hole_chk #(
-    parameter int N_SLOT = 32
+    parameter int N_SLOT = 32,
+    parameter int EV_WAIT_LIMIT = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,12 @@ module aw_stale_wd_hole_chk #(
   // holes never overlap, so a fill hits at most one
   a_one_hit :
   assert property (@(posedge clk) disable iff (!rst_n) op_s3 |-> $onehot0(hit));
+
+  // the head event waits out at most a few advances and its channel's last
+  // operation, which bounds every event's time in the queue
+  a_event_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ev_valid && !ev_ready) [* EV_WAIT_LIMIT] |=> (ev_ready || !ev_valid));
 
   // an event is taken only when its channel has no operation in the way
   a_take_free_channel :

@@ -83,6 +83,7 @@ module aw_stale_wd_hole (
   localparam integer N_STAGE = 4;
   localparam integer N_ENTRY = 4;
   localparam integer MAX_POPS = 4;
+  localparam [2:0] EV_WAIT_MAX = 3'd4;
 
   integer slot;
   integer other;
@@ -100,6 +101,7 @@ module aw_stale_wd_hole (
   reg adv_any;
   reg [4:0] adv_chan;
   reg ev_pick;
+  reg [2:0] ev_wait_q;
   reg op_pick;
   reg [4:0] pick_chan;
 
@@ -276,7 +278,8 @@ module aw_stale_wd_hole (
   reg [N_ENTRY:0] chain_valid;
   reg [SLOT_IDX_W-1:0] chain_slot[0:N_ENTRY];
 
-  // stage 0: an advance request goes first unless the event queue backs up.
+  // stage 0: an advance request goes first unless the event queue backs up
+  // or the head event has waited EV_WAIT_MAX cycles, which bounds its wait.
   // A channel waits while it has an operation in stage 1, 2 or 4. One in
   // stage 3 may be followed at once, because its new row and head are
   // forwarded from stage 4 into the follower's stage 1.
@@ -296,12 +299,23 @@ module aw_stale_wd_hole (
         adv_chan = slot[4:0];
       end
     end
-    ev_pick   = ev_valid && !chan_busy[ev_chan] && (!adv_any || ev_backlog);
+    ev_pick = ev_valid && !chan_busy[ev_chan] &&
+        (!adv_any || ev_backlog || (ev_wait_q == EV_WAIT_MAX));
     op_pick   = ev_pick || adv_any;
     pick_chan = ev_pick ? ev_chan : adv_chan;
   end
 
   assign ev_ready = ev_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_wait_q <= 3'd0;
+    end else if (!ev_valid || ev_pick) begin
+      ev_wait_q <= 3'd0;
+    end else if (ev_wait_q != EV_WAIT_MAX) begin
+      ev_wait_q <= ev_wait_q + 3'd1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
