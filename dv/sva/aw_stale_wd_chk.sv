@@ -1,5 +1,5 @@
 module aw_stale_wd_chk #(
-    parameter int N_CHAN  = 32,
+    parameter int N_CHAN = 32,
     parameter int LATENCY = 3,
     parameter int MERGE_WAIT = 3 * N_CHAN + 4
 ) (
@@ -108,8 +108,9 @@ module aw_stale_wd_chk #(
 
   // every hole event is queued or merged, exactly one way
   a_hole_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hev_hole |-> $onehot({hev_direct, hev_merge, hev_start}));
+  assert property (@(posedge clk) disable iff (!rst_n) hev_hole |-> $onehot(
+      {hev_direct, hev_merge, hev_start}
+  ));
 
   // a channel with a merged entry pending never queues an event of its own
   a_merged_order :
@@ -122,8 +123,9 @@ module aw_stale_wd_chk #(
   // merged entries leave round robin, so none waits for long
   for (genvar chan = 0; chan < N_CHAN; chan++) begin : g_merge_wait
     a_merge_wait :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $rose(mg_pend[chan]) |-> ##[1:MERGE_WAIT] !mg_pend[chan]);
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        mg_pend[chan]
+    ) |-> ##[1:MERGE_WAIT] !mg_pend[chan]);
   end
 
   a_head_entry_needs_head :

@@ -356,7 +356,7 @@ module aw_stale_wd (
   end
 
   assign mg_drain = mg_any && hev_in_ready;
-  assign mg_same = hev_merge && mg_drain && (mg_chan == hev_chan_s1);
+  assign mg_same  = hev_merge && mg_drain && (mg_chan == hev_chan_s1);
 
   // The merged sequence is the last one its events saw: an open's last
   // missing sequence (the mark takes it plus one) or a fill's highest seen.

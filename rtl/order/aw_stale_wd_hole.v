@@ -301,7 +301,7 @@ module aw_stale_wd_hole (
     end
     ev_pick = ev_valid && !chan_busy[ev_chan] &&
         (!adv_any || ev_backlog || (ev_wait_q == EV_WAIT_MAX));
-    op_pick   = ev_pick || adv_any;
+    op_pick = ev_pick || adv_any;
     pick_chan = ev_pick ? ev_chan : adv_chan;
   end
 
@@ -736,7 +736,7 @@ module aw_stale_wd_hole (
       default: begin
       end
     endcase
-    n_valid  = n_valid & ~hop_free;
+    n_valid = n_valid & ~hop_free;
     n_member = n_member & ~hop_free;
 
     // the mark as the output side will hold it, for a follower of the channel
@@ -835,17 +835,17 @@ module aw_stale_wd_hole (
       upd_e_after_valid[slot] <= chain_valid[slot+1];
       upd_e_after_time[slot*64+:64] <= row_s4[chain_slot[slot+1]*SLOT_W+F_TIME+:AW_TIME_W];
     end
-    upd_cur_valid <= h_valid_s4;
-    upd_cur_time <= row_s4[h_slot_s4*SLOT_W+F_TIME+:AW_TIME_W];
-    upd_adv_again <= h_popped_s4;
-    upd_same_head <= (code_s4 == OP_ADV) && !h_popped_s4;
+    upd_cur_valid  <= h_valid_s4;
+    upd_cur_time   <= row_s4[h_slot_s4*SLOT_W+F_TIME+:AW_TIME_W];
+    upd_adv_again  <= h_popped_s4;
+    upd_same_head  <= (code_s4 == OP_ADV) && !h_popped_s4;
     upd_head_reset <= h_reset_s4;
-    upd_mark_hole <= mark_hole_s4;
+    upd_mark_hole  <= mark_hole_s4;
     upd_mark_unrec <= mark_unrec_s4;
-    upd_mark_time <= merged_s4 ? merged_time : mark_time_s4;
-    upd_mark_seq <= mark_seq_s4;
+    upd_mark_time  <= merged_s4 ? merged_time : mark_time_s4;
+    upd_mark_seq   <= mark_seq_s4;
     upd_mark_clear <= mark_clear_s4;
-    upd_mark_loss <= mark_loss_s4;
+    upd_mark_loss  <= mark_loss_s4;
   end
 
 endmodule

@@ -393,9 +393,10 @@ module tb_aw_stale_wd;
             if ((wd_open[chan] !== 1'b1) ||
                 (wd_since[chan*64+:64] > expect_since[edge_count][chan])) begin
               errors++;
-              $error("tb_aw_stale_wd: edge %0d: channel %0d open %b since %0d, model open since %0d",
-                     edge_count, chan, wd_open[chan], wd_since[chan*64+:64],
-                     expect_since[edge_count][chan]);
+              $error(
+                  "tb_aw_stale_wd: edge %0d: channel %0d open %b since %0d, model open since %0d",
+                  edge_count, chan, wd_open[chan], wd_since[chan*64+:64],
+                  expect_since[edge_count][chan]);
             end
           end
         end
@@ -855,8 +856,7 @@ module tb_aw_stale_wd;
         run_chain(12, 64'h0000_0001_0003_0000, 31, 0);
         if (wd_events != events_before) begin
           errors++;
-          $error("tb_aw_stale_wd: %0d overflow events after the floods",
-                 wd_events - events_before);
+          $error("tb_aw_stale_wd: %0d overflow events after the floods", wd_events - events_before);
         end
       end
       phase(10);
