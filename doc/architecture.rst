@@ -567,7 +567,9 @@ Hole engine
 ^^^^^^^^^^^
 
 Hole events are registered into a 16-entry queue. The engine takes one operation per cycle, either a queued event
-or an advance request from the output side, which goes first unless the queue holds 8 or more events.
+or an advance request from the output side. An advance goes first unless the queue holds 8 or more events or the
+head event has waited four cycles. Claim events do not enter the queue. A claim does not depend on the records, so
+the output side applies it directly and refreshes the channel's outputs.
 
 .. list-table::
    :header-rows: 1
@@ -582,7 +584,8 @@ or an advance request from the output side, which goes first unless the queue ho
      - every slot against the event's sequence and the last committed sequence, in 32-bit halves; the head
        walked over the pops made since the last update
    * - 3
-     - hit, free slot, split, fill, close sequence, resync removal, late pop and lazy frees; the new row
+     - hit, free slot, split, fill, close sequence, resync removal, merged entry, late pop and lazy frees; the new
+       row
    * - 4
      - row write; the head and the three members after it; update to the output side
 
@@ -591,6 +594,81 @@ the follower takes the new row and head from stage 4. A hole event therefore rea
 it is presented when nothing waits, so an order sees it when its sample point is 6 or more edges later. A hole's
 age counts from its reveal time and thresholds are at least 1,000 ns, so this latency shows only in removals by a
 resync or a cleared claim, which orders see that much later.
+
+The follower of an operation that replaced or stepped the head walks none of the pops made before that update
+lands, and counts its own pops from the cycle after. Those pops belong to the old chain, which the output side
+drops with the update.
+
+Full queue
+^^^^^^^^^^
+
+The engine serves a channel at most every third cycle, and the sequencer can present hole events of one channel
+faster than that for as long as its input lasts. Its arbiter judges one descriptor every two cycles, a slot can
+emit a hole event and a claim event, and gap recovery adds a fill for each recovery-line packet it appends. Two feed
+lines that reveal and fill a hole with every packet, and a recovery line that fills an older gap, each at one packet
+per 8 cycles, already give three events per 8 cycles on one channel. No queue depth covers such a run, so the
+watchdog merges events instead of dropping them.
+
+An event that finds the queue full starts a merged entry for its channel, and every later event of the channel
+joins that entry until it enters the queue. The entries are kept in flops beside the queue, one per channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - pending
+     - 1
+     - the channel has a merged entry
+   * - resync only
+     - 1
+     - only resyncs were merged, and the sequence is the last one's ``E``
+   * - open
+     - 1
+     - an open was merged, and the time is the first one's reveal time
+   * - plus one
+     - 1
+     - the sequence is an open's last missing sequence, so the mark takes it plus one
+   * - time
+     - 64
+     - the first merged open's reveal time, or else the first merged event's time
+   * - sequence
+     - 64
+     - the highest sequence seen by the last merged open or fill
+
+A merged entry takes any free place in the queue ahead of new events, in round-robin channel order. An entry that
+leaves in the cycle its channel merges an event takes that event along. An event of a channel without an entry
+goes to the queue only while no entry waits, and otherwise starts one.
+
+The engine replays an entry of resyncs alone as a resync at the last ``E``. Any other entry (operation code 7)
+drops every record of its channel and the head chain, and sets the overflow mark as a lost-event mark. The mark
+takes the reveal time of the head after the pops already made, or the entry's time when there is no head. A standing
+mark keeps its own time when that is older, compared in halves across stages 3 and 4. The mark takes the entry's
+sequence, and while it stands every fill moves that sequence up to the fill's highest sequence seen. A follower of
+the channel in stage 1 takes the mark as stage 4 leaves it. Each merged entry is counted and logged like a hole that
+finds no record.
+
+The merge keeps the outputs at least as conservative as the records would have been, for these reasons:
+
+- No event is lost. Each one is queued or merged, and the queue is written only when it has room (assertions
+  ``a_hole_taken`` and ``a_hole_queue_room``).
+- The mark is at least as old as every hole it stands for. Reveal times rise with the sequence numbers of a
+  channel, so the head's reveal time is the oldest of the dropped records, and a merged open is no older than a
+  standing head.
+- The mark clears no earlier than those holes would close. A filled hole closes at the commit of the sequence before
+  the next open hole, or of the highest sequence seen at its fill, so never above the highest sequence seen by then.
+  The entry's sequence is the highest seen by its last event, and later opens and fills move it up. The mark clears
+  at the commit of that sequence, which the table reaches only after every packet below it is applied, or at a
+  resync above it, which removes the same holes under the exact rule.
+- The mark never blocks for good. Its sequence has already been seen on the channel, so it is committed once the
+  channel's packets up to it are applied.
+- A merged hole shows in time. While the queue is full it holds 8 or more events, so events go first and the head
+  waits at most two cycles for its channel. A place therefore frees at least every third cycle, and round robin over
+  32 channels lets an entry into the queue within 97 cycles (``a_merge_wait`` allows 100). In the queue the head
+  waits at most four cycles behind advances and three for its channel (``a_event_wait`` allows 7), so an entry
+  reaches the engine within 16 x 8 = 128 cycles and the outputs 10 edges later. Every hole, merged or not, shows
+  within 240 cycles (614 ns) of its event, before its age can reach the 1,000 ns floor of the thresholds.
 
 Output side
 ^^^^^^^^^^^
@@ -611,7 +689,9 @@ channels whose state the engine changed.
 
 The overflow mark is kept on the output side. A hole that finds no free slot sets it, or a fill whose upper part
 finds none, with the hole's reveal time when the mark is not set, and every later hole of the channel moves the
-mark's sequence up. A commit at or above the mark's sequence clears it, as does a resync above it.
+mark's sequence up. A merged entry sets it with the time and sequence the engine chose, and flags it as a lost-event
+mark so that the engine moves its sequence at fills too. A commit at or above the mark's sequence clears the mark
+and its flag, as does a resync above it.
 
 Cost
 ^^^^
@@ -625,9 +705,11 @@ Cost
      - 32 rows of 6,432 bits (205,824 bits), 140 register-file macros of 32 x 46
    * - Engine pipeline rows (stages 2 to 4)
      - 19,296 flops
-   * - Output side, 925 bits per channel
-     - 29,600 flops
+   * - Output side, 926 bits per channel
+     - 29,632 flops
    * - Event queue
+     - 4,224 flops
+   * - Merged entries, 132 bits per channel
      - 4,224 flops
    * - Line liveness
      - about 4,200 flops
@@ -635,8 +717,13 @@ Cost
 Limits
 ^^^^^^
 
-- The engine follows a busy channel every third cycle at best. Hole events of one channel at more than one per 3
-  cycles for long, together with advances, fill the queue; an assertion catches it.
+- The engine follows a busy channel every third cycle at best. A channel whose hole events come faster for long
+  has them merged, and its gap then shows through the overflow mark until the table commits the highest sequence
+  that the merged events saw, however few holes are really left.
+- The merge relies on reveal times rising with the sequence numbers of a channel. An entry that spans a session
+  resync to lower sequence numbers takes the new session's sequence, so holes of the old session that the resync
+  kept are cleared with the mark. An entry of resyncs alone that go down keeps the records between the two ``E``
+  values.
 - Four pops can be made between two engine updates of a channel; a fifth waits for the next update.
 - A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain, and a session
   resync removes only the holes below the sequence it carries.

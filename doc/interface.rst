@@ -762,8 +762,20 @@ The watchdog keeps 32 hole records per channel. A hole that finds every record o
 recorded. Instead the channel's overflow mark takes that hole's reveal time, unless it is already set, and the
 highest sequence seen, and every later hole while the mark is set moves the mark's sequence up the same way. The
 channel then counts as having a gap open since the mark's time until the table commits the mark's sequence or a
-resync removes it. Each hole that is not recorded adds one to ``WD_OVERFLOW`` and logs event 0x0B. An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its
-channel's oldest open hole is at least the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
+resync removes it. Each hole that is not recorded adds one to ``WD_OVERFLOW`` and logs event 0x0B.
+
+Hole events have no back-pressure, and none is dropped. While the watchdog's event queue is full, the hole
+events of a channel are merged into one entry, and the channel's later events join that entry until it has
+entered the queue. Applying a merged entry drops every hole record of its channel and sets the overflow mark. The
+mark's time is the reveal time of the channel's lowest hole, or when no hole is recorded the reveal time of the
+first merged hole (or the first merged event's time), unless the mark is already set with an older time. The
+mark's sequence is the highest sequence seen by the last merged event. While a mark set this way stands, every
+fill also moves the mark's sequence up to the fill's highest sequence seen. A merged run of resyncs alone is
+applied as its last resync. Each merged entry adds one to ``WD_OVERFLOW`` and logs event 0x0B. Every hole, merged
+or not, is shown in ``wd_open`` and ``wd_since`` within 1,000 ns of its event.
+
+An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its channel's oldest
+open hole is at least the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
 
 Every age is an unsigned difference of ``ptp_time`` values. A step of ``ptp_time`` backward, or forward by more
 than ``LINE_TIMEOUT``, therefore makes the lines look silent and the channels dark until packets arrive again, so
