@@ -51,7 +51,7 @@ module aw_stale_wd (
   localparam integer HEV_DEPTH = 16;
   localparam integer HEV_BACKLOG = 8;
   localparam integer HEV_COUNT_W = $clog2(HEV_DEPTH + 1);
-  localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 4 * AW_SEQ_W;
+  localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 3 * AW_SEQ_W;
   localparam [AW_HEV_W-1:0] HEV_MERGED = 3'd7;
   reg hev_valid_s1;
   reg [AW_HEV_W-1:0] hev_code_s1;
@@ -69,9 +69,8 @@ module aw_stale_wd (
   wire [AW_HEV_W-1:0] hev_code;
   wire [AW_CHAN_W-1:0] hev_chan;
   wire [AW_SEQ_W-1:0] hev_lo;
-  wire [AW_SEQ_W-1:0] hev_hi;
+  wire [AW_SEQ_W-1:0] hev_far;
   wire [AW_TIME_W-1:0] hev_time;
-  wire [AW_SEQ_W-1:0] hev_high;
   wire hev_backlog;
   wire hev_push;
   wire [HEV_W-1:0] hev_merged_data;
@@ -428,18 +427,24 @@ module aw_stale_wd (
     out_seq = mg_same ? nx_seq : mg_seq_q[mg_chan];
   end
 
+  // A queued event needs three words: a fill uses its highest seen and no
+  // last sequence, and an open the reverse, so the two share one field.
   assign hev_merged_data = {
     out_resync ? AW_HEV_RESYNC : HEV_MERGED,
     mg_chan,
     out_resync ? out_seq : {{(AW_SEQ_W - 1) {1'b0}}, out_inc},
     out_seq,
-    out_time,
-    out_seq
+    out_time
   };
 
   assign hev_push = hev_direct || mg_drain;
-  assign hev_in_data = hev_direct ?
-      {hev_code_s1, hev_chan_s1, hev_lo_s1, hev_hi_s1, hev_time_s1, hev_high_s1} : hev_merged_data;
+  assign hev_in_data = hev_direct ? {
+    hev_code_s1,
+    hev_chan_s1,
+    hev_lo_s1,
+    (hev_code_s1 == AW_HEV_FILL) ? hev_high_s1 : hev_hi_s1,
+    hev_time_s1
+  } : hev_merged_data;
 
   aw_fifo #(
       .DEPTH(HEV_DEPTH),
@@ -456,7 +461,7 @@ module aw_stale_wd (
       .count    (hev_count)
   );
 
-  assign {hev_code, hev_chan, hev_lo, hev_hi, hev_time, hev_high} = hev_out_data;
+  assign {hev_code, hev_chan, hev_lo, hev_far, hev_time} = hev_out_data;
   assign hev_backlog = (hev_count >= HEV_BACKLOG[HEV_COUNT_W-1:0]);
 
   // last record of each packet, taken at the order's edge 5
@@ -481,9 +486,9 @@ module aw_stale_wd (
       .ev_code          (hev_code),
       .ev_chan          (hev_chan),
       .ev_lo            (hev_lo),
-      .ev_hi            (hev_hi),
+      .ev_hi            (hev_far),
       .ev_time          (hev_time),
-      .ev_high          (hev_high),
+      .ev_high          (hev_far),
       .ev_backlog       (hev_backlog),
       .adv_req          (adv_req),
       .adv_take         (adv_take),
