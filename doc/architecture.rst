@@ -566,7 +566,8 @@ time. Members are freed only when the output side has passed them.
 Hole engine
 ^^^^^^^^^^^
 
-Hole events are registered into a 16-entry queue. The engine takes one operation per cycle, either a queued event
+Hole events are registered into a 16-entry queue. An entry holds ``lo``, the time, and ``hi`` or, for a fill,
+``high``, because no operation uses both. The engine takes one operation per cycle, either a queued event
 or an advance request from the output side. An advance goes first unless the queue holds 8 or more events or the
 head event has waited four cycles. Claim events do not enter the queue. A claim does not depend on the records, so
 the output side applies it directly and refreshes the channel's outputs.
@@ -708,7 +709,7 @@ Cost
    * - Output side, 926 bits per channel
      - 29,632 flops
    * - Event queue
-     - 4,224 flops
+     - 3,200 flops
    * - Merged entries, 132 bits per channel
      - 4,224 flops
    * - Line liveness
