@@ -729,7 +729,8 @@ Limits
 - A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain, and a session
   resync removes only the holes below the sequence it carries.
 - One claim is kept per channel. A second claim keeps the first one's time until a clear.
-- A fill must reach the watchdog before the commit of its close sequence is presented. A head that is filled only
+- A fill must reach the watchdog before the commit of its close sequence is presented, and a fill of a hole that a
+  merged entry dropped before the commit of the mark's sequence. A head that is filled only
   after its close sequence was committed leaves at the channel's next commit.
 
 Reset and initialization

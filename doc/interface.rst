@@ -764,12 +764,12 @@ highest sequence seen, and every later hole while the mark is set moves the mark
 channel then counts as having a gap open since the mark's time until the table commits the mark's sequence or a
 resync removes it. Each hole that is not recorded adds one to ``WD_OVERFLOW`` and logs event 0x0B.
 
-Hole events have no back-pressure, and none is dropped. While the watchdog's event queue is full, the hole
-events of a channel are merged into one entry, and the channel's later events join that entry until it has
-entered the queue. Applying a merged entry drops every hole record of its channel and sets the overflow mark. The
+Hole events have no back-pressure, and none is dropped. While the watchdog's event queue is full or a merged
+entry waits for it, the hole events of a channel are merged into one entry, and the channel's later events join
+that entry until it has entered the queue. Applying a merged entry drops every hole record of its channel and sets the overflow mark. The
 mark's time is the reveal time of the channel's lowest hole, or when no hole is recorded the reveal time of the
 first merged hole (or the first merged event's time), unless the mark is already set with an older time. The
-mark's sequence is the highest sequence seen by the last merged event. While a mark set this way stands, every
+mark's sequence is the highest sequence seen by the last merged open or fill. While a mark set this way stands, every
 fill also moves the mark's sequence up to the fill's highest sequence seen. A merged run of resyncs alone is
 applied as its last resync. Each merged entry adds one to ``WD_OVERFLOW`` and logs event 0x0B. Every hole, merged
 or not, is shown in ``wd_open`` and ``wd_since`` within 1,000 ns of its event.
