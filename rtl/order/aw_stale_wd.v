@@ -47,11 +47,12 @@ module aw_stale_wd (
   reg [AW_N_CHAN-1:0] rsy_pend_s2;
   reg [AW_N_CHAN-1:0] rsy_pend_s3;
 
-  // hole events
+  // hole events; code 7 is the merged entry of a channel, known to the engine
   localparam integer HEV_DEPTH = 16;
   localparam integer HEV_BACKLOG = 8;
   localparam integer HEV_COUNT_W = $clog2(HEV_DEPTH + 1);
-  localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 4 * AW_SEQ_W;
+  localparam integer HEV_W = AW_HEV_W + AW_CHAN_W + 3 * AW_SEQ_W;
+  localparam [AW_HEV_W-1:0] HEV_MERGED = 3'd7;
   reg hev_valid_s1;
   reg [AW_HEV_W-1:0] hev_code_s1;
   reg [AW_CHAN_W-1:0] hev_chan_s1;
@@ -68,10 +69,42 @@ module aw_stale_wd (
   wire [AW_HEV_W-1:0] hev_code;
   wire [AW_CHAN_W-1:0] hev_chan;
   wire [AW_SEQ_W-1:0] hev_lo;
-  wire [AW_SEQ_W-1:0] hev_hi;
+  wire [AW_SEQ_W-1:0] hev_far;
   wire [AW_TIME_W-1:0] hev_time;
-  wire [AW_SEQ_W-1:0] hev_high;
   wire hev_backlog;
+  wire hev_push;
+  wire [HEV_W-1:0] hev_merged_data;
+
+  // events of a channel merged while the queue is full
+  wire hev_hole_s1;
+  wire hev_merge;
+  wire hev_direct;
+  wire hev_start;
+  reg [AW_N_CHAN-1:0] mg_pend_q;
+  reg [AW_N_CHAN-1:0] mg_resync_q;
+  reg [AW_N_CHAN-1:0] mg_open_q;
+  reg [AW_N_CHAN-1:0] mg_inc_q;
+  reg [AW_TIME_W-1:0] mg_time_q[0:AW_N_CHAN-1];
+  reg [AW_SEQ_W-1:0] mg_seq_q[0:AW_N_CHAN-1];
+  reg [AW_CHAN_W-1:0] mg_last_q;
+  reg [AW_N_CHAN-1:0] mg_above;
+  reg mg_any;
+  reg [AW_CHAN_W-1:0] mg_chan;
+  wire mg_drain;
+  wire mg_same;
+  reg nx_resync;
+  reg nx_open;
+  reg nx_inc;
+  reg [AW_TIME_W-1:0] nx_time;
+  reg [AW_SEQ_W-1:0] nx_seq;
+  reg out_resync;
+  reg out_inc;
+  reg [AW_TIME_W-1:0] out_time;
+  reg [AW_SEQ_W-1:0] out_seq;
+
+  // claims bypass the queue
+  wire cl_valid;
+  wire cl_open;
 
   // commits
   reg cm_valid_s1;
@@ -88,7 +121,9 @@ module aw_stale_wd (
   wire [AW_N_CHAN*3-1:0] st_pops;
   wire [AW_N_CHAN*2-1:0] st_pop_epoch;
   wire [AW_N_CHAN-1:0] st_mark_set;
+  wire [AW_N_CHAN-1:0] st_mark_loss;
   wire [AW_N_CHAN*AW_SEQ_W-1:0] st_mark_seq;
+  wire [AW_N_CHAN*AW_TIME_W-1:0] st_mark_time;
   wire upd_valid;
   wire [AW_CHAN_W-1:0] upd_chan;
   wire [1:0] upd_epoch;
@@ -109,9 +144,7 @@ module aw_stale_wd (
   wire [AW_TIME_W-1:0] upd_mark_time;
   wire [AW_SEQ_W-1:0] upd_mark_seq;
   wire upd_mark_clear;
-  wire upd_claim_open;
-  wire upd_claim_clear;
-  wire [AW_TIME_W-1:0] upd_claim_time;
+  wire upd_mark_loss;
   wire ovf_valid;
   wire [AW_CHAN_W-1:0] ovf_chan;
 
@@ -292,17 +325,134 @@ module aw_stale_wd (
     hev_high_s1 <= seq_hole_high;
   end
 
-  assign hev_in_data = {hev_code_s1, hev_chan_s1, hev_lo_s1, hev_hi_s1, hev_time_s1, hev_high_s1};
+  // route: claims to the output side, a channel with a merged entry
+  // pending keeps merging, the rest to the queue while it has room
+  assign cl_valid = hev_valid_s1 &&
+      ((hev_code_s1 == AW_HEV_CLAIM_OPEN) || (hev_code_s1 == AW_HEV_CLAIM_CLEAR));
+  assign cl_open = (hev_code_s1 == AW_HEV_CLAIM_OPEN);
+  assign hev_hole_s1 = hev_valid_s1 && !cl_valid;
+  assign hev_merge = hev_hole_s1 && mg_pend_q[hev_chan_s1];
+  assign hev_direct = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && hev_in_ready && !mg_any;
+  assign hev_start = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && !(hev_in_ready && !mg_any);
 
-  // the queue covers the engine's same-channel spacing; the sequencer
-  // judges at most one descriptor per two cycles
+  // Merged entries take the queue's room ahead of new events, round robin,
+  // so that each leaves within a bounded time however busy the stream is.
+  always @(*) begin
+    mg_any  = 1'b0;
+    mg_chan = {AW_CHAN_W{1'b0}};
+    for (chan = AW_N_CHAN - 1; chan >= 0; chan = chan - 1) begin
+      mg_above[chan] = mg_pend_q[chan] && (chan > mg_last_q);
+      if (mg_pend_q[chan]) begin
+        mg_any  = 1'b1;
+        mg_chan = chan[AW_CHAN_W-1:0];
+      end
+    end
+    for (chan = AW_N_CHAN - 1; chan >= 0; chan = chan - 1) begin
+      if (mg_above[chan]) begin
+        mg_chan = chan[AW_CHAN_W-1:0];
+      end
+    end
+  end
+
+  assign mg_drain = mg_any && hev_in_ready;
+  assign mg_same  = hev_merge && mg_drain && (mg_chan == hev_chan_s1);
+
+  // The merged sequence is the last one its events saw: an open's last
+  // missing sequence (the mark takes it plus one) or a fill's highest seen.
+  // A run of resyncs alone is replayed as the last of them.
+  always @(*) begin
+    nx_resync = mg_resync_q[hev_chan_s1] && !hev_start;
+    nx_open = mg_open_q[hev_chan_s1] && !hev_start;
+    nx_inc = mg_inc_q[hev_chan_s1];
+    nx_time = hev_start ? hev_time_s1 : mg_time_q[hev_chan_s1];
+    nx_seq = mg_seq_q[hev_chan_s1];
+    case (hev_code_s1)
+      AW_HEV_OPEN: begin
+        nx_resync = 1'b0;
+        nx_open = 1'b1;
+        nx_inc = 1'b1;
+        nx_seq = hev_hi_s1;
+        if (!mg_open_q[hev_chan_s1] || hev_start) begin
+          nx_time = hev_time_s1;
+        end
+      end
+      AW_HEV_FILL: begin
+        nx_resync = 1'b0;
+        nx_inc = 1'b0;
+        nx_seq = hev_high_s1;
+      end
+      default: begin
+        if (hev_start || mg_resync_q[hev_chan_s1]) begin
+          nx_resync = 1'b1;
+          nx_inc = 1'b0;
+          nx_seq = hev_lo_s1;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mg_pend_q   <= {AW_N_CHAN{1'b0}};
+      mg_resync_q <= {AW_N_CHAN{1'b0}};
+      mg_open_q   <= {AW_N_CHAN{1'b0}};
+      mg_inc_q    <= {AW_N_CHAN{1'b0}};
+      mg_last_q   <= {AW_CHAN_W{1'b0}};
+    end else begin
+      if (mg_drain) begin
+        mg_pend_q[mg_chan] <= 1'b0;
+        mg_last_q <= mg_chan;
+      end
+      if ((hev_start || hev_merge) && !mg_same) begin
+        mg_pend_q[hev_chan_s1]   <= 1'b1;
+        mg_resync_q[hev_chan_s1] <= nx_resync;
+        mg_open_q[hev_chan_s1]   <= nx_open;
+        mg_inc_q[hev_chan_s1]    <= nx_inc;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if ((hev_start || hev_merge) && !mg_same) begin
+      mg_time_q[hev_chan_s1] <= nx_time;
+      mg_seq_q[hev_chan_s1]  <= nx_seq;
+    end
+  end
+
+  // a merged entry leaving in the cycle its channel merges takes the event along
+  always @(*) begin
+    out_resync = mg_same ? nx_resync : mg_resync_q[mg_chan];
+    out_inc = mg_same ? nx_inc : mg_inc_q[mg_chan];
+    out_time = mg_same ? nx_time : mg_time_q[mg_chan];
+    out_seq = mg_same ? nx_seq : mg_seq_q[mg_chan];
+  end
+
+  // A queued event needs three words: a fill uses its highest seen and no
+  // last sequence, and an open the reverse, so the two share one field.
+  assign hev_merged_data = {
+    out_resync ? AW_HEV_RESYNC : HEV_MERGED,
+    mg_chan,
+    out_resync ? out_seq : {{(AW_SEQ_W - 1) {1'b0}}, out_inc},
+    out_seq,
+    out_time
+  };
+
+  assign hev_push = hev_direct || mg_drain;
+  assign hev_in_data = hev_direct ? {
+    hev_code_s1,
+    hev_chan_s1,
+    hev_lo_s1,
+    (hev_code_s1 == AW_HEV_FILL) ? hev_high_s1 : hev_hi_s1,
+    hev_time_s1
+  } : hev_merged_data;
+
   aw_fifo #(
       .DEPTH(HEV_DEPTH),
       .WIDTH(HEV_W)
   ) u_hev_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (hev_valid_s1),
+      .in_valid (hev_push),
       .in_ready (hev_in_ready),
       .in_data  (hev_in_data),
       .out_valid(hev_out_valid),
@@ -311,7 +461,7 @@ module aw_stale_wd (
       .count    (hev_count)
   );
 
-  assign {hev_code, hev_chan, hev_lo, hev_hi, hev_time, hev_high} = hev_out_data;
+  assign {hev_code, hev_chan, hev_lo, hev_far, hev_time} = hev_out_data;
   assign hev_backlog = (hev_count >= HEV_BACKLOG[HEV_COUNT_W-1:0]);
 
   // last record of each packet, taken at the order's edge 5
@@ -336,9 +486,9 @@ module aw_stale_wd (
       .ev_code          (hev_code),
       .ev_chan          (hev_chan),
       .ev_lo            (hev_lo),
-      .ev_hi            (hev_hi),
+      .ev_hi            (hev_far),
       .ev_time          (hev_time),
-      .ev_high          (hev_high),
+      .ev_high          (hev_far),
       .ev_backlog       (hev_backlog),
       .adv_req          (adv_req),
       .adv_take         (adv_take),
@@ -349,7 +499,9 @@ module aw_stale_wd (
       .st_pops          (st_pops),
       .st_pop_epoch     (st_pop_epoch),
       .st_mark_set      (st_mark_set),
+      .st_mark_loss     (st_mark_loss),
       .st_mark_seq      (st_mark_seq),
+      .st_mark_time     (st_mark_time),
       .upd_valid        (upd_valid),
       .upd_chan         (upd_chan),
       .upd_epoch        (upd_epoch),
@@ -370,9 +522,7 @@ module aw_stale_wd (
       .upd_mark_time    (upd_mark_time),
       .upd_mark_seq     (upd_mark_seq),
       .upd_mark_clear   (upd_mark_clear),
-      .upd_claim_open   (upd_claim_open),
-      .upd_claim_clear  (upd_claim_clear),
-      .upd_claim_time   (upd_claim_time),
+      .upd_mark_loss    (upd_mark_loss),
       .ovf_valid        (ovf_valid),
       .ovf_chan         (ovf_chan)
   );
@@ -403,9 +553,11 @@ module aw_stale_wd (
       .upd_mark_time    (upd_mark_time),
       .upd_mark_seq     (upd_mark_seq),
       .upd_mark_clear   (upd_mark_clear),
-      .upd_claim_open   (upd_claim_open),
-      .upd_claim_clear  (upd_claim_clear),
-      .upd_claim_time   (upd_claim_time),
+      .upd_mark_loss    (upd_mark_loss),
+      .cl_valid         (cl_valid),
+      .cl_open          (cl_open),
+      .cl_chan          (hev_chan_s1),
+      .cl_time          (hev_time_s1),
       .adv_req          (adv_req),
       .adv_take         (adv_take),
       .adv_take_chan    (adv_take_chan),
@@ -415,7 +567,9 @@ module aw_stale_wd (
       .st_pops          (st_pops),
       .st_pop_epoch     (st_pop_epoch),
       .st_mark_set      (st_mark_set),
+      .st_mark_loss     (st_mark_loss),
       .st_mark_seq      (st_mark_seq),
+      .st_mark_time     (st_mark_time),
       .wd_open          (wd_open),
       .wd_since         (wd_since)
   );

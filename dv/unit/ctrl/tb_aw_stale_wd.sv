@@ -10,6 +10,8 @@ module tb_aw_stale_wd;
   localparam int LATENCY = 3;
   localparam int GAP_LATENCY = 2;
   localparam int HOLE_SETTLE = 40;
+  // cycles after its presentation by which any hole must show in the outputs
+  localparam int COVER_LAG = 200;
 
   localparam logic [2:0] HEV_OPEN = 3'd1;
   localparam logic [2:0] HEV_FILL = 3'd2;
@@ -214,6 +216,9 @@ module tb_aw_stale_wd;
   int unsigned errors = 0;
   int unsigned checked = 0;
   int unsigned gap_checked = 0;
+  int unsigned cover_checked = 0;
+  bit [N_CHAN-1:0] loose = '0;
+  longint unsigned time_history[COVER_LAG];
   int unsigned gap_changes = 0;
   int unsigned dark_edges = 0;
   int unsigned wd_events = 0;
@@ -301,7 +306,7 @@ module tb_aw_stale_wd;
       end
       if (expect_open.exists(edge_count - GAP_LATENCY - 1)) begin
         for (int chan = 0; chan < N_CHAN; chan++) begin
-          if (edge_count < settle_until[chan]) continue;
+          if ((edge_count < settle_until[chan]) || loose[chan]) continue;
           gap_checked++;
           if ((wd_open[chan] !== expect_open[edge_count-GAP_LATENCY-1][chan]) ||
               (expect_open[edge_count-GAP_LATENCY-1][chan] &&
@@ -375,6 +380,28 @@ module tb_aw_stale_wd;
           end
         end
       end
+
+      // A gap whose oldest hole was presented COVER_LAG cycles ago or more
+      // must show at least as old, whatever the unit's queue has merged.
+      // Holes carry ptp_time of their presentation.
+      if (edge_count >= last_reset_edge + COVER_LAG) begin
+        longint unsigned aged;
+        aged = time_history[edge_count%COVER_LAG];
+        for (int chan = 0; chan < N_CHAN; chan++) begin
+          if (expect_open[edge_count][chan] && (expect_since[edge_count][chan] <= aged)) begin
+            cover_checked++;
+            if ((wd_open[chan] !== 1'b1) ||
+                (wd_since[chan*64+:64] > expect_since[edge_count][chan])) begin
+              errors++;
+              $error(
+                  "tb_aw_stale_wd: edge %0d: channel %0d open %b since %0d, model open since %0d",
+                  edge_count, chan, wd_open[chan], wd_since[chan*64+:64],
+                  expect_since[edge_count][chan]);
+            end
+          end
+        end
+      end
+      time_history[edge_count%COVER_LAG] = ptp_time;
     end
   end
 
@@ -636,6 +663,131 @@ module tb_aw_stale_wd;
     settle();
   endtask
 
+  // One channel at the sequencer's worst same-channel rate: feed A reveals a
+  // one-packet hole with every packet, feed B fills it, and the recovery line
+  // fills an older gap, each at one packet per period cycles. A period of
+  // zero presents an event in every cycle. A quieter channel runs alongside.
+  // Gap fills are committed as they arrive and the rest after the gap.
+  task automatic run_flood(int chan, int quiet, longint unsigned base, int gap, int rounds,
+                           int period);
+    longint unsigned high = base + gap;
+    longint unsigned fill_next = base;
+    longint unsigned committed = base - 1;
+    longint unsigned quiet_next = base;
+    longint unsigned quiet_done = base - 1;
+    longint unsigned fill_due[$];
+    int unsigned events_before = wd_events;
+    int step = 0;
+    int step_len = (period == 0) ? 3 : period;
+
+    loose[chan]  = 1'b1;
+    loose[quiet] = 1'b1;
+    if (gap != 0) begin
+      hole(HEV_OPEN, chan, base, base + gap - 1, now_time(), base + gap);
+    end
+    settle();
+    drain(chan, base - 2, base - 1, 1);
+    for (int round = 0; round < rounds; round++) begin
+      for (int cycle = 0; cycle < step_len; cycle++) begin
+        @(negedge clk);
+        seq_hole_valid <= 1'b0;
+        tbl_cm_valid   <= 1'b0;
+        tbl_cm_last    <= 1'b0;
+        step++;
+        if ((period == 0) || (cycle == 0) || (cycle == 3) || (cycle == 5)) begin
+          int kind = (period == 0) ? cycle : ((cycle == 0) ? 0 : ((cycle == 3) ? 1 : 2));
+          seq_hole_valid <= 1'b1;
+          seq_hole_chan  <= 5'(chan);
+          seq_hole_time  <= now_time();
+          case (kind)
+            0: begin
+              seq_hole_code <= HEV_OPEN;
+              seq_hole_lo   <= high + 1;
+              seq_hole_hi   <= high + 1;
+              seq_hole_high <= high + 2;
+              high += 2;
+            end
+            1: begin
+              seq_hole_code <= HEV_FILL;
+              seq_hole_lo   <= high - 1;
+              seq_hole_hi   <= high - 1;
+              seq_hole_high <= high;
+            end
+            default: begin
+              if ((fill_next < base + gap) && ((round % 4) != 3)) begin
+                seq_hole_code <= HEV_FILL;
+                seq_hole_lo   <= fill_next;
+                seq_hole_hi   <= fill_next;
+                seq_hole_high <= high;
+                fill_due.push_back(fill_next);
+                fill_next++;
+              end else if ((round % 4) == 3) begin
+                // the quiet channel: a hole and its fill, then commits
+                seq_hole_chan <= 5'(quiet);
+                seq_hole_code <= (quiet_next[0]) ? HEV_FILL : HEV_OPEN;
+                seq_hole_lo   <= quiet_next | 64'd1;
+                seq_hole_hi   <= quiet_next | 64'd1;
+                seq_hole_high <= (quiet_next | 64'd1) + 1;
+                quiet_next++;
+              end else begin
+                seq_hole_valid <= 1'b0;
+              end
+            end
+          endcase
+        end
+        // one commit every other cycle, behind the fills by some 20 cycles
+        if ((step % 2) == 1) begin
+          if ((gap == 0) && (committed + 200 < high)) begin
+            // no gap: the table trails the stream by some 100 packets
+            committed++;
+            tbl_cm_valid <= 1'b1;
+            tbl_cm_last  <= 1'b1;
+            tbl_cm_chan  <= 5'(chan);
+            tbl_cm_seq   <= committed;
+          end else if ((fill_due.size() > 12) && (fill_due[0] == committed + 1)) begin
+            tbl_cm_valid <= 1'b1;
+            tbl_cm_last  <= 1'b1;
+            tbl_cm_chan  <= 5'(chan);
+            tbl_cm_seq   <= fill_due.pop_front();
+            committed++;
+          end else if ((quiet_done + 2 < quiet_next) && (quiet_next[0] == 1'b0)) begin
+            tbl_cm_valid <= 1'b1;
+            tbl_cm_last  <= 1'b1;
+            tbl_cm_chan  <= 5'(quiet);
+            tbl_cm_seq   <= quiet_done + 1;
+            quiet_done++;
+          end
+        end
+      end
+    end
+    @(negedge clk);
+    seq_hole_valid <= 1'b0;
+    tbl_cm_valid   <= 1'b0;
+    tbl_cm_last    <= 1'b0;
+    settle();
+    $display("tb_aw_stale_wd: flood on channel %0d, %0d events, %0d gap fills, %0d merged entries",
+             chan, 3 * rounds, fill_next - base, wd_events - events_before);
+
+    // in-order packets raise the highest seen, then the gap's last fills
+    // and every packet in order
+    high += 100;
+    while (fill_next < base + gap) begin
+      hole(HEV_FILL, chan, fill_next, 0, 0, high);
+      fill_next++;
+    end
+    settle();
+    drain(chan, committed + 1, high, 3);
+    drain(quiet, quiet_done + 1, quiet_next + 1, 1);
+    settle();
+    loose[chan]  = 1'b0;
+    loose[quiet] = 1'b0;
+    settle();
+    if (wd_open[chan] || wd_open[quiet]) begin
+      errors++;
+      $error("tb_aw_stale_wd: channels %0d and %0d still open after the flood", chan, quiet);
+    end
+  endtask
+
   initial begin
     int unsigned limit;
     limit = plusarg_or("max_cycles", 400000);
@@ -689,6 +841,35 @@ module tb_aw_stale_wd;
 
     // gap rule, with sequences across the word boundary
     event_percent = 10;
+    if ($test$plusargs("flood")) begin
+      int rounds;
+      rounds = plusarg_or("rounds", 1000);
+      run_flood(9, 12, 64'h0000_0000_ffff_f000, 1000, rounds, 8);
+      run_flood(9, 12, 64'h0000_0001_0000_4000, 200, rounds / 4, 0);
+      run_flood(9, 12, 64'h0000_0001_0001_0000, 0, rounds, 8);
+      run_flood(9, 12, 64'h0000_0001_0002_0000, 0, rounds / 4, 0);
+      // a channel leaves a flood with every record free
+      begin
+        int unsigned events_before;
+        events_before = wd_events;
+        run_chain(9, 64'h0000_0001_0003_0000, 31, 0);
+        run_chain(12, 64'h0000_0001_0003_0000, 31, 0);
+        if (wd_events != events_before) begin
+          errors++;
+          $error("tb_aw_stale_wd: %0d overflow events after the floods", wd_events - events_before);
+        end
+      end
+      phase(10);
+      $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d cover checks",
+               gap_checked, cover_checked);
+      if (wd_events == 0) begin
+        errors++;
+        $error("tb_aw_stale_wd: the flood never filled the event queue");
+      end
+      if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("burst")) begin
       run_chain(24, 64'h0000_0000_ffff_fff0, 12, 0);
       run_chain(25, 64'h0000_0000_0000_1000, 31, 0);
