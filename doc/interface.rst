@@ -318,8 +318,9 @@ sequence and each exactly once. A packet that fails any check is never applied, 
 Descriptors are judged in ingress-time order. Two packets with the same ingress time are judged in the order
 feed A, feed B, recovery.
 
-Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A channel that reaches sequence
-2^64 - 1 continues only through a session change.
+Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packet with sequence 2^64 - 1 is never
+applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at
+2^64 - 1. A channel that reaches that sequence therefore continues only through a session change.
 
 After reset every channel is unsynchronized and at epoch 0, and every line is down until it delivers a packet. The first packet of the channel from feed A or feed B sets the
 channel's session and is applied, and ``E`` becomes its sequence plus one. A later packet from feed A or feed B
@@ -346,8 +347,9 @@ A claim is confirmed when the other feed line presents a packet of the same chan
 also beyond the window and within 1,024 of the claim. When the other line is down, the claim is accepted after
 the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
 the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
-having a gap open since the claim's ingress time. A packet of the current session below ``E + 1024`` on either
-feed line contradicts and clears the claim.
+having a gap open since the claim's ingress time. A packet of the current session at or above ``E`` and below
+``E + 1024`` on either feed line (one that is applied or held) contradicts and clears the claim. A duplicate
+below ``E`` clears nothing, so replayed old packets cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
 and the dropped claim packet is recovered like any other missing packet. The sequences from the claim up to the
@@ -385,7 +387,8 @@ the gap's first sequence, so the applied stream stays in order. When a gap is no
 Resync
 ~~~~~~
 
-A channel resyncs when its retries are exhausted, a gap is larger than 4,096 packets or finds no free slot, it
+A channel resyncs when its retries are exhausted, a gap is larger than 4,096 packets or finds no free slot (a slot
+counts as free only while the packet buffer also has an idle gap list for it), it
 needs a 33rd hole record, a claim is accepted, or the packet buffer crosses seven eighths of its cells (the
 channel with the oldest open gap, one channel at a time). Every resync cancels the channel's gaps, drops its
 queued and gap packets, advances its epoch by one (modulo 16), raises ``IRQ_STATUS.RESYNC`` and logs an event.
