@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
-# apply each mutant of the table to a copy of the tree and run its test
+# apply each mutant of the table to a copy of the tree and run its tests
 # usage: run.sh [ID...]   (default: every row)
+# MUTANT_JOBS sets how many mutants run at once (default half the cores,
+# because every mutant runs two simulator jobs)
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -11,22 +13,58 @@ mkdir -p "$work"
 
 [ -s "$table" ] || { echo "mutants: no table"; exit 1; }
 
+jobs=${MUTANT_JOBS:-$(($(nproc) / 2))}
+[ "$jobs" -ge 1 ] || jobs=1
+
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
   mapfile -t ids < <(grep '^M' "$table" | cut -f1)
 fi
+for id in "${ids[@]}"; do
+  grep -qP "^$id\t" "$table" || { echo "mutants: no row $id"; exit 1; }
+done
 
 # compare lines with leading space dropped and runs of spaces collapsed, so
 # that reformatting does not lose a row
 squeeze() { printf '%s' "$1" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]\+/ /g'; }
 
+copy_tree() {
+  rm -rf "$1" && mkdir -p "$1"
+  cp -r "$root"/{Makefile,rtl,dv,scripts,tools,lint} "$1"/
+}
+
+# baseline: every test named by the selected rows runs once on the unmutated
+# tree, and a row whose tests fail there is not run, because its failure
+# would say nothing about the fault
+baseline=$work/baseline
+copy_tree "$baseline"
+mapfile -t base_tests < <(for id in "${ids[@]}"; do grep -P "^$id\t" "$table" | cut -f8 | tr ' ' '\n'; done \
+  | grep . | sort -u)
+echo "mutants: baseline of ${#base_tests[@]} tests, $jobs mutants at a time"
+(cd "$baseline" && make --no-print-directory test T="${base_tests[*]}" KNOWN_ISSUES=/dev/null \
+  NPROC=$((jobs * 2))) >"$work/baseline.log" 2>&1
+: >"$work/baseline_failed"
+for test_name in "${base_tests[@]}"; do
+  results=("$baseline"/build/test/"$test_name"/*/result)
+  if [ ! -s "${results[0]}" ] || grep -qv '^PASS ' "${results[@]}"; then
+    echo "$test_name" >>"$work/baseline_failed"
+    echo "mutants: $test_name fails on the unmutated tree"
+  fi
+done
+
 run_one() {
-  local id=$1 row unit file line old new test_name copy current indent
+  local id=$1 row unit file line old new test_name copy current indent module moved
   row=$(grep -P "^$id\t" "$table")
   IFS=$'\t' read -r _ unit _ file line old new test_name <<<"$row"
+  for name in $test_name; do
+    if grep -qxF "$name" "$work/baseline_failed"; then
+      echo "$id $unit baseline-fails $file:$line"
+      return
+    fi
+  done
   copy=$work/$id
-  rm -rf "$copy" "$work/proof_$id" && mkdir -p "$copy"
-  cp -r "$root"/{Makefile,rtl,dv,scripts,tools,lint} "$copy"/
+  rm -rf "$work/proof_$id"
+  copy_tree "$copy"
   current=$(sed -n "${line}p" "$copy/$file")
   if [ "$(squeeze "$current")" != "$(squeeze "$old")" ]; then
     # the line may have moved: take the one line that still holds the text
@@ -40,17 +78,19 @@ run_one() {
   fi
   indent=$(printf '%s' "$current" | sed 's/[^[:space:]].*//')
   NEW_LINE="$indent$new" perl -i -pe 'if ($. == '"$line"') { $_ = "$ENV{NEW_LINE}\n" }' "$copy/$file"
-  # the copy builds when Verilator can elaborate the first test's testbench
-  first_test=${test_name%% *}
-  list=$(cd "$copy" && make -pq 2>/dev/null | sed -n "s/^${first_test}_F := //p" | head -n 1)
-  bench=$(cd "$copy" && make -pq 2>/dev/null | sed -n "s/^${first_test}_TOP := //p" | head -n 1)
-  if [ -z "$list" ] || [ -z "$bench" ] || ! (cd "$copy" && verilator --lint-only --timing -Wno-fatal \
-      -Wno-lint -Wno-style --top-module "$bench" -f "$list") >"$copy/build.log" 2>&1; then
+
+  # the copy builds when Verilator can elaborate the mutated module with the
+  # design's sources; the testbenches are not elaborated here, because the
+  # baseline has shown that they build with the simulator
+  module=$(sed -n 's/^module[[:space:]]\+\([A-Za-z0-9_]\+\).*/\1/p' "$copy/$file" | head -n 1)
+  if [ -z "$module" ] || ! (cd "$copy" && verilator --lint-only --timing -Wno-fatal -Wno-lint -Wno-style \
+      --top-module "$module" -f rtl/aw_ptr.f -f rtl/aw_ptr_models.f) >"$copy/build.log" 2>&1; then
     echo "$id $unit no-build $file:$line"
     return
   fi
   if (cd "$copy" && make --no-print-directory test T="$test_name" KNOWN_ISSUES=/dev/null NPROC=2) \
       >"$copy/test.log" 2>&1; then
+    # a survivor keeps its run folders for the search for a test
     if [ -f "$root/dv/mutants/proofs/$id.sby" ] && (cd "$root/dv/mutants/proofs" && \
         timeout 900 sby -f "$id.sby" -d "$work/proof_$id") >"$copy/proof.log" 2>&1 && \
         grep -q 'DONE (PASS, rc=0)' "$copy/proof.log"; then
@@ -62,17 +102,20 @@ run_one() {
     fi
   else
     echo "$id $unit killed $file:$line"
+    rm -rf "$copy/build"
   fi
 }
 
-export -f run_one squeeze
+export -f run_one squeeze copy_tree
 export table waivers work root
-printf '%s\n' "${ids[@]}" | xargs -P "$(nproc)" -I{} bash -c 'run_one {}' | sort | tee "$work/summary"
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort | tee "$work/summary"
 
 killed=$(grep -c ' killed ' "$work/summary")
 survived=$(grep -c ' survived ' "$work/summary")
 waived=$(grep -c ' waived ' "$work/summary")
 proved=$(grep -c ' proved-equivalent ' "$work/summary")
-broken=$(grep -cE ' (no-build|line-gone) ' "$work/summary")
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived, $broken not run"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$killed" -gt 0 ]
+broken=$(grep -cE ' (no-build|line-gone|baseline-fails) ' "$work/summary")
+missing=$((${#ids[@]} - $(grep -c . "$work/summary")))
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived," \
+  "$((broken + missing)) not run"
+[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$missing" -eq 0 ] && [ "$killed" -gt 0 ]
