@@ -28,19 +28,41 @@ operators=(
   's/ ~/ /'
 )
 
-# candidate lines: logic statements, no declarations, comments or includes
+# candidate lines: logic statements, no declarations, comments or includes.
+# A parameter declaration may run over several lines, and its later lines are
+# left out with its first.
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 for file in "$@"; do
-  grep -nE '(==|!=|&&|\|\||1.b[01]|>=| < | > | \+ | - | & | \| |\(!| ~)' "$file" \
+  perl -ne '
+    my $continued = $declaration;
+    $declaration = 1 if /^\s*(localparam|parameter)\b/;
+    $declaration = 0 if $declaration && /[;,]\s*(\/\/.*)?$/;
+    print "$.:$_" unless $continued;
+  ' "$file" | grep -E '^[0-9]+:.*(==|!=|&&|\|\||1.b[01]|>=| < | > | \+ | - | & | \| |\(!| ~)' \
     | grep -vE '^[0-9]+:\s*(//|`|localparam|parameter|input|output|wire|reg|integer|genvar)' | grep -vE 'rst_n|for \(' \
     | sed "s|^|$file:|" >>"$candidates"
 done
 
+# a line whose text stands more than once in its file is not drawn, because
+# the row could not be found again once the line moves
+perl -i -ne '
+  my ($file, $text) = /^([^:]+):\d+:(.*)$/;
+  sub squeeze { my $t = shift; $t =~ s/^\s+//; $t =~ s/\s+$//; $t =~ s/\s+/ /g; return $t; }
+  if (!exists $count{$file}) {
+    open(my $in, "<", $file) or die "draw: $file: $!";
+    while (my $line = <$in>) { $count{$file}{squeeze($line)}++; }
+    close($in);
+  }
+  print if $count{$file}{squeeze($text)} == 1;
+' "$candidates"
+
 # the draw is repeatable: shuf reads a fixed byte stream seeded by the unit name
 seed_stream() { yes "aw-mutant-$unit-$1" | head -c 1048576; }
 control_pattern='(if \(|case|state|valid|ready|_en\b|take|busy|done|kill|hold|grant|pop|push)'
-last_id=$(grep -o '^M[0-9]*' "$table" 2>/dev/null | tr -d M | sort -n | tail -n 1)
+# ids of retired rows are never given again
+retired="$(dirname "$0")/retired.tsv"
+last_id=$(cat "$table" "$retired" 2>/dev/null | grep -o '^M[0-9]*' | tr -d M | sort -n | tail -n 1)
 next_id=$((10#${last_id:-0} + 1))
 
 # lines already in the table are never drawn again
@@ -66,11 +88,21 @@ case "${KIND:-}" in
   data) control_count=0 ;;
 esac
 data_count=$((count - control_count))
+control_lines=$(grep -cE "$control_pattern" "$candidates" || true)
+data_lines=$(grep -cvE "$control_pattern" "$candidates" || true)
+if [ "$control_lines" -lt "$control_count" ] || [ "$data_lines" -lt "$data_count" ]; then
+  echo "draw: $unit has $control_lines control and $data_lines data lines for $control_count and $data_count rows" >&2
+  exit 1
+fi
 {
-  grep -E "$control_pattern" "$candidates" | shuf -n "$control_count" --random-source=<(seed_stream control) \
-    | sed 's/^/control\t/'
-  grep -vE "$control_pattern" "$candidates" | shuf -n "$data_count" --random-source=<(seed_stream data) \
-    | sed 's/^/data\t/'
+  if [ "$control_count" -gt 0 ]; then
+    grep -E "$control_pattern" "$candidates" | shuf -n "$control_count" --random-source=<(seed_stream control) \
+      | sed 's/^/control\t/'
+  fi
+  if [ "$data_count" -gt 0 ]; then
+    grep -vE "$control_pattern" "$candidates" | shuf -n "$data_count" --random-source=<(seed_stream data) \
+      | sed 's/^/data\t/'
+  fi
 } | while IFS=$'\t' read -r kind row; do
   file=${row%%:*}
   rest=${row#*:}
