@@ -53,7 +53,7 @@ for test_name in "${base_tests[@]}"; do
 done
 
 run_one() {
-  local id=$1 row unit file line old new test_name copy current indent module moved
+  local id=$1 row unit file line old new test_name copy current indent module moved name status failed_log
   row=$(grep -P "^$id\t" "$table")
   IFS=$'\t' read -r _ unit _ file line old new test_name <<<"$row"
   for name in $test_name; do
@@ -88,8 +88,16 @@ run_one() {
     echo "$id $unit no-build $file:$line"
     return
   fi
-  if (cd "$copy" && make --no-print-directory test T="$test_name" KNOWN_ISSUES=/dev/null NPROC=2) \
-      >"$copy/test.log" 2>&1; then
+  # the tests run in the row's order and the first failure kills the mutant
+  status=survived
+  for name in $test_name; do
+    if ! (cd "$copy" && make --no-print-directory test T="$name" KNOWN_ISSUES=/dev/null NPROC=2) \
+        >>"$copy/test.log" 2>&1; then
+      status=killed
+      break
+    fi
+  done
+  if [ "$status" = survived ]; then
     # a survivor keeps its run folders for the search for a test
     if [ -f "$root/dv/mutants/proofs/$id.sby" ] && (cd "$root/dv/mutants/proofs" && \
         timeout 900 sby -f "$id.sby" -d "$work/proof_$id") >"$copy/proof.log" 2>&1 && \
@@ -102,6 +110,9 @@ run_one() {
     fi
   else
     echo "$id $unit killed $file:$line"
+    # keep the end of the first failing run's log, which shows how the fault was caught
+    failed_log=$(sed -n 's/^FAIL .*(\(build\/test\/[^)]*\/log\))$/\1/p' "$copy/test.log" | head -n 1)
+    [ -n "$failed_log" ] && tail -n 20 "$copy/$failed_log" >"$copy/kill.log"
     rm -rf "$copy/build"
   fi
 }
