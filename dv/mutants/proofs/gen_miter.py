@@ -26,44 +26,20 @@ FLOP_TYPES = {
 
 # rows: module, sources, parameters, ram wrapper replaced by a stand-in
 # without contents, registers whose reset value the fault changes, registers
-# left out of the equal-state helpers, and the helpers that replace them
+# left out of the equal-state helpers, and the helpers that replace them.
+# A row may also name preprocessor defines, and the low bits of each memory
+# word that the helpers compare when the fault changes only the others.
 ROWS = {
-    "M01": {
-        "top": "aw_line_rx",
-        "sources": [
-            "rtl/feed/aw_line_rx.v",
-            "rtl/feed/aw_line_rx_cell.v",
-            "rtl/feed/aw_line_rx_csum.v",
-        ],
-        "params": [("LINE", 0), ("BUF_CELLS", 4096)],
-        "ram": None,
-        "reset_differs": [],
-        "unequal": ["rx_msg_last_q"],
-        "helpers": [
-            "  // the mutant loads the last message index on every beat but the count",
-            "  // beat, where the original loads it only on the count beat. From the",
-            "  // count beat on both hold the value of the header's count field, which no",
-            "  // later beat of the frame changes, and the index is read only from beat 8",
-            "  // on. The beat counter relation lets the induction tell the beats apart.",
-            "  wire [7:0] msg_last_hdr = {u_orig.rx_f_mcnt[5:0], 2'b00} - 1'b1;",
-            "  wire in_frame = (u_orig.rx_beat_q != 8'd0) || u_orig.rx_vld_s1;",
-            "  wire past_count = in_frame && (u_orig.rx_beat_s1 >= 8'd8 ||",
-            "      (u_orig.rx_beat_s1 == 8'd7 && !u_orig.rx_vld_s1));",
-            "",
-            "  always @(*) begin",
-            "    assert (u_orig.rx_beat_q == 8'd0 || u_orig.rx_beat_q == u_orig.rx_beat_s1 + 8'd1 ||",
-            "            (u_orig.rx_beat_q == 8'hff && u_orig.rx_beat_s1 == 8'hff));",
-            "    assert (!(in_frame && u_orig.rx_beat_s1 >= 8'd7) ||",
-            "            u_mut.rx_msg_last_q == msg_last_hdr);",
-            "    assert (!(in_frame && u_orig.rx_beat_q == 8'd7 && !u_orig.rx_vld_s1) ||",
-            "            u_mut.rx_msg_last_q == msg_last_hdr);",
-            "    assert (!past_count || u_orig.rx_msg_last_q == msg_last_hdr);",
-            "  end",
-        ],
-    },
     "M08": {
         "top": "aw_pkt_lists",
-        "sources": ["rtl/feed/aw_pkt_lists.v", "rtl/common/aw_fifo.v"],
+        "sources": [
+            "rtl/feed/aw_pkt_lists.v",
+            "rtl/feed/aw_pkt_held.v",
+            "rtl/feed/aw_pkt_link_fwd.v",
+            "rtl/feed/aw_pkt_queue.v",
+            "rtl/feed/aw_pkt_order.v",
+            "rtl/common/aw_fifo.v",
+        ],
         "params": [("BUF_CELLS", 4096)],
         "ram": {
             "module": "aw_ram_1r1w",
@@ -79,6 +55,59 @@ ROWS = {
             "  // set, so the copies agree on it whenever it is read.",
             "  always @(*) begin",
             "    assert (!u_orig.p1_valid_q || u_orig.p1_chan_q == u_mut.p1_chan_q);",
+            "  end",
+        ],
+    },
+    "M39": {
+        "top": "aw_pkt_lists",
+        "sources": [
+            "rtl/feed/aw_pkt_lists.v",
+            "rtl/feed/aw_pkt_held.v",
+            "rtl/feed/aw_pkt_link_fwd.v",
+            "rtl/feed/aw_pkt_queue.v",
+            "rtl/feed/aw_pkt_order.v",
+            "rtl/common/aw_fifo.v",
+        ],
+        "params": [("BUF_CELLS", 4096)],
+        "ram": {
+            "module": "aw_ram_1r1w",
+            "source": "rtl/common/aw_ram_1r1w.v",
+            "read": ("rd_en", "rd_addr", "rd_data"),
+            "write": ("wr_en", "wr_addr", "wr_data"),
+        },
+        "reset_differs": ["c_cells_q"],
+        "unequal": ["c_cells_q"],
+        "helpers": [
+            "  // the mutant resets the cell count of stage c to all ones. The count is",
+            "  // loaded with every op that enters stage c, and the held lists, the",
+            "  // queues, the free path and the link write take it only with an op",
+            "  // strobe, which needs c_valid_q, so the copies agree on it whenever it is read.",
+            "  always @(*) begin",
+            "    assert (!u_orig.c_valid_q || u_orig.c_cells_q == u_mut.c_cells_q);",
+            "  end",
+        ],
+    },
+    "M51": {
+        "top": "aw_ram_1rw",
+        "sources": [
+            "rtl/common/aw_ram_1rw.v",
+            "rtl/models/fakeram7_128x64.v",
+            "rtl/models/aw_fakeram_model.v",
+        ],
+        "params": [("DEPTH", 128), ("WIDTH", 40)],
+        "defines": ["SYNTHESIS"],
+        "ram": None,
+        "reset_differs": [],
+        "unequal": ["g_macro.rdata_rows"],
+        "memory_bits": 40,
+        "helpers": [
+            "  // the mutant writes ones instead of zeros into the pad bits of the macro",
+            "  // word above WIDTH. At 128 entries of 40 bits the wrapper uses one",
+            "  // 128x64 macro, and the read data is taken from the low 40 bits of the",
+            "  // macro output alone, so only the pad bits of the memory and of the",
+            "  // output register may differ.",
+            "  always @(*) begin",
+            "    assert (u_orig.g_macro.rdata_rows[39:0] == u_mut.g_macro.rdata_rows[39:0]);",
             "  end",
         ],
     },
@@ -102,6 +131,7 @@ def elaborate(row, work):
         open(stub, "w").write(ram_standin(row))
         files.append(stub)
     params = " ".join("-G %s=%d" % p for p in row["params"])
+    params += "".join(" -D %s" % d for d in row.get("defines", []))
     netlist = os.path.join(work, "netlist.json")
     script = (
         "read_slang -I %s %s %s --top %s --empty-blackboxes; "
@@ -175,8 +205,9 @@ def miter(row_id, row, module):
     ports = [(n, p["direction"], p["bits"]) for n, p in module["ports"].items()]
     inputs = [(n, b) for n, d, b in ports if d == "input"]
     outputs = [(n, b) for n, d, b in ports if d == "output"]
-    if "clk" not in dict(inputs) or "rst_n" not in dict(inputs):
-        sys.exit("gen_miter: %s has no clk or rst_n" % row["top"])
+    if "clk" not in dict(inputs):
+        sys.exit("gen_miter: %s has no clk" % row["top"])
+    has_reset = "rst_n" in dict(inputs)
     regs = registers(module)
     mems = memories(module)
     rams = ram_instances(module, row)
@@ -214,7 +245,10 @@ def miter(row_id, row, module):
         w("  );")
         w("")
 
-    w("  // reset in the first cycle, and the same power-up state in both copies")
+    if has_reset:
+        w("  // reset in the first cycle, and the same power-up state in both copies")
+    else:
+        w("  // the same power-up state in both copies")
     if row["reset_differs"]:
         w("  // apart from %s, which shows its own reset value there" % ", ".join(row["reset_differs"]))
     w("  reg first_q = 1'b1;")
@@ -227,7 +261,8 @@ def miter(row_id, row, module):
     w("")
     w("  always @(*) begin")
     w("    if (first_q) begin")
-    w("      assume (!rst_n);")
+    if has_reset:
+        w("      assume (!rst_n);")
     for name in regs:
         if name not in row["reset_differs"]:
             w("      assume (u_orig.%s == u_mut.%s);" % (name, name))
@@ -259,14 +294,21 @@ def miter(row_id, row, module):
     w("  end")
     w("")
 
-    w("  // induction helpers: equal state apart from %s" % ", ".join(row["unequal"]))
+    if row.get("memory_bits"):
+        w("  // induction helpers: equal state apart from %s, and memory words equal in"
+          % ", ".join(row["unequal"]))
+        w("  // their low %d bits" % row["memory_bits"])
+    else:
+        w("  // induction helpers: equal state apart from %s" % ", ".join(row["unequal"]))
     w("  always @(*) begin")
     for name in regs:
         if name not in row["unequal"]:
             w("    assert (u_orig.%s == u_mut.%s);" % (name, name))
+    bits = row.get("memory_bits")
+    part = "[%d:0]" % (bits - 1) if bits else ""
     for name, size in mems:
         w("    for (i = 0; i < %d; i = i + 1) begin" % size)
-        w("      assert (u_orig.%s[i] == u_mut.%s[i]);" % (name, name))
+        w("      assert (u_orig.%s[i]%s == u_mut.%s[i]%s);" % (name, part, name, part))
         w("    end")
     for ram in rams:
         w("    assert (u_orig.%s.%s == u_mut.%s.%s);" % (ram, read_en, ram, read_en))
