@@ -37,7 +37,6 @@ module M51_miter (
 
   // the same power-up state in both copies
   reg first_q = 1'b1;
-  integer i;
 
   always @(posedge clk) begin
     first_q <= 1'b0;
@@ -45,11 +44,13 @@ module M51_miter (
 
   always @(*) begin
     if (first_q) begin
-      assume (u_orig.g_macro.rdata_rows == u_mut.g_macro.rdata_rows);
-      for (i = 0; i < 128; i = i + 1) begin
-        assume (u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.u_model.mem[i] == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.u_model.mem[i]);
-      end
     end
+  end
+
+  // ram read data is free and the same in both copies, which is sound
+  // because the helpers below prove that both copies issue the same requests
+  always @(*) begin
+    assume (u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.rd_out[39:0] == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.rd_out[39:0]);
   end
 
   // every output after the first cycle
@@ -59,21 +60,29 @@ module M51_miter (
     end
   end
 
-  // induction helpers: equal state apart from g_macro.rdata_rows, and memory words equal in
-  // their low 40 bits
+  // induction helpers: equal state apart from nothing
   always @(*) begin
-    for (i = 0; i < 128; i = i + 1) begin
-      assert (u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.u_model.mem[i][39:0] == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.u_model.mem[i][39:0]);
-    end
+    assert (u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.ce_in == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.ce_in);
+    assert (!u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.ce_in || u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.addr_in == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.addr_in);
+    assert (u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.we_in == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.we_in);
+    assert (!u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.we_in || u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.addr_in == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.addr_in);
+    assert (!u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.we_in || u_orig.g_macro.g_row[0].g_col[0].g_128x64.u_macro.wd_in[39:0] == u_mut.g_macro.g_row[0].g_col[0].g_128x64.u_macro.wd_in[39:0]);
   end
 
   // the mutant writes ones instead of zeros into the pad bits of the macro
   // word above WIDTH. At 128 entries of 40 bits the wrapper uses one
-  // 128x64 macro, and the read data is taken from the low 40 bits of the
-  // macro output alone, so only the pad bits of the memory and of the
-  // output register may differ.
-  always @(*) begin
-    assert (u_orig.g_macro.rdata_rows[39:0] == u_mut.g_macro.rdata_rows[39:0]);
-  end
+  // 128x64 macro and takes its read data from the low 40 bits of the
+  // macro output alone, so the copies need to agree only on those bits.
 
+endmodule
+
+// the ram wrapper without contents, whose read data the solver leaves free
+module fakeram7_128x64 (
+    input wire clk,
+    input wire ce_in,
+    input wire we_in,
+    input wire [6:0] addr_in,
+    input wire [63:0] wd_in,
+    output wire [63:0] rd_out
+);
 endmodule

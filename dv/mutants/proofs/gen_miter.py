@@ -27,8 +27,8 @@ FLOP_TYPES = {
 # rows: module, sources, parameters, ram wrapper replaced by a stand-in
 # without contents, registers whose reset value the fault changes, registers
 # left out of the equal-state helpers, and the helpers that replace them.
-# A row may also name preprocessor defines, and the low bits of each memory
-# word that the helpers compare when the fault changes only the others.
+# A row may also name preprocessor defines, and the low bits of the ram data
+# that the copies must agree on when the fault changes only the others.
 ROWS = {
     "M08": {
         "top": "aw_pkt_lists",
@@ -89,26 +89,23 @@ ROWS = {
     },
     "M51": {
         "top": "aw_ram_1rw",
-        "sources": [
-            "rtl/common/aw_ram_1rw.v",
-            "rtl/models/fakeram7_128x64.v",
-            "rtl/models/aw_fakeram_model.v",
-        ],
+        "sources": ["rtl/common/aw_ram_1rw.v"],
         "params": [("DEPTH", 128), ("WIDTH", 40)],
         "defines": ["SYNTHESIS"],
-        "ram": None,
+        "ram": {
+            "module": "fakeram7_128x64",
+            "source": "rtl/models/fakeram7_128x64.v",
+            "read": ("ce_in", "addr_in", "rd_out"),
+            "write": ("we_in", "addr_in", "wd_in"),
+            "data_bits": 40,
+        },
         "reset_differs": [],
-        "unequal": ["g_macro.rdata_rows"],
-        "memory_bits": 40,
+        "unequal": [],
         "helpers": [
             "  // the mutant writes ones instead of zeros into the pad bits of the macro",
             "  // word above WIDTH. At 128 entries of 40 bits the wrapper uses one",
-            "  // 128x64 macro, and the read data is taken from the low 40 bits of the",
-            "  // macro output alone, so only the pad bits of the memory and of the",
-            "  // output register may differ.",
-            "  always @(*) begin",
-            "    assert (u_orig.g_macro.rdata_rows[39:0] == u_mut.g_macro.rdata_rows[39:0]);",
-            "  end",
+            "  // 128x64 macro and takes its read data from the low 40 bits of the",
+            "  // macro output alone, so the copies need to agree only on those bits.",
         ],
     },
 }
@@ -277,11 +274,16 @@ def miter(row_id, row, module):
     if rams:
         read_en, read_addr, read_data = row["ram"]["read"]
         write_en, write_addr, write_data = row["ram"]["write"]
+        # with data_bits the copies agree on those low bits of every word; a
+        # ram bit depends only on the writes to that bit, so it is enough that
+        # the writes agree on them
+        data_bits = row["ram"].get("data_bits")
+        part = "[%d:0]" % (data_bits - 1) if data_bits else ""
         w("  // ram read data is free and the same in both copies, which is sound")
         w("  // because the helpers below prove that both copies issue the same requests")
         w("  always @(*) begin")
         for ram in rams:
-            w("    assume (u_orig.%s.%s == u_mut.%s.%s);" % (ram, read_data, ram, read_data))
+            w("    assume (u_orig.%s.%s%s == u_mut.%s.%s%s);" % (ram, read_data, part, ram, read_data, part))
         w("  end")
         w("")
 
@@ -294,21 +296,14 @@ def miter(row_id, row, module):
     w("  end")
     w("")
 
-    if row.get("memory_bits"):
-        w("  // induction helpers: equal state apart from %s, and memory words equal in"
-          % ", ".join(row["unequal"]))
-        w("  // their low %d bits" % row["memory_bits"])
-    else:
-        w("  // induction helpers: equal state apart from %s" % ", ".join(row["unequal"]))
+    w("  // induction helpers: equal state apart from %s" % (", ".join(row["unequal"]) or "nothing"))
     w("  always @(*) begin")
     for name in regs:
         if name not in row["unequal"]:
             w("    assert (u_orig.%s == u_mut.%s);" % (name, name))
-    bits = row.get("memory_bits")
-    part = "[%d:0]" % (bits - 1) if bits else ""
     for name, size in mems:
         w("    for (i = 0; i < %d; i = i + 1) begin" % size)
-        w("      assert (u_orig.%s[i]%s == u_mut.%s[i]%s);" % (name, part, name, part))
+        w("      assert (u_orig.%s[i] == u_mut.%s[i]);" % (name, name))
         w("    end")
     for ram in rams:
         w("    assert (u_orig.%s.%s == u_mut.%s.%s);" % (ram, read_en, ram, read_en))
@@ -317,8 +312,8 @@ def miter(row_id, row, module):
         w("    assert (u_orig.%s.%s == u_mut.%s.%s);" % (ram, write_en, ram, write_en))
         w("    assert (!u_orig.%s.%s || u_orig.%s.%s == u_mut.%s.%s);"
           % (ram, write_en, ram, write_addr, ram, write_addr))
-        w("    assert (!u_orig.%s.%s || u_orig.%s.%s == u_mut.%s.%s);"
-          % (ram, write_en, ram, write_data, ram, write_data))
+        w("    assert (!u_orig.%s.%s || u_orig.%s.%s%s == u_mut.%s.%s%s);"
+          % (ram, write_en, ram, write_data, part, ram, write_data, part))
     w("  end")
     w("")
     lines.extend(row["helpers"])
