@@ -500,8 +500,8 @@ package aw_feed_pkg;
         aw_feed_pkt p;
         int cause = rx.judge(a.line, a.f.data, a.f.keep, a.f.user, p);
         if (trace)
-          $display("feed trace: cycle %0d line %0d frame %s chan %0d seq 0x%0h beats %0d: %s", a.cycle, a.line,
-                   a.f.kind, a.f.chan, a.f.seq, a.f.beats(), aw_rx_cause_name(cause));
+          $display("feed trace: cycle %0d ingress %0d ns line %0d frame %s chan %0d seq 0x%0h beats %0d: %s", a.cycle,
+                   a.ingress, a.line, a.f.kind, a.f.chan, a.f.seq, a.f.beats(), aw_rx_cause_name(cause));
         if (cause != aw_kind_cause(a.f.kind))
           fail($sformatf("corpus frame of kind %s judged %s by the model (line %0d channel %0d)", a.f.kind,
                          aw_rx_cause_name(cause), a.line, a.f.chan));
@@ -782,9 +782,23 @@ package aw_feed_pkg;
       drain();
     endtask
 
+    // Held packets and open gaps also wait out the declaration by time and every retry, so a
+    // hole revealed by the last packets of a run is still recovered. The wait stops short of the
+    // run's cycle limit so that the final checks can report what is left.
     task drain();
-      int waited = 0;
-      while (pending_records() != 0 && waited < drain_cycles) begin
+      longint waited = 0;
+      longint applying = 0;
+      longint settle = longint'(real'(gap_timer_ns + AW_FEED_PTP_GRACE_NS +
+                                      (AW_FEED_RETRY_MAX + 1) * (retry_timer_ns + seq.timer_slack_ns)) / 2.56);
+      longint limit = 0;
+      if ($value$plusargs("max_cycles=%d", limit)) limit -= cycle + 30000;
+      else limit = drain_cycles + settle;
+      if (limit > drain_cycles + settle) limit = drain_cycles + settle;
+      forever begin
+        bit recovering = seq.held_total() != 0 || seq.open_gaps() != 0;
+        if (!recovering && (pending_records() == 0 || applying >= drain_cycles)) break;
+        if (recovering && waited >= limit) break;
+        if (!recovering) applying++;
         @(negedge vif[0].clk);
         waited++;
       end
@@ -809,8 +823,20 @@ package aw_feed_pkg;
           fail($sformatf("channel %0d: %0d records of the model never applied, first %s", c, owed,
                          seq.expected[c][0].text()));
       end
-      if (seq.held_total() != 0)
+      if (seq.held_total() != 0) begin
         fail($sformatf("model still holds %0d packets: a hole was never filled", seq.held_total()));
+        foreach (seq.ch[c]) begin
+          aw_feed_chan st = seq.ch[c];
+          longint unsigned lowest;
+          if (st.held.num() == 0) continue;
+          void'(st.held.first(lowest));
+          $display("feed: channel %0d E 0x%0h epoch %0d highest 0x%0h, %0d held from 0x%0h, %0d holes", c,
+                   st.expect_seq, st.epoch, st.highest, st.held.num(), lowest, st.holes.size());
+          foreach (st.holes[i])
+            $display("feed: channel %0d hole 0x%0h to 0x%0h revealed at %0d ns on line %0d", c, st.holes[i].lo,
+                     st.holes[i].hi, st.holes[i].reveal, st.holes[i].line);
+        end
+      end
       if (seq.open_gaps() != 0) fail($sformatf("model still has %0d gaps open", seq.open_gaps()));
       if (rtx_agent != null) rtx_agent.check_owed(edge_ptp + rtx_agent.slack_ns + 1);
       if (seq.outside != 0) fail($sformatf("%0d stimulus events outside the model", seq.outside));
@@ -1075,7 +1101,7 @@ package aw_feed_pkg;
       foreach (value[k]) apb.read(AW_FEED_COUNTER + 16'(4 * k), seen[k]);
       foreach (value[k]) begin
         longint diff = longint'(seen[k]) - longint'(32'(value[k]));
-        int unsigned allowed = slack.exists(k) ? slack[k] : 0;
+        longint allowed = slack.exists(k) ? longint'(slack[k]) : 0;
         if (diff > allowed || -diff > allowed) begin
           wrong++;
           env.fail($sformatf("COUNTER[%0d] reads %0d, model %0d%s", k, seen[k], value[k],
