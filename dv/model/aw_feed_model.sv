@@ -321,6 +321,8 @@ class aw_feed_seq_model;
   longint retry_timer_ns = 250000;
   longint line_timeout_ns = 1000000;
   longint timer_slack_ns = 1000;
+  // how long after its ingress time the block may judge a packet
+  longint judge_slack_ns = 100;
 
   // a watermark resync is taken from the record stream when the test allows it
   bit watermark_allowed = 0;
@@ -630,6 +632,8 @@ class aw_feed_seq_model;
     end
   endfunction
 
+  // E goes back to the claim and nothing is declared here: the accepting packet, judged again,
+  // reveals the claim's sequences below it as an ordinary hole
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p);
     claims_accepted++;
     if (c.session_change) st.session = c.session;
@@ -696,9 +700,15 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  // a packet judged within the slack of a timer rule of its channel may see either side of it
+  // A packet judged within the slack of a timer rule of its channel may see either side of it.
+  // The block judges a packet some cycles after its ingress time, so one that arrives just before
+  // the declaration by time of the hole at E may already find the hole declared.
   function void check_undecided(aw_feed_chan st, aw_feed_pkt p);
     bit near = 0;
+    if (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq) begin
+      longint deadline = st.holes[0].reveal + gap_timer_ns + AW_FEED_PTP_GRACE_NS;
+      if (p.ingress <= deadline && p.ingress + judge_slack_ns > deadline) near = 1;
+    end
     if (st.timer_resync_ns >= 0 && p.ingress >= st.timer_resync_ns && p.ingress <= st.timer_resync_ns + timer_slack_ns)
       outside_model($sformatf("channel %0d sequence 0x%0h judged at a timed resync of its channel", p.chan, p.seq));
     foreach (st.gaps[i]) begin
@@ -756,12 +766,17 @@ class aw_feed_seq_model;
       return;
     end
     check_undecided(st, p);
+    declare_by_other(p);
+    classify(st, p);
+  endfunction
 
-    // a hole whose age the other line has passed is declared before this packet is judged
+  // the other feed line's packet declares the hole at E before it is judged itself
+  function void declare_by_other(aw_feed_pkt p);
+    aw_feed_chan st = ch[p.chan];
+    if (p.line == 2 || !st.synced) return;
     while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
            p.ingress > st.holes[0].reveal + gap_timer_ns)
       declare(st, p.ingress, 0);
-    classify(st, p);
   endfunction
 
   // an accepted claim resyncs the channel, and the accepting packet is judged again in the new epoch

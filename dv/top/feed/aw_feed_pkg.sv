@@ -494,6 +494,7 @@ package aw_feed_pkg;
 
     // judges arrivals in ingress order, A before B before recovery within one edge
     function void judge_arrivals();
+      aw_feed_pkt passing[$];
       arrivals.sort() with (item.cycle * 4 + item.line);
       foreach (arrivals[i]) begin
         aw_feed_arrival a = arrivals[i];
@@ -511,9 +512,10 @@ package aw_feed_pkg;
         end
         passed[a.line]++;
         p.ingress = a.ingress;
-        seq.packet(p);
+        passing.push_back(p);
       end
       arrivals.delete();
+      foreach (passing[i]) seq.packet(passing[i]);
     endfunction
 
     static function bit same_rec(aw_feed_rec e, aw_feed_rec r);
