@@ -108,7 +108,7 @@ top_recovery_ARGS := +test=recovery +max_cycles=600000 $(TOP_ARGS)
 TESTS += feed_arb_target feed_msgs feed_corrupt feed_forged feed_session feed_dr01
 TESTS += feed_arb_joint feed_session_gap feed_watermark feed_forged_claim feed_retry_dead feed_gap_large \
   feed_gaps_nine feed_hostile feed_reset_merge feed_dr09 feed_dr11 feed_sr1 feed_sr2 feed_sr4 feed_below_e \
-  feed_holes33
+  feed_holes33 feed_window feed_ingress feed_same_edge
 
 FEED_ARGS := +corpus=$(BUILD)/corpus $(TOP_ARGS)
 
@@ -243,6 +243,24 @@ feed_holes33_TOP := tb_top
 feed_holes33_DUT := aw_ptr_top
 feed_holes33_SEEDS := 1 2
 feed_holes33_ARGS := +test=feed_holes33 +max_cycles=300000 $(FEED_ARGS)
+
+feed_window_F := dv/top/top.f
+feed_window_TOP := tb_top
+feed_window_DUT := aw_ptr_top
+feed_window_SEEDS := 1 2
+feed_window_ARGS := +test=feed_window +max_cycles=300000 $(FEED_ARGS)
+
+feed_ingress_F := dv/top/top.f
+feed_ingress_TOP := tb_top
+feed_ingress_DUT := aw_ptr_top
+feed_ingress_SEEDS := 1 2
+feed_ingress_ARGS := +test=feed_ingress +max_cycles=300000 $(FEED_ARGS)
+
+feed_same_edge_F := dv/top/top.f
+feed_same_edge_TOP := tb_top
+feed_same_edge_DUT := aw_ptr_top
+feed_same_edge_SEEDS := 1 2
+feed_same_edge_ARGS := +test=feed_same_edge +max_cycles=300000 $(FEED_ARGS)
 
 # after the seeds above, because it makes each run depend on its corpus
 include dv/top/feed/corpus.mk

@@ -97,7 +97,8 @@ class aw_feed_rec_tests;
     aw_feed_rtx rtx = env.rtx_agent;
     string directed[$] = '{"feed_session_gap", "feed_watermark", "feed_forged_claim", "feed_retry_dead",
                             "feed_gap_large", "feed_gaps_nine", "feed_reset_merge", "feed_dr09", "feed_dr11",
-                            "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33"};
+                            "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33",
+                            "feed_window", "feed_ingress", "feed_same_edge"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -130,6 +131,9 @@ class aw_feed_rec_tests;
       "feed_sr4": rtx.rtt_cycles = us(10);
       "feed_below_e": env.line_timeout_ns = 50000;
       "feed_holes33": ;
+      "feed_window": ;
+      "feed_ingress": ;
+      "feed_same_edge": ;
       "feed_hostile": begin
         env.retry_timer_ns = 40000;
         rtx.rtt_cycles = us(15);
@@ -172,6 +176,9 @@ class aw_feed_rec_tests;
       "feed_hostile": hostile(env, plan);
       "feed_below_e": below_e(env, plan);
       "feed_holes33": holes33(env, plan);
+      "feed_window": window(env, plan);
+      "feed_ingress": ingress(env, plan);
+      "feed_same_edge": same_edge(env, plan);
       default: ;
     endcase
     finish(env);
@@ -226,6 +233,15 @@ class aw_feed_rec_tests;
       "feed_below_e": need(env, m.resync_cause[AW_RSY_BELOW_E] == 1 && m.gaps_declared == 1,
                            "one resync to the lowest packet below E, then its successors requested");
       "feed_holes33": need(env, m.resync_cause[AW_RSY_HOLES] == 1, "one resync for a 33rd hole record");
+      "feed_ingress": need(env, m.gaps_declared == 1 && m.held_count == 5 && m.undecided[0] == 0,
+                            "one hole revealed by a long frame, declared by time after four held packets");
+      "feed_same_edge": need(env, m.gaps_declared == 3, "three holes declared by a feed B packet of a feed A edge");
+      "feed_window": begin
+        need(env, m.gaps_declared == 1 && m.gaps_completed == 1 && m.requests[0].count == 985,
+             "a loss of 985 packets at one thirty-second of line rate recovered by one request");
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 1 && m.resyncs == 1,
+             "a loss of 100 packets at full line rate confirmed as a jump");
+      end
       default: ;
     endcase
   endfunction
@@ -455,6 +471,72 @@ class aw_feed_rec_tests;
       void'(plan.put(6, t + 40));
       t += us(1);
     end
+  endfunction
+
+  // Recovery limits: a joint loss is recovered only while the packets behind it stay inside the
+  // window until the declaration. At one thirty-second of line rate about 31 packets follow the
+  // reveal in 20 us, so 985 lost packets end 1,016 above E. At full line rate the 924th packet
+  // after a 100-packet loss is beyond the window 18.9 us after the reveal, and feed B confirms it
+  // at the same edge.
+  static function void window(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    plan.quote_every = 0;
+    plan.skew = 40;
+    for (int i = 0; i < 180; i++) begin
+      if (i == 60) for (int k = 0; k < 985; k++) void'(plan.put(7, t, 1, 1));
+      void'(plan.put(7, t));
+      t += 256;
+    end
+    t += plan.us(20);
+    plan.skew = 0;
+    for (int i = 0; i < 2500; i++) begin
+      void'(plan.put(6, t, i >= 1000 && i < 1100, i >= 1000 && i < 1100));
+      t += 8;
+    end
+  endfunction
+
+  // The ingress time, and so the reveal time, is taken at a frame's last beat. Feed A alone carries
+  // channel 3, and its hole is revealed by a frame of 45 messages (188 beats, 481 ns). Four later
+  // packets arrive 20.3 to 20.85 us after that last beat, before the declaration by time at 21 us,
+  // and must be held. A reveal time taken at an earlier beat of the long frame would declare before
+  // the last two of them.
+  static function void ingress(aw_feed_env env, aw_feed_plan plan);
+    bit [7:0] m[$];
+    longint unsigned seq;
+    longint reveal;
+    aw_feed_frame f;
+    int after_ns[4] = '{20300, 20500, 20650, 20850};
+    plan.quote_every = 0;
+    for (int i = 0; i < 20; i++) void'(plan.put(3, plan.us(i), 0, 1));
+    void'(plan.put(3, plan.us(20), 1, 1));
+    seq = plan.next[3]++;
+    for (int k = 0; k < 45; k++) plan.quote(3, seq + k, m);
+    f = aw_feed_build::make(0, 3, plan.session[3], seq, m);
+    env.rtx_agent.remember(3, plan.session[3], seq, f);
+    env.place(0, f, env.phase_start + plan.us(21));
+    // the long frame's last beat is 187 cycles after its first
+    reveal = plan.us(21) + 187;
+    foreach (after_ns[k]) void'(plan.put(3, reveal + longint'(after_ns[k] / 2.56) - 7, 0, 1));
+    for (int i = 0; i < 40; i++) void'(plan.put(3, reveal + plan.us(23 + i) - 7, 0, 1));
+  endfunction
+
+  // A declaration by feed B acts before the feed A packet of the same edge is judged. Both lines
+  // carry channel 5 every 0.5 us with no skew, so the first B packet past the gap timer shares its
+  // edge with the A copy, which must be applied behind about 40 held packets. Channel 6 does the
+  // same at full line rate, behind about 980 held packets. On channel 8 feed B lags by two packets,
+  // so the A packet of the declaring edge is two sequences above the B packet.
+  static function void same_edge(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    plan.quote_every = 0;
+    for (int i = 0; i < 120; i++) void'(plan.put(5, plan.us(0.5 * i), i == 30, i == 30));
+    t = plan.us(70);
+    for (int i = 0; i < 3000; i++) begin
+      void'(plan.put(6, t, i == 500, i == 500));
+      t += 8;
+    end
+    t += plan.us(10);
+    plan.skew = 2 * 196;
+    for (int i = 0; i < 120; i++) void'(plan.put(8, t + 196 * i, i == 30, i == 30));
   endfunction
 
   // a reset while a gap is being merged, then traffic whose sequences recur
