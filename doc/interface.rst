@@ -304,7 +304,8 @@ Entry ``c`` of a line's channel map (registers ``MAP_GROUP``, with the address's
 and ``MAP_PORT``) maps an IPv4 destination address
 and UDP destination port to channel ``c``. When several enabled entries match, the lowest-numbered one gives
 the channel. The map is sampled once per frame, at its eighth beat. The ingress time of a packet is ``ptp_time`` at the edge that takes
-its last beat. All three receivers have the same fixed latency, so packets reach the arbiter in ingress-time
+its last beat. All three receivers have the same fixed latency (a frame's result is known 6 cycles after its
+last beat), so packets reach the arbiter in ingress-time
 order.
 
 Feed sequencing
@@ -351,7 +352,9 @@ feed line contradicts and clears the claim.
 An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
 and the dropped claim packet is recovered like any other missing packet. The sequences from the claim up to the
 accepting packet then form a hole revealed at the accepting packet's ingress time, which is filled or declared by
-the rules of Holes and gaps, never at once. An accepted session claim resyncs the
+the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
+that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,
+when the hole exceeds 4,096 packets). An accepted session claim resyncs the
 channel to the new session, and every hole record of the old session is removed. A single forged packet
 therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the line
 timeout, the channel resyncs to the lowest of them.
@@ -718,7 +721,9 @@ The kill state has a global bit, 64 client bits, 32 channel bits and one bit per
 Sources are:
 
 - an APB write to ``KILL_CMD`` naming a scope and target;
-- ``kill_pin[i]`` going high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default);
+- ``kill_pin[i]`` high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default). The pin latches
+  the kill its map names when it rises, when initialization ends with the pin high, and when a write to
+  ``PIN_MAP[i]`` names another kill while the pin stays high;
 - both feed lines down (global, cause 4) while ``KILL_AUTO[0]`` is set, and a client's reject rate over its
   threshold (client scope, cause 5), described under Credit and rate;
 - leaving initialization (global, cause ``RESET``).
@@ -736,15 +741,17 @@ same scope and target. A write refused for its ``pstrb`` does not count as a wri
 both writes. Otherwise the rearm is refused, counted and logged, so a rearm of a kill that is not latched is
 refused too. A rearm accepted at APB edge ``P`` clears the kill for decision points at
 ``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
-and passes a two-flop synchronizer. A pin's cause is present while the synchronized pin is high and its
+and passes a two-flop synchronizer, and within 4 edges of the end of initialization or of the ``PIN_MAP`` write
+completing at APB edge ``P`` (by ``P + 4``) in the other two cases. A pin's cause is present while the synchronized pin is high and its
 ``PIN_MAP`` names the scope and target being rearmed. The all-lines-down cause of the global scope is present
 while ``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software enables the trigger once a feed
 line is up. The reject-rate cause of a client is present while its reject level, leaked to ``ptp_time`` at the
 write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
 
 The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up, while
-``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down. The recovery
-line takes no part in it.
+``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down, or of the
+write that sets ``KILL_AUTO[0]`` while both lines are already down in that way. The recovery line takes no part
+in it.
 
 Staleness watchdog
 ------------------
@@ -944,7 +951,7 @@ error.
      - COUNTER_CLEAR
      - WO
      -
-     - any write clears every counter
+     - any write clears the 64 counters (not ``WD_OVERFLOW``)
    * - 0x0400 + 16k
      - CLASS_BAND[k]
      - RW
@@ -1055,7 +1062,9 @@ flags, and sets its epoch to its channel's current epoch. A remove command clear
 Counters
 --------
 
-Each counter is 32 bits and wraps. Every increment counts, however many meet in one cycle.
+Each counter is 32 bits and wraps. Every increment counts, however many meet in one cycle. A read of a counter
+that completes at APB edge ``P`` includes every event its unit reported at or before edge ``P - 8``, and may or
+may not include later ones.
 
 .. list-table::
    :header-rows: 1

@@ -12,6 +12,7 @@ class aw_mc_exp;
   longint before_edge;
   longint latch_edge;
   bit seen;
+  longint unsigned seen_time;
 endclass
 
 // decision points from start to end are covered, each bound known within lo..hi
@@ -25,8 +26,11 @@ endclass
 
 // line up and down state from the frames that passed their receiver, with the timeout's slack
 class aw_line_model;
+  // a frame passes its receiver within UP_MAX cycles of its last beat; ptp_time rounding may end the
+  // timeout up to EARLY cycles before its length in cycles
   static int UP_MAX = 64;
-  static int SLACK = 256;
+  static int EARLY = 2;
+  static int DOWN_LAG = 4;
   aw_cfg_model cfg;
   aw_evt_sink events;
   aw_kill_model kill;
@@ -38,6 +42,8 @@ class aw_line_model;
   int up_events;
   bit irq_line_down;
   longint irq_unsure_until;
+  bit down_armed;
+  longint down_hi;
 
   function new(aw_cfg_model cfg, aw_evt_sink events);
     this.cfg = cfg;
@@ -54,6 +60,7 @@ class aw_line_model;
     end
     irq_line_down = 0;
     irq_unsure_until = 0;
+    down_armed = 0;
   endfunction
 
   function void frame(int l, longint e);
@@ -73,8 +80,8 @@ class aw_line_model;
     bit maybe_up = 0;
     foreach (frames[l][i]) begin
       longint f = frames[l][i];
-      if (f <= e - UP_MAX && e - f < t - SLACK) sure_up = 1;
-      if (f <= e && e - f < t + SLACK) maybe_up = 1;
+      if (f <= e - UP_MAX && e - f < t - EARLY) sure_up = 1;
+      if (f <= e && e - f < t + UP_MAX + DOWN_LAG) maybe_up = 1;
     end
     return sure_up ? 1 : (maybe_up ? 2 : 0);
   endfunction
@@ -112,11 +119,34 @@ class aw_line_model;
         events.add(8'h05, l, 32'h3, pend_lo[l], e + 4);
         irq_line_down = 1;
         if (e + 8 > irq_unsure_until) irq_unsure_until = e + 8;
-        if (l < 2 && state[0] == 0 && state[1] == 0 && cfg.kill_auto[0] && (was_up[0] || was_up[1]) && kill != null)
-          void'(kill.latch(0, 0, AW_CAUSE_LINES, pend_lo[l], e + 6, pend_lo[l], e + 4));
       end
       pend_lo[l] = -1;
     end
+    auto_kill_step(e);
+  endfunction
+
+  // first edge at which line l is surely down, with no further frame
+  function longint up_until(int l);
+    if (frames[l].size() == 0) return -1;
+    return frames[l][$] + timeout_cycles() + UP_MAX + DOWN_LAG;
+  endfunction
+
+  // The block may latch as soon as neither feed line is surely up, so the expectation is added then rather
+  // than once both are surely down, when the mass-cancel may already have been sent.
+  function void auto_kill_step(longint e);
+    longint hi;
+    if (both_down(e) == 0) begin
+      if (down_armed && e <= down_hi)
+        aw_report::fail("model", $sformatf("feed line up again at edge %0d inside the lines-down window", e));
+      down_armed = 0;
+      return;
+    end
+    if (down_armed || kill == null || !cfg.kill_auto[0] || !(was_up[0] || was_up[1])) return;
+    hi = (up_until(0) > up_until(1)) ? up_until(0) : up_until(1);
+    if (hi < e) hi = e;
+    down_armed = 1;
+    down_hi = hi;
+    void'(kill.latch(0, 0, AW_CAUSE_LINES, e, hi + 6, e, hi + 4));
   endfunction
 endclass
 
@@ -167,12 +197,22 @@ class aw_kill_model;
     return spans[key][$].end_lo == AW_NEVER;
   endfunction
 
+  // a target outside its scope's range latches nothing
+  function bit in_range(bit [1:0] scope, bit [15:0] target);
+    case (scope)
+      2'd1: return target < 64;
+      2'd2: return target < 32;
+      2'd3: return target < cfg.n_inst;
+      default: return 1;
+    endcase
+  endfunction
+
   function aw_mc_exp latch(bit [1:0] scope, bit [15:0] target, int cause, longint start_lo, longint start_hi,
                            longint time_lo_edge, longint time_hi_edge);
     int unsigned key = aw_kill_key(scope, target);
     aw_kill_span s;
     aw_mc_exp m;
-    if (latched(key)) return null;
+    if (latched(key) || !in_range(scope, target)) return null;
     s = new();
     s.start_lo = start_lo;
     s.start_hi = start_hi;
