@@ -632,12 +632,23 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  // E goes back to the claim and nothing is declared here: the accepting packet, judged again,
-  // reveals the claim's sequences below it as an ordinary hole
+  // E goes back to the claim, and the accepting packet, judged again, reveals the claim's sequences
+  // below it as an ordinary hole. Only an accepting packet beyond the claim's own window declares
+  // that hole at once, so that it can be applied.
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p);
     claims_accepted++;
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, c.seq, 1, p.ingress);
+    if (p.seq >= c.seq + AW_FEED_WINDOW) begin
+      aw_feed_hole h = new();
+      h.lo = c.seq;
+      h.hi = p.seq - 1;
+      h.reveal = p.ingress;
+      h.line = p.line;
+      st.holes.push_back(h);
+      st.highest = p.seq - 1;
+      declare(st, p.ingress, 0);
+    end
   endfunction
 
   // a forward jump or session change; returns 1 when the packet is dropped
@@ -770,7 +781,8 @@ class aw_feed_seq_model;
     classify(st, p);
   endfunction
 
-  // the other feed line's packet declares the hole at E before it is judged itself
+  // The other feed line's packet declares the hole at E before any packet of its ingress time is
+  // judged, so the caller offers every packet of one edge here before it judges the first of them.
   function void declare_by_other(aw_feed_pkt p);
     aw_feed_chan st = ch[p.chan];
     if (p.line == 2 || !st.synced) return;

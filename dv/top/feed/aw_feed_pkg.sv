@@ -515,7 +515,13 @@ package aw_feed_pkg;
         passing.push_back(p);
       end
       arrivals.delete();
-      foreach (passing[i]) seq.packet(passing[i]);
+      for (int i = 0; i < passing.size();) begin
+        int same = i;
+        while (same < passing.size() && passing[same].ingress == passing[i].ingress) same++;
+        for (int k = i; k < same; k++) seq.declare_by_other(passing[k]);
+        for (int k = i; k < same; k++) seq.packet(passing[k]);
+        i = same;
+      end
     endfunction
 
     static function bit same_rec(aw_feed_rec e, aw_feed_rec r);

@@ -520,10 +520,9 @@ class aw_feed_rec_tests;
     for (int i = 0; i < 40; i++) void'(plan.put(3, reveal + plan.us(23 + i) - 7, 0, 1));
   endfunction
 
-  // Feed A is judged before feed B at one edge, so a declaration by a B packet comes after the A
-  // packet of its edge, which is held. Both lines carry channel 5 every 0.5 us with no skew, so the
-  // first B packet past the gap timer shares its edge with the A copy, behind about 40 held
-  // packets. Channel 6 does the same at full line rate, behind about 980 held packets. On channel 8
+  // A declaration by a feed B packet acts before the feed A packet of its edge is judged, so that A
+  // packet is applied. Both lines carry channel 5 every 0.5 us with no skew, so the first B packet
+  // past the gap timer shares its edge with the A copy, behind about 40 held packets. Channel 6 does the same at full line rate, behind about 980 held packets. On channel 8
   // feed B lags by two packets, so the A packet of the declaring edge is two sequences above it.
   static function void same_edge(aw_feed_env env, aw_feed_plan plan);
     longint t = 0;
