@@ -260,6 +260,8 @@ class aw_feed_request;
   longint due;
   bit retry;
   bit seen;
+  // a retry whose gap completed within the timer slack after it was due may be left out
+  bit optional;
   aw_feed_gap gap;
 
   function string text();
@@ -357,6 +359,7 @@ class aw_feed_seq_model;
   int unsigned gaps_declared;
   int unsigned gaps_completed;
   int unsigned request_frames;
+  int unsigned optional_requests;
   int unsigned outside;
   int unsigned late_fill_max;
   int unsigned claims_accepted;
@@ -385,6 +388,7 @@ class aw_feed_seq_model;
     gaps_declared = 0;
     gaps_completed = 0;
     request_frames = 0;
+    optional_requests = 0;
     claims_accepted = 0;
     watermark_resyncs = 0;
     watermark_dropped = 0;
@@ -601,6 +605,12 @@ class aw_feed_seq_model;
     st.last_fill_ns = now;
     outcome[p.line][AW_SEQ_FILL]++;
     if (g.next > g.hi) begin
+      foreach (requests[i])
+        if (requests[i].gap == g && requests[i].retry && !requests[i].seen && !requests[i].optional &&
+            now <= requests[i].due + timer_slack_ns) begin
+          requests[i].optional = 1;
+          optional_requests++;
+        end
       g.complete = 1;
       slots_used--;
       gaps_completed++;

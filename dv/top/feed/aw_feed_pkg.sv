@@ -471,6 +471,7 @@ package aw_feed_pkg;
           slack[AW_CNT_LINE_DOWN] = slack.exists(AW_CNT_LINE_DOWN) ? slack[AW_CNT_LINE_DOWN] + 1 : 1;
       value[AW_CNT_EXE_REFUSED] = 0;
       value[AW_CNT_RTX] = seq.request_frames;
+      slack[AW_CNT_RTX] = seq.optional_requests;
       value[AW_CNT_EVT_LOST] = events > 1024 ? events - 1024 : 0;
     endfunction
 

@@ -361,7 +361,7 @@ class aw_feed_rtx;
         if (respond) answer(r.chan, r.session, r.first, r.count);
         continue;
       end
-      if (!r.seen && now > r.due + slack_ns) begin
+      if (!r.seen && !r.optional && now > r.due + slack_ns) begin
         r.seen = 1;
         report($sformatf("m_rtx request never sent: %s", r.text()));
       end
