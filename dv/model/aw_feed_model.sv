@@ -260,6 +260,8 @@ class aw_feed_request;
   longint due;
   bit retry;
   bit seen;
+  // a retry whose gap completed within the timer slack after it was due may be left out
+  bit optional;
   aw_feed_gap gap;
 
   function string text();
@@ -321,6 +323,8 @@ class aw_feed_seq_model;
   longint retry_timer_ns = 250000;
   longint line_timeout_ns = 1000000;
   longint timer_slack_ns = 1000;
+  // how long after its ingress time the block may judge a packet
+  longint judge_slack_ns = 100;
 
   // a watermark resync is taken from the record stream when the test allows it
   bit watermark_allowed = 0;
@@ -355,6 +359,7 @@ class aw_feed_seq_model;
   int unsigned gaps_declared;
   int unsigned gaps_completed;
   int unsigned request_frames;
+  int unsigned optional_requests;
   int unsigned outside;
   int unsigned late_fill_max;
   int unsigned claims_accepted;
@@ -383,6 +388,7 @@ class aw_feed_seq_model;
     gaps_declared = 0;
     gaps_completed = 0;
     request_frames = 0;
+    optional_requests = 0;
     claims_accepted = 0;
     watermark_resyncs = 0;
     watermark_dropped = 0;
@@ -599,6 +605,12 @@ class aw_feed_seq_model;
     st.last_fill_ns = now;
     outcome[p.line][AW_SEQ_FILL]++;
     if (g.next > g.hi) begin
+      foreach (requests[i])
+        if (requests[i].gap == g && requests[i].retry && !requests[i].seen && !requests[i].optional &&
+            now <= requests[i].due + timer_slack_ns) begin
+          requests[i].optional = 1;
+          optional_requests++;
+        end
       g.complete = 1;
       slots_used--;
       gaps_completed++;
@@ -630,10 +642,23 @@ class aw_feed_seq_model;
     end
   endfunction
 
+  // E goes back to the claim, and the accepting packet, judged again, reveals the claim's sequences
+  // below it as an ordinary hole. Only an accepting packet beyond the claim's own window declares
+  // that hole at once, so that it can be applied.
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p);
     claims_accepted++;
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, c.seq, 1, p.ingress);
+    if (p.seq >= c.seq + AW_FEED_WINDOW) begin
+      aw_feed_hole h = new();
+      h.lo = c.seq;
+      h.hi = p.seq - 1;
+      h.reveal = p.ingress;
+      h.line = p.line;
+      st.holes.push_back(h);
+      st.highest = p.seq - 1;
+      declare(st, p.ingress, 0);
+    end
   endfunction
 
   // a forward jump or session change; returns 1 when the packet is dropped
@@ -696,9 +721,15 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  // a packet judged within the slack of a timer rule of its channel may see either side of it
+  // A packet judged within the slack of a timer rule of its channel may see either side of it.
+  // The block judges a packet some cycles after its ingress time, so one that arrives just before
+  // the declaration by time of the hole at E may already find the hole declared.
   function void check_undecided(aw_feed_chan st, aw_feed_pkt p);
     bit near = 0;
+    if (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq) begin
+      longint deadline = st.holes[0].reveal + gap_timer_ns + AW_FEED_PTP_GRACE_NS;
+      if (p.ingress <= deadline && p.ingress + judge_slack_ns > deadline) near = 1;
+    end
     if (st.timer_resync_ns >= 0 && p.ingress >= st.timer_resync_ns && p.ingress <= st.timer_resync_ns + timer_slack_ns)
       outside_model($sformatf("channel %0d sequence 0x%0h judged at a timed resync of its channel", p.chan, p.seq));
     foreach (st.gaps[i]) begin
@@ -756,12 +787,18 @@ class aw_feed_seq_model;
       return;
     end
     check_undecided(st, p);
+    declare_by_other(p);
+    classify(st, p);
+  endfunction
 
-    // a hole whose age the other line has passed is declared before this packet is judged
+  // The other feed line's packet declares the hole at E before any packet of its ingress time is
+  // judged, so the caller offers every packet of one edge here before it judges the first of them.
+  function void declare_by_other(aw_feed_pkt p);
+    aw_feed_chan st = ch[p.chan];
+    if (p.line == 2 || !st.synced) return;
     while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
            p.ingress > st.holes[0].reveal + gap_timer_ns)
       declare(st, p.ingress, 0);
-    classify(st, p);
   endfunction
 
   // an accepted claim resyncs the channel, and the accepting packet is judged again in the new epoch
