@@ -37,14 +37,16 @@ module aw_kill_rej (
   localparam integer Q_DEPTH = 4;
   localparam integer Q_COUNT_W = 3;
   localparam integer AHEAD_W = 4;
+  localparam integer LATE_MAX = 2;
+  localparam integer LATE_W = 2;
   localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
   localparam [DELTA_W-1:0] DELTA_MAX = AW_TICK_DELTA_MAX[DELTA_W-1:0];
 
   integer                      i;
 
   // level and tick of the last update, per client
-  reg     [       LEVEL_W-1:0] level_q           [0:AW_N_CLIENT-1];
-  reg     [        TICK_W-1:0] tick_q            [0:AW_N_CLIENT-1];
+  reg     [       LEVEL_W-1:0] level_q          [0:AW_N_CLIENT-1];
+  reg     [        TICK_W-1:0] tick_q           [0:AW_N_CLIENT-1];
   reg     [   AW_N_CLIENT-1:0] tick_set_q;
 
   // rejects waiting for the engine
@@ -59,7 +61,7 @@ module aw_kill_rej (
   wire                         rej_issue_from_q;
   wire    [          OP_W-1:0] rej_op;
   wire                         dec_queue;
-  reg     [         GEN_W-1:0] gen_q             [0:AW_N_CLIENT-1];
+  reg     [         GEN_W-1:0] gen_q            [0:AW_N_CLIENT-1];
   wire                         issue_stale;
   reg     [               6:1] stale_q;
   wire    [   AW_CLIENT_W-1:0] cand_client;
@@ -87,12 +89,39 @@ module aw_kill_rej (
   reg     [   AW_CLIENT_W-1:0] first_client_q;
   reg     [        TICK_W-1:0] first_tick_q;
   wire                         fresh_cancel;
-  reg                          fresh_valid_q;
-  reg     [        TICK_W-1:0] fresh_tick_q;
-  reg     [        TICK_W-1:0] fresh_next_q;
-  reg                          fresh_over_q;
-  reg                          fresh_over_next_q;
-  reg                          over_s6;
+  wire                         probe_reject;
+
+  // the answer for the second write: the probed client's level at a tick,
+  // from a fresh probe or from the result of the client's last reject, and
+  // the cause at that tick and the next for up to LATE_MAX rejects counted
+  // after it at the same tick
+  wire                         judge_mine;
+  wire                         judge_others;
+  wire                         judge_take;
+  wire                         fresh_take;
+  reg                          cand_valid_q;
+  reg                          cand_probe_q;
+  reg     [       LEVEL_W-1:0] cand_level_q;
+  reg     [       DELTA_W-1:0] cand_size_q;
+  reg     [       DELTA_W-1:0] cand_leak_q;
+  reg                          cand_on_q;
+  reg                          cand_next_q;
+  reg     [        TICK_W-1:0] cand_tick_q;
+  reg     [       LEVEL_W-1:0] probe_level_s6;
+  reg     [         LEVEL_W:0] cand_sum         [     0:LATE_MAX];
+  wire    [         LEVEL_W:0] cand_limit;
+  reg     [        LATE_MAX:0] cand_now;
+  reg     [        LATE_MAX:0] cand_next;
+  wire    [        TICK_W-1:0] late_tick;
+  wire                         answer_drop;
+  reg                          ans_valid_q;
+  reg     [        TICK_W-1:0] ans_tick_q;
+  reg     [        TICK_W-1:0] ans_next_tick_q;
+  reg     [        LATE_MAX:0] ans_now_q;
+  reg     [        LATE_MAX:0] ans_next_q;
+  reg     [        LATE_W-1:0] late_q;
+  reg                          late_same_q;
+  wire                         ans_usable;
 
   // engine stages. Probes write nothing and go between rejects.
   reg     [               6:1] rej_q;
@@ -101,13 +130,14 @@ module aw_kill_rej (
   reg     [               6:1] fresh_q;
   reg     [               6:1] cancel_q;
   reg     [               6:1] fill_q;
-  reg     [   AW_CLIENT_W-1:0] client_q          [            1:6];
-  reg     [        TICK_W-1:0] now_q             [            1:6];
-  reg     [       DELTA_W-1:0] leak_q            [            1:5];
-  reg                          on_q              [            1:6];
-  reg                          size_zero_q       [            2:6];
-  reg     [       DELTA_W-1:0] size_q            [            2:5];
-  reg                          step_q            [            3:5];
+  reg     [   AW_CLIENT_W-1:0] client_q         [            1:6];
+  reg     [        TICK_W-1:0] now_q            [            1:6];
+  reg     [       DELTA_W-1:0] leak_q           [            1:6];
+  reg                          on_q             [            1:6];
+  reg                          size_zero_q      [            2:6];
+  reg     [       DELTA_W-1:0] size_q           [            2:6];
+  reg     [       LEVEL_W-1:0] plain_q          [            2:5];
+  reg                          step_q           [            3:5];
   reg     [       LEVEL_W-1:0] level_s1;
   reg     [        TICK_W-1:0] prev_s1;
   reg                          prev_set_s1;
@@ -115,8 +145,8 @@ module aw_kill_rej (
   reg     [        TICK_W-1:0] span_s2;
   reg                          span_neg_s2;
   reg                          prev_set_s2;
-  reg     [         LEVEL_W:0] over_q            [            2:6];
-  reg     [         LEVEL_W:0] level_one_q       [            2:5];
+  reg     [         LEVEL_W:0] over_q           [            2:6];
+  reg     [         LEVEL_W:0] level_one_q      [            2:5];
   reg     [       DELTA_W-1:0] delta_s3;
   reg     [DELTA_W+PART_W-1:0] part_lo_s4;
   reg     [DELTA_W+PART_W-1:0] part_hi_s4;
@@ -284,8 +314,9 @@ module aw_kill_rej (
 
   // a fresh probe stands until a counted reject or a REJECT_RATE write of its
   // client, or the end of the pairing
-  assign fresh_cancel = !probe_hold || probe_first || cfg_rej_wr[probe_client] ||
-      (dec_counts && (rp_dec_client == probe_client));
+  assign probe_reject = dec_counts && (rp_dec_client == probe_client);
+  assign answer_drop  = !probe_hold || probe_first || cfg_rej_wr[probe_client];
+  assign fresh_cancel = answer_drop || probe_reject;
 
   // stage 1: the client's bucket and configuration
   always @(posedge clk or negedge rst_n) begin
@@ -325,7 +356,7 @@ module aw_kill_rej (
     leak_q[1] <= cfg_rej_rate[issue_client*32+:DELTA_W];
     size_s1   <= cfg_rej_rate[issue_client*32+DELTA_W+:DELTA_W];
     on_q[1]   <= (cfg_rej_rate[issue_client*32+:32] != 32'd0);
-    for (i = 2; i <= 5; i = i + 1) begin
+    for (i = 2; i <= 6; i = i + 1) begin
       leak_q[i] <= leak_q[i-1];
     end
     for (i = 2; i <= 6; i = i + 1) begin
@@ -351,8 +382,12 @@ module aw_kill_rej (
     level_one_q[2] <= {1'b0, level_s1} + {{LEVEL_W{1'b0}}, 1'b1};
     size_zero_q[2] <= (size_s1 == {DELTA_W{1'b0}});
     size_q[2] <= size_s1;
+    plain_q[2] <= level_s1;
     for (i = 3; i <= 5; i = i + 1) begin
       level_one_q[i] <= level_one_q[i-1];
+      plain_q[i] <= plain_q[i-1];
+    end
+    for (i = 3; i <= 6; i = i + 1) begin
       size_q[i] <= size_q[i-1];
     end
     for (i = 3; i <= 6; i = i + 1) begin
@@ -459,16 +494,10 @@ module aw_kill_rej (
     if (!rst_n) begin
       probe_first_done <= 1'b0;
       probe_first_over <= 1'b0;
-      fresh_valid_q <= 1'b0;
     end else begin
       probe_first_done <= first_q[5];
       if (first_q[5]) begin
         probe_first_over <= over_now;
-      end
-      if (fresh_cancel) begin
-        fresh_valid_q <= 1'b0;
-      end else if (fresh_q[6] && !cancel_q[6]) begin
-        fresh_valid_q <= 1'b1;
       end
     end
   end
@@ -476,20 +505,108 @@ module aw_kill_rej (
   always @(posedge clk) begin
     product_next_s6 <= {1'b0, product_s5} + {{(PRODUCT_W - DELTA_W + 1) {1'b0}},
         step_q[5] ? leak_q[5] : {DELTA_W{1'b0}}};
-    over_s6 <= over_now;
-    if (fresh_q[6]) begin
-      fresh_over_q <= over_s6;
-      fresh_tick_q <= now_q[6];
-      fresh_next_q <= now_q[6] + {{(TICK_W - 1) {1'b0}}, 1'b1};
-      fresh_over_next_q <= on_q[6] && !over_q[6][LEVEL_W] &&
-          ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
+    if ({{(PRODUCT_W - LEVEL_W) {1'b0}}, plain_q[5]} > product_s5) begin
+      probe_level_s6 <= plain_q[5] - product_s5[LEVEL_W-1:0];
+    end else begin
+      probe_level_s6 <= {LEVEL_W{1'b0}};
     end
   end
 
+  // a reject of the probed client sets the answer from its own result when
+  // no other reject of that client is still waiting or in flight. Waiting
+  // for a probe of its own instead would starve the second write while the
+  // client keeps sending.
+  assign judge_mine = judge_valid && write_back && (judge_client == probe_client);
+  assign judge_others = q_valid || probe_reject ||
+      (rej_q[1] && (client_q[1] == probe_client)) || (rej_q[2] && (client_q[2] == probe_client)) ||
+      (rej_q[3] && (client_q[3] == probe_client)) || (rej_q[4] && (client_q[4] == probe_client)) ||
+      (judge_slow && rej_q[5] && (client_q[5] == probe_client));
+  assign judge_take = judge_mine && !judge_others && !answer_drop;
+  assign fresh_take = fresh_q[6] && !cancel_q[6] && !fresh_cancel && !judge_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_valid_q <= judge_take || fresh_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (judge_take) begin
+      cand_probe_q <= 1'b0;
+      cand_level_q <= level_next;
+      cand_size_q  <= judge_slow ? size_q[6] : size_q[5];
+      cand_leak_q  <= judge_slow ? leak_q[6] : leak_q[5];
+      cand_on_q    <= judge_on;
+      cand_next_q  <= 1'b0;
+      cand_tick_q  <= judge_tick;
+    end else if (fresh_take) begin
+      cand_probe_q <= 1'b1;
+      cand_level_q <= probe_level_s6;
+      cand_size_q <= size_q[6];
+      cand_leak_q <= leak_q[6];
+      cand_on_q <= on_q[6];
+      cand_next_q  <= on_q[6] && !over_q[6][LEVEL_W] &&
+          ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
+      cand_tick_q <= now_q[6];
+    end
+  end
+
+  // the cause with k rejects counted after the answer at its tick: the level
+  // plus k against the size at that tick, and less one leak at the next
+  assign cand_limit = {2'b00, cand_size_q} + {2'b00, cand_leak_q};
+
+  always @(*) begin
+    for (i = 0; i <= LATE_MAX; i = i + 1) begin
+      cand_sum[i]  = {1'b0, cand_level_q} + i[LEVEL_W:0];
+      cand_now[i]  = cand_on_q && (cand_sum[i] > {2'b00, cand_size_q});
+      cand_next[i] = cand_on_q && (cand_sum[i] > cand_limit);
+    end
+    if (cand_probe_q) begin
+      cand_next[0] = cand_next_q;
+    end
+  end
+
+  assign late_tick = rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ans_valid_q <= 1'b0;
+      late_q      <= {LATE_W{1'b0}};
+      late_same_q <= 1'b0;
+    end else if (answer_drop) begin
+      ans_valid_q <= 1'b0;
+    end else if (cand_valid_q) begin
+      ans_valid_q <= 1'b1;
+      late_q      <= {{(LATE_W - 1) {1'b0}}, probe_reject};
+      late_same_q <= !probe_reject || (late_tick == cand_tick_q);
+    end else if (probe_reject) begin
+      if (late_q != {LATE_W{1'b1}}) begin
+        late_q <= late_q + 1'b1;
+      end
+      late_same_q <= late_same_q && (late_tick == ans_tick_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cand_valid_q) begin
+      ans_tick_q      <= cand_tick_q;
+      ans_next_tick_q <= cand_tick_q + {{(TICK_W - 1) {1'b0}}, 1'b1};
+      ans_now_q       <= cand_now;
+      ans_next_q      <= cand_next;
+    end
+  end
+
+  // a second write may see up to LATE_MAX rejects counted after the room was
+  // given, because the control unit takes two cycles to pass the write on.
+  // Any other case reads as present and is refused.
   assign probe_first_busy = first_pend_q || (first_q != 6'd0);
-  assign probe_ready = fresh_valid_q && !fresh_cancel && (now_tick == fresh_tick_q);
-  assign probe_over = !fresh_valid_q || ((now_tick == fresh_tick_q) ? fresh_over_q :
-      (now_tick == fresh_next_q) ? fresh_over_next_q : 1'b1);
+  assign ans_usable = ans_valid_q && late_same_q && (late_q <= LATE_MAX[LATE_W-1:0]);
+  assign probe_ready = ans_valid_q && (late_q == {LATE_W{1'b0}}) && !fresh_cancel &&
+      (now_tick == ans_tick_q);
+  assign probe_over = !ans_usable || ((now_tick == ans_tick_q) ? ans_now_q[late_q] :
+      (now_tick == ans_next_tick_q) ? ans_next_q[late_q] : 1'b1);
 
   wire unused_queue;
   assign unused_queue = &{1'b0, q_in_ready, q_count, rp_dec_time[AW_REJ_TICK_SHIFT-1:0],

@@ -15,6 +15,9 @@ module tb_aw_kill_ctl;
   localparam int MC_THROTTLE = 10;
   localparam int CMD_GAP = 4;
   localparam int RP_GAP = 8;
+  // a rearm write waits at most this many cycles for kc_kill_room, whatever
+  // the reject traffic of its client
+  localparam int REARM_WAIT_MAX = 16;
 
   localparam int CMD_KILL = 0;
   localparam int CMD_REARM = 1;
@@ -106,6 +109,13 @@ module tb_aw_kill_ctl;
   bit [15:0] last_inst = '0;
   bit hold_reset = 1'b1;
   int mc_percent = 100;
+  // cycles the control unit takes from kc_kill_room to the write
+  int cmd_delay = 0;
+  int rearm_wait = 0;
+  int rearm_wait_max = 0;
+  int rearms_ok = 0;
+  int rearms_refused = 0;
+  int rearms_late = 0;
 
   // reject-rate buckets, written from the Credit and rate section
   typedef struct {
@@ -304,7 +314,8 @@ module tb_aw_kill_ctl;
       if (dec.valid) begin
         rp_dec_valid  <= 1'b1;
         rp_dec_client <= dec.client;
-        rp_dec_time   <= dec.stamp;
+        // a zero stamp is the sample point of an order decided now
+        rp_dec_time   <= (dec.stamp == 0) ? ptp_time - 64'd24 : dec.stamp;
         case ($urandom_range(
             3
         ))
@@ -352,8 +363,17 @@ module tb_aw_kill_ctl;
             (kc_kill_room || ((apb_q[0].kind != CMD_KILL) && (apb_q[0].kind != CMD_REARM)))) begin
           cmd = apb_q.pop_front();
           have_cmd = 1;
+          if ((cmd_delay != 0) && ((cmd.kind == CMD_KILL) || (cmd.kind == CMD_REARM))) begin
+            apb_sched[next_edge+cmd_delay] = cmd;
+            have_cmd = 0;
+            cmd_gap = 0;
+          end
+        end else if (apb_q[0].kind == CMD_REARM) begin
+          rearm_wait++;
+          if (rearm_wait > rearm_wait_max) rearm_wait_max = rearm_wait;
         end
       end
+      if (have_cmd) rearm_wait = 0;
       if (have_cmd) begin
         case (cmd.kind)
           CMD_KILL: begin
@@ -557,6 +577,8 @@ module tb_aw_kill_ctl;
                model.results[0].target
                ));
         end
+        if (kc_rearm_ok === 1'b1) rearms_ok++;
+        else rearms_refused++;
         if ((kc_rearm_ok !== model.results[0].ok) || (kc_rearm_refused !== !model.results[0].ok))
         begin
           fail($sformatf(
@@ -631,6 +653,11 @@ module tb_aw_kill_ctl;
     // apb commands
     if (ctl_kill_valid) begin
       model.kill(ctl_kill_scope, ctl_kill_target, CAUSE_APB, ptp_time);
+    end
+    // a second write that meets a reject counted after its room was given
+    if (ctl_rearm_valid && u_dut.u_rej.probe_hold && u_dut.u_rej.ans_valid_q &&
+        (u_dut.u_rej.late_q != 0)) begin
+      rearms_late++;
     end
     if (ctl_apb_write) begin
       model.apb_write(ctl_rearm_valid, ctl_rearm_scope, ctl_rearm_target, cause_now(
@@ -1297,6 +1324,111 @@ module tb_aw_kill_ctl;
     cmd_gap_min = CMD_GAP;
   endtask
 
+  // directed: client 7 killed by its reject rate keeps sending orders that
+  // are rejected every 8 cycles, below the leak, while rearm pairs are
+  // written. Each write must find room within REARM_WAIT_MAX cycles, and the
+  // model judges each pair by the level at its writes.
+  task automatic test_rej_stream(int delay);
+    int ok_before;
+    int refused_before;
+    set_rej(7, 3, 16'hffff);
+    repeat (5) push_dec(7, 1);
+    drain_decs();
+    if (!kc_kill_client[7]) fail("reject-rate kill of client 7 not latched");
+    set_rej(7, 400, 16'hffff);
+    jump_ticks(1);
+    cmd_delay = delay;
+    rearm_wait_max = 0;
+    ok_before = rearms_ok;
+    rearms_late = 0;
+    refused_before = rearms_refused;
+    fork
+      repeat (1800) begin
+        while (dec_q.size() > 16) @(posedge clk);
+        dec_q.push_back('{1'b1, 6'd7, 1'b1, 64'd0});
+        repeat (7) dec_q.push_back('{1'b0, 6'd0, 1'b0, 64'd0});
+      end
+      for (int step = 0; step < 70; step++) begin
+        wait_edges(180 + $urandom_range(7));
+        if (step % 2 == 0) push_cmd(CMD_KILL, SCOPE_CLIENT, 7);
+        push_rearm(SCOPE_CLIENT, 7);
+        if (step % 20 == 19) jump_ticks(1);
+      end
+    join
+    drain_decs();
+    drain_cmds();
+    quiet(10);
+    cmd_delay = 0;
+    if (rearm_wait_max > REARM_WAIT_MAX) begin
+      fail($sformatf(
+           "a rearm write waited %0d cycles for room, bound %0d", rearm_wait_max, REARM_WAIT_MAX));
+    end
+    if ((rearms_ok == ok_before) || (rearms_refused == refused_before)) begin
+      fail($sformatf(
+           "reject stream gave %0d accepted and %0d refused rearms",
+           rearms_ok - ok_before,
+           rearms_refused - refused_before
+           ));
+    end
+    if ((delay != 0) && (rearms_late == 0))
+      fail("no rearm write met a reject counted after its room");
+    $display("%s",
+             $sformatf(
+                 "tb_aw_kill_ctl: reject stream, delay %0d: %0d accepted, %0d refused, %0d %s %0d",
+                 delay, rearms_ok - ok_before, rearms_refused - refused_before, rearms_late,
+                 "writes after a later reject, longest wait", rearm_wait_max));
+    set_rej(7, 0, 0);
+    push_rearm(SCOPE_CLIENT, 7);
+    quiet(4);
+  endtask
+
+  // directed: a pin held high through reset latches its client kill within
+  // four edges of the end of initialization, after the reset kill
+  task automatic test_pin_reset();
+    set_pin_map(0, SCOPE_CLIENT, 30);
+    set_pin(0, 1'b1);
+    do_reset(5);
+    if (!kc_kill_client[30]) fail("pin 0 held through reset did not latch client 30");
+    quiet(4);
+    set_pin(0, 1'b0);
+    wait_edges(6);
+    push_rearm(SCOPE_CLIENT, 30);
+    quiet(4);
+    if (kc_kill_client[30]) fail("client 30 not rearmed after pin 0 fell");
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+  endtask
+
+  // directed: a pin remapped while high latches its new target by P + 4.
+  // The old target then has no cause and rearms; the new one is refused.
+  task automatic test_pin_remap();
+    set_pin_map(1, SCOPE_CLIENT, 12);
+    wait_edges(4);
+    set_pin(1, 1'b1);
+    wait_edges(PIN_SLACK + 8);
+    if (!kc_kill_client[12]) fail("pin 1 did not latch client 12");
+    set_pin_map(1, SCOPE_CLIENT, 13);
+    wait_edges(4);
+    #1;
+    if (!kc_kill_client[13]) fail("pin 1 remapped while high did not latch client 13 by P + 4");
+    push_rearm(SCOPE_CLIENT, 12);
+    quiet(4);
+    if (kc_kill_client[12]) fail("client 12 not rearmed after pin 1 was remapped");
+    push_rearm(SCOPE_CLIENT, 13);
+    quiet(4);
+    if (!kc_kill_client[13]) fail("client 13 rearmed while pin 1 holds it");
+    set_pin_map(1, SCOPE_INST, 4444);
+    wait_edges(4);
+    set_pin_map(1, SCOPE_CHANNEL, 6);
+    wait_edges(PIN_SLACK + 4);
+    set_pin(1, 1'b0);
+    wait_edges(6);
+    push_rearm(SCOPE_CLIENT, 13);
+    push_rearm(SCOPE_INST, 4444);
+    push_rearm(SCOPE_CHANNEL, 6);
+    quiet(4);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
   // cycle watchdog
   initial begin
     int unsigned limit;
@@ -1317,6 +1449,20 @@ module tb_aw_kill_ctl;
     hot_inst[3] = 16'd64;
 
     do_reset(5);
+    if ($test$plusargs("fixes")) begin
+      test_pin_remap();
+      test_rej_stream(0);
+      test_rej_stream(2);
+      test_pin_reset();
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d rearm results checked", checked_mcs,
+               checked_results);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
     test_scopes();
     test_map_edges();
     test_pins();
@@ -1329,6 +1475,10 @@ module tb_aw_kill_ctl;
     test_lines_down();
     test_pin_owed();
     test_inst_burst();
+    test_pin_remap();
+    test_rej_stream(0);
+    test_rej_stream(2);
+    test_pin_reset();
     finish_checks();
 
     for (int round = 0; round < rounds; round++) begin

@@ -51,3 +51,12 @@ ctrl_wd_long_TOP := tb_aw_stale_wd
 ctrl_wd_long_DUT := $(ctrl_wd_DUT)
 ctrl_wd_long_SEEDS := 6 7 8
 ctrl_wd_long_ARGS := +rounds=6000 +max_cycles=2000000
+
+# kill controller: rearm pairs under a client's reject stream, and pins
+# held high through reset or remapped while high
+TESTS += ctrl_kill_fixes
+ctrl_kill_fixes_F := dv/unit/ctrl/kill.f
+ctrl_kill_fixes_TOP := tb_aw_kill_ctl
+ctrl_kill_fixes_DUT := $(ctrl_kill_DUT)
+ctrl_kill_fixes_SEEDS := 1 2 3
+ctrl_kill_fixes_ARGS := +fixes
