@@ -37,8 +37,9 @@ module aw_kill_rej (
   localparam integer Q_DEPTH = 4;
   localparam integer Q_COUNT_W = 3;
   localparam integer AHEAD_W = 4;
-  localparam integer LATE_MAX = 2;
-  localparam integer LATE_W = 2;
+  localparam integer LATE_MAX = 4;
+  localparam integer LATE_W = 3;
+  localparam integer LATE_ROOM = 2;
   localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
   localparam [DELTA_W-1:0] DELTA_MAX = AW_TICK_DELTA_MAX[DELTA_W-1:0];
 
@@ -598,13 +599,13 @@ module aw_kill_rej (
     end
   end
 
-  // a second write may see up to LATE_MAX rejects counted after the room was
-  // given, because the control unit takes two cycles to pass the write on.
-  // Any other case reads as present and is refused.
+  // the room is given with up to two later rejects, and the control unit
+  // passes the write on two cycles after it sees the room, so a write finds
+  // at most LATE_MAX. Any other case reads as present and is refused.
   assign probe_first_busy = first_pend_q || (first_q != 6'd0);
   assign ans_usable = ans_valid_q && late_same_q && (late_q <= LATE_MAX[LATE_W-1:0]);
-  assign probe_ready = ans_valid_q && (late_q == {LATE_W{1'b0}}) && !fresh_cancel &&
-      (now_tick == ans_tick_q);
+  assign probe_ready = ans_valid_q && late_same_q && !answer_drop && (now_tick == ans_tick_q) &&
+      ((late_q < LATE_ROOM[LATE_W-1:0]) || ((late_q == LATE_ROOM[LATE_W-1:0]) && !probe_reject));
   assign probe_over = !ans_usable || ((now_tick == ans_tick_q) ? ans_now_q[late_q] :
       (now_tick == ans_next_tick_q) ? ans_next_q[late_q] : 1'b1);
 

@@ -1328,7 +1328,7 @@ module tb_aw_kill_ctl;
   // are rejected every 8 cycles, below the leak, while rearm pairs are
   // written. Each write must find room within REARM_WAIT_MAX cycles, and the
   // model judges each pair by the level at its writes.
-  task automatic test_rej_stream(int delay);
+  task automatic test_rej_stream(int delay, bit paired);
     int ok_before;
     int refused_before;
     set_rej(7, 3, 16'hffff);
@@ -1345,6 +1345,8 @@ module tb_aw_kill_ctl;
     fork
       repeat (1800) begin
         while (dec_q.size() > 16) @(posedge clk);
+        // an order and a short frame right behind it, then 8 cycles
+        if (paired) dec_q.push_back('{1'b1, 6'd7, 1'b1, 64'd0});
         dec_q.push_back('{1'b1, 6'd7, 1'b1, 64'd0});
         repeat (7) dec_q.push_back('{1'b0, 6'd0, 1'b0, 64'd0});
       end
@@ -1372,11 +1374,12 @@ module tb_aw_kill_ctl;
     end
     if ((delay != 0) && (rearms_late == 0))
       fail("no rearm write met a reject counted after its room");
-    $display("%s",
-             $sformatf(
-                 "tb_aw_kill_ctl: reject stream, delay %0d: %0d accepted, %0d refused, %0d %s %0d",
-                 delay, rearms_ok - ok_before, rearms_refused - refused_before, rearms_late,
-                 "writes after a later reject, longest wait", rearm_wait_max));
+    $display(
+        "%s",
+        $sformatf(
+            "tb_aw_kill_ctl: reject stream, delay %0d, pairs %0d: %0d accepted, %0d refused, %0d %s %0d",
+            delay, paired, rearms_ok - ok_before, rearms_refused - refused_before, rearms_late,
+            "writes after a later reject, longest wait", rearm_wait_max));
     set_rej(7, 0, 0);
     push_rearm(SCOPE_CLIENT, 7);
     quiet(4);
@@ -1451,8 +1454,13 @@ module tb_aw_kill_ctl;
     do_reset(5);
     if ($test$plusargs("fixes")) begin
       test_pin_remap();
-      test_rej_stream(0);
-      test_rej_stream(2);
+      if ($test$plusargs("pairs")) begin
+        test_rej_stream(0, 1);
+        test_rej_stream(2, 1);
+      end else begin
+        test_rej_stream(0, 0);
+        test_rej_stream(2, 0);
+      end
       test_pin_reset();
       finish_checks();
       $display("tb_aw_kill_ctl: %0d mass-cancels, %0d rearm results checked", checked_mcs,
@@ -1476,8 +1484,7 @@ module tb_aw_kill_ctl;
     test_pin_owed();
     test_inst_burst();
     test_pin_remap();
-    test_rej_stream(0);
-    test_rej_stream(2);
+    test_rej_stream(2, 0);
     test_pin_reset();
     finish_checks();
 

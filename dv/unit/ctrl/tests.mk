@@ -60,3 +60,12 @@ ctrl_kill_fixes_TOP := tb_aw_kill_ctl
 ctrl_kill_fixes_DUT := $(ctrl_kill_DUT)
 ctrl_kill_fixes_SEEDS := 1 2 3
 ctrl_kill_fixes_ARGS := +fixes
+
+# kill controller: the same rearm pairs while the client sends an order and
+# a short frame every 9 cycles
+TESTS += ctrl_kill_pairs
+ctrl_kill_pairs_F := dv/unit/ctrl/kill.f
+ctrl_kill_pairs_TOP := tb_aw_kill_ctl
+ctrl_kill_pairs_DUT := $(ctrl_kill_DUT)
+ctrl_kill_pairs_SEEDS := 1
+ctrl_kill_pairs_ARGS := +fixes +pairs
