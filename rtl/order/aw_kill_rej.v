@@ -33,7 +33,8 @@ module aw_kill_rej (
   localparam integer PRODUCT_W = 32;
   localparam integer DIFF_W = PRODUCT_W + 2;
   localparam integer GEN_W = 2;
-  localparam integer OP_W = GEN_W + AW_CLIENT_W + TICK_W;
+  localparam integer EPOCH_W = 2;
+  localparam integer OP_W = EPOCH_W + GEN_W + AW_CLIENT_W + TICK_W;
   localparam integer Q_DEPTH = 4;
   localparam integer Q_COUNT_W = 3;
   localparam integer AHEAD_W = 4;
@@ -57,7 +58,6 @@ module aw_kill_rej (
   wire                         q_in_ready;
   wire    [          OP_W-1:0] q_data;
   wire    [     Q_COUNT_W-1:0] q_count;
-  wire                         rej_busy;
   wire                         rej_issue;
   wire                         rej_issue_from_q;
   wire    [          OP_W-1:0] rej_op;
@@ -73,7 +73,6 @@ module aw_kill_rej (
   wire                         cand_later;
   wire                         cand_held;
   wire                         rej_can;
-  wire                         probe_idle;
   wire                         first_issue;
   wire                         fresh_issue;
   reg     [   AW_CLIENT_W-1:0] issue_client;
@@ -96,8 +95,19 @@ module aw_kill_rej (
   // from a fresh probe or from the result of the client's last reject, and
   // the cause at that tick and the next for up to LATE_MAX rejects counted
   // after it at the same tick
-  wire                         judge_mine;
-  wire                         judge_others;
+  wire                         first_take;
+  wire    [       EPOCH_W-1:0] epoch_now;
+  reg     [       EPOCH_W-1:0] epoch_q;
+  reg     [       EPOCH_W-1:0] op_epoch_q       [            1:6];
+  wire    [       EPOCH_W-1:0] judge_epoch;
+  wire                         mine_done;
+  reg     [        LATE_W-1:0] pend_q;
+  reg     [        TICK_W-1:0] last_tick_q;
+  reg     [        LATE_W-1:0] cand_late;
+  reg     [        LATE_W-1:0] cand_late_q;
+  reg                          cand_same_q;
+  wire    [        TICK_W-1:0] last_tick;
+  wire    [        LATE_W-1:0] late_in;
   wire                         judge_take;
   wire                         fresh_take;
   reg                          cand_valid_q;
@@ -190,7 +200,9 @@ module aw_kill_rej (
   // every reject of an enabled session counts, except a kill reject
   assign dec_counts = rp_dec_valid && !rp_dec_accept && rp_dec_sess_en &&
       (rp_dec_reason != AW_RSN_KILLED);
-  assign dec_op = {gen_q[rp_dec_client], rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
+  assign dec_op = {
+    epoch_now, gen_q[rp_dec_client], rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]
+  };
   assign now_tick = ptp_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
 
   // issue. Rejects of different clients overlap in the engine. A reject
@@ -199,7 +211,6 @@ module aw_kill_rej (
   // the cycle after any slow issue (so that two ops never judge together),
   // and while a first rearm probe of its client waits for older rejects, so
   // that it cannot write before the probe reads.
-  assign rej_busy = |rej_q;
   assign first_go = first_pend_q && (ahead_q == {AHEAD_W{1'b0}});
   assign rej_op = q_valid ? q_data : dec_op;
   assign cand_client = rej_op[TICK_W+:AW_CLIENT_W];
@@ -226,10 +237,9 @@ module aw_kill_rej (
   assign rej_issue_from_q = q_valid && rej_can;
   assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && rej_can);
   assign dec_queue = dec_counts && (q_valid || !rej_can);
-  assign probe_idle = !rej_busy && !q_valid && !dec_counts;
   assign first_issue = first_go && !rej_issue;
   assign fresh_issue = probe_hold && !first_pend_q && !probe_first && (first_q == 6'd0) &&
-      (fresh_q == 6'd0) && probe_idle;
+      (fresh_q == 6'd0) && !rej_issue && (pend_q == {LATE_W{1'b0}}) && !probe_reject;
 
   always @(*) begin
     if (rej_issue) begin
@@ -246,7 +256,7 @@ module aw_kill_rej (
 
   // a REJECT_RATE write empties the bucket, and a reject of the client that
   // is still queued then is dropped with the count it held
-  assign issue_stale = (rej_op[OP_W-1-:GEN_W] != gen_q[issue_client]);
+  assign issue_stale = (rej_op[TICK_W+AW_CLIENT_W+:GEN_W] != gen_q[issue_client]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,7 +354,11 @@ module aw_kill_rej (
   end
 
   always @(posedge clk) begin
-    client_q[1] <= issue_client;
+    client_q[1]   <= issue_client;
+    op_epoch_q[1] <= rej_op[OP_W-1-:EPOCH_W];
+    for (i = 2; i <= 6; i = i + 1) begin
+      op_epoch_q[i] <= op_epoch_q[i-1];
+    end
     now_q[1] <= issue_tick;
     level_s1 <= level_q[issue_client];
     if (rej_issue && cand_fast_hit) begin
@@ -513,27 +527,67 @@ module aw_kill_rej (
     end
   end
 
-  // a reject of the probed client sets the answer from its own result when
-  // no other reject of that client is still waiting or in flight. Waiting
-  // for a probe of its own instead would starve the second write while the
-  // client keeps sending.
-  assign judge_mine = judge_valid && write_back && (judge_client == probe_client);
-  assign judge_others = q_valid || probe_reject ||
-      (rej_q[1] && (client_q[1] == probe_client)) || (rej_q[2] && (client_q[2] == probe_client)) ||
-      (rej_q[3] && (client_q[3] == probe_client)) || (rej_q[4] && (client_q[4] == probe_client)) ||
-      (judge_slow && rej_q[5] && (client_q[5] == probe_client));
-  assign judge_take = judge_mine && !judge_others && !answer_drop;
-  assign fresh_take = fresh_q[6] && !cancel_q[6] && !fresh_cancel && !judge_take;
+  // rejects of the probed client counted from its first write on carry that
+  // write's epoch, so the answer knows how many are still waiting or in
+  // flight behind the one it was taken from
+  assign epoch_now = epoch_q + {{(EPOCH_W - 1) {1'b0}}, probe_first};
+  assign judge_epoch = judge_slow ? op_epoch_q[6] : op_epoch_q[5];
+  assign mine_done = judge_valid && (judge_client == probe_client) && (judge_epoch == epoch_q) &&
+      !probe_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= {EPOCH_W{1'b0}};
+      pend_q  <= {LATE_W{1'b0}};
+    end else if (probe_first) begin
+      epoch_q <= epoch_now;
+      pend_q  <= {{(LATE_W - 1) {1'b0}}, probe_reject};
+    end else if (probe_reject && !mine_done) begin
+      if (pend_q != {LATE_W{1'b1}}) begin
+        pend_q <= pend_q + 1'b1;
+      end
+    end else if (!probe_reject && mine_done && (pend_q != {LATE_W{1'b0}})) begin
+      pend_q <= pend_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (probe_reject) begin
+      last_tick_q <= late_tick;
+    end
+  end
+
+  // a reject of the probed client sets the answer from its own result, with
+  // the client's later rejects counted as late. The first write's probe
+  // seeds it, and an idle probe refreshes it at a new tick.
+  assign judge_take = mine_done && write_back && !answer_drop;
+  assign first_take = first_q[6] && !answer_drop && !ans_valid_q && !cand_valid_q && !judge_take;
+  assign fresh_take = fresh_q[6] && !cancel_q[6] && !fresh_cancel && !judge_take && !first_take;
+  assign last_tick  = probe_reject ? late_tick : last_tick_q;
+
+  always @(*) begin
+    if (judge_take) begin
+      cand_late = pend_q - 1'b1;
+    end else if (first_take) begin
+      cand_late = pend_q;
+    end else begin
+      cand_late = {LATE_W{1'b0}};
+    end
+    if (probe_reject && (cand_late != {LATE_W{1'b1}})) begin
+      cand_late = cand_late + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= 1'b0;
     end else begin
-      cand_valid_q <= judge_take || fresh_take;
+      cand_valid_q <= (judge_take || first_take || fresh_take) && !answer_drop;
     end
   end
 
   always @(posedge clk) begin
+    cand_late_q <= cand_late;
     if (judge_take) begin
       cand_probe_q <= 1'b0;
       cand_level_q <= level_next;
@@ -542,7 +596,8 @@ module aw_kill_rej (
       cand_on_q    <= judge_on;
       cand_next_q  <= 1'b0;
       cand_tick_q  <= judge_tick;
-    end else if (fresh_take) begin
+      cand_same_q  <= (cand_late == {LATE_W{1'b0}}) || (last_tick == judge_tick);
+    end else begin
       cand_probe_q <= 1'b1;
       cand_level_q <= probe_level_s6;
       cand_size_q <= size_q[6];
@@ -551,6 +606,7 @@ module aw_kill_rej (
       cand_next_q  <= on_q[6] && !over_q[6][LEVEL_W] &&
           ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
       cand_tick_q <= now_q[6];
+      cand_same_q <= (cand_late == {LATE_W{1'b0}}) || (last_tick == now_q[6]);
     end
   end
 
@@ -570,6 +626,8 @@ module aw_kill_rej (
   end
 
   assign late_tick = rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
+  assign late_in = (probe_reject && (cand_late_q != {LATE_W{1'b1}})) ? cand_late_q + 1'b1 :
+      cand_late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -580,8 +638,8 @@ module aw_kill_rej (
       ans_valid_q <= 1'b0;
     end else if (cand_valid_q) begin
       ans_valid_q <= 1'b1;
-      late_q      <= {{(LATE_W - 1) {1'b0}}, probe_reject};
-      late_same_q <= !probe_reject || (late_tick == cand_tick_q);
+      late_q      <= late_in;
+      late_same_q <= cand_same_q && (!probe_reject || (late_tick == cand_tick_q));
     end else if (probe_reject) begin
       if (late_q != {LATE_W{1'b1}}) begin
         late_q <= late_q + 1'b1;
