@@ -35,6 +35,8 @@ module aw_kill_ctl_chk #(
     input logic rej_dec_q_ready,
     input logic [6:1] rej_stage_q,
     input logic [6:1] rej_slow_q,
+    input logic rej_pend_full,
+    input logic rej_answer_wait,
     input logic [N_SLOT-1:0] slot_push,
     input logic [N_SLOT-1:0] slot_free,
     input logic rmw_write,
@@ -90,6 +92,14 @@ module aw_kill_ctl_chk #(
 
   a_rej_decision_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) rej_dec_wait |-> rej_dec_q_ready);
+
+  // the count of the probed client's pending rejects never saturates
+  a_rej_pend_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) !rej_pend_full);
+
+  // a second rearm write never waits long for the reject-rate answer
+  a_rej_answer_live :
+  assert property (@(posedge clk) disable iff (!rst_n) not (rej_answer_wait [* 40]));
 
   // a fast reject is judged at stage 5 and a slow one at stage 6, never both
   // in one cycle
@@ -188,6 +198,10 @@ module aw_kill_ctl_chk #(
 
   c_reject_overlap :
   cover property (@(posedge clk) disable iff (!rst_n) rej_stage_q[1] && (rej_stage_q[5:2] != '0));
+
+  c_rearm_answer_late :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_rearm_valid && !rej_answer_wait &&
+                  (rej_stage_q != '0));
 
   c_reject_slow :
   cover property (@(posedge clk) disable iff (!rst_n) rej_stage_q[6] && rej_slow_q[6]);

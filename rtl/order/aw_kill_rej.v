@@ -41,6 +41,7 @@ module aw_kill_rej (
   localparam integer LATE_MAX = 4;
   localparam integer LATE_W = 3;
   localparam integer LATE_ROOM = 2;
+  localparam integer LATE_SLOTS = 1 << LATE_W;
   localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
   localparam [DELTA_W-1:0] DELTA_MAX = AW_TICK_DELTA_MAX[DELTA_W-1:0];
 
@@ -121,15 +122,15 @@ module aw_kill_rej (
   reg     [       LEVEL_W-1:0] probe_level_s6;
   reg     [         LEVEL_W:0] cand_sum         [     0:LATE_MAX];
   wire    [         LEVEL_W:0] cand_limit;
-  reg     [        LATE_MAX:0] cand_now;
-  reg     [        LATE_MAX:0] cand_next;
+  reg     [    LATE_SLOTS-1:0] cand_now;
+  reg     [    LATE_SLOTS-1:0] cand_next;
   wire    [        TICK_W-1:0] late_tick;
   wire                         answer_drop;
   reg                          ans_valid_q;
   reg     [        TICK_W-1:0] ans_tick_q;
   reg     [        TICK_W-1:0] ans_next_tick_q;
-  reg     [        LATE_MAX:0] ans_now_q;
-  reg     [        LATE_MAX:0] ans_next_q;
+  reg     [    LATE_SLOTS-1:0] ans_now_q;
+  reg     [    LATE_SLOTS-1:0] ans_next_q;
   reg     [        LATE_W-1:0] late_q;
   reg                          late_same_q;
   wire                         ans_usable;
@@ -527,9 +528,9 @@ module aw_kill_rej (
     end
   end
 
-  // rejects of the probed client counted from its first write on carry that
-  // write's epoch, so the answer knows how many are still waiting or in
-  // flight behind the one it was taken from
+  // every reject carries the epoch of the last first write, so the answer
+  // knows how many of the probed client's later rejects are still waiting or
+  // in flight behind the one it was taken from
   assign epoch_now = epoch_q + {{(EPOCH_W - 1) {1'b0}}, probe_first};
   assign judge_epoch = judge_slow ? op_epoch_q[6] : op_epoch_q[5];
   assign mine_done = judge_valid && (judge_client == probe_client) && (judge_epoch == epoch_q) &&
@@ -559,7 +560,8 @@ module aw_kill_rej (
 
   // a reject of the probed client sets the answer from its own result, with
   // the client's later rejects counted as late. The first write's probe
-  // seeds it, and an idle probe refreshes it at a new tick.
+  // seeds it, and a probe in a free issue slot refreshes it while none of
+  // the client's rejects is pending, which also follows a new tick.
   assign judge_take = mine_done && write_back && !answer_drop;
   assign first_take = first_q[6] && !answer_drop && !ans_valid_q && !cand_valid_q && !judge_take;
   assign fresh_take = fresh_q[6] && !cancel_q[6] && !fresh_cancel && !judge_take && !first_take;
@@ -619,6 +621,10 @@ module aw_kill_rej (
       cand_sum[i]  = {1'b0, cand_level_q} + i[LEVEL_W:0];
       cand_now[i]  = cand_on_q && (cand_sum[i] > {2'b00, cand_size_q});
       cand_next[i] = cand_on_q && (cand_sum[i] > cand_limit);
+    end
+    for (i = LATE_MAX + 1; i < LATE_SLOTS; i = i + 1) begin
+      cand_now[i]  = 1'b1;
+      cand_next[i] = 1'b1;
     end
     if (cand_probe_q) begin
       cand_next[0] = cand_next_q;
