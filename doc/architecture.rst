@@ -431,7 +431,12 @@ events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry F
 Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has
 more than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms
 again in the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are
-still owed. An instrument kill of a pin waits only for a cycle in which APB does not use the map port. The map
+still owed. An instrument kill of a pin waits only for a cycle in which APB does not use the map port. A pin arms while its
+synchronized level is high: once per assertion, again whenever ``PIN_MAP`` names another kill, and at the end
+of initialization, because no pin arms before ``sys_ready``. A pin held high through reset therefore latches
+its kill shortly after the reset kill, and a remap while the pin is high latches the new target within four
+edges of the write, while the old target keeps no pin cause. A kill that is already latched owes no second
+mass-cancel. The map
 queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm
 that clears a target in the cycle a source latches it again is accepted, and the new latch owes its own
 mass-cancel. A rearm pair is refused when its target is not latched at the second write. A global, client or
@@ -461,10 +466,21 @@ judged on the emptied bucket.
 
 The engine also judges the reject-rate cause for a client rearm. For the first write, a probe with the tick of
 the write reads the bucket once every reject counted before the write has been written. While it waits for
-them, rejects of its client counted later are held in the queue, so none of them can write first. For the
-second write, probes repeat while the pair is open, each giving the answer for its tick and the next one. A counted reject or a ``REJECT_RATE`` write of the client drops the
-answer, and ``kc_kill_room`` holds the second write until a current answer is ready. A reject whose decision
-record arrives in the cycle of a rearm write is not seen by that write.
+them, rejects of its client counted later are held in the queue, so none of them can write first. A reject
+whose decision record arrives in the cycle of a rearm write is not seen by that write.
+
+For the second write the engine keeps an answer while the pair is open: the client's level at a tick and the
+cause at that tick and the next, for none to four rejects of the client counted after the level was taken at
+the same tick. The first write's probe seeds it, every judged reject of the client replaces it with its own
+result, and a probe in any free issue slot refreshes it while none of the client's rejects is pending. Every
+reject carries the epoch of the last first write, so the engine counts the client's rejects still queued or in
+flight behind the answer. ``kc_kill_room`` holds the second write until the answer is of the current tick with
+at most two such rejects. The control unit passes the write on two cycles after it sees the room, so the write
+meets at most four, and the table gives its answer without a wait. A new reject does not drop the answer,
+because a fresh probe would then hold the write for as long as the client sends. With the client's rejects 8
+cycles apart, or in pairs 9 cycles apart, the unit testbench measures a wait of at most 16 cycles. A second
+write that finds more later rejects, a later reject of another tick, or a tick two past the answer's is
+refused. A ``REJECT_RATE`` write of the client drops the answer, and it also ends the pair.
 
 The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
 since reset) and latches the global kill at the next edge, two edges after the line state changes. The pins
