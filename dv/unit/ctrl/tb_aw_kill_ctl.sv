@@ -1385,6 +1385,51 @@ module tb_aw_kill_ctl;
     quiet(4);
   endtask
 
+  // directed: rearm pairs whose second write meets the level near the bucket
+  // size, some with a long pause between the writes, while the client keeps
+  // sending a reject every 8 cycles
+  task automatic test_rej_edge(int delay);
+    int ok_before;
+    int refused_before;
+    set_rej(7, 20, 16'hffff);
+    cmd_delay = delay;
+    rearm_wait_max = 0;
+    ok_before = rearms_ok;
+    refused_before = rearms_refused;
+    for (int step = 0; step < 40; step++) begin
+      jump_ticks(1);
+      fork
+        repeat (40) begin
+          while (dec_q.size() > 16) @(posedge clk);
+          dec_q.push_back('{1'b1, 6'd7, 1'b1, 64'd0});
+          repeat (7) dec_q.push_back('{1'b0, 6'd0, 1'b0, 64'd0});
+        end
+        begin
+          push_cmd(CMD_KILL, SCOPE_CLIENT, 7);
+          push_cmd(CMD_REARM, SCOPE_CLIENT, 7);
+          if (step % 2 == 1) push_cmd(CMD_IDLE, 0, 16'($urandom_range(120, 20)));
+          wait_edges($urandom_range(190, 100));
+          push_cmd(CMD_REARM, SCOPE_CLIENT, 7);
+        end
+      join
+      drain_decs();
+      drain_cmds();
+    end
+    quiet(10);
+    cmd_delay = 0;
+    if (rearm_wait_max > REARM_WAIT_MAX) begin
+      fail($sformatf(
+           "a rearm write waited %0d cycles for room, bound %0d", rearm_wait_max, REARM_WAIT_MAX));
+    end
+    $display("%s", $sformatf(
+                       "tb_aw_kill_ctl: level edge, delay %0d: %0d accepted, %0d refused, %s %0d",
+                       delay, rearms_ok - ok_before, rearms_refused - refused_before,
+                       "longest wait", rearm_wait_max));
+    set_rej(7, 0, 0);
+    push_rearm(SCOPE_CLIENT, 7);
+    quiet(4);
+  endtask
+
   // directed: a pin held high through reset latches its client kill within
   // four edges of the end of initialization, after the reset kill
   task automatic test_pin_reset();
@@ -1460,6 +1505,8 @@ module tb_aw_kill_ctl;
       end else begin
         test_rej_stream(0, 0);
         test_rej_stream(2, 0);
+        test_rej_edge(0);
+        test_rej_edge(2);
       end
       test_pin_reset();
       finish_checks();
@@ -1485,6 +1532,7 @@ module tb_aw_kill_ctl;
     test_inst_burst();
     test_pin_remap();
     test_rej_stream(2, 0);
+    test_rej_edge(2);
     test_pin_reset();
     finish_checks();
 
