@@ -428,20 +428,19 @@ order reset or APB, pin 0, pin 1, all lines down, reject rate.
 Each new latch owes one mass-cancel and one kill event, kept in a record slot per source (reset, APB, APB
 instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
 events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
-Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has
-more than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms
-again in the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are
-still owed. An instrument kill of a pin waits only for a cycle in which APB does not use the map port. A pin arms while its
-synchronized level is high: once per assertion, again whenever ``PIN_MAP`` names another kill, and at the end
-of initialization, because no pin arms before ``sys_ready``. A pin held high through reset therefore latches
-its kill shortly after the reset kill, and a remap while the pin is high latches the new target within four
-edges of the write, while the old target keeps no pin cause. A kill that is already latched owes no second
-mass-cancel. The map
-queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm
-that clears a target in the cycle a source latches it again is accepted, and the new latch owes its own
-mass-cancel. A rearm pair is refused when its target is not latched at the second write. A global, client or
-channel rearm is judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and
-a target outside its scope's range is refused at once.
+Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has more
+than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms again in
+the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are still owed. An
+instrument kill of a pin waits only for a cycle in which APB does not use the map port. A pin arms while its
+synchronized level is high: once per assertion, again whenever ``PIN_MAP`` names another kill, and at the end of
+initialization, because no pin arms before ``sys_ready``. A pin held high through reset therefore latches its kill
+shortly after the reset kill, and a remap while the pin is high latches the new target within four edges of the
+write, while the old target keeps no pin cause. A kill that is already latched owes no second mass-cancel. The map
+queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm that
+clears a target in the cycle a source latches it again is accepted, and the new latch owes its own mass-cancel. A
+rearm pair is refused when its target is not latched at the second write. A global, client or channel rearm is
+judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and a target outside its
+scope's range is refused at once.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
 than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
