@@ -33,18 +33,23 @@ module aw_kill_rej (
   localparam integer PRODUCT_W = 32;
   localparam integer DIFF_W = PRODUCT_W + 2;
   localparam integer GEN_W = 2;
-  localparam integer OP_W = GEN_W + AW_CLIENT_W + TICK_W;
+  localparam integer EPOCH_W = 2;
+  localparam integer OP_W = EPOCH_W + GEN_W + AW_CLIENT_W + TICK_W;
   localparam integer Q_DEPTH = 4;
   localparam integer Q_COUNT_W = 3;
   localparam integer AHEAD_W = 4;
+  localparam integer LATE_MAX = 4;
+  localparam integer LATE_W = 3;
+  localparam integer LATE_ROOM = 2;
+  localparam integer LATE_SLOTS = 1 << LATE_W;
   localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
   localparam [DELTA_W-1:0] DELTA_MAX = AW_TICK_DELTA_MAX[DELTA_W-1:0];
 
   integer                      i;
 
   // level and tick of the last update, per client
-  reg     [       LEVEL_W-1:0] level_q           [0:AW_N_CLIENT-1];
-  reg     [        TICK_W-1:0] tick_q            [0:AW_N_CLIENT-1];
+  reg     [       LEVEL_W-1:0] level_q          [0:AW_N_CLIENT-1];
+  reg     [        TICK_W-1:0] tick_q           [0:AW_N_CLIENT-1];
   reg     [   AW_N_CLIENT-1:0] tick_set_q;
 
   // rejects waiting for the engine
@@ -54,12 +59,11 @@ module aw_kill_rej (
   wire                         q_in_ready;
   wire    [          OP_W-1:0] q_data;
   wire    [     Q_COUNT_W-1:0] q_count;
-  wire                         rej_busy;
   wire                         rej_issue;
   wire                         rej_issue_from_q;
   wire    [          OP_W-1:0] rej_op;
   wire                         dec_queue;
-  reg     [         GEN_W-1:0] gen_q             [0:AW_N_CLIENT-1];
+  reg     [         GEN_W-1:0] gen_q            [0:AW_N_CLIENT-1];
   wire                         issue_stale;
   reg     [               6:1] stale_q;
   wire    [   AW_CLIENT_W-1:0] cand_client;
@@ -70,7 +74,6 @@ module aw_kill_rej (
   wire                         cand_later;
   wire                         cand_held;
   wire                         rej_can;
-  wire                         probe_idle;
   wire                         first_issue;
   wire                         fresh_issue;
   reg     [   AW_CLIENT_W-1:0] issue_client;
@@ -87,12 +90,50 @@ module aw_kill_rej (
   reg     [   AW_CLIENT_W-1:0] first_client_q;
   reg     [        TICK_W-1:0] first_tick_q;
   wire                         fresh_cancel;
-  reg                          fresh_valid_q;
-  reg     [        TICK_W-1:0] fresh_tick_q;
-  reg     [        TICK_W-1:0] fresh_next_q;
-  reg                          fresh_over_q;
-  reg                          fresh_over_next_q;
-  reg                          over_s6;
+  wire                         probe_reject;
+
+  // the answer for the second write: the probed client's level at a tick,
+  // from a fresh probe or from the result of the client's last reject, and
+  // the cause at that tick and the next for up to LATE_MAX rejects counted
+  // after it at the same tick
+  wire                         first_take;
+  wire    [       EPOCH_W-1:0] epoch_now;
+  reg     [       EPOCH_W-1:0] epoch_q;
+  reg     [       EPOCH_W-1:0] op_epoch_q       [            1:6];
+  wire    [       EPOCH_W-1:0] judge_epoch;
+  wire                         mine_done;
+  reg     [        LATE_W-1:0] pend_q;
+  reg     [        TICK_W-1:0] last_tick_q;
+  reg     [        LATE_W-1:0] cand_late;
+  reg     [        LATE_W-1:0] cand_late_q;
+  reg                          cand_same_q;
+  wire    [        TICK_W-1:0] last_tick;
+  wire    [        LATE_W-1:0] late_in;
+  wire                         judge_take;
+  wire                         fresh_take;
+  reg                          cand_valid_q;
+  reg                          cand_probe_q;
+  reg     [       LEVEL_W-1:0] cand_level_q;
+  reg     [       DELTA_W-1:0] cand_size_q;
+  reg     [       DELTA_W-1:0] cand_leak_q;
+  reg                          cand_on_q;
+  reg                          cand_next_q;
+  reg     [        TICK_W-1:0] cand_tick_q;
+  reg     [       LEVEL_W-1:0] probe_level_s6;
+  reg     [         LEVEL_W:0] cand_sum         [     0:LATE_MAX];
+  wire    [         LEVEL_W:0] cand_limit;
+  reg     [    LATE_SLOTS-1:0] cand_now;
+  reg     [    LATE_SLOTS-1:0] cand_next;
+  wire    [        TICK_W-1:0] late_tick;
+  wire                         answer_drop;
+  reg                          ans_valid_q;
+  reg     [        TICK_W-1:0] ans_tick_q;
+  reg     [        TICK_W-1:0] ans_next_tick_q;
+  reg     [    LATE_SLOTS-1:0] ans_now_q;
+  reg     [    LATE_SLOTS-1:0] ans_next_q;
+  reg     [        LATE_W-1:0] late_q;
+  reg                          late_same_q;
+  wire                         ans_usable;
 
   // engine stages. Probes write nothing and go between rejects.
   reg     [               6:1] rej_q;
@@ -101,13 +142,14 @@ module aw_kill_rej (
   reg     [               6:1] fresh_q;
   reg     [               6:1] cancel_q;
   reg     [               6:1] fill_q;
-  reg     [   AW_CLIENT_W-1:0] client_q          [            1:6];
-  reg     [        TICK_W-1:0] now_q             [            1:6];
-  reg     [       DELTA_W-1:0] leak_q            [            1:5];
-  reg                          on_q              [            1:6];
-  reg                          size_zero_q       [            2:6];
-  reg     [       DELTA_W-1:0] size_q            [            2:5];
-  reg                          step_q            [            3:5];
+  reg     [   AW_CLIENT_W-1:0] client_q         [            1:6];
+  reg     [        TICK_W-1:0] now_q            [            1:6];
+  reg     [       DELTA_W-1:0] leak_q           [            1:6];
+  reg                          on_q             [            1:6];
+  reg                          size_zero_q      [            2:6];
+  reg     [       DELTA_W-1:0] size_q           [            2:6];
+  reg     [       LEVEL_W-1:0] plain_q          [            2:5];
+  reg                          step_q           [            3:5];
   reg     [       LEVEL_W-1:0] level_s1;
   reg     [        TICK_W-1:0] prev_s1;
   reg                          prev_set_s1;
@@ -115,8 +157,8 @@ module aw_kill_rej (
   reg     [        TICK_W-1:0] span_s2;
   reg                          span_neg_s2;
   reg                          prev_set_s2;
-  reg     [         LEVEL_W:0] over_q            [            2:6];
-  reg     [         LEVEL_W:0] level_one_q       [            2:5];
+  reg     [         LEVEL_W:0] over_q           [            2:6];
+  reg     [         LEVEL_W:0] level_one_q      [            2:5];
   reg     [       DELTA_W-1:0] delta_s3;
   reg     [DELTA_W+PART_W-1:0] part_lo_s4;
   reg     [DELTA_W+PART_W-1:0] part_hi_s4;
@@ -159,7 +201,9 @@ module aw_kill_rej (
   // every reject of an enabled session counts, except a kill reject
   assign dec_counts = rp_dec_valid && !rp_dec_accept && rp_dec_sess_en &&
       (rp_dec_reason != AW_RSN_KILLED);
-  assign dec_op = {gen_q[rp_dec_client], rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]};
+  assign dec_op = {
+    epoch_now, gen_q[rp_dec_client], rp_dec_client, rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]
+  };
   assign now_tick = ptp_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
 
   // issue. Rejects of different clients overlap in the engine. A reject
@@ -168,7 +212,6 @@ module aw_kill_rej (
   // the cycle after any slow issue (so that two ops never judge together),
   // and while a first rearm probe of its client waits for older rejects, so
   // that it cannot write before the probe reads.
-  assign rej_busy = |rej_q;
   assign first_go = first_pend_q && (ahead_q == {AHEAD_W{1'b0}});
   assign rej_op = q_valid ? q_data : dec_op;
   assign cand_client = rej_op[TICK_W+:AW_CLIENT_W];
@@ -195,10 +238,9 @@ module aw_kill_rej (
   assign rej_issue_from_q = q_valid && rej_can;
   assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && rej_can);
   assign dec_queue = dec_counts && (q_valid || !rej_can);
-  assign probe_idle = !rej_busy && !q_valid && !dec_counts;
   assign first_issue = first_go && !rej_issue;
   assign fresh_issue = probe_hold && !first_pend_q && !probe_first && (first_q == 6'd0) &&
-      (fresh_q == 6'd0) && probe_idle;
+      (fresh_q == 6'd0) && !rej_issue && (pend_q == {LATE_W{1'b0}}) && !probe_reject;
 
   always @(*) begin
     if (rej_issue) begin
@@ -215,7 +257,7 @@ module aw_kill_rej (
 
   // a REJECT_RATE write empties the bucket, and a reject of the client that
   // is still queued then is dropped with the count it held
-  assign issue_stale = (rej_op[OP_W-1-:GEN_W] != gen_q[issue_client]);
+  assign issue_stale = (rej_op[TICK_W+AW_CLIENT_W+:GEN_W] != gen_q[issue_client]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,8 +326,9 @@ module aw_kill_rej (
 
   // a fresh probe stands until a counted reject or a REJECT_RATE write of its
   // client, or the end of the pairing
-  assign fresh_cancel = !probe_hold || probe_first || cfg_rej_wr[probe_client] ||
-      (dec_counts && (rp_dec_client == probe_client));
+  assign probe_reject = dec_counts && (rp_dec_client == probe_client);
+  assign answer_drop  = !probe_hold || probe_first || cfg_rej_wr[probe_client];
+  assign fresh_cancel = answer_drop || probe_reject;
 
   // stage 1: the client's bucket and configuration
   always @(posedge clk or negedge rst_n) begin
@@ -312,7 +355,11 @@ module aw_kill_rej (
   end
 
   always @(posedge clk) begin
-    client_q[1] <= issue_client;
+    client_q[1]   <= issue_client;
+    op_epoch_q[1] <= rej_op[OP_W-1-:EPOCH_W];
+    for (i = 2; i <= 6; i = i + 1) begin
+      op_epoch_q[i] <= op_epoch_q[i-1];
+    end
     now_q[1] <= issue_tick;
     level_s1 <= level_q[issue_client];
     if (rej_issue && cand_fast_hit) begin
@@ -325,7 +372,7 @@ module aw_kill_rej (
     leak_q[1] <= cfg_rej_rate[issue_client*32+:DELTA_W];
     size_s1   <= cfg_rej_rate[issue_client*32+DELTA_W+:DELTA_W];
     on_q[1]   <= (cfg_rej_rate[issue_client*32+:32] != 32'd0);
-    for (i = 2; i <= 5; i = i + 1) begin
+    for (i = 2; i <= 6; i = i + 1) begin
       leak_q[i] <= leak_q[i-1];
     end
     for (i = 2; i <= 6; i = i + 1) begin
@@ -351,8 +398,12 @@ module aw_kill_rej (
     level_one_q[2] <= {1'b0, level_s1} + {{LEVEL_W{1'b0}}, 1'b1};
     size_zero_q[2] <= (size_s1 == {DELTA_W{1'b0}});
     size_q[2] <= size_s1;
+    plain_q[2] <= level_s1;
     for (i = 3; i <= 5; i = i + 1) begin
       level_one_q[i] <= level_one_q[i-1];
+      plain_q[i] <= plain_q[i-1];
+    end
+    for (i = 3; i <= 6; i = i + 1) begin
       size_q[i] <= size_q[i-1];
     end
     for (i = 3; i <= 6; i = i + 1) begin
@@ -459,16 +510,10 @@ module aw_kill_rej (
     if (!rst_n) begin
       probe_first_done <= 1'b0;
       probe_first_over <= 1'b0;
-      fresh_valid_q <= 1'b0;
     end else begin
       probe_first_done <= first_q[5];
       if (first_q[5]) begin
         probe_first_over <= over_now;
-      end
-      if (fresh_cancel) begin
-        fresh_valid_q <= 1'b0;
-      end else if (fresh_q[6] && !cancel_q[6]) begin
-        fresh_valid_q <= 1'b1;
       end
     end
   end
@@ -476,20 +521,157 @@ module aw_kill_rej (
   always @(posedge clk) begin
     product_next_s6 <= {1'b0, product_s5} + {{(PRODUCT_W - DELTA_W + 1) {1'b0}},
         step_q[5] ? leak_q[5] : {DELTA_W{1'b0}}};
-    over_s6 <= over_now;
-    if (fresh_q[6]) begin
-      fresh_over_q <= over_s6;
-      fresh_tick_q <= now_q[6];
-      fresh_next_q <= now_q[6] + {{(TICK_W - 1) {1'b0}}, 1'b1};
-      fresh_over_next_q <= on_q[6] && !over_q[6][LEVEL_W] &&
-          ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
+    if ({{(PRODUCT_W - LEVEL_W) {1'b0}}, plain_q[5]} > product_s5) begin
+      probe_level_s6 <= plain_q[5] - product_s5[LEVEL_W-1:0];
+    end else begin
+      probe_level_s6 <= {LEVEL_W{1'b0}};
     end
   end
 
+  // every reject carries the epoch of the last first write, so the answer
+  // knows how many of the probed client's later rejects are still waiting or
+  // in flight behind the one it was taken from
+  assign epoch_now = epoch_q + {{(EPOCH_W - 1) {1'b0}}, probe_first};
+  assign judge_epoch = judge_slow ? op_epoch_q[6] : op_epoch_q[5];
+  assign mine_done = judge_valid && (judge_client == probe_client) && (judge_epoch == epoch_q) &&
+      !probe_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= {EPOCH_W{1'b0}};
+      pend_q  <= {LATE_W{1'b0}};
+    end else if (probe_first) begin
+      epoch_q <= epoch_now;
+      pend_q  <= {{(LATE_W - 1) {1'b0}}, probe_reject};
+    end else if (probe_reject && !mine_done) begin
+      if (pend_q != {LATE_W{1'b1}}) begin
+        pend_q <= pend_q + 1'b1;
+      end
+    end else if (!probe_reject && mine_done && (pend_q != {LATE_W{1'b0}})) begin
+      pend_q <= pend_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (probe_reject) begin
+      last_tick_q <= late_tick;
+    end
+  end
+
+  // a reject of the probed client sets the answer from its own result, with
+  // the client's later rejects counted as late. The first write's probe
+  // seeds it, and a probe in a free issue slot refreshes it while none of
+  // the client's rejects is pending, which also follows a new tick.
+  assign judge_take = mine_done && write_back && !answer_drop;
+  assign first_take = first_q[6] && !answer_drop && !ans_valid_q && !cand_valid_q && !judge_take;
+  assign fresh_take = fresh_q[6] && !cancel_q[6] && !fresh_cancel && !judge_take && !first_take;
+  assign last_tick  = probe_reject ? late_tick : last_tick_q;
+
+  always @(*) begin
+    if (judge_take) begin
+      cand_late = pend_q - 1'b1;
+    end else if (first_take) begin
+      cand_late = pend_q;
+    end else begin
+      cand_late = {LATE_W{1'b0}};
+    end
+    if (probe_reject && (cand_late != {LATE_W{1'b1}})) begin
+      cand_late = cand_late + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_valid_q <= (judge_take || first_take || fresh_take) && !answer_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_late_q <= cand_late;
+    if (judge_take) begin
+      cand_probe_q <= 1'b0;
+      cand_level_q <= level_next;
+      cand_size_q  <= judge_slow ? size_q[6] : size_q[5];
+      cand_leak_q  <= judge_slow ? leak_q[6] : leak_q[5];
+      cand_on_q    <= judge_on;
+      cand_next_q  <= 1'b0;
+      cand_tick_q  <= judge_tick;
+      cand_same_q  <= (cand_late == {LATE_W{1'b0}}) || (last_tick == judge_tick);
+    end else begin
+      cand_probe_q <= 1'b1;
+      cand_level_q <= probe_level_s6;
+      cand_size_q <= size_q[6];
+      cand_leak_q <= leak_q[6];
+      cand_on_q <= on_q[6];
+      cand_next_q  <= on_q[6] && !over_q[6][LEVEL_W] &&
+          ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
+      cand_tick_q <= now_q[6];
+      cand_same_q <= (cand_late == {LATE_W{1'b0}}) || (last_tick == now_q[6]);
+    end
+  end
+
+  // the cause with k rejects counted after the answer at its tick: the level
+  // plus k against the size at that tick, and less one leak at the next
+  assign cand_limit = {2'b00, cand_size_q} + {2'b00, cand_leak_q};
+
+  always @(*) begin
+    for (i = 0; i <= LATE_MAX; i = i + 1) begin
+      cand_sum[i]  = {1'b0, cand_level_q} + i[LEVEL_W:0];
+      cand_now[i]  = cand_on_q && (cand_sum[i] > {2'b00, cand_size_q});
+      cand_next[i] = cand_on_q && (cand_sum[i] > cand_limit);
+    end
+    for (i = LATE_MAX + 1; i < LATE_SLOTS; i = i + 1) begin
+      cand_now[i]  = 1'b1;
+      cand_next[i] = 1'b1;
+    end
+    if (cand_probe_q) begin
+      cand_next[0] = cand_next_q;
+    end
+  end
+
+  assign late_tick = rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
+  assign late_in = (probe_reject && (cand_late_q != {LATE_W{1'b1}})) ? cand_late_q + 1'b1 :
+      cand_late_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ans_valid_q <= 1'b0;
+      late_q      <= {LATE_W{1'b0}};
+      late_same_q <= 1'b0;
+    end else if (answer_drop) begin
+      ans_valid_q <= 1'b0;
+    end else if (cand_valid_q) begin
+      ans_valid_q <= 1'b1;
+      late_q      <= late_in;
+      late_same_q <= cand_same_q && (!probe_reject || (late_tick == cand_tick_q));
+    end else if (probe_reject) begin
+      if (late_q != {LATE_W{1'b1}}) begin
+        late_q <= late_q + 1'b1;
+      end
+      late_same_q <= late_same_q && (late_tick == ans_tick_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cand_valid_q) begin
+      ans_tick_q      <= cand_tick_q;
+      ans_next_tick_q <= cand_tick_q + {{(TICK_W - 1) {1'b0}}, 1'b1};
+      ans_now_q       <= cand_now;
+      ans_next_q      <= cand_next;
+    end
+  end
+
+  // the room is given with up to two later rejects, and the control unit
+  // passes the write on two cycles after it sees the room, so a write finds
+  // at most LATE_MAX. Any other case reads as present and is refused.
   assign probe_first_busy = first_pend_q || (first_q != 6'd0);
-  assign probe_ready = fresh_valid_q && !fresh_cancel && (now_tick == fresh_tick_q);
-  assign probe_over = !fresh_valid_q || ((now_tick == fresh_tick_q) ? fresh_over_q :
-      (now_tick == fresh_next_q) ? fresh_over_next_q : 1'b1);
+  assign ans_usable = ans_valid_q && late_same_q && (late_q <= LATE_MAX[LATE_W-1:0]);
+  assign probe_ready = ans_valid_q && late_same_q && !answer_drop && (now_tick == ans_tick_q) &&
+      ((late_q < LATE_ROOM[LATE_W-1:0]) || ((late_q == LATE_ROOM[LATE_W-1:0]) && !probe_reject));
+  assign probe_over = !ans_usable || ((now_tick == ans_tick_q) ? ans_now_q[late_q] :
+      (now_tick == ans_next_tick_q) ? ans_next_q[late_q] : 1'b1);
 
   wire unused_queue;
   assign unused_queue = &{1'b0, q_in_ready, q_count, rp_dec_time[AW_REJ_TICK_SHIFT-1:0],
