@@ -205,6 +205,113 @@ the top-level test plan (dv/top/README.rst).
      - Such a descriptor waits while its channel's advance is pending or running (``feed_seq_rate`` and
        ``feed_seq_dual_skew`` run this case).
 
+Review of the recovery and credit plan
+--------------------------------------
+
+The plan for gap recovery, the watchdog's hole records, the credit checks, the automatic kills and the event
+ring was reviewed once it was written, by a reviewer who had no part in it and read only the requirements, the
+architecture and this specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV-1
+     - A channel owes 15 epoch advances because sweep passes stalled. A packet stamped while the channel is dark
+       waits until every owed advance is made, a resync falls while it is decoded, and its stamp then equals
+       the channel's epoch, so an order passes on data from before the resync. Packets applied while an advance
+       is owed also share an epoch value with the packets before the resync.
+     - high
+     - At most 14 advances are owed, one fewer than the sweep budget, and a channel that owes one is dark. The
+       shared epoch value stays: such packets are applied in sequence, but not in a new epoch until the advance
+       is made (README known issues).
+     - ``model/feed_epoch.m`` (fails at a cap of 15, passes at 14), ``gap_rec_resync``.
+   * - RV-2
+     - Feed B is up without the channel and feed A loses a run, so every A packet is a jump claim. A replayed
+       old packet every 900 µs clears the claim before it ages, and orders pass on frozen quotes.
+     - high
+     - Only a packet of the current session at or above ``E`` and below ``E + 1024`` clears a claim.
+     - RV2_COVER
+   * - RV-3
+     - One gap waits for its retry while nine later gaps of its channel complete behind it and six other gaps
+       are open, so the next declaration finds all 16 gap lists of the buffer in use.
+     - high
+     - A gap slot counts as free only while the buffer has an idle gap list, otherwise the declaration resyncs
+       the channel (cause 3).
+     - RV3_COVER
+   * - RV-4
+     - Hole events on one channel at three per 8 cycles overflow the watchdog's event queue in about 1 µs, and a
+       lost reveal makes a gap invisible.
+     - high
+     - An event that finds the queue full is merged into one entry per channel, applied as a conservative
+       overflow mark. No event is lost, and every hole reaches the outputs within 614 ns.
+     - ``ctrl_wd_flood`` (four floods, 47,702 checks that the watchdog blocks at least as long as its model).
+   * - RV-5
+     - A client under a reject-rate kill keeps drawing rejects during a rearm pair, the probe's answer is never
+       current, and ``pready`` holds the second write for as long as the client sends, which stalls APB.
+     - high
+     - Each judged reject of the client replaces the answer with its own level, so the second write waits at
+       most 16 cycles.
+     - ``ctrl_kill_fixes`` (a reject every 8 cycles through 70 rearm pairs).
+   * - RV-6
+     - A pin is held high, software remaps it, and the new target never latches because the pin never rises
+       again. The same holds for a pin held high through a reset.
+     - high
+     - A pin latches what its map names when it rises, when init ends with it high, and when its map is
+       rewritten while it is high.
+     - ``ctrl_kill_fixes`` (remap while high, pin held through reset).
+   * - RV-7
+     - The first packet of a channel carries sequence 2^64 - 1, ``E`` wraps to 0, and the next packet is applied
+       in the same epoch with a lower sequence.
+     - high
+     - Sequence 2^64 - 1 is never applied or held, and ``E + 1024`` saturates.
+     - RV7_COVER
+   * - RV-8
+     - ``ptp_time`` steps back by 1 s, and line silence, declarations and retries wait for the time to catch up.
+     - medium
+     - Every age is an unsigned difference, so a step back makes lines look silent and channels dark. The
+       specification states this, and the block errs toward blocking.
+     - Not tested.
+   * - RV-9
+     - A halt status is lost with a cancelled gap, the channel resyncs, and a later quote restores the entry,
+       so orders pass for an instrument that the venue halted.
+     - high
+     - None. The requirements make a quote or snapshot restore an entry after a resync, which conflicts with
+       the halted invariant; the customer must decide (README known issues).
+     - Not tested.
+   * - RV-10
+     - A session change resyncs to a low sequence, the watchdog removes only the holes below it, and the old
+       session's holes block the channel until the new session passes them.
+     - medium
+     - A session claim or a resync that lowers ``E`` removes every watchdog record, the overflow mark and the
+       claim.
+     - ``feed_seq_claim_confirm``, ``feed_session_gap``.
+   * - RV-11
+     - A descriptor or resync that must wait for its channel's walk stops intake on every line, so receivers
+       drop frames under NO_CELL on every line, and one forged packet during a walk causes joint losses on
+       every channel.
+     - high
+     - RV11_FIX
+     - RV11_COVER
+   * - RV-12
+     - The specification and the plan disagreed on the NO_CELL rule of the intake credit, on the declaration of
+       an accepted claim's hole and on event losses at capture.
+     - low
+     - The specification states the rule the block follows in each case.
+     - ``feed_forged_claim``, ``feed_sr1``, ``ctrl_events``.
+   * - RV-13
+     - A limit write meets an order between its limit read and its decision, and a refused write falls between
+       the two writes of a rearm pair, with no stated outcome.
+     - low
+     - The specification gives the window in which an order may see either value, and a refused write does not
+       break a rearm pair.
+     - ``ctrl_apb``.
+
 Review of the built sequencer and order path
 --------------------------------------------
 
