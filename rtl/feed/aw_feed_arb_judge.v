@@ -73,6 +73,10 @@ module aw_feed_arb_judge #(
   localparam [2:0] ACT_VERDICT = 3'd1;
   localparam [2:0] ACT_RESYNC = 3'd2;
   localparam [2:0] ACT_MARK = 3'd3;
+  localparam [2:0] ACT_DECLARE = 3'd4;
+
+  localparam integer CNT_W = AW_GAP_COUNT_W;
+  localparam [CNT_W-1:0] GAP_MAX = AW_GAP_MAX[CNT_W-1:0];
 
   integer i;
 
@@ -84,6 +88,7 @@ module aw_feed_arb_judge #(
   reg [NC-1:0] ch_synced;
   reg [NC-1:0] ch_walk;
   reg [NC-1:0] ch_owed;
+  reg [NC-1:0] ch_accepted;
   reg [OW-1:0] ch_mark[0:NC-1];
   reg [AW_FSESS_W-1:0] ch_sess[0:NC-1];
   reg [AW_SEQ_W-1:0] ch_e[0:NC-1];
@@ -173,6 +178,7 @@ module aw_feed_arb_judge #(
   reg sess_eq_s2;
   reg walk_s2;
   reg owed_s2;
+  reg accepted_s2;
   reg other_up_s2;
   reg [RW-1:0] r_s2;
   reg [32:0] de_lo_s2;
@@ -180,6 +186,7 @@ module aw_feed_arb_judge #(
   reg [32:0] dh_lo_s2;
   reg [32:0] dh_hi_s2;
   reg [32:0] s_inc_lo_s2;
+  reg top_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,6 +215,7 @@ module aw_feed_arb_judge #(
     sess_eq_s2 <= (head_sess == sess_c_s1);
     walk_s2 <= |(ch_walk & sel_s1 & ~(wk_chan_sel &{NC{wk_done}}));
     owed_s2 <= |(ch_owed & sel_s1 & ~(wk_chan_sel &{NC{wk_mark_done}}));
+    accepted_s2 <= |(ch_accepted & sel_s1);
     other_up_s2 <= (head_line == AW_LINE_A) ? line_up[AW_LINE_B] : line_up[AW_LINE_A];
     r_s2 <= r_c_s1 - ((|(wk_chan_sel & sel_s1)) ? wk_r_dec : {RW{1'b0}});
     de_lo_s2 <= sub_fast(s_s1[31:0], e_s1[31:0]);
@@ -215,6 +223,7 @@ module aw_feed_arb_judge #(
     dh_lo_s2 <= sub_fast(s_s1[31:0], hp_s1[31:0]);
     dh_hi_s2 <= sub_fast(s_s1[63:32], hp_s1[63:32]);
     s_inc_lo_s2 <= inc_fast(s_s1[31:0]);
+    top_s2 <= &s_s1;
   end
 
   // s2: position against E and against the next sequence above the highest
@@ -354,13 +363,16 @@ module aw_feed_arb_judge #(
   wire fill_cand_s2;
   wire other_decl_s2;
   wire holes_s2;
+  wire far_s2;
+  wire far_large_s2;
 
   assign feed_s2 = (line_s2 != AW_LINE_R);
   assign pkt_s2 = v_s2 && !decl_s2;
   assign cur_s2 = pkt_s2 && feed_s2 && synced_s2 && sess_eq_s2;
-  assign jumpish_s2 = pkt_s2 && feed_s2 && synced_s2 && (!sess_eq_s2 || (!below_s2 && !inwin_s2));
+  assign jumpish_s2 = pkt_s2 && feed_s2 && synced_s2 && !top_s2 &&
+      (!sess_eq_s2 || (!below_s2 && !inwin_s2));
   assign below_cur_s2 = cur_s2 && below_s2;
-  assign inwin_cur_s2 = cur_s2 && inwin_s2;
+  assign inwin_cur_s2 = cur_s2 && inwin_s2 && !top_s2;
   assign reveal_s2 = !lt_hp_s2 && !eq_hp_s2;
 
   // a ring slot may be written only while the walk has read the slot's last
@@ -380,6 +392,12 @@ module aw_feed_arb_judge #(
       (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due);
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&
       (reveal_s2 ? !eq_hp_s2 : (lt_hp_s2 && h_in_hole && h_split));
+
+  // a packet beyond the window of the claim it has just accepted: the hole
+  // from the claim up to it is declared at once, or resyncs when too large
+  assign far_s2 = accepted_s2 && cur_s2 && !below_s2 && !inwin_s2 && !top_s2;
+  assign far_large_s2 = !de_hi_zero || (de_lo_s2[31:CNT_W] != {(32 - CNT_W) {1'b0}}) ||
+      (de_lo_s2[CNT_W-1:0] > GAP_MAX);
 
   // s2: the slot's action
   reg [2:0] act;
@@ -402,7 +420,14 @@ module aw_feed_arb_judge #(
         act = ACT_MARK;
       end
     end else if (v_s2) begin
-      if (jumpish_s2 && c_accept) begin
+      if (far_s2 && far_large_s2) begin
+        act = ACT_RESYNC;
+        rsy_cause = AW_RSY_GAP_LARGE;
+        stall = walk_s2;
+      end else if (far_s2) begin
+        act   = ACT_DECLARE;
+        stall = walk_s2;
+      end else if (jumpish_s2 && c_accept) begin
         act = ACT_RESYNC;
         rsy_cause = AW_RSY_CLAIM;
         rsy_seq = c_accept_seq;
@@ -439,6 +464,8 @@ module aw_feed_arb_judge #(
   reg [AW_LOP_W-1:0] op2_code;
   reg op2_en;
   reg [AW_SEQ_W-1:0] op_seq;
+  reg [CELL_W-1:0] op_cell;
+  reg [CNT_W-1:0] op_count;
   reg [AW_FSESS_W-1:0] op_sess;
   reg ring_we;
   reg ring_gap;
@@ -484,6 +511,8 @@ module aw_feed_arb_judge #(
     op2_code = AW_LOP_RESYNC;
     op2_en = 1'b0;
     op_seq = s_s2;
+    op_cell = cell_s2;
+    op_count = {CNT_W{1'b0}};
     op_sess = sess_s2;
     ring_we = 1'b0;
     ring_gap = 1'b0;
@@ -538,10 +567,29 @@ module aw_feed_arb_judge #(
         claim_clear = 1'b1;
         cev_en = c_any;
         // the watchdog hears of the resync before any hole of the new epoch.
-        // A new session removes every record of the old one.
+        // A new session or a resync below E removes every record.
         hev_en = 1'b1;
         hev_code = AW_HEV_RESYNC;
-        hev_all = (rsy_cause == AW_RSY_CLAIM) && (c_accept_sess != sess_c_s2);
+        hev_all = (rsy_cause == AW_RSY_BELOW_E) ||
+            ((rsy_cause == AW_RSY_CLAIM) && (c_accept_sess != sess_c_s2));
+      end
+
+      ACT_DECLARE: begin
+        // no walk runs after the claim's resync, so the declaration leaves
+        // directly, and the packet is judged again at the new E
+        op1_code = AW_LOP_GAP_DECLARE;
+        op1_en = 1'b1;
+        op_seq = e_s2;
+        op_cell = {CELL_W{1'b0}};
+        op_count = de_lo_s2[CNT_W-1:0];
+        upd_e = 1'b1;
+        upd_hp = 1'b1;
+        upd_r = 1'b1;
+        e_new = s_s2;
+        hp_new = s_s2;
+        r_new = {RW{1'b0}};
+        hev_en = 1'b1;
+        hev_code = AW_HEV_OPEN;
       end
 
       ACT_MARK: begin
@@ -569,6 +617,10 @@ module aw_feed_arb_judge #(
           end else begin
             verdict = AW_VERDICT_REC_DROP;
           end
+        end else if (top_s2) begin
+          // the last sequence is never applied or held, and claims nothing
+          verdict = AW_VERDICT_JUMP;
+          above_pkt = synced_s2 && sess_eq_s2;
         end else if (!synced_s2) begin
           verdict = AW_VERDICT_START;
           op1_code = AW_LOP_APPLY;
@@ -585,8 +637,6 @@ module aw_feed_arb_judge #(
           op1_code = AW_LOP_FILL_CAND;
           ev_en = 1'b0;
           below_pkt = 1'b1;
-          contra = 1'b1;
-          cev_en = c_any;
         end else if (!inwin_s2) begin
           verdict = AW_VERDICT_JUMP;
           claim_pkt = 1'b1;
@@ -655,6 +705,7 @@ module aw_feed_arb_judge #(
       ch_synced <= {NC{1'b0}};
       ch_walk <= {NC{1'b0}};
       ch_owed <= {NC{1'b0}};
+      ch_accepted <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         ch_mark[i] <= {OW{1'b0}};
         ch_sess[i] <= {AW_FSESS_W{1'b0}};
@@ -680,6 +731,9 @@ module aw_feed_arb_judge #(
       end
       if (push_walk) begin
         ch_walk[c_s2] <= 1'b1;
+      end
+      if (act != ACT_NONE) begin
+        ch_accepted[c_s2] <= (act == ACT_RESYNC) && (rsy_cause == AW_RSY_CLAIM);
       end
       if (mark_set) begin
         ch_owed[c_s2] <= 1'b1;
@@ -753,8 +807,9 @@ module aw_feed_arb_judge #(
       .op2_code_s2(op2_code),
       .line_s2(line_s2),
       .chan_s2(c_s2),
-      .cell_s2(cell_s2),
+      .cell_s2(op_cell),
       .op_seq_s2(op_seq),
+      .op1_count_s2(op_count),
       .seq_s2(s_s2),
       .op_sess_s2(op_sess),
       .time_s2(t_s2),

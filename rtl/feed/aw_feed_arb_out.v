@@ -14,6 +14,7 @@ module aw_feed_arb_out #(
     input wire [4:0] chan_s2,
     input wire [CELL_W-1:0] cell_s2,
     input wire [63:0] op_seq_s2,
+    input wire [12:0] op1_count_s2,
     input wire [63:0] seq_s2,
     input wire [31:0] op_sess_s2,
     input wire [63:0] time_s2,
@@ -56,6 +57,7 @@ module aw_feed_arb_out #(
   reg [AW_CHAN_W-1:0] c_s3;
   reg [CELL_W-1:0] cell_s3;
   reg [AW_SEQ_W-1:0] seq_s3;
+  reg [CNT_W-1:0] count_s3;
   reg [AW_SEQ_W-1:0] s_s3;
   reg [AW_FSESS_W-1:0] sess_s3;
   reg [AW_TIME_W-1:0] t_s3;
@@ -91,6 +93,7 @@ module aw_feed_arb_out #(
     c_s3 <= chan_s2;
     cell_s3 <= cell_s2;
     seq_s3 <= op_seq_s2;
+    count_s3 <= op1_count_s2;
     s_s3 <= seq_s2;
     sess_s3 <= op_sess_s2;
     t_s3 <= time_s2;
@@ -120,6 +123,7 @@ module aw_feed_arb_out #(
   reg [AW_CHAN_W-1:0] c_s4;
   reg [CELL_W-1:0] cell_s4;
   reg [AW_SEQ_W-1:0] seq_s4;
+  reg [CNT_W-1:0] count_s4;
   reg [AW_FSESS_W-1:0] sess_s4;
   reg [AW_TIME_W-1:0] t_s4;
   reg [AW_SEQ_W-1:0] high_s4;
@@ -162,6 +166,7 @@ module aw_feed_arb_out #(
     c_s4 <= c_s3;
     cell_s4 <= cell_s3;
     seq_s4 <= seq_s3;
+    count_s4 <= count_s3;
     sess_s4 <= sess_s3;
     t_s4 <= t_s3;
     high_s4 <= high_s3;
@@ -204,12 +209,11 @@ module aw_feed_arb_out #(
     end
   end
 
-  // op fields: code, cell, channel, seq, line, time, session, high, count, cause.
-  // Only the walk's declarations carry a count.
+  // op fields: code, cell, channel, seq, line, time, session, high, count, cause
   assign op_first_valid = op1_s4;
   assign op_second_valid = op2_s4;
   assign op_first_data = {
-    op1_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, {CNT_W{1'b0}}, cause_s4
+    op1_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, count_s4, cause_s4
   };
   assign op_second_data = {
     op2_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, {CNT_W{1'b0}}, cause_s4

@@ -201,6 +201,7 @@ module tb_feed_seq;
     hole_t holes[$];
     claim_t cl[2];
     bit bv;
+    bit accepted;
     longint unsigned btime;
     longint unsigned blow;
     exp_op_t ops[$];
@@ -218,6 +219,8 @@ module tb_feed_seq;
     int outcomes[NL][8];
     int resyncs[8];
     int declares;
+    int far_declares;
+    int below_with_holes;
     int errors;
     longint unsigned gap_timer;
     longint unsigned line_timeout;
@@ -305,15 +308,17 @@ module tb_feed_seq;
       r = ch[c];
       push_op(c, AW_LOP_FREE_HELD, 0, 0, r.held.size(), 0, 0);
       push_op(c, AW_LOP_RESYNC, 0, s, 0, cause, sess);
+      if (cause == AW_RSY_BELOW_E && r.holes.size() > 0) below_with_holes++;
       r.held.delete();
       r.holes.delete();
-      // a new session clears every watchdog record of the old one
-      if (sess != r.sess) hev(c, AW_HEV_RESYNC, '1, '1, t, 0);
+      // a new session or a resync below E clears every watchdog record
+      if (sess != r.sess || cause == AW_RSY_BELOW_E) hev(c, AW_HEV_RESYNC, '1, '1, t, 0);
       else hev(c, AW_HEV_RESYNC, s, s, t, 0);
       if (r.cl[0].v || r.cl[1].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
       r.cl[0].v = 1'b0;
       r.cl[1].v = 1'b0;
       r.bv = 1'b0;
+      r.accepted = (cause == AW_RSY_CLAIM);
       r.e = s;
       r.hp = s;
       r.sess = sess;
@@ -434,10 +439,13 @@ module tb_feed_seq;
       bit inwin;
       bit eq;
       bit line_b;
+      bit top;
+      bit accepted;
       longint unsigned cs;
       bit [31:0] csess;
       int k;
       c = p.chan;
+      top = 1'b0;
       r = ch[c];
       line_b = (p.line == AW_LINE_B);
       if (debug)
@@ -460,7 +468,12 @@ module tb_feed_seq;
         end
         return 1;
       end
-      if (!r.synced) begin
+      if (p.seq == '1) begin
+        // checked ahead of the claims so that it accepts none, and ahead of the
+        // start so that it never starts a channel
+        top = 1'b1;
+      end
+      if (!r.synced && !top) begin
         r.synced = 1'b1;
         r.sess = p.sess;
         r.e = p.seq + 1;
@@ -473,7 +486,29 @@ module tb_feed_seq;
       below = p.seq < r.e;
       inwin = !below && (p.seq - r.e < AW_WINDOW);
       eq = (p.seq == r.e);
-      if ((!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess)) begin
+      if (!r.synced) begin
+        exp_free[p.pcell] = 1'b1;
+        outcome(0, p.line, AW_VERDICT_JUMP, c);
+        return 1;
+      end
+      accepted = r.accepted;
+      r.accepted = 1'b0;
+      // the packet that accepted a claim lies beyond the claim's window: the
+      // hole up to it is declared at once, or resyncs when too large
+      if (accepted && cur && !below && !inwin && !top) begin
+        if (p.seq - r.e > AW_GAP_MAX) begin
+          resync(c, AW_RSY_GAP_LARGE, p.seq, r.sess, p.time_ns);
+          return 2;
+        end
+        push_op(c, AW_LOP_GAP_DECLARE, 0, r.e, int'(p.seq - r.e), 0, r.sess);
+        declares++;
+        far_declares++;
+        hev(c, AW_HEV_OPEN, r.hp, p.seq - 1, p.time_ns, r.hp - 1);
+        r.e  = p.seq;
+        r.hp = p.seq;
+        return 4;
+      end
+      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess)) begin
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         return 2;
       end
@@ -486,6 +521,12 @@ module tb_feed_seq;
       if (cur && below && r.bv && p.time_ns - r.btime > line_timeout) begin
         resync(c, AW_RSY_BELOW_E, (p.seq < r.blow) ? p.seq : r.blow, r.sess, p.time_ns);
         return 2;
+      end
+      if (top) begin
+        if (cur) r.bv = 1'b0;
+        exp_free[p.pcell] = 1'b1;
+        outcome(0, p.line, AW_VERDICT_JUMP, c);
+        return 1;
       end
       if (cur && inwin && !eq && r.holes.size() == AW_HOLE_PER_CHAN) begin
         k = in_hole(r, p.seq);
@@ -505,7 +546,6 @@ module tb_feed_seq;
       end
       if (below) begin
         exp_fill[p.pcell] = 1'b1;
-        contra(c, p.time_ns);
         if (!r.bv) begin
           r.bv = 1'b1;
           r.btime = p.time_ns;
@@ -814,6 +854,8 @@ module tb_feed_seq;
   int tb_errors = 0;
   longint unsigned ev_count = 0;
   longint unsigned hev_count = 0;
+  int hev_all_seen = 0;
+  int claim_open_seen = 0;
   int up_events[NL];
   int down_events[NL];
   longint unsigned last_send_cycle = 0;
@@ -959,6 +1001,9 @@ module tb_feed_seq;
         exp_hev_t h;
         r = model.ch[dut.arb_hole_chan];
         hev_count++;
+        if (dut.arb_hole_code == AW_HEV_RESYNC && dut.arb_hole_lo == '1 && dut.arb_hole_hi == '1)
+          hev_all_seen++;
+        if (dut.arb_hole_code == AW_HEV_CLAIM_OPEN) claim_open_seen++;
         if (r.hev.size() == 0) begin
           ev_errors++;
           $error("hole event %0d channel %0d not expected", dut.arb_hole_code, dut.arb_hole_chan);
@@ -1104,6 +1149,41 @@ module tb_feed_seq;
       $fatal(1, "check failed: %0d leftovers, %0d op errors, %0d event errors, %0d model errors",
              left, stub.errors, ev_errors, model.errors);
     end
+  endfunction
+
+  // counts that show each rule's case was reached
+  function automatic void check_rules();
+    case (test_name)
+      "claim_far": begin
+        $display("claims accepted %0d, declared at once %0d, gap-too-large resyncs %0d",
+                 model.resyncs[AW_RSY_CLAIM], model.far_declares,
+                 model.resyncs[AW_RSY_GAP_LARGE]);
+        if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 1 ||
+            model.resyncs[AW_RSY_GAP_LARGE] != 1)
+          tb_fail("expected 3 accepted claims, 1 declaration at once and 1 cause 2 resync");
+      end
+      "claim_dup": begin
+        $display("claims accepted %0d, resyncs below E %0d", model.resyncs[AW_RSY_CLAIM],
+                 model.resyncs[AW_RSY_BELOW_E]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || model.resyncs[AW_RSY_BELOW_E] != 0)
+          tb_fail("expected the claim accepted through the replays below E");
+      end
+      "below_records": begin
+        $display("resyncs below E %0d, with hole records %0d, all-records events seen %0d",
+                 model.resyncs[AW_RSY_BELOW_E], model.below_with_holes, hev_all_seen);
+        if (model.resyncs[AW_RSY_BELOW_E] != 1 || model.below_with_holes != 1 ||
+            hev_all_seen != 1)
+          tb_fail("expected one resync below E with hole records, removing every record");
+      end
+      "top_seq": begin
+        $display("jumps %0d, starts %0d, claim events %0d", model.verdicts[AW_VERDICT_JUMP],
+                 model.verdicts[AW_VERDICT_START], claim_open_seen);
+        if (model.verdicts[AW_VERDICT_JUMP] != 2407 || model.verdicts[AW_VERDICT_START] != 3 ||
+            claim_open_seen != 1)
+          tb_fail("expected 2407 jumps, 3 starts and only the session change's claim");
+      end
+      default: ;
+    endcase
   endfunction
 
   function automatic void report_counts();
@@ -1990,6 +2070,116 @@ module tb_feed_seq;
     end
   endtask
 
+  // B stays up on channel 12 only. A's claims on channels 23 to 25 are
+  // accepted at the line timeout by packets 2,000, 10,000 and 500 past them:
+  // the first declares its hole at once, the second resyncs (gap too large)
+  // and the third reveals its hole as usual
+  task automatic sc_claim_far();
+    longint unsigned t;
+    longint unsigned first[3];
+    longint unsigned accept[3];
+    int n;
+    cfg_line_timeout = 32'd20_000;
+    first  = '{64'd10_000, 64'd10_000, 64'd10_000};
+    accept = '{64'd12_000, 64'd20_000, 64'd10_500};
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      for (int c = 0; c < 3; c++) begin
+        put(AW_LINE_A, 23 + c, 32'h23 + c, 64'd100 + k, t + 24 * k + 8 * c);
+        put(AW_LINE_B, 23 + c, 32'h23 + c, 64'd100 + k, t + 4 + 24 * k + 8 * c);
+      end
+    end
+    t = t + 24 * 100;
+    n = 1500;
+    for (int k = 0; k < n; k++) begin
+      put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, t + 4 + 8 * k);
+      if (k < 3) put(AW_LINE_A, 23 + k, 32'h23 + k, first[k], t + 8 * k);
+      else if (k >= 1300 && k < 1303)
+        put(AW_LINE_A, 23 + k - 1300, 32'h23 + k - 1300, accept[k-1300], t + 8 * k);
+      else if (k >= 1303 && k < 1453)
+        put(AW_LINE_A, 23 + (k % 3), 32'h23 + (k % 3), accept[k%3] + 1 + (k - 1303) / 3, t + 8 * k);
+      else put(AW_LINE_A, 26, 32'h26, 64'd100 + k, t + 8 * k);
+    end
+  endtask
+
+  // a claim on channel 27 ages while A replays old packets below E: the
+  // replays clear nothing, and the claim is accepted at the line timeout
+  task automatic sc_claim_dup();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      put(AW_LINE_A, 27, 32'h27, 64'd100 + k, t + 8 * k);
+      put(AW_LINE_B, 27, 32'h27, 64'd100 + k, t + 4 + 8 * k);
+    end
+    t = t + 8 * 100;
+    for (int k = 0; k < 1300; k++) begin
+      put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, t + 4 + 8 * k);
+      // the successor at 600 ends the run below E before the line timeout
+      if (k == 0 || k == 600 || k == 1200)
+        put(AW_LINE_A, 27, 32'h27, 64'd50_000 + k / 600, t + 8 * k);
+      else if (k % 2) put(AW_LINE_A, 27, 32'h27, 64'd150 + (k % 50), t + 8 * k);
+      else if (k > 1200) put(AW_LINE_A, 27, 32'h27, 64'd50_003 + (k - 1200) / 2, t + 8 * k);
+      else put(AW_LINE_A, 26, 32'h26, 64'd100 + k, t + 8 * k);
+    end
+  endtask
+
+  // channel 28 holds hole records when its source restarts lower on both
+  // lines: the resync to the lowest removes every watchdog record, and the
+  // restarted stream is applied from there
+  task automatic sc_below_records();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    cfg_gap_timer = 32'd200_000;
+    t = cycle;
+    for (int k = 0; k < 200; k++) begin
+      if (!((k >= 100 && k < 105) || k == 110 || k == 150)) begin
+        put(AW_LINE_A, 28, 32'h28, 64'd1000 + k, t + 8 * k);
+        put(AW_LINE_B, 28, 32'h28, 64'd1000 + k, t + 4 + 8 * k);
+      end
+    end
+    t = t + 8 * 200;
+    for (int k = 0; k < 1500; k++) begin
+      put(AW_LINE_A, 28, 32'h28, 64'd20 + k, t + 8 * k);
+      put(AW_LINE_B, 28, 32'h28, 64'd20 + k, t + 4 + 8 * k);
+    end
+  endtask
+
+  // the last sequence: channel 29 reaches it and continues only through a
+  // session change, channels 30 and 31 are offered it before their first
+  // packet
+  task automatic sc_top_seq();
+    longint unsigned t;
+    longint unsigned top;
+    cfg_line_timeout = 32'd20_000;
+    top = '1;
+    t = cycle;
+    for (int k = 0; k < 4; k++) begin
+      put(AW_LINE_A, 29, 32'h29, top - 3 + k, t + 8 * k);
+      put(AW_LINE_B, 29, 32'h29, top - 3 + k, t + 4 + 8 * k);
+    end
+    put(AW_LINE_A, 30, 32'h30, top, t + 32);
+    put(AW_LINE_B, 30, 32'h30, top, t + 36);
+    put(AW_LINE_A, 30, 32'h30, top - 1, t + 40);
+    put(AW_LINE_B, 30, 32'h30, top - 1, t + 44);
+    put(AW_LINE_A, 30, 32'h30, top, t + 48);
+    put(AW_LINE_B, 31, 32'h31, top, t + 52);
+    put(AW_LINE_B, 31, 32'h31, 64'd5, t + 60);
+    put(AW_LINE_A, 31, 32'h31, 64'd6, t + 64);
+    put(AW_LINE_A, 31, 32'h31, top, t + 72);
+    t = t + 80;
+    // past the line timeout: still no claim to accept
+    for (int k = 0; k < 1200; k++) begin
+      put(AW_LINE_A, 29, 32'h29, top, t + 8 * k);
+      put(AW_LINE_B, 29, 32'h29, top, t + 4 + 8 * k);
+    end
+    t = t + 8 * 1200;
+    for (int k = 0; k < 40; k++) begin
+      put(AW_LINE_A, 29, 32'h2a, 64'd7 + k, t + 8 * k);
+      put(AW_LINE_B, 29, 32'h2a, 64'd7 + k, t + 4 + 8 * k);
+    end
+  endtask
+
   // long stretches with the packet buffer stalled: the receivers drop at
   // their judge cycle and no descriptor is lost
   task automatic sc_backpressure_long(int stall);
@@ -2177,6 +2367,10 @@ module tb_feed_seq;
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
       "below_e": sc_below_e();
+      "claim_far": sc_claim_far();
+      "claim_dup": sc_claim_dup();
+      "below_records": sc_below_records();
+      "top_seq": sc_top_seq();
       "advance_meet": sc_advance_meet();
       "chaos": sc_chaos(20_000, 6);
       "backpressure_long": begin
@@ -2225,6 +2419,7 @@ module tb_feed_seq;
     end
     check_done();
     report_counts();
+    check_rules();
     if (test_name == "dual_skew" || test_name == "dual_random") begin
       if (stub.applied != dual_unique)
         tb_fail($sformatf("%0d sequences sent, %0d applied", dual_unique, stub.applied));

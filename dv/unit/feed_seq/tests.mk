@@ -77,3 +77,10 @@ feed_seq_chaos_stall_TOP := tb_feed_seq
 feed_seq_chaos_stall_DUT := $(FEED_SEQ_DUT)
 feed_seq_chaos_stall_SEEDS := 1 2 3
 feed_seq_chaos_stall_ARGS := +TEST=chaos +READY=20
+
+# claims accepted far beyond their window, claims ageing through replays below
+# E, a resync below E with hole records, and the last sequence
+$(eval $(call feed_seq_test,claim_far,1 2))
+$(eval $(call feed_seq_test,claim_dup,1 2))
+$(eval $(call feed_seq_test,below_records,1 2))
+$(eval $(call feed_seq_test,top_seq,1 2))
