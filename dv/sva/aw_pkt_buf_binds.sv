@@ -56,6 +56,8 @@ bind aw_pkt_buf aw_pkt_buf_chk #(
     .op_mapped       (u_lists.op_mapped),
     .list_busy       (u_lists.list_busy),
     .c_gap_open      (u_lists.c_gap_open),
+    .pb_gap_idle     (pb_gap_idle),
+    .pb_gap_opened   (pb_gap_opened),
     .c_gap_append    (u_lists.c_gap_append),
     .c_gap_done      (u_lists.c_gap_done),
     .wk_valid_q      (u_free.wk_valid_q),

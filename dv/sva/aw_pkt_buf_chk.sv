@@ -69,6 +69,8 @@ module aw_pkt_buf_chk #(
     input logic op_mapped,
     input logic [15:0] list_busy,
     input logic c_gap_open,
+    input logic [4:0] pb_gap_idle,
+    input logic pb_gap_opened,
     input logic c_gap_append,
     input logic c_gap_done,
     input logic wk_valid_q,
@@ -633,6 +635,16 @@ module aw_pkt_buf_chk #(
   a_gap_open_free :
   assert property (@(posedge clk) disable iff (!rst_n) c_gap_open |->
       !op_mapped && (list_busy != '1));
+
+  // gap recovery counts idle lists from these two, so an open must show in
+  // the pulse one cycle before the count
+  a_gap_idle_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      pb_gap_idle == 5'($countones(~$past(list_busy))));
+
+  a_gap_opened :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+      pb_gap_opened == $past(c_gap_open));
 
   a_gap_append_open :
   assert property (@(posedge clk) disable iff (!rst_n) c_gap_append |-> op_mapped);

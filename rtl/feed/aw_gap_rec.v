@@ -40,6 +40,8 @@ module aw_gap_rec #(
     output wire [3:0] seq_lop_epoch,
     output wire [2:0] seq_lop_slot,
     input wire pb_watermark,
+    input wire [4:0] pb_gap_idle,
+    input wire pb_gap_opened,
     input wire tbl_sweep_pass,
     output wire [127:0] seq_chan_epoch,
     output wire [31:0] seq_rsy_pend,
@@ -308,7 +310,29 @@ module aw_gap_rec #(
   // slot picks
   assign hit_vec = b_match_q & b_lo_eq_q & b_hi_eq_q;
   assign scan_vec = scan_match;
-  assign free_any = (slot_valid != {NG{1'b1}});
+  // a slot is free only while the buffer has an idle gap list for it. Lists
+  // whose GAP_OPEN has left but not yet reached the buffer are counted out.
+  localparam integer LISTS_W = 5;
+  localparam [LISTS_W-1:0] LISTS_ONE = {{(LISTS_W - 1) {1'b0}}, 1'b1};
+
+  reg [LISTS_W-1:0] lists_sent_q;
+  wire list_idle;
+  wire list_sent;
+
+  assign list_sent = out_push && (out_code == AW_LOP_GAP_OPEN);
+  assign list_idle = (pb_gap_idle > lists_sent_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lists_sent_q <= {LISTS_W{1'b0}};
+    end else if (list_sent && !pb_gap_opened) begin
+      lists_sent_q <= lists_sent_q + LISTS_ONE;
+    end else if (!list_sent && pb_gap_opened) begin
+      lists_sent_q <= lists_sent_q - LISTS_ONE;
+    end
+  end
+
+  assign free_any = (slot_valid != {NG{1'b1}}) && list_idle;
   assign retry_want = slot_expired;
 
   always @(*) begin

@@ -41,7 +41,9 @@ module aw_pkt_buf (
     pb_cell_epoch,
     pb_cell_mcnt,
     pb_used_cells,
-    pb_watermark
+    pb_watermark,
+    pb_gap_idle,
+    pb_gap_opened
 );
 
   parameter integer BUF_CELLS = 4096;
@@ -103,6 +105,10 @@ module aw_pkt_buf (
   // occupancy
   output wire [CELL_W:0] pb_used_cells;
   output wire pb_watermark;
+
+  // gap lists for gap recovery
+  output wire [4:0] pb_gap_idle;
+  output wire pb_gap_opened;
 
   // the free list starts as one sequential segment over every cell, so the
   // init pass is the reset itself and done follows a cycle later.
@@ -256,7 +262,9 @@ module aw_pkt_buf (
       .op_spl_head_last (op_spl_head_last),
       .op_spl_tail_last (op_spl_tail_last),
       .op_spl_cells     (op_spl_cells),
-      .op_spl_ready     (op_spl_ready)
+      .op_spl_ready     (op_spl_ready),
+      .pb_gap_idle      (pb_gap_idle),
+      .pb_gap_opened    (pb_gap_opened)
   );
 
   // cell stream

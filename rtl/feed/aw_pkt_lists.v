@@ -43,7 +43,9 @@ module aw_pkt_lists (
     op_spl_head_last,
     op_spl_tail_last,
     op_spl_cells,
-    op_spl_ready
+    op_spl_ready,
+    pb_gap_idle,
+    pb_gap_opened
 );
 
   parameter integer BUF_CELLS = 4096;
@@ -117,6 +119,10 @@ module aw_pkt_lists (
   output wire [CELL_W-1:0] op_spl_tail_last;
   output wire [CELL_W:0] op_spl_cells;
   input wire op_spl_ready;
+
+  // idle gap lists, and a pulse per GAP_OPEN taken
+  output wire [PB_GAP_LIST_W:0] pb_gap_idle;
+  output wire pb_gap_opened;
 
   localparam integer SPL_W = 2 + 3 * CELL_W + CELL_W + 1;
   localparam integer SPL_DEPTH = 4;
@@ -461,7 +467,33 @@ module aw_pkt_lists (
 
   // gap order per channel
   wire [PB_GAP_LISTS-1:0] list_busy;
-  wire unused_list_busy = ^list_busy;
+
+  // the count follows an open one cycle after its pulse, so gap recovery
+  // sees each open in exactly one of the two
+  reg [PB_GAP_LIST_W:0] gap_idle_q;
+  reg gap_opened_q;
+  reg [PB_GAP_LIST_W:0] gap_idle_n;
+  integer gl;
+
+  always @(*) begin
+    gap_idle_n = {(PB_GAP_LIST_W + 1) {1'b0}};
+    for (gl = 0; gl < PB_GAP_LISTS; gl = gl + 1) begin
+      gap_idle_n = gap_idle_n + {{PB_GAP_LIST_W{1'b0}}, !list_busy[gl]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_idle_q   <= PB_GAP_LISTS[PB_GAP_LIST_W:0];
+      gap_opened_q <= 1'b0;
+    end else begin
+      gap_idle_q   <= gap_idle_n;
+      gap_opened_q <= c_gap_open;
+    end
+  end
+
+  assign pb_gap_idle   = gap_idle_q;
+  assign pb_gap_opened = gap_opened_q;
 
   aw_pkt_order #(
       .BUF_CELLS(BUF_CELLS)

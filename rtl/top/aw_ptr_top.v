@@ -168,6 +168,8 @@ module aw_ptr_top #(
   wire [             AW_MCNT_W-1:0]  pb_cell_mcnt;
   wire [                CELL_W:0]    pb_used_cells;
   wire                               pb_watermark;
+  wire [                         4:0] pb_gap_idle;
+  wire                               pb_gap_opened;
 
   // sequencing and recovery
   wire                               seq_init_done;
@@ -513,7 +515,9 @@ module aw_ptr_top #(
       .pb_cell_epoch   (pb_cell_epoch),
       .pb_cell_mcnt    (pb_cell_mcnt),
       .pb_used_cells   (pb_used_cells),
-      .pb_watermark    (pb_watermark)
+      .pb_watermark    (pb_watermark),
+      .pb_gap_idle     (pb_gap_idle),
+      .pb_gap_opened   (pb_gap_opened)
   );
 
   // feed arbiter with gap recovery and apply order
@@ -550,6 +554,8 @@ module aw_ptr_top #(
       .seq_lop_epoch   (seq_lop_epoch),
       .seq_lop_slot    (seq_lop_slot),
       .pb_watermark    (pb_watermark),
+      .pb_gap_idle     (pb_gap_idle),
+      .pb_gap_opened   (pb_gap_opened),
       .tbl_cm_valid    (tbl_cm_valid),
       .tbl_cm_chan     (tbl_cm_chan),
       .tbl_cm_seq      (tbl_cm_seq),

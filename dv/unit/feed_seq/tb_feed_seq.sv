@@ -45,6 +45,8 @@ module tb_feed_seq;
   logic pb_lop_ready = 1'b0;
   logic seq_init_done;
   logic seq_lop_valid;
+  logic [4:0] pb_gap_idle = 5'd16;
+  logic pb_gap_opened = 1'b0;
   logic [3:0] seq_lop_code;
   logic [CELL_W-1:0] seq_lop_pkt;
   logic [4:0] seq_lop_chan;
@@ -107,6 +109,8 @@ module tb_feed_seq;
       .seq_lop_epoch(seq_lop_epoch),
       .seq_lop_slot(seq_lop_slot),
       .pb_watermark(1'b0),
+      .pb_gap_idle(pb_gap_idle),
+      .pb_gap_opened(pb_gap_opened),
       .tbl_cm_valid(1'b0),
       .tbl_cm_chan(5'd0),
       .tbl_cm_seq(64'd0),
@@ -921,6 +925,23 @@ module tb_feed_seq;
       end
     end
     pb_lop_ready <= seq_init_done && (cycle >= stall_until) && ($urandom_range(99) < ready_pct);
+  end
+
+  // the buffer's gap lists, each free again at its GAP_DONE or FREE_GAP; the
+  // idle count follows an open one cycle after its pulse
+  int lists_used = 0;
+  always @(posedge clk) begin
+    bit open_now;
+    open_now = 1'b0;
+    if (!rst_n) begin
+      lists_used = 0;
+    end else if (seq_lop_valid && pb_lop_ready) begin
+      if (seq_lop_code == AW_LOP_GAP_OPEN) lists_used++;
+      if (seq_lop_code == AW_LOP_GAP_DONE || seq_lop_code == AW_LOP_FREE_GAP) lists_used--;
+      open_now = (seq_lop_code == AW_LOP_GAP_OPEN);
+    end
+    pb_gap_opened <= open_now;
+    pb_gap_idle <= 5'(16 - lists_used + open_now);
   end
 
   // the model judges each descriptor in the arbiter's verdict slot, with the

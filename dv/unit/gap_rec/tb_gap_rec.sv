@@ -65,6 +65,8 @@ module tb_gap_rec;
   logic [3:0] seq_lop_epoch;
   logic [2:0] seq_lop_slot;
   logic pb_watermark = 1'b0;
+  logic [4:0] pb_gap_idle = 5'd16;
+  logic pb_gap_opened = 1'b0;
   logic tbl_sweep_pass = 1'b0;
   logic [127:0] seq_chan_epoch;
   logic [31:0] seq_rsy_pend;
@@ -131,6 +133,8 @@ module tb_gap_rec;
       .seq_lop_epoch(seq_lop_epoch),
       .seq_lop_slot(seq_lop_slot),
       .pb_watermark(pb_watermark),
+      .pb_gap_idle(pb_gap_idle),
+      .pb_gap_opened(pb_gap_opened),
       .tbl_sweep_pass(tbl_sweep_pass),
       .seq_chan_epoch(seq_chan_epoch),
       .seq_rsy_pend(seq_rsy_pend),
@@ -209,6 +213,54 @@ module tb_gap_rec;
     bit optional;
   } req_t;
 
+  // gap lists of the packet buffer: 16, one per gap from GAP_OPEN until it has
+  // drained. A done list drains once no list of its channel opened before it
+  // is still there, or at once when the order is not kept.
+  localparam int N_LISTS = 16;
+
+  typedef struct {
+    int chan;
+    int slot;
+    bit done;
+  } glist_t;
+
+  bit lists_ordered = 1'b0;
+
+  function automatic void lists_op(ref glist_t q[$], input int code, input int chan,
+                                   input int slot);
+    int k;
+    case (code)
+      AW_LOP_GAP_OPEN: q.push_back('{chan, slot, 1'b0});
+      AW_LOP_GAP_DONE: begin
+        foreach (q[i]) if (q[i].slot == slot && !q[i].done) q[i].done = 1'b1;
+      end
+      AW_LOP_FREE_GAP: begin
+        foreach (q[i]) begin
+          if (q[i].slot == slot && !q[i].done) begin
+            q.delete(i);
+            break;
+          end
+        end
+      end
+      AW_LOP_FREE_APPLY: begin
+        for (int i = q.size() - 1; i >= 0; i--) if (q[i].chan == chan && q[i].done) q.delete(i);
+      end
+      default: ;
+    endcase
+    k = 0;
+    while (k < q.size()) begin
+      bit first;
+      first = 1'b1;
+      for (int j = 0; j < k; j++) if (q[j].chan == q[k].chan) first = 1'b0;
+      if (q[k].done && (first || !lists_ordered)) begin
+        q.delete(k);
+        k = 0;
+      end else begin
+        k++;
+      end
+    end
+  endfunction
+
   // reference model, written from the specification
   class gap_model;
     bit slot_valid[NG];
@@ -233,6 +285,7 @@ module tb_gap_rec;
     hole_t arb_holes[$];
     req_t reqs[$];
     int resyncs_by_cause[8];
+    glist_t lists[$];
 
     function void clear();
       foreach (slot_valid[k]) slot_valid[k] = 0;
@@ -250,6 +303,7 @@ module tb_gap_rec;
       holes.delete();
       arb_holes.delete();
       reqs.delete();
+      lists.delete();
     endfunction
 
     function void exp_lop(bit [3:0] code, int pkt, int chan, int ep, int slot);
@@ -260,6 +314,7 @@ module tb_gap_rec;
       l.epoch = ep;
       l.slot  = slot;
       lops[chan].push_back(l);
+      lists_op(lists, code, chan, slot);
     endfunction
 
     function void exp_evt(int port, bit [7:0] code, bit [31:0] data);
@@ -382,7 +437,8 @@ module tb_gap_rec;
           end
           if (o.count > AW_GAP_MAX) begin
             resync(o.chan, AW_RSY_GAP_LARGE, o.seq + o.count, o.at, 1);
-          end else if (free < 0) begin
+          end else if (free < 0 || lists.size() >= N_LISTS) begin
+            // a slot counts as free only while the buffer has an idle list
             resync(o.chan, AW_RSY_NO_SLOT, o.seq + o.count, o.at, 1);
           end else begin
             slot_valid[free] = 1;
@@ -576,6 +632,22 @@ module tb_gap_rec;
     end
     return 0;
   endfunction
+
+  // the buffer's gap lists: the idle count follows an open one cycle after
+  // its pulse, as in the buffer
+  glist_t pb_lists[$];
+  always @(posedge clk) begin
+    bit open_now;
+    open_now = 1'b0;
+    if (!rst_n) begin
+      pb_lists.delete();
+    end else if (seq_lop_valid && pb_lop_ready) begin
+      lists_op(pb_lists, seq_lop_code, seq_lop_chan, seq_lop_slot);
+      open_now = (seq_lop_code == AW_LOP_GAP_OPEN);
+    end
+    pb_gap_opened <= open_now;
+    pb_gap_idle <= 5'(N_LISTS - pb_lists.size() + open_now);
+  end
 
   // monitors
   always @(posedge clk) begin
@@ -935,6 +1007,39 @@ module tb_gap_rec;
     $display("MEASURE declare frames %0d", n_frames);
   endtask
 
+  // gap g1 of channel 3 waits for its retry, nine later single-packet gaps of
+  // channel 3 complete and wait behind it, six gaps of other channels are
+  // open, and the next declaration finds a slot but no idle list
+  task automatic test_lists();
+    bit [31:0] sess = 32'h600d_0003;
+    lists_ordered = 1'b1;
+    cfg_retry_timer = 32'd5_000_000;
+    send(mk(AW_LOP_GAP_DECLARE, 3, 1000, sess, 0, 10));
+    for (int i = 0; i < 9; i++) begin
+      send(mk(AW_LOP_GAP_DECLARE, 3, 2000 + 10 * i, sess, 0, 1));
+      send(mk(AW_LOP_FILL_CAND, 3, 2000 + 10 * i, sess, AW_LINE_R));
+    end
+    for (int c = 4; c < 10; c++) send(mk(AW_LOP_GAP_DECLARE, c, 500 * c, sess, 0, 5));
+    wait_idle();
+    $display("slots open %0d, lists in use %0d, idle %0d", model.slots_open(), model.lists.size(),
+             pb_gap_idle);
+    if (model.slots_open() != 7 || pb_gap_idle != 0) fail("expected 7 slots and no idle list");
+    send(mk(AW_LOP_GAP_DECLARE, 10, 9000, sess, 0, 3));
+    wait_idle();
+    if (model.resyncs_by_cause[AW_RSY_NO_SLOT] != 1) fail("expected a resync for no free slot");
+    // g1 completes, the ten lists of channel 3 drain, and a gap opens again
+    for (int i = 0; i < 10; i++) send(mk(AW_LOP_FILL_CAND, 3, 1000 + i, sess, AW_LINE_R));
+    wait_idle();
+    send(mk(AW_LOP_GAP_DECLARE, 10, 9100, sess, 0, 3));
+    wait_idle();
+    $display("slots open %0d, lists in use %0d, resyncs for no free slot %0d",
+             model.slots_open(), model.lists.size(), model.resyncs_by_cause[AW_RSY_NO_SLOT]);
+    if (model.slots_open() != 7 || model.resyncs_by_cause[AW_RSY_NO_SLOT] != 1)
+      fail("expected the last declaration to open");
+    cfg_retry_timer = 32'd250_000;
+    lists_ordered = 1'b0;
+  endtask
+
   task automatic test_fill();
     bit [31:0] sess = 32'h0bad_cafe;
     longint unsigned base = 64'h0000_0002_ffff_fffd;
@@ -1286,6 +1391,7 @@ module tb_gap_rec;
     case (test_name)
       "declare": test_declare();
       "fill": test_fill();
+      "lists": test_lists();
       "retry": test_retry();
       "resync": test_resync();
       "watermark": test_watermark();

@@ -22,3 +22,6 @@ $(eval $(call gap_rec_test,random,1 2 3))
 $(eval $(call gap_rec_test,rate,1))
 $(eval $(call gap_rec_test,rtx_stall,1 2))
 $(eval $(call gap_rec_test,reset,1 2))
+
+# a declaration that finds a free slot but no idle gap list in the buffer
+$(eval $(call gap_rec_test,lists,1 2))

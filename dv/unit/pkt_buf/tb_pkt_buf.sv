@@ -74,6 +74,8 @@ module tb_pkt_buf #(
   wire [5:0] pb_cell_mcnt;
   wire [CW:0] pb_used_cells;
   wire pb_watermark;
+  wire [4:0] pb_gap_idle;
+  wire pb_gap_opened;
   wire pb_init_done;
 
   aw_pkt_buf #(
@@ -121,7 +123,9 @@ module tb_pkt_buf #(
       .pb_cell_epoch   (pb_cell_epoch),
       .pb_cell_mcnt    (pb_cell_mcnt),
       .pb_used_cells   (pb_used_cells),
-      .pb_watermark    (pb_watermark)
+      .pb_watermark    (pb_watermark),
+      .pb_gap_idle     (pb_gap_idle),
+      .pb_gap_opened   (pb_gap_opened)
   );
 
   pb_model model;
