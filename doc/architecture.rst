@@ -256,8 +256,10 @@ is drained, and the apply queue resumes. FREE_GAP frees the slot's list at once.
 queue, clears the counts of the channel's lists and drops its done lists that still hold packets. A dropped
 list leaves through the free queue in a cycle when that queue is empty and no free operation is in flight. Gap
 lists hold their cells until they drain or are freed, so they count in ``BUF_USED`` and the watermark like the
-other lists. The sequencer must not open a gap while all 16 lists are in use, which takes more than 8 done gaps
-still waiting to drain. An assertion checks it.
+other lists. All 16 lists can be in use when done gaps wait behind an unfinished gap of their channel. The buffer
+therefore reports the number of idle lists (``pb_gap_idle``, registered) and pulses ``pb_gap_opened`` for each
+GAP_OPEN it takes, one cycle before the count shows that open. An assertion checks that a GAP_OPEN always finds an
+idle list.
 
 Each channel's readiness and the list its next pop takes are registered, so a pop needs no compare. A gap opened
 with nothing queued ahead of it takes the channel's ready away, possibly while the decoder waits to pop that
@@ -344,15 +346,26 @@ A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LO
 the channel's walk has finished, so that every packet the walk still owes is applied before the drop. Intake on
 every line waits with it, for up to about 4,000 cycles after a long advance, and the receivers drop frames under
 NO_CELL meanwhile. The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
-new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones for an accepted session claim, so that every
-record of the old session is removed.
+new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync sets ``E`` lower (an accepted
+session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
+resync of the arbiter.
 
 An accepted claim resyncs the channel to the claimed sequence and session with ``E`` and ``HP`` at the claimed
 sequence, and the accepting packet is judged again in the new epoch. Within the window it reveals the range from
 the claim up to itself as a hole with its own ingress time, which is then filled or declared like any other.
-Beyond the window it is a jump and starts a new claim. Claims, their successor counts and their ingress times are
-kept per feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and
-time compares.
+Beyond the window the channel's accepted flag, set by the claim's resync, makes the next slot declare the range
+from ``E`` up to the packet at once. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
+hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so that the packet is applied at
+the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
+runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
+
+Only a packet of the current session at or above ``E`` and below ``E + 1024`` clears the channel's claims. A
+packet below ``E`` leaves them alone and only extends the run below ``E``. Claims, their successor counts and their
+ingress times are kept per feed line in flops and compared in two 32-bit halves across s1 and s2, as are all
+64-bit sequence and time compares.
+
+A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
+accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.
 
 Each line's intake queue raises its bit of ``seq_rx_room`` while at least two entries are free, and a receiver
 drops a frame under NO_CELL when its bit is low at the frame's judge cycle. A descriptor reaches the queue five
@@ -395,7 +408,10 @@ and then compared again. A hit appends the packet to the slot's gap list and adv
 (both halves incremented in parallel, the high half by the stored carry of the low half). The fill that completes a
 gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packet.
 
-A declaration takes the lowest free slot, opens it in the buffer, marks the slot as owing a request for the
+A slot is free only while the buffer has an idle gap list for it. Gap recovery counts the GAP_OPEN operations it
+has queued that the buffer has not yet taken (``pb_gap_opened``), and a declaration finds a free slot only while
+``pb_gap_idle`` exceeds that count. Otherwise it resyncs the channel with cause 3. A declaration takes the lowest
+free slot, opens it in the buffer, marks the slot as owing a request for the
 declared range and logs event 0x07. Requests are kept per slot rather than in a queue, so ``m_rtx`` back-pressure
 never holds up the operation stream. The frame builder takes the oldest slot that owes a request each time it is
 idle. A slot that is freed (its gap completed or cancelled) before its frame starts drops the request, and a retry
