@@ -236,14 +236,14 @@ architecture and this specification.
        old packet every 900 µs clears the claim before it ages, and orders pass on frozen quotes.
      - high
      - Only a packet of the current session at or above ``E`` and below ``E + 1024`` clears a claim.
-     - RV2_COVER
+     - ``feed_seq_claim_dup`` (replayed duplicates below ``E`` during a claim).
    * - RV-3
      - One gap waits for its retry while nine later gaps of its channel complete behind it and six other gaps
        are open, so the next declaration finds all 16 gap lists of the buffer in use.
      - high
      - A gap slot counts as free only while the buffer has an idle gap list, otherwise the declaration resyncs
        the channel (cause 3).
-     - RV3_COVER
+     - ``gap_rec_lists`` (exactly this case); assertions on the buffer's idle-list count.
    * - RV-4
      - Hole events on one channel at three per 8 cycles overflow the watchdog's event queue in about 1 µs, and a
        lost reveal makes a gap invisible.
@@ -270,7 +270,7 @@ architecture and this specification.
        in the same epoch with a lower sequence.
      - high
      - Sequence 2^64 - 1 is never applied or held, and ``E + 1024`` saturates.
-     - RV7_COVER
+     - ``feed_seq_top_seq`` (channels started at 2^64 - 2 and 2^64 - 1).
    * - RV-8
      - ``ptp_time`` steps back by 1 s, and line silence, declarations and retries wait for the time to catch up.
      - medium
@@ -296,8 +296,9 @@ architecture and this specification.
        drop frames under NO_CELL on every line, and one forged packet during a walk causes joint losses on
        every channel.
      - high
-     - RV11_FIX
-     - RV11_COVER
+     - None in this release. A fix parks the waiting descriptors of a channel in a queue of their own so that
+       other channels pass; it is listed in the README's known issues.
+     - Not tested.
    * - RV-12
      - The specification and the plan disagreed on the NO_CELL rule of the intake credit, on the declaration of
        an accepted claim's hole and on event losses at capture.
