@@ -762,11 +762,11 @@ begin
   s := SeqOf(i);
 
   -- contradiction of claims
-  if ps = sess & s < E + W then
+  if ps = sess & s >= E & s < E + W then
     if FIX_CLAIM then
       ClearClaim(0);
       ClearClaim(1);
-    elsif s >= E then
+    else
       ClearClaim(l);
     endif;
   endif;
