@@ -17,6 +17,7 @@ typedef enum int {
 localparam int AW_RX_CAUSES = 12;
 localparam int AW_FEED_CHANNELS = 32;
 localparam int AW_FEED_WINDOW = 1024;
+localparam longint unsigned AW_FEED_SEQ_LAST = 64'hFFFF_FFFF_FFFF_FFFF;
 
 // sequencer outcomes, as counted per line
 localparam int AW_SEQ_APPLIED = 0;
@@ -45,6 +46,8 @@ function automatic string aw_rx_cause_name(int cause);
   endcase
 endfunction
 
+typedef class aw_feed_gap;
+
 // one table operation on the commit interface
 class aw_feed_rec;
   int chan;
@@ -56,6 +59,8 @@ class aw_feed_rec;
   bit last;
   // may be dropped by a resync of its channel before it is applied
   bit optional;
+  // the gap whose list carries the packet, if any
+  aw_feed_gap gap;
 
   function string text();
     return $sformatf("chan %0d seq 0x%0h epoch %0d inst %0d op %0d unknown %0d last %0d", chan, seq, epoch, inst, op,
@@ -191,11 +196,14 @@ endclass
 
 // sequencer constants of the specification
 localparam int AW_FEED_GAP_SLOTS = 8;
+localparam int AW_FEED_GAP_LISTS = 16;
 localparam int AW_FEED_GAP_MAX = 4096;
 localparam int AW_FEED_HOLE_RECORDS = 32;
 localparam int AW_FEED_RETRY_MAX = 3;
 localparam int AW_FEED_CLAIM_SUCCESSORS = 16;
 localparam longint AW_FEED_PTP_GRACE_NS = 1000;
+// how long a gap list may stay in use after its last record is committed or its gap is dropped
+localparam longint AW_FEED_LIST_DRAIN_NS = 2000;
 
 // resync causes as logged in event 0x04
 localparam int AW_RSY_RETRIES = 1;
@@ -249,6 +257,9 @@ class aw_feed_gap;
   aw_feed_pkt fills[$];
   bit [3:0] fill_epoch[$];
   int released;
+  // list bookkeeping: records not yet committed, and when the list left the apply order
+  int pending;
+  longint left_at = -1;
 endclass
 
 // a request frame the block owes on m_rtx
@@ -335,6 +346,8 @@ class aw_feed_seq_model;
 
   int slots_used;
   int next_gap_id;
+  // ptp time of the rule or packet being judged
+  longint now_ns;
   aw_feed_request requests[$];
   aw_feed_event events[$];
   aw_feed_gap all_gaps[$];
@@ -365,6 +378,8 @@ class aw_feed_seq_model;
   int unsigned claims_accepted;
   int unsigned watermark_resyncs;
   int unsigned watermark_dropped;
+  int unsigned gap_lists_max;
+  int unsigned last_seq_drops;
 
   function new();
     reset();
@@ -392,6 +407,9 @@ class aw_feed_seq_model;
     claims_accepted = 0;
     watermark_resyncs = 0;
     watermark_dropped = 0;
+    gap_lists_max = 0;
+    last_seq_drops = 0;
+    now_ns = 0;
     foreach (outcome[l, o]) outcome[l][o] = 0;
     foreach (undecided[l]) undecided[l] = 0;
     foreach (resync_cause[k]) resync_cause[k] = 0;
@@ -440,7 +458,7 @@ class aw_feed_seq_model;
   endfunction
 
   // records of one packet, in the epoch it was queued with
-  function void emit(aw_feed_pkt p, bit [3:0] epoch);
+  function void emit(aw_feed_pkt p, bit [3:0] epoch, aw_feed_gap g = null);
     aw_feed_rec r;
     if (p.count == 0) begin
       r = new();
@@ -449,6 +467,8 @@ class aw_feed_seq_model;
       r.epoch = epoch;
       r.op = 0;
       r.last = 1;
+      r.gap = g;
+      if (g != null) g.pending++;
       expected[p.chan].push_back(r);
       records++;
       return;
@@ -462,9 +482,16 @@ class aw_feed_seq_model;
       r.op = 3'(p.type_q[k]);
       r.unknown = is_unknown(p.chan, p.inst_q[k]) && (heartbeat_id_checked || r.op != 4);
       r.last = k == p.count - 1;
+      r.gap = g;
+      if (g != null) g.pending++;
       expected[p.chan].push_back(r);
       records++;
     end
+  endfunction
+
+  // a record left the expected stream, committed or cut by a resync
+  function void record_done(aw_feed_rec r);
+    if (r.gap != null && r.gap.pending > 0) r.gap.pending--;
   endfunction
 
   // moves the head of the apply order to the expected stream as far as no open gap blocks it
@@ -477,10 +504,11 @@ class aw_feed_seq_model;
         continue;
       end
       while (it.gap.released < it.gap.fills.size()) begin
-        emit(it.gap.fills[it.gap.released], it.gap.fill_epoch[it.gap.released]);
+        emit(it.gap.fills[it.gap.released], it.gap.fill_epoch[it.gap.released], it.gap);
         it.gap.released++;
       end
       if (!it.gap.complete) break;
+      it.gap.left_at = now_ns;
       void'(st.order.pop_front());
     end
   endfunction
@@ -521,6 +549,7 @@ class aw_feed_seq_model;
         st.gaps[i].cancelled = 1;
         slots_used--;
       end
+    foreach (st.order[i]) if (st.order[i].gap != null) st.order[i].gap.left_at = now;
     st.gaps.delete();
     st.order.delete();
     mark_optional(st.index);
@@ -561,7 +590,7 @@ class aw_feed_seq_model;
     longint unsigned count = h.hi - h.lo + 1;
     if (count > AW_FEED_GAP_MAX) begin
       resync(st, AW_RSY_GAP_LARGE, h.hi + 1, 0, now);
-    end else if (slots_used >= AW_FEED_GAP_SLOTS) begin
+    end else if (slots_used >= AW_FEED_GAP_SLOTS || !gap_list_idle(st, now)) begin
       resync(st, AW_RSY_NO_SLOT, h.hi + 1, 0, now);
     end else begin
       aw_feed_gap g = new();
@@ -587,6 +616,26 @@ class aw_feed_seq_model;
     end
     advance(st);
     release_order(st);
+  endfunction
+
+  // A slot is free only while the buffer also has an idle gap list. A list is surely in use while
+  // its gap is in an apply order (open, or done behind an earlier gap of its channel). A list that
+  // left the order may still drain, so a declaration that only such lists could block is
+  // reported as stimulus outside the model.
+  function bit gap_list_idle(aw_feed_chan st, longint now);
+    int sure = 0;
+    int draining = 0;
+    foreach (ch[c]) foreach (ch[c].order[i]) if (ch[c].order[i].gap != null) sure++;
+    foreach (all_gaps[i]) begin
+      aw_feed_gap g = all_gaps[i];
+      if (g.left_at >= 0 && (g.pending > 0 || now < g.left_at + AW_FEED_LIST_DRAIN_NS)) draining++;
+    end
+    if (sure > gap_lists_max) gap_lists_max = sure;
+    if (sure >= AW_FEED_GAP_LISTS) return 0;
+    if (sure + draining >= AW_FEED_GAP_LISTS)
+      outside_model($sformatf("channel %0d: a gap declared while %0d gap lists are in use and %0d may still drain",
+                              st.index, sure, draining));
+    return 1;
   endfunction
 
   function aw_feed_gap awaiting(aw_feed_chan st, aw_feed_pkt p);
@@ -649,7 +698,7 @@ class aw_feed_seq_model;
     claims_accepted++;
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, c.seq, 1, p.ingress);
-    if (p.seq >= c.seq + AW_FEED_WINDOW) begin
+    if (p.seq >= window_end(c.seq)) begin
       aw_feed_hole h = new();
       h.lo = c.seq;
       h.hi = p.seq - 1;
@@ -659,6 +708,11 @@ class aw_feed_seq_model;
       st.highest = p.seq - 1;
       declare(st, p.ingress, 0);
     end
+  endfunction
+
+  // E + 1024, saturated at the last sequence
+  static function longint unsigned window_end(longint unsigned e);
+    return e > AW_FEED_SEQ_LAST - AW_FEED_WINDOW ? AW_FEED_SEQ_LAST : e + AW_FEED_WINDOW;
   endfunction
 
   // a forward jump or session change; returns 1 when the packet is dropped
@@ -696,6 +750,7 @@ class aw_feed_seq_model;
 
   // timer rules up to ptp time 'now'
   function void tick(longint now);
+    now_ns = now;
     for (int l = 0; l < 3; l++)
       if (line_up[l] && now > line_last[l] + line_timeout_ns) begin
         line_up[l] = 0;
@@ -771,9 +826,19 @@ class aw_feed_seq_model;
   // a packet that passed a receiver, in ingress order
   function void packet(aw_feed_pkt p);
     aw_feed_chan st = ch[p.chan];
+    now_ns = p.ingress;
     line_seen(p.line, p.ingress);
     if (p.line == 2) begin
       recovery(p);
+      return;
+    end
+
+    if (p.seq == AW_FEED_SEQ_LAST) begin
+      if (st.synced) begin
+        check_undecided(st, p);
+        declare_by_other(p);
+      end
+      last_seq(st, p);
       return;
     end
 
@@ -789,6 +854,15 @@ class aw_feed_seq_model;
     check_undecided(st, p);
     declare_by_other(p);
     classify(st, p);
+  endfunction
+
+  // The last sequence is never applied or held and records no claim. It neither confirms nor
+  // accepts the other line's claim, and counts as a forward jump whatever its session.
+  function void last_seq(aw_feed_chan st, aw_feed_pkt p);
+    if (st.synced && p.session == st.session) st.below_since = -1;
+    jumps++;
+    last_seq_drops++;
+    outcome[p.line][AW_SEQ_JUMP]++;
   endfunction
 
   // The other feed line's packet declares the hole at E before any packet of its ingress time is
@@ -812,7 +886,7 @@ class aw_feed_seq_model;
       classify(st, p);
       return;
     end
-    if (p.seq >= st.expect_seq && p.seq - st.expect_seq >= AW_FEED_WINDOW) begin
+    if (p.seq >= window_end(st.expect_seq)) begin
       st.below_since = -1;
       if (claim(st, p, 0)) begin
         jumps++;
@@ -828,9 +902,8 @@ class aw_feed_seq_model;
   // a packet of the channel's session below E + 1024
   function void judge_in_session(aw_feed_chan st, aw_feed_pkt p);
     aw_feed_gap g;
-    st.claim[0] = null;
-    st.claim[1] = null;
 
+    // a duplicate below E leaves the claims standing, so replayed packets cannot keep them young
     if (p.seq < st.expect_seq) begin
       if (st.below_since < 0 || p.seq < st.below_lowest) st.below_lowest = p.seq;
       if (st.below_since < 0) st.below_since = p.ingress;
@@ -849,6 +922,8 @@ class aw_feed_seq_model;
       return;
     end
     st.below_since = -1;
+    st.claim[0] = null;
+    st.claim[1] = null;
 
     if (p.seq == st.expect_seq) begin
       outcome[p.line][AW_SEQ_APPLIED]++;
@@ -922,7 +997,10 @@ class aw_feed_seq_model;
     foreach (st.order[i]) begin
       if (st.order[i].first_seq() >= r.seq) keep.push_back(st.order[i]);
       else if (st.order[i].pkt != null) watermark_dropped++;
-      else watermark_dropped += st.order[i].gap.fills.size() - st.order[i].gap.released;
+      else begin
+        watermark_dropped += st.order[i].gap.fills.size() - st.order[i].gap.released;
+        st.order[i].gap.left_at = now;
+      end
     end
     // gaps declared after the resync stay open and keep their place
     begin

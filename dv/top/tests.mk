@@ -108,7 +108,7 @@ top_recovery_ARGS := +test=recovery +max_cycles=600000 $(TOP_ARGS)
 TESTS += feed_arb_target feed_msgs feed_corrupt feed_forged feed_session feed_dr01
 TESTS += feed_arb_joint feed_session_gap feed_watermark feed_forged_claim feed_retry_dead feed_gap_large \
   feed_gaps_nine feed_hostile feed_reset_merge feed_dr09 feed_dr11 feed_sr1 feed_sr2 feed_sr4 feed_below_e \
-  feed_holes33 feed_window feed_ingress feed_same_edge
+  feed_holes33 feed_window feed_ingress feed_same_edge feed_claim_replay
 
 FEED_ARGS := +corpus=$(BUILD)/corpus $(TOP_ARGS)
 
@@ -261,6 +261,12 @@ feed_same_edge_TOP := tb_top
 feed_same_edge_DUT := aw_ptr_top
 feed_same_edge_SEEDS := 1 2
 feed_same_edge_ARGS := +test=feed_same_edge +max_cycles=300000 $(FEED_ARGS)
+
+feed_claim_replay_F := dv/top/top.f
+feed_claim_replay_TOP := tb_top
+feed_claim_replay_DUT := aw_ptr_top
+feed_claim_replay_SEEDS := 1 2
+feed_claim_replay_ARGS := +test=feed_claim_replay +max_cycles=400000 $(FEED_ARGS)
 
 # after the seeds above, because it makes each run depend on its corpus
 include dv/top/feed/corpus.mk

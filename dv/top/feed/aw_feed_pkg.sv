@@ -545,7 +545,7 @@ package aw_feed_pkg;
       if (trace) $display("feed trace: cycle %0d commit %s", cycle, r.text());
       forever begin
         if (seq.expected[r.chan].size() != 0 && same_rec(seq.expected[r.chan][0], r)) begin
-          void'(seq.expected[r.chan].pop_front());
+          seq.record_done(seq.expected[r.chan].pop_front());
           count_record(r);
           mid_packet[r.chan] = !r.last;
           return;
@@ -553,7 +553,7 @@ package aw_feed_pkg;
         // the rest of a stream that a resync cut short is dropped whole, never inside a packet
         if (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional && !mid_packet[r.chan]) begin
           while (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional) begin
-            void'(seq.expected[r.chan].pop_front());
+            seq.record_done(seq.expected[r.chan].pop_front());
             optional_dropped++;
           end
           continue;
@@ -568,6 +568,7 @@ package aw_feed_pkg;
         return;
       end
       e = seq.expected[r.chan].pop_front();
+      seq.record_done(e);
       begin
         // a heartbeat whose only difference is its unknown flag is counted apart, so that
         // other mismatches stay visible past the first few
@@ -1240,6 +1241,8 @@ package aw_feed_pkg;
       $display("MEASURE %s_claims_accepted %0d", name, env.seq.claims_accepted);
       $display("MEASURE %s_watermark_resyncs %0d", name, env.seq.watermark_resyncs);
       $display("MEASURE %s_watermark_packets_dropped %0d", name, env.seq.watermark_dropped);
+      $display("MEASURE %s_gap_lists_max %0d", name, env.seq.gap_lists_max);
+      $display("MEASURE %s_last_sequence_drops %0d", name, env.seq.last_seq_drops);
       $display("MEASURE %s_records_cut_by_resync %0d", name, env.optional_dropped);
     endfunction
 

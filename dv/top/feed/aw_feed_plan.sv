@@ -98,7 +98,7 @@ class aw_feed_rec_tests;
     string directed[$] = '{"feed_session_gap", "feed_watermark", "feed_forged_claim", "feed_retry_dead",
                             "feed_gap_large", "feed_gaps_nine", "feed_reset_merge", "feed_dr09", "feed_dr11",
                             "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33",
-                            "feed_window", "feed_ingress", "feed_same_edge"};
+                            "feed_window", "feed_ingress", "feed_same_edge", "feed_claim_replay"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -134,6 +134,7 @@ class aw_feed_rec_tests;
       "feed_window": ;
       "feed_ingress": ;
       "feed_same_edge": ;
+      "feed_claim_replay": env.line_timeout_ns = 100000;
       "feed_hostile": begin
         env.retry_timer_ns = 40000;
         rtx.rtt_cycles = us(15);
@@ -179,6 +180,7 @@ class aw_feed_rec_tests;
       "feed_window": window(env, plan);
       "feed_ingress": ingress(env, plan);
       "feed_same_edge": same_edge(env, plan);
+      "feed_claim_replay": claim_replay(env, plan);
       default: ;
     endcase
     finish(env);
@@ -236,6 +238,13 @@ class aw_feed_rec_tests;
       "feed_ingress": need(env, m.gaps_declared == 1 && m.held_count == 5 && m.undecided[0] == 0,
                             "one hole revealed by a long frame, declared by time after four held packets");
       "feed_same_edge": need(env, m.gaps_declared == 3, "three holes declared by a feed B packet of a feed A edge");
+      "feed_claim_replay": begin
+        need(env, m.claims_accepted == 2 && m.resync_cause[AW_RSY_CLAIM] == 2,
+             "a jump claim accepted at the line timeout while the other line replays old packets, and a session claim");
+        need(env, m.gaps_declared == 2 && m.gaps_completed == 2, "the claim's hole and the loss near the last sequence");
+        need(env, m.last_seq_drops == 4, "the last sequence on both lines of two channels");
+        need(env, m.resync_cause[AW_RSY_BELOW_E] == 0, "no resync of lines below E");
+      end
       "feed_window": begin
         need(env, m.gaps_declared == 1 && m.gaps_completed == 1 && m.requests[0].count == 985,
              "a loss of 985 packets at one thirty-second of line rate recovered by one request");
@@ -536,6 +545,41 @@ class aw_feed_rec_tests;
     t += plan.us(10);
     plan.skew = 2 * 196;
     for (int i = 0; i < 120; i++) void'(plan.put(8, t + 196 * i, i == 30, i == 30));
+  endfunction
+
+  // Channel 4: feed A jumps 5,000 ahead while feed B replays packets already applied. The replayed
+  // duplicates lie below E and leave A's claim standing, so it is accepted at A's first packet past
+  // the 100 us line timeout, and the hole from the claim to that packet is declared by feed B.
+  // Channel 9 starts at 2^64 - 2, so E reaches the last sequence; that sequence on both lines is
+  // dropped as a jump without a claim, and the channel moves on by a session change. Channel 10
+  // runs up to the last sequence with E + 1024 saturated, through a loss on both lines.
+  static function void claim_replay(aw_feed_env env, aw_feed_plan plan);
+    longint unsigned first = plan.next[4];
+    longint unsigned top;
+    bit [31:0] renewed = 32'h5E55_2009;
+    plan.skew = us(0.7);
+    for (int i = 0; i < 40; i++) void'(plan.put(4, us(i) + 90));
+    plan.next[4] += 5000;
+    // the claim comes half a microsecond early, so no later packet of A lands near the timeout
+    for (int i = 40; i < 170; i++) begin
+      plan.put_one(0, 4, plan.next[4]++, plan.session[4], (i == 40 ? us(39.5) : us(i)) + 90);
+      plan.put_one(1, 4, first + i % 40, plan.session[4], us(i) + 90 + plan.skew);
+    end
+    for (int i = 170; i < 260; i++) void'(plan.put(4, us(i) + 90));
+
+    plan.next[9] = AW_FEED_SEQ_LAST - 1;
+    env.rtx_agent.lib_first[9] = plan.next[9];
+    void'(plan.put(9, us(2) + 40));
+    void'(plan.put(9, us(4) + 40));
+    for (int i = 0; i < 60; i++) begin
+      plan.put_one(0, 9, 5 + i, renewed, us(10 + i) + 40);
+      plan.put_one(1, 9, 5 + i, renewed, us(10 + i) + 40 + us(0.3));
+    end
+
+    top = AW_FEED_SEQ_LAST - 299;
+    plan.next[10] = top;
+    env.rtx_agent.lib_first[10] = top;
+    for (int i = 0; i < 300; i++) void'(plan.put(10, us(i) + 60, i == 250, i == 250));
   endfunction
 
   // a reset while a gap is being merged, then traffic whose sequences recur
