@@ -599,6 +599,59 @@ module tb_aw_stale_wd;
     settle();
   endtask
 
+  // A resync removes the records below its E. Every record of the channel is
+  // then taken again by new holes, which must all be recorded.
+  task automatic run_resync(int chan, longint unsigned base);
+    int unsigned events_before;
+    int unsigned unrecorded_before;
+    longint unsigned next_lo;
+
+    // holes below E, one of them filled, and one hole across E
+    for (int hole_index = 0; hole_index < 10; hole_index++) begin
+      hole(HEV_OPEN, chan, base + 2 * hole_index, base + 2 * hole_index, now_time(), 0);
+      phase(4);
+    end
+    hole(HEV_OPEN, chan, base + 20, base + 25, now_time(), 0);
+    settle();
+    hole(HEV_FILL, chan, base + 4, 0, 0, base + 26);
+    settle();
+
+    events_before = wd_events;
+    unrecorded_before = gaps.not_recorded;
+    hole(HEV_RESYNC, chan, base + 22, 0, 0, 0);
+    settle();
+
+    // the trimmed hole and 31 new ones take all 32 records
+    next_lo = base + 30;
+    for (int hole_index = 0; hole_index < N_REC - 1; hole_index++) begin
+      hole(HEV_OPEN, chan, next_lo + 2 * hole_index, next_lo + 2 * hole_index, now_time(), 0);
+      phase(5);
+    end
+    settle();
+    if ((wd_events != events_before) || (gaps.not_recorded != unrecorded_before)) begin
+      errors++;
+      $error("tb_aw_stale_wd: %0d overflow events after the resync, model %0d", wd_events -
+             events_before, gaps.not_recorded - unrecorded_before);
+    end
+
+    // fill and commit everything
+    for (longint unsigned seq = base + 22; seq <= base + 25; seq++) begin
+      hole(HEV_FILL, chan, seq, 0, 0, next_lo + 2 * N_REC);
+      phase(5);
+    end
+    for (int hole_index = 0; hole_index < N_REC - 1; hole_index++) begin
+      hole(HEV_FILL, chan, next_lo + 2 * hole_index, 0, 0, next_lo + 2 * N_REC);
+      phase(5);
+    end
+    settle();
+    drain(chan, base + 22, next_lo + 2 * N_REC, 1);
+    settle();
+    if (wd_open[chan]) begin
+      errors++;
+      $error("tb_aw_stale_wd: channel %0d still open after the resync case", chan);
+    end
+  endtask
+
   // single-sequence holes filled in order, so that each fill makes a chain
   // member, then committed at one packet per gap + 1 cycles
   task automatic run_chain(int chan, longint unsigned base, int holes, int gap);
@@ -865,6 +918,21 @@ module tb_aw_stale_wd;
       if (wd_events == 0) begin
         errors++;
         $error("tb_aw_stale_wd: the flood never filled the event queue");
+      end
+      if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("resync")) begin
+      run_resync(14, 64'h0000_0000_ffff_ffe0);
+      run_resync(15, 64'h0000_0003_0000_0000);
+      phase(10);
+      $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d changes, %0d events",
+               gap_checked, gap_changes, wd_events);
+      if (gaps.not_recorded != wd_events) begin
+        errors++;
+        $error("tb_aw_stale_wd: %0d events, model %0d holes not recorded", wd_events,
+               gaps.not_recorded);
       end
       if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
       $display("TEST PASSED");

@@ -77,3 +77,11 @@ ctrl_kill_pairs_TOP := tb_aw_kill_ctl
 ctrl_kill_pairs_DUT := $(ctrl_kill_DUT)
 ctrl_kill_pairs_SEEDS := 1
 ctrl_kill_pairs_ARGS := +fixes +pairs
+
+# watchdog: a resync over holes below E, then new holes in every record
+TESTS += ctrl_wd_resync
+ctrl_wd_resync_F := dv/unit/ctrl/wd.f
+ctrl_wd_resync_TOP := tb_aw_stale_wd
+ctrl_wd_resync_DUT := $(ctrl_wd_DUT)
+ctrl_wd_resync_SEEDS := 1 2
+ctrl_wd_resync_ARGS := +resync
