@@ -10,24 +10,8 @@ lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*tbl_cm_inst*"
 lint_off -rule UNUSEDPARAM -file "*aw_line_rx.v" -match "*'LINE'*"
 // the specification ignores the protection bits
 lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl.v" -match "*'pprot'*"
-// control unit outputs whose consumers are merged separately
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_kill_auto'*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_rtx_*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_limit'*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_rate*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'cfg_rej_*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'ctl_expo_client'*"
 // event port queue state that only the bound checker reads
 lint_off -rule UNUSEDSIGNAL -file "*aw_ctrl_evt.v" -match "*'port_valid'*"
-// input for the all-lines-down kill trigger, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*aw_kill_ctl.v" -match "*'seq_line_up'*"
-// sequencer outcome fields the watchdog no longer reads; the outcome ports replace them
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'seq_ev_chan'*"
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'seq_ev_time'*"
-// the watchdog event port waits for the event log
-lint_off -rule UNUSEDSIGNAL -file "*aw_ptr_top.v" -match "*'wd_evt_*"
-// the watchdog's hole queue never fills; its bound checker asserts that
-lint_off -rule UNUSEDSIGNAL -file "*aw_stale_wd.v" -match "*'hev_in_ready'*"
 // padding columns of a ram whose width is not a multiple of the macro width
 lint_off -rule UNUSEDSIGNAL -file "*aw_ram_1r1w.v" -match "*'rd_data_rows'*"
 // the macro models fill whole 32-bit words of random power-up data and keep the macro's width
