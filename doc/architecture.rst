@@ -92,145 +92,6 @@ The decoder takes apply-queue heads round robin and sends one update per message
 merges and writes one update per cycle, forwarding in-flight writes, and reports each update on its commit
 interface.
 
-Order path
-----------
-
-The parser checks the frame and fields and maps the session to a client. The risk pipeline samples the table
-entry, channel epochs, watchdog state and time at one edge, evaluates the instrument gate, collar and quantity
-checks, computes the notional in a three-stage multiply, refills the client's token bucket, checks the client's
-exposure, takes the kill state at the decision edge and formats the result. Output FIFOs absorb back-pressure.
-The parser throttles ``tready`` when the FIFOs could not take the orders in flight and leaves one slot free
-when the kill controller has a mass-cancel to send. Well-formed orders are at least 8 cycles apart, and the
-credit engines rely on it: no two orders touch a bucket or the exposure engine at once.
-
-Order pipeline stages
-~~~~~~~~~~~~~~~~~~~~~
-
-Edge ``n`` is the ``n``-th edge after the one that takes the order's last beat. A register loaded at edge ``n``
-belongs to stage ``n``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Edge
-     - Registered
-   * - 0
-     - parser beat registers, beat count, ``tkeep`` flag, session
-   * - 1
-     - parsed order: field checks, malformed flag, session map
-   * - 2
-     - order fields enter the pipeline and travel with it; multiplier operands
-   * - 3
-     - table read request; multiplier stage 1
-   * - 4
-     - ``ptp_time`` and channel epochs (the sample point); the table samples the read address
-   * - 5
-     - notional product
-   * - 6
-     - table entry (loaded by the table); notional captured; the client's bucket level, last tick and
-       ``RATE``
-   * - 7
-     - entry flags; epoch of the entry's channel; class threshold and maximum quantity; collar compares;
-       the client's ``LIMIT``; low half of the tick span; tokens short of one and the bucket cap
-   * - 8
-     - watchdog state of the entry's channel as of edge 4 (dark, gap open and open time, which the watchdog
-       loads at edge 7 from the inputs of edge 4); threshold floor, quantity compare; low half of the
-       headroom ``LIMIT`` minus notional; high half of the tick span
-   * - 9
-     - both halves of the gap age; instrument kill map read request; high half of the headroom; ticks to
-       credit, capped at 65,535
-   * - 10
-     - threshold compare and gate reason; the kill controller samples the map address; the two 16 x 8 parts
-       of rate times ticks; the order enters the exposure engine
-   * - 11
-     - the kill controller registers the map word; token product; the open exposure against the headroom
-       (both halves) and the low half of exposure plus notional
-   * - 12
-     - rate and exposure verdicts, the refilled level with and without one token, the high half of the new
-       exposure; kill scopes (the decision point)
-   * - 13
-     - final reason and the decision; an order that reached the RATE check writes its bucket back, and an
-       accepted new or replace order writes its exposure
-   * - 14
-     - message queue push
-   * - 15
-     - first output beat, valid in the cycle that ends at edge 16
-
-Token buckets
-~~~~~~~~~~~~~
-
-Each client's level, last tick and tick-set flag are in flops, read at edge 6 and written back at edge 13, so
-the write of one order is in place before the next order reads at its own edge 6. The refill is computed from
-the order's decision time without a divide: the tick span is a 54-bit difference in two halves, capped to 16
-bits, and multiplied by the rate as two 16 x 8 parts. The verdict needs no full sum, because with a cap of at
-least one token the refilled level is below one token exactly when the product is below the tokens short of
-one. A ``cfg_rate_wr`` pulse fills the bucket at once. An order whose client is filled between edges 6 and 13
-is judged on the bucket it read and does not write back, so the fill stands.
-
-Exposure engine
-~~~~~~~~~~~~~~~
-
-The open exposure of every client is in flops, reset to zero. One engine applies releases and reservations in
-the order of their apply edges, so every operation sees all earlier ones without forwarding. An order holds
-the engine from edge 10 to its write at edge 13: it compares the exposure against the headroom precomputed at
-edges 8 and 9 (exposure plus notional is above the limit exactly when the exposure is above the limit less the
-notional, and always when the notional is above the limit), and adds its notional when the final decision
-accepts it. A release takes two cycles, a low-half and a high-half subtraction whose borrow refuses a release
-larger than the exposure. Its report is checked one cycle after its last beat, six cycles before its apply
-edge. It enters the engine at the first free cycle in which it does not run into an order, and not ahead of an
-order whose decision point is before its apply edge. Reports end at least 4 cycles apart and orders 8, so a
-release due at or before an order's decision point always goes first, and one due after it waits at most
-until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
-directly and answers two cycles after the request.
-
-Execution reports
-~~~~~~~~~~~~~~~~~
-
-``aw_exe_parse`` checks each report at one beat per cycle and hands a well-formed release to the exposure
-engine or a malformed report to the event queue. Refused releases and malformed reports share the
-``AW_EVP_EXE`` port, a refusal first, and malformed reports wait in a four-entry queue behind it.
-
-Instrument table pipeline
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A feed operation accepted at edge ``A`` reads the RAM at ``R0`` (at the earliest ``A + 1``) and writes it at
-``R0 + 6``, where its commit record is also loaded. Every write between its read and its own write is forwarded
-to it, so back-to-back operations on one instrument behave as if sequential. The stale flag and a configured
-entry's epoch take the channel epoch at the write edge. An order read takes the read port in its cycle, and the
-feed loses that one read slot. An APB command is issued at the first free slot and holds later reads back until
-its own write, so no later operation uses a stale channel or class.
-
-The sweeper (``aw_inst_tbl_sweep``) visits the entries in address order, one in each cycle in which the issue
-stage has no order read, APB command or feed operation to issue and no APB command holds reads back. It therefore
-never delays any of them, and the order read and commit timing are unchanged. A visit is issued like a feed
-operation and passes the same read-modify-write stages (``aw_inst_tbl_rmw``) with the same forwarding, so it is
-ordered against every write to its entry. At its write edge it sets the stale flag of a configured entry whose
-epoch differs from its channel's epoch in that cycle and leaves every other field as it was. A visit writes no
-commit record. ``tbl_sweep_pass`` is high in the cycle after the write edge of entry ``N_INST - 1``, and the
-next pass starts at entry 0.
-
-A pass lasts until the sweeper has found ``N_INST`` idle issue slots.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Load
-     - Pass at ``N_INST`` = 16,384
-   * - feed idle, no order reads
-     - 16,384 cycles (41.9 µs)
-   * - feed idle, an order read every 8 cycles
-     - 18,725 cycles (47.9 µs)
-   * - one line's densest message stream (45 messages per 1,498-byte frame, 0.24 operations per cycle), an
-       order read every 8 cycles
-     - about 25,800 cycles (66 µs)
-   * - an operation waiting in every cycle, as while the decoder drains a backlog at its peak
-     - no progress until the backlog is drained
-
-``inst_tbl_sweep_1k`` measures the first three at ``N_INST`` = 1,024 (1,024, 1,170 and 1,603 cycles, the last
-with the feed offered in 24% of cycles) and sees no pass under full load. While passes stall, the sequencer
-defers its epoch advances once 15 of them wait on a pass, so a stall delays resyncs and never lets an epoch wrap
-unseen.
-
 Packet buffer
 ~~~~~~~~~~~~~
 
@@ -454,126 +315,144 @@ and the execute stage makes a new one only when the queue and the two adder stag
 changes from the arbiter's line timers are kept as six pending bits and logged one per cycle, downs before ups and
 lower lines first.
 
-Kill controller
+Instrument table pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A feed operation accepted at edge ``A`` reads the RAM at ``R0`` (at the earliest ``A + 1``) and writes it at
+``R0 + 6``, where its commit record is also loaded. Every write between its read and its own write is forwarded
+to it, so back-to-back operations on one instrument behave as if sequential. The stale flag and a configured
+entry's epoch take the channel epoch at the write edge. An order read takes the read port in its cycle, and the
+feed loses that one read slot. An APB command is issued at the first free slot and holds later reads back until
+its own write, so no later operation uses a stale channel or class.
+
+The sweeper (``aw_inst_tbl_sweep``) visits the entries in address order, one in each cycle in which the issue
+stage has no order read, APB command or feed operation to issue and no APB command holds reads back. It therefore
+never delays any of them, and the order read and commit timing are unchanged. A visit is issued like a feed
+operation and passes the same read-modify-write stages (``aw_inst_tbl_rmw``) with the same forwarding, so it is
+ordered against every write to its entry. At its write edge it sets the stale flag of a configured entry whose
+epoch differs from its channel's epoch in that cycle and leaves every other field as it was. A visit writes no
+commit record. ``tbl_sweep_pass`` is high in the cycle after the write edge of entry ``N_INST - 1``, and the
+next pass starts at entry 0.
+
+A pass lasts until the sweeper has found ``N_INST`` idle issue slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Load
+     - Pass at ``N_INST`` = 16,384
+   * - feed idle, no order reads
+     - 16,384 cycles (41.9 µs)
+   * - feed idle, an order read every 8 cycles
+     - 18,725 cycles (47.9 µs)
+   * - one line's densest message stream (45 messages per 1,498-byte frame, 0.24 operations per cycle), an
+       order read every 8 cycles
+     - about 25,800 cycles (66 µs)
+   * - an operation waiting in every cycle, as while the decoder drains a backlog at its peak
+     - no progress until the backlog is drained
+
+``inst_tbl_sweep_1k`` measures the first three at ``N_INST`` = 1,024 (1,024, 1,170 and 1,603 cycles, the last
+with the feed offered in 24% of cycles) and sees no pass under full load. While passes stall, the sequencer
+defers its epoch advances once 15 of them wait on a pass, so a stall delays resyncs and never lets an epoch wrap
+unseen.
+
+Order path
+----------
+
+The parser checks the frame and fields and maps the session to a client. The risk pipeline samples the table
+entry, channel epochs, watchdog state and time at one edge, evaluates the instrument gate, collar and quantity
+checks, computes the notional in a three-stage multiply, refills the client's token bucket, checks the client's
+exposure, takes the kill state at the decision edge and formats the result. Output FIFOs absorb back-pressure.
+The parser throttles ``tready`` when the FIFOs could not take the orders in flight and leaves one slot free
+when the kill controller has a mass-cancel to send. Well-formed orders are at least 8 cycles apart, and the
+credit engines rely on it: no two orders touch a bucket or the exposure engine at once.
+
+Order pipeline stages
+~~~~~~~~~~~~~~~~~~~~~
+
+Edge ``n`` is the ``n``-th edge after the one that takes the order's last beat. A register loaded at edge ``n``
+belongs to stage ``n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registered
+   * - 0
+     - parser beat registers, beat count, ``tkeep`` flag, session
+   * - 1
+     - parsed order: field checks, malformed flag, session map
+   * - 2
+     - order fields enter the pipeline and travel with it; multiplier operands
+   * - 3
+     - table read request; multiplier stage 1
+   * - 4
+     - ``ptp_time`` and channel epochs (the sample point); the table samples the read address
+   * - 5
+     - notional product
+   * - 6
+     - table entry (loaded by the table); notional captured; the client's bucket level, last tick and
+       ``RATE``
+   * - 7
+     - entry flags; epoch of the entry's channel; class threshold and maximum quantity; collar compares;
+       the client's ``LIMIT``; low half of the tick span; tokens short of one and the bucket cap
+   * - 8
+     - watchdog state of the entry's channel as of edge 4 (dark, gap open and open time, which the watchdog
+       loads at edge 7 from the inputs of edge 4); threshold floor, quantity compare; low half of the
+       headroom ``LIMIT`` minus notional; high half of the tick span
+   * - 9
+     - both halves of the gap age; instrument kill map read request; high half of the headroom; ticks to
+       credit, capped at 65,535
+   * - 10
+     - threshold compare and gate reason; the kill controller samples the map address; the two 16 x 8 parts
+       of rate times ticks; the order enters the exposure engine
+   * - 11
+     - the kill controller registers the map word; token product; the open exposure against the headroom
+       (both halves) and the low half of exposure plus notional
+   * - 12
+     - rate and exposure verdicts, the refilled level with and without one token, the high half of the new
+       exposure; kill scopes (the decision point)
+   * - 13
+     - final reason and the decision; an order that reached the RATE check writes its bucket back, and an
+       accepted new or replace order writes its exposure
+   * - 14
+     - message queue push
+   * - 15
+     - first output beat, valid in the cycle that ends at edge 16
+
+Token buckets
+~~~~~~~~~~~~~
+
+Each client's level, last tick and tick-set flag are in flops, read at edge 6 and written back at edge 13, so
+the write of one order is in place before the next order reads at its own edge 6. The refill is computed from
+the order's decision time without a divide: the tick span is a 54-bit difference in two halves, capped to 16
+bits, and multiplied by the rate as two 16 x 8 parts. The verdict needs no full sum, because with a cap of at
+least one token the refilled level is below one token exactly when the product is below the tokens short of
+one. A ``cfg_rate_wr`` pulse fills the bucket at once. An order whose client is filled between edges 6 and 13
+is judged on the bucket it read and does not write back, so the fill stands.
+
+Exposure engine
 ~~~~~~~~~~~~~~~
 
-Kill state of the global, client and channel scopes is in flops, and the instrument map is a RAM of 64-bit words
-updated by read-modify-write (``aw_kill_map``). A latch does not wait for its mass-cancel. Every source sets its
-state bit in the cycle it fires, or pushes its instrument op into the map queue, whose queued and staged ops
-already override the map for reads. The first source of a cycle to latch a target owns its record, in the
-order reset or APB, pin 0, pin 1, all lines down, reject rate.
+The open exposure of every client is in flops, reset to zero. One engine applies releases and reservations in
+the order of their apply edges, so every operation sees all earlier ones without forwarding. An order holds
+the engine from edge 10 to its write at edge 13: it compares the exposure against the headroom precomputed at
+edges 8 and 9 (exposure plus notional is above the limit exactly when the exposure is above the limit less the
+notional, and always when the notional is above the limit), and adds its notional when the final decision
+accepts it. A release takes two cycles, a low-half and a high-half subtraction whose borrow refuses a release
+larger than the exposure. Its report is checked one cycle after its last beat, six cycles before its apply
+edge. It enters the engine at the first free cycle in which it does not run into an order, and not ahead of an
+order whose decision point is before its apply edge. Reports end at least 4 cycles apart and orders 8, so a
+release due at or before an order's decision point always goes first, and one due after it waits at most
+until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
+directly and answers two cycles after the request.
 
-Each new latch owes one mass-cancel and one kill event, kept in a record slot per source (reset, APB, APB
-instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
-events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
-Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has more
-than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms again in
-the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are still owed. An
-instrument kill of a pin waits only for a cycle in which APB does not use the map port. A pin arms while its
-synchronized level is high: once per assertion, again whenever ``PIN_MAP`` names another kill, and at the end of
-initialization, because no pin arms before ``sys_ready``. A pin held high through reset therefore latches its kill
-shortly after the reset kill, and a remap while the pin is high latches the new target within four edges of the
-write, while the old target keeps no pin cause. A kill that is already latched owes no second mass-cancel. The map
-queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm that
-clears a target in the cycle a source latches it again is accepted, and the new latch owes its own mass-cancel. A
-rearm pair is refused when its target is not latched at the second write. A global, client or channel rearm is
-judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and a target outside its
-scope's range is refused at once.
+Execution reports
+~~~~~~~~~~~~~~~~~
 
-``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
-than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
-
-The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a pipelined engine fed from the
-decision record of every order, which is presented one edge after the decision point: tick span, capped ticks,
-leak times ticks in two 16 x 8 parts, then the level and the kill at stage 5. The engine can take a reject in
-every cycle, and rejects of different clients overlap. A reject whose client still has a reject in flight is
-slow: it takes the tick of that reject as its last tick, reads the level again at stage 5, when the earlier
-reject has written it, and is judged at stage 6. A kill therefore latches 7 edges after the reject's decision
-point, or 8 edges for the second of two rejects of one client less than six cycles apart.
-
-Rejects arrive 8 cycles apart except an order followed at once by a short frame, and the next frame is then at
-least 8 cycles away. Two cases that this spacing excludes make a reject wait: a slow reject of its own client
-in flight, and a slow reject taken in the cycle before, which keeps two judgements out of one cycle (an
-assertion checks it). A reject also waits while a first-write rearm probe of its own client waits for older
-rejects (below).
-
-A ``REJECT_RATE`` write empties the bucket at once. A reject of the client already in the engine keeps its kill
-but not its count, and one still queued is dropped. A slow reject that meets such a write before its stage 5 is
-judged on the emptied bucket.
-
-The engine also judges the reject-rate cause for a client rearm. For the first write, a probe with the tick of
-the write reads the bucket once every reject counted before the write has been written. While it waits for
-them, rejects of its client counted later are held in the queue, so none of them can write first. A reject
-whose decision record arrives in the cycle of a rearm write is not seen by that write.
-
-For the second write the engine keeps an answer while the pair is open: the client's level at a tick and the
-cause at that tick and the next, for none to four rejects of the client counted after the level was taken at
-the same tick. The first write's probe seeds it, every judged reject of the client replaces it with its own
-result, and a probe in any free issue slot refreshes it while none of the client's rejects is pending. Every
-reject carries the epoch of the last first write, so the engine counts the client's rejects still queued or in
-flight behind the answer. ``kc_kill_room`` holds the second write until the answer is of the current tick with
-at most two such rejects. The control unit passes the write on two cycles after it sees the room, so the write
-meets at most four, and the table gives its answer without a wait. A new reject does not drop the answer,
-because a fresh probe would then hold the write for as long as the client sends. With the client's rejects 8
-cycles apart, or in pairs 9 cycles apart, the unit testbench measures a wait of at most 16 cycles. A second
-write that finds more later rejects, a later reject of another tick, or a tick two past the answer's is
-refused. A ``REJECT_RATE`` write of the client drops the answer, and it also ends the pair.
-
-The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
-since reset) and latches the global kill at the next edge, two edges after the line state changes. The pins
-and their record queues are in ``aw_kill_pin``, rearm pairing and the causes (pins, lines down, reject rate)
-in ``aw_kill_rearm``, and the record slots, the mass-cancel FIFO and the kill events in ``aw_kill_rec``.
-
-Control unit
-------------
-
-The APB4 completer registers each access and decodes it in the next cycle. Every register group (own
-registers, configuration, counters, client settings, event ring) presents its read word and hit flag to one
-register stage, and the groups are merged into ``prdata`` in the cycle after, so a plain read takes two wait
-states. A write whose ``pstrb`` is not 0xF is answered in the decode cycle with ``pslverr`` and reaches no
-register and no unit. Accesses that need another unit wait in ``pready``: ``INST_CMD`` for the table,
-``KILL_INST`` for the kill map, ``KILL_CMD`` and ``REARM`` for ``sys_ready`` and ``kc_kill_room``, and a read of
-``EXPOSURE_LO`` for ``rp_expo_valid`` after a one-cycle ``ctl_expo_req``. That read keeps the upper half of the
-returned exposure for ``EXPOSURE_HI``. ``irq`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE`` and held low
-until ``sys_ready``.
-
-Client settings (``aw_ctrl_credit``) are flops. ``LIMIT_LO`` writes go to one holding register, and a
-``LIMIT_HI[c]`` write loads both halves of client ``c``'s limit in the same edge, so the risk pipeline never sees
-half of a new limit. Writes to ``RATE[c]`` and ``REJECT_RATE[c]`` raise ``cfg_rate_wr[c]`` and ``cfg_rej_wr[c]``
-for the cycle in which the new value is first presented.
-
-Event ring
-~~~~~~~~~~
-
-The nine event ports are captured in the cycle they are reported. Each port has a queue of four events, and a
-record queue of 16 entries keeps, for every cycle with events, the mask of ports captured and ``ptp_time`` of
-that cycle. The drain takes the oldest record and pops its ports lowest first, one event per cycle, so the events
-of one cycle enter the ring in port order with one stamp. An event is lost at capture only when its port queue
-or the record queue is full. The queues are sized for bursts: four consecutive cycles with all nine ports
-reporting are captured whole. Only a sustained rate above one event per cycle, which the sources do not produce
-in normal operation, loses events at capture, and those are counted in counter 63 like the ring's own drops.
-
-The ring is 1,024 entries of 104 bits (stamp, code, data) in ``aw_ram_1r1w``. A drained event is written one
-cycle after it is picked, or dropped when the ring is full and no pop is applied in that cycle. The oldest entry
-is held in a register that feeds ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DATA``. An
-``EVT_POP`` write is applied one cycle after it completes. The next entry is then read from the RAM and loaded
-one cycle later, or taken from the write stage when it is written in the pop's own cycle, and accesses to the
-event registers wait in the decode cycle until the load is done. The fields read between two pops therefore
-always belong to one entry.
-
-Counters
-~~~~~~~~
-
-Every counter first registers its increment for the cycle, the sum of all its sources, and adds it to its
-32-bit value in the next cycle. Receiver drops of one cause on three lines, the two outcome ports of the
-sequencer on one line and outcome, and the losses of one cycle (up to nine at capture and one at the ring) are
-all counted in full. ``COUNTER_CLEAR`` zeroes every counter and drops the increments in flight, so every event
-sampled at or after the clear's completion edge is counted. ``WD_OVERFLOW`` counts the watchdog's event port and
-is not cleared by ``COUNTER_CLEAR``.
-
-The register addresses, fields and counter indices are kept in one table, ``sw/aw_regs.txt``. The script
-``sw/gen_regs.py`` writes ``sw/aw_ptr_regs.h`` and ``rtl/include/aw_regs.vh`` from it, and with ``--check
-doc/interface.rst`` compares the table with the register table of the specification.
+``aw_exe_parse`` checks each report at one beat per cycle and hands a well-formed release to the exposure
+engine or a malformed report to the event queue. Refused releases and malformed reports share the
+``AW_EVP_EXE`` port, a refusal first, and malformed reports wait in a four-entry queue behind it.
 
 Staleness watchdog
 ~~~~~~~~~~~~~~~~~~
@@ -795,6 +674,127 @@ Limits
 - A fill must reach the watchdog before the commit of its close sequence is presented, and a fill of a hole that a
   merged entry dropped before the commit of the mark's sequence. A head that is filled only
   after its close sequence was committed leaves at the channel's next commit.
+
+Kill controller
+~~~~~~~~~~~~~~~
+
+Kill state of the global, client and channel scopes is in flops, and the instrument map is a RAM of 64-bit words
+updated by read-modify-write (``aw_kill_map``). A latch does not wait for its mass-cancel. Every source sets its
+state bit in the cycle it fires, or pushes its instrument op into the map queue, whose queued and staged ops
+already override the map for reads. The first source of a cycle to latch a target owns its record, in the
+order reset or APB, pin 0, pin 1, all lines down, reject rate.
+
+Each new latch owes one mass-cancel and one kill event, kept in a record slot per source (reset, APB, APB
+instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
+events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
+Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has more
+than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms again in
+the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are still owed. An
+instrument kill of a pin waits only for a cycle in which APB does not use the map port. A pin arms while its
+synchronized level is high: once per assertion, again whenever ``PIN_MAP`` names another kill, and at the end of
+initialization, because no pin arms before ``sys_ready``. A pin held high through reset therefore latches its kill
+shortly after the reset kill, and a remap while the pin is high latches the new target within four edges of the
+write, while the old target keeps no pin cause. A kill that is already latched owes no second mass-cancel. The map
+queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm that
+clears a target in the cycle a source latches it again is accepted, and the new latch owes its own mass-cancel. A
+rearm pair is refused when its target is not latched at the second write. A global, client or channel rearm is
+judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and a target outside its
+scope's range is refused at once.
+
+``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
+than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
+
+The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a pipelined engine fed from the
+decision record of every order, which is presented one edge after the decision point: tick span, capped ticks,
+leak times ticks in two 16 x 8 parts, then the level and the kill at stage 5. The engine can take a reject in
+every cycle, and rejects of different clients overlap. A reject whose client still has a reject in flight is
+slow: it takes the tick of that reject as its last tick, reads the level again at stage 5, when the earlier
+reject has written it, and is judged at stage 6. A kill therefore latches 7 edges after the reject's decision
+point, or 8 edges for the second of two rejects of one client less than six cycles apart.
+
+Rejects arrive 8 cycles apart except an order followed at once by a short frame, and the next frame is then at
+least 8 cycles away. Two cases that this spacing excludes make a reject wait: a slow reject of its own client
+in flight, and a slow reject taken in the cycle before, which keeps two judgements out of one cycle (an
+assertion checks it). A reject also waits while a first-write rearm probe of its own client waits for older
+rejects (below).
+
+A ``REJECT_RATE`` write empties the bucket at once. A reject of the client already in the engine keeps its kill
+but not its count, and one still queued is dropped. A slow reject that meets such a write before its stage 5 is
+judged on the emptied bucket.
+
+The engine also judges the reject-rate cause for a client rearm. For the first write, a probe with the tick of
+the write reads the bucket once every reject counted before the write has been written. While it waits for
+them, rejects of its client counted later are held in the queue, so none of them can write first. A reject
+whose decision record arrives in the cycle of a rearm write is not seen by that write.
+
+For the second write the engine keeps an answer while the pair is open: the client's level at a tick and the
+cause at that tick and the next, for none to four rejects of the client counted after the level was taken at
+the same tick. The first write's probe seeds it, every judged reject of the client replaces it with its own
+result, and a probe in any free issue slot refreshes it while none of the client's rejects is pending. Every
+reject carries the epoch of the last first write, so the engine counts the client's rejects still queued or in
+flight behind the answer. ``kc_kill_room`` holds the second write until the answer is of the current tick with
+at most two such rejects. The control unit passes the write on two cycles after it sees the room, so the write
+meets at most four, and the table gives its answer without a wait. A new reject does not drop the answer,
+because a fresh probe would then hold the write for as long as the client sends. With the client's rejects 8
+cycles apart, or in pairs 9 cycles apart, the unit testbench measures a wait of at most 16 cycles. A second
+write that finds more later rejects, a later reject of another tick, or a tick two past the answer's is
+refused. A ``REJECT_RATE`` write of the client drops the answer, and it also ends the pair.
+
+The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
+since reset) and latches the global kill at the next edge, two edges after the line state changes. The pins
+and their record queues are in ``aw_kill_pin``, rearm pairing and the causes (pins, lines down, reject rate)
+in ``aw_kill_rearm``, and the record slots, the mass-cancel FIFO and the kill events in ``aw_kill_rec``.
+
+Control unit
+------------
+
+The APB4 completer registers each access and decodes it in the next cycle. Every register group (own
+registers, configuration, counters, client settings, event ring) presents its read word and hit flag to one
+register stage, and the groups are merged into ``prdata`` in the cycle after, so a plain read takes two wait
+states. A write whose ``pstrb`` is not 0xF is answered in the decode cycle with ``pslverr`` and reaches no
+register and no unit. Accesses that need another unit wait in ``pready``: ``INST_CMD`` for the table,
+``KILL_INST`` for the kill map, ``KILL_CMD`` and ``REARM`` for ``sys_ready`` and ``kc_kill_room``, and a read of
+``EXPOSURE_LO`` for ``rp_expo_valid`` after a one-cycle ``ctl_expo_req``. That read keeps the upper half of the
+returned exposure for ``EXPOSURE_HI``. ``irq`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE`` and held low
+until ``sys_ready``.
+
+Client settings (``aw_ctrl_credit``) are flops. ``LIMIT_LO`` writes go to one holding register, and a
+``LIMIT_HI[c]`` write loads both halves of client ``c``'s limit in the same edge, so the risk pipeline never sees
+half of a new limit. Writes to ``RATE[c]`` and ``REJECT_RATE[c]`` raise ``cfg_rate_wr[c]`` and ``cfg_rej_wr[c]``
+for the cycle in which the new value is first presented.
+
+Event ring
+~~~~~~~~~~
+
+The nine event ports are captured in the cycle they are reported. Each port has a queue of four events, and a
+record queue of 16 entries keeps, for every cycle with events, the mask of ports captured and ``ptp_time`` of
+that cycle. The drain takes the oldest record and pops its ports lowest first, one event per cycle, so the events
+of one cycle enter the ring in port order with one stamp. An event is lost at capture only when its port queue
+or the record queue is full. The queues are sized for bursts: four consecutive cycles with all nine ports
+reporting are captured whole. Only a sustained rate above one event per cycle, which the sources do not produce
+in normal operation, loses events at capture, and those are counted in counter 63 like the ring's own drops.
+
+The ring is 1,024 entries of 104 bits (stamp, code, data) in ``aw_ram_1r1w``. A drained event is written one
+cycle after it is picked, or dropped when the ring is full and no pop is applied in that cycle. The oldest entry
+is held in a register that feeds ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DATA``. An
+``EVT_POP`` write is applied one cycle after it completes. The next entry is then read from the RAM and loaded
+one cycle later, or taken from the write stage when it is written in the pop's own cycle, and accesses to the
+event registers wait in the decode cycle until the load is done. The fields read between two pops therefore
+always belong to one entry.
+
+Counters
+~~~~~~~~
+
+Every counter first registers its increment for the cycle, the sum of all its sources, and adds it to its
+32-bit value in the next cycle. Receiver drops of one cause on three lines, the two outcome ports of the
+sequencer on one line and outcome, and the losses of one cycle (up to nine at capture and one at the ring) are
+all counted in full. ``COUNTER_CLEAR`` zeroes every counter and drops the increments in flight, so every event
+sampled at or after the clear's completion edge is counted. ``WD_OVERFLOW`` counts the watchdog's event port and
+is not cleared by ``COUNTER_CLEAR``.
+
+The register addresses, fields and counter indices are kept in one table, ``sw/aw_regs.txt``. The script
+``sw/gen_regs.py`` writes ``sw/aw_ptr_regs.h`` and ``rtl/include/aw_regs.vh`` from it, and with ``--check
+doc/interface.rst`` compares the table with the register table of the specification.
 
 Reset and initialization
 ------------------------
