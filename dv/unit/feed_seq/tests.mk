@@ -11,7 +11,7 @@ feed_seq_$(1)_F := $(FEED_SEQ_F)
 feed_seq_$(1)_TOP := tb_feed_seq
 feed_seq_$(1)_DUT := $(FEED_SEQ_DUT)
 feed_seq_$(1)_SEEDS := $(2)
-feed_seq_$(1)_ARGS := +TEST=$(1)
+feed_seq_$(1)_ARGS := +TEST=$(or $(3),$(1))
 endef
 
 $(eval $(call feed_seq_test,inorder,1 2))
@@ -19,12 +19,7 @@ $(eval $(call feed_seq_test,dual_skew,1 2 3))
 $(eval $(call feed_seq_test,dual_random,1 2 4))
 
 # seed 3 of the same scenario runs as an entry of its own, so that the known-issues list can name it alone
-TESTS += feed_seq_dual_random_seed3
-feed_seq_dual_random_seed3_F := $(FEED_SEQ_F)
-feed_seq_dual_random_seed3_TOP := tb_feed_seq
-feed_seq_dual_random_seed3_DUT := $(FEED_SEQ_DUT)
-feed_seq_dual_random_seed3_SEEDS := 3
-feed_seq_dual_random_seed3_ARGS := +TEST=dual_random
+$(eval $(call feed_seq_test,dual_random_seed3,3,dual_random))
 $(eval $(call feed_seq_test,reorder,1 2 3))
 $(eval $(call feed_seq_test,rate,1))
 $(eval $(call feed_seq_test,special,1 2))
