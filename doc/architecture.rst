@@ -101,6 +101,8 @@ one list logic (``aw_pkt_queue``) and one next-link RAM, so a pop reads the same
 Held lists (``aw_pkt_held``) also keep a previous link, because MOVE_HELD unlinks a packet from anywhere in its
 list, and both of their link RAMs forward the three writes that may land after an operation has read them. The
 free list is a chain of segments, so a packet, a whole list or the initial set of cells is freed by one write.
+The list block ``aw_pkt_lists`` keeps the three stages and the pops, ``aw_pkt_release`` builds the list frees and
+holds the free queue with its credit, and ``aw_pkt_desc`` holds the descriptor, epoch and next-link RAMs.
 Reset makes the free list one segment over every cell, so the buffer is ready one cycle after reset. A walker
 returns one free cell every two cycles into a prefetch that keeps each receiver's offer full. Each receiver keeps
 one free cell in hand, taken ahead of need.

@@ -39,12 +39,14 @@ rtl/feed/aw_line_rx_cell.v
 rtl/feed/aw_line_rx_csum.v
 rtl/feed/aw_msg_dec.v
 rtl/feed/aw_pkt_buf.v
+rtl/feed/aw_pkt_desc.v
 rtl/feed/aw_pkt_free.v
 rtl/feed/aw_pkt_held.v
 rtl/feed/aw_pkt_link_fwd.v
 rtl/feed/aw_pkt_lists.v
 rtl/feed/aw_pkt_order.v
 rtl/feed/aw_pkt_queue.v
+rtl/feed/aw_pkt_release.v
 rtl/feed/aw_pkt_rx.v
 rtl/feed/aw_pkt_stream.v
 rtl/order/aw_credit_expo.v

@@ -56,10 +56,6 @@ module aw_pkt_lists (
   localparam integer CELL_W = $clog2(BUF_CELLS);
   localparam integer CNT_W = AW_MCNT_W;
 
-  // segment kinds
-  localparam [1:0] SEG_HELD = 2'd0;
-  localparam [1:0] SEG_APPLY = 2'd1;
-
   input wire clk;
   input wire rst_n;
 
@@ -107,8 +103,8 @@ module aw_pkt_lists (
   output wire hn_wr_en;
   output wire [CELL_W-1:0] hn_wr_addr;
   output wire [2*CELL_W-1:0] hn_wr_data;
-  output reg an_wr_en;
-  output reg [CELL_W-1:0] an_wr_addr;
+  output wire an_wr_en;
+  output wire [CELL_W-1:0] an_wr_addr;
   output wire [2*CELL_W-1:0] an_wr_data;
 
   // list frees
@@ -124,21 +120,10 @@ module aw_pkt_lists (
   output wire [PB_GAP_LIST_W:0] pb_gap_idle;
   output wire pb_gap_opened;
 
-  localparam integer SPL_W = 2 + 3 * CELL_W + CELL_W + 1;
-  localparam integer SPL_DEPTH = 4;
   localparam integer JOB_DEPTH = 4;
   localparam integer LC_W = CELL_W + 1;
   localparam integer AN_W = 2 * CELL_W + CNT_W;
   localparam [3:0] JOB_CREDIT = JOB_DEPTH[3:0];
-  localparam [2:0] SPL_CREDIT = SPL_DEPTH[2:0];
-
-  function is_free_op;
-    input [AW_LOP_W-1:0] code;
-    begin
-      is_free_op = (code == AW_LOP_FREE_PKT) || (code == AW_LOP_FREE_HELD) ||
-          (code == AW_LOP_FREE_APPLY) || (code == AW_LOP_FREE_GAP) || (code == AW_LOP_GAP_APPEND);
-    end
-  endfunction
 
   // frees that read a list head, which a pop in flight would leave stale
   function is_list_free;
@@ -332,7 +317,7 @@ module aw_pkt_lists (
   reg [CELL_W-1:0] p1_first_q;
   reg [CELL_W-1:0] p1_last_q;
   reg p1_fwd_q;
-  reg [AN_W-1:0] an_wr_word;
+  wire [AN_W-1:0] an_wr_word;
   reg [AN_W-1:0] p1_fwd_word_q;
   wire [AN_W-1:0] an_rdata;
   wire [AN_W-1:0] p1_next;
@@ -527,99 +512,56 @@ module aw_pkt_lists (
 
   assign pb_chan_ready = chan_ready;
 
-  // list frees. A gap list dropped by FREE_APPLY leaves in a cycle when the
-  // free queue is empty and no free op is in flight, so it never takes room
-  // an accepted op counts on.
-  reg spl_push_c;
-  reg spl_push;
-  reg [SPL_W-1:0] spl_in_data;
-  reg ep_wr_en;
-  wire [2:0] spl_count;
+  // list frees
+  wire lop_room;
 
-  assign drop_room = !spl_push_c && (spl_count == 3'd0) && !(lop_accept && is_free_op(
-      seq_lop_code
-  )) && !(b_valid_q && is_free_op(
-      b_code_q
-  ));
-
-  always @(*) begin
-    spl_push_c  = 1'b0;
-    spl_in_data = {SEG_APPLY, c_pkt_q, c_last_q, c_last_q, c_cells_ext};
-    // a fill for a slot that names no gap is freed rather than lost
-    if (c_free_pkt || (c_gap_append && !op_mapped)) begin
-      spl_push_c = 1'b1;
-    end
-    if (c_free_held) begin
-      spl_push_c  = hd_valid;
-      spl_in_data = {SEG_HELD, hd_head_first, hd_head_last, hd_tail_last, hd_cells};
-    end
-    if (c_free_apply) begin
-      spl_push_c = aq_valid[c_chan_q];
-      spl_in_data = {
-        SEG_APPLY,
-        aq_head_first[c_chan_q*CELL_W+:CELL_W],
-        aq_head_last[c_chan_q*CELL_W+:CELL_W],
-        aq_tail_last[c_chan_q*CELL_W+:CELL_W],
-        aq_cells[c_chan_q*LC_W+:LC_W]
-      };
-    end
-    if (c_free_gap) begin
-      spl_push_c = op_mapped && gq_valid[op_list];
-    end
-    if (c_free_gap || drop_en) begin
-      spl_in_data = {
-        SEG_APPLY,
-        gq_head_first[gap_clr_list*CELL_W+:CELL_W],
-        gq_head_last[gap_clr_list*CELL_W+:CELL_W],
-        gq_tail_last[gap_clr_list*CELL_W+:CELL_W],
-        gq_cells[gap_clr_list*LC_W+:LC_W]
-      };
-    end
-    spl_push = spl_push_c || drop_en;
-    ep_wr_en = c_apply || c_gap_append;
-  end
-
-  wire spl_in_ready;
-  wire unused_spl_in_ready = spl_in_ready;
-  wire [SPL_W-1:0] spl_out_data;
-
-  aw_fifo #(
-      .DEPTH(SPL_DEPTH),
-      .WIDTH(SPL_W)
-  ) u_free_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (spl_push),
-      .in_ready (spl_in_ready),
-      .in_data  (spl_in_data),
-      .out_valid(op_spl_valid),
-      .out_ready(op_spl_ready),
-      .out_data (spl_out_data),
-      .count    (spl_count)
+  aw_pkt_release #(
+      .BUF_CELLS(BUF_CELLS)
+  ) u_release (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lop_accept       (lop_accept),
+      .lop_code         (seq_lop_code),
+      .b_valid          (b_valid_q),
+      .b_code           (b_code_q),
+      .c_free_pkt       (c_free_pkt),
+      .c_free_held      (c_free_held),
+      .c_free_apply     (c_free_apply),
+      .c_free_gap       (c_free_gap),
+      .c_gap_append     (c_gap_append),
+      .c_pkt            (c_pkt_q),
+      .c_last           (c_last_q),
+      .c_cells          (c_cells_ext),
+      .c_chan           (c_chan_q),
+      .op_mapped        (op_mapped),
+      .op_list          (op_list),
+      .drop_en          (drop_en),
+      .drop_list        (drop_list),
+      .drop_room        (drop_room),
+      .hd_valid         (hd_valid),
+      .hd_head_first    (hd_head_first),
+      .hd_head_last     (hd_head_last),
+      .hd_tail_last     (hd_tail_last),
+      .hd_cells         (hd_cells),
+      .aq_valid         (aq_valid),
+      .aq_head_first    (aq_head_first),
+      .aq_head_last     (aq_head_last),
+      .aq_tail_last     (aq_tail_last),
+      .aq_cells         (aq_cells),
+      .gq_valid         (gq_valid),
+      .gq_head_first    (gq_head_first),
+      .gq_head_last     (gq_head_last),
+      .gq_tail_last     (gq_tail_last),
+      .gq_cells         (gq_cells),
+      .lop_room         (lop_room),
+      .op_spl_valid     (op_spl_valid),
+      .op_spl_kind      (op_spl_kind),
+      .op_spl_head_first(op_spl_head_first),
+      .op_spl_head_last (op_spl_head_last),
+      .op_spl_tail_last (op_spl_tail_last),
+      .op_spl_cells     (op_spl_cells),
+      .op_spl_ready     (op_spl_ready)
   );
-
-  assign op_spl_kind = spl_out_data[SPL_W-1-:2];
-  assign op_spl_head_first = spl_out_data[LC_W+2*CELL_W+:CELL_W];
-  assign op_spl_head_last = spl_out_data[LC_W+CELL_W+:CELL_W];
-  assign op_spl_tail_last = spl_out_data[LC_W+:CELL_W];
-  assign op_spl_cells = spl_out_data[0+:LC_W];
-
-  // ops are never stalled once accepted, so ready is withheld while the
-  // free queue could not take every free op in flight.
-  reg [2:0] free_inflight;
-
-  always @(*) begin
-    free_inflight = spl_count;
-    if (lop_accept && is_free_op(seq_lop_code)) begin
-      free_inflight = free_inflight + 3'd1;
-    end
-    if (b_valid_q && is_free_op(b_code_q)) begin
-      free_inflight = free_inflight + 3'd1;
-    end
-    if (spl_push) begin
-      free_inflight = free_inflight + 3'd1;
-    end
-  end
 
   // a list free reads its list head in stage c, so pops pause while one is
   // in stages b and c.
@@ -628,7 +570,7 @@ module aw_pkt_lists (
       lop_ready_q <= 1'b0;
       pop_ready_q <= 1'b0;
     end else begin
-      lop_ready_q <= (free_inflight < SPL_CREDIT);
+      lop_ready_q <= lop_room;
       pop_ready_q <= !pop_fire && (({1'b0, job_count} + {3'b000, p1_valid_q}) < JOB_CREDIT) &&
           !(lop_accept && is_list_free(
           seq_lop_code
@@ -640,75 +582,38 @@ module aw_pkt_lists (
 
   assign pb_pop_ready = pop_ready_q;
 
-  // apply and gap link writes leave from a register, a cycle after stage c
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      an_wr_en   <= 1'b0;
-      an_wr_addr <= {CELL_W{1'b0}};
-      an_wr_word <= {AN_W{1'b0}};
-    end else begin
-      an_wr_en <= aq_link_en || gq_link_en;
-      if (aq_link_en || gq_link_en) begin
-        an_wr_addr <= aq_link_en ? aq_link_addr : gq_link_addr;
-        an_wr_word <= {c_pkt_q, c_last_q, c_cells_q};
-      end
-    end
-  end
+  // descriptors, epochs and links
+  aw_pkt_desc #(
+      .BUF_CELLS(BUF_CELLS)
+  ) u_desc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lop_rd_en  (lop_accept),
+      .lop_rd_addr(seq_lop_pkt),
+      .dl_rdata   (dl_rdata),
+      .pop_rd_en  (pop_fire),
+      .pop_rd_addr(pop_head_first),
+      .di_rdata   (di_rdata),
+      .ep_rdata   (ep_rdata),
+      .an_rdata   (an_rdata),
+      .dw_en      (dw_en),
+      .dw_addr    (dw_addr),
+      .dw_chan    (dw_chan),
+      .dw_seq     (dw_seq),
+      .dw_mcnt    (dw_mcnt),
+      .dw_cells   (dw_cells),
+      .dw_last    (dw_last),
+      .ep_wr_en   (c_apply || c_gap_append),
+      .ep_wr_addr (c_pkt_q),
+      .ep_wr_data (c_epoch_q),
+      .link_en    (aq_link_en || gq_link_en),
+      .link_addr  (aq_link_en ? aq_link_addr : gq_link_addr),
+      .link_word  ({c_pkt_q, c_last_q, c_cells_q}),
+      .an_wr_en   (an_wr_en),
+      .an_wr_addr (an_wr_addr),
+      .an_wr_word (an_wr_word)
+  );
 
   assign an_wr_data = an_wr_word[CNT_W+:2*CELL_W];
-
-  // descriptor rams
-  aw_ram_1r1w #(
-      .DEPTH(BUF_CELLS),
-      .WIDTH(CNT_W + CELL_W)
-  ) u_desc_last_ram (
-      .clk    (clk),
-      .rd_en  (lop_accept),
-      .rd_addr(seq_lop_pkt),
-      .rd_data(dl_rdata),
-      .wr_en  (dw_en),
-      .wr_addr(dw_addr),
-      .wr_data({dw_cells, dw_last})
-  );
-
-  aw_ram_1r1w #(
-      .DEPTH(BUF_CELLS),
-      .WIDTH(AW_CHAN_W + AW_SEQ_W + AW_MCNT_W)
-  ) u_desc_info_ram (
-      .clk    (clk),
-      .rd_en  (pop_fire),
-      .rd_addr(pop_head_first),
-      .rd_data(di_rdata),
-      .wr_en  (dw_en),
-      .wr_addr(dw_addr),
-      .wr_data({dw_chan, dw_seq, dw_mcnt})
-  );
-
-  aw_ram_1r1w #(
-      .DEPTH(BUF_CELLS),
-      .WIDTH(AW_EPOCH_W)
-  ) u_epoch_ram (
-      .clk    (clk),
-      .rd_en  (pop_fire),
-      .rd_addr(pop_head_first),
-      .rd_data(ep_rdata),
-      .wr_en  (ep_wr_en),
-      .wr_addr(c_pkt_q),
-      .wr_data(c_epoch_q)
-  );
-
-  // next links of apply queues and gap lists
-  aw_ram_1r1w #(
-      .DEPTH(BUF_CELLS),
-      .WIDTH(AN_W)
-  ) u_apply_next_ram (
-      .clk    (clk),
-      .rd_en  (pop_fire),
-      .rd_addr(pop_head_first),
-      .rd_data(an_rdata),
-      .wr_en  (an_wr_en),
-      .wr_addr(an_wr_addr),
-      .wr_data(an_wr_word)
-  );
 
 endmodule

@@ -71,6 +71,10 @@ module M39_miter (
   wire [11:0] op_spl_tail_last_mut;
   wire [12:0] op_spl_cells_orig;
   wire [12:0] op_spl_cells_mut;
+  wire [4:0] pb_gap_idle_orig;
+  wire [4:0] pb_gap_idle_mut;
+  wire pb_gap_opened_orig;
+  wire pb_gap_opened_mut;
 
   aw_pkt_lists #(
       .BUF_CELLS(4096)
@@ -119,7 +123,9 @@ module M39_miter (
       .op_spl_head_first(op_spl_head_first_orig),
       .op_spl_head_last(op_spl_head_last_orig),
       .op_spl_tail_last(op_spl_tail_last_orig),
-      .op_spl_cells(op_spl_cells_orig)
+      .op_spl_cells(op_spl_cells_orig),
+      .pb_gap_idle(pb_gap_idle_orig),
+      .pb_gap_opened(pb_gap_opened_orig)
   );
 
   aw_pkt_lists_m39 #(
@@ -169,7 +175,9 @@ module M39_miter (
       .op_spl_head_first(op_spl_head_first_mut),
       .op_spl_head_last(op_spl_head_last_mut),
       .op_spl_tail_last(op_spl_tail_last_mut),
-      .op_spl_cells(op_spl_cells_mut)
+      .op_spl_cells(op_spl_cells_mut),
+      .pb_gap_idle(pb_gap_idle_mut),
+      .pb_gap_opened(pb_gap_opened_mut)
   );
 
   // reset in the first cycle, and the same power-up state in both copies
@@ -184,8 +192,6 @@ module M39_miter (
   always @(*) begin
     if (first_q) begin
       assume (!rst_n);
-      assume (u_orig.an_wr_addr == u_mut.an_wr_addr);
-      assume (u_orig.an_wr_en == u_mut.an_wr_en);
       assume (u_orig.an_wr_word == u_mut.an_wr_word);
       assume (u_orig.b_chan_q == u_mut.b_chan_q);
       assume (u_orig.b_code_q == u_mut.b_code_q);
@@ -203,6 +209,8 @@ module M39_miter (
       assume (u_orig.c_pkt_q == u_mut.c_pkt_q);
       assume (u_orig.c_slot_q == u_mut.c_slot_q);
       assume (u_orig.c_valid_q == u_mut.c_valid_q);
+      assume (u_orig.gap_idle_q == u_mut.gap_idle_q);
+      assume (u_orig.gap_opened_q == u_mut.gap_opened_q);
       assume (u_orig.lop_ready_q == u_mut.lop_ready_q);
       assume (u_orig.p1_chan_q == u_mut.p1_chan_q);
       assume (u_orig.p1_first_q == u_mut.p1_first_q);
@@ -224,13 +232,8 @@ module M39_miter (
       assume (u_orig.u_apply.tail_first_q == u_mut.u_apply.tail_first_q);
       assume (u_orig.u_apply.tail_last_q == u_mut.u_apply.tail_last_q);
       assume (u_orig.u_apply.valid_q == u_mut.u_apply.valid_q);
-      assume (u_orig.u_free_queue.count_q == u_mut.u_free_queue.count_q);
-      assume (u_orig.u_free_queue.in_ready_q == u_mut.u_free_queue.in_ready_q);
-      assume (u_orig.u_free_queue.out_data_q == u_mut.u_free_queue.out_data_q);
-      assume (u_orig.u_free_queue.out_valid_q == u_mut.u_free_queue.out_valid_q);
-      assume (u_orig.u_free_queue.rd_ptr_q == u_mut.u_free_queue.rd_ptr_q);
-      assume (u_orig.u_free_queue.ring_count_q == u_mut.u_free_queue.ring_count_q);
-      assume (u_orig.u_free_queue.wr_ptr_q == u_mut.u_free_queue.wr_ptr_q);
+      assume (u_orig.u_desc.an_wr_addr == u_mut.u_desc.an_wr_addr);
+      assume (u_orig.u_desc.an_wr_en == u_mut.u_desc.an_wr_en);
       assume (u_orig.u_gap.cells_q == u_mut.u_gap.cells_q);
       assume (u_orig.u_gap.head_cells_q == u_mut.u_gap.head_cells_q);
       assume (u_orig.u_gap.head_first_q == u_mut.u_gap.head_first_q);
@@ -279,8 +282,15 @@ module M39_miter (
       assume (u_orig.u_order.open_q == u_mut.u_order.open_q);
       assume (u_orig.u_order.ready_q == u_mut.u_order.ready_q);
       assume (u_orig.u_order.zero_q == u_mut.u_order.zero_q);
-      for (i = 0; i < 4; i = i + 1) begin
-        assume (u_orig.u_free_queue.ring[i] == u_mut.u_free_queue.ring[i]);
+      assume (u_orig.u_release.u_free_queue.count_q == u_mut.u_release.u_free_queue.count_q);
+      assume (u_orig.u_release.u_free_queue.in_ready_q == u_mut.u_release.u_free_queue.in_ready_q);
+      assume (u_orig.u_release.u_free_queue.out_data_q == u_mut.u_release.u_free_queue.out_data_q);
+      assume (u_orig.u_release.u_free_queue.out_valid_q == u_mut.u_release.u_free_queue.out_valid_q);
+      assume (u_orig.u_release.u_free_queue.rd_ptr_q == u_mut.u_release.u_free_queue.rd_ptr_q);
+      assume (u_orig.u_release.u_free_queue.ring_count_q == u_mut.u_release.u_free_queue.ring_count_q);
+      assume (u_orig.u_release.u_free_queue.wr_ptr_q == u_mut.u_release.u_free_queue.wr_ptr_q);
+      for (i = 0; i < 3; i = i + 1) begin
+        assume (u_orig.u_release.u_free_queue.ring[i] == u_mut.u_release.u_free_queue.ring[i]);
       end
     end
   end
@@ -288,10 +298,10 @@ module M39_miter (
   // ram read data is free and the same in both copies, which is sound
   // because the helpers below prove that both copies issue the same requests
   always @(*) begin
-    assume (u_orig.u_apply_next_ram.rd_data == u_mut.u_apply_next_ram.rd_data);
-    assume (u_orig.u_desc_info_ram.rd_data == u_mut.u_desc_info_ram.rd_data);
-    assume (u_orig.u_desc_last_ram.rd_data == u_mut.u_desc_last_ram.rd_data);
-    assume (u_orig.u_epoch_ram.rd_data == u_mut.u_epoch_ram.rd_data);
+    assume (u_orig.u_desc.u_apply_next_ram.rd_data == u_mut.u_desc.u_apply_next_ram.rd_data);
+    assume (u_orig.u_desc.u_desc_info_ram.rd_data == u_mut.u_desc.u_desc_info_ram.rd_data);
+    assume (u_orig.u_desc.u_desc_last_ram.rd_data == u_mut.u_desc.u_desc_last_ram.rd_data);
+    assume (u_orig.u_desc.u_epoch_ram.rd_data == u_mut.u_desc.u_epoch_ram.rd_data);
     assume (u_orig.u_held.u_held_next_ram.rd_data == u_mut.u_held.u_held_next_ram.rd_data);
     assume (u_orig.u_held.u_held_prev_ram.rd_data == u_mut.u_held.u_held_prev_ram.rd_data);
   end
@@ -322,13 +332,13 @@ module M39_miter (
       assert (op_spl_head_last_orig == op_spl_head_last_mut);
       assert (op_spl_tail_last_orig == op_spl_tail_last_mut);
       assert (op_spl_cells_orig == op_spl_cells_mut);
+      assert (pb_gap_idle_orig == pb_gap_idle_mut);
+      assert (pb_gap_opened_orig == pb_gap_opened_mut);
     end
   end
 
   // induction helpers: equal state apart from c_cells_q
   always @(*) begin
-    assert (u_orig.an_wr_addr == u_mut.an_wr_addr);
-    assert (u_orig.an_wr_en == u_mut.an_wr_en);
     assert (u_orig.an_wr_word == u_mut.an_wr_word);
     assert (u_orig.b_chan_q == u_mut.b_chan_q);
     assert (u_orig.b_code_q == u_mut.b_code_q);
@@ -346,6 +356,8 @@ module M39_miter (
     assert (u_orig.c_pkt_q == u_mut.c_pkt_q);
     assert (u_orig.c_slot_q == u_mut.c_slot_q);
     assert (u_orig.c_valid_q == u_mut.c_valid_q);
+    assert (u_orig.gap_idle_q == u_mut.gap_idle_q);
+    assert (u_orig.gap_opened_q == u_mut.gap_opened_q);
     assert (u_orig.lop_ready_q == u_mut.lop_ready_q);
     assert (u_orig.p1_chan_q == u_mut.p1_chan_q);
     assert (u_orig.p1_first_q == u_mut.p1_first_q);
@@ -367,13 +379,8 @@ module M39_miter (
     assert (u_orig.u_apply.tail_first_q == u_mut.u_apply.tail_first_q);
     assert (u_orig.u_apply.tail_last_q == u_mut.u_apply.tail_last_q);
     assert (u_orig.u_apply.valid_q == u_mut.u_apply.valid_q);
-    assert (u_orig.u_free_queue.count_q == u_mut.u_free_queue.count_q);
-    assert (u_orig.u_free_queue.in_ready_q == u_mut.u_free_queue.in_ready_q);
-    assert (u_orig.u_free_queue.out_data_q == u_mut.u_free_queue.out_data_q);
-    assert (u_orig.u_free_queue.out_valid_q == u_mut.u_free_queue.out_valid_q);
-    assert (u_orig.u_free_queue.rd_ptr_q == u_mut.u_free_queue.rd_ptr_q);
-    assert (u_orig.u_free_queue.ring_count_q == u_mut.u_free_queue.ring_count_q);
-    assert (u_orig.u_free_queue.wr_ptr_q == u_mut.u_free_queue.wr_ptr_q);
+    assert (u_orig.u_desc.an_wr_addr == u_mut.u_desc.an_wr_addr);
+    assert (u_orig.u_desc.an_wr_en == u_mut.u_desc.an_wr_en);
     assert (u_orig.u_gap.cells_q == u_mut.u_gap.cells_q);
     assert (u_orig.u_gap.head_cells_q == u_mut.u_gap.head_cells_q);
     assert (u_orig.u_gap.head_first_q == u_mut.u_gap.head_first_q);
@@ -422,29 +429,36 @@ module M39_miter (
     assert (u_orig.u_order.open_q == u_mut.u_order.open_q);
     assert (u_orig.u_order.ready_q == u_mut.u_order.ready_q);
     assert (u_orig.u_order.zero_q == u_mut.u_order.zero_q);
-    for (i = 0; i < 4; i = i + 1) begin
-      assert (u_orig.u_free_queue.ring[i] == u_mut.u_free_queue.ring[i]);
+    assert (u_orig.u_release.u_free_queue.count_q == u_mut.u_release.u_free_queue.count_q);
+    assert (u_orig.u_release.u_free_queue.in_ready_q == u_mut.u_release.u_free_queue.in_ready_q);
+    assert (u_orig.u_release.u_free_queue.out_data_q == u_mut.u_release.u_free_queue.out_data_q);
+    assert (u_orig.u_release.u_free_queue.out_valid_q == u_mut.u_release.u_free_queue.out_valid_q);
+    assert (u_orig.u_release.u_free_queue.rd_ptr_q == u_mut.u_release.u_free_queue.rd_ptr_q);
+    assert (u_orig.u_release.u_free_queue.ring_count_q == u_mut.u_release.u_free_queue.ring_count_q);
+    assert (u_orig.u_release.u_free_queue.wr_ptr_q == u_mut.u_release.u_free_queue.wr_ptr_q);
+    for (i = 0; i < 3; i = i + 1) begin
+      assert (u_orig.u_release.u_free_queue.ring[i] == u_mut.u_release.u_free_queue.ring[i]);
     end
-    assert (u_orig.u_apply_next_ram.rd_en == u_mut.u_apply_next_ram.rd_en);
-    assert (!u_orig.u_apply_next_ram.rd_en || u_orig.u_apply_next_ram.rd_addr == u_mut.u_apply_next_ram.rd_addr);
-    assert (u_orig.u_apply_next_ram.wr_en == u_mut.u_apply_next_ram.wr_en);
-    assert (!u_orig.u_apply_next_ram.wr_en || u_orig.u_apply_next_ram.wr_addr == u_mut.u_apply_next_ram.wr_addr);
-    assert (!u_orig.u_apply_next_ram.wr_en || u_orig.u_apply_next_ram.wr_data == u_mut.u_apply_next_ram.wr_data);
-    assert (u_orig.u_desc_info_ram.rd_en == u_mut.u_desc_info_ram.rd_en);
-    assert (!u_orig.u_desc_info_ram.rd_en || u_orig.u_desc_info_ram.rd_addr == u_mut.u_desc_info_ram.rd_addr);
-    assert (u_orig.u_desc_info_ram.wr_en == u_mut.u_desc_info_ram.wr_en);
-    assert (!u_orig.u_desc_info_ram.wr_en || u_orig.u_desc_info_ram.wr_addr == u_mut.u_desc_info_ram.wr_addr);
-    assert (!u_orig.u_desc_info_ram.wr_en || u_orig.u_desc_info_ram.wr_data == u_mut.u_desc_info_ram.wr_data);
-    assert (u_orig.u_desc_last_ram.rd_en == u_mut.u_desc_last_ram.rd_en);
-    assert (!u_orig.u_desc_last_ram.rd_en || u_orig.u_desc_last_ram.rd_addr == u_mut.u_desc_last_ram.rd_addr);
-    assert (u_orig.u_desc_last_ram.wr_en == u_mut.u_desc_last_ram.wr_en);
-    assert (!u_orig.u_desc_last_ram.wr_en || u_orig.u_desc_last_ram.wr_addr == u_mut.u_desc_last_ram.wr_addr);
-    assert (!u_orig.u_desc_last_ram.wr_en || u_orig.u_desc_last_ram.wr_data == u_mut.u_desc_last_ram.wr_data);
-    assert (u_orig.u_epoch_ram.rd_en == u_mut.u_epoch_ram.rd_en);
-    assert (!u_orig.u_epoch_ram.rd_en || u_orig.u_epoch_ram.rd_addr == u_mut.u_epoch_ram.rd_addr);
-    assert (u_orig.u_epoch_ram.wr_en == u_mut.u_epoch_ram.wr_en);
-    assert (!u_orig.u_epoch_ram.wr_en || u_orig.u_epoch_ram.wr_addr == u_mut.u_epoch_ram.wr_addr);
-    assert (!u_orig.u_epoch_ram.wr_en || u_orig.u_epoch_ram.wr_data == u_mut.u_epoch_ram.wr_data);
+    assert (u_orig.u_desc.u_apply_next_ram.rd_en == u_mut.u_desc.u_apply_next_ram.rd_en);
+    assert (!u_orig.u_desc.u_apply_next_ram.rd_en || u_orig.u_desc.u_apply_next_ram.rd_addr == u_mut.u_desc.u_apply_next_ram.rd_addr);
+    assert (u_orig.u_desc.u_apply_next_ram.wr_en == u_mut.u_desc.u_apply_next_ram.wr_en);
+    assert (!u_orig.u_desc.u_apply_next_ram.wr_en || u_orig.u_desc.u_apply_next_ram.wr_addr == u_mut.u_desc.u_apply_next_ram.wr_addr);
+    assert (!u_orig.u_desc.u_apply_next_ram.wr_en || u_orig.u_desc.u_apply_next_ram.wr_data == u_mut.u_desc.u_apply_next_ram.wr_data);
+    assert (u_orig.u_desc.u_desc_info_ram.rd_en == u_mut.u_desc.u_desc_info_ram.rd_en);
+    assert (!u_orig.u_desc.u_desc_info_ram.rd_en || u_orig.u_desc.u_desc_info_ram.rd_addr == u_mut.u_desc.u_desc_info_ram.rd_addr);
+    assert (u_orig.u_desc.u_desc_info_ram.wr_en == u_mut.u_desc.u_desc_info_ram.wr_en);
+    assert (!u_orig.u_desc.u_desc_info_ram.wr_en || u_orig.u_desc.u_desc_info_ram.wr_addr == u_mut.u_desc.u_desc_info_ram.wr_addr);
+    assert (!u_orig.u_desc.u_desc_info_ram.wr_en || u_orig.u_desc.u_desc_info_ram.wr_data == u_mut.u_desc.u_desc_info_ram.wr_data);
+    assert (u_orig.u_desc.u_desc_last_ram.rd_en == u_mut.u_desc.u_desc_last_ram.rd_en);
+    assert (!u_orig.u_desc.u_desc_last_ram.rd_en || u_orig.u_desc.u_desc_last_ram.rd_addr == u_mut.u_desc.u_desc_last_ram.rd_addr);
+    assert (u_orig.u_desc.u_desc_last_ram.wr_en == u_mut.u_desc.u_desc_last_ram.wr_en);
+    assert (!u_orig.u_desc.u_desc_last_ram.wr_en || u_orig.u_desc.u_desc_last_ram.wr_addr == u_mut.u_desc.u_desc_last_ram.wr_addr);
+    assert (!u_orig.u_desc.u_desc_last_ram.wr_en || u_orig.u_desc.u_desc_last_ram.wr_data == u_mut.u_desc.u_desc_last_ram.wr_data);
+    assert (u_orig.u_desc.u_epoch_ram.rd_en == u_mut.u_desc.u_epoch_ram.rd_en);
+    assert (!u_orig.u_desc.u_epoch_ram.rd_en || u_orig.u_desc.u_epoch_ram.rd_addr == u_mut.u_desc.u_epoch_ram.rd_addr);
+    assert (u_orig.u_desc.u_epoch_ram.wr_en == u_mut.u_desc.u_epoch_ram.wr_en);
+    assert (!u_orig.u_desc.u_epoch_ram.wr_en || u_orig.u_desc.u_epoch_ram.wr_addr == u_mut.u_desc.u_epoch_ram.wr_addr);
+    assert (!u_orig.u_desc.u_epoch_ram.wr_en || u_orig.u_desc.u_epoch_ram.wr_data == u_mut.u_desc.u_epoch_ram.wr_data);
     assert (u_orig.u_held.u_held_next_ram.rd_en == u_mut.u_held.u_held_next_ram.rd_en);
     assert (!u_orig.u_held.u_held_next_ram.rd_en || u_orig.u_held.u_held_next_ram.rd_addr == u_mut.u_held.u_held_next_ram.rd_addr);
     assert (u_orig.u_held.u_held_next_ram.wr_en == u_mut.u_held.u_held_next_ram.wr_en);

@@ -34,6 +34,8 @@ ROWS = {
         "top": "aw_pkt_lists",
         "sources": [
             "rtl/feed/aw_pkt_lists.v",
+            "rtl/feed/aw_pkt_release.v",
+            "rtl/feed/aw_pkt_desc.v",
             "rtl/feed/aw_pkt_held.v",
             "rtl/feed/aw_pkt_link_fwd.v",
             "rtl/feed/aw_pkt_queue.v",
@@ -62,6 +64,8 @@ ROWS = {
         "top": "aw_pkt_lists",
         "sources": [
             "rtl/feed/aw_pkt_lists.v",
+            "rtl/feed/aw_pkt_release.v",
+            "rtl/feed/aw_pkt_desc.v",
             "rtl/feed/aw_pkt_held.v",
             "rtl/feed/aw_pkt_link_fwd.v",
             "rtl/feed/aw_pkt_queue.v",

@@ -25,6 +25,8 @@ rtl/models/fakeregfile_32x46.v
 rtl/models/fakeregfile_64x64.v
 rtl/feed/aw_pkt_rx.v
 rtl/feed/aw_pkt_lists.v
+rtl/feed/aw_pkt_release.v
+rtl/feed/aw_pkt_desc.v
 rtl/feed/aw_pkt_held.v
 rtl/feed/aw_pkt_link_fwd.v
 rtl/feed/aw_pkt_order.v
