@@ -250,6 +250,11 @@ the buffer is ready.
 
    * - Module
      - Holds
+   * - ``aw_gap_rec``
+     - the skid buffer and compare stage, the execute stage's registers, the slot picks and each channel's ``E``
+   * - ``aw_gap_exec``
+     - the execute stage's decisions, the list operation queue, the count of GAP_OPEN operations not yet taken by
+       the buffer, the watermark resync pacing and the fill outcome register
    * - ``aw_gap_slots``
      - the eight slots (channel, session, next awaited sequence, packets left, retry count, retry deadline, the
        range of the request owed), their age order and the fill compares

@@ -29,6 +29,7 @@ rtl/feed/aw_gap_timer.v
 rtl/feed/aw_gap_epoch.v
 rtl/feed/aw_gap_rtx.v
 rtl/feed/aw_gap_evt.v
+rtl/feed/aw_gap_exec.v
 rtl/feed/aw_gap_rec.v
 rtl/feed/aw_inst_tbl.v
 rtl/feed/aw_inst_tbl_band.v

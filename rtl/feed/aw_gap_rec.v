@@ -75,17 +75,8 @@ module aw_gap_rec #(
   localparam integer CNT_W = AW_GAP_CNT_W;
   localparam integer OP_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_SEQ_W + AW_LINE_W + AW_TIME_W +
       AW_FSESS_W + AW_SEQ_W + CNT_W + AW_RSY_W;
-  localparam integer OUT_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_EPOCH_W + AW_GAP_W;
-  localparam integer OUT_CNT_W = $clog2(AW_GAP_OUT_DEPTH + 1);
   localparam [CNT_W-1:0] GAP_MAX = AW_GAP_MAX[CNT_W-1:0];
-  localparam [CNT_W-1:0] ADD_ONE = 1;
-  localparam [OUT_CNT_W-1:0] OUT_ONE = 1;
-  localparam [AW_GAP_WM_SETTLE_W-1:0] WM_SETTLE = AW_GAP_WM_SETTLE[AW_GAP_WM_SETTLE_W-1:0];
 
-  // internal operations run in place of an arbiter operation
-  localparam [1:0] INT_RETRY = 2'd0;
-  localparam [1:0] INT_RSY_RETRIES = 2'd1;
-  localparam [1:0] INT_RSY_WATERMARK = 2'd2;
 
   integer k;
 
@@ -107,7 +98,7 @@ module aw_gap_rec #(
   // stage 2: the operation being executed
   reg b_valid_q;
   reg b_int_q;
-  reg [1:0] b_kind_q;
+  reg [AW_GAP_INT_W-1:0] b_kind_q;
   reg b_rsy_q;
   reg b_close_q;
   reg b_wm_q;
@@ -165,51 +156,34 @@ module aw_gap_rec #(
   reg [AW_GAP_W-1:0] scan_idx;
   wire [NG-1:0] hit_vec;
   wire [NG-1:0] scan_vec;
-  wire free_any;
-
-  // watermark resync pacing
-  reg wm_busy_q;
-  reg wm_drain_q;
-  reg [OUT_CNT_W-1:0] wm_left_q;
-  reg [AW_GAP_WM_SETTLE_W-1:0] wm_settle_q;
+  wire wm_busy_q;
   wire wm_want;
 
   // execution results
-  reg b_done;
-  reg to_rsy;
-  reg [AW_RSY_W-1:0] to_rsy_cause;
-  reg [AW_SEQ_W-1:0] to_rsy_base;
-  reg [CNT_W-1:0] to_rsy_add;
-  reg to_close;
-  reg out_push;
-  reg [AW_LOP_W-1:0] out_code;
-  reg [CELL_W-1:0] out_pkt;
-  reg [AW_EPOCH_W-1:0] out_epoch;
-  reg [AW_GAP_W-1:0] out_slot;
-  reg ev_push;
-  reg [AW_VERDICT_W-1:0] ev_code;
-  reg hole_push;
-  reg [AW_HEV_W-1:0] hole_code;
-  reg [AW_SEQ_W-1:0] hole_base;
-  reg [CNT_W-1:0] hole_add;
-  reg [AW_TIME_W-1:0] hole_time;
-  reg [AW_SEQ_W-1:0] hole_high;
-  reg rsy_push;
-  reg gap_push;
-  reg gap_closed;
-  reg [AW_GAP_W-1:0] gap_slot;
-  reg e_write;
-  reg [AW_SEQ_W-1:0] e_base_in;
-  reg [CNT_W-1:0] e_add_in;
-  reg [NG-1:0] open_slot;
-  reg [NG-1:0] fill_slot;
-  reg [NG-1:0] clear_slot;
-  reg [NG-1:0] retry_slot;
+  wire b_done;
+  wire to_rsy;
+  wire [AW_RSY_W-1:0] to_rsy_cause;
+  wire [AW_SEQ_W-1:0] to_rsy_base;
+  wire [CNT_W-1:0] to_rsy_add;
+  wire to_close;
+  wire hole_push;
+  wire [AW_HEV_W-1:0] hole_code;
+  wire [AW_SEQ_W-1:0] hole_base;
+  wire [CNT_W-1:0] hole_add;
+  wire [AW_TIME_W-1:0] hole_time;
+  wire [AW_SEQ_W-1:0] hole_high;
+  wire rsy_push;
+  wire gap_push;
+  wire gap_closed;
+  wire [AW_GAP_W-1:0] gap_slot;
+  wire e_write;
+  wire [AW_SEQ_W-1:0] e_base_in;
+  wire [CNT_W-1:0] e_add_in;
+  wire [NG-1:0] open_slot;
+  wire [NG-1:0] fill_slot;
+  wire [NG-1:0] clear_slot;
+  wire [NG-1:0] retry_slot;
 
-  wire out_ready;
-  wire out_pop;
-  wire [OUT_W-1:0] out_data;
-  wire [OUT_CNT_W-1:0] out_count;
   wire req_take;
   wire [NG-1:0] slot_owed;
   wire [NG-1:0] owed_oldest;
@@ -218,18 +192,9 @@ module aw_gap_rec #(
   wire [NG*CNT_W-1:0] req_count;
   reg [AW_GAP_W-1:0] owed_idx;
   wire hole_room;
-  wire [AW_EPOCH_W-1:0] chan_epoch;
   wire [AW_CHAN_W-1:0] b_slot_chan;
   wire [AW_CHAN_W-1:0] exp_chan;
   wire [AW_CHAN_W-1:0] old_chan;
-  wire stamped;
-  wire rsy_final;
-  wire rsy_own;
-
-  reg rec_ev_valid_q;
-  reg [AW_VERDICT_W-1:0] rec_ev_code_q;
-  reg [AW_LINE_W-1:0] rec_ev_line_q;
-  reg [AW_CHAN_W-1:0] rec_ev_chan_q;
 
   // operation intake
   aw_skid #(
@@ -310,29 +275,6 @@ module aw_gap_rec #(
   // slot picks
   assign hit_vec = b_match_q & b_lo_eq_q & b_hi_eq_q;
   assign scan_vec = scan_match;
-  // a slot is free only while the buffer has an idle gap list for it. Lists
-  // whose GAP_OPEN has left but not yet reached the buffer are counted out.
-  localparam integer LISTS_W = 5;
-  localparam [LISTS_W-1:0] LISTS_ONE = {{(LISTS_W - 1) {1'b0}}, 1'b1};
-
-  reg [LISTS_W-1:0] lists_sent_q;
-  wire list_idle;
-  wire list_sent;
-
-  assign list_sent = out_push && (out_code == AW_LOP_GAP_OPEN);
-  assign list_idle = (pb_gap_idle > lists_sent_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lists_sent_q <= {LISTS_W{1'b0}};
-    end else if (list_sent && !pb_gap_opened) begin
-      lists_sent_q <= lists_sent_q + LISTS_ONE;
-    end else if (!list_sent && pb_gap_opened) begin
-      lists_sent_q <= lists_sent_q - LISTS_ONE;
-    end
-  end
-
-  assign free_any = (slot_valid != {NG{1'b1}}) && list_idle;
   assign retry_want = slot_expired;
 
   always @(*) begin
@@ -434,11 +376,11 @@ module aw_gap_rec #(
       b_lo_max_q <= (seq_s1[31:0] == 32'hffff_ffff);
     end else if (load_int) begin
       if (retry_want != {NG{1'b0}}) begin
-        b_kind_q <= slot_retry_max[exp_idx] ? INT_RSY_RETRIES : INT_RETRY;
+        b_kind_q <= slot_retry_max[exp_idx] ? AW_GAP_INT_RSY_RETRIES : AW_GAP_INT_RETRY;
         b_slot_q <= exp_idx;
         b_chan_q <= exp_chan;
       end else begin
-        b_kind_q <= INT_RSY_WATERMARK;
+        b_kind_q <= AW_GAP_INT_RSY_WATERMARK;
         b_slot_q <= old_idx;
         b_chan_q <= old_chan;
       end
@@ -454,176 +396,85 @@ module aw_gap_rec #(
     end
   end
 
-  // hole event fields depend on the mode only, to keep the slot scan off the adder's path
-  always @(*) begin
-    if (b_rsy_q) begin
-      hole_code = AW_HEV_RESYNC;
-      hole_base = b_e_base_q;
-      hole_add  = b_e_add_q;
-      hole_high = {AW_SEQ_W{1'b0}};
-    end else begin
-      hole_code = AW_HEV_FILL;
-      hole_base = b_seq_q;
-      hole_add  = {CNT_W{1'b0}};
-      hole_high = b_high_q;
-    end
-    hole_time = b_time_q;
-  end
+  // execution and list operations
+  aw_gap_exec #(
+      .BUF_CELLS(BUF_CELLS)
+  ) u_exec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .b_valid_q(b_valid_q),
+      .b_int_q(b_int_q),
+      .b_kind_q(b_kind_q),
+      .b_rsy_q(b_rsy_q),
+      .b_close_q(b_close_q),
+      .b_wm_q(b_wm_q),
+      .b_slot_q(b_slot_q),
+      .b_code_q(b_code_q),
+      .b_pkt_q(b_pkt_q),
+      .b_chan_q(b_chan_q),
+      .b_seq_q(b_seq_q),
+      .b_line_q(b_line_q),
+      .b_time_q(b_time_q),
+      .b_high_q(b_high_q),
+      .b_count_q(b_count_q),
+      .b_cause_q(b_cause_q),
+      .b_large_q(b_large_q),
+      .b_e_base_q(b_e_base_q),
+      .b_e_add_q(b_e_add_q),
+      .hit_vec(hit_vec),
+      .hit_idx(hit_idx),
+      .scan_vec(scan_vec),
+      .scan_idx(scan_idx),
+      .free_idx(free_idx),
+      .slot_valid(slot_valid),
+      .slot_expired(slot_expired),
+      .slot_retry_max(slot_retry_max),
+      .slot_last(slot_last),
+      .b_slot_chan(b_slot_chan),
+      .chan_epoch(seq_chan_epoch[b_chan_q*AW_EPOCH_W+:AW_EPOCH_W]),
+      .chan_e_base(e_base_q[b_chan_q]),
+      .chan_e_add(e_add_q[b_chan_q]),
+      .hole_room(hole_room),
+      .wm_start(load_int && (retry_want == {NG{1'b0}})),
+      .b_done(b_done),
+      .to_rsy(to_rsy),
+      .to_rsy_cause(to_rsy_cause),
+      .to_rsy_base(to_rsy_base),
+      .to_rsy_add(to_rsy_add),
+      .to_close(to_close),
+      .open_slot(open_slot),
+      .fill_slot(fill_slot),
+      .clear_slot(clear_slot),
+      .retry_slot(retry_slot),
+      .e_write(e_write),
+      .e_base_in(e_base_in),
+      .e_add_in(e_add_in),
+      .hole_push(hole_push),
+      .hole_code(hole_code),
+      .hole_base(hole_base),
+      .hole_add(hole_add),
+      .hole_time(hole_time),
+      .hole_high(hole_high),
+      .rsy_push(rsy_push),
+      .gap_push(gap_push),
+      .gap_closed(gap_closed),
+      .gap_slot(gap_slot),
+      .wm_busy_q(wm_busy_q),
+      .seq_lop_valid(seq_lop_valid),
+      .pb_lop_ready(pb_lop_ready),
+      .seq_lop_code(seq_lop_code),
+      .seq_lop_pkt(seq_lop_pkt),
+      .seq_lop_chan(seq_lop_chan),
+      .seq_lop_epoch(seq_lop_epoch),
+      .seq_lop_slot(seq_lop_slot),
+      .pb_gap_idle(pb_gap_idle),
+      .pb_gap_opened(pb_gap_opened),
+      .rec_ev_valid(rec_ev_valid),
+      .rec_ev_code(rec_ev_code),
+      .rec_ev_line(rec_ev_line),
+      .rec_ev_chan(rec_ev_chan)
+  );
 
-  // execution
-  assign chan_epoch = seq_chan_epoch[b_chan_q*AW_EPOCH_W+:AW_EPOCH_W];
-  assign stamped = (b_code_q == AW_LOP_APPLY) || (b_code_q == AW_LOP_MOVE_HELD);
-  assign rsy_final = b_valid_q && b_rsy_q && (scan_vec == {NG{1'b0}}) && out_ready && hole_room;
-
-  // the arbiter tells the watchdog of its own resyncs, in judge order
-  assign rsy_own = b_int_q || (b_code_q != AW_LOP_RESYNC);
-
-  always @(*) begin
-    b_done = 1'b0;
-    to_rsy = 1'b0;
-    to_rsy_cause = b_cause_q;
-    to_rsy_base = b_seq_q;
-    to_rsy_add = {CNT_W{1'b0}};
-    to_close = 1'b0;
-    out_push = 1'b0;
-    out_code = b_code_q;
-    out_pkt = {CELL_W{1'b0}};
-    out_epoch = {AW_EPOCH_W{1'b0}};
-    out_slot = {AW_GAP_W{1'b0}};
-    ev_push = 1'b0;
-    ev_code = AW_VERDICT_FILL;
-    hole_push = 1'b0;
-    rsy_push = 1'b0;
-    gap_push = 1'b0;
-    gap_closed = 1'b0;
-    gap_slot = b_slot_q;
-    e_write = 1'b0;
-    e_base_in = b_seq_q;
-    e_add_in = {CNT_W{1'b0}};
-    open_slot = {NG{1'b0}};
-    fill_slot = {NG{1'b0}};
-    clear_slot = {NG{1'b0}};
-    retry_slot = {NG{1'b0}};
-
-    if (b_valid_q && b_rsy_q) begin
-      // resync: every slot of the channel, then its apply queue
-      if (scan_vec != {NG{1'b0}}) begin
-        if (out_ready) begin
-          out_push = 1'b1;
-          out_code = AW_LOP_FREE_GAP;
-          out_slot = scan_idx;
-          clear_slot[scan_idx] = 1'b1;
-        end
-      end else if (rsy_final) begin
-        out_push = 1'b1;
-        out_code = AW_LOP_FREE_APPLY;
-        rsy_push = 1'b1;
-        hole_push = rsy_own;
-        e_write = 1'b1;
-        e_base_in = b_e_base_q;
-        e_add_in = b_e_add_q;
-        b_done = 1'b1;
-      end
-    end else if (b_valid_q && b_close_q) begin
-      // the gap's last packet is appended
-      if (out_ready) begin
-        out_push = 1'b1;
-        out_code = AW_LOP_GAP_DONE;
-        out_slot = b_slot_q;
-        gap_push = 1'b1;
-        gap_closed = 1'b1;
-        clear_slot[b_slot_q] = 1'b1;
-        b_done = 1'b1;
-      end
-    end else if (b_valid_q && b_int_q) begin
-      to_rsy_base = e_base_q[b_chan_q];
-      to_rsy_add  = e_add_q[b_chan_q];
-      case (b_kind_q)
-        INT_RETRY: begin
-          // the expiry is taken again here, because a write to the slot clears it
-          if (slot_expired[b_slot_q] && !slot_retry_max[b_slot_q]) begin
-            retry_slot[b_slot_q] = 1'b1;
-          end
-          b_done = 1'b1;
-        end
-        INT_RSY_RETRIES: begin
-          if (slot_expired[b_slot_q] && slot_retry_max[b_slot_q] && (b_slot_chan == b_chan_q)) begin
-            to_rsy = 1'b1;
-            to_rsy_cause = AW_RSY_RETRIES;
-          end else begin
-            b_done = 1'b1;
-          end
-        end
-        default: begin
-          to_rsy = 1'b1;
-          to_rsy_cause = AW_RSY_WATERMARK;
-        end
-      endcase
-    end else if (b_valid_q) begin
-      case (b_code_q)
-        AW_LOP_FILL_CAND: begin
-          if (hit_vec != {NG{1'b0}}) begin
-            if (out_ready && hole_room) begin
-              out_push = 1'b1;
-              out_code = AW_LOP_GAP_APPEND;
-              out_pkt = b_pkt_q;
-              out_epoch = chan_epoch;
-              out_slot = hit_idx;
-              ev_push = 1'b1;
-              ev_code = AW_VERDICT_FILL;
-              hole_push = 1'b1;
-              fill_slot[hit_idx] = 1'b1;
-              if (slot_last[hit_idx]) begin
-                to_close = 1'b1;
-              end else begin
-                b_done = 1'b1;
-              end
-            end
-          end else if (out_ready) begin
-            out_push = 1'b1;
-            out_code = AW_LOP_FREE_PKT;
-            out_pkt  = b_pkt_q;
-            ev_push  = 1'b1;
-            ev_code  = (b_line_q == AW_LINE_R) ? AW_VERDICT_REC_DROP : AW_VERDICT_DUP;
-            b_done   = 1'b1;
-          end
-        end
-        AW_LOP_GAP_DECLARE: begin
-          to_rsy_add = b_count_q;
-          if (b_large_q) begin
-            to_rsy = 1'b1;
-            to_rsy_cause = AW_RSY_GAP_LARGE;
-          end else if (!free_any) begin
-            to_rsy = 1'b1;
-            to_rsy_cause = AW_RSY_NO_SLOT;
-          end else if (out_ready) begin
-            out_push = 1'b1;
-            out_code = AW_LOP_GAP_OPEN;
-            out_slot = free_idx;
-            gap_push = 1'b1;
-            gap_slot = free_idx;
-            open_slot[free_idx] = 1'b1;
-            e_write = 1'b1;
-            e_add_in = b_count_q;
-            b_done = 1'b1;
-          end
-        end
-        AW_LOP_RESYNC: begin
-          to_rsy = 1'b1;
-        end
-        default: begin
-          if (out_ready) begin
-            out_push = 1'b1;
-            out_pkt = b_pkt_q;
-            out_epoch = stamped ? chan_epoch : {AW_EPOCH_W{1'b0}};
-            e_write = stamped;
-            e_add_in = ADD_ONE;
-            b_done = 1'b1;
-          end
-        end
-      endcase
-    end
-  end
 
   // expected sequence per channel
   always @(posedge clk) begin
@@ -633,74 +484,6 @@ module aw_gap_rec #(
     end
   end
 
-  // watermark resyncs: the next waits until the last one's frees have left and settled
-  assign out_pop = seq_lop_valid && pb_lop_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wm_busy_q   <= 1'b0;
-      wm_drain_q  <= 1'b0;
-      wm_left_q   <= {OUT_CNT_W{1'b0}};
-      wm_settle_q <= {AW_GAP_WM_SETTLE_W{1'b0}};
-    end else begin
-      if (load_int && (retry_want == {NG{1'b0}})) begin
-        wm_busy_q <= 1'b1;
-      end else if (wm_busy_q && !wm_drain_q && b_wm_q && rsy_final) begin
-        wm_drain_q  <= 1'b1;
-        wm_left_q   <= out_count + OUT_ONE - {{(OUT_CNT_W - 1) {1'b0}}, out_pop};
-        wm_settle_q <= WM_SETTLE;
-      end else if (wm_drain_q) begin
-        if (wm_left_q != {OUT_CNT_W{1'b0}}) begin
-          wm_left_q <= wm_left_q - {{(OUT_CNT_W - 1) {1'b0}}, out_pop};
-        end else if (wm_settle_q != {AW_GAP_WM_SETTLE_W{1'b0}}) begin
-          wm_settle_q <= wm_settle_q - 1'b1;
-        end else begin
-          wm_busy_q  <= 1'b0;
-          wm_drain_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // list operations to the packet buffer
-  aw_fifo #(
-      .DEPTH(AW_GAP_OUT_DEPTH),
-      .WIDTH(OUT_W)
-  ) u_out_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(out_push),
-      .in_ready(out_ready),
-      .in_data({out_code, out_pkt, b_chan_q, out_epoch, out_slot}),
-      .out_valid(seq_lop_valid),
-      .out_ready(pb_lop_ready),
-      .out_data(out_data),
-      .count(out_count)
-  );
-
-  assign {seq_lop_code, seq_lop_pkt, seq_lop_chan, seq_lop_epoch, seq_lop_slot} = out_data;
-
-  // outcome of each fill candidate
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_ev_valid_q <= 1'b0;
-    end else begin
-      rec_ev_valid_q <= ev_push;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ev_push) begin
-      rec_ev_code_q <= ev_code;
-      rec_ev_line_q <= b_line_q;
-      rec_ev_chan_q <= b_chan_q;
-    end
-  end
-
-  assign rec_ev_valid = rec_ev_valid_q;
-  assign rec_ev_code  = rec_ev_code_q;
-  assign rec_ev_line  = rec_ev_line_q;
-  assign rec_ev_chan  = rec_ev_chan_q;
 
   // channel epochs
   aw_gap_epoch u_epoch (

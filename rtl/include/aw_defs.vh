@@ -300,6 +300,12 @@ localparam integer AW_GAP_WM_SETTLE_W = 5;
 localparam integer AW_GAP_HOLE_DEPTH = 4;
 localparam integer AW_GAP_OUT_DEPTH = 4;
 
+// internal operations of gap recovery, run in place of an arbiter operation
+localparam integer AW_GAP_INT_W = 2;
+localparam [1:0] AW_GAP_INT_RETRY = 2'd0;
+localparam [1:0] AW_GAP_INT_RSY_RETRIES = 2'd1;
+localparam [1:0] AW_GAP_INT_RSY_WATERMARK = 2'd2;
+
 // retransmission request frame
 localparam integer AW_RTX_BEATS = 8;
 localparam [7:0] AW_RTX_LAST_KEEP = 8'h0f;

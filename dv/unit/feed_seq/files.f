@@ -19,6 +19,7 @@ rtl/feed/aw_gap_timer.v
 rtl/feed/aw_gap_epoch.v
 rtl/feed/aw_gap_rtx.v
 rtl/feed/aw_gap_evt.v
+rtl/feed/aw_gap_exec.v
 rtl/feed/aw_gap_rec.v
 rtl/feed/aw_feed_seq.v
 dv/sva/aw_fifo_chk.sv

@@ -6,6 +6,7 @@ rtl/feed/aw_gap_timer.v
 rtl/feed/aw_gap_epoch.v
 rtl/feed/aw_gap_rtx.v
 rtl/feed/aw_gap_evt.v
+rtl/feed/aw_gap_exec.v
 rtl/feed/aw_gap_rec.v
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv

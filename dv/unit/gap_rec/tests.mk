@@ -1,6 +1,6 @@
 # gap recovery: slots, requests, fills, resync, epochs and events
 GAP_REC_F := dv/unit/gap_rec/files.f
-GAP_REC_DUT := aw_gap_rec aw_gap_slots aw_gap_timer aw_gap_epoch aw_gap_rtx aw_gap_evt aw_fifo aw_skid
+GAP_REC_DUT := aw_gap_rec aw_gap_slots aw_gap_timer aw_gap_epoch aw_gap_rtx aw_gap_evt aw_gap_exec aw_fifo aw_skid
 
 define gap_rec_test
 TESTS += gap_rec_$(1)
