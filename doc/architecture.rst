@@ -332,16 +332,22 @@ entry's epoch take the channel epoch at the write edge. An order read takes the 
 feed loses that one read slot. An APB command is issued at the first free slot and holds later reads back until
 its own write, so no later operation uses a stale channel or class.
 
-The sweeper (``aw_inst_tbl_sweep``) visits the entries in address order, one in each cycle in which the issue
-stage has no order read, APB command or feed operation to issue and no APB command holds reads back. It therefore
-never delays any of them, and the order read and commit timing are unchanged. A visit is issued like a feed
+The sweeper (``aw_inst_tbl_sweep``) visits the entries in address order. It takes every issue slot that has no
+order read, APB command or feed operation to issue and no APB command holding reads back. A backlog of feed
+operations would otherwise keep it out for as long as the backlog lasts, so the issue stage also counts the
+cycles since the last visit. Once 9 cycles (``AW_TBL_SWEEP_DUE``) have passed without one, the next visit is due
+and goes ahead of any APB command and feed operation at the next slot that has no order read and no APB block.
+An APB block lasts at most 5 cycles after a command issued just before the visit fell due, and order reads are
+at least 8 cycles apart, so a due visit is issued within 16 cycles of the one before. Under a feed backlog alone
+the sweeper takes one slot in 10, and the feed the other nine. The order read timing is unchanged. A visit is
+issued like a feed
 operation and passes the same read-modify-write stages (``aw_inst_tbl_rmw``) with the same forwarding, so it is
 ordered against every write to its entry. At its write edge it sets the stale flag of a configured entry whose
 epoch differs from its channel's epoch in that cycle and leaves every other field as it was. A visit writes no
 commit record. ``tbl_sweep_pass`` is high in the cycle after the write edge of entry ``N_INST - 1``, and the
 next pass starts at entry 0.
 
-A pass lasts until the sweeper has found ``N_INST`` idle issue slots.
+A pass lasts until the sweeper has had ``N_INST`` issue slots, and never longer than ``16 x N_INST`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -356,12 +362,14 @@ A pass lasts until the sweeper has found ``N_INST`` idle issue slots.
        order read every 8 cycles
      - about 25,800 cycles (66 µs)
    * - an operation waiting in every cycle, as while the decoder drains a backlog at its peak
-     - no progress until the backlog is drained
+     - 163,840 cycles (419 µs)
+   * - bound under any load
+     - 262,144 cycles (671 µs)
 
 ``inst_tbl_sweep_1k`` measures the first three at ``N_INST`` = 1,024 (1,024, 1,170 and 1,603 cycles, the last
-with the feed offered in 24% of cycles) and sees no pass under full load. While passes stall, the sequencer
-defers its epoch advances once 15 of them wait on a pass, so a stall delays resyncs and never lets an epoch wrap
-unseen.
+with the feed offered in 24% of cycles). ``inst_tbl_saturated_1k`` measures 10,240 cycles under a feed backlog
+alone and 10,556 cycles with order reads every 8 cycles and APB commands added. Because a pass always ends, an
+owed epoch advance is made within two passes, as the interface specification states under Resync.
 
 Order path
 ----------

@@ -427,6 +427,12 @@ channel's. So an entry can never show a current epoch after 16 advances. A resyn
 does everything else at once and keeps its channel dark, so orders for its instruments are rejected STALE, until
 its epoch advances.
 
+The sweep has at least one table read slot in every 16 cycles, whatever the feed, order and APB load. A pass
+therefore ends within ``16 x N_INST`` cycles of the previous one (262,144 cycles, or 671 µs, at 16,384 entries),
+and the first pass within ``16 x N_INST + 7`` cycles of the end of initialization. An advance that has to wait is
+made at most 14 cycles after the second pass that ends after the resync asked for it, which is within
+``32 x N_INST + 14`` cycles (1.34 ms at 16,384 entries).
+
 Recovery limits
 ~~~~~~~~~~~~~~~
 

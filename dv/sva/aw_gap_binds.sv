@@ -53,3 +53,13 @@ bind aw_gap_evt aw_gap_evt_chk #(
     .arb_hole_valid(arb_hole_valid),
     .seq_hole_valid(seq_hole_valid)
 );
+
+bind aw_gap_epoch aw_gap_epoch_chk u_aw_gap_epoch_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tbl_sweep_pass(tbl_sweep_pass),
+    .adv_valid(adv_valid),
+    .adv_chan(adv_chan),
+    .seq_chan_epoch(seq_chan_epoch),
+    .seq_rsy_pend(seq_rsy_pend)
+);

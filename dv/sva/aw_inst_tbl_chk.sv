@@ -24,6 +24,7 @@ module aw_inst_tbl_chk #(
     input logic tbl_sweep_pass,
     input logic tbl_issue_s0,
     input logic tbl_issue_sweep_s0,
+    input logic tbl_sweep_due,
     input logic tbl_opq_out_valid,
     input logic tbl_read_s0,
     input logic tbl_wr_en,
@@ -35,6 +36,8 @@ module aw_inst_tbl_chk #(
     input logic tbl_hit_s0,
     input logic tbl_hit_s5
 );
+
+  `include "aw_defs.vh"
 
   // queue, issue stage and six pipeline stages
   localparam int MAX_IN_FLIGHT = 4 + 1 + 6;
@@ -80,11 +83,40 @@ module aw_inst_tbl_chk #(
     end
   end
 
+  // a visit goes ahead of a waiting feed op only when it is due
   a_sweep_idle_only :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_issue_sweep_s0 |-> !tbl_opq_out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tbl_issue_sweep_s0 && tbl_opq_out_valid) |-> tbl_sweep_due);
 
   a_sweep_pass_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_sweep_pass |-> since_pass >= N_INST);
+
+  // sweeper share: a visit in every 16 cycles once initialized, so a pass
+  // ends within 16 x N_INST cycles of the last, and of init plus the pipeline
+  localparam int PASS_MAX = AW_TBL_SWEEP_SHARE * N_INST + 8;
+
+  int unsigned since_visit;
+  int unsigned pass_age;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_visit <= 0;
+      pass_age <= 0;
+    end else if (tbl_init_done) begin
+      since_visit <= tbl_issue_sweep_s0 ? 0 : since_visit + 1;
+      pass_age <= tbl_sweep_pass ? 0 : pass_age + 1;
+    end
+  end
+
+  a_sweep_share :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_init_done |-> (since_visit < AW_TBL_SWEEP_SHARE));
+
+  a_sweep_pass_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_age < PASS_MAX);
+
+  c_sweep_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) tbl_issue_sweep_s0 && tbl_opq_out_valid);
 
   c_sweep_pass :
   cover property (@(posedge clk) disable iff (!rst_n) tbl_sweep_pass);

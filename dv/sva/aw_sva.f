@@ -9,6 +9,7 @@ dv/sva/aw_feed_arb_walk_chk.sv
 dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_gap_evt_chk.sv
+dv/sva/aw_gap_epoch_chk.sv
 dv/sva/aw_gap_rec_chk.sv
 dv/sva/aw_inst_tbl_chk.sv
 dv/sva/aw_kill_ctl_chk.sv

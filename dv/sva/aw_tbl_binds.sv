@@ -20,6 +20,7 @@ bind aw_inst_tbl aw_inst_tbl_chk #(
     .tbl_sweep_pass(tbl_sweep_pass),
     .tbl_issue_s0(tbl_issue_s0),
     .tbl_issue_sweep_s0(tbl_issue_sweep_s0),
+    .tbl_sweep_due(tbl_sweep_due_q),
     .tbl_opq_out_valid(tbl_opq_out_valid),
     .tbl_read_s0(tbl_read_s0),
     .tbl_wr_en(tbl_wr_en),

@@ -74,6 +74,8 @@ module aw_inst_tbl #(
   localparam integer INST_LAST_INT = N_INST - 1;
   localparam [INST_W-1:0] INST_LAST = INST_LAST_INT[INST_W-1:0];
   localparam [AW_INST_ID_W:0] INST_COUNT = N_INST[AW_INST_ID_W:0];
+  localparam integer SWEEP_DUE_AGE_INT = AW_TBL_SWEEP_DUE - 1;
+  localparam [AW_TBL_SWEEP_AGE_W-1:0] SWEEP_DUE_AGE = SWEEP_DUE_AGE_INT[AW_TBL_SWEEP_AGE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -184,6 +186,8 @@ module aw_inst_tbl #(
   wire tbl_unknown_s6;
 
   // sweep
+  reg [AW_TBL_SWEEP_AGE_W-1:0] tbl_sweep_age_q;
+  reg tbl_sweep_due_q;
   wire tbl_issue_sweep_s0;
   wire [INST_W-1:0] tbl_sweep_addr;
   wire tbl_sweep_last;
@@ -285,27 +289,27 @@ module aw_inst_tbl #(
     end
   end
 
-  // issue: the order read owns the read port in its cycle, then apb, then
-  // feed, and the sweep takes a slot that none of them uses
+  // issue: the order read owns the read port in its cycle, then a sweep
+  // that is due, then apb, then feed, and the sweep takes any slot left over
   assign tbl_issue_ok_s0 = tbl_init_done_q && !rp_tbl_rd_valid && (tbl_block_q == {BLOCK_W{1'b0}});
-  assign tbl_issue_apb_s0 = tbl_issue_ok_s0 && tbl_apb_pend_q;
-  assign tbl_issue_feed_s0 = tbl_issue_ok_s0 && !tbl_apb_pend_q && tbl_opq_out_valid;
-  assign tbl_issue_sweep_s0 = tbl_issue_ok_s0 && !tbl_apb_pend_q && !tbl_opq_out_valid;
+  assign tbl_sweep_s0 = tbl_sweep_due_q || (!tbl_apb_pend_q && !tbl_opq_out_valid);
+  assign tbl_apb_s0 = tbl_apb_pend_q && !tbl_sweep_due_q;
+  assign tbl_issue_apb_s0 = tbl_issue_ok_s0 && tbl_apb_s0;
+  assign tbl_issue_feed_s0 = tbl_issue_ok_s0 && !tbl_sweep_s0 && !tbl_apb_s0;
+  assign tbl_issue_sweep_s0 = tbl_issue_ok_s0 && tbl_sweep_s0;
   assign tbl_issue_s0 = tbl_issue_apb_s0 || tbl_issue_feed_s0 || tbl_issue_sweep_s0;
-  assign tbl_apb_s0 = tbl_apb_pend_q;
-  assign tbl_sweep_s0 = !tbl_apb_pend_q && !tbl_opq_out_valid;
 
   assign tbl_type_s0 = tbl_opq_out[OPQ_TYPE_LSB+:AW_OP_W];
-  assign tbl_in_range_s0 = tbl_apb_pend_q || tbl_opq_out[OPQ_IN_RANGE];
+  assign tbl_in_range_s0 = tbl_apb_s0 || tbl_opq_out[OPQ_IN_RANGE];
   assign tbl_entry_op_s0 = (tbl_type_s0 == AW_OP_QUOTE) || (tbl_type_s0 == AW_OP_STATUS) ||
       (tbl_type_s0 == AW_OP_SNAPSHOT);
   assign tbl_apb_modify_s0 = (tbl_apb_cmd_q == CMD_CONFIGURE) || (tbl_apb_cmd_q == CMD_REMOVE);
-  assign tbl_addr_s0 = tbl_apb_pend_q ? tbl_apb_addr_q :
-      (tbl_opq_out_valid ? tbl_opq_out[OPQ_INST_LSB+:INST_W] : tbl_sweep_addr);
+  assign tbl_addr_s0 = tbl_apb_s0 ? tbl_apb_addr_q :
+      (tbl_sweep_s0 ? tbl_sweep_addr : tbl_opq_out[OPQ_INST_LSB+:INST_W]);
   assign tbl_read_s0 = tbl_issue_apb_s0 ? !tbl_apb_modify_s0 :
       ((tbl_issue_feed_s0 && tbl_opq_out[OPQ_IN_RANGE] && tbl_entry_op_s0) || tbl_issue_sweep_s0);
   assign tbl_last_s0 = tbl_sweep_s0 ? tbl_sweep_last : tbl_opq_out[OPQ_LAST];
-  assign tbl_chan_s0 = tbl_apb_pend_q ? tbl_apb_chan_q : tbl_opq_out[OPQ_CHAN_LSB+:AW_CHAN_W];
+  assign tbl_chan_s0 = tbl_apb_s0 ? tbl_apb_chan_q : tbl_opq_out[OPQ_CHAN_LSB+:AW_CHAN_W];
 
   aw_inst_tbl_sweep #(
       .N_INST(N_INST)
@@ -316,6 +320,20 @@ module aw_inst_tbl #(
       .sweep_addr(tbl_sweep_addr),
       .sweep_last(tbl_sweep_last)
   );
+
+  // cycles since the last visit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_sweep_age_q <= {AW_TBL_SWEEP_AGE_W{1'b0}};
+      tbl_sweep_due_q <= 1'b0;
+    end else if (tbl_issue_sweep_s0) begin
+      tbl_sweep_age_q <= {AW_TBL_SWEEP_AGE_W{1'b0}};
+      tbl_sweep_due_q <= 1'b0;
+    end else if (!tbl_sweep_due_q) begin
+      tbl_sweep_age_q <= tbl_sweep_age_q + 1'b1;
+      tbl_sweep_due_q <= (tbl_sweep_age_q == SWEEP_DUE_AGE);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -119,6 +119,13 @@ localparam integer AW_ENT_ASK_LSB = 64;
 localparam integer AW_ENT_BAND_LO_LSB = 96;
 localparam integer AW_ENT_BAND_HI_LSB = 128;
 
+// table sweeper: a visit in every AW_TBL_SWEEP_SHARE cycles at the least. It
+// goes ahead of the feed and APB once AW_TBL_SWEEP_DUE cycles pass without
+// one, which leaves room for an APB block and an order read after that.
+localparam integer AW_TBL_SWEEP_SHARE = 16;
+localparam integer AW_TBL_SWEEP_DUE = 9;
+localparam integer AW_TBL_SWEEP_AGE_W = 4;
+
 // line receiver drop causes
 localparam integer AW_RXERR_W = 4;
 localparam [3:0] AW_RXERR_NONE = 4'd0;

@@ -745,8 +745,64 @@ module tb_aw_inst_tbl #(
     drain();
     final_readback();
     if (sweep_passes == 0) fail("no sweep pass");
-    if (rate_plain < 1.0) fail("feed alone below one op per cycle");
-    if (rate_reads < 0.874) fail("feed with order reads below 7 ops per 8 cycles");
+
+    // the sweeper takes one slot after every AW_TBL_SWEEP_DUE it misses, and an
+    // order read one slot in eight
+    if (rate_plain < real'(AW_TBL_SWEEP_DUE) / real'(AW_TBL_SWEEP_DUE + 1) - 0.001) begin
+      fail("feed alone below its share");
+    end
+    if (rate_reads < 7.0 / 8.0 - 1.0 / real'(AW_TBL_SWEEP_DUE + 1) - 0.001) begin
+      fail("feed with order reads below its share");
+    end
+  endtask
+
+  // passes under a feed backlog that never leaves a slot idle, with order
+  // reads, APB commands and epoch changes, each within the sweeper's bound
+  task automatic run_saturated();
+    longint unsigned period;
+    longint unsigned start_passes;
+    longint unsigned start_edge;
+    for (int index = 0; index < N_INST; index++) config_queue.push_back(index);
+    wait_config();
+    chain_max = 20;
+    feed_percent = 100;
+    feed_enable = 1'b1;
+    repeat (50) @(posedge clk);
+
+    measure_pass("feed backlog", period);
+    if (period > AW_TBL_SWEEP_SHARE * N_INST) fail($sformatf("pass took %0d cycles under a backlog", period));
+
+    read_enable = 1'b1;
+    read_every_slot = 1'b1;
+    apb_enable = 1'b1;
+    epoch_enable = 1'b1;
+    measure_pass("feed backlog, order reads and APB commands", period);
+    if (period > AW_TBL_SWEEP_SHARE * N_INST) fail($sformatf("pass took %0d cycles under a backlog", period));
+    apb_enable = 1'b0;
+    epoch_enable = 1'b0;
+    wait_config();
+
+    // an epoch advance on every channel, then two passes under the backlog
+    // must leave every configured entry of an older epoch stale
+    @(posedge clk);
+    for (int chan = 0; chan < AW_N_CHAN; chan++) begin
+      seq_chan_epoch[chan*AW_EPOCH_W+:AW_EPOCH_W] <= seq_chan_epoch[chan*AW_EPOCH_W+:AW_EPOCH_W] + 1'b1;
+    end
+    start_passes = sweep_passes;
+    start_edge = edge_count;
+    while (sweep_passes < start_passes + 2) @(posedge clk);
+    if (edge_count - start_edge > 2 * AW_TBL_SWEEP_SHARE * N_INST + 8) begin
+      fail($sformatf("two passes took %0d cycles under a backlog", edge_count - start_edge));
+    end
+    $display("tb_aw_inst_tbl: two passes after an epoch advance under a backlog: %0d cycles",
+             edge_count - start_edge);
+    feed_enable = 1'b0;
+    read_enable = 1'b0;
+    drain();
+    check_lagging = 1'b1;
+    final_readback();
+    check_lagging = 1'b0;
+    if (lagging_checked == 0) fail("no lagging entry was read back");
   endtask
 
   // order reads of one instrument against chains on it, dense and sparse
@@ -865,6 +921,7 @@ module tb_aw_inst_tbl #(
       "throughput": run_throughput();
       "dr08": run_dr08();
       "sweep": run_sweep();
+      "saturated": run_saturated();
       default: run_random();
     endcase
 
@@ -886,7 +943,7 @@ module tb_aw_inst_tbl #(
         "tb_aw_inst_tbl: sweep: %0d visits, %0d passes, %0d entries marked stale, %0d visits after a write in flight, %0d writes after a visit in flight, %0d lagging entries read back, %0d stale entries read back after the epochs wrapped",
         sweep_visits, sweep_passes, sweep_marks, sweep_after_write, write_after_sweep,
         lagging_checked, sticky_checked);
-    if ((test_name == "random") || (test_name == "sweep")) begin
+    if ((test_name == "random") || (test_name == "sweep") || (test_name == "saturated")) begin
       if ((sweep_passes == 0) || (sweep_marks == 0) || (sweep_after_write == 0) ||
           (write_after_sweep == 0)) begin
         fail("a sweep case was never reached");

@@ -1,4 +1,5 @@
 TESTS += inst_tbl_random inst_tbl_1k inst_tbl_dr08 inst_tbl_throughput inst_tbl_sweep inst_tbl_sweep_1k
+TESTS += inst_tbl_saturated inst_tbl_saturated_1k
 
 inst_tbl_random_F := dv/unit/inst_tbl/files.f
 inst_tbl_random_TOP := tb_aw_inst_tbl
@@ -35,3 +36,16 @@ inst_tbl_sweep_1k_TOP := tb_aw_inst_tbl_1k
 inst_tbl_sweep_1k_DUT := aw_inst_tbl aw_inst_tbl_band aw_inst_tbl_rmw aw_inst_tbl_sweep
 inst_tbl_sweep_1k_SEEDS := 1
 inst_tbl_sweep_1k_ARGS := +test=sweep +ops=10000
+
+# sweep passes under a feed backlog that never leaves the table idle
+inst_tbl_saturated_F := dv/unit/inst_tbl/files.f
+inst_tbl_saturated_TOP := tb_aw_inst_tbl
+inst_tbl_saturated_DUT := aw_inst_tbl aw_inst_tbl_band aw_inst_tbl_rmw aw_inst_tbl_sweep
+inst_tbl_saturated_SEEDS := 1 2 3
+inst_tbl_saturated_ARGS := +test=saturated
+
+inst_tbl_saturated_1k_F := dv/unit/inst_tbl/files.f
+inst_tbl_saturated_1k_TOP := tb_aw_inst_tbl_1k
+inst_tbl_saturated_1k_DUT := aw_inst_tbl aw_inst_tbl_band aw_inst_tbl_rmw aw_inst_tbl_sweep
+inst_tbl_saturated_1k_SEEDS := 1
+inst_tbl_saturated_1k_ARGS := +test=saturated
