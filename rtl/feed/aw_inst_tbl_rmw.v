@@ -358,8 +358,8 @@ module aw_inst_tbl_rmw #(
   assign tbl_base_eff_s5 = tbl_hit_s5 ? tbl_wr_data : tbl_base_s5;
   assign tbl_quote_s5 = !tbl_apb_s5 && tbl_known_s5 &&
       ((tbl_type_s5 == AW_OP_QUOTE) || (tbl_type_s5 == AW_OP_SNAPSHOT));
-  assign tbl_status_s5 = !tbl_apb_s5 && tbl_known_s5 &&
-      ((tbl_type_s5 == AW_OP_STATUS) || (tbl_type_s5 == AW_OP_SNAPSHOT));
+  assign tbl_status_s5 = !tbl_apb_s5 && tbl_known_s5 && ((tbl_type_s5 == AW_OP_QUOTE) ||
+      (tbl_type_s5 == AW_OP_STATUS) || (tbl_type_s5 == AW_OP_SNAPSHOT));
   assign tbl_configure_s5 = tbl_apb_s5 && (tbl_cmd_s5 == CMD_CONFIGURE);
   assign tbl_remove_s5 = tbl_apb_s5 && (tbl_cmd_s5 == CMD_REMOVE);
   assign tbl_sweep_mark_s5 = tbl_sweep_s5 && tbl_base_eff_s5[AW_ENT_CONFIGURED];

@@ -111,9 +111,8 @@ package aw_inst_tbl_tb_pkg;
       if (!known(op)) return 1'b1;
       entry = mem[op.inst];
       if ((op.op == AW_OP_QUOTE) || (op.op == AW_OP_SNAPSHOT)) quote(entry, op, epochs);
-      if ((op.op == AW_OP_STATUS) || (op.op == AW_OP_SNAPSHOT)) begin
-        entry[AW_ENT_HALTED] = (op.status == AW_STATUS_HALTED);
-      end
+      // every entry op carries the trading status, and only 1 halts
+      entry[AW_ENT_HALTED] = (op.status == AW_STATUS_HALTED);
       mem[op.inst] = entry;
       wrote = 1'b1;
       return 1'b0;

@@ -230,6 +230,8 @@ module tb_aw_inst_tbl #(
     op.epoch = ($urandom_range(3) == 0) ? AW_EPOCH_W'($urandom()) :
         tbl_model::chan_epoch(seq_chan_epoch, op.chan);
     op.status = AW_STATUS_W'($urandom_range(1));
+    // a quote's status byte is not checked by the receiver, so any value reaches the table
+    if ((op.op == AW_OP_QUOTE) && ($urandom_range(7) == 0)) op.status = AW_STATUS_W'($urandom_range(255, 2));
     price_gen::pair(op.bid_px, op.ask_px);
     op.bid_qty = price_gen::qty();
     op.ask_qty = price_gen::qty();
