@@ -256,8 +256,8 @@ the buffer is ready.
      - the execute stage's decisions, the list operation queue, the count of GAP_OPEN operations not yet taken by
        the buffer, the watermark resync pacing and the fill outcome register
    * - ``aw_gap_slots``
-     - the eight slots (channel, session, next awaited sequence, packets left, retry count, retry deadline, the
-       range of the request owed), their age order and the fill compares
+     - the eight slots (channel, session, next awaited sequence, packets left, retry count, the deadline of the
+       first request or of the next retry, the range of the request owed), their age order and the fill compares
    * - ``aw_gap_timer``
      - ``ptp_time`` plus ``RETRY_TIMER`` and the per-slot deadline compares, each split into 32-bit halves over two
        stages
@@ -279,13 +279,16 @@ gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packe
 A slot is free only while the buffer has an idle gap list for it. Gap recovery counts the GAP_OPEN operations it
 has queued that the buffer has not yet taken (``pb_gap_opened``), and a declaration finds a free slot only while
 ``pb_gap_idle`` exceeds that count. Otherwise it resyncs the channel with cause 3. A declaration takes the lowest
-free slot, opens it in the buffer, marks the slot as owing a request for the
-declared range and logs event 0x07. Requests are kept per slot rather than in a queue, so ``m_rtx`` back-pressure
-never holds up the operation stream. The frame builder takes the oldest slot that owes a request each time it is
-idle. A slot that is freed (its gap completed or cancelled) before its frame starts drops the request, and a retry
-that finds the previous request still unsent replaces it. The retry deadline is the declaration's time plus
-``RETRY_TIMER``. When a deadline passes, the slot's remaining range is owed again and the deadline restarts, three
-times at most, and the fourth expiry resyncs the channel. Expiries and the watermark run as internal operations in
+free slot, opens it in the buffer and logs event 0x07. The slot's deadline is loaded with the declaration's
+time, which is when its first request falls due, and a flag marks the deadline as that of the first request. Its
+expiry is taken like a retry's. The slot's remaining range is owed and the deadline restarts at ``ptp_time`` plus
+``RETRY_TIMER``, but the flag is cleared instead of the retry count being raised. A gap that completes or is
+cancelled before then frees its slot, and the slot's expiry goes with it, so no request is sent. Requests are
+kept per slot rather than in a queue, so ``m_rtx`` back-pressure never holds up the operation stream. The frame
+builder takes the oldest slot that owes a request each time it is idle. A slot that is freed (its gap completed
+or cancelled) before its frame starts drops the request, and a retry that finds the previous request still
+unsent replaces it. Each later expiry owes the remaining range again and restarts the deadline, three times at
+most, and the fourth resyncs the channel. Expiries and the watermark run as internal operations in
 the execute stage. An internal operation waits for at most one operation of the arbiter, and is dropped when its
 slot was written after it was chosen, because a write clears the slot's expiry until it has been compared again.
 

@@ -377,12 +377,11 @@ The hole at ``E`` is declared a gap when the other feed line delivers a packet w
 the reveal time plus ``GAP_TIMER`` (20 µs by default), and the declaration takes effect before any packet of that
 ingress time is judged, or when ``ptp_time`` passes the reveal time plus
 ``GAP_TIMER`` plus 1 µs, whatever the other line's state. The second rule bounds the loss when the other line has
-stopped but is not yet down. A declared gap takes one of 8 gap slots and sends a retransmission request for its
-range on ``m_rtx``. ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
+stopped but is not yet down. A declared gap takes one of 8 gap slots and asks for its missing packets on ``m_rtx``
+(see Retransmission requests). ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
 they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
 beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the channel lies before
-the gap's first sequence, so the applied stream stays in order. When a gap is not complete ``RETRY_TIMER``
-(250 µs by default) after a request, the remaining range is requested again, at most three times.
+the gap's first sequence, so the applied stream stays in order.
 
 Resync
 ~~~~~~
@@ -732,6 +731,20 @@ registers and ethertype 0x0800, IPv4 (IHL 5, total length 44, DF set, TTL 64, pr
 checksum, addresses from registers), UDP (ports from registers, length 24, checksum zero), and a 16-byte payload
 laid out like a packet header: version 1, channel, packet count, session and first sequence, then two bytes of
 padding.
+
+A declared gap's first request falls due at the hole's reveal time plus ``GAP_TIMER`` plus 1 µs, which is the
+declaration's time (``arb_lop_time`` of ``AW_LOP_GAP_DECLARE``). It is sent when ``ptp_time`` reaches that time,
+or at once when the time has already passed as the gap opens. It asks for the part of the gap still missing
+then, from the gap's next awaited sequence to its last. A gap that is complete or cancelled before its first
+request falls due sends none, so a packet that was only reordered fills its gap without a request, and a fill
+whose ingress time is at or before the reveal time plus ``GAP_TIMER`` always comes first. When the gap is not
+complete ``RETRY_TIMER`` (250 µs by default) after a request, the remaining range is requested again, at most
+three times. A gap still open ``RETRY_TIMER`` after its third retry resyncs the channel.
+
+The first beat of a first request leaves within 16 cycles of the later of its due time and the cycle in which
+gap recovery accepts the declaration, while ``m_rtx_tready`` is high and no other request is being sent. Owed
+requests are sent oldest gap first. A request that has not started when its gap completes or is cancelled is
+dropped.
 
 Kill
 ----

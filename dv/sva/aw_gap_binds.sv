@@ -14,6 +14,7 @@ bind aw_gap_rec aw_gap_rec_chk u_aw_gap_rec_chk (
     .out_push(u_exec.out_push),
     .out_ready(u_exec.out_ready),
     .slot_owed(slot_owed),
+    .slot_first(u_slots.first_q),
     .sent_slot(sent_slot),
     .hole_push(hole_push),
     .hole_room(hole_room),

@@ -14,6 +14,7 @@ module aw_gap_rec_chk (
     input logic out_push,
     input logic out_ready,
     input logic [7:0] slot_owed,
+    input logic [7:0] slot_first,
     input logic [7:0] sent_slot,
     input logic hole_push,
     input logic hole_room,
@@ -71,6 +72,17 @@ module aw_gap_rec_chk (
   // requests owed only by open slots, one taken at a time
   a_owed_open :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_owed & ~slot_valid) == '0);
+
+  // a slot owes nothing until its first request falls due
+  a_first_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_first & slot_owed) == '0);
+
+  a_first_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_first & ~slot_valid) == '0);
+
+  a_open_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_slot != '0) |=> ((slot_first & $past(open_slot)) == $past(open_slot)));
 
   a_one_sent :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

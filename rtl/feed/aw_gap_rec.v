@@ -237,6 +237,7 @@ module aw_gap_rec #(
       .open_first(b_seq_q),
       .open_first_lo_max(b_lo_max_q),
       .open_count(b_count_q),
+      .open_due(b_time_q),
       .deadline_now(deadline_now),
       .fill_slot(fill_slot),
       .clear_slot(clear_slot),

@@ -11,6 +11,7 @@ module aw_gap_slots (
     input wire [63:0] open_first,
     input wire open_first_lo_max,
     input wire [12:0] open_count,
+    input wire [63:0] open_due,
     input wire [63:0] deadline_now,
     input wire [7:0] fill_slot,
     input wire [7:0] clear_slot,
@@ -48,16 +49,24 @@ module aw_gap_slots (
   reg [NG-1:0] older_q[0:NG-1];
   integer row;
 
-  // age order: every open slot is older than the one being opened
+  // A slot opens waiting for its first request, which falls due at open_due.
+  // The due time is loaded as the slot's deadline, so its expiry is taken
+  // like a retry's, only without counting a retry.
+  reg [NG-1:0] first_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= {NG{1'b0}};
       owed_q  <= {NG{1'b0}};
+      first_q <= {NG{1'b0}};
     end else begin
       valid_q <= (valid_q | open_slot) & ~clear_slot;
-      owed_q  <= ((owed_q & ~sent_slot) | open_slot | retry_slot) & ~clear_slot;
+      owed_q  <= ((owed_q & ~sent_slot) | retry_slot) & ~clear_slot;
+      first_q <= (first_q | open_slot) & ~retry_slot & ~clear_slot;
     end
   end
+
+  // age order: every open slot is older than the one being opened
 
   always @(posedge clk) begin
     for (row = 0; row < NG; row = row + 1) begin
@@ -106,19 +115,16 @@ module aw_gap_slots (
       always @(posedge clk) begin
         if (open_slot[slot]) begin
           retry_q <= {RW{1'b0}};
-          deadline_q <= deadline_now;
+          deadline_q <= open_due;
         end else if (retry_slot[slot]) begin
-          retry_q <= retry_q + 1'b1;
+          retry_q <= retry_q + {{(RW - 1) {1'b0}}, !first_q[slot]};
           deadline_q <= deadline_now;
         end
       end
 
-      // range of the request owed, taken when it is asked for
+      // range of the request owed, the part still missing when it falls due
       always @(posedge clk) begin
-        if (open_slot[slot]) begin
-          req_first_q <= open_first;
-          req_count_q <= open_count;
-        end else if (retry_slot[slot]) begin
+        if (retry_slot[slot]) begin
           req_first_q <= next_q;
           req_count_q <= remain_q;
         end
@@ -137,7 +143,7 @@ module aw_gap_slots (
       assign owed_oldest[slot] = owed_q[slot] && ((older_col & owed_q) == {NG{1'b0}});
 
       assign slot_last[slot] = last_q;
-      assign slot_retry_max[slot] = (retry_q == RETRY_MAX);
+      assign slot_retry_max[slot] = !first_q[slot] && (retry_q == RETRY_MAX);
       assign slot_write[slot] = open_slot[slot] || fill_slot[slot] || clear_slot[slot] || retry_slot[slot];
       assign slot_chan[slot*AW_CHAN_W+:AW_CHAN_W] = chan_q;
       assign slot_sess[slot*AW_FSESS_W+:AW_FSESS_W] = sess_q;

@@ -10,6 +10,14 @@ module tb_gap_rec;
   localparam int NG = 8;
   localparam longint unsigned SLACK_NS = 200;
   localparam int WM_GAP_CYCLES = 16;
+  // A fill or resync the model has taken reaches the slots a few cycles later,
+  // or much later when the list port stalls, so a first request that falls due
+  // within this time of the gap's end may still be sent.
+  longint unsigned first_race_ns = 40;
+
+  // 16 cycles from the due time, or from the declaration when that is later,
+  // to the first beat of the request
+  localparam longint unsigned FIRST_LATENCY_NS = 41;
 
   // clock, reset and time
   logic clk = 1'b0;
@@ -211,6 +219,9 @@ module tb_gap_rec;
     int count;
     int slot;
     bit optional;
+    bit first_req;
+    longint unsigned due;
+    longint unsigned gap_first;
   } req_t;
 
   // gap lists of the packet buffer: 16, one per gap from GAP_OPEN until it has
@@ -270,6 +281,9 @@ module tb_gap_rec;
     longint unsigned slot_last[NG];
     int slot_retries[NG];
     longint unsigned slot_req_at[NG];
+    bit slot_first[NG];
+    longint unsigned slot_due[NG];
+    longint unsigned slot_gap_first[NG];
     int age[$];
 
     int epoch[NC];
@@ -289,6 +303,7 @@ module tb_gap_rec;
 
     function void clear();
       foreach (slot_valid[k]) slot_valid[k] = 0;
+      foreach (slot_first[k]) slot_first[k] = 0;
       age.delete();
       for (int c = 0; c < NC; c++) begin
         epoch[c] = 0;
@@ -337,6 +352,23 @@ module tb_gap_rec;
       holes.push_back(h);
     endfunction
 
+    // first requests that fall due now, for the part of the gap still missing
+    function void first_due(longint unsigned now);
+      for (int k = 0; k < NG; k++) begin
+        if (slot_valid[k] && slot_first[k] && (now >= slot_due[k])) begin
+          reqs.push_back('{slot_chan[k], slot_sess[k], slot_next[k], int'(slot_last[k] - slot_next[k] + 1), k, 0,
+                           1, slot_due[k], slot_gap_first[k]});
+          slot_first[k] = 0;
+          slot_req_at[k] = now;
+        end
+      end
+    endfunction
+
+    function bit first_pending();
+      foreach (slot_first[k]) if (slot_valid[k] && slot_first[k]) return 1;
+      return 0;
+    endfunction
+
     function int slots_open();
       int n = 0;
       foreach (slot_valid[k]) n += slot_valid[k];
@@ -349,6 +381,14 @@ module tb_gap_rec;
       foreach (reqs[i]) begin
         if (reqs[i].slot == k) reqs[i].optional = 1;
       end
+      // the block sees a fill or a resync a few cycles after the model, so a
+      // first request that falls due just before may still be sent
+      if (slot_first[k] && (ptp_time + first_race_ns >= slot_due[k])) begin
+        reqs.push_back('{slot_chan[k], slot_sess[k], slot_gap_first[k],
+                         int'(slot_last[k] - slot_gap_first[k] + 1), k, 1, 1, slot_due[k],
+                         slot_gap_first[k]});
+      end
+      slot_first[k] = 0;
       foreach (age[i]) begin
         if (age[i] == k) begin
           age.delete(i);
@@ -447,11 +487,15 @@ module tb_gap_rec;
             slot_next[free] = o.seq;
             slot_last[free] = o.seq + o.count - 1;
             slot_retries[free] = 0;
-            slot_req_at[free] = now;
+            slot_req_at[free] = o.at;
+            // the first request falls due at the time the declaration carries,
+            // or at once when that has passed
+            slot_first[free] = 1;
+            slot_due[free] = (o.at > now) ? o.at : now;
+            slot_gap_first[free] = o.seq;
             age.push_back(free);
             exp_lop(AW_LOP_GAP_OPEN, 0, o.chan, 0, free);
             exp_evt(2, AW_EVT_GAP_DECLARED, {16'd0, 5'd0, 3'(free), 3'd0, 5'(o.chan)});
-            reqs.push_back('{o.chan, o.sess, o.seq, o.count, free, 0});
             e_seq[o.chan] = o.seq + o.count;
           end
         end
@@ -485,6 +529,9 @@ module tb_gap_rec;
   bit debug = 0;
   byte frame_bytes[$];
   longint unsigned frame_start_ns;
+  longint unsigned first_latency[$];
+  int n_first_exact = 0;
+  bit debug_first = 0;
   int quiet_chan[$];
 
   function automatic void fail(string msg);
@@ -559,6 +606,29 @@ module tb_gap_rec;
     r = frame_req(frame_bytes);
     foreach (model.reqs[i]) begin
       if (frame_equal(model.reqs[i], frame_bytes)) begin
+        if (model.reqs[i].first_req && (now < model.reqs[i].due)) begin
+          fail($sformatf("first request of slot %0d at %0d ns, due at %0d ns", model.reqs[i].slot, now,
+                         model.reqs[i].due));
+        end
+        if (model.reqs[i].first_req) begin
+          first_latency.push_back(now - model.reqs[i].due);
+          if (debug_first) $display("first request slot %0d chan %0d: due %0d, frame at %0d", model.reqs[i].slot, model.reqs[i].chan, model.reqs[i].due, now);
+          n_first_exact++;
+        end
+        if (!model.reqs[i].optional) begin
+          model.slot_req_at[model.reqs[i].slot] = now;
+        end
+        model.reqs.delete(i);
+        return;
+      end
+    end
+    // a first request whose gap took fills in the cycles around its due time
+    // may start further in, but it always ends at the gap's last sequence
+    foreach (model.reqs[i]) begin
+      if (model.reqs[i].first_req && (r.chan == model.reqs[i].chan) && (r.sess == model.reqs[i].sess) &&
+          (r.first >= model.reqs[i].gap_first) && (r.count > 0) &&
+          (r.first + 64'(r.count) == model.reqs[i].first + 64'(model.reqs[i].count)) &&
+          (now + first_race_ns >= model.reqs[i].due) && frame_equal(r, frame_bytes)) begin
         if (!model.reqs[i].optional) begin
           model.slot_req_at[model.reqs[i].slot] = now;
         end
@@ -632,6 +702,11 @@ module tb_gap_rec;
     end
     return 0;
   endfunction
+
+  // first requests fall due by ptp_time
+  always @(posedge clk) begin
+    if (rst_n && check_on) model.first_due(ptp_time);
+  end
 
   // the buffer's gap lists: the idle count follows an open one cycle after
   // its pulse, as in the buffer
@@ -891,7 +966,8 @@ module tb_gap_rec;
     int quiet = 0;
     while (quiet < extra) begin
       @(posedge clk);
-      if (send_q.size() == 0 && !arb_lop_valid && !seq_lop_valid && !m_rtx_tvalid && !seq_hole_valid)
+      if (send_q.size() == 0 && !arb_lop_valid && !seq_lop_valid && !m_rtx_tvalid && !seq_hole_valid &&
+          !model.first_pending())
         quiet++;
       else quiet = 0;
     end
@@ -1105,6 +1181,57 @@ module tb_gap_rec;
     if (n_retries != 5) fail($sformatf("%0d retries, expected 5", n_retries));
     cfg_retry_timer = 32'd250_000;
     $display("MEASURE retry frames %0d retries %0d", n_frames, n_retries);
+  endtask
+
+  // first requests: each falls due at the time its declaration carries, and
+  // none is sent for a gap that is complete or cancelled by then
+  task automatic test_first();
+    bit [31:0] sess = 32'h0f1f_2f3f;
+    op_t o;
+    longint unsigned worst;
+    cfg_retry_timer = 32'd4_000;
+
+    // filled before the due time
+    o = mk(AW_LOP_GAP_DECLARE, 1, 100, sess, 0, 4);
+    o.at = ptp_time + 5_000;
+    send(o);
+    for (int i = 0; i < 4; i++) send(mk(AW_LOP_FILL_CAND, 1, 100 + i, sess, AW_LINE_A));
+
+    // partly filled before the due time, so the rest is asked for
+    o = mk(AW_LOP_GAP_DECLARE, 2, 200, sess, 0, 5);
+    o.at = ptp_time + 5_000;
+    send(o);
+    send(mk(AW_LOP_FILL_CAND, 2, 200, sess, AW_LINE_B));
+    send(mk(AW_LOP_FILL_CAND, 2, 201, sess, AW_LINE_R));
+
+    // due already when the gap opens
+    o = mk(AW_LOP_GAP_DECLARE, 3, 64'h0000_0004_ffff_fffe, sess, 0, 3);
+    o.at = ptp_time - 1;
+    send(o);
+
+    // cancelled by a resync before the due time
+    o = mk(AW_LOP_GAP_DECLARE, 4, 400, sess, 0, 3);
+    o.at = ptp_time + 5_000;
+    send(o);
+    send(mk(AW_LOP_RESYNC, 4, 900, sess, 0, 0, AW_RSY_HOLES));
+    send(mk(AW_LOP_APPLY, 4, 900, sess));
+    wait_idle();
+
+    // the first request counts as no retry: three retries follow each
+    wait_ns(20_000);
+    wait_idle();
+    worst = 0;
+    foreach (first_latency[i]) if (first_latency[i] > worst) worst = first_latency[i];
+    $display("MEASURE first requests %0d exact %0d, latest %0d ns after the due time, retries %0d",
+             first_latency.size(), n_first_exact, worst, n_retries);
+    if (n_first_exact != 2) fail($sformatf("%0d first requests, expected 2", n_first_exact));
+    if (worst > FIRST_LATENCY_NS) fail($sformatf("first request %0d ns after its due time", worst));
+    if (n_retries != 6) fail($sformatf("%0d retries, expected 6", n_retries));
+    if (model.resyncs_by_cause[AW_RSY_RETRIES] != 2) begin
+      fail($sformatf("%0d retry resyncs, expected 2", model.resyncs_by_cause[AW_RSY_RETRIES]));
+    end
+    if (n_frames != 8) fail($sformatf("%0d request frames, expected 8", n_frames));
+    cfg_retry_timer = 32'd250_000;
   endtask
 
   task automatic test_resync();
@@ -1393,10 +1520,12 @@ module tb_gap_rec;
       "fill": test_fill();
       "lists": test_lists();
       "retry": test_retry();
+      "first": test_first();
       "resync": test_resync();
       "watermark": test_watermark();
       "events": test_events();
       "backpressure": begin
+        first_race_ns = 1_000_000;
         pb_ready_pct = 60;
         rtx_ready_pct = 30;
         rtx_ready_always = 0;

@@ -14,6 +14,9 @@ endef
 $(eval $(call gap_rec_test,declare,1 2))
 $(eval $(call gap_rec_test,fill,1 2))
 $(eval $(call gap_rec_test,retry,1))
+
+# first requests at the declaration's due time, and none for a gap complete or cancelled by then
+$(eval $(call gap_rec_test,first,1 2))
 $(eval $(call gap_rec_test,resync,1 2))
 $(eval $(call gap_rec_test,watermark,1 2))
 $(eval $(call gap_rec_test,events,1 2))
