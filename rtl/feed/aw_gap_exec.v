@@ -86,8 +86,6 @@ module aw_gap_exec #(
   localparam [CNT_W-1:0] ADD_ONE = 1;
   localparam [OUT_CNT_W-1:0] OUT_ONE = 1;
   localparam [AW_GAP_WM_SETTLE_W-1:0] WM_SETTLE = AW_GAP_WM_SETTLE[AW_GAP_WM_SETTLE_W-1:0];
-
-
   localparam integer LISTS_W = 5;
   localparam [LISTS_W-1:0] LISTS_ONE = {{(LISTS_W - 1) {1'b0}}, 1'b1};
 

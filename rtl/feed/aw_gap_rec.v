@@ -77,7 +77,6 @@ module aw_gap_rec #(
       AW_FSESS_W + AW_SEQ_W + CNT_W + AW_RSY_W;
   localparam [CNT_W-1:0] GAP_MAX = AW_GAP_MAX[CNT_W-1:0];
 
-
   integer k;
 
   // stage 1: the skid buffer's output register
@@ -476,7 +475,6 @@ module aw_gap_rec #(
       .rec_ev_chan(rec_ev_chan)
   );
 
-
   // expected sequence per channel
   always @(posedge clk) begin
     if (e_write) begin
@@ -484,7 +482,6 @@ module aw_gap_rec #(
       e_add_q[b_chan_q]  <= e_add_in;
     end
   end
-
 
   // channel epochs
   aw_gap_epoch u_epoch (
