@@ -713,18 +713,20 @@ reject has written it, and is judged at stage 6. A kill therefore latches 7 edge
 point, or 8 edges for the second of two rejects of one client less than six cycles apart.
 
 Rejects arrive 8 cycles apart except an order followed at once by a short frame, and the next frame is then at
-least 8 cycles away. Two cases that this spacing excludes make a reject wait: a slow reject of its own client
-in flight, and a slow reject taken in the cycle before, which keeps two judgements out of one cycle (an
-assertion checks it). A reject also waits while a first-write rearm probe of its own client waits for older
-rejects (below).
+least 8 cycles away. Only two cases, both excluded by this spacing, would make a reject wait: a slow reject of
+its own client in flight, and a slow reject taken in the cycle before, which keeps two judgements out of one
+cycle. Every counted reject therefore enters the engine in the cycle its record arrives, and an assertion checks
+that none waits, so no reject-rate kill latches later than 8 edges after its decision point.
 
 A ``REJECT_RATE`` write empties the bucket at once. A reject of the client already in the engine keeps its kill
 but not its count, and one still queued is dropped. A slow reject that meets such a write before its stage 5 is
 judged on the emptied bucket.
 
 The engine also judges the reject-rate cause for a client rearm. For the first write, a probe with the tick of
-the write reads the bucket once every reject counted before the write has been written. While it waits for
-them, rejects of its client counted later are held in the queue, so none of them can write first. A reject
+the write reads the bucket in the first free issue slot after every reject counted before the write has been
+judged. Rejects never wait for the probe. Because the spacing lets at most two rejects issue in a row, the
+probe issues within two cycles of the last such judgement, and a reject of its client counted after the write
+is judged at least five cycles after it issued, so the probe always reads before that reject writes. A reject
 whose decision record arrives in the cycle of a rearm write is not seen by that write.
 
 For the second write the engine keeps an answer while the pair is open: the client's level at a tick and the

@@ -90,6 +90,11 @@ module aw_kill_ctl_chk #(
   a_rej_record_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) rej_push |-> rej_q_in_ready);
 
+  // the order spacing lets every counted reject enter the engine at once,
+  // which keeps each reject-rate kill within 8 edges of its decision point
+  a_rej_never_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !rej_dec_wait);
+
   a_rej_decision_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) rej_dec_wait |-> rej_dec_q_ready);
 

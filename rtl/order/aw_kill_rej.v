@@ -71,8 +71,6 @@ module aw_kill_rej (
   wire                         cand_slow_busy;
   wire                         cand_fast_hit;
   reg     [        TICK_W-1:0] cand_prev;
-  wire                         cand_later;
-  wire                         cand_held;
   wire                         rej_can;
   wire                         first_issue;
   wire                         fresh_issue;
@@ -84,7 +82,6 @@ module aw_kill_rej (
   // already waiting, and a fresh judgement kept for the second write
   reg                          first_pend_q;
   reg     [       AHEAD_W-1:0] ahead_q;
-  reg     [     Q_COUNT_W-1:0] older_q;
   wire    [       AHEAD_W-1:0] inflight_ahead;
   wire                         first_go;
   reg     [   AW_CLIENT_W-1:0] first_client_q;
@@ -208,10 +205,10 @@ module aw_kill_rej (
 
   // issue. Rejects of different clients overlap in the engine. A reject
   // whose client has a fast op in flight that will write takes that op's
-  // tick as its last tick and goes slow. It waits only behind a slow op of its client, in
-  // the cycle after any slow issue (so that two ops never judge together),
-  // and while a first rearm probe of its client waits for older rejects, so
-  // that it cannot write before the probe reads.
+  // tick as its last tick and goes slow. It waits only behind a slow op of
+  // its client and in the cycle after any slow issue, so that two ops never
+  // judge together. The order spacing excludes both, so a reject is never
+  // held (an assertion checks it).
   assign first_go = first_pend_q && (ahead_q == {AHEAD_W{1'b0}});
   assign rej_op = q_valid ? q_data : dec_op;
   assign cand_client = rej_op[TICK_W+:AW_CLIENT_W];
@@ -230,11 +227,7 @@ module aw_kill_rej (
 
   assign cand_slow_busy = |(cand_same & slow_q);
   assign cand_fast_hit = |(cand_same[5:1] & ~slow_q[5:1] & ~fill_q[5:1]);
-  assign cand_later = !q_valid || (older_q == {Q_COUNT_W{1'b0}});
-  assign cand_held = (first_pend_q && (ahead_q != {AHEAD_W{1'b0}}) && cand_later &&
-      (cand_client == first_client_q)) || (probe_first && !q_valid &&
-      (inflight_ahead != {AHEAD_W{1'b0}}) && (cand_client == probe_client));
-  assign rej_can = !cand_slow_busy && !(rej_q[1] && slow_q[1]) && !cand_held;
+  assign rej_can = !cand_slow_busy && !(rej_q[1] && slow_q[1]);
   assign rej_issue_from_q = q_valid && rej_can;
   assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && rej_can);
   assign dec_queue = dec_counts && (q_valid || !rej_can);
@@ -288,10 +281,11 @@ module aw_kill_rej (
       .count    (q_count)
   );
 
-  // the first write's probe takes the tick of that write. It reads the
-  // buckets once every reject counted before the write has been written.
-  // Rejects of its client counted later are held until it has issued, and
-  // older_q tells the queue entries counted before the write from later ones.
+  // the first write's probe takes the tick of that write and reads the
+  // bucket in the first free slot once every reject counted before the write
+  // has been judged. Rejects are never held, and the order spacing lets at
+  // most two issue in a row, so the probe reads before any reject of its
+  // client counted later has written.
   assign inflight_ahead = {3'd0, rej_q[1]} + {3'd0, rej_q[2]} + {3'd0, rej_q[3]} +
       {3'd0, rej_q[4]} + {3'd0, rej_q[5] && slow_q[5]};
 
@@ -299,20 +293,15 @@ module aw_kill_rej (
     if (!rst_n) begin
       first_pend_q <= 1'b0;
       ahead_q <= {AHEAD_W{1'b0}};
-      older_q <= {Q_COUNT_W{1'b0}};
     end else if (probe_first) begin
       first_pend_q <= 1'b1;
       ahead_q <= {1'b0, q_count} + inflight_ahead;
-      older_q <= q_count - {{(Q_COUNT_W - 1) {1'b0}}, rej_issue_from_q};
     end else begin
       if (first_issue) begin
         first_pend_q <= 1'b0;
       end
       if (judge_valid && (ahead_q != {AHEAD_W{1'b0}})) begin
         ahead_q <= ahead_q - 1'b1;
-      end
-      if (rej_issue_from_q && (older_q != {Q_COUNT_W{1'b0}})) begin
-        older_q <= older_q - 1'b1;
       end
     end
   end
