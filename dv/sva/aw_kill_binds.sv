@@ -29,7 +29,7 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .q_count         (q_count),
     .mc_in_valid     (u_rec.mc_in_valid),
     .mc_in_ready     (u_rec.mc_in_ready),
-    .rej_push        (rej_new),
+    .rej_push        (u_rec.rej_stage_q),
     .rej_q_in_ready  (u_rec.rej_q_in_ready),
     .rej_dec_wait    (u_rej.dec_queue),
     .rej_dec_q_ready (u_rej.q_in_ready),

@@ -48,6 +48,8 @@ module aw_kill_rec #(
   reg     [    REC_W-1:0] data_q         [0:N_SLOT-1];
 
   // reject-rate records
+  reg                     rej_stage_q;
+  reg     [    REC_W-1:0] rej_stage_data_q;
   reg                     rej_evt_q;
   reg     [    REC_W-1:0] rej_evt_data_q;
   wire                    rej_q_valid;
@@ -104,6 +106,21 @@ module aw_kill_rec #(
 
   assign rej_q_ready = mc_rej_pick;
 
+  // a reject-rate record is staged for a cycle before it is queued. Its push
+  // comes late in the cycle, behind the rearm judgement and ptp_time, and
+  // would otherwise drive the enables of every queue entry.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rej_stage_q <= 1'b0;
+    end else begin
+      rej_stage_q <= rej_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    rej_stage_data_q <= rej_data;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_owed_q <= {N_SLOT{1'b0}};
@@ -123,7 +140,7 @@ module aw_kill_rec #(
           end
         end
       end
-      if (rej_push) begin
+      if (rej_stage_q) begin
         rej_evt_q <= 1'b1;
       end else if (evt_rej_pick) begin
         rej_evt_q <= 1'b0;
@@ -137,8 +154,8 @@ module aw_kill_rec #(
         data_q[i] <= slot_data[i*REC_W+:REC_W];
       end
     end
-    if (rej_push) begin
-      rej_evt_data_q <= rej_data;
+    if (rej_stage_q) begin
+      rej_evt_data_q <= rej_stage_data_q;
     end
   end
 
@@ -148,9 +165,9 @@ module aw_kill_rec #(
   ) u_rej_q (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rej_push),
+      .in_valid (rej_stage_q),
       .in_ready (rej_q_in_ready),
-      .in_data  (rej_data),
+      .in_data  (rej_stage_data_q),
       .out_valid(rej_q_valid),
       .out_ready(rej_q_ready),
       .out_data (rej_q_data),
