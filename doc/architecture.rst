@@ -688,21 +688,32 @@ Each new latch owes one mass-cancel and one kill event, kept in a record slot pe
 instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
 events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
 Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has more
-than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms again in
-the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are still owed. An
-instrument kill of a pin waits only for a cycle in which APB does not use the map port. A pin arms while its
-synchronized level is high: once per assertion, again whenever ``PIN_MAP`` names another kill, and at the end of
-initialization, because no pin arms before ``sys_ready``. A pin held high through reset therefore latches its kill
-shortly after the reset kill, and a remap while the pin is high latches the new target within four edges of the
-write, while the old target keeps no pin cause. A kill that is already latched owes no second mass-cancel. The map
-queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm that
-clears a target in the cycle a source latches it again is accepted, and the new latch owes its own mass-cancel. A
-rearm pair is refused when its target is not latched at the second write. A global, client or channel rearm is
-judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and a target outside its
-scope's range is refused at once.
+than that room. Reject-rate and pin records are staged for one cycle before they are queued, because whether a
+latch is new is known only late in its cycle, behind the rearm judgement.
+
+A pin never waits to latch. It arms while its synchronized level is high: once per assertion, again whenever
+``PIN_MAP`` names another kill, and at the end of initialization, because no pin arms before ``sys_ready``. It
+latches at the next edge. A pin held high through reset therefore latches its kill shortly after the reset kill,
+and a remap while the pin is high latches the new target within four edges of the write, while the old target
+keeps no pin cause. A kill that is already latched owes no second mass-cancel. Each pin queues the records of its
+scalar kills, four deep, ahead of its slot. A pin latches a new kill only after an APB write (a rearm of its
+target or a new map), and writes to ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` wait while a pin's queue holds two
+records. Two writes can pass before the count shows the latch of the first, and the pin may also latch the kill
+it was mapped to before them, so the queue always has room.
+
+The instrument map queue takes the APB op and an instrument kill of each pin in the same cycle, staged in that
+order, so a rearm and a pin kill of one instrument in one cycle leave it latched. A pin pushes an instrument kill
+once per target, until a rearm of that instrument is pushed, because a kill in the queue or the map stays latched
+until then. The queue holds 8 ops. ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` writes pass only while it holds at most 3.
+Two writes that pass on one count add at most four ops between them and the pins (one pin remapped twice, with
+the target it had and the other pin's one pending target), so the queue never holds more than seven. A rearm that clears a target in the cycle a source latches it
+again is accepted, and the new latch owes its own mass-cancel. A rearm pair is refused when its target is not
+latched at the second write. A global, client or channel rearm is judged in the cycle of that write, an instrument
+rearm by the old bit its map write finds, and a target outside its scope's range is refused at once.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
-than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
+than 3 ops, while a pin's record queue holds two records, and while a client's reject-rate cause is being judged
+for a rearm. ``kc_pin_room``, which holds ``PIN_MAP`` writes, is low only in the map queue and pin record cases.
 
 The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a pipelined engine fed from the
 decision record of every order, which is presented one edge after the decision point: tick span, capped ticks,
@@ -755,7 +766,8 @@ registers, configuration, counters, client settings, event ring) presents its re
 register stage, and the groups are merged into ``prdata`` in the cycle after, so a plain read takes two wait
 states. A write whose ``pstrb`` is not 0xF is answered in the decode cycle with ``pslverr`` and reaches no
 register and no unit. Accesses that need another unit wait in ``pready``: ``INST_CMD`` for the table,
-``KILL_INST`` for the kill map, ``KILL_CMD`` and ``REARM`` for ``sys_ready`` and ``kc_kill_room``, and a read of
+``KILL_INST`` for the kill map, ``KILL_CMD`` and ``REARM`` for ``sys_ready`` and ``kc_kill_room``, ``PIN0_MAP`` and
+``PIN1_MAP`` writes for ``kc_pin_room`` (in the decode cycle), and a read of
 ``EXPOSURE_LO`` for ``rp_expo_valid`` after a one-cycle ``ctl_expo_req``. That read keeps the upper half of the
 returned exposure for ``EXPOSURE_HI``. ``irq`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE`` and held low
 until ``sys_ready``.

@@ -27,6 +27,7 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .q_push          (q_push),
     .q_pop           (rmw_write),
     .q_count         (q_count),
+    .map_fill        ({1'b0, u_map.q_base} + {1'b0, u_map.st_count}),
     .mc_in_valid     (u_rec.mc_in_valid),
     .mc_in_ready     (u_rec.mc_in_ready),
     .rej_push        (u_rec.rej_stage_q),
@@ -43,10 +44,11 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .res_src         (res_src),
     .rr_valid_q      (rr_pend),
     .pin_latch_q     (u_pin.pin_latch_q),
-    .pin_rec_push    (u_pin.pin_rec_push),
+    .pin_rec_push    (u_pin.rec_stage_q),
     .pin_rec_in_ready(u_pin.pin_rec_in_ready),
     .pin_take        (pin_take),
-    .pin_inst        (pin_inst),
+    .pin_arm         (u_pin.pin_arm),
+    .kc_pin_room     (kc_pin_room),
     .lines_down_q    (lines_down_q),
     .lines_fire      (lines_fire)
 );

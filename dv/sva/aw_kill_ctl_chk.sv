@@ -27,6 +27,7 @@ module aw_kill_ctl_chk #(
     input logic q_push,
     input logic q_pop,
     input logic [Q_CNT_W-1:0] q_count,
+    input logic [Q_CNT_W:0] map_fill,
     input logic mc_in_valid,
     input logic mc_in_ready,
     input logic rej_push,
@@ -46,7 +47,8 @@ module aw_kill_ctl_chk #(
     input logic [1:0] pin_rec_push,
     input logic [1:0] pin_rec_in_ready,
     input logic [1:0] pin_take,
-    input logic [1:0] pin_inst,
+    input logic [1:0] pin_arm,
+    input logic kc_pin_room,
     input logic lines_down_q,
     input logic lines_fire
 );
@@ -139,10 +141,9 @@ module aw_kill_ctl_chk #(
   a_one_query :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_kq_req |-> !query_open);
 
-  // map op queue
+  // map op queue: the ops staged in a cycle always fit
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      q_push |-> (int'(q_count) < Q_DEPTH) || q_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(map_fill) <= Q_DEPTH);
 
   a_queue_count :
   assert property (@(posedge clk) disable iff (!rst_n) int'(q_count) <= Q_DEPTH);
@@ -150,23 +151,16 @@ module aw_kill_ctl_chk #(
   a_pin_src :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_write |-> (res_src != 2'd3));
 
-  // a pin's scalar kill latches at the edge after it arms, and its
-  // instrument kill within three cycles while the map queue has room
-  a_pin0_scalar_prompt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pin_latch_q[0] && !pin_inst[0]) |-> pin_take[0]);
+  // a pin latches at the edge after it arms, whatever the queues hold
+  a_pin0_take :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_arm[0] |=> pin_take[0]);
 
-  a_pin1_scalar_prompt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pin_latch_q[1] && !pin_inst[1]) |-> pin_take[1]);
+  a_pin1_take :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_arm[1] |=> pin_take[1]);
 
-  a_pin0_inst_prompt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pin_latch_q[0] && (int'(q_count) < Q_DEPTH - 2)) [* 3] |-> pin_take[0]);
-
-  a_pin1_inst_prompt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (pin_latch_q[1] && (int'(q_count) < Q_DEPTH - 2)) [* 3] |-> pin_take[1]);
+  // a pin map write passes only with room for what the pin may latch
+  c_pin_room_low :
+  cover property (@(posedge clk) disable iff (!rst_n) !kc_pin_room && (pin_latch_q != 2'b00));
 
   // the all-lines-down kill latches at the edge after its condition is seen
   a_lines_latch :

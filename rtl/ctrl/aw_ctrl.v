@@ -75,6 +75,7 @@ module aw_ctrl #(
     input wire kc_rearm_ok,
     input wire kc_rearm_refused,
     input wire kc_kill_room,
+    input wire kc_pin_room,
     input wire [2:0] seq_line_up,
     input wire [$clog2(BUF_CELLS):0] pb_used_cells,
     input wire [2:0] rx_drop_valid,
@@ -132,6 +133,7 @@ module aw_ctrl #(
   wire reg_wr;
   wire gated;
   wire kill_write;
+  wire pin_map_write;
   wire wdata_cmd_ok;
   wire in_expo;
   wire expo_lo;
@@ -203,6 +205,7 @@ module aw_ctrl #(
   assign gated = (addr_q == AW_REG_KILL_CMD) || (addr_q == AW_REG_REARM) ||
       (addr_q == AW_REG_KILL_INST) || (addr_q == AW_REG_INST_CMD);
   assign kill_write = write_q && ((addr_q == AW_REG_KILL_CMD) || (addr_q == AW_REG_REARM));
+  assign pin_map_write = write_q && ((addr_q == AW_REG_PIN0_MAP) || (addr_q == AW_REG_PIN1_MAP));
   assign wdata_cmd_ok = (wdata_q[1:0] != 2'd0) && (wdata_q[31:2] == 30'd0);
   assign in_expo = (addr_q[15:9] == AW_REG_EXPOSURE_LO[15:9]) && (addr_q[1:0] == 2'b00);
   assign expo_lo = in_expo && (addr_q[2] == AW_REG_EXPOSURE_LO[2]);
@@ -248,7 +251,7 @@ module aw_ctrl #(
             state_q   <= ST_DONE;
           end else if (gated) begin
             state_q <= ST_HOLD;
-          end else if (evt_hit && evt_busy) begin
+          end else if ((evt_hit && evt_busy) || (pin_map_write && !kc_pin_room)) begin
             state_q <= ST_DECODE;
           end else if (!write_q && expo_lo) begin
             expo_req_q    <= 1'b1;

@@ -45,7 +45,8 @@ module aw_kill_ctl #(
     output wire [3:0] kc_evt_valid,
     output wire [31:0] kc_evt_code,
     output wire [127:0] kc_evt_data,
-    output reg kc_kill_room
+    output reg kc_kill_room,
+    output reg kc_pin_room
 );
 
   `include "aw_defs.vh"
@@ -53,13 +54,14 @@ module aw_kill_ctl #(
   localparam integer INST_W = $clog2(N_INST);
   localparam integer REC_W = AW_SCOPE_W + AW_KILL_TARGET_W + AW_CAUSE_W + AW_TIME_W;
 
-  // map op queue: apb ops stop at Q_APB through kc_kill_room, which leaves
-  // the rest for the pins
+  // map op queue: apb writes stop at Q_APB ops through kc_kill_room. Two
+  // writes can pass on that count, each pushing an op, and the pins push at
+  // most one op each plus one more for a pin remapped while it rises, so the
+  // queue never fills.
   localparam integer Q_DEPTH = 8;
   localparam integer Q_IDX_W = 3;
   localparam integer Q_CNT_W = 4;
   localparam integer Q_APB = 3;
-  localparam integer Q_PIN = Q_DEPTH - 1;
   localparam OP_KILL = 1'b0;
   localparam OP_REARM = 1'b1;
 
@@ -91,12 +93,13 @@ module aw_kill_ctl #(
   wire [2*AW_KILL_TARGET_W-1:0] pin_target_all;
   wire [AW_SCOPE_W-1:0] pin_kill_scope[0:1];
   wire [AW_KILL_TARGET_W-1:0] pin_kill_target[0:1];
-  wire [1:0] pin_inst;
   wire [1:0] pin_valid;
   wire [1:0] pin_take;
   reg [1:0] pin_new;
   wire [1:0] pin_rec_valid;
   wire [2*REC_W-1:0] pin_rec_data;
+  wire [1:0] pin_map_push;
+  wire pin_rec_busy;
 
   // reset and apb
   reg ready_seen_q;
@@ -137,13 +140,10 @@ module aw_kill_ctl #(
 
   // map ops
   wire apb_inst_push;
-  reg q_push;
-  reg q_push_kind;
-  reg [1:0] q_push_src;
-  reg [INST_W-1:0] q_push_inst;
-  reg [AW_CAUSE_W-1:0] q_push_cause;
+  wire q_push;
+  wire q_push_kind;
+  wire [INST_W-1:0] q_push_inst;
   wire [Q_CNT_W-1:0] q_count;
-  reg q_pin_room_q;
   wire [1:0] head_src;
   reg head_free;
   wire map_init_done;
@@ -186,14 +186,15 @@ module aw_kill_ctl #(
       .cfg_pin_scope (cfg_pin_scope),
       .cfg_pin_target(cfg_pin_target),
       .pin_enable    (ready_seen_q),
-      .map_busy      (apb_inst_push || rearm_inst_push),
-      .map_room      (q_pin_room_q),
+      .rearm_push    (rearm_inst_push),
+      .rearm_target  (ctl_rearm_target),
       .pin_new       (pin_new),
       .pin_slot_free (pin_slot_free),
       .pin_level     (pin_level),
       .pin_take      (pin_take),
-      .pin_inst      (pin_inst),
       .pin_valid     (pin_valid),
+      .pin_map_push  (pin_map_push),
+      .pin_rec_busy  (pin_rec_busy),
       .pin_scope_all (pin_scope_all),
       .pin_target_all(pin_target_all),
       .pin_rec_valid (pin_rec_valid),
@@ -400,44 +401,14 @@ module aw_kill_ctl #(
     end
   end
 
-  // instrument map: apb first, then pin 0, then pin 1
+  // instrument map ops: an apb kill or rearm, and each pin's kill, all in one
+  // cycle
   assign apb_inst_push = apb_kill && (ctl_kill_scope == AW_SCOPE_INST) &&
       (ctl_kill_target[AW_KILL_TARGET_W-1:INST_W] == 0);
-
-  always @(*) begin
-    q_push = 1'b1;
-    q_push_kind = OP_KILL;
-    q_push_src = SRC_APB;
-    q_push_inst = ctl_kill_target[INST_W-1:0];
-    q_push_cause = AW_CAUSE_APB;
-    if (apb_inst_push) begin
-      q_push_inst = ctl_kill_target[INST_W-1:0];
-    end else if (rearm_inst_push) begin
-      q_push_kind = OP_REARM;
-      q_push_inst = ctl_rearm_target[INST_W-1:0];
-    end else if (pin_take[0] && pin_inst[0] && pin_valid[0]) begin
-      q_push_src   = SRC_PIN0;
-      q_push_inst  = pin_kill_target[0][INST_W-1:0];
-      q_push_cause = AW_CAUSE_PIN0;
-    end else if (pin_take[1] && pin_inst[1] && pin_valid[1]) begin
-      q_push_src   = SRC_PIN1;
-      q_push_inst  = pin_kill_target[1][INST_W-1:0];
-      q_push_cause = AW_CAUSE_PIN1;
-    end else begin
-      q_push = 1'b0;
-    end
-  end
-
-  // the queue grows by at most one op a cycle, so a room flag one op early
-  // keeps the count compare off the pin path
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_pin_room_q <= 1'b0;
-    end else begin
-      q_pin_room_q <= (q_count < Q_PIN[Q_CNT_W-1:0] - 1'b1) ||
-          ((q_count == Q_PIN[Q_CNT_W-1:0] - 1'b1) && !q_push);
-    end
-  end
+  assign q_push = apb_inst_push || rearm_inst_push;
+  assign q_push_kind = apb_inst_push ? OP_KILL : OP_REARM;
+  assign q_push_inst = apb_inst_push ? ctl_kill_target[INST_W-1:0] :
+      ctl_rearm_target[INST_W-1:0];
 
   // the queue head starts its read-modify-write once its result has a free
   // slot
@@ -460,9 +431,11 @@ module aw_kill_ctl #(
       .map_init_done  (map_init_done),
       .op_valid       (q_push),
       .op_kind        (q_push_kind),
-      .op_src         (q_push_src),
       .op_inst        (q_push_inst),
-      .op_cause       (q_push_cause),
+      .pin_op_valid   (pin_map_push),
+      .pin_op_inst    ({
+        pin_kill_target[1][INST_W-1:0], pin_kill_target[0][INST_W-1:0]
+      }),
       .op_time        (ptp_time),
       .map_count      (q_count),
       .head_src       (head_src),
@@ -557,14 +530,18 @@ module aw_kill_ctl #(
   );
 
   // an apb kill or rearm waits in pready while the mass-cancel fifo is nearly
-  // full, the map queue holds its apb share, or a client's reject-rate cause
-  // is being judged
+  // full, the map queue holds its apb share, a pin's record queue is busy, or
+  // a client's reject-rate cause is being judged. A pin map write waits only
+  // for the map queue and the pins' record queues, because it can make a pin
+  // latch again.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kc_kill_room <= 1'b0;
+      kc_pin_room  <= 1'b0;
     end else begin
       kc_kill_room <= (mc_count <= MC_ROOM[4:0]) && (q_count <= Q_APB[Q_CNT_W-1:0]) &&
-          !probe_first && !probe_first_busy && !(probe_hold && !probe_ready);
+          !pin_rec_busy && !probe_first && !probe_first_busy && !(probe_hold && !probe_ready);
+      kc_pin_room <= (q_count <= Q_APB[Q_CNT_W-1:0]) && !pin_rec_busy;
     end
   end
 

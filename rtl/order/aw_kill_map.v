@@ -9,9 +9,9 @@ module aw_kill_map #(
     output wire map_init_done,
     input wire op_valid,
     input wire op_kind,
-    input wire [1:0] op_src,
     input wire [$clog2(N_INST)-1:0] op_inst,
-    input wire [7:0] op_cause,
+    input wire [1:0] pin_op_valid,
+    input wire [2*$clog2(N_INST)-1:0] pin_op_inst,
     input wire [63:0] op_time,
     output wire [Q_CNT_W-1:0] map_count,
     output wire [1:0] head_src,
@@ -44,37 +44,47 @@ module aw_kill_map #(
   localparam integer MAP_LAST = MAP_DEPTH - 1;
   localparam OP_KILL = 1'b0;
 
+  // staged ops of one cycle, in queue order: apb, pin 0, pin 1
+  localparam integer N_PORT = 3;
+  localparam [1:0] SRC_APB = 2'd0;
+  localparam [1:0] SRC_PIN0 = 2'd1;
+  localparam [1:0] SRC_PIN1 = 2'd2;
+
   // rmw states
   localparam [1:0] RMW_IDLE = 2'd0;
   localparam [1:0] RMW_DATA = 2'd1;
   localparam [1:0] RMW_WRITE = 2'd2;
 
   integer i;
+  integer k;
 
   // init pass
   reg init_busy_q;
   reg init_done_q;
   reg [MAP_ADDR_W-1:0] init_addr_q;
 
-  // an op is staged for a cycle before it enters the queue, which keeps the
-  // apb decode off the queue's write path. Reads see the staged op too.
-  reg st_valid_q;
+  // the ops of a cycle are staged before they enter the queue, which keeps
+  // the apb decode off the queue's write path. The apb port and both pins
+  // can push in one cycle, so a pin never waits for the port. Reads see the
+  // staged ops too.
+  reg [N_PORT-1:0] st_valid_q;
   reg st_kind_q;
-  reg [1:0] st_src_q;
-  reg [INST_W-1:0] st_inst_q;
-  reg [AW_CAUSE_W-1:0] st_cause_q;
+  reg [INST_W-1:0] st_inst_q[0:N_PORT-1];
   reg [AW_TIME_W-1:0] st_time_q;
+  wire [1:0] st_src[0:N_PORT-1];
+  wire [Q_CNT_W-1:0] st_count;
 
   // op queue, oldest at index 0
   reg [Q_DEPTH-1:0] q_valid_q;
   reg [Q_DEPTH-1:0] q_kind_q;
   reg [1:0] q_src_q[0:Q_DEPTH-1];
   reg [INST_W-1:0] q_inst_q[0:Q_DEPTH-1];
-  reg [AW_CAUSE_W-1:0] q_cause_q[0:Q_DEPTH-1];
   reg [AW_TIME_W-1:0] q_time_q[0:Q_DEPTH-1];
   reg [Q_CNT_W-1:0] q_count_q;
   wire q_pop;
-  wire [Q_IDX_W-1:0] q_push_index;
+  wire [Q_CNT_W-1:0] q_base;
+  reg [Q_CNT_W-1:0] q_push_index[0:N_PORT-1];
+  reg [AW_CAUSE_W-1:0] head_cause;
 
   // map ram
   reg map_rd_en;
@@ -129,64 +139,76 @@ module aw_kill_map #(
     end
   end
 
-  // staged op
+  // staged ops
+  assign st_src[0] = SRC_APB;
+  assign st_src[1] = SRC_PIN0;
+  assign st_src[2] = SRC_PIN1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_valid_q <= 1'b0;
+      st_valid_q <= {N_PORT{1'b0}};
     end else begin
-      st_valid_q <= op_valid;
+      st_valid_q <= {pin_op_valid, op_valid};
     end
   end
 
   always @(posedge clk) begin
     if (op_valid) begin
-      st_kind_q  <= op_kind;
-      st_src_q   <= op_src;
-      st_inst_q  <= op_inst;
-      st_cause_q <= op_cause;
-      st_time_q  <= op_time;
+      st_kind_q    <= op_kind;
+      st_inst_q[0] <= op_inst;
     end
+    if (pin_op_valid[0]) begin
+      st_inst_q[1] <= pin_op_inst[0+:INST_W];
+    end
+    if (pin_op_valid[1]) begin
+      st_inst_q[2] <= pin_op_inst[INST_W+:INST_W];
+    end
+    st_time_q <= op_time;
   end
 
-  // op queue
-  assign q_pop = (rmw_state_q == RMW_WRITE);
-  assign q_push_index = q_pop ? q_count_q[Q_IDX_W-1:0] - 1'b1 : q_count_q[Q_IDX_W-1:0];
+  // op queue: the staged ops enter behind the entries that stay, in port
+  // order
+  assign q_pop  = (rmw_state_q == RMW_WRITE);
+  assign q_base = q_count_q - {{(Q_CNT_W - 1) {1'b0}}, q_pop};
+
+  always @(*) begin
+    q_push_index[0] = q_base;
+    q_push_index[1] = q_base + {{(Q_CNT_W - 1) {1'b0}}, st_valid_q[0]};
+    q_push_index[2] = q_push_index[1] + {{(Q_CNT_W - 1) {1'b0}}, st_valid_q[1]};
+  end
+
+  assign st_count = {{(Q_CNT_W - 1) {1'b0}}, st_valid_q[0]} +
+      {{(Q_CNT_W - 1) {1'b0}}, st_valid_q[1]} + {{(Q_CNT_W - 1) {1'b0}}, st_valid_q[2]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_valid_q <= {Q_DEPTH{1'b0}};
       q_count_q <= {Q_CNT_W{1'b0}};
     end else begin
-      if (q_pop) begin
-        q_valid_q <= {1'b0, q_valid_q[Q_DEPTH-1:1]};
+      for (i = 0; i < Q_DEPTH; i = i + 1) begin
+        q_valid_q[i] <= (i[Q_CNT_W-1:0] < q_base) || (st_valid_q[0] && (q_push_index[0] == i[Q_CNT_W-1:0])) ||
+            (st_valid_q[1] && (q_push_index[1] == i[Q_CNT_W-1:0])) || (st_valid_q[2] && (q_push_index[2] == i[Q_CNT_W-1:0]));
       end
-      if (st_valid_q) begin
-        q_valid_q[q_push_index] <= 1'b1;
-      end
-      if (st_valid_q && !q_pop) begin
-        q_count_q <= q_count_q + 1'b1;
-      end else if (q_pop && !st_valid_q) begin
-        q_count_q <= q_count_q - 1'b1;
-      end
+      q_count_q <= q_base + st_count;
     end
   end
 
   always @(posedge clk) begin
     if (q_pop) begin
       for (i = 0; i < Q_DEPTH - 1; i = i + 1) begin
-        q_kind_q[i]  <= q_kind_q[i+1];
-        q_src_q[i]   <= q_src_q[i+1];
-        q_inst_q[i]  <= q_inst_q[i+1];
-        q_cause_q[i] <= q_cause_q[i+1];
-        q_time_q[i]  <= q_time_q[i+1];
+        q_kind_q[i] <= q_kind_q[i+1];
+        q_src_q[i]  <= q_src_q[i+1];
+        q_inst_q[i] <= q_inst_q[i+1];
+        q_time_q[i] <= q_time_q[i+1];
       end
     end
-    if (st_valid_q) begin
-      q_kind_q[q_push_index]  <= st_kind_q;
-      q_src_q[q_push_index]   <= st_src_q;
-      q_inst_q[q_push_index]  <= st_inst_q;
-      q_cause_q[q_push_index] <= st_cause_q;
-      q_time_q[q_push_index]  <= st_time_q;
+    for (k = 0; k < N_PORT; k = k + 1) begin
+      if (st_valid_q[k]) begin
+        q_kind_q[q_push_index[k][Q_IDX_W-1:0]] <= (k == 0) ? st_kind_q : OP_KILL;
+        q_src_q[q_push_index[k][Q_IDX_W-1:0]]  <= st_src[k];
+        q_inst_q[q_push_index[k][Q_IDX_W-1:0]] <= st_inst_q[k];
+        q_time_q[q_push_index[k][Q_IDX_W-1:0]] <= st_time_q;
+      end
     end
   end
 
@@ -272,8 +294,13 @@ module aw_kill_map #(
         rd_bit_s2 = (q_kind_q[i] == OP_KILL);
       end
     end
-    if (st_valid_q && (st_inst_q == rd_inst_s2)) begin
+    if (st_valid_q[0] && (st_inst_q[0] == rd_inst_s2)) begin
       rd_bit_s2 = (st_kind_q == OP_KILL);
+    end
+    for (k = 1; k < N_PORT; k = k + 1) begin
+      if (st_valid_q[k] && (st_inst_q[k] == rd_inst_s2)) begin
+        rd_bit_s2 = 1'b1;
+      end
     end
   end
 
@@ -365,7 +392,15 @@ module aw_kill_map #(
 
   // outputs
   assign map_init_done = init_done_q;
-  assign map_count = q_count_q + {{(Q_CNT_W - 1) {1'b0}}, st_valid_q};
+  always @(*) begin
+    case (q_src_q[0])
+      SRC_PIN0: head_cause = AW_CAUSE_PIN0;
+      SRC_PIN1: head_cause = AW_CAUSE_PIN1;
+      default:  head_cause = AW_CAUSE_APB;
+    endcase
+  end
+
+  assign map_count = q_count_q + st_count;
   assign head_src = q_src_q[0];
   assign kc_rp_inst_kill = rp_inst_kill_q;
   assign kc_kq_valid = kq_valid_q;
@@ -375,7 +410,7 @@ module aw_kill_map #(
   assign res_old = rmw_word_q[q_inst_q[0][MAP_BIT_W-1:0]];
   assign res_src = q_src_q[0];
   assign res_inst = q_inst_q[0];
-  assign res_cause = q_cause_q[0];
+  assign res_cause = head_cause;
   assign res_time = q_time_q[0];
 
 endmodule

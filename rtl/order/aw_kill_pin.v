@@ -9,14 +9,15 @@ module aw_kill_pin #(
     input  wire [        3:0] cfg_pin_scope,
     input  wire [       31:0] cfg_pin_target,
     input  wire               pin_enable,
-    input  wire               map_busy,
-    input  wire               map_room,
+    input  wire               rearm_push,
+    input  wire [       15:0] rearm_target,
     input  wire [        1:0] pin_new,
     input  wire [        1:0] pin_slot_free,
     output wire [        1:0] pin_level,
-    output reg  [        1:0] pin_take,
-    output reg  [        1:0] pin_inst,
+    output wire [        1:0] pin_take,
     output reg  [        1:0] pin_valid,
+    output wire [        1:0] pin_map_push,
+    output wire               pin_rec_busy,
     output wire [        3:0] pin_scope_all,
     output wire [       31:0] pin_target_all,
     output wire [        1:0] pin_rec_valid,
@@ -27,16 +28,23 @@ module aw_kill_pin #(
 
   localparam integer INST_W = $clog2(N_INST);
 
-  // a pin arms while its record queue can take the kill it latches
+  // kill, rearm and pin map writes wait while a pin's record queue holds
+  // REC_BUSY records. Two such writes can pass before the count shows the
+  // first one's latch, and the pin may latch the kill it was already mapped
+  // to, so the queue takes every kill the pin can latch without a wait.
   localparam integer REC_DEPTH = 4;
   localparam integer REC_CNT_W = 3;
-  localparam integer REC_ARM = REC_DEPTH - 1;
+  localparam integer REC_BUSY = 2;
 
   integer                        i;
 
   reg     [                 1:0] pin_done_q;
   reg     [                 1:0] pin_latch_q;
+  reg     [                 1:0] inst_sent_q;
+  wire    [                 1:0] rearm_hit;
   wire    [                 1:0] pin_rec_push;
+  reg     [                 1:0] rec_stage_q;
+  reg     [           REC_W-1:0] rec_stage_data_q [0:1];
   wire    [                 1:0] pin_rec_in_ready;
   reg     [      AW_SCOPE_W-1:0] pin_scope_q      [0:1];
   reg     [AW_KILL_TARGET_W-1:0] pin_target_q     [0:1];
@@ -44,9 +52,10 @@ module aw_kill_pin #(
   wire    [AW_KILL_TARGET_W-1:0] map_target       [0:1];
   wire    [                 1:0] map_change;
   wire    [                 1:0] pin_arm;
-  wire    [                 1:0] rec_room;
   wire    [       REC_CNT_W-1:0] rec_count        [0:1];
+  wire    [                 1:0] rec_busy;
   wire    [      AW_CAUSE_W-1:0] pin_cause        [0:1];
+  reg     [                 1:0] pin_inst;
 
   // synchronizer
   aw_sync2 #(
@@ -72,13 +81,10 @@ module aw_kill_pin #(
   assign pin_cause[1] = AW_CAUSE_PIN1;
 
   // an asserted pin arms with the map of that cycle, once per assertion and
-  // again whenever its map changes, and latches at the next edge. Only a full
-  // record queue, or an instrument kill that finds the map port taken by apb,
+  // again whenever its map changes, and latches at the next edge. Nothing
   // holds a pin back.
-  assign rec_room[0] = (rec_count[0] < REC_ARM[REC_CNT_W-1:0]);
-  assign rec_room[1] = (rec_count[1] < REC_ARM[REC_CNT_W-1:0]);
-  assign pin_arm = pin_level & (~pin_done_q | map_change) & (~pin_latch_q | pin_take) & rec_room &
-      {2{pin_enable}};
+  assign pin_arm = pin_level & (~pin_done_q | map_change) & {2{pin_enable}};
+  assign pin_take = pin_latch_q;
 
   always @(*) begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -90,38 +96,62 @@ module aw_kill_pin #(
         default: pin_valid[i] = (pin_target_q[i][AW_KILL_TARGET_W-1:INST_W] == 0);
       endcase
     end
-    pin_take[0] = pin_latch_q[0] && (!pin_inst[0] || (!map_busy && map_room));
-    pin_take[1] = pin_latch_q[1] && (!pin_inst[1] || (!map_busy && map_room &&
-        !(pin_take[0] && pin_inst[0])));
   end
+
+  // an instrument kill that the pin has already put in the map queue stays
+  // latched until a rearm of that instrument, so a pin that rises again
+  // pushes no second op. This bounds the queue to the ops that apb writes
+  // allow.
+  assign rearm_hit[0] = rearm_push && (rearm_target == pin_target_q[0]);
+  assign rearm_hit[1] = rearm_push && (rearm_target == pin_target_q[1]);
+  assign pin_map_push = pin_take & pin_inst & pin_valid & (~inst_sent_q | rearm_hit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pin_done_q  <= 2'b00;
       pin_latch_q <= 2'b00;
+      inst_sent_q <= 2'b00;
       for (i = 0; i < 2; i = i + 1) begin
         pin_scope_q[i]  <= AW_SCOPE_GLOBAL;
         pin_target_q[i] <= {AW_KILL_TARGET_W{1'b0}};
       end
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
-        if (pin_take[i]) begin
-          pin_latch_q[i] <= 1'b0;
-        end
+        pin_latch_q[i] <= pin_arm[i];
         if (pin_arm[i]) begin
           pin_done_q[i]   <= 1'b1;
-          pin_latch_q[i]  <= 1'b1;
           pin_scope_q[i]  <= map_scope[i];
           pin_target_q[i] <= map_target[i];
         end else if (!pin_level[i]) begin
           pin_done_q[i] <= 1'b0;
         end
+        if (pin_map_push[i]) begin
+          inst_sent_q[i] <= 1'b1;
+        end else if (rearm_hit[i] || (pin_arm[i] && map_change[i])) begin
+          inst_sent_q[i] <= 1'b0;
+        end
       end
     end
   end
 
-  // each pin queues the records of its scalar kills ahead of its slot
+  // each pin queues the records of its scalar kills ahead of its slot. A
+  // record is staged for a cycle first, because whether a latch is new is
+  // known only late in the cycle.
   assign pin_rec_push = pin_take & pin_new;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_stage_q <= 2'b00;
+    end else begin
+      rec_stage_q <= pin_rec_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < 2; i = i + 1) begin
+      rec_stage_data_q[i] <= {pin_scope_q[i], pin_target_q[i], pin_cause[i], ptp_time};
+    end
+  end
 
   aw_fifo #(
       .DEPTH(REC_DEPTH),
@@ -129,9 +159,9 @@ module aw_kill_pin #(
   ) u_rec0 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pin_rec_push[0]),
+      .in_valid (rec_stage_q[0]),
       .in_ready (pin_rec_in_ready[0]),
-      .in_data  ({pin_scope_q[0], pin_target_q[0], pin_cause[0], ptp_time}),
+      .in_data  (rec_stage_data_q[0]),
       .out_valid(pin_rec_valid[0]),
       .out_ready(pin_slot_free[0]),
       .out_data (pin_rec_data[0+:REC_W]),
@@ -144,16 +174,23 @@ module aw_kill_pin #(
   ) u_rec1 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pin_rec_push[1]),
+      .in_valid (rec_stage_q[1]),
       .in_ready (pin_rec_in_ready[1]),
-      .in_data  ({pin_scope_q[1], pin_target_q[1], pin_cause[1], ptp_time}),
+      .in_data  (rec_stage_data_q[1]),
       .out_valid(pin_rec_valid[1]),
       .out_ready(pin_slot_free[1]),
       .out_data (pin_rec_data[REC_W+:REC_W]),
       .count    (rec_count[1])
   );
 
-  // the arm keeps room in the queue
+  // room for apb writes, counting a staged record
+  assign rec_busy[0] = ({1'b0, rec_count[0]} + {{REC_CNT_W{1'b0}}, rec_stage_q[0]} >=
+      REC_BUSY[REC_CNT_W:0]);
+  assign rec_busy[1] = ({1'b0, rec_count[1]} + {{REC_CNT_W{1'b0}}, rec_stage_q[1]} >=
+      REC_BUSY[REC_CNT_W:0]);
+  assign pin_rec_busy = |rec_busy;
+
+  // the apb room keeps room in the queues
   wire unused_room;
   assign unused_room = &{1'b0, pin_rec_in_ready};
 

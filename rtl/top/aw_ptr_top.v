@@ -295,6 +295,7 @@ module aw_ptr_top #(
   wire [                      31:0]  kc_evt_code;
   wire [                     127:0]  kc_evt_data;
   wire                               kc_kill_room;
+  wire                               kc_pin_room;
   wire                               kc_kq_valid;
   wire                               kc_kq_hit;
 
@@ -847,7 +848,8 @@ module aw_ptr_top #(
       .kc_evt_valid    (kc_evt_valid),
       .kc_evt_code     (kc_evt_code),
       .kc_evt_data     (kc_evt_data),
-      .kc_kill_room    (kc_kill_room)
+      .kc_kill_room    (kc_kill_room),
+      .kc_pin_room     (kc_pin_room)
   );
 
   // the control unit takes the rearm outcomes as pulses too
@@ -932,6 +934,7 @@ module aw_ptr_top #(
       .kc_rearm_ok      (kc_rearm_ok),
       .kc_rearm_refused (kc_rearm_refused),
       .kc_kill_room     (kc_kill_room),
+      .kc_pin_room      (kc_pin_room),
       .seq_line_up      (seq_line_up),
       .pb_used_cells    (pb_used_cells),
       .rx_drop_valid    (rx_drop_valid),

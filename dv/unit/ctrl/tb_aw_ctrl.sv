@@ -89,6 +89,7 @@ module tb_aw_ctrl;
   logic kc_rearm_ok = 1'b0;
   logic kc_rearm_refused = 1'b0;
   logic kc_kill_room = 1'b1;
+  logic kc_pin_room = 1'b1;
   logic [2:0] seq_line_up = '0;
   logic [CELL_W:0] pb_used_cells = '0;
   logic [2:0] rx_drop_valid = '0;
@@ -146,6 +147,7 @@ module tb_aw_ctrl;
   bit [5:0] expo_rsp_client;
   bit [63:0] expo_returned;
   bit room_prev = 1'b1;
+  bit pin_room_prev = 1'b1;
   bit ready_prev = 1'b0;
   bit [63:0] expect_rate_wr = '0;
   bit [63:0] expect_rej_wr = '0;
@@ -269,6 +271,7 @@ module tb_aw_ctrl;
       .kc_rearm_ok      (kc_rearm_ok),
       .kc_rearm_refused (kc_rearm_refused),
       .kc_kill_room     (kc_kill_room),
+      .kc_pin_room      (kc_pin_room),
       .seq_line_up      (seq_line_up),
       .pb_used_cells    (pb_used_cells),
       .rx_drop_valid    (rx_drop_valid),
@@ -301,6 +304,10 @@ module tb_aw_ctrl;
 
   function automatic bit kill_room_gated(bit [15:0] addr);
     return (addr == 16'h0040) || (addr == 16'h0044);
+  endfunction
+
+  function automatic bit pin_room_gated(bit [15:0] addr);
+    return (addr == 16'h0048) || (addr == 16'h004c);
   endfunction
 
   function automatic bit inst_cmd_valid(bit [31:0] data);
@@ -573,6 +580,7 @@ module tb_aw_ctrl;
       end else if (in_xfer && psel && penable && !pready) begin
         xfer_waits++;
         if (kill_room_gated(xfer_addr) && xfer_write && !kc_kill_room) room_waits++;
+        if (pin_room_gated(xfer_addr) && xfer_write && !kc_pin_room) room_waits++;
       end
       irq_clear   = '0;
       pop_request = 0;
@@ -603,6 +611,7 @@ module tb_aw_ctrl;
       if (kc_rearm_ok) rearm_status = 2'b10;
       else if (kc_rearm_refused) rearm_status = 2'b01;
       room_prev  = kc_kill_room;
+      pin_room_prev = kc_pin_room;
       ready_prev = sys_ready;
     end
   end
@@ -681,10 +690,14 @@ module tb_aw_ctrl;
     if (kill_room_gated(xfer_addr) && xfer_write && !room_prev) begin
       fail($sformatf("0x%04h completed while kc_kill_room was low", xfer_addr));
     end
+    if (pin_room_gated(xfer_addr) && xfer_write && xfer_strb_ok && !pin_room_prev) begin
+      fail($sformatf("0x%04h completed while kc_pin_room was low", xfer_addr));
+    end
     wait_max = PLAIN_WAIT_MAX;
     if (kind == ACC_EVENT || xfer_addr == 16'h0a14) wait_max = EVT_WAIT_MAX;
     if (kind == ACC_EXPOSURE) wait_max = EXPO_WAIT_MAX;
-    if (!gated(xfer_addr) && (xfer_waits > wait_max)) begin
+    if (!gated(xfer_addr) && !(pin_room_gated(xfer_addr) && xfer_write) &&
+        (xfer_waits > wait_max)) begin
       fail($sformatf("0x%04h took %0d wait states", xfer_addr, xfer_waits));
     end
 
@@ -1276,6 +1289,34 @@ module tb_aw_ctrl;
     end
   endtask
 
+  // PIN_MAP writes wait while kc_pin_room is low; reads and other writes do
+  // not, and neither room holds the other's writes
+  task automatic test_pin_room();
+    bit [15:0] addr;
+    int hold;
+    for (int round = 0; round < 12; round++) begin
+      addr = (round % 2 == 0) ? 16'h0048 : 16'h004c;
+      hold = $urandom_range(12, 3);
+      @(negedge clk);
+      kc_pin_room = 1'b0;
+      fork
+        wr(addr, {14'd0, 2'($urandom), 16'($urandom)});
+        begin
+          repeat (hold) @(negedge clk);
+          if (!in_xfer) fail($sformatf("0x%04h completed with no pin room", addr));
+          kc_pin_room = 1'b1;
+        end
+      join
+      kc_pin_room = 1'b0;
+      rd(addr);
+      wr(16'h0040, $urandom());
+      kc_pin_room  = 1'b1;
+      kc_kill_room = 1'b0;
+      wr(addr, {14'd0, 2'($urandom), 16'($urandom)});
+      kc_kill_room = 1'b1;
+    end
+  endtask
+
   // LIMIT_LO is held until the next LIMIT_HI of any client
   task automatic test_limits();
     int client;
@@ -1705,6 +1746,7 @@ module tb_aw_ctrl;
         test_init_gate();
         test_strobes();
         test_kill_room();
+        test_pin_room();
         test_limits();
         test_rates();
         test_exposure();

@@ -78,6 +78,7 @@ module tb_aw_kill_ctl;
   logic kc_rearm_ok;
   logic kc_rearm_refused;
   logic kc_kill_room;
+  logic kc_pin_room;
   logic cfg_kill_auto = 1'b0;
   logic [2047:0] cfg_rej_rate = '0;
   logic [63:0] cfg_rej_wr = '0;
@@ -217,7 +218,8 @@ module tb_aw_kill_ctl;
       .kc_evt_valid    (kc_evt_valid),
       .kc_evt_code     (kc_evt_code),
       .kc_evt_data     (kc_evt_data),
-      .kc_kill_room    (kc_kill_room)
+      .kc_kill_room    (kc_kill_room),
+      .kc_pin_room     (kc_pin_room)
   );
 
   function automatic void fail(string text);
@@ -776,8 +778,10 @@ module tb_aw_kill_ctl;
     wait_edges(count);
   endtask
 
+  // the control unit holds a pin map write in pready while kc_pin_room is low
   task automatic set_pin_map(int pin, bit [1:0] scope, bit [15:0] target);
     @(negedge clk);
+    while (rst_n && !kc_pin_room) @(negedge clk);
     cfg_pin_scope[pin*2+:2] = scope;
     cfg_pin_target[pin*16+:16] = target;
   endtask
@@ -1059,7 +1063,7 @@ module tb_aw_kill_ctl;
         0: begin
           // maps change only once every pin kill is settled
           @(negedge clk);
-          while (windows.size() != 0) @(negedge clk);
+          while ((windows.size() != 0) || !kc_pin_room) @(negedge clk);
           scope = 2'($urandom_range(3));
           case (scope)
             SCOPE_CLIENT: target = 16'($urandom_range(70));
@@ -1483,6 +1487,95 @@ module tb_aw_kill_ctl;
     set_pin_map(1, SCOPE_GLOBAL, 0);
   endtask
 
+  // directed: pins while m_me takes nothing. Pin 0 latches client kills until
+  // its record queue is busy, so a pin map write waits in pready while the pin
+  // keeps rising. Pin 1 rises and falls on an instrument behind a blocked
+  // map queue head and is remapped. Every latch must fall in its window.
+  task automatic test_pin_full();
+    longint unsigned base;
+    bit map_done;
+    set_pin_map(0, SCOPE_CLIENT, 50);
+    set_pin_map(1, SCOPE_INST, 4600);
+    wait_edges(4);
+    mc_percent = 0;
+    base = edge_count + 10;
+    for (int client = 0; client < 14; client++) begin
+      apb_sched[base+5*client] = '{CMD_KILL, SCOPE_CLIENT, 16'(client)};
+    end
+    wait_edges(5 * 14 + 20);
+
+    // pin 0 fills its record queue
+    set_pin(0, 1'b1);
+    wait_edges(PIN_SLACK + 6);
+    set_pin_map(0, SCOPE_CLIENT, 51);
+    wait_edges(PIN_SLACK + 6);
+    set_pin_map(0, SCOPE_CLIENT, 52);
+    wait_edges(PIN_SLACK + 6);
+    if (!kc_kill_client[50] || !kc_kill_client[51] || !kc_kill_client[52]) begin
+      fail("pin 0 kills not latched while their mass-cancels are owed");
+    end
+    if (kc_pin_room) fail("pin map room with two records of pin 0 queued");
+    map_done = 0;
+    fork
+      begin
+        set_pin_map(0, SCOPE_CLIENT, 53);
+        map_done = 1;
+      end
+      begin
+        // the pin falls and rises again on its latched target, and pin 1
+        // rises and falls on its instrument behind the blocked queue head
+        last_inst = 16'd4600;
+        random_rp = 1;
+        repeat (6) begin
+          set_pin(0, 1'b0);
+          set_pin(1, 1'b1);
+          wait_edges(2);
+          set_pin(0, 1'b1);
+          set_pin(1, 1'b0);
+          wait_edges(3);
+        end
+        if (map_done) fail("pin map write passed with pin 0's record queue busy");
+        push_rearm(SCOPE_CLIENT, 5);
+        wait_edges(20);
+        if (model.results.size() != 0) fail("rearm passed with pin 0's record queue busy");
+        mc_percent = 100;
+      end
+    join
+    wait_edges(PIN_SLACK + 6);
+    if (!kc_kill_client[53]) fail("pin 0 did not latch client 53 after its map write");
+
+    // pin 1 remapped over instruments while the map queue drains slowly
+    mc_percent = 0;
+    set_pin(1, 1'b1);
+    for (int step = 0; step < 6; step++) begin
+      set_pin_map(1, SCOPE_INST, 16'(4601 + 64 * step));
+      last_inst = 16'(4601 + 64 * step);
+      apb_sched[edge_count+3] = '{CMD_KILL, SCOPE_INST, 16'(5200 + step)};
+      repeat (3) begin
+        set_pin(1, 1'b0);
+        wait_edges(1);
+        set_pin(1, 1'b1);
+        wait_edges(4);
+      end
+    end
+    wait_edges(20);
+    random_rp  = 0;
+    mc_percent = 100;
+    set_pin(0, 1'b0);
+    set_pin(1, 1'b0);
+    quiet(20);
+    for (int client = 0; client < 14; client++) push_rearm(SCOPE_CLIENT, 16'(client));
+    for (int client = 50; client < 54; client++) push_rearm(SCOPE_CLIENT, 16'(client));
+    push_rearm(SCOPE_INST, 4600);
+    for (int step = 0; step < 6; step++) begin
+      push_rearm(SCOPE_INST, 16'(4601 + 64 * step));
+      push_rearm(SCOPE_INST, 16'(5200 + step));
+    end
+    quiet(10);
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
   // cycle watchdog
   initial begin
     int unsigned limit;
@@ -1503,6 +1596,18 @@ module tb_aw_kill_ctl;
     hot_inst[3] = 16'd64;
 
     do_reset(5);
+    if ($test$plusargs("pinfull")) begin
+      test_pin_full();
+      test_pin_owed();
+      test_pin_backlog();
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d reads checked", checked_mcs, checked_reads);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("fixes")) begin
       test_pin_remap();
       if ($test$plusargs("pairs")) begin

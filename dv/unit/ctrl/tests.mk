@@ -85,3 +85,13 @@ ctrl_wd_resync_TOP := tb_aw_stale_wd
 ctrl_wd_resync_DUT := $(ctrl_wd_DUT)
 ctrl_wd_resync_SEEDS := 1 2
 ctrl_wd_resync_ARGS := +resync
+
+# kill controller: pins that latch while m_me takes nothing, with a pin map
+# write held in pready by a busy record queue and an instrument pin behind a
+# blocked map queue
+TESTS += ctrl_kill_pin_full
+ctrl_kill_pin_full_F := dv/unit/ctrl/kill.f
+ctrl_kill_pin_full_TOP := tb_aw_kill_ctl
+ctrl_kill_pin_full_DUT := $(ctrl_kill_DUT)
+ctrl_kill_pin_full_SEEDS := 1 2 3
+ctrl_kill_pin_full_ARGS := +pinfull
