@@ -64,7 +64,7 @@ Units
        formatting and FIFOs
    * - Kill controller
      - ``aw_kill_ctl`` (``aw_kill_map``, ``aw_kill_pin``, ``aw_kill_rearm``, ``aw_kill_rej``,
-       ``aw_kill_rec``)
+       ``aw_kill_rej_ans``, ``aw_kill_rec``)
      - kill state of every scope, sources, reject-rate buckets, rearm, mass-cancel requests and kill events
    * - Control
      - ``aw_ctrl``
@@ -756,7 +756,8 @@ refused. A ``REJECT_RATE`` write of the client drops the answer, and it also end
 The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
 since reset) and latches the global kill at the next edge, two edges after the line state changes. The pins
 and their record queues are in ``aw_kill_pin``, rearm pairing and the causes (pins, lines down, reject rate)
-in ``aw_kill_rearm``, and the record slots, the mass-cancel FIFO and the kill events in ``aw_kill_rec``.
+in ``aw_kill_rearm``, the reject-rate engine in ``aw_kill_rej`` with the second write's answer in
+``aw_kill_rej_ans``, and the record slots, the mass-cancel FIFO and the kill events in ``aw_kill_rec``.
 
 Control unit
 ------------

@@ -55,6 +55,7 @@ rtl/order/aw_kill_map.v
 rtl/order/aw_kill_pin.v
 rtl/order/aw_kill_rearm.v
 rtl/order/aw_kill_rec.v
+rtl/order/aw_kill_rej_ans.v
 rtl/order/aw_kill_rej.v
 rtl/order/aw_ord_parse.v
 rtl/order/aw_risk_gate.v

@@ -36,7 +36,7 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .rej_dec_q_ready (u_rej.q_in_ready),
     .rej_stage_q     (u_rej.rej_q),
     .rej_slow_q      (u_rej.slow_q),
-    .rej_pend_full   (&u_rej.pend_q),
+    .rej_pend_full   (&u_rej.u_ans.pend_q),
     .rej_answer_wait (u_rej.probe_hold && !u_rej.probe_ready),
     .slot_push       (slot_push),
     .slot_free       (slot_free),

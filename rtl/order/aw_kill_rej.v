@@ -38,10 +38,6 @@ module aw_kill_rej (
   localparam integer Q_DEPTH = 4;
   localparam integer Q_COUNT_W = 3;
   localparam integer AHEAD_W = 4;
-  localparam integer LATE_MAX = 4;
-  localparam integer LATE_W = 3;
-  localparam integer LATE_ROOM = 2;
-  localparam integer LATE_SLOTS = 1 << LATE_W;
   localparam [LEVEL_W-1:0] LEVEL_MAX = AW_REJ_LEVEL_MAX[LEVEL_W-1:0];
   localparam [DELTA_W-1:0] DELTA_MAX = AW_TICK_DELTA_MAX[DELTA_W-1:0];
 
@@ -88,49 +84,15 @@ module aw_kill_rej (
   reg     [        TICK_W-1:0] first_tick_q;
   wire                         fresh_cancel;
   wire                         probe_reject;
+  wire                         answer_wr;
 
-  // the answer for the second write: the probed client's level at a tick,
-  // from a fresh probe or from the result of the client's last reject, and
-  // the cause at that tick and the next for up to LATE_MAX rejects counted
-  // after it at the same tick
-  wire                         first_take;
+  // the answer for the second write
   wire    [       EPOCH_W-1:0] epoch_now;
-  reg     [       EPOCH_W-1:0] epoch_q;
   reg     [       EPOCH_W-1:0] op_epoch_q       [            1:6];
   wire    [       EPOCH_W-1:0] judge_epoch;
-  wire                         mine_done;
-  reg     [        LATE_W-1:0] pend_q;
-  reg     [        TICK_W-1:0] last_tick_q;
-  reg     [        LATE_W-1:0] cand_late;
-  reg     [        LATE_W-1:0] cand_late_q;
-  reg                          cand_same_q;
-  wire    [        TICK_W-1:0] last_tick;
-  wire    [        LATE_W-1:0] late_in;
-  wire                         judge_take;
-  wire                         fresh_take;
-  reg                          cand_valid_q;
-  reg                          cand_probe_q;
-  reg     [       LEVEL_W-1:0] cand_level_q;
-  reg     [       DELTA_W-1:0] cand_size_q;
-  reg     [       DELTA_W-1:0] cand_leak_q;
-  reg                          cand_on_q;
-  reg                          cand_next_q;
-  reg     [        TICK_W-1:0] cand_tick_q;
+  wire                         pend_zero;
   reg     [       LEVEL_W-1:0] probe_level_s6;
-  reg     [         LEVEL_W:0] cand_sum         [     0:LATE_MAX];
-  wire    [         LEVEL_W:0] cand_limit;
-  reg     [    LATE_SLOTS-1:0] cand_now;
-  reg     [    LATE_SLOTS-1:0] cand_next;
-  wire    [        TICK_W-1:0] late_tick;
-  wire                         answer_drop;
-  reg                          ans_valid_q;
-  reg     [        TICK_W-1:0] ans_tick_q;
-  reg     [        TICK_W-1:0] ans_next_tick_q;
-  reg     [    LATE_SLOTS-1:0] ans_now_q;
-  reg     [    LATE_SLOTS-1:0] ans_next_q;
-  reg     [        LATE_W-1:0] late_q;
-  reg                          late_same_q;
-  wire                         ans_usable;
+  wire                         probe_next;
 
   // engine stages. Probes write nothing and go between rejects.
   reg     [               6:1] rej_q;
@@ -233,7 +195,7 @@ module aw_kill_rej (
   assign dec_queue = dec_counts && (q_valid || !rej_can);
   assign first_issue = first_go && !rej_issue;
   assign fresh_issue = probe_hold && !first_pend_q && !probe_first && (first_q == 6'd0) &&
-      (fresh_q == 6'd0) && !rej_issue && (pend_q == {LATE_W{1'b0}}) && !probe_reject;
+      (fresh_q == 6'd0) && !rej_issue && pend_zero && !probe_reject;
 
   always @(*) begin
     if (rej_issue) begin
@@ -312,12 +274,6 @@ module aw_kill_rej (
       first_tick_q   <= now_tick;
     end
   end
-
-  // a fresh probe stands until a counted reject or a REJECT_RATE write of its
-  // client, or the end of the pairing
-  assign probe_reject = dec_counts && (rp_dec_client == probe_client);
-  assign answer_drop  = !probe_hold || probe_first || cfg_rej_wr[probe_client];
-  assign fresh_cancel = answer_drop || probe_reject;
 
   // stage 1: the client's bucket and configuration
   always @(posedge clk or negedge rst_n) begin
@@ -517,150 +473,50 @@ module aw_kill_rej (
     end
   end
 
-  // every reject carries the epoch of the last first write, so the answer
-  // knows how many of the probed client's later rejects are still waiting or
-  // in flight behind the one it was taken from
-  assign epoch_now = epoch_q + {{(EPOCH_W - 1) {1'b0}}, probe_first};
+  // the answer for the second write: the probed client's level at a tick,
+  // from a fresh probe or from the result of the client's last reject
   assign judge_epoch = judge_slow ? op_epoch_q[6] : op_epoch_q[5];
-  assign mine_done = judge_valid && (judge_client == probe_client) && (judge_epoch == epoch_q) &&
-      !probe_first;
+  assign probe_next = on_q[6] && !over_q[6][LEVEL_W] &&
+      ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
+  assign answer_wr = cfg_rej_wr[probe_client];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch_q <= {EPOCH_W{1'b0}};
-      pend_q  <= {LATE_W{1'b0}};
-    end else if (probe_first) begin
-      epoch_q <= epoch_now;
-      pend_q  <= {{(LATE_W - 1) {1'b0}}, probe_reject};
-    end else if (probe_reject && !mine_done) begin
-      if (pend_q != {LATE_W{1'b1}}) begin
-        pend_q <= pend_q + 1'b1;
-      end
-    end else if (!probe_reject && mine_done && (pend_q != {LATE_W{1'b0}})) begin
-      pend_q <= pend_q - 1'b1;
-    end
-  end
+  aw_kill_rej_ans u_ans (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_tick    (now_tick),
+      .probe_first (probe_first),
+      .probe_hold  (probe_hold),
+      .probe_client(probe_client),
+      .probe_wr    (answer_wr),
+      .dec_counts  (dec_counts),
+      .dec_client  (rp_dec_client),
+      .dec_tick    (rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT]),
+      .judge_valid (judge_valid),
+      .judge_client(judge_client),
+      .judge_epoch (judge_epoch),
+      .judge_write (write_back),
+      .judge_level (level_next),
+      .judge_tick  (judge_tick),
+      .judge_size  (judge_slow ? size_q[6] : size_q[5]),
+      .judge_leak  (judge_slow ? leak_q[6] : leak_q[5]),
+      .judge_on    (judge_on),
+      .first_done  (first_q[6]),
+      .fresh_done  (fresh_q[6] && !cancel_q[6]),
+      .probe_level (probe_level_s6),
+      .probe_tick  (now_q[6]),
+      .probe_size  (size_q[6]),
+      .probe_leak  (leak_q[6]),
+      .probe_on    (on_q[6]),
+      .probe_next  (probe_next),
+      .epoch_now   (epoch_now),
+      .pend_zero   (pend_zero),
+      .probe_reject(probe_reject),
+      .fresh_cancel(fresh_cancel),
+      .probe_ready (probe_ready),
+      .probe_over  (probe_over)
+  );
 
-  always @(posedge clk) begin
-    if (probe_reject) begin
-      last_tick_q <= late_tick;
-    end
-  end
-
-  // a reject of the probed client sets the answer from its own result, with
-  // the client's later rejects counted as late. The first write's probe
-  // seeds it, and a probe in a free issue slot refreshes it while none of
-  // the client's rejects is pending, which also follows a new tick.
-  assign judge_take = mine_done && write_back && !answer_drop;
-  assign first_take = first_q[6] && !answer_drop && !ans_valid_q && !cand_valid_q && !judge_take;
-  assign fresh_take = fresh_q[6] && !cancel_q[6] && !fresh_cancel && !judge_take && !first_take;
-  assign last_tick  = probe_reject ? late_tick : last_tick_q;
-
-  always @(*) begin
-    if (judge_take) begin
-      cand_late = pend_q - 1'b1;
-    end else if (first_take) begin
-      cand_late = pend_q;
-    end else begin
-      cand_late = {LATE_W{1'b0}};
-    end
-    if (probe_reject && (cand_late != {LATE_W{1'b1}})) begin
-      cand_late = cand_late + 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid_q <= 1'b0;
-    end else begin
-      cand_valid_q <= (judge_take || first_take || fresh_take) && !answer_drop;
-    end
-  end
-
-  always @(posedge clk) begin
-    cand_late_q <= cand_late;
-    if (judge_take) begin
-      cand_probe_q <= 1'b0;
-      cand_level_q <= level_next;
-      cand_size_q  <= judge_slow ? size_q[6] : size_q[5];
-      cand_leak_q  <= judge_slow ? leak_q[6] : leak_q[5];
-      cand_on_q    <= judge_on;
-      cand_next_q  <= 1'b0;
-      cand_tick_q  <= judge_tick;
-      cand_same_q  <= (cand_late == {LATE_W{1'b0}}) || (last_tick == judge_tick);
-    end else begin
-      cand_probe_q <= 1'b1;
-      cand_level_q <= probe_level_s6;
-      cand_size_q <= size_q[6];
-      cand_leak_q <= leak_q[6];
-      cand_on_q <= on_q[6];
-      cand_next_q  <= on_q[6] && !over_q[6][LEVEL_W] &&
-          ({{(PRODUCT_W - LEVEL_W + 1) {1'b0}}, over_q[6][LEVEL_W-1:0]} > product_next_s6);
-      cand_tick_q <= now_q[6];
-      cand_same_q <= (cand_late == {LATE_W{1'b0}}) || (last_tick == now_q[6]);
-    end
-  end
-
-  // the cause with k rejects counted after the answer at its tick: the level
-  // plus k against the size at that tick, and less one leak at the next
-  assign cand_limit = {2'b00, cand_size_q} + {2'b00, cand_leak_q};
-
-  always @(*) begin
-    for (i = 0; i <= LATE_MAX; i = i + 1) begin
-      cand_sum[i]  = {1'b0, cand_level_q} + i[LEVEL_W:0];
-      cand_now[i]  = cand_on_q && (cand_sum[i] > {2'b00, cand_size_q});
-      cand_next[i] = cand_on_q && (cand_sum[i] > cand_limit);
-    end
-    for (i = LATE_MAX + 1; i < LATE_SLOTS; i = i + 1) begin
-      cand_now[i]  = 1'b1;
-      cand_next[i] = 1'b1;
-    end
-    if (cand_probe_q) begin
-      cand_next[0] = cand_next_q;
-    end
-  end
-
-  assign late_tick = rp_dec_time[AW_TIME_W-1:AW_REJ_TICK_SHIFT];
-  assign late_in = (probe_reject && (cand_late_q != {LATE_W{1'b1}})) ? cand_late_q + 1'b1 :
-      cand_late_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ans_valid_q <= 1'b0;
-      late_q      <= {LATE_W{1'b0}};
-      late_same_q <= 1'b0;
-    end else if (answer_drop) begin
-      ans_valid_q <= 1'b0;
-    end else if (cand_valid_q) begin
-      ans_valid_q <= 1'b1;
-      late_q      <= late_in;
-      late_same_q <= cand_same_q && (!probe_reject || (late_tick == cand_tick_q));
-    end else if (probe_reject) begin
-      if (late_q != {LATE_W{1'b1}}) begin
-        late_q <= late_q + 1'b1;
-      end
-      late_same_q <= late_same_q && (late_tick == ans_tick_q);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cand_valid_q) begin
-      ans_tick_q      <= cand_tick_q;
-      ans_next_tick_q <= cand_tick_q + {{(TICK_W - 1) {1'b0}}, 1'b1};
-      ans_now_q       <= cand_now;
-      ans_next_q      <= cand_next;
-    end
-  end
-
-  // the room is given with up to two later rejects, and the control unit
-  // passes the write on two cycles after it sees the room, so a write finds
-  // at most LATE_MAX. Any other case reads as present and is refused.
   assign probe_first_busy = first_pend_q || (first_q != 6'd0);
-  assign ans_usable = ans_valid_q && late_same_q && (late_q <= LATE_MAX[LATE_W-1:0]);
-  assign probe_ready = ans_valid_q && late_same_q && !answer_drop && (now_tick == ans_tick_q) &&
-      ((late_q < LATE_ROOM[LATE_W-1:0]) || ((late_q == LATE_ROOM[LATE_W-1:0]) && !probe_reject));
-  assign probe_over = !ans_usable || ((now_tick == ans_tick_q) ? ans_now_q[late_q] :
-      (now_tick == ans_next_tick_q) ? ans_next_q[late_q] : 1'b1);
 
   wire unused_queue;
   assign unused_queue = &{1'b0, q_in_ready, q_count, rp_dec_time[AW_REJ_TICK_SHIFT-1:0],

@@ -6,6 +6,7 @@ rtl/common/aw_ram_1r1w.v
 rtl/order/aw_kill_map.v
 rtl/order/aw_kill_pin.v
 rtl/order/aw_kill_rearm.v
+rtl/order/aw_kill_rej_ans.v
 rtl/order/aw_kill_rej.v
 rtl/order/aw_kill_rec.v
 rtl/order/aw_kill_ctl.v

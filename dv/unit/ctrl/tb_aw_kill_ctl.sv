@@ -663,8 +663,8 @@ module tb_aw_kill_ctl;
       model.kill(ctl_kill_scope, ctl_kill_target, CAUSE_APB, ptp_time);
     end
     // a second write that meets a reject counted after its room was given
-    if (ctl_rearm_valid && u_dut.u_rej.probe_hold && u_dut.u_rej.ans_valid_q &&
-        (u_dut.u_rej.late_q != 0)) begin
+    if (ctl_rearm_valid && u_dut.u_rej.probe_hold && u_dut.u_rej.u_ans.ans_valid_q &&
+        (u_dut.u_rej.u_ans.late_q != 0)) begin
       rearms_late++;
     end
     if (ctl_apb_write) begin

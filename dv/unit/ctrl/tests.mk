@@ -2,7 +2,7 @@ TESTS += ctrl_kill ctrl_regs ctrl_wd
 
 ctrl_kill_F := dv/unit/ctrl/kill.f
 ctrl_kill_TOP := tb_aw_kill_ctl
-ctrl_kill_DUT := aw_kill_ctl aw_kill_map aw_kill_pin aw_kill_rearm aw_kill_rej aw_kill_rec aw_fifo aw_sync2 aw_fakeregfile_model
+ctrl_kill_DUT := aw_kill_ctl aw_kill_map aw_kill_pin aw_kill_rearm aw_kill_rej aw_kill_rej_ans aw_kill_rec aw_fifo aw_sync2 aw_fakeregfile_model
 ctrl_kill_SEEDS := 1 2 3 4
 ctrl_kill_ARGS := +rounds=4
 
