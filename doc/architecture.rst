@@ -67,7 +67,7 @@ Units
        ``aw_kill_rej_ans``, ``aw_kill_rec``)
      - kill state of every scope, sources, reject-rate buckets, rearm, mass-cancel requests and kill events
    * - Control
-     - ``aw_ctrl``
+     - ``aw_ctrl`` (``aw_ctrl_regs``, ``aw_ctrl_cfg``, ``aw_ctrl_credit``, ``aw_ctrl_cnt``, ``aw_ctrl_evt``)
      - APB4 completer, registers, indirect table access, counters, interrupt
 
 The top level ``aw_ptr_top`` only instantiates and connects. Every unit output is registered, so no
@@ -763,7 +763,8 @@ Control unit
 ------------
 
 The APB4 completer registers each access and decodes it in the next cycle. Every register group (own
-registers, configuration, counters, client settings, event ring) presents its read word and hit flag to one
+registers in ``aw_ctrl_regs``, configuration, counters, client settings, event ring) presents its read word and
+hit flag to one
 register stage, and the groups are merged into ``prdata`` in the cycle after, so a plain read takes two wait
 states. A write whose ``pstrb`` is not 0xF is answered in the decode cycle with ``pslverr`` and reaches no
 register and no unit. Accesses that need another unit wait in ``pready``: ``INST_CMD`` for the table,

@@ -13,6 +13,7 @@ rtl/ctrl/aw_ctrl_cfg.v
 rtl/ctrl/aw_ctrl_cnt.v
 rtl/ctrl/aw_ctrl_credit.v
 rtl/ctrl/aw_ctrl_evt.v
+rtl/ctrl/aw_ctrl_regs.v
 rtl/feed/aw_feed_arb.v
 rtl/feed/aw_feed_arb_claim.v
 rtl/feed/aw_feed_arb_hole.v

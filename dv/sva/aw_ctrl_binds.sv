@@ -1,5 +1,5 @@
 bind aw_ctrl aw_ctrl_chk #(
-    .INST_W(INST_W)
+    .INST_W($clog2(N_INST))
 ) u_aw_ctrl_chk (
     .clk              (clk),
     .rst_n            (rst_n),

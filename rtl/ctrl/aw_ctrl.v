@@ -100,10 +100,6 @@ module aw_ctrl #(
   `include "aw_defs.vh"
   `include "aw_regs.vh"
 
-  localparam integer INST_W = $clog2(N_INST);
-  localparam integer CELL_W = $clog2(BUF_CELLS);
-  localparam integer WATERMARK_CELLS = BUF_CELLS - BUF_CELLS / 8;
-
   localparam [3:0] STRB_ALL = 4'hf;
 
   // apb transfer states
@@ -117,8 +113,6 @@ module aw_ctrl #(
   localparam [ST_W-1:0] ST_DONE = 4'd6;
   localparam [ST_W-1:0] ST_READ = 4'd7;
   localparam [ST_W-1:0] ST_EXPO = 4'd8;
-
-  integer w;
 
   // apb slave
   reg [ST_W-1:0] state_q;
@@ -139,8 +133,8 @@ module aw_ctrl #(
   wire expo_lo;
 
   // read mux
-  reg [31:0] own_rdata;
-  reg own_hit;
+  wire [31:0] own_rdata;
+  wire own_hit;
   wire [31:0] cfg_rdata;
   wire cfg_hit;
   wire [31:0] cnt_rdata;
@@ -166,39 +160,18 @@ module aw_ctrl #(
   wire [31:0] rd_data_s1;
   wire rd_hit_s1;
 
-  // status and interrupt
-  reg sys_ready_q;
-  reg watermark_q;
-  reg [AW_N_IRQ-1:0] irq_status_q;
-  reg [AW_N_IRQ-1:0] irq_enable_q;
-  reg irq_q;
-  wire [AW_N_IRQ-1:0] irq_set;
-  wire [AW_N_IRQ-1:0] irq_clear;
-  wire evt_line_down;
-  wire [3:0] evt_lost;
-
   // exposure readback
   reg expo_req_q;
   reg [AW_CLIENT_W-1:0] expo_client_q;
-  reg [31:0] expo_hi_q;
 
-  // kill and rearm
-  reg kill_valid_q;
-  reg rearm_valid_q;
-  reg [AW_SCOPE_W-1:0] cmd_scope_q;
-  reg [AW_KILL_TARGET_W-1:0] cmd_target_q;
-  reg apb_write_q;
-  reg [INST_W-1:0] kill_sel_q;
-  reg kq_req_q;
-  reg [1:0] rearm_status_q;
-
-  // instrument table access
-  reg [INST_W-1:0] inst_addr_q;
-  reg [AW_CHAN_W-1:0] inst_chan_q;
-  reg [AW_CLASS_W-1:0] inst_class_q;
-  reg [31:0] inst_data_q[0:AW_REG_INST_DATA_COUNT-1];
+  // table and kill map requests
   reg tbl_req_q;
   reg [1:0] tbl_cmd_q;
+  reg kq_req_q;
+
+  // interrupt sources and losses
+  wire evt_line_down;
+  wire [3:0] evt_lost;
 
   // accesses that reach a ram, a kill or a rearm wait for sys_ready, so
   // nothing written during init can be erased by the init pass.
@@ -271,7 +244,7 @@ module aw_ctrl #(
           state_q   <= ST_DONE;
         end
         ST_HOLD: begin
-          if (sys_ready_q && !(kill_write && !kc_kill_room)) begin
+          if (sys_ready && !(kill_write && !kc_kill_room)) begin
             if (write_q && (addr_q == AW_REG_INST_CMD) && wdata_cmd_ok) begin
               tbl_req_q <= 1'b1;
               tbl_cmd_q <= wdata_q[1:0];
@@ -334,143 +307,54 @@ module aw_ctrl #(
     end
   end
 
-  // exposure capture for EXPOSURE_HI
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expo_hi_q <= 32'd0;
-    end else if ((state_q == ST_EXPO) && rp_expo_valid) begin
-      expo_hi_q <= rp_expo_value[63:32];
-    end
-  end
-
-  // status, interrupt and ready
+  // line-down events raise an interrupt and a counter
   assign evt_line_down = evt_valid[AW_EVP_LINE] &&
       (evt_code[AW_EVP_LINE*AW_EVT_CODE_W+:AW_EVT_CODE_W] == AW_EVT_LINE_DOWN);
-  assign irq_set = {evt_line_down, evt_valid[AW_EVP_RESYNC], evt_valid[AW_EVP_KILL]};
-  assign irq_clear = (reg_wr && (addr_q == AW_REG_IRQ_STATUS)) ? wdata_q[AW_N_IRQ-1:0] :
-      {AW_N_IRQ{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sys_ready_q <= 1'b0;
-      watermark_q <= 1'b0;
-      irq_status_q <= {AW_N_IRQ{1'b0}};
-      irq_enable_q <= {AW_N_IRQ{1'b0}};
-      irq_q <= 1'b0;
-    end else begin
-      sys_ready_q  <= pb_init_done && seq_init_done && tbl_init_done && kc_init_done;
-      watermark_q  <= (pb_used_cells >= WATERMARK_CELLS[CELL_W:0]);
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      if (reg_wr && (addr_q == AW_REG_IRQ_ENABLE)) begin
-        irq_enable_q <= wdata_q[AW_N_IRQ-1:0];
-      end
-      irq_q <= sys_ready_q && |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  // kill, rearm and the kill map query
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill_valid_q <= 1'b0;
-      rearm_valid_q <= 1'b0;
-      apb_write_q <= 1'b0;
-      cmd_scope_q <= AW_SCOPE_GLOBAL;
-      cmd_target_q <= {AW_KILL_TARGET_W{1'b0}};
-      kill_sel_q <= {INST_W{1'b0}};
-      rearm_status_q <= 2'b00;
-    end else begin
-      kill_valid_q  <= reg_wr && (addr_q == AW_REG_KILL_CMD);
-      rearm_valid_q <= reg_wr && (addr_q == AW_REG_REARM);
-      apb_write_q   <= reg_wr;
-      if (reg_wr && ((addr_q == AW_REG_KILL_CMD) || (addr_q == AW_REG_REARM))) begin
-        cmd_scope_q  <= wdata_q[AW_KILL_CMD_SCOPE_LSB+:AW_SCOPE_W];
-        cmd_target_q <= wdata_q[AW_KILL_CMD_TARGET_LSB+:AW_KILL_TARGET_W];
-      end
-      if (reg_wr && (addr_q == AW_REG_KILL_INST_SEL)) begin
-        kill_sel_q <= wdata_q[INST_W-1:0];
-      end
-      if (kc_rearm_ok) begin
-        rearm_status_q <= 2'b10;
-      end else if (kc_rearm_refused) begin
-        rearm_status_q <= 2'b01;
-      end
-    end
-  end
-
-  // instrument table access
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inst_addr_q  <= {INST_W{1'b0}};
-      inst_chan_q  <= {AW_CHAN_W{1'b0}};
-      inst_class_q <= {AW_CLASS_W{1'b0}};
-      for (w = 0; w < AW_REG_INST_DATA_COUNT; w = w + 1) begin
-        inst_data_q[w] <= 32'd0;
-      end
-    end else begin
-      if (reg_wr && (addr_q == AW_REG_INST_ADDR)) begin
-        inst_addr_q <= wdata_q[INST_W-1:0];
-      end
-      if (reg_wr && (addr_q == AW_REG_INST_CFG)) begin
-        inst_chan_q  <= wdata_q[AW_INST_CFG_CHAN_LSB+:AW_CHAN_W];
-        inst_class_q <= wdata_q[AW_INST_CFG_CLASS_LSB+:AW_CLASS_W];
-      end
-      if ((state_q == ST_TBL_RSP) && tbl_ctl_rsp_valid && (tbl_cmd_q == AW_INST_CMD_READ)) begin
-        for (w = 0; w < AW_REG_INST_DATA_COUNT; w = w + 1) begin
-          inst_data_q[w] <= tbl_ctl_rdata[w*32+:32];
-        end
-      end
-    end
-  end
-
-  // own registers
-  always @(*) begin
-    own_rdata = 32'd0;
-    own_hit   = 1'b1;
-    case (addr_q)
-      AW_REG_ID: own_rdata = AW_ID_RESET;
-      AW_REG_VERSION: own_rdata = AW_VERSION_RESET;
-      AW_REG_STATUS: begin
-        own_rdata[AW_STATUS_INIT_DONE] = sys_ready_q;
-        own_rdata[AW_STATUS_KILL_GLOBAL] = kc_kill_global;
-        own_rdata[AW_STATUS_WATERMARK] = watermark_q;
-        own_rdata[AW_STATUS_LINE_UP_LSB+:AW_N_LINE] = seq_line_up;
-      end
-      AW_REG_PARAMS: begin
-        own_rdata[AW_PARAMS_INST_LOG2_LSB+:8]  = INST_W[7:0];
-        own_rdata[AW_PARAMS_CELLS_LOG2_LSB+:8] = CELL_W[7:0];
-      end
-      AW_REG_IRQ_STATUS: own_rdata[AW_N_IRQ-1:0] = irq_status_q;
-      AW_REG_IRQ_ENABLE: own_rdata[AW_N_IRQ-1:0] = irq_enable_q;
-      AW_REG_BUF_USED: own_rdata[CELL_W:0] = pb_used_cells;
-      AW_REG_KILL_CMD: own_rdata = 32'd0;
-      AW_REG_REARM: own_rdata = 32'd0;
-      AW_REG_KILL_GLOBAL: own_rdata[0] = kc_kill_global;
-      AW_REG_KILL_CLIENT_LO: own_rdata = kc_kill_client[31:0];
-      AW_REG_KILL_CLIENT_HI: own_rdata = kc_kill_client[63:32];
-      AW_REG_KILL_CHAN: own_rdata = kc_kill_chan;
-      AW_REG_KILL_INST_SEL: own_rdata[INST_W-1:0] = kill_sel_q;
-      AW_REG_KILL_INST: own_rdata = 32'd0;
-      AW_REG_REARM_STATUS: own_rdata[1:0] = rearm_status_q;
-      AW_REG_INST_ADDR: own_rdata[INST_W-1:0] = inst_addr_q;
-      AW_REG_INST_DATA: own_rdata = inst_data_q[0];
-      AW_REG_INST_DATA + 16'd4: own_rdata = inst_data_q[1];
-      AW_REG_INST_DATA + 16'd8: own_rdata = inst_data_q[2];
-      AW_REG_INST_DATA + 16'd12: own_rdata = inst_data_q[3];
-      AW_REG_INST_DATA + 16'd16: own_rdata = inst_data_q[4];
-      AW_REG_INST_CFG: begin
-        own_rdata[AW_INST_CFG_CHAN_LSB+:AW_CHAN_W]   = inst_chan_q;
-        own_rdata[AW_INST_CFG_CLASS_LSB+:AW_CLASS_W] = inst_class_q;
-      end
-      AW_REG_INST_CMD: own_rdata = 32'd0;
-      default: begin
-        if (in_expo) begin
-          own_rdata = expo_lo ? 32'd0 : expo_hi_q;
-        end else begin
-          own_hit = 1'b0;
-        end
-      end
-    endcase
-  end
+  // own registers: status, interrupt, kill commands and table access
+  aw_ctrl_regs #(
+      .N_INST   (N_INST),
+      .BUF_CELLS(BUF_CELLS)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_addr        (addr_q),
+      .reg_wr          (reg_wr),
+      .reg_wdata       (wdata_q),
+      .reg_rdata       (own_rdata),
+      .reg_hit         (own_hit),
+      .pb_init_done    (pb_init_done),
+      .seq_init_done   (seq_init_done),
+      .tbl_init_done   (tbl_init_done),
+      .kc_init_done    (kc_init_done),
+      .sys_ready       (sys_ready),
+      .irq             (irq),
+      .evt_valid       (evt_valid),
+      .evt_line_down   (evt_line_down),
+      .seq_line_up     (seq_line_up),
+      .pb_used_cells   (pb_used_cells),
+      .kc_kill_global  (kc_kill_global),
+      .kc_kill_client  (kc_kill_client),
+      .kc_kill_chan    (kc_kill_chan),
+      .kc_rearm_ok     (kc_rearm_ok),
+      .kc_rearm_refused(kc_rearm_refused),
+      .ctl_kill_valid  (ctl_kill_valid),
+      .ctl_kill_scope  (ctl_kill_scope),
+      .ctl_kill_target (ctl_kill_target),
+      .ctl_rearm_valid (ctl_rearm_valid),
+      .ctl_rearm_scope (ctl_rearm_scope),
+      .ctl_rearm_target(ctl_rearm_target),
+      .ctl_apb_write   (ctl_apb_write),
+      .ctl_kq_inst     (ctl_kq_inst),
+      .ctl_tbl_addr    (ctl_tbl_addr),
+      .ctl_tbl_chan    (ctl_tbl_chan),
+      .ctl_tbl_class   (ctl_tbl_class),
+      .tbl_read_done   ((state_q == ST_TBL_RSP) && tbl_ctl_rsp_valid &&
+                        (tbl_cmd_q == AW_INST_CMD_READ)),
+      .tbl_ctl_rdata   (tbl_ctl_rdata),
+      .expo_done       ((state_q == ST_EXPO) && rp_expo_valid),
+      .expo_value_hi   (rp_expo_value[63:32])
+  );
 
   assign rd_hit = own_hit || cfg_hit || cnt_hit || credit_hit || evt_hit;
 
@@ -602,22 +486,9 @@ module aw_ctrl #(
   assign pready = pready_q;
   assign prdata = prdata_q;
   assign pslverr = pslverr_q;
-  assign irq = irq_q;
-  assign sys_ready = sys_ready_q;
   assign ctl_tbl_req_valid = tbl_req_q;
   assign ctl_tbl_cmd = tbl_cmd_q;
-  assign ctl_tbl_addr = inst_addr_q;
-  assign ctl_tbl_chan = inst_chan_q;
-  assign ctl_tbl_class = inst_class_q;
-  assign ctl_kill_valid = kill_valid_q;
-  assign ctl_kill_scope = cmd_scope_q;
-  assign ctl_kill_target = cmd_target_q;
-  assign ctl_rearm_valid = rearm_valid_q;
-  assign ctl_rearm_scope = cmd_scope_q;
-  assign ctl_rearm_target = cmd_target_q;
-  assign ctl_apb_write = apb_write_q;
   assign ctl_kq_req = kq_req_q;
-  assign ctl_kq_inst = kill_sel_q;
   assign ctl_expo_req = expo_req_q;
   assign ctl_expo_client = expo_client_q;
 

@@ -6,6 +6,7 @@ rtl/ctrl/aw_ctrl_cfg.v
 rtl/ctrl/aw_ctrl_cnt.v
 rtl/ctrl/aw_ctrl_credit.v
 rtl/ctrl/aw_ctrl_evt.v
+rtl/ctrl/aw_ctrl_regs.v
 rtl/ctrl/aw_ctrl.v
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv

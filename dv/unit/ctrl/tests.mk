@@ -21,7 +21,7 @@ ctrl_wd_ARGS :=
 # control unit: register map, client settings and the event log
 TESTS += ctrl_apb ctrl_events
 
-CTRL_DUT := aw_ctrl aw_ctrl_cfg aw_ctrl_cnt aw_ctrl_credit aw_ctrl_evt aw_fifo aw_ram_1r1w \
+CTRL_DUT := aw_ctrl aw_ctrl_cfg aw_ctrl_cnt aw_ctrl_credit aw_ctrl_evt aw_ctrl_regs aw_fifo aw_ram_1r1w \
   aw_fakeregfile_model fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 ctrl_apb_F := dv/unit/ctrl/ctrl.f
