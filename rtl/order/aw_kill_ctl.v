@@ -120,6 +120,7 @@ module aw_kill_ctl #(
   wire probe_first;
   wire probe_hold;
   wire [AW_CLIENT_W-1:0] probe_client;
+  wire [AW_CLIENT_W-1:0] probe_pair_client;
   wire probe_first_busy;
   wire probe_first_done;
   wire probe_first_over;
@@ -250,6 +251,7 @@ module aw_kill_ctl #(
       .probe_first     (probe_first),
       .probe_hold      (probe_hold),
       .probe_client    (probe_client),
+      .probe_pair_client(probe_pair_client),
       .probe_first_busy(probe_first_busy),
       .probe_first_done(probe_first_done),
       .probe_first_over(probe_first_over),
@@ -356,6 +358,7 @@ module aw_kill_ctl #(
       .probe_first      (probe_first),
       .probe_hold       (probe_hold),
       .probe_client     (probe_client),
+      .probe_pair_client(probe_pair_client),
       .probe_first_done (probe_first_done),
       .probe_first_over (probe_first_over),
       .probe_over       (probe_over),

@@ -17,6 +17,7 @@ module aw_kill_rearm #(
     output wire                      probe_first,
     output wire                      probe_hold,
     output wire [               5:0] probe_client,
+    output wire [               5:0] probe_pair_client,
     input  wire                      probe_first_done,
     input  wire                      probe_first_over,
     input  wire                      probe_over,
@@ -125,6 +126,10 @@ module aw_kill_rearm #(
       (rearm_target_q[AW_KILL_TARGET_W-1:AW_CLIENT_W] == 0);
   assign probe_client = probe_first ? ctl_rearm_target[AW_CLIENT_W-1:0] :
       rearm_target_q[AW_CLIENT_W-1:0];
+
+  // a fresh probe issues only while a pair is open, so its client comes
+  // straight from a register and keeps the apb decode off the issue muxes
+  assign probe_pair_client = rearm_target_q[AW_CLIENT_W-1:0];
 
   // instrument rearm results wait for a cycle free of scalar results
   assign rr_emit = rr_pend && !rearm_pair;

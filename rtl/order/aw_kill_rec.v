@@ -148,9 +148,11 @@ module aw_kill_rec #(
     end
   end
 
+  // a free slot takes its source's record every cycle, so only the owed bits
+  // wait for the push, which comes late behind the rearm judgement
   always @(posedge clk) begin
     for (i = 0; i < N_SLOT; i = i + 1) begin
-      if (slot_push[i]) begin
+      if (slot_free[i]) begin
         data_q[i] <= slot_data[i*REC_W+:REC_W];
       end
     end

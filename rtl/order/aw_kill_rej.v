@@ -13,6 +13,7 @@ module aw_kill_rej (
     input  wire          probe_first,
     input  wire          probe_hold,
     input  wire [   5:0] probe_client,
+    input  wire [   5:0] probe_pair_client,
     output wire          probe_first_busy,
     output reg           probe_first_done,
     output reg           probe_first_over,
@@ -113,8 +114,9 @@ module aw_kill_rej (
   reg     [        TICK_W-1:0] prev_s1;
   reg                          prev_set_s1;
   reg     [       DELTA_W-1:0] size_s1;
-  reg     [        TICK_W-1:0] span_s2;
-  reg                          span_neg_s2;
+  reg     [            HALF:0] span_lo_s2;
+  reg     [       TICK_HI_W:0] span_hi_plain_s2;
+  reg     [       TICK_HI_W:0] span_hi_borrow_s2;
   reg                          prev_set_s2;
   reg     [         LEVEL_W:0] over_q           [            2:6];
   reg     [         LEVEL_W:0] level_one_q      [            2:5];
@@ -148,6 +150,7 @@ module aw_kill_rej (
   wire    [       TICK_HI_W:0] span_hi_plain;
   wire    [       TICK_HI_W:0] span_hi_borrow;
   wire    [       TICK_HI_W:0] span_hi;
+  wire                         span_neg;
   wire                         span_big;
   wire    [        DIFF_W-1:0] after;
   wire                         after_pos;
@@ -205,7 +208,7 @@ module aw_kill_rej (
       issue_client = first_client_q;
       issue_tick   = first_tick_q;
     end else begin
-      issue_client = probe_client;
+      issue_client = probe_pair_client;
       issue_tick   = now_tick;
     end
   end
@@ -329,15 +332,16 @@ module aw_kill_rej (
     end
   end
 
-  // stage 2: tick span, level less size, level plus one
+  // stage 2: tick span in halves, level less size, level plus one. The high
+  // half is taken both with and without the borrow, and stage 3 picks one.
   assign span_lo = {1'b0, now_q[1][HALF-1:0]} - {1'b0, prev_s1[HALF-1:0]};
   assign span_hi_plain = {1'b0, now_q[1][TICK_W-1:HALF]} - {1'b0, prev_s1[TICK_W-1:HALF]};
-  assign span_hi_borrow = span_hi_plain - {{TICK_HI_W{1'b0}}, 1'b1};
-  assign span_hi = span_lo[HALF] ? span_hi_borrow : span_hi_plain;
+  assign span_hi_borrow = {1'b0, now_q[1][TICK_W-1:HALF]} + {1'b1, ~prev_s1[TICK_W-1:HALF]};
 
   always @(posedge clk) begin
-    span_s2 <= {span_hi[TICK_HI_W-1:0], span_lo[HALF-1:0]};
-    span_neg_s2 <= span_hi[TICK_HI_W];
+    span_lo_s2 <= span_lo;
+    span_hi_plain_s2 <= span_hi_plain;
+    span_hi_borrow_s2 <= span_hi_borrow;
     prev_set_s2 <= prev_set_s1;
     over_q[2] <= {1'b0, level_s1} - {2'b00, size_s1};
     level_one_q[2] <= {1'b0, level_s1} + {{LEVEL_W{1'b0}}, 1'b1};
@@ -360,17 +364,21 @@ module aw_kill_rej (
   end
 
   // stage 3: ticks to leak, capped, and whether one tick more leaks more
-  assign span_big = (span_s2[TICK_W-1:DELTA_W] != {(TICK_W - DELTA_W) {1'b0}});
+  assign span_hi = span_lo_s2[HALF] ? span_hi_borrow_s2 : span_hi_plain_s2;
+  assign span_neg = span_hi[TICK_HI_W];
+  assign span_big = (span_hi[TICK_HI_W-1:0] != {TICK_HI_W{1'b0}}) ||
+      (span_lo_s2[HALF-1:DELTA_W] != {(HALF - DELTA_W) {1'b0}});
 
   always @(posedge clk) begin
-    if (!prev_set_s2 || span_neg_s2) begin
+    if (!prev_set_s2 || span_neg) begin
       delta_s3 <= {DELTA_W{1'b0}};
     end else if (span_big) begin
       delta_s3 <= DELTA_MAX;
     end else begin
-      delta_s3 <= span_s2[DELTA_W-1:0];
+      delta_s3 <= span_lo_s2[DELTA_W-1:0];
     end
-    step_q[3] <= prev_set_s2 && !span_neg_s2 && !span_big && (span_s2[DELTA_W-1:0] != DELTA_MAX);
+    step_q[3] <= prev_set_s2 && !span_neg && !span_big &&
+        (span_lo_s2[DELTA_W-1:0] != DELTA_MAX);
     step_q[4] <= step_q[3];
     step_q[5] <= step_q[4];
   end

@@ -61,6 +61,7 @@ module aw_kill_rej_ans (
   wire                        first_take;
   wire                        fresh_take;
   reg     [       LATE_W-1:0] cand_late;
+  reg                         cand_none;
   reg                         cand_valid_q;
   reg     [       LATE_W-1:0] cand_late_q;
   reg                         cand_same_q;
@@ -145,6 +146,18 @@ module aw_kill_rej_ans (
     end
   end
 
+  // no late reject, decided beside the count to keep the judged reject's
+  // select off the tick compare
+  always @(*) begin
+    if (judge_take) begin
+      cand_none = (pend_q == {{(LATE_W - 1) {1'b0}}, 1'b1}) && !probe_reject;
+    end else if (first_take) begin
+      cand_none = (pend_q == {LATE_W{1'b0}}) && !probe_reject;
+    end else begin
+      cand_none = !probe_reject;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_valid_q <= 1'b0;
@@ -163,7 +176,7 @@ module aw_kill_rej_ans (
       cand_on_q    <= judge_on;
       cand_next_q  <= 1'b0;
       cand_tick_q  <= judge_tick;
-      cand_same_q  <= (cand_late == {LATE_W{1'b0}}) || (last_tick == judge_tick);
+      cand_same_q  <= cand_none || (last_tick == judge_tick);
     end else begin
       cand_probe_q <= 1'b1;
       cand_level_q <= probe_level;
@@ -172,7 +185,7 @@ module aw_kill_rej_ans (
       cand_on_q    <= probe_on;
       cand_next_q  <= probe_next;
       cand_tick_q  <= probe_tick;
-      cand_same_q  <= (cand_late == {LATE_W{1'b0}}) || (last_tick == probe_tick);
+      cand_same_q  <= cand_none || (last_tick == probe_tick);
     end
   end
 
