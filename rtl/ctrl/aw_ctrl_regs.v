@@ -22,8 +22,6 @@ module aw_ctrl_regs #(
     input wire kc_kill_global,
     input wire [63:0] kc_kill_client,
     input wire [31:0] kc_kill_chan,
-    input wire kc_rearm_ok,
-    input wire kc_rearm_refused,
     output wire ctl_kill_valid,
     output wire [1:0] ctl_kill_scope,
     output wire [15:0] ctl_kill_target,
@@ -135,9 +133,9 @@ module aw_ctrl_regs #(
       if (reg_wr && (reg_addr == AW_REG_KILL_INST_SEL)) begin
         kill_sel_q <= reg_wdata[INST_W-1:0];
       end
-      if (kc_rearm_ok) begin
+      if (evt_valid[AW_EVP_REARM]) begin
         rearm_status_q <= 2'b10;
-      end else if (kc_rearm_refused) begin
+      end else if (evt_valid[AW_EVP_REARM_REFUSED]) begin
         rearm_status_q <= 2'b01;
       end
     end

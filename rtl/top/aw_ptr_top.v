@@ -289,8 +289,6 @@ module aw_ptr_top #(
   wire [      AW_KILL_TARGET_W-1:0]  kc_mc_target;
   wire [            AW_CAUSE_W-1:0]  kc_mc_cause;
   wire [             AW_TIME_W-1:0]  kc_mc_time;
-  wire                               kc_rearm_ok;
-  wire                               kc_rearm_refused;
   wire [                       3:0]  kc_evt_valid;
   wire [                      31:0]  kc_evt_code;
   wire [                     127:0]  kc_evt_data;
@@ -852,10 +850,6 @@ module aw_ptr_top #(
       .kc_pin_room     (kc_pin_room)
   );
 
-  // the control unit takes the rearm outcomes as pulses too
-  assign kc_rearm_ok      = kc_evt_valid[AW_EVP_REARM];
-  assign kc_rearm_refused = kc_evt_valid[AW_EVP_REARM_REFUSED];
-
   // control, registers and interrupt
   aw_ctrl #(
       .N_INST   (N_INST),
@@ -931,8 +925,6 @@ module aw_ptr_top #(
       .kc_kill_global   (kc_kill_global),
       .kc_kill_client   (kc_kill_client),
       .kc_kill_chan     (kc_kill_chan),
-      .kc_rearm_ok      (kc_rearm_ok),
-      .kc_rearm_refused (kc_rearm_refused),
       .kc_kill_room     (kc_kill_room),
       .kc_pin_room      (kc_pin_room),
       .seq_line_up      (seq_line_up),

@@ -86,8 +86,6 @@ module tb_aw_ctrl;
   logic kc_kill_global = 1'b0;
   logic [63:0] kc_kill_client = '0;
   logic [31:0] kc_kill_chan = '0;
-  logic kc_rearm_ok = 1'b0;
-  logic kc_rearm_refused = 1'b0;
   logic kc_kill_room = 1'b1;
   logic kc_pin_room = 1'b1;
   logic [2:0] seq_line_up = '0;
@@ -268,8 +266,6 @@ module tb_aw_ctrl;
       .kc_kill_global   (kc_kill_global),
       .kc_kill_client   (kc_kill_client),
       .kc_kill_chan     (kc_kill_chan),
-      .kc_rearm_ok      (kc_rearm_ok),
-      .kc_rearm_refused (kc_rearm_refused),
       .kc_kill_room     (kc_kill_room),
       .kc_pin_room      (kc_pin_room),
       .seq_line_up      (seq_line_up),
@@ -608,8 +604,8 @@ module tb_aw_ctrl;
           {evt_valid[EVP_LINE] && (evt_code[EVP_LINE*8+:8] == 8'h05), evt_valid[EVP_RESYNC],
            evt_valid[EVP_KILL]};
       irq_expect[edge_count] = |(irq_status & map.rw_read(16'h0014));
-      if (kc_rearm_ok) rearm_status = 2'b10;
-      else if (kc_rearm_refused) rearm_status = 2'b01;
+      if (evt_valid[EVP_REARM]) rearm_status = 2'b10;
+      else if (evt_valid[EVP_REARM_REFUSED]) rearm_status = 2'b01;
       room_prev  = kc_kill_room;
       pin_room_prev = kc_pin_room;
       ready_prev = sys_ready;
@@ -835,8 +831,6 @@ module tb_aw_ctrl;
       rp_dec_valid <= 1'($urandom());
       rp_dec_accept <= 1'($urandom());
       rp_dec_reason <= 8'($urandom_range(15));
-      kc_rearm_ok <= ($urandom_range(7) == 0);
-      kc_rearm_refused <= ($urandom_range(7) == 0);
     end else begin
       rx_frame <= '0;
       rx_drop_valid <= '0;
@@ -844,8 +838,6 @@ module tb_aw_ctrl;
       seq_rtx_sent <= 1'b0;
       tbl_cm_valid <= 1'b0;
       rp_dec_valid <= 1'b0;
-      kc_rearm_ok <= 1'b0;
-      kc_rearm_refused <= 1'b0;
     end
     if (cnt_noise || irq_noise || evt_noise) begin
       valid = '0;
