@@ -64,10 +64,10 @@ Units
        formatting and FIFOs
    * - Kill controller
      - ``aw_kill_ctl`` (``aw_kill_map``, ``aw_kill_pin``, ``aw_kill_rearm``, ``aw_kill_rej``,
-       ``aw_kill_rec``)
+       ``aw_kill_rej_ans``, ``aw_kill_rec``)
      - kill state of every scope, sources, reject-rate buckets, rearm, mass-cancel requests and kill events
    * - Control
-     - ``aw_ctrl``
+     - ``aw_ctrl`` (``aw_ctrl_regs``, ``aw_ctrl_cfg``, ``aw_ctrl_credit``, ``aw_ctrl_cnt``, ``aw_ctrl_evt``)
      - APB4 completer, registers, indirect table access, counters, interrupt
 
 The top level ``aw_ptr_top`` only instantiates and connects. Every unit output is registered, so no
@@ -706,21 +706,32 @@ Each new latch owes one mass-cancel and one kill event, kept in a record slot pe
 instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
 events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
 Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has more
-than that room. Each pin queues the records of its scalar kills, four deep, ahead of its slot, and arms again in
-the cycle its previous kill latches, so a pin waits to latch only when four of its mass-cancels are still owed. An
-instrument kill of a pin waits only for a cycle in which APB does not use the map port. A pin arms while its
-synchronized level is high: once per assertion, again whenever ``PIN_MAP`` names another kill, and at the end of
-initialization, because no pin arms before ``sys_ready``. A pin held high through reset therefore latches its kill
-shortly after the reset kill, and a remap while the pin is high latches the new target within four edges of the
-write, while the old target keeps no pin cause. A kill that is already latched owes no second mass-cancel. The map
-queue holds 8 ops, and APB writes stop at 3 through ``kc_kill_room``, so the pins always find room. A rearm that
-clears a target in the cycle a source latches it again is accepted, and the new latch owes its own mass-cancel. A
-rearm pair is refused when its target is not latched at the second write. A global, client or channel rearm is
-judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and a target outside its
-scope's range is refused at once.
+than that room. Reject-rate and pin records are staged for one cycle before they are queued, because whether a
+latch is new is known only late in its cycle, behind the rearm judgement.
+
+A pin never waits to latch. It arms while its synchronized level is high: once per assertion, again whenever
+``PIN_MAP`` names another kill, and at the end of initialization, because no pin arms before ``sys_ready``. It
+latches at the next edge. A pin held high through reset therefore latches its kill shortly after the reset kill,
+and a remap while the pin is high latches the new target within four edges of the write, while the old target
+keeps no pin cause. A kill that is already latched owes no second mass-cancel. Each pin queues the records of its
+scalar kills, four deep, ahead of its slot. A pin latches a new kill only after an APB write (a rearm of its
+target or a new map), and writes to ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` wait while a pin's queue holds two
+records. Two writes can pass before the count shows the latch of the first, and the pin may also latch the kill
+it was mapped to before them, so the queue always has room.
+
+The instrument map queue takes the APB op and an instrument kill of each pin in the same cycle, staged in that
+order, so a rearm and a pin kill of one instrument in one cycle leave it latched. A pin pushes an instrument kill
+once per target, until a rearm of that instrument is pushed, because a kill in the queue or the map stays latched
+until then. The queue holds 8 ops. ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` writes pass only while it holds at most 3.
+Two writes that pass on one count add at most four ops between them and the pins (one pin remapped twice, with
+the target it had and the other pin's one pending target), so the queue never holds more than seven. A rearm that clears a target in the cycle a source latches it
+again is accepted, and the new latch owes its own mass-cancel. A rearm pair is refused when its target is not
+latched at the second write. A global, client or channel rearm is judged in the cycle of that write, an instrument
+rearm by the old bit its map write finds, and a target outside its scope's range is refused at once.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
-than 3 ops, and while a client's reject-rate cause is being judged for a rearm.
+than 3 ops, while a pin's record queue holds two records, and while a client's reject-rate cause is being judged
+for a rearm. ``kc_pin_room``, which holds ``PIN_MAP`` writes, is low only in the map queue and pin record cases.
 
 The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a pipelined engine fed from the
 decision record of every order, which is presented one edge after the decision point: tick span, capped ticks,
@@ -731,18 +742,20 @@ reject has written it, and is judged at stage 6. A kill therefore latches 7 edge
 point, or 8 edges for the second of two rejects of one client less than six cycles apart.
 
 Rejects arrive 8 cycles apart except an order followed at once by a short frame, and the next frame is then at
-least 8 cycles away. Two cases that this spacing excludes make a reject wait: a slow reject of its own client
-in flight, and a slow reject taken in the cycle before, which keeps two judgements out of one cycle (an
-assertion checks it). A reject also waits while a first-write rearm probe of its own client waits for older
-rejects (below).
+least 8 cycles away. Only two cases, both excluded by this spacing, would make a reject wait: a slow reject of
+its own client in flight, and a slow reject taken in the cycle before, which keeps two judgements out of one
+cycle. Every counted reject therefore enters the engine in the cycle its record arrives, and an assertion checks
+that none waits, so no reject-rate kill latches later than 8 edges after its decision point.
 
 A ``REJECT_RATE`` write empties the bucket at once. A reject of the client already in the engine keeps its kill
 but not its count, and one still queued is dropped. A slow reject that meets such a write before its stage 5 is
 judged on the emptied bucket.
 
 The engine also judges the reject-rate cause for a client rearm. For the first write, a probe with the tick of
-the write reads the bucket once every reject counted before the write has been written. While it waits for
-them, rejects of its client counted later are held in the queue, so none of them can write first. A reject
+the write reads the bucket in the first free issue slot after every reject counted before the write has been
+judged. Rejects never wait for the probe. Because the spacing lets at most two rejects issue in a row, the
+probe issues within two cycles of the last such judgement, and a reject of its client counted after the write
+is judged at least five cycles after it issued, so the probe always reads before that reject writes. A reject
 whose decision record arrives in the cycle of a rearm write is not seen by that write.
 
 For the second write the engine keeps an answer while the pair is open: the client's level at a tick and the
@@ -761,17 +774,20 @@ refused. A ``REJECT_RATE`` write of the client drops the answer, and it also end
 The all-lines-down trigger registers its condition (``KILL_AUTO[0]``, lines A and B down, one of them up
 since reset) and latches the global kill at the next edge, two edges after the line state changes. The pins
 and their record queues are in ``aw_kill_pin``, rearm pairing and the causes (pins, lines down, reject rate)
-in ``aw_kill_rearm``, and the record slots, the mass-cancel FIFO and the kill events in ``aw_kill_rec``.
+in ``aw_kill_rearm``, the reject-rate engine in ``aw_kill_rej`` with the second write's answer in
+``aw_kill_rej_ans``, and the record slots, the mass-cancel FIFO and the kill events in ``aw_kill_rec``.
 
 Control unit
 ------------
 
 The APB4 completer registers each access and decodes it in the next cycle. Every register group (own
-registers, configuration, counters, client settings, event ring) presents its read word and hit flag to one
+registers in ``aw_ctrl_regs``, configuration, counters, client settings, event ring) presents its read word and
+hit flag to one
 register stage, and the groups are merged into ``prdata`` in the cycle after, so a plain read takes two wait
 states. A write whose ``pstrb`` is not 0xF is answered in the decode cycle with ``pslverr`` and reaches no
 register and no unit. Accesses that need another unit wait in ``pready``: ``INST_CMD`` for the table,
-``KILL_INST`` for the kill map, ``KILL_CMD`` and ``REARM`` for ``sys_ready`` and ``kc_kill_room``, and a read of
+``KILL_INST`` for the kill map, ``KILL_CMD`` and ``REARM`` for ``sys_ready`` and ``kc_kill_room``, ``PIN0_MAP`` and
+``PIN1_MAP`` writes for ``kc_pin_room`` (in the decode cycle), and a read of
 ``EXPOSURE_LO`` for ``rp_expo_valid`` after a one-cycle ``ctl_expo_req``. That read keeps the upper half of the
 returned exposure for ``EXPOSURE_HI``. ``irq`` is registered from ``IRQ_STATUS`` and ``IRQ_ENABLE`` and held low
 until ``sys_ready``.

@@ -13,6 +13,7 @@ rtl/ctrl/aw_ctrl_cfg.v
 rtl/ctrl/aw_ctrl_cnt.v
 rtl/ctrl/aw_ctrl_credit.v
 rtl/ctrl/aw_ctrl_evt.v
+rtl/ctrl/aw_ctrl_regs.v
 rtl/feed/aw_feed_arb.v
 rtl/feed/aw_feed_arb_claim.v
 rtl/feed/aw_feed_arb_hole.v
@@ -58,6 +59,7 @@ rtl/order/aw_kill_map.v
 rtl/order/aw_kill_pin.v
 rtl/order/aw_kill_rearm.v
 rtl/order/aw_kill_rec.v
+rtl/order/aw_kill_rej_ans.v
 rtl/order/aw_kill_rej.v
 rtl/order/aw_ord_parse.v
 rtl/order/aw_risk_gate.v

@@ -2,7 +2,7 @@ TESTS += ctrl_kill ctrl_regs ctrl_wd
 
 ctrl_kill_F := dv/unit/ctrl/kill.f
 ctrl_kill_TOP := tb_aw_kill_ctl
-ctrl_kill_DUT := aw_kill_ctl aw_kill_map aw_kill_pin aw_kill_rearm aw_kill_rej aw_kill_rec aw_fifo aw_sync2 aw_fakeregfile_model
+ctrl_kill_DUT := aw_kill_ctl aw_kill_map aw_kill_pin aw_kill_rearm aw_kill_rej aw_kill_rej_ans aw_kill_rec aw_fifo aw_sync2 aw_fakeregfile_model
 ctrl_kill_SEEDS := 1 2 3 4
 ctrl_kill_ARGS := +rounds=4
 
@@ -21,7 +21,7 @@ ctrl_wd_ARGS :=
 # control unit: register map, client settings and the event log
 TESTS += ctrl_apb ctrl_events
 
-CTRL_DUT := aw_ctrl aw_ctrl_cfg aw_ctrl_cnt aw_ctrl_credit aw_ctrl_evt aw_fifo aw_ram_1r1w \
+CTRL_DUT := aw_ctrl aw_ctrl_cfg aw_ctrl_cnt aw_ctrl_credit aw_ctrl_evt aw_ctrl_regs aw_fifo aw_ram_1r1w \
   aw_fakeregfile_model fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
 ctrl_apb_F := dv/unit/ctrl/ctrl.f
@@ -85,3 +85,13 @@ ctrl_wd_resync_TOP := tb_aw_stale_wd
 ctrl_wd_resync_DUT := $(ctrl_wd_DUT)
 ctrl_wd_resync_SEEDS := 1 2
 ctrl_wd_resync_ARGS := +resync
+
+# kill controller: pins that latch while m_me takes nothing, with a pin map
+# write held in pready by a busy record queue and an instrument pin behind a
+# blocked map queue
+TESTS += ctrl_kill_pin_full
+ctrl_kill_pin_full_F := dv/unit/ctrl/kill.f
+ctrl_kill_pin_full_TOP := tb_aw_kill_ctl
+ctrl_kill_pin_full_DUT := $(ctrl_kill_DUT)
+ctrl_kill_pin_full_SEEDS := 1 2 3
+ctrl_kill_pin_full_ARGS := +pinfull
