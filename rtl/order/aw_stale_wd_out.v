@@ -67,7 +67,6 @@ module aw_stale_wd_out (
 
   integer chan;
   integer entry;
-  reg [31:0] lag_index;
 
   // channel state
   reg [63:0] commit_seq_q[0:AW_N_CHAN-1];
@@ -146,6 +145,13 @@ module aw_stale_wd_out (
 
   // engine update, shifted by the pops made since the engine read the channel
   reg [1:0] upd_lag;
+  reg [N_ENTRY-1:0] skip_valid;
+  reg [N_ENTRY-1:0] skip_closing;
+  reg [N_ENTRY*AW_SEQ_W-1:0] skip_thr;
+  reg [N_ENTRY-1:0] skip_after_valid;
+  reg [N_ENTRY*AW_TIME_W-1:0] skip_after_time;
+  reg [N_ENTRY-1:0] lag_cur_valid;
+  reg [N_ENTRY*AW_TIME_W-1:0] lag_cur_time;
   reg [N_FRONT:0] ap_valid;
   reg [N_FRONT:0] ap_closing;
   reg [63:0] ap_thr[0:N_FRONT];
@@ -310,29 +316,32 @@ module aw_stale_wd_out (
   always @(*) begin
     // a head the engine replaced or stepped on its own starts a new chain,
     // so pops made since its read are not applied to it
-    upd_lag   = upd_head_reset ? 2'd0 : pop_epoch_q[upd_chan] - upd_epoch;
-    lag_index = {30'd0, upd_lag};
-    for (entry = 0; entry <= N_FRONT; entry = entry + 1) begin
-      ap_valid[entry] = 1'b0;
-      ap_closing[entry] = 1'b0;
-      ap_thr[entry] = {AW_SEQ_W{1'b0}};
-      ap_after_valid[entry] = 1'b0;
-      ap_after_time[entry] = {AW_TIME_W{1'b0}};
-      if (entry + lag_index < N_ENTRY) begin
-        ap_valid[entry] = upd_e_valid[entry+lag_index];
-        ap_closing[entry] = upd_e_closing[entry+lag_index];
-        ap_thr[entry] = upd_e_thr[(entry+lag_index)*64+:64];
-        ap_after_valid[entry] = upd_e_after_valid[entry+lag_index];
-        ap_after_time[entry] = upd_e_after_time[(entry+lag_index)*64+:64];
-      end
+    upd_lag = upd_head_reset ? 2'd0 : pop_epoch_q[upd_chan] - upd_epoch;
+
+    // entries shift down by the lag and zeros come in at the top
+    skip_valid = upd_e_valid >> upd_lag;
+    skip_closing = upd_e_closing >> upd_lag;
+    skip_thr = upd_e_thr >> (upd_lag * AW_SEQ_W);
+    skip_after_valid = upd_e_after_valid >> upd_lag;
+    skip_after_time = upd_e_after_time >> (upd_lag * AW_TIME_W);
+    for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+      ap_valid[entry] = skip_valid[entry];
+      ap_closing[entry] = skip_closing[entry];
+      ap_thr[entry] = skip_thr[entry*AW_SEQ_W+:AW_SEQ_W];
+      ap_after_valid[entry] = skip_after_valid[entry];
+      ap_after_time[entry] = skip_after_time[entry*AW_TIME_W+:AW_TIME_W];
     end
-    if (upd_lag == 2'd0) begin
-      ap_cur_valid = upd_cur_valid;
-      ap_cur_time  = upd_cur_time;
-    end else begin
-      ap_cur_valid = upd_e_after_valid[lag_index-1];
-      ap_cur_time  = upd_e_after_time[(lag_index-1)*64+:64];
-    end
+    ap_valid[N_FRONT] = 1'b0;
+    ap_closing[N_FRONT] = 1'b0;
+    ap_thr[N_FRONT] = {AW_SEQ_W{1'b0}};
+    ap_after_valid[N_FRONT] = 1'b0;
+    ap_after_time[N_FRONT] = {AW_TIME_W{1'b0}};
+
+    // the head is the entry after the last one popped
+    lag_cur_valid = {upd_e_after_valid[N_ENTRY-2:0], upd_cur_valid};
+    lag_cur_time = {upd_e_after_time[(N_ENTRY-1)*AW_TIME_W-1:0], upd_cur_time};
+    ap_cur_valid = lag_cur_valid[upd_lag];
+    ap_cur_time = lag_cur_time[upd_lag*AW_TIME_W+:AW_TIME_W];
   end
 
   // stage b. A decision whose channel takes, at the same edge, an engine
