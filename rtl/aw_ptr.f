@@ -63,5 +63,7 @@ rtl/order/aw_risk_pipe.v
 rtl/order/aw_risk_ser.v
 rtl/order/aw_stale_wd.v
 rtl/order/aw_stale_wd_hole.v
+rtl/order/aw_stale_wd_hole_row.v
+rtl/order/aw_stale_wd_hole_chain.v
 rtl/order/aw_stale_wd_out.v
 rtl/top/aw_ptr_top.v

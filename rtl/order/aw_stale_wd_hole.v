@@ -35,13 +35,13 @@ module aw_stale_wd_hole (
     output reg [1:0] upd_epoch,
     output reg upd_head_valid,
     output reg [4:0] upd_head_slot,
-    output reg [3:0] upd_e_valid,
-    output reg [3:0] upd_e_closing,
-    output reg [255:0] upd_e_thr,
-    output reg [3:0] upd_e_after_valid,
-    output reg [255:0] upd_e_after_time,
-    output reg upd_cur_valid,
-    output reg [63:0] upd_cur_time,
+    output wire [3:0] upd_e_valid,
+    output wire [3:0] upd_e_closing,
+    output wire [255:0] upd_e_thr,
+    output wire [3:0] upd_e_after_valid,
+    output wire [255:0] upd_e_after_time,
+    output wire upd_cur_valid,
+    output wire [63:0] upd_cur_time,
     output reg upd_adv_again,
     output reg upd_same_head,
     output reg upd_head_reset,
@@ -58,35 +58,14 @@ module aw_stale_wd_hole (
 );
 
   `include "aw_defs.vh"
+  `include "aw_wd_hole.vh"
 
-  localparam integer N_SLOT = AW_HOLE_PER_CHAN;
-  localparam integer SLOT_IDX_W = 5;
   localparam integer WORD_W = AW_SEQ_W / 2;
-
-  // slot fields: the low field holds the first missing sequence minus one
-  // while the hole is open, and its close sequence once it is filled
-  localparam integer F_VALID = 0;
-  localparam integer F_OPEN = 1;
-  localparam integer F_MEMBER = 2;
-  localparam integer F_NEXT_VALID = 3;
-  localparam integer F_NEXT = 4;
-  localparam integer F_LOW = F_NEXT + SLOT_IDX_W;
-  localparam integer F_HIGH = F_LOW + AW_SEQ_W;
-  localparam integer F_TIME = F_HIGH + AW_SEQ_W;
-  localparam integer SLOT_W = F_TIME + AW_TIME_W;
-  localparam integer ROW_W = N_SLOT * SLOT_W;
-
-  // operations: the hole event codes, an advance, and a merged entry
-  localparam [2:0] OP_ADV = 3'd0;
-  localparam [2:0] OP_MERGED = 3'd7;
-  localparam integer OP_W = 3;
   localparam integer N_STAGE = 4;
-  localparam integer N_ENTRY = 4;
   localparam integer MAX_POPS = 4;
   localparam [2:0] EV_WAIT_MAX = 3'd4;
 
   integer slot;
-  integer other;
 
   // channel in flight at stages 1 to 4
   reg [N_STAGE-1:0] busy_valid;
@@ -184,66 +163,26 @@ module aw_stale_wd_hole (
   reg mark_hi_eq_k;
   reg mark_lo_le_k;
 
-  // slot views of the stage 3 row
-  reg [N_SLOT-1:0] s_valid;
-  reg [N_SLOT-1:0] s_open;
-  reg [N_SLOT-1:0] s_member;
-  reg [N_SLOT-1:0] s_next_valid;
-  reg [SLOT_IDX_W-1:0] s_next[0:N_SLOT-1];
-  reg [63:0] s_low[0:N_SLOT-1];
-  reg [63:0] s_high[0:N_SLOT-1];
-  reg [63:0] s_time[0:N_SLOT-1];
 
-  // stage 3 decisions
-  reg [N_SLOT-1:0] low_below_a;
-  reg [N_SLOT-1:0] high_below_b;
-  reg [N_SLOT-1:0] high_at_b;
-  reg [N_SLOT-1:0] low_at_d;
-  reg [N_SLOT-1:0] closed;
-  reg [N_SLOT-1:0] kept;
-  reg [N_SLOT-1:0] hit;
-  reg hit_any;
-  reg [SLOT_IDX_W-1:0] hit_slot;
-  reg free_any;
-  reg [SLOT_IDX_W-1:0] free_slot;
-  reg [N_SLOT-1:0] removed;
-  reg [N_SLOT-1:0] trimmed;
-  reg [N_SLOT-1:0] pointed;
-  reg [N_SLOT-1:0] first_open;
-  reg first_open_any;
-  reg [SLOT_IDX_W-1:0] first_open_slot;
-  reg tail_member;
-  reg mark_below_lo;
-  reg mark_reached;
-  reg [N_SLOT-1:0] n_valid;
-  reg [N_SLOT-1:0] n_open;
-  reg [N_SLOT-1:0] n_member;
-  reg [N_SLOT-1:0] n_next_valid;
-  reg [SLOT_IDX_W-1:0] n_next[0:N_SLOT-1];
-  reg [63:0] n_low[0:N_SLOT-1];
-  reg [63:0] n_high[0:N_SLOT-1];
-  reg [63:0] n_time[0:N_SLOT-1];
-  reg [ROW_W-1:0] row_next;
-  reg base_valid;
-  reg [SLOT_IDX_W-1:0] base_slot;
-  reg h_valid;
-  reg [SLOT_IDX_W-1:0] h_slot;
-  reg h_popped;
-  reg h_reset;
-  reg [N_SLOT-1:0] hop_free;
-  reg mark_hole;
-  reg mark_unrec;
-  reg [63:0] mark_time;
-  reg [63:0] mark_seq;
-  reg mark_clear;
-  reg mark_loss;
-  reg overflow;
-  reg merged;
-  reg [63:0] cover_time;
-  reg mark_after_set;
-  reg mark_after_loss;
-  reg [63:0] mark_after_seq;
-  reg [63:0] mark_after_time;
+  // stage 3 results
+  wire [ROW_W-1:0] row_next;
+  wire h_valid;
+  wire [SLOT_IDX_W-1:0] h_slot;
+  wire h_popped;
+  wire h_reset;
+  wire mark_hole;
+  wire mark_unrec;
+  wire [63:0] mark_time;
+  wire [63:0] mark_seq;
+  wire mark_clear;
+  wire mark_loss;
+  wire overflow;
+  wire merged;
+  wire [63:0] cover_time;
+  wire mark_after_set;
+  wire mark_after_loss;
+  wire [63:0] mark_after_seq;
+  wire [63:0] mark_after_time;
 
   // stage 4: head entry, row write and update
   reg op_s4;
@@ -275,8 +214,6 @@ module aw_stale_wd_hole (
   reg [63:0] mark_after_time_s4;
   reg [63:0] merged_time;
   reg [63:0] fwd_mark_time;
-  reg [N_ENTRY:0] chain_valid;
-  reg [SLOT_IDX_W-1:0] chain_slot[0:N_ENTRY];
 
   // stage 0: an advance request goes first unless the event queue backs up
   // or the head event has waited EV_WAIT_MAX cycles, which bounds its wait.
@@ -497,271 +434,60 @@ module aw_stale_wd_hole (
     mark_lo_le_k  <= mark_seq_s2[WORD_W-1:0] <= commit_seq_s2[WORD_W-1:0];
   end
 
-  // stage 3: slot views and compare results
-  always @(*) begin
-    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-      s_valid[slot] = row_s3[slot*SLOT_W+F_VALID];
-      s_open[slot] = row_s3[slot*SLOT_W+F_OPEN];
-      s_member[slot] = row_s3[slot*SLOT_W+F_MEMBER];
-      s_next_valid[slot] = row_s3[slot*SLOT_W+F_NEXT_VALID];
-      s_next[slot] = row_s3[slot*SLOT_W+F_NEXT+:SLOT_IDX_W];
-      s_low[slot] = row_s3[slot*SLOT_W+F_LOW+:AW_SEQ_W];
-      s_high[slot] = row_s3[slot*SLOT_W+F_HIGH+:AW_SEQ_W];
-      s_time[slot] = row_s3[slot*SLOT_W+F_TIME+:AW_TIME_W];
-      low_below_a[slot] = lm_hi_lt_a[slot] || (lm_hi_eq_a[slot] && lm_lo_lt_a[slot]);
-      high_below_b[slot] = hi_hi_lt_b[slot] || (hi_hi_eq_b[slot] && hi_lo_lt_b[slot]);
-      high_at_b[slot] = hi_hi_eq_b[slot] && hi_lo_eq_b[slot];
-      low_at_d[slot] = lm_hi_eq_d[slot] && lm_lo_eq_d[slot];
-      closed[slot] = lm_hi_lt_k[slot] || (lm_hi_eq_k[slot] && lm_lo_le_k[slot]);
-    end
-    mark_below_lo = mark_hi_lt_lo || (mark_hi_eq_lo && mark_lo_lt_lo);
-    mark_reached  = mark_hi_lt_k || (mark_hi_eq_k && mark_lo_le_k);
-  end
-
-  // A filled hole that is not a member of the head chain frees its slot once
-  // its close sequence is committed. Members leave only through an advance.
-  always @(*) begin
-    kept = s_valid & ~(~s_open & ~s_member & closed);
-
-    hit = kept & s_open & low_below_a & ~high_below_b;
-    hit_any = 1'b0;
-    hit_slot = {SLOT_IDX_W{1'b0}};
-    for (slot = N_SLOT - 1; slot >= 0; slot = slot - 1) begin
-      if (hit[slot]) begin
-        hit_any  = 1'b1;
-        hit_slot = slot[SLOT_IDX_W-1:0];
-      end
-    end
-
-    free_any  = 1'b0;
-    free_slot = {SLOT_IDX_W{1'b0}};
-    for (slot = N_SLOT - 1; slot >= 0; slot = slot - 1) begin
-      if (!kept[slot]) begin
-        free_any  = 1'b1;
-        free_slot = slot[SLOT_IDX_W-1:0];
-      end
-    end
-
-    tail_member = 1'b0;
-    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-      if (kept[slot] && !s_open[slot] && !s_next_valid[slot] && s_member[slot]) begin
-        tail_member = 1'b1;
-      end
-    end
-
-    removed = kept & high_below_b;
-    trimmed = kept & s_open & low_below_a & ~high_below_b;
-  end
-
-  // lowest open hole left by a resync: the open hole that no other open hole
-  // points to
-  always @(*) begin
-    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-      pointed[slot] = 1'b0;
-      for (other = 0; other < N_SLOT; other = other + 1) begin
-        if (kept[other] && !removed[other] && s_open[other] && s_next_valid[other] &&
-            (s_next[other] == slot[SLOT_IDX_W-1:0])) begin
-          pointed[slot] = 1'b1;
-        end
-      end
-      first_open[slot] = kept[slot] && !removed[slot] && s_open[slot] && !pointed[slot];
-    end
-    first_open_any  = 1'b0;
-    first_open_slot = {SLOT_IDX_W{1'b0}};
-    for (slot = N_SLOT - 1; slot >= 0; slot = slot - 1) begin
-      if (first_open[slot]) begin
-        first_open_any  = 1'b1;
-        first_open_slot = slot[SLOT_IDX_W-1:0];
-      end
-    end
-  end
-
-  // new row and head
-  always @(*) begin
-    n_valid = kept;
-    n_open = s_open;
-    n_member = s_member & kept;
-    n_next_valid = s_next_valid;
-    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-      n_next[slot] = s_next[slot];
-      n_low[slot]  = s_low[slot];
-      n_high[slot] = s_high[slot];
-      n_time[slot] = s_time[slot];
-    end
-
-    // a head whose close sequence is already committed leaves at once
-    hop_free = hop_free_s3;
-    base_valid = base_valid_s3;
-    base_slot = base_slot_s3;
-    h_valid = base_valid;
-    h_slot = base_slot;
-    h_popped = 1'b0;
-    h_reset = 1'b0;
-    if (base_valid && kept[base_slot] && !s_open[base_slot] && closed[base_slot]) begin
-      hop_free[base_slot] = 1'b1;
-      h_valid = s_next_valid[base_slot];
-      h_slot = s_next[base_slot];
-      h_popped = 1'b1;
-    end
-    mark_hole  = 1'b0;
-    mark_unrec = 1'b0;
-    mark_time  = time_s3;
-    mark_seq   = hi_inc_s3;
-    mark_clear = 1'b0;
-    mark_loss  = 1'b0;
-    overflow   = 1'b0;
-    merged     = 1'b0;
-    cover_time = base_valid_s3 ? s_time[base_slot_s3] : time_s3;
-
-    case (code_s3)
-      AW_HEV_OPEN: begin
-        mark_hole = 1'b1;
-        if (free_any) begin
-          n_valid[free_slot] = 1'b1;
-          n_open[free_slot] = 1'b1;
-          n_member[free_slot] = !h_valid || tail_member;
-          n_next_valid[free_slot] = 1'b0;
-          n_next[free_slot] = {SLOT_IDX_W{1'b0}};
-          n_low[free_slot] = lo_dec_s3;
-          n_high[free_slot] = hi_s3;
-          n_time[free_slot] = time_s3;
-          for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-            if (kept[slot] && !s_next_valid[slot]) begin
-              n_next_valid[slot] = 1'b1;
-              n_next[slot] = free_slot;
-            end
-          end
-          if (!h_valid) begin
-            h_valid = 1'b1;
-            h_slot  = free_slot;
-          end
-        end else begin
-          mark_unrec = 1'b1;
-          overflow   = 1'b1;
-        end
-      end
-
-      AW_HEV_FILL: begin
-        // a mark that stands for lost events also covers their fills
-        if (mark_set_s3 && mark_loss_s3) begin
-          mark_hole = 1'b1;
-          mark_seq  = high_s3;
-        end
-        if (hit_any) begin
-          if (low_at_d[hit_slot] && high_at_b[hit_slot]) begin
-            // last missing sequence: the close sequence is the one before the
-            // next open hole, or the highest seen
-            n_open[hit_slot] = 1'b0;
-            n_low[hit_slot]  = s_next_valid[hit_slot] ? s_low[s_next[hit_slot]] : high_s3;
-            for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-              if (kept[slot] && s_open[slot] && s_next_valid[slot] &&
-                  (s_next[slot] == hit_slot)) begin
-                n_next_valid[slot] = s_next_valid[hit_slot];
-                n_next[slot] = s_next[hit_slot];
-              end
-            end
-            if (s_member[hit_slot] && s_next_valid[hit_slot]) begin
-              n_member[s_next[hit_slot]] = 1'b1;
-            end
-          end else if (low_at_d[hit_slot]) begin
-            n_low[hit_slot] = lo_s3;
-          end else if (high_at_b[hit_slot]) begin
-            n_high[hit_slot] = lo_dec_s3;
-          end else if (free_any) begin
-            n_valid[free_slot] = 1'b1;
-            n_open[free_slot] = 1'b1;
-            n_member[free_slot] = 1'b0;
-            n_next_valid[free_slot] = s_next_valid[hit_slot];
-            n_next[free_slot] = s_next[hit_slot];
-            n_low[free_slot] = lo_s3;
-            n_high[free_slot] = s_high[hit_slot];
-            n_time[free_slot] = s_time[hit_slot];
-            n_high[hit_slot] = lo_dec_s3;
-            n_next_valid[hit_slot] = 1'b1;
-            n_next[hit_slot] = free_slot;
-          end else begin
-            // no slot for the upper part of a split: it joins the mark
-            n_high[hit_slot] = lo_dec_s3;
-            mark_hole = 1'b1;
-            mark_unrec = 1'b1;
-            mark_time = s_time[hit_slot];
-            mark_seq = high_s3;
-            overflow = 1'b1;
-          end
-        end
-      end
-
-      AW_HEV_RESYNC: begin
-        n_valid = kept & ~removed;
-        for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-          if (trimmed[slot]) begin
-            n_low[slot] = lo_dec_s3;
-          end
-        end
-        if (h_valid && removed[h_slot]) begin
-          n_member = {N_SLOT{1'b0}};
-          h_valid  = first_open_any;
-          h_slot   = first_open_slot;
-          h_popped = 1'b0;
-          h_reset  = 1'b1;
-          if (first_open_any) begin
-            n_member[first_open_slot] = 1'b1;
-          end
-        end
-        mark_clear = mark_set_s3 && mark_below_lo;
-      end
-
-      OP_ADV: begin
-        mark_clear = mark_set_s3 && mark_reached;
-      end
-
-      // Events merged while the queue was full: the records cannot be
-      // replayed, so every one is dropped and the mark takes over from the
-      // oldest hole up to the highest sequence the events saw.
-      OP_MERGED: begin
-        merged = 1'b1;
-        n_valid = {N_SLOT{1'b0}};
-        n_member = {N_SLOT{1'b0}};
-        h_valid = 1'b0;
-        h_slot = {SLOT_IDX_W{1'b0}};
-        h_popped = 1'b0;
-        h_reset = 1'b1;
-        mark_hole = 1'b1;
-        mark_unrec = 1'b1;
-        mark_loss = 1'b1;
-        mark_seq = lo_s3[0] ? hi_inc_s3 : high_s3;
-        overflow = 1'b1;
-      end
-
-      default: begin
-      end
-    endcase
-    n_valid = n_valid & ~hop_free;
-    n_member = n_member & ~hop_free;
-
-    // the mark as the output side will hold it, for a follower of the channel
-    mark_after_set = merged || (!mark_clear && (mark_set_s3 || (mark_hole && mark_unrec)));
-    mark_after_loss = merged || (!mark_clear && mark_set_s3 && mark_loss_s3);
-    mark_after_seq = mark_seq_s3;
-    mark_after_time = mark_time_s3;
-    if (mark_hole && (mark_set_s3 || mark_unrec)) begin
-      mark_after_seq = mark_seq;
-    end
-    if (mark_hole && mark_unrec && !mark_set_s3) begin
-      mark_after_time = mark_time;
-    end
-
-    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-      row_next[slot*SLOT_W+F_VALID] = n_valid[slot];
-      row_next[slot*SLOT_W+F_OPEN] = n_open[slot];
-      row_next[slot*SLOT_W+F_MEMBER] = n_member[slot];
-      row_next[slot*SLOT_W+F_NEXT_VALID] = n_next_valid[slot];
-      row_next[slot*SLOT_W+F_NEXT+:SLOT_IDX_W] = n_next[slot];
-      row_next[slot*SLOT_W+F_LOW+:AW_SEQ_W] = n_low[slot];
-      row_next[slot*SLOT_W+F_HIGH+:AW_SEQ_W] = n_high[slot];
-      row_next[slot*SLOT_W+F_TIME+:AW_TIME_W] = n_time[slot];
-    end
-  end
+  // stage 3: the new row and head
+  aw_stale_wd_hole_row u_row (
+      .code_s3        (code_s3),
+      .lo_s3          (lo_s3),
+      .lo_dec_s3      (lo_dec_s3),
+      .hi_s3          (hi_s3),
+      .hi_inc_s3      (hi_inc_s3),
+      .time_s3        (time_s3),
+      .high_s3        (high_s3),
+      .row_s3         (row_s3),
+      .hop_free_s3    (hop_free_s3),
+      .base_valid_s3  (base_valid_s3),
+      .base_slot_s3   (base_slot_s3),
+      .mark_set_s3    (mark_set_s3),
+      .mark_loss_s3   (mark_loss_s3),
+      .mark_seq_s3    (mark_seq_s3),
+      .mark_time_s3   (mark_time_s3),
+      .lm_hi_lt_a     (lm_hi_lt_a),
+      .lm_hi_eq_a     (lm_hi_eq_a),
+      .lm_lo_lt_a     (lm_lo_lt_a),
+      .hi_hi_lt_b     (hi_hi_lt_b),
+      .hi_hi_eq_b     (hi_hi_eq_b),
+      .hi_lo_lt_b     (hi_lo_lt_b),
+      .hi_lo_eq_b     (hi_lo_eq_b),
+      .lm_hi_eq_d     (lm_hi_eq_d),
+      .lm_lo_eq_d     (lm_lo_eq_d),
+      .lm_hi_lt_k     (lm_hi_lt_k),
+      .lm_hi_eq_k     (lm_hi_eq_k),
+      .lm_lo_le_k     (lm_lo_le_k),
+      .mark_hi_lt_lo  (mark_hi_lt_lo),
+      .mark_hi_eq_lo  (mark_hi_eq_lo),
+      .mark_lo_lt_lo  (mark_lo_lt_lo),
+      .mark_hi_lt_k   (mark_hi_lt_k),
+      .mark_hi_eq_k   (mark_hi_eq_k),
+      .mark_lo_le_k   (mark_lo_le_k),
+      .row_next       (row_next),
+      .h_valid        (h_valid),
+      .h_slot         (h_slot),
+      .h_popped       (h_popped),
+      .h_reset        (h_reset),
+      .mark_hole      (mark_hole),
+      .mark_unrec     (mark_unrec),
+      .mark_time      (mark_time),
+      .mark_seq       (mark_seq),
+      .mark_clear     (mark_clear),
+      .mark_loss      (mark_loss),
+      .overflow       (overflow),
+      .merged         (merged),
+      .cover_time     (cover_time),
+      .mark_after_set (mark_after_set),
+      .mark_after_loss(mark_after_loss),
+      .mark_after_seq (mark_after_seq),
+      .mark_after_time(mark_after_time)
+  );
 
   always @(posedge clk) begin
     code_s4 <= code_s3;
@@ -803,14 +529,19 @@ module aw_stale_wd_hole (
   end
 
   // stage 4: the head chain, four entries and the reveal time after each
-  always @(*) begin
-    chain_valid[0] = h_valid_s4;
-    chain_slot[0]  = h_slot_s4;
-    for (slot = 1; slot <= N_ENTRY; slot = slot + 1) begin
-      chain_valid[slot] = chain_valid[slot-1] && row_s4[chain_slot[slot-1]*SLOT_W+F_NEXT_VALID];
-      chain_slot[slot]  = row_s4[chain_slot[slot-1]*SLOT_W+F_NEXT+:SLOT_IDX_W];
-    end
-  end
+  aw_stale_wd_hole_chain u_chain (
+      .clk              (clk),
+      .row_s4           (row_s4),
+      .head_valid_s4    (h_valid_s4),
+      .head_slot_s4     (h_slot_s4),
+      .upd_e_valid      (upd_e_valid),
+      .upd_e_closing    (upd_e_closing),
+      .upd_e_thr        (upd_e_thr),
+      .upd_e_after_valid(upd_e_after_valid),
+      .upd_e_after_time (upd_e_after_time),
+      .upd_cur_valid    (upd_cur_valid),
+      .upd_cur_time     (upd_cur_time)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -828,24 +559,15 @@ module aw_stale_wd_hole (
     upd_epoch <= epoch_s4;
     upd_head_valid <= h_valid_s4;
     upd_head_slot <= h_slot_s4;
-    for (slot = 0; slot < N_ENTRY; slot = slot + 1) begin
-      upd_e_valid[slot] <= chain_valid[slot];
-      upd_e_closing[slot] <= !row_s4[chain_slot[slot]*SLOT_W+F_OPEN];
-      upd_e_thr[slot*64+:64] <= row_s4[chain_slot[slot]*SLOT_W+F_LOW+:AW_SEQ_W];
-      upd_e_after_valid[slot] <= chain_valid[slot+1];
-      upd_e_after_time[slot*64+:64] <= row_s4[chain_slot[slot+1]*SLOT_W+F_TIME+:AW_TIME_W];
-    end
-    upd_cur_valid  <= h_valid_s4;
-    upd_cur_time   <= row_s4[h_slot_s4*SLOT_W+F_TIME+:AW_TIME_W];
-    upd_adv_again  <= h_popped_s4;
-    upd_same_head  <= (code_s4 == OP_ADV) && !h_popped_s4;
+    upd_adv_again <= h_popped_s4;
+    upd_same_head <= (code_s4 == OP_ADV) && !h_popped_s4;
     upd_head_reset <= h_reset_s4;
-    upd_mark_hole  <= mark_hole_s4;
+    upd_mark_hole <= mark_hole_s4;
     upd_mark_unrec <= mark_unrec_s4;
-    upd_mark_time  <= merged_s4 ? merged_time : mark_time_s4;
-    upd_mark_seq   <= mark_seq_s4;
+    upd_mark_time <= merged_s4 ? merged_time : mark_time_s4;
+    upd_mark_seq <= mark_seq_s4;
     upd_mark_clear <= mark_clear_s4;
-    upd_mark_loss  <= mark_loss_s4;
+    upd_mark_loss <= mark_loss_s4;
   end
 
 endmodule

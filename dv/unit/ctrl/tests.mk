@@ -14,7 +14,7 @@ ctrl_regs_ARGS := +transfers=1500
 
 ctrl_wd_F := dv/unit/ctrl/wd.f
 ctrl_wd_TOP := tb_aw_stale_wd
-ctrl_wd_DUT := aw_stale_wd aw_stale_wd_hole aw_stale_wd_out aw_fifo aw_fakeregfile_model
+ctrl_wd_DUT := aw_stale_wd aw_stale_wd_hole aw_stale_wd_hole_row aw_stale_wd_hole_chain aw_stale_wd_out aw_fifo aw_fakeregfile_model
 ctrl_wd_SEEDS := 1 2 3 4 5
 ctrl_wd_ARGS :=
 

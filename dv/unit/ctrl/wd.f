@@ -4,6 +4,8 @@ rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f
 rtl/order/aw_stale_wd.v
 rtl/order/aw_stale_wd_hole.v
+rtl/order/aw_stale_wd_hole_row.v
+rtl/order/aw_stale_wd_hole_chain.v
 rtl/order/aw_stale_wd_out.v
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_skid_chk.sv
