@@ -461,7 +461,8 @@ The watchdog has three parts. The liveness part keeps the last ingress time of e
 B, taken from the receivers' descriptors, and compares each with ``ptp_time`` minus ``LINE_TIMEOUT`` in halves
 over three stages. A channel is dark when neither line is live or when the sequencer holds its resync for a sweep
 pass (``seq_rsy_pend``). The hole engine (``aw_stale_wd_hole``) keeps the hole records and applies the
-sequencer's hole events. The output side (``aw_stale_wd_out``) holds the per-channel state that the orders see,
+sequencer's hole events. Its stage 3 row update is in ``aw_stale_wd_hole_row`` and its stage 4 chain walk in
+``aw_stale_wd_hole_chain``. The output side (``aw_stale_wd_out``) holds the per-channel state that the orders see,
 applies the table's commits, and loads ``wd_open`` and ``wd_since``.
 
 Hole records
@@ -532,6 +533,9 @@ the output side applies it directly and refreshes the channel's outputs.
        row
    * - 4
      - row write; the head and the three members after it; update to the output side
+
+Stage 4 keeps the head and each member it finds as a one-hot slot vector, so each of the four steps of the walk
+is one AND-OR over the row rather than a select on the index that the step before produced.
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
 the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 9 edges after

@@ -19,31 +19,76 @@ module aw_stale_wd_hole_chain (
   `include "aw_defs.vh"
   `include "aw_wd_hole.vh"
 
+  localparam [N_SLOT-1:0] SLOT_ONE = {{(N_SLOT - 1) {1'b0}}, 1'b1};
+
+  integer slot;
   integer entry;
 
-  reg [N_ENTRY:0] chain_valid;
-  reg [SLOT_IDX_W-1:0] chain_slot[0:N_ENTRY];
+  // slot fields of the row
+  reg [N_SLOT-1:0] open;
+  reg [N_SLOT-1:0] next_valid;
+  reg [N_SLOT-1:0] next_hot[0:N_SLOT-1];
 
+  // chain entries as one-hot slot vectors
+  reg [N_SLOT-1:0] chain_hot[0:N_ENTRY];
+  reg [N_ENTRY:0] chain_valid;
+  reg [N_ENTRY-1:0] entry_closing;
+  reg [AW_SEQ_W-1:0] entry_thr[0:N_ENTRY-1];
+  reg [AW_TIME_W-1:0] entry_after_time[0:N_ENTRY-1];
+  reg [AW_TIME_W-1:0] head_time;
+
+  // The walk keeps every slot index one-hot, so that each of its four steps
+  // is one AND-OR over the row. Chained binary selects were too slow for
+  // the period. An index past the end of the chain still follows the next
+  // field, exactly as a binary walk would.
   always @(*) begin
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      open[slot] = row_s4[slot*SLOT_W+F_OPEN];
+      next_valid[slot] = row_s4[slot*SLOT_W+F_NEXT_VALID];
+      next_hot[slot] = SLOT_ONE << row_s4[slot*SLOT_W+F_NEXT+:SLOT_IDX_W];
+    end
+
+    chain_hot[0]   = SLOT_ONE << head_slot_s4;
     chain_valid[0] = head_valid_s4;
-    chain_slot[0]  = head_slot_s4;
     for (entry = 1; entry <= N_ENTRY; entry = entry + 1) begin
-      chain_valid[entry] = chain_valid[entry-1] && row_s4[chain_slot[entry-1]*SLOT_W+F_NEXT_VALID];
-      chain_slot[entry]  = row_s4[chain_slot[entry-1]*SLOT_W+F_NEXT+:SLOT_IDX_W];
+      chain_hot[entry] = {N_SLOT{1'b0}};
+      for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+        chain_hot[entry] = chain_hot[entry] | ({N_SLOT{chain_hot[entry-1][slot]}} & next_hot[slot]);
+      end
+      chain_valid[entry] = chain_valid[entry-1] && |(chain_hot[entry-1] & next_valid);
+    end
+  end
+
+  // fields of the chain slots
+  always @(*) begin
+    head_time = {AW_TIME_W{1'b0}};
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      head_time = head_time |
+          ({AW_TIME_W{chain_hot[0][slot]}} & row_s4[slot*SLOT_W+F_TIME+:AW_TIME_W]);
+    end
+    for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
+      entry_closing[entry] = ~|(chain_hot[entry] & open);
+      entry_thr[entry] = {AW_SEQ_W{1'b0}};
+      entry_after_time[entry] = {AW_TIME_W{1'b0}};
+      for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+        entry_thr[entry] = entry_thr[entry] |
+            ({AW_SEQ_W{chain_hot[entry][slot]}} & row_s4[slot*SLOT_W+F_LOW+:AW_SEQ_W]);
+        entry_after_time[entry] = entry_after_time[entry] |
+            ({AW_TIME_W{chain_hot[entry+1][slot]}} & row_s4[slot*SLOT_W+F_TIME+:AW_TIME_W]);
+      end
     end
   end
 
   always @(posedge clk) begin
     for (entry = 0; entry < N_ENTRY; entry = entry + 1) begin
       upd_e_valid[entry] <= chain_valid[entry];
-      upd_e_closing[entry] <= !row_s4[chain_slot[entry]*SLOT_W+F_OPEN];
-      upd_e_thr[entry*AW_SEQ_W+:AW_SEQ_W] <= row_s4[chain_slot[entry]*SLOT_W+F_LOW+:AW_SEQ_W];
+      upd_e_closing[entry] <= entry_closing[entry];
+      upd_e_thr[entry*AW_SEQ_W+:AW_SEQ_W] <= entry_thr[entry];
       upd_e_after_valid[entry] <= chain_valid[entry+1];
-      upd_e_after_time[entry*AW_TIME_W+:AW_TIME_W] <=
-          row_s4[chain_slot[entry+1]*SLOT_W+F_TIME+:AW_TIME_W];
+      upd_e_after_time[entry*AW_TIME_W+:AW_TIME_W] <= entry_after_time[entry];
     end
     upd_cur_valid <= head_valid_s4;
-    upd_cur_time  <= row_s4[head_slot_s4*SLOT_W+F_TIME+:AW_TIME_W];
+    upd_cur_time  <= head_time;
   end
 
 endmodule
