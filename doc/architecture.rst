@@ -435,7 +435,7 @@ Exposure engine
 ~~~~~~~~~~~~~~~
 
 The open exposure of every client is in flops, reset to zero. One engine applies releases and reservations in
-the order of their apply edges, so every operation sees all earlier ones without forwarding. An order holds
+the order of their apply edges, so every operation sees all earlier ones. An order holds
 the engine from edge 10 to its write at edge 13: it compares the exposure against the headroom precomputed at
 edges 8 and 9 (exposure plus notional is above the limit exactly when the exposure is above the limit less the
 notional, and always when the notional is above the limit), and adds its notional when the final decision
@@ -446,6 +446,13 @@ order whose decision point is before its apply edge. Reports end at least 4 cycl
 release due at or before an order's decision point always goes first, and one due after it waits at most
 until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
 directly and answers two cycles after the request.
+
+The exposure that a release subtracts from is read in the cycle before it enters the engine, into a register,
+so that the low-half subtraction starts from a flop rather than from a 64-way read. The read is made for the
+release that will be at the head of the queue in the next cycle. That is a queued release, or the report still
+being received, whose client is known from its first beat (``ep_next_client``). A write made at the same edge to
+the same client is forwarded into the register, so the release sees every operation before it exactly as a
+direct read would (assertion ``a_head_expo_current``).
 
 Execution reports
 ~~~~~~~~~~~~~~~~~

@@ -11,7 +11,10 @@ module aw_credit_expo_chk (
     input logic rel_write,
     input logic res_write,
     input logic rel_valid_s1,
-    input logic rp_expo_valid
+    input logic rp_expo_valid,
+    input logic [63:0] head_expo,
+    input logic [63:0] expo_at_head,
+    input logic pre_hit
 );
 
   // well-formed orders are at least eight cycles apart, so two never share
@@ -46,10 +49,18 @@ module aw_credit_expo_chk (
   a_readback_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rp_expo_valid |=> !rp_expo_valid);
 
+  // the exposure read a cycle early, with the write of that edge forwarded,
+  // equals the array at the head
+  a_head_expo_current :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> (head_expo == expo_at_head));
+
   c_release_waits :
   cover property (@(posedge clk) disable iff (!rst_n) head_valid && !rel_go);
 
   c_release_and_order :
   cover property (@(posedge clk) disable iff (!rst_n) rel_go && res_valid_q[8]);
+
+  c_release_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_hit ##1 rel_go);
 
 endmodule

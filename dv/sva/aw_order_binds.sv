@@ -69,7 +69,10 @@ bind aw_credit_expo aw_credit_expo_chk u_aw_credit_expo_chk (
     .rel_write    (rel_write),
     .res_write    (res_write),
     .rel_valid_s1 (rel_valid_s1),
-    .rp_expo_valid(rp_expo_valid)
+    .rp_expo_valid(rp_expo_valid),
+    .head_expo    (rel_expo),
+    .expo_at_head (expo_q[head_client]),
+    .pre_hit      (pre_rel_hit || pre_res_hit)
 );
 
 bind aw_risk_pipe aw_exe_parse_chk u_aw_exe_parse_chk (

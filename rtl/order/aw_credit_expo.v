@@ -9,6 +9,7 @@ module aw_credit_expo (
     output reg           ex_bad_s12,
     input  wire          ep_rel_valid,
     input  wire [   5:0] ep_rel_client,
+    input  wire [   5:0] ep_next_client,
     input  wire [  63:0] ep_rel_amount,
     output reg           ex_refuse_valid,
     output reg  [   5:0] ex_refuse_client,
@@ -70,6 +71,12 @@ module aw_credit_expo (
   wire    [      AGE_W-1:0] head_age;
   wire                      engine_busy;
   wire                      rel_go;
+
+  // exposure of the head, read a cycle ahead
+  wire    [AW_CLIENT_W-1:0] pre_client;
+  wire                      pre_rel_hit;
+  wire                      pre_res_hit;
+  reg     [          W-1:0] head_expo_q;
 
   // release stages
   reg                       rel_valid_s1;
@@ -219,8 +226,28 @@ module aw_credit_expo (
     end
   end
 
+  // The head's exposure is read in the cycle before, for the release that
+  // will head the queue then, which is not always the current head. A write
+  // at the same edge is forwarded into the read, so the read sees every
+  // operation applied before the release would have read.
+  assign pre_client = (slot_valid_q[0] && !rel_go) ? slot_client_q[0] :
+      (slot_valid_q[0] && slot_valid_q[1]) ? slot_client_q[1] :
+      (ep_rel_valid && (slot_valid_q[0] || !rel_go)) ? ep_rel_client : ep_next_client;
+  assign pre_rel_hit = rel_write && (rel_client_s1 == pre_client);
+  assign pre_res_hit = res_write && (res_client_s12 == pre_client);
+
+  always @(posedge clk) begin
+    if (pre_rel_hit) begin
+      head_expo_q <= {rel_diff_hi[HALF-1:0], rel_diff_lo_s1};
+    end else if (pre_res_hit) begin
+      head_expo_q <= res_sum_s12;
+    end else begin
+      head_expo_q <= expo_q[pre_client];
+    end
+  end
+
   // release, refused by the borrow of its high half
-  assign rel_expo = expo_q[head_client];
+  assign rel_expo = head_expo_q;
   assign rel_diff_lo = {1'b0, rel_expo[HALF-1:0]} - {1'b0, head_amount[HALF-1:0]};
   assign rel_diff_hi = {1'b0, rel_expo_hi_s1} - {1'b0, rel_amount_hi_s1} -
       {{HALF{1'b0}}, rel_borrow_s1};

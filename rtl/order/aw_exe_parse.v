@@ -9,6 +9,7 @@ module aw_exe_parse (
     output wire        s_tready,
     output reg         ep_rel_valid,
     output reg  [ 5:0] ep_rel_client,
+    output wire [ 5:0] ep_next_client,
     output reg  [63:0] ep_rel_amount,
     output reg         ep_bad_valid,
     output reg  [ 5:0] ep_bad_client
@@ -76,6 +77,8 @@ module aw_exe_parse (
       amount_q <= s_tdata;
     end
   end
+
+  assign ep_next_client = client_q;
 
   // report outcome, one cycle after the last beat
   always @(posedge clk or negedge rst_n) begin

@@ -131,6 +131,7 @@ module aw_risk_pipe #(
   // execution reports and their events
   wire                        ep_rel_valid;
   wire    [  AW_CLIENT_W-1:0] ep_rel_client;
+  wire    [  AW_CLIENT_W-1:0] ep_next_client;
   wire    [AW_NOTIONAL_W-1:0] ep_rel_amount;
   wire                        ep_bad_valid;
   wire    [  AW_CLIENT_W-1:0] ep_bad_client;
@@ -396,6 +397,7 @@ module aw_risk_pipe #(
       .ex_bad_s12      (exposure_bad_s12),
       .ep_rel_valid    (ep_rel_valid),
       .ep_rel_client   (ep_rel_client),
+      .ep_next_client  (ep_next_client),
       .ep_rel_amount   (ep_rel_amount),
       .ex_refuse_valid (ex_refuse_valid),
       .ex_refuse_client(ex_refuse_client),
@@ -407,19 +409,20 @@ module aw_risk_pipe #(
 
   // execution reports
   aw_exe_parse u_exe (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sys_ready    (sys_ready),
-      .s_tdata      (s_exe_tdata),
-      .s_tkeep      (s_exe_tkeep),
-      .s_tlast      (s_exe_tlast),
-      .s_tvalid     (s_exe_tvalid),
-      .s_tready     (s_exe_tready),
-      .ep_rel_valid (ep_rel_valid),
-      .ep_rel_client(ep_rel_client),
-      .ep_rel_amount(ep_rel_amount),
-      .ep_bad_valid (ep_bad_valid),
-      .ep_bad_client(ep_bad_client)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sys_ready     (sys_ready),
+      .s_tdata       (s_exe_tdata),
+      .s_tkeep       (s_exe_tkeep),
+      .s_tlast       (s_exe_tlast),
+      .s_tvalid      (s_exe_tvalid),
+      .s_tready      (s_exe_tready),
+      .ep_rel_valid  (ep_rel_valid),
+      .ep_rel_client (ep_rel_client),
+      .ep_next_client(ep_next_client),
+      .ep_rel_amount (ep_rel_amount),
+      .ep_bad_valid  (ep_bad_valid),
+      .ep_bad_client (ep_bad_client)
   );
 
   // report events: a refused release goes first, malformed reports queue
