@@ -453,7 +453,7 @@ Exposure engine
 ~~~~~~~~~~~~~~~
 
 The open exposure of every client is in flops, reset to zero. One engine applies releases and reservations in
-the order of their apply edges, so every operation sees all earlier ones without forwarding. An order holds
+the order of their apply edges, so every operation sees all earlier ones. An order holds
 the engine from edge 10 to its write at edge 13: it compares the exposure against the headroom precomputed at
 edges 8 and 9 (exposure plus notional is above the limit exactly when the exposure is above the limit less the
 notional, and always when the notional is above the limit), and adds its notional when the final decision
@@ -464,6 +464,13 @@ order whose decision point is before its apply edge. Reports end at least 4 cycl
 release due at or before an order's decision point always goes first, and one due after it waits at most
 until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
 directly and answers two cycles after the request.
+
+The exposure that a release subtracts from is read in the cycle before it enters the engine, into a register,
+so that the low-half subtraction starts from a flop rather than from a 64-way read. The read is made for the
+release that will be at the head of the queue in the next cycle. That is a queued release, or the report still
+being received, whose client is known from its first beat (``ep_next_client``). A write made at the same edge to
+the same client is forwarded into the register, so the release sees every operation before it exactly as a
+direct read would (assertion ``a_head_expo_current``).
 
 Execution reports
 ~~~~~~~~~~~~~~~~~
@@ -479,7 +486,8 @@ The watchdog has three parts. The liveness part keeps the last ingress time of e
 B, taken from the receivers' descriptors, and compares each with ``ptp_time`` minus ``LINE_TIMEOUT`` in halves
 over three stages. A channel is dark when neither line is live or when the sequencer holds its resync for a sweep
 pass (``seq_rsy_pend``). The hole engine (``aw_stale_wd_hole``) keeps the hole records and applies the
-sequencer's hole events. The output side (``aw_stale_wd_out``) holds the per-channel state that the orders see,
+sequencer's hole events. Its stage 3 row update is in ``aw_stale_wd_hole_row`` and its stage 4 chain walk in
+``aw_stale_wd_hole_chain``. The output side (``aw_stale_wd_out``) holds the per-channel state that the orders see,
 applies the table's commits, and loads ``wd_open`` and ``wd_since``.
 
 Hole records
@@ -550,6 +558,9 @@ the output side applies it directly and refreshes the channel's outputs.
        row
    * - 4
      - row write; the head and the three members after it; update to the output side
+
+Stage 4 keeps the head and each member it finds as a one-hot slot vector, so each of the four steps of the walk
+is one AND-OR over the row rather than a select on the index that the step before produced.
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
 the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 9 edges after
