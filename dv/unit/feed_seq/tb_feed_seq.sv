@@ -1237,9 +1237,13 @@ module tb_feed_seq;
     end
   endtask
 
-  // both feed lines, B late by skew packets, independent loss never on both lines
+  // both feed lines, B late by skew packets, independent loss never on both lines.
+  // The lead line keeps every channel's first packet. Were it lost, the lead's
+  // next packet would start the channel one higher and the lag's copy would be
+  // a duplicate, which the count of sequences sent does not allow for.
   longint unsigned dual_seq[NC];
   longint unsigned dual_unique = 0;
+  bit dual_begun[NC];
   task automatic sc_dual(int n, int skew, int loss_ppm, int nchan, bit b_leads);
     longint unsigned t;
     int lead;
@@ -1249,12 +1253,15 @@ module tb_feed_seq;
     t = cycle;
     for (int k = 0; k < n; k++) begin
       int c;
+      bit draw_lead;
       bit lose_lead;
       bit lose_lag;
       packet p;
       c = $urandom_range(nchan - 1);
-      lose_lead = (k > 0) && ($urandom_range(999_999) < loss_ppm);
-      lose_lag = (k > 0) && !lose_lead && ($urandom_range(999_999) < loss_ppm);
+      draw_lead = (k > 0) && ($urandom_range(999_999) < loss_ppm);
+      lose_lag = (k > 0) && !draw_lead && ($urandom_range(999_999) < loss_ppm);
+      lose_lead = draw_lead && dual_begun[c];
+      dual_begun[c] = 1'b1;
       if (!lose_lead) begin
         p = new(lead, c, 32'hab00 + c, dual_seq[c], t + 8 * k);
         sched.add(p);

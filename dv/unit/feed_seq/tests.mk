@@ -16,10 +16,7 @@ endef
 
 $(eval $(call feed_seq_test,inorder,1 2))
 $(eval $(call feed_seq_test,dual_skew,1 2 3))
-$(eval $(call feed_seq_test,dual_random,1 2 4))
-
-# seed 3 of the same scenario runs as an entry of its own, so that the known-issues list can name it alone
-$(eval $(call feed_seq_test,dual_random_seed3,3,dual_random))
+$(eval $(call feed_seq_test,dual_random,1 2 3 4))
 $(eval $(call feed_seq_test,reorder,1 2 3))
 $(eval $(call feed_seq_test,rate,1))
 $(eval $(call feed_seq_test,special,1 2))
