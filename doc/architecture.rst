@@ -144,9 +144,13 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
      - Holds
    * - ``aw_feed_arb_in``
      - one intake queue of 8 descriptors per line, the arrival order of the lines, the intake credit
+   * - ``aw_feed_arb_park``
+     - the parked store (1,024 descriptors in per-channel lists), the choice of the channel to replay
    * - ``aw_feed_arb_judge``
-     - per channel ``E``, the sequence after the highest seen (``HP``), the session and the count of positions
-       left to the walk, and slot stages s1 and s2
+     - per channel ``E``, the sequence after the highest seen (``HP``), the session, the count of positions
+       left to the walk and the due time of the marked declaration, and slot stages s1 and s2
+   * - ``aw_feed_arb_act``
+     - the slot's action, verdict and new channel state at s2
    * - ``aw_feed_arb_hole``
      - up to 32 hole records per channel, their reveal times and the time of the hole at ``E``
    * - ``aw_feed_arb_claim``
@@ -162,10 +166,11 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
 
 Intake issues a slot on even cycles and the walk reads the ring on odd ones, so the ring and every channel field
 have one writer in any cycle. A slot reads its channel's fields at s1 and decides at s2. It carries out exactly one
-action: the verdict of the descriptor at the head of the queues, a resync, the declaration of the hole at ``E``,
-or the declaration of an accepted claim's range. The descriptor stays at the head until the slot of its verdict,
-and each action is followed by a fresh look at the same descriptor. A declaration request from the scan takes
-a slot ahead of any descriptor.
+action: the verdict of a descriptor, a resync, the declaration of the hole at ``E``, the declaration of an
+accepted claim's range, or parking the descriptor. The descriptor stays where it is (at the head of the intake
+queues or of its channel's parked list) until the slot of its verdict, and each action other than parking is
+followed by a fresh look at the same descriptor. A slot takes, in this order, a declaration request from the scan,
+the descriptor at the head of the intake queues, and the parked descriptor that the parked store offers.
 
 Hole records are kept in sequence order from index 0, each as the low 11 bits of its first and last sequence.
 Every record lies between ``E`` and ``E + 1023``, so 11-bit differences order them. The record at index 0 always
@@ -183,6 +188,23 @@ same channel arrived in the same cycle, which means the same ingress time, becau
 before either is judged. So a descriptor is never judged ahead of a declaration that is due, and never behind one
 that fell due after its ingress time.
 
+A descriptor of the current session from the other feed line also declares the hole at ``E``, whatever its time,
+when its sequence lies above the hole's last sequence. That is evidence that both lines lost the hole. Within the
+window the test compares the 11-bit offsets from ``E`` of the sequence and of the record's last sequence, which
+the hole module already holds at s2. A packet beyond the window (a jump, or the last sequence) is above every
+record. The record keeps the line of the packet that revealed it (``front_line_b``), so the test costs one 11-bit
+compare. After the declaration the same descriptor looks again, and the next hole at ``E`` is tested the same way.
+
+Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus
+1,000 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time``
+reaches it, so a declaration by evidence costs no request when the lagging line or a reordered packet fills the
+gap in time. The due time of a marked declaration is formed at s2 from the front reveal time and
+``GAP_TIMER`` plus 1,000 (the low half summed at s1, the high half and carry at s2) and kept per channel in a
+64-bit register until the walk issues the declaration. A channel therefore has at most one declaration marked and
+not yet issued. A second declaration of the channel is parked until the walk issues the first. A declaration of an
+accepted claim's range leaves from its slot and carries the accepting packet's ingress time plus ``GAP_TIMER``
+plus 1,000, summed over s3 and s4 in ``aw_feed_arb_out``.
+
 The scan visits one channel per cycle and asks for a slot for a channel whose hole is due by ``ptp_time``. Its
 threshold is 40 ns above the deadline, so that every descriptor that arrived by the deadline has left the
 receivers. The slot declares only when the intake is empty or the descriptor at its head arrived after the
@@ -192,21 +214,20 @@ the ring at ``E``, moves ``E`` past the hole and the held run above it, and adds
 issues the declaration when it reaches the mark, after the moves of earlier packets and before those of later
 ones, and then skips the hole.
 
-A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) waits at s2 while its
-channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its last
-mark, and the wait ends when the walk issues the declaration at that position. Gap recovery therefore has opened
-the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the gap it
-declared (DR-09).
+A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) is parked while its
+channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its mark,
+and the candidate is replayed after the walk issues the declaration at that position. Gap recovery therefore has
+opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
+gap it declared (DR-09).
 
 The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
 arrives while its channel's walk runs is held and moved by the walk, and its outcome is still ``applied``. A ring
 slot is written only while the walk is less than a window behind it. A packet that would write further ahead
-waits at s2 until the walk catches up, which takes at most two cycles per position left.
+is parked until the walk catches up, which takes at most two cycles per position left.
 
-A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. It waits at s2 until
-the channel's walk has finished, so that every packet the walk still owes is applied before the drop. Intake on
-every line waits with it, for up to about 4,000 cycles after a long advance, and the receivers drop frames under
-NO_CELL meanwhile. The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
+A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. Its descriptor is
+parked until the channel's walk has finished, so that every packet the walk still owes is moved before the drop.
+The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
 new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync sets ``E`` lower (an accepted
 session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
 resync of the arbiter.
@@ -220,10 +241,16 @@ hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
 
-Only a packet of the current session at or above ``E`` and below ``E + 1024`` clears the channel's claims. A
-packet below ``E`` leaves them alone and only extends the run below ``E``. Claims, their successor counts and their
-ingress times are kept per feed line in flops and compared in two 32-bit halves across s1 and s2, as are all
-64-bit sequence and time compares.
+A line's claim is cleared only by a packet of the current session at or above ``E`` and below ``E + 1024`` that
+the claiming line itself delivers. The other line's packets never clear it, because under skew the lagging line
+still delivers the old stream after the leading line has moved to a new session or jumped. A packet below ``E``
+leaves the claims alone and only extends the run below ``E``. A resync clears both claims. A session claim keeps
+the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
+session that is not the next successor restarts only the successor count, and one below the claim's sequence
+moves the claim down to it, so the resync of an accepted session claim starts at the lowest new-session sequence
+that line delivered. A jump claim moves to a packet that is not its next successor, as before. Claims, their
+successor counts and their ingress times are kept per feed line in flops and compared in two 32-bit halves across
+s1 and s2, as are all 64-bit sequence and time compares.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.
@@ -233,6 +260,86 @@ drops a frame under NO_CELL when its bit is low at the frame's judge cycle. A de
 cycles after its judge cycle and frames are at least eight cycles apart, so at most one committed descriptor is on
 its way to a queue at any time. The queue therefore never overflows, however long the packet buffer holds the
 list port back.
+
+Parked descriptors
+^^^^^^^^^^^^^^^^^^
+
+No channel's walk, resync or declaration may hold up another channel's descriptors. A descriptor that has to wait
+for its own channel is therefore set aside in the channel's parked list, and the intake moves on. Each channel has
+a blocked flag, set by a slot that parks a descriptor and cleared when the channel's walk ends or issues the
+channel's marked declaration, whichever the parked head waits for. A channel is diverted while it is blocked or its
+parked list is not empty. On an even cycle, the intake head of a diverted channel is appended to its list without
+a slot, and that cycle's slot goes to a declaration request or a replay. A slot that meets one of the waits below
+parks its descriptor: an intake descriptor is appended to its channel's empty list, and a replayed one stays at
+the head of its list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Ends when
+   * - resync while the channel's walk runs
+     - the walk ends
+   * - ring write a window or more ahead of the walk
+     - the walk ends
+   * - fill candidate behind a marked declaration
+     - the walk issues the declaration
+   * - second declaration while one is marked
+     - the walk issues the first
+
+Once a descriptor of a channel is parked, every later one is parked behind it until the list is empty, so a
+channel's descriptors are still judged in ingress-time order. The stored entry keeps the line and the twin flag
+of the descriptor at intake, so a replayed descriptor meets exactly the rules it would have met at the head. A
+declaration request for a channel with parked descriptors compares the deadline with the ingress time of the
+parked head instead of the intake head.
+
+``aw_feed_arb_park`` holds 1,024 entries of 175 bits (line, twin flag, session, sequence, cell, ingress time) in
+``aw_ram_1r1w``, a next-link RAM of 1,024 x 10 bits, a free list of entry numbers and, per channel, the head,
+tail and count in flops. It takes at most one append per cycle (diversions on even cycles, parking at s2 on odd
+ones). On each odd cycle it reads the head entry of the channel it offers next, so the entry is in a register at
+the following s1. A channel is ready while its list is not empty and it is not blocked. The choice is round robin
+over ready channels, except that a channel whose head is a resync goes first. A replay whose slot gives it a
+verdict or a resync is popped; one whose slot parks it again stays at the head.
+
+A full store cannot take a descriptor that must park. That descriptor is freed with ``AW_LOP_FREE_PKT`` and
+reported on ``arb_park_drop`` (one bit per line), which the control unit adds to the NO_CELL counter. Its
+sequence is then missing as if its line had lost it, and the rules of holes and gaps recover it. The store holds
+2,730 cycles of all three lines at full rate, which covers a channel that carries every line for a whole
+full-window walk (2 x 1,023 cycles and its start).
+
+Throughput and bounds
+^^^^^^^^^^^^^^^^^^^^^
+
+A slot is issued every two cycles, and the three lines deliver at most three descriptors in eight cycles. A
+diverted descriptor uses no slot. A replay takes every slot that no declaration request and no undiverted intake
+descriptor takes, so at full input the parked lists drain at least one descriptor per eight cycles faster than
+the parked channels receive new ones. The intake queues leave at one descriptor per two cycles apart from
+declaration slots and the two-cycle reload of the front reveal time, so ``seq_rx_room`` falls only when the list
+port holds the operation queue back.
+
+The walk moves one position every two cycles while the operation queue has room, so a walk of ``r`` positions
+ends within ``2r + 6`` cycles of leaving the walk queue, and walks start in the order their channels entered it. A
+channel's parked list of ``P`` descriptors then drains within ``8P + 16`` cycles. So every descriptor a channel
+parks is judged within ``2W + 8P + 48`` cycles of its parking, where ``W`` counts the walk positions queued
+ahead of it and in its own walk, and ``P`` the descriptors it has parked by the end of that walk.
+
+Parked descriptors and the watchdog
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Hole events carry ingress times, and the watchdog closes a filled hole only at the commit of the last packet that
+its advance moves. A descriptor parked behind the walk must therefore be judged before that commit, so that the
+older hole still covers the channel while the descriptor waits and a hole it reveals is never shown late.
+
+While its channel's parked list is not empty, the walk keeps the last packet of a pass in the channel's tail
+register (cell and the low 11 bits of the sequence, 23 bits per channel) instead of moving it, and the channel
+still counts as walking, so a packet at ``E`` is held behind the tail. The pass ends there and clears the
+channel's waits, because the tail's ring entry has been read. The tail is moved ahead of the first position of the
+channel's next pass, or by a pass of the tail alone, which the parked store queues when the list is empty or its
+head is a resync. The last move of an advance thus follows the verdict of every descriptor parked behind it except
+a resync. A resync head is offered first and judged within eight cycles of the pass that moves the tail, and its
+``AW_LOP_FREE_HELD`` follows that move in the operation stream. A pass whose last position is a declaration mark
+ends as usual, because no packet of it is left to commit. ``a_park_tail`` in ``aw_feed_arb_walk_chk`` checks that
+the walk never moves a channel's last held packet while the channel's parked head is other than a resync.
 
 Gap recovery
 ~~~~~~~~~~~~

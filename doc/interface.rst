@@ -315,8 +315,15 @@ The block keeps, per channel, an expected sequence ``E``, the session, and a 4-b
 when all its messages are sent to the instrument table. Per channel and epoch, packets are applied strictly in
 sequence and each exactly once. A packet that fails any check is never applied, in whole or in part.
 
-Descriptors are judged in ingress-time order. Two packets with the same ingress time are judged in the order
-feed A, feed B, recovery.
+Descriptors of one channel are judged in ingress-time order. Two packets of a channel with the same ingress time
+are judged in the order feed A, feed B, recovery. Channels are judged independently. A channel whose descriptors
+wait for its own advance, resync or declaration to finish never delays the descriptors of another channel, and
+the receivers never drop a frame under NO_CELL because of it. A channel that waits judges each waiting descriptor
+within ``2W + 8P + 48`` cycles, while the packet buffer accepts list operations, where ``W`` is the number of
+sequence positions that advances of any channel still had to move when the descriptor arrived, its own channel's
+included, and ``P`` the number of the channel's descriptors that arrive until its own advance is done. At most
+1,024 descriptors wait over all channels. A descriptor that would have to wait beyond that is dropped and counted
+with the frames dropped under NO_CELL (counter 13), and its sequence is then missing as if its line had lost it.
 
 Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packet with sequence 2^64 - 1 is never
 applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at
@@ -347,19 +354,24 @@ A claim is confirmed when the other feed line presents a packet of the same chan
 also beyond the window and within 1,024 of the claim. When the other line is down, the claim is accepted after
 the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
 the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
-having a gap open since the claim's ingress time. A packet of the current session at or above ``E`` and below
-``E + 1024`` on either feed line (one that is applied or held) contradicts and clears the claim. A duplicate
-below ``E`` clears nothing, so replayed old packets cannot keep a claim from ageing.
+having a gap open since the claim's ingress time. A line's claim is contradicted and cleared only by a packet of
+the current session at or above ``E`` and below ``E + 1024`` (one that is applied or held) that the claiming line
+itself delivers. Packets of the other line never clear it, so a line that lags by up to the skew keeps delivering
+the old stream without hiding the change. A duplicate below ``E`` clears nothing, so replayed old packets cannot
+keep a claim from ageing.
 
 An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
 and the dropped claim packet is recovered like any other missing packet. The sequences from the claim up to the
 accepting packet then form a hole revealed at the accepting packet's ingress time, which is filled or declared by
 the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
 that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,
-when the hole exceeds 4,096 packets). An accepted session claim resyncs the
-channel to the new session, and every hole record of the old session is removed. A single forged packet
-therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the line
-timeout, the channel resyncs to the lowest of them.
+when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel to the new session with ``E``
+at the claim's sequence, which is the lowest sequence the claiming line delivered in that session. The claim
+packets that were dropped and every other new-session packet that either line delivered are then applied, or
+requested and recovered, like those of an accepted jump. Every hole record of the old session is removed, a gap of
+the old session still being recovered is cancelled, and a later retransmission of the old session is dropped and
+counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
+packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.
@@ -373,12 +385,22 @@ revealing packet's ingress time. The block keeps at least 32 hole records per ch
 another resyncs. A record is split when the other line fills a sequence inside it, so a record always covers
 missing sequences only.
 
-The hole at ``E`` is declared a gap when the other feed line delivers a packet whose ingress time is later than
-the reveal time plus ``GAP_TIMER`` (20 µs by default), and the declaration takes effect before any packet of that
-ingress time is judged, or when ``ptp_time`` passes the reveal time plus
-``GAP_TIMER`` plus 1 µs, whatever the other line's state. The second rule bounds the loss when the other line has
-stopped but is not yet down. A declared gap takes one of 8 gap slots and sends a retransmission request for its
-range on ``m_rtx``. ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
+The hole at ``E`` is declared a gap in any of these cases:
+
+- the other feed line (not the one whose packet revealed the hole) delivers a packet of the current session whose
+  sequence is above the hole's last sequence, whatever its ingress time;
+- the other feed line delivers a packet whose ingress time is later than the reveal time plus ``GAP_TIMER``
+  (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
+- ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
+  the loss when the other line has stopped but is not yet down;
+- a claim is accepted beyond the window (see above).
+
+After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap slots.
+Its first retransmission request is sent on ``m_rtx`` at the first cycle at which ``ptp_time`` is at or past the
+reveal time plus ``GAP_TIMER`` plus 1 µs, or at once when that time has already passed as the gap opens, and never
+when the gap has completed or was cancelled before then. A packet that was only reordered therefore fills its gap
+without a request, and a fill whose ingress time is at or before the reveal time plus ``GAP_TIMER`` always comes
+before the request. ``E`` then moves past the gap, and the packets behind it wait for the gap to be filled before
 they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
 beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the channel lies before
 the gap's first sequence, so the applied stream stays in order. When a gap is not complete ``RETRY_TIMER``
@@ -431,13 +453,12 @@ Recovery limits
 ~~~~~~~~~~~~~~~
 
 A hole must be declared before the packets behind it reach ``E + 1024``, because a later packet beyond the window
-is a forward jump. A loss on both feed lines of ``k`` consecutive packets is therefore recovered only when fewer
-than ``1024 - k`` packets of its channel arrive between the reveal and the declaration (the gap timer, plus the
-skew when the other line lags). A larger loss is confirmed as a jump by both lines and resyncs the channel. When
-one channel carries a full line of minimum-size packets (one per 20.48 ns, about 977 in 20 µs), only a loss of
-a few tens of packets can be recovered, while a channel at one thirty-second of line rate recovers a loss of
-about 990. Since a hole never spans more than 1,023 packets, a gap larger than 4,096 packets (resync cause 2)
-cannot arise from the feed lines.
+is a forward jump. A loss on both feed lines of ``k`` consecutive packets is declared when the lagging line
+delivers its first packet above the loss, so it is recovered when fewer than ``1024 - k`` packets of its channel
+arrive on the leading line within the skew. With the lines in step, a channel at full rate recovers a loss of
+several hundred packets, while a skew of 20 µs (about 977 minimum-size packets at full rate) leaves room only for
+a loss of a few tens. A larger loss is confirmed as a jump by both lines and resyncs the channel. Since a hole never
+spans more than 1,023 packets, a gap larger than 4,096 packets (resync cause 2) cannot arise from the feed lines.
 
 A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the
 buffer reaches seven eighths of 4,096 cells about 73 µs after the gap, so a request's round trip must end before
