@@ -17,6 +17,7 @@ rtl/feed/aw_feed_arb.v
 rtl/feed/aw_feed_arb_claim.v
 rtl/feed/aw_feed_arb_hole.v
 rtl/feed/aw_feed_arb_in.v
+rtl/feed/aw_feed_arb_act.v
 rtl/feed/aw_feed_arb_judge.v
 rtl/feed/aw_feed_arb_line.v
 rtl/feed/aw_feed_arb_ops.v

@@ -86,10 +86,10 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .r_new(r_new),
     .upd_r(upd_r),
     .head_take(head_take),
-    .act(act),
+    .act(u_act.act),
     .walk_s2(walk_s2),
     .owed_s2(owed_s2),
-    .fill_cand_s2(fill_cand_s2)
+    .fill_cand_s2(u_act.fill_cand_s2)
 );
 
 bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (

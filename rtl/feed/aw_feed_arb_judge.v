@@ -65,19 +65,6 @@ module aw_feed_arb_judge #(
   localparam integer NC = AW_N_CHAN;
   localparam integer OW = AW_HOLE_OFS_W;
   localparam integer RW = AW_WINDOW_W + 1;
-  localparam [RW-1:0] R_ONE = {{(RW - 1) {1'b0}}, 1'b1};
-  localparam [OW-1:0] OFS_ONE = {{(OW - 1) {1'b0}}, 1'b1};
-
-  // actions of a slot
-  localparam [2:0] ACT_NONE = 3'd0;
-  localparam [2:0] ACT_VERDICT = 3'd1;
-  localparam [2:0] ACT_RESYNC = 3'd2;
-  localparam [2:0] ACT_MARK = 3'd3;
-  localparam [2:0] ACT_DECLARE = 3'd4;
-
-  localparam integer CNT_W = AW_GAP_COUNT_W;
-  localparam [CNT_W-1:0] GAP_MAX = AW_GAP_MAX[CNT_W-1:0];
-
   integer i;
 
   reg odd_q;
@@ -228,28 +215,12 @@ module aw_feed_arb_judge #(
 
   // s2: position against E and against the next sequence above the highest
   // seen (HP)
-  wire below_s2;
-  wire eq_e_s2;
-  wire inwin_s2;
-  wire lt_hp_s2;
-  wire eq_hp_s2;
   wire [AW_SEQ_W-1:0] s_next_s2;
-  wire [OW-1:0] e_lo_s2;
   wire [OW-1:0] hp_lo_s2;
   wire [OW-1:0] s_lo_s2;
-  wire de_hi_zero;
 
-  assign de_hi_zero = ((de_hi_s2 == 33'd0) && !de_lo_s2[32]) || ((de_hi_s2 == 33'd1) && de_lo_s2[32]);
-  assign below_s2 = de_hi_s2[32] || ((de_hi_s2 == 33'd0) && de_lo_s2[32]);
-  assign eq_e_s2 = (de_hi_s2 == 33'd0) && (de_lo_s2 == 33'd0);
-  assign inwin_s2 = !below_s2 && de_hi_zero &&
-      (de_lo_s2[31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}});
-  assign lt_hp_s2 = dh_hi_s2[32] || ((dh_hi_s2 == 33'd0) && dh_lo_s2[32]);
-  assign eq_hp_s2 = (dh_hi_s2 == 33'd0) && (dh_lo_s2 == 33'd0);
-  assign s_next_s2 = {s_s2[63:32] + {31'd0, s_inc_lo_s2[32]}, s_inc_lo_s2[31:0]};
-  assign e_lo_s2 = e_s2[OW-1:0];
   assign hp_lo_s2 = hp_s2[OW-1:0];
-  assign s_lo_s2 = s_s2[OW-1:0];
+  assign s_lo_s2  = s_s2[OW-1:0];
 
   // hole records
   wire h_front_valid;
@@ -265,11 +236,11 @@ module aw_feed_arb_judge #(
   wire h_in_hole;
   wire h_split;
   wire h_full;
-  reg do_clear;
-  reg do_drop;
-  reg do_inc;
-  reg do_fill;
-  reg do_reveal;
+  wire do_clear;
+  wire do_drop;
+  wire do_inc;
+  wire do_fill;
+  wire do_reveal;
 
   aw_feed_arb_hole u_hole (
       .clk(clk),
@@ -315,11 +286,11 @@ module aw_feed_arb_judge #(
   wire c_any;
   wire c_below_fire;
   wire [AW_SEQ_W-1:0] c_below_low;
-  reg claim_pkt;
-  reg contra;
-  reg below_pkt;
-  reg above_pkt;
-  reg claim_clear;
+  wire claim_pkt;
+  wire contra;
+  wire below_pkt;
+  wire above_pkt;
+  wire claim_clear;
 
   aw_feed_arb_claim u_claim (
       .clk(clk),
@@ -349,355 +320,134 @@ module aw_feed_arb_judge #(
       .below_low_s2(c_below_low)
   );
 
-  // s2: slot classes
-  wire feed_s2;
-  wire pkt_s2;
-  wire cur_s2;
-  wire jumpish_s2;
-  wire below_cur_s2;
-  wire inwin_cur_s2;
-  wire reveal_s2;
-  wire ring_far_s2;
-  wire mark_far_s2;
-  wire [RW:0] ring_span_s2;
-  wire fill_cand_s2;
-  wire other_decl_s2;
-  wire holes_s2;
-  wire far_s2;
-  wire far_large_s2;
 
-  assign feed_s2 = (line_s2 != AW_LINE_R);
-  assign pkt_s2 = v_s2 && !decl_s2;
-  assign cur_s2 = pkt_s2 && feed_s2 && synced_s2 && sess_eq_s2;
-  assign jumpish_s2 = pkt_s2 && feed_s2 && synced_s2 && !top_s2 &&
-      (!sess_eq_s2 || (!below_s2 && !inwin_s2));
-  assign below_cur_s2 = cur_s2 && below_s2;
-  assign inwin_cur_s2 = cur_s2 && inwin_s2 && !top_s2;
-  assign reveal_s2 = !lt_hp_s2 && !eq_hp_s2;
+  // s2: the slot's action and verdict
+  wire acted;
+  wire accepted_set;
+  wire [2:0] verdict;
+  wire ev_en;
+  wire [AW_LOP_W-1:0] op1_code;
+  wire op1_en;
+  wire [AW_LOP_W-1:0] op2_code;
+  wire op2_en;
+  wire [AW_SEQ_W-1:0] op_seq;
+  wire [CELL_W-1:0] op_cell;
+  wire [AW_GAP_COUNT_W-1:0] op_count;
+  wire [AW_FSESS_W-1:0] op_sess;
+  wire [AW_RSY_W-1:0] rsy_cause;
+  wire ring_we;
+  wire ring_gap;
+  wire [AW_WINDOW_W-1:0] ring_slot;
+  wire [PAY_W-1:0] ring_pay;
+  wire upd_e;
+  wire upd_hp;
+  wire upd_r;
+  wire [AW_SEQ_W-1:0] e_new;
+  wire [AW_SEQ_W-1:0] hp_new;
+  wire [RW-1:0] r_new;
+  wire push_walk;
+  wire start;
+  wire set_sess;
+  wire [AW_FSESS_W-1:0] sess_new;
+  wire mark_set;
+  wire [2:0] hev_code;
+  wire hev_en;
+  wire hev_all;
+  wire [2:0] cev_code;
+  wire cev_en;
 
-  // a ring slot may be written only while the walk has read the slot's last
-  // use, one window below it
-  assign ring_span_s2 = {1'b0, de_lo_s2[AW_WINDOW_W:0]} + {1'b0, r_s2};
-  assign ring_far_s2 = inwin_cur_s2 && ring_span_s2[RW];
-  assign mark_far_s2 = r_s2[RW-1];
-
-  // a fill candidate waits for the declarations still in the ring, so that
-  // gap recovery has opened their gaps before it judges the candidate
-  assign fill_cand_s2 = below_cur_s2 || (pkt_s2 && !feed_s2 && synced_s2 && sess_eq_s2);
-  // the hole at E is declared by a later packet of the other feed line or by
-  // ptp_time. A descriptor checks both, so it is never judged ahead of a
-  // declaration that is due. A feed B packet of the channel with the same
-  // ingress time declares ahead of the feed A packet judged before it.
-  assign other_decl_s2 = pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
-      (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due);
-  assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&
-      (reveal_s2 ? !eq_hp_s2 : (lt_hp_s2 && h_in_hole && h_split));
-
-  // a packet beyond the window of the claim it has just accepted: the hole
-  // from the claim up to it is declared at once, or resyncs when too large
-  assign far_s2 = accepted_s2 && cur_s2 && !below_s2 && !inwin_s2 && !top_s2;
-  assign far_large_s2 = !de_hi_zero || (de_lo_s2[31:CNT_W] != {(32 - CNT_W) {1'b0}}) ||
-      (de_lo_s2[CNT_W-1:0] > GAP_MAX);
-
-  // s2: the slot's action
-  reg [2:0] act;
-  reg stall;
-  reg [AW_RSY_W-1:0] rsy_cause;
-  reg [AW_SEQ_W-1:0] rsy_seq;
-
-  always @(*) begin
-    act = ACT_NONE;
-    stall = 1'b0;
-    rsy_cause = AW_RSY_HOLES;
-    rsy_seq = s_s2;
-    if (v_s2 && h_loading && synced_s2) begin
-      stall = 1'b1;
-    end else if (decl_s2) begin
-      // a descriptor that arrived by the deadline is judged first, and the
-      // scan asks again
-      if (v_s2 && synced_s2 && h_front_valid && h_front_due && !mark_far_s2 &&
-          (!head_v_s2 || h_front_head_past)) begin
-        act = ACT_MARK;
-      end
-    end else if (v_s2) begin
-      if (far_s2 && far_large_s2) begin
-        act = ACT_RESYNC;
-        rsy_cause = AW_RSY_GAP_LARGE;
-        stall = walk_s2;
-      end else if (far_s2) begin
-        act   = ACT_DECLARE;
-        stall = walk_s2;
-      end else if (jumpish_s2 && c_accept) begin
-        act = ACT_RESYNC;
-        rsy_cause = AW_RSY_CLAIM;
-        rsy_seq = c_accept_seq;
-        stall = walk_s2;
-      end else if (other_decl_s2) begin
-        act   = ACT_MARK;
-        stall = mark_far_s2;
-      end else if (below_cur_s2 && c_below_fire) begin
-        act = ACT_RESYNC;
-        rsy_cause = AW_RSY_BELOW_E;
-        rsy_seq = c_below_low;
-        stall = walk_s2;
-      end else if (holes_s2) begin
-        act   = ACT_RESYNC;
-        stall = walk_s2;
-      end else if (ring_far_s2 || (fill_cand_s2 && owed_s2)) begin
-        stall = 1'b1;
-      end else begin
-        act = ACT_VERDICT;
-      end
-    end
-    if (stall) begin
-      act = ACT_NONE;
-    end
-  end
-
-  assign head_take = (act == ACT_VERDICT);
-
-  // s2: verdict and the new channel state
-  reg [2:0] verdict;
-  reg ev_en;
-  reg [AW_LOP_W-1:0] op1_code;
-  reg op1_en;
-  reg [AW_LOP_W-1:0] op2_code;
-  reg op2_en;
-  reg [AW_SEQ_W-1:0] op_seq;
-  reg [CELL_W-1:0] op_cell;
-  reg [CNT_W-1:0] op_count;
-  reg [AW_FSESS_W-1:0] op_sess;
-  reg ring_we;
-  reg ring_gap;
-  reg [AW_WINDOW_W-1:0] ring_slot;
-  reg [PAY_W-1:0] ring_pay;
-  reg upd_e;
-  reg upd_hp;
-  reg upd_r;
-  reg [AW_SEQ_W-1:0] e_new;
-  reg [AW_SEQ_W-1:0] hp_new;
-  reg [RW-1:0] r_new;
-  reg push_walk;
-  reg start;
-  reg set_sess;
-  reg [AW_FSESS_W-1:0] sess_new;
-  reg mark_set;
-  reg [2:0] hev_code;
-  reg hev_en;
-  reg hev_all;
-  reg [2:0] cev_code;
-  reg cev_en;
-  reg [AW_SEQ_W-1:0] front_end;
-  reg [RW-1:0] front_gap;
-  reg [RW-1:0] past_front;
-
-  always @(*) begin
-    // where E goes when the front record is dropped
-    if (h_next_valid) begin
-      front_end = {((h_next_lo < e_lo_s2) ? hp_s2[63:11] : e_s2[63:11]), h_next_lo};
-      front_gap = h_next_lo - e_lo_s2;
-    end else begin
-      front_end = hp_s2;
-      front_gap = hp_lo_s2 - e_lo_s2;
-    end
-    past_front = front_gap - R_ONE;
-  end
-
-  always @(*) begin
-    verdict = AW_VERDICT_DUP;
-    ev_en = 1'b0;
-    op1_code = AW_LOP_FREE_PKT;
-    op1_en = 1'b0;
-    op2_code = AW_LOP_RESYNC;
-    op2_en = 1'b0;
-    op_seq = s_s2;
-    op_cell = cell_s2;
-    op_count = {CNT_W{1'b0}};
-    op_sess = sess_s2;
-    ring_we = 1'b0;
-    ring_gap = 1'b0;
-    ring_slot = s_s2[AW_WINDOW_W-1:0];
-    ring_pay = {{(PAY_W - CELL_W) {1'b0}}, cell_s2};
-    upd_e = 1'b0;
-    upd_hp = 1'b0;
-    upd_r = 1'b0;
-    e_new = s_next_s2;
-    hp_new = s_next_s2;
-    r_new = r_s2;
-    push_walk = 1'b0;
-    start = 1'b0;
-    set_sess = 1'b0;
-    sess_new = sess_s2;
-    mark_set = 1'b0;
-    do_clear = 1'b0;
-    do_drop = 1'b0;
-    do_inc = 1'b0;
-    do_fill = 1'b0;
-    do_reveal = 1'b0;
-    claim_pkt = 1'b0;
-    contra = 1'b0;
-    below_pkt = 1'b0;
-    above_pkt = 1'b0;
-    claim_clear = 1'b0;
-    hev_code = AW_HEV_OPEN;
-    hev_en = 1'b0;
-    hev_all = 1'b0;
-    cev_code = AW_HEV_CLAIM_CLEAR;
-    cev_en = 1'b0;
-
-    case (act)
-      ACT_RESYNC: begin
-        // drop the held packets, then restart the epoch at the new E. A resync
-        // waits for its channel's walk, so no move it owes is lost.
-        op1_code = AW_LOP_FREE_HELD;
-        op1_en = 1'b1;
-        op2_code = AW_LOP_RESYNC;
-        op2_en = 1'b1;
-        op_seq = rsy_seq;
-        op_sess = (rsy_cause == AW_RSY_CLAIM) ? c_accept_sess : sess_c_s2;
-        upd_e = 1'b1;
-        upd_hp = 1'b1;
-        upd_r = 1'b1;
-        e_new = rsy_seq;
-        hp_new = rsy_seq;
-        r_new = {RW{1'b0}};
-        set_sess = (rsy_cause == AW_RSY_CLAIM);
-        sess_new = c_accept_sess;
-        do_clear = 1'b1;
-        claim_clear = 1'b1;
-        cev_en = c_any;
-        // the watchdog hears of the resync before any hole of the new epoch.
-        // A new session or a resync below E removes every record.
-        hev_en = 1'b1;
-        hev_code = AW_HEV_RESYNC;
-        hev_all = (rsy_cause == AW_RSY_BELOW_E) ||
-            ((rsy_cause == AW_RSY_CLAIM) && (c_accept_sess != sess_c_s2));
-      end
-
-      ACT_DECLARE: begin
-        // no walk runs after the claim's resync, so the declaration leaves
-        // directly, and the packet is judged again at the new E
-        op1_code = AW_LOP_GAP_DECLARE;
-        op1_en = 1'b1;
-        op_seq = e_s2;
-        op_cell = {CELL_W{1'b0}};
-        op_count = de_lo_s2[CNT_W-1:0];
-        upd_e = 1'b1;
-        upd_hp = 1'b1;
-        upd_r = 1'b1;
-        e_new = s_s2;
-        hp_new = s_s2;
-        r_new = {RW{1'b0}};
-        hev_en = 1'b1;
-        hev_code = AW_HEV_OPEN;
-      end
-
-      ACT_MARK: begin
-        // the hole at E becomes a gap, issued in order by the walk
-        ring_we = 1'b1;
-        ring_gap = 1'b1;
-        ring_slot = e_s2[AW_WINDOW_W-1:0];
-        ring_pay = {{(PAY_W - OW) {1'b0}}, (h_front_hi - e_lo_s2 + OFS_ONE)};
-        upd_e = 1'b1;
-        upd_r = 1'b1;
-        e_new = front_end;
-        r_new = r_s2 + front_gap;
-        push_walk = !walk_s2;
-        mark_set = 1'b1;
-        do_drop = 1'b1;
-      end
-
-      ACT_VERDICT: begin
-        ev_en = 1'b1;
-        op1_en = 1'b1;
-        if (!feed_s2) begin
-          if (synced_s2 && sess_eq_s2) begin
-            op1_code = AW_LOP_FILL_CAND;
-            ev_en = 1'b0;
-          end else begin
-            verdict = AW_VERDICT_REC_DROP;
-          end
-        end else if (top_s2) begin
-          // the last sequence is never applied or held, and claims nothing
-          verdict = AW_VERDICT_JUMP;
-          above_pkt = synced_s2 && sess_eq_s2;
-        end else if (!synced_s2) begin
-          verdict = AW_VERDICT_START;
-          op1_code = AW_LOP_APPLY;
-          start = 1'b1;
-          set_sess = 1'b1;
-          upd_e = 1'b1;
-          upd_hp = 1'b1;
-        end else if (!sess_eq_s2) begin
-          verdict = AW_VERDICT_SESSION;
-          claim_pkt = 1'b1;
-          cev_en = !c_any;
-          cev_code = AW_HEV_CLAIM_OPEN;
-        end else if (below_s2) begin
-          op1_code = AW_LOP_FILL_CAND;
-          ev_en = 1'b0;
-          below_pkt = 1'b1;
-        end else if (!inwin_s2) begin
-          verdict = AW_VERDICT_JUMP;
-          claim_pkt = 1'b1;
-          above_pkt = 1'b1;
-          cev_en = !c_any;
-          cev_code = AW_HEV_CLAIM_OPEN;
-        end else begin
-          contra = 1'b1;
-          above_pkt = 1'b1;
-          cev_en = c_any;
-          if (eq_e_s2) begin
-            verdict = AW_VERDICT_APPLY;
-            upd_e   = 1'b1;
-            upd_r   = 1'b1;
-            if (h_front_valid) begin
-              hev_en   = 1'b1;
-              hev_code = AW_HEV_FILL;
-              do_drop  = h_front_single;
-              do_inc   = !h_front_single;
-              if (h_front_single) begin
-                e_new = front_end;
-              end
-            end else begin
-              upd_hp = 1'b1;
-            end
-            if (walk_s2) begin
-              // behind a running walk the packet is held, and the walk moves
-              // it in order
-              op1_code = AW_LOP_HOLD;
-              ring_we = 1'b1;
-              r_new = r_s2 + R_ONE + ((h_front_valid && h_front_single) ? past_front : {RW{1'b0}});
-            end else begin
-              op1_code = AW_LOP_APPLY;
-              r_new = (h_front_valid && h_front_single) ? past_front : {RW{1'b0}};
-              push_walk = h_front_valid && h_front_single && (past_front != {RW{1'b0}});
-            end
-          end else if (lt_hp_s2 && !h_in_hole) begin
-            verdict = AW_VERDICT_DUP;
-          end else begin
-            verdict  = AW_VERDICT_HOLD;
-            op1_code = AW_LOP_HOLD;
-            ring_we  = 1'b1;
-            if (lt_hp_s2) begin
-              do_fill  = 1'b1;
-              hev_en   = 1'b1;
-              hev_code = AW_HEV_FILL;
-            end else begin
-              upd_hp = 1'b1;
-              do_reveal = !eq_hp_s2;
-              hev_en = !eq_hp_s2;
-              hev_code = AW_HEV_OPEN;
-            end
-          end
-        end
-      end
-
-      default: begin
-        op1_en = 1'b0;
-      end
-    endcase
-  end
+  aw_feed_arb_act #(
+      .CELL_W(CELL_W),
+      .PAY_W (PAY_W)
+  ) u_act (
+      .v_s2(v_s2),
+      .decl_s2(decl_s2),
+      .head_v_s2(head_v_s2),
+      .twin_s2(twin_s2),
+      .line_s2(line_s2),
+      .sess_s2(sess_s2),
+      .sess_c_s2(sess_c_s2),
+      .s_s2(s_s2),
+      .e_s2(e_s2),
+      .hp_s2(hp_s2),
+      .cell_s2(cell_s2),
+      .synced_s2(synced_s2),
+      .sess_eq_s2(sess_eq_s2),
+      .walk_s2(walk_s2),
+      .owed_s2(owed_s2),
+      .accepted_s2(accepted_s2),
+      .r_s2(r_s2),
+      .de_lo_s2(de_lo_s2),
+      .de_hi_s2(de_hi_s2),
+      .dh_lo_s2(dh_lo_s2),
+      .dh_hi_s2(dh_hi_s2),
+      .s_inc_lo_s2(s_inc_lo_s2),
+      .top_s2(top_s2),
+      .h_front_valid(h_front_valid),
+      .h_front_single(h_front_single),
+      .h_front_line_b(h_front_line_b),
+      .h_front_late(h_front_late),
+      .h_front_due(h_front_due),
+      .h_front_head_past(h_front_head_past),
+      .h_front_hi(h_front_hi),
+      .h_next_valid(h_next_valid),
+      .h_next_lo(h_next_lo),
+      .h_loading(h_loading),
+      .h_in_hole(h_in_hole),
+      .h_split(h_split),
+      .h_full(h_full),
+      .c_accept(c_accept),
+      .c_accept_seq(c_accept_seq),
+      .c_accept_sess(c_accept_sess),
+      .c_any(c_any),
+      .c_below_fire(c_below_fire),
+      .c_below_low(c_below_low),
+      .s_next_s2(s_next_s2),
+      .take(head_take),
+      .acted(acted),
+      .accepted_set(accepted_set),
+      .verdict(verdict),
+      .ev_en(ev_en),
+      .op1_code(op1_code),
+      .op1_en(op1_en),
+      .op2_code(op2_code),
+      .op2_en(op2_en),
+      .op_seq(op_seq),
+      .op_cell(op_cell),
+      .op_count(op_count),
+      .op_sess(op_sess),
+      .rsy_cause(rsy_cause),
+      .ring_we(ring_we),
+      .ring_gap(ring_gap),
+      .ring_slot(ring_slot),
+      .ring_pay(ring_pay),
+      .upd_e(upd_e),
+      .upd_hp(upd_hp),
+      .upd_r(upd_r),
+      .e_new(e_new),
+      .hp_new(hp_new),
+      .r_new(r_new),
+      .push_walk(push_walk),
+      .start(start),
+      .set_sess(set_sess),
+      .sess_new(sess_new),
+      .mark_set(mark_set),
+      .do_clear(do_clear),
+      .do_drop(do_drop),
+      .do_inc(do_inc),
+      .do_fill(do_fill),
+      .do_reveal(do_reveal),
+      .claim_pkt(claim_pkt),
+      .contra(contra),
+      .below_pkt(below_pkt),
+      .above_pkt(above_pkt),
+      .claim_clear(claim_clear),
+      .hev_code(hev_code),
+      .hev_en(hev_en),
+      .hev_all(hev_all),
+      .cev_code(cev_code),
+      .cev_en(cev_en)
+  );
 
   // channel state: intake writes on odd cycles, the walk on even ones
   always @(posedge clk or negedge rst_n) begin
@@ -732,12 +482,12 @@ module aw_feed_arb_judge #(
       if (push_walk) begin
         ch_walk[c_s2] <= 1'b1;
       end
-      if (act != ACT_NONE) begin
-        ch_accepted[c_s2] <= (act == ACT_RESYNC) && (rsy_cause == AW_RSY_CLAIM);
+      if (acted) begin
+        ch_accepted[c_s2] <= accepted_set;
       end
       if (mark_set) begin
         ch_owed[c_s2] <= 1'b1;
-        ch_mark[c_s2] <= e_lo_s2;
+        ch_mark[c_s2] <= e_s2[OW-1:0];
       end
 
       for (i = 0; i < NC; i = i + 1) begin

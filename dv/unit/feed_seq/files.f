@@ -8,6 +8,7 @@ rtl/feed/aw_feed_arb_in.v
 rtl/feed/aw_feed_arb_hole.v
 rtl/feed/aw_feed_arb_claim.v
 rtl/feed/aw_feed_arb_out.v
+rtl/feed/aw_feed_arb_act.v
 rtl/feed/aw_feed_arb_judge.v
 rtl/feed/aw_feed_arb_scan.v
 rtl/feed/aw_feed_arb_walk.v

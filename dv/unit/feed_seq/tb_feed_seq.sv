@@ -948,7 +948,7 @@ module tb_feed_seq;
   // slot's ptp_time, and follows its declaration slots
   always @(posedge clk) begin
     if (rst_n && model != null && sched != null) begin
-      if (dut.u_arb.u_judge.v_s2 && !dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.act != 3'd0) begin
+      if (dut.u_arb.u_judge.v_s2 && !dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.u_act.act != 3'd0) begin
         int l;
         packet p;
         l = dut.u_arb.u_judge.line_s2;
@@ -969,19 +969,19 @@ module tb_feed_seq;
               sched.delivered[AW_LINE_B][0].delivered_at == p.delivered_at &&
               sched.delivered[AW_LINE_B][0].chan == p.chan;
           act = model.step(p, dut.u_arb.u_judge.now_s2, dut.u_arb.u_judge.other_up_s2, twin);
-          if (act != dut.u_arb.u_judge.act)
+          if (act != dut.u_arb.u_judge.u_act.act)
             tb_fail($sformatf(
                     "line %0d channel %0d seq %0d: slot action %0d, model %0d",
                     l,
                     p.chan,
                     p.seq,
-                    dut.u_arb.u_judge.act,
+                    dut.u_arb.u_judge.u_act.act,
                     act
                     ));
           if (act == 1) void'(sched.delivered[l].pop_front());
         end
       end
-      if (dut.u_arb.u_judge.v_s2 && dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.act == 3'd3)
+      if (dut.u_arb.u_judge.v_s2 && dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.u_act.act == 3'd3)
         model.decl_slot(dut.u_arb.u_judge.c_s2, dut.u_arb.u_judge.now_s2);
     end
   end
