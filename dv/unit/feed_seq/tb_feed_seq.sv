@@ -948,7 +948,7 @@ module tb_feed_seq;
   // slot's ptp_time, and follows its declaration slots
   always @(posedge clk) begin
     if (rst_n && model != null && sched != null) begin
-      if (dut.u_arb.u_judge.v_s2 && !dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.act != 3'd0) begin
+      if (dut.u_arb.u_judge.v_s2 && !dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.u_act.act != 3'd0) begin
         int l;
         packet p;
         l = dut.u_arb.u_judge.line_s2;
@@ -969,19 +969,19 @@ module tb_feed_seq;
               sched.delivered[AW_LINE_B][0].delivered_at == p.delivered_at &&
               sched.delivered[AW_LINE_B][0].chan == p.chan;
           act = model.step(p, dut.u_arb.u_judge.now_s2, dut.u_arb.u_judge.other_up_s2, twin);
-          if (act != dut.u_arb.u_judge.act)
+          if (act != dut.u_arb.u_judge.u_act.act)
             tb_fail($sformatf(
                     "line %0d channel %0d seq %0d: slot action %0d, model %0d",
                     l,
                     p.chan,
                     p.seq,
-                    dut.u_arb.u_judge.act,
+                    dut.u_arb.u_judge.u_act.act,
                     act
                     ));
           if (act == 1) void'(sched.delivered[l].pop_front());
         end
       end
-      if (dut.u_arb.u_judge.v_s2 && dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.act == 3'd3)
+      if (dut.u_arb.u_judge.v_s2 && dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.u_act.act == 3'd3)
         model.decl_slot(dut.u_arb.u_judge.c_s2, dut.u_arb.u_judge.now_s2);
     end
   end
@@ -1237,9 +1237,13 @@ module tb_feed_seq;
     end
   endtask
 
-  // both feed lines, B late by skew packets, independent loss never on both lines
+  // both feed lines, B late by skew packets, independent loss never on both lines.
+  // The lead line keeps every channel's first packet. Were it lost, the lead's
+  // next packet would start the channel one higher and the lag's copy would be
+  // a duplicate, which the count of sequences sent does not allow for.
   longint unsigned dual_seq[NC];
   longint unsigned dual_unique = 0;
+  bit dual_begun[NC];
   task automatic sc_dual(int n, int skew, int loss_ppm, int nchan, bit b_leads);
     longint unsigned t;
     int lead;
@@ -1249,12 +1253,15 @@ module tb_feed_seq;
     t = cycle;
     for (int k = 0; k < n; k++) begin
       int c;
+      bit draw_lead;
       bit lose_lead;
       bit lose_lag;
       packet p;
       c = $urandom_range(nchan - 1);
-      lose_lead = (k > 0) && ($urandom_range(999_999) < loss_ppm);
-      lose_lag = (k > 0) && !lose_lead && ($urandom_range(999_999) < loss_ppm);
+      draw_lead = (k > 0) && ($urandom_range(999_999) < loss_ppm);
+      lose_lag = (k > 0) && !draw_lead && ($urandom_range(999_999) < loss_ppm);
+      lose_lead = draw_lead && dual_begun[c];
+      dual_begun[c] = 1'b1;
       if (!lose_lead) begin
         p = new(lead, c, 32'hab00 + c, dual_seq[c], t + 8 * k);
         sched.add(p);
