@@ -732,14 +732,13 @@ checksum, addresses from registers), UDP (ports from registers, length 24, check
 laid out like a packet header: version 1, channel, packet count, session and first sequence, then two bytes of
 padding.
 
-A declared gap's first request falls due at the hole's reveal time plus ``GAP_TIMER`` plus 1 µs, which is the
-declaration's time (``arb_lop_time`` of ``AW_LOP_GAP_DECLARE``). It is sent when ``ptp_time`` reaches that time,
-or at once when the time has already passed as the gap opens. It asks for the part of the gap still missing
-then, from the gap's next awaited sequence to its last. A gap that is complete or cancelled before its first
-request falls due sends none, so a packet that was only reordered fills its gap without a request, and a fill
-whose ingress time is at or before the reveal time plus ``GAP_TIMER`` always comes first. When the gap is not
-complete ``RETRY_TIMER`` (250 µs by default) after a request, the remaining range is requested again, at most
-three times. A gap still open ``RETRY_TIMER`` after its third retry resyncs the channel.
+A declared gap's first request falls due at the hole's reveal time plus ``GAP_TIMER`` plus 1 µs. It is sent when
+``ptp_time`` reaches that time, or at once when the time has already passed as the gap opens. It asks for the part
+of the gap still missing then, from the gap's next awaited sequence to its last. A gap that is complete or
+cancelled before its first request falls due sends none, so a packet that was only reordered fills its gap without
+a request, and a fill whose ingress time is at or before the reveal time plus ``GAP_TIMER`` always comes first.
+When the gap is not complete ``RETRY_TIMER`` (250 µs by default) after a request, the remaining range is requested
+again, at most three times. A gap still open ``RETRY_TIMER`` after its third retry resyncs the channel.
 
 The first beat of a first request leaves within 16 cycles of the later of its due time and the cycle in which
 gap recovery accepts the declaration, while ``m_rtx_tready`` is high and no other request is being sent. Owed
