@@ -337,18 +337,17 @@ its own write, so no later operation uses a stale channel or class.
 
 The sweeper (``aw_inst_tbl_sweep``) visits the entries in address order. It takes every issue slot that has no
 order read, APB command or feed operation to issue and no APB command holding reads back. A backlog of feed
-operations would otherwise keep it out for as long as the backlog lasts, so the issue stage also counts the
-cycles since the last visit. Once 9 cycles (``AW_TBL_SWEEP_DUE``) have passed without one, the next visit is due
-and goes ahead of any APB command and feed operation at the next slot that has no order read and no APB block.
-An APB block lasts at most 5 cycles after a command issued just before the visit fell due, and order reads are
-at least 8 cycles apart, so a due visit is issued within 16 cycles of the one before. Under a feed backlog alone
-the sweeper takes one slot in 10, and the feed the other nine. The order read timing is unchanged. A visit is
-issued like a feed
-operation and passes the same read-modify-write stages (``aw_inst_tbl_rmw``) with the same forwarding, so it is
-ordered against every write to its entry. At its write edge it sets the stale flag of a configured entry whose
-epoch differs from its channel's epoch in that cycle and leaves every other field as it was. A visit writes no
-commit record. ``tbl_sweep_pass`` is high in the cycle after the write edge of entry ``N_INST - 1``, and the
-next pass starts at entry 0.
+operations would otherwise keep it out for as long as the backlog lasts, so the issue stage also counts the cycles
+since the last visit. Once 9 cycles (``AW_TBL_SWEEP_DUE``) have passed without one, the next visit is due and goes
+ahead of any APB command and feed operation at the next slot that has no order read and no APB block. An APB block
+lasts at most 5 cycles after a command issued just before the visit fell due, and order reads are at least 8 cycles
+apart, so a due visit is issued within 16 cycles of the one before. Under a feed backlog alone the sweeper takes
+one slot in 10, and the feed the other nine. The order read timing is unchanged, and an APB command waits at most
+one slot for a due visit. A visit is issued like a feed operation and passes the same read-modify-write stages
+(``aw_inst_tbl_rmw``) with the same forwarding, so it is ordered against every write to its entry. At its write
+edge it sets the stale flag of a configured entry whose epoch differs from its channel's epoch in that cycle and
+leaves every other field as it was. A visit writes no commit record. ``tbl_sweep_pass`` is high in the cycle after
+the write edge of entry ``N_INST - 1``, and the next pass starts at entry 0.
 
 A pass lasts until the sweeper has had ``N_INST`` issue slots, and never longer than ``16 x N_INST`` cycles.
 
