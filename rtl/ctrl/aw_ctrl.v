@@ -167,6 +167,10 @@ module aw_ctrl #(
   reg [1:0] tbl_cmd_q;
   reg kq_req_q;
 
+  // own register updates
+  wire tbl_read_done;
+  wire expo_done;
+
   // interrupt sources and losses
   wire evt_line_down;
   wire [3:0] evt_lost;
@@ -310,6 +314,10 @@ module aw_ctrl #(
       (evt_code[AW_EVP_LINE*AW_EVT_CODE_W+:AW_EVT_CODE_W] == AW_EVT_LINE_DOWN);
 
   // own registers: status, interrupt, kill commands and table access
+  assign tbl_read_done = (state_q == ST_TBL_RSP) && tbl_ctl_rsp_valid &&
+      (tbl_cmd_q == AW_INST_CMD_READ);
+  assign expo_done = (state_q == ST_EXPO) && rp_expo_valid;
+
   aw_ctrl_regs #(
       .N_INST   (N_INST),
       .BUF_CELLS(BUF_CELLS)
@@ -345,10 +353,9 @@ module aw_ctrl #(
       .ctl_tbl_addr    (ctl_tbl_addr),
       .ctl_tbl_chan    (ctl_tbl_chan),
       .ctl_tbl_class   (ctl_tbl_class),
-      .tbl_read_done   ((state_q == ST_TBL_RSP) && tbl_ctl_rsp_valid &&
-                        (tbl_cmd_q == AW_INST_CMD_READ)),
+      .tbl_read_done   (tbl_read_done),
       .tbl_ctl_rdata   (tbl_ctl_rdata),
-      .expo_done       ((state_q == ST_EXPO) && rp_expo_valid),
+      .expo_done       (expo_done),
       .expo_value_hi   (rp_expo_value[63:32])
   );
 

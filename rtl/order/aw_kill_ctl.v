@@ -237,28 +237,28 @@ module aw_kill_ctl #(
 
   // reject-rate buckets
   aw_kill_rej u_rej (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ptp_time        (ptp_time),
-      .cfg_rej_rate    (cfg_rej_rate),
-      .cfg_rej_wr      (cfg_rej_wr),
-      .rp_dec_valid    (rp_dec_valid),
-      .rp_dec_accept   (rp_dec_accept),
-      .rp_dec_reason   (rp_dec_reason),
-      .rp_dec_client   (rp_dec_client),
-      .rp_dec_sess_en  (rp_dec_sess_en),
-      .rp_dec_time     (rp_dec_time),
-      .probe_first     (probe_first),
-      .probe_hold      (probe_hold),
-      .probe_client    (probe_client),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ptp_time         (ptp_time),
+      .cfg_rej_rate     (cfg_rej_rate),
+      .cfg_rej_wr       (cfg_rej_wr),
+      .rp_dec_valid     (rp_dec_valid),
+      .rp_dec_accept    (rp_dec_accept),
+      .rp_dec_reason    (rp_dec_reason),
+      .rp_dec_client    (rp_dec_client),
+      .rp_dec_sess_en   (rp_dec_sess_en),
+      .rp_dec_time      (rp_dec_time),
+      .probe_first      (probe_first),
+      .probe_hold       (probe_hold),
+      .probe_client     (probe_client),
       .probe_pair_client(probe_pair_client),
-      .probe_first_busy(probe_first_busy),
-      .probe_first_done(probe_first_done),
-      .probe_first_over(probe_first_over),
-      .probe_ready     (probe_ready),
-      .probe_over      (probe_over),
-      .rj_kill_valid   (rj_kill_valid),
-      .rj_kill_client  (rj_kill_client)
+      .probe_first_busy (probe_first_busy),
+      .probe_first_done (probe_first_done),
+      .probe_first_over (probe_first_over),
+      .probe_ready      (probe_ready),
+      .probe_over       (probe_over),
+      .rj_kill_valid    (rj_kill_valid),
+      .rj_kill_client   (rj_kill_client)
   );
 
   // a kill that a rearm clears in the same cycle counts as absent, so a
@@ -410,8 +410,7 @@ module aw_kill_ctl #(
       (ctl_kill_target[AW_KILL_TARGET_W-1:INST_W] == 0);
   assign q_push = apb_inst_push || rearm_inst_push;
   assign q_push_kind = apb_inst_push ? OP_KILL : OP_REARM;
-  assign q_push_inst = apb_inst_push ? ctl_kill_target[INST_W-1:0] :
-      ctl_rearm_target[INST_W-1:0];
+  assign q_push_inst = apb_inst_push ? ctl_kill_target[INST_W-1:0] : ctl_rearm_target[INST_W-1:0];
 
   // the queue head starts its read-modify-write once its result has a free
   // slot
@@ -436,9 +435,7 @@ module aw_kill_ctl #(
       .op_kind        (q_push_kind),
       .op_inst        (q_push_inst),
       .pin_op_valid   (pin_map_push),
-      .pin_op_inst    ({
-        pin_kill_target[1][INST_W-1:0], pin_kill_target[0][INST_W-1:0]
-      }),
+      .pin_op_inst    ({pin_kill_target[1][INST_W-1:0], pin_kill_target[0][INST_W-1:0]}),
       .op_time        (ptp_time),
       .map_count      (q_count),
       .head_src       (head_src),

@@ -45,7 +45,7 @@ module aw_kill_rec #(
   // record slots
   reg     [   N_SLOT-1:0] evt_owed_q;
   reg     [   N_SLOT-1:0] mc_owed_q;
-  reg     [    REC_W-1:0] data_q         [0:N_SLOT-1];
+  reg     [    REC_W-1:0] data_q           [0:N_SLOT-1];
 
   // reject-rate records
   reg                     rej_stage_q;

@@ -45,8 +45,8 @@ module aw_kill_rej (
   integer                      i;
 
   // level and tick of the last update, per client
-  reg     [       LEVEL_W-1:0] level_q          [0:AW_N_CLIENT-1];
-  reg     [        TICK_W-1:0] tick_q           [0:AW_N_CLIENT-1];
+  reg     [       LEVEL_W-1:0] level_q           [0:AW_N_CLIENT-1];
+  reg     [        TICK_W-1:0] tick_q            [0:AW_N_CLIENT-1];
   reg     [   AW_N_CLIENT-1:0] tick_set_q;
 
   // rejects waiting for the engine
@@ -60,7 +60,7 @@ module aw_kill_rej (
   wire                         rej_issue_from_q;
   wire    [          OP_W-1:0] rej_op;
   wire                         dec_queue;
-  reg     [         GEN_W-1:0] gen_q            [0:AW_N_CLIENT-1];
+  reg     [         GEN_W-1:0] gen_q             [0:AW_N_CLIENT-1];
   wire                         issue_stale;
   reg     [               6:1] stale_q;
   wire    [   AW_CLIENT_W-1:0] cand_client;
@@ -89,7 +89,7 @@ module aw_kill_rej (
 
   // the answer for the second write
   wire    [       EPOCH_W-1:0] epoch_now;
-  reg     [       EPOCH_W-1:0] op_epoch_q       [            1:6];
+  reg     [       EPOCH_W-1:0] op_epoch_q        [            1:6];
   wire    [       EPOCH_W-1:0] judge_epoch;
   wire                         pend_zero;
   reg     [       LEVEL_W-1:0] probe_level_s6;
@@ -102,14 +102,14 @@ module aw_kill_rej (
   reg     [               6:1] fresh_q;
   reg     [               6:1] cancel_q;
   reg     [               6:1] fill_q;
-  reg     [   AW_CLIENT_W-1:0] client_q         [            1:6];
-  reg     [        TICK_W-1:0] now_q            [            1:6];
-  reg     [       DELTA_W-1:0] leak_q           [            1:6];
-  reg                          on_q             [            1:6];
-  reg                          size_zero_q      [            2:6];
-  reg     [       DELTA_W-1:0] size_q           [            2:6];
-  reg     [       LEVEL_W-1:0] plain_q          [            2:5];
-  reg                          step_q           [            3:5];
+  reg     [   AW_CLIENT_W-1:0] client_q          [            1:6];
+  reg     [        TICK_W-1:0] now_q             [            1:6];
+  reg     [       DELTA_W-1:0] leak_q            [            1:6];
+  reg                          on_q              [            1:6];
+  reg                          size_zero_q       [            2:6];
+  reg     [       DELTA_W-1:0] size_q            [            2:6];
+  reg     [       LEVEL_W-1:0] plain_q           [            2:5];
+  reg                          step_q            [            3:5];
   reg     [       LEVEL_W-1:0] level_s1;
   reg     [        TICK_W-1:0] prev_s1;
   reg                          prev_set_s1;
@@ -118,8 +118,8 @@ module aw_kill_rej (
   reg     [       TICK_HI_W:0] span_hi_plain_s2;
   reg     [       TICK_HI_W:0] span_hi_borrow_s2;
   reg                          prev_set_s2;
-  reg     [         LEVEL_W:0] over_q           [            2:6];
-  reg     [         LEVEL_W:0] level_one_q      [            2:5];
+  reg     [         LEVEL_W:0] over_q            [            2:6];
+  reg     [         LEVEL_W:0] level_one_q       [            2:5];
   reg     [       DELTA_W-1:0] delta_s3;
   reg     [DELTA_W+PART_W-1:0] part_lo_s4;
   reg     [DELTA_W+PART_W-1:0] part_hi_s4;
@@ -377,8 +377,7 @@ module aw_kill_rej (
     end else begin
       delta_s3 <= span_lo_s2[DELTA_W-1:0];
     end
-    step_q[3] <= prev_set_s2 && !span_neg && !span_big &&
-        (span_lo_s2[DELTA_W-1:0] != DELTA_MAX);
+    step_q[3] <= prev_set_s2 && !span_neg && !span_big && (span_lo_s2[DELTA_W-1:0] != DELTA_MAX);
     step_q[4] <= step_q[3];
     step_q[5] <= step_q[4];
   end

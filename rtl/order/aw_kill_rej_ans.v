@@ -45,54 +45,54 @@ module aw_kill_rej_ans (
   localparam integer LATE_ROOM = 2;
   localparam integer LATE_SLOTS = 1 << LATE_W;
 
-  integer                     i;
+  integer                  i;
 
   // rejects of the probed client counted since the first write, still
   // waiting or in flight
-  reg     [      EPOCH_W-1:0] epoch_q;
-  reg     [       LATE_W-1:0] pend_q;
-  reg     [       TICK_W-1:0] last_tick_q;
-  wire                        mine_done;
-  wire                        answer_drop;
-  wire    [       TICK_W-1:0] last_tick;
+  reg     [   EPOCH_W-1:0] epoch_q;
+  reg     [    LATE_W-1:0] pend_q;
+  reg     [    TICK_W-1:0] last_tick_q;
+  wire                     mine_done;
+  wire                     answer_drop;
+  wire    [    TICK_W-1:0] last_tick;
 
   // candidate answer, from a judged reject or a probe
-  wire                        judge_take;
-  wire                        first_take;
-  wire                        fresh_take;
-  reg     [       LATE_W-1:0] cand_late;
-  reg                         cand_none;
-  reg                         cand_valid_q;
-  reg     [       LATE_W-1:0] cand_late_q;
-  reg                         cand_same_q;
-  reg                         cand_probe_q;
-  reg     [      LEVEL_W-1:0] cand_level_q;
-  reg     [       SIZE_W-1:0] cand_size_q;
-  reg     [       SIZE_W-1:0] cand_leak_q;
-  reg                         cand_on_q;
-  reg                         cand_next_q;
-  reg     [       TICK_W-1:0] cand_tick_q;
-  reg     [        LEVEL_W:0] cand_sum    [0:LATE_MAX];
-  wire    [        LEVEL_W:0] cand_limit;
-  reg     [   LATE_SLOTS-1:0] cand_now;
-  reg     [   LATE_SLOTS-1:0] cand_next;
-  wire    [       LATE_W-1:0] late_in;
+  wire                     judge_take;
+  wire                     first_take;
+  wire                     fresh_take;
+  reg     [    LATE_W-1:0] cand_late;
+  reg                      cand_none;
+  reg                      cand_valid_q;
+  reg     [    LATE_W-1:0] cand_late_q;
+  reg                      cand_same_q;
+  reg                      cand_probe_q;
+  reg     [   LEVEL_W-1:0] cand_level_q;
+  reg     [    SIZE_W-1:0] cand_size_q;
+  reg     [    SIZE_W-1:0] cand_leak_q;
+  reg                      cand_on_q;
+  reg                      cand_next_q;
+  reg     [    TICK_W-1:0] cand_tick_q;
+  reg     [     LEVEL_W:0] cand_sum        [0:LATE_MAX];
+  wire    [     LEVEL_W:0] cand_limit;
+  reg     [LATE_SLOTS-1:0] cand_now;
+  reg     [LATE_SLOTS-1:0] cand_next;
+  wire    [    LATE_W-1:0] late_in;
 
   // the answer: the cause at its tick and the next, for each count of
   // rejects counted after it at the same tick
-  reg                         ans_valid_q;
-  reg     [       TICK_W-1:0] ans_tick_q;
-  reg     [       TICK_W-1:0] ans_next_tick_q;
-  reg     [   LATE_SLOTS-1:0] ans_now_q;
-  reg     [   LATE_SLOTS-1:0] ans_next_q;
-  reg     [       LATE_W-1:0] late_q;
-  reg                         late_same_q;
-  wire                        ans_usable;
+  reg                      ans_valid_q;
+  reg     [    TICK_W-1:0] ans_tick_q;
+  reg     [    TICK_W-1:0] ans_next_tick_q;
+  reg     [LATE_SLOTS-1:0] ans_now_q;
+  reg     [LATE_SLOTS-1:0] ans_next_q;
+  reg     [    LATE_W-1:0] late_q;
+  reg                      late_same_q;
+  wire                     ans_usable;
 
   // a fresh probe stands until a counted reject or a REJECT_RATE write of its
   // client, or the end of the pairing
   assign probe_reject = dec_counts && (dec_client == probe_client);
-  assign answer_drop  = !probe_hold || probe_first || probe_wr;
+  assign answer_drop = !probe_hold || probe_first || probe_wr;
   assign fresh_cancel = answer_drop || probe_reject;
 
   // every reject carries the epoch of the last first write, so the answer

@@ -606,7 +606,7 @@ module tb_aw_ctrl;
       irq_expect[edge_count] = |(irq_status & map.rw_read(16'h0014));
       if (evt_valid[EVP_REARM]) rearm_status = 2'b10;
       else if (evt_valid[EVP_REARM_REFUSED]) rearm_status = 2'b01;
-      room_prev  = kc_kill_room;
+      room_prev = kc_kill_room;
       pin_room_prev = kc_pin_room;
       ready_prev = sys_ready;
     end
@@ -661,6 +661,7 @@ module tb_aw_ctrl;
     access_t kind;
     bit [31:0] want;
     int wait_max;
+    bit pin_wait;
     kind = map.access(xfer_addr);
     irq_clear = '0;
     pop_request = 0;
@@ -690,10 +691,11 @@ module tb_aw_ctrl;
       fail($sformatf("0x%04h completed while kc_pin_room was low", xfer_addr));
     end
     wait_max = PLAIN_WAIT_MAX;
+    pin_wait = pin_room_gated(xfer_addr) && xfer_write;
     if (kind == ACC_EVENT || xfer_addr == 16'h0a14) wait_max = EVT_WAIT_MAX;
     if (kind == ACC_EXPOSURE) wait_max = EXPO_WAIT_MAX;
-    if (!gated(xfer_addr) && !(pin_room_gated(xfer_addr) && xfer_write) &&
-        (xfer_waits > wait_max)) begin
+    // a PIN_MAP write may wait for kc_pin_room as long as it is low
+    if (!gated(xfer_addr) && !pin_wait && (xfer_waits > wait_max)) begin
       fail($sformatf("0x%04h took %0d wait states", xfer_addr, xfer_waits));
     end
 

@@ -638,8 +638,11 @@ module tb_aw_kill_ctl;
       // the record is taken two edges after the decision point, and the
       // kill must latch within 8 edges of that point
       if (start + (slow ? 6 : 5) > longint'(edge_count) + 6) begin
-        fail($sformatf("client %0d reject-rate kill due %0d edges after its decision point",
-                       client, start + (slow ? 6 : 5) - longint'(edge_count) + 2));
+        fail($sformatf(
+             "client %0d reject-rate kill due %0d edges after its decision point",
+             client,
+             start + (slow ? 6 : 5) - longint'(edge_count) + 2
+             ));
       end
       rej_due.push_back(longint unsigned'(start + (slow ? 6 : 5)));
       rej_due_client.push_back(client);
