@@ -25,6 +25,8 @@ module tb_aw_kill_ctl;
   localparam int CMD_QUERY = 3;
   localparam int CMD_IDLE = 4;
 
+  typedef longint unsigned edge_t;
+
   typedef struct {
     int kind;
     bit [1:0] scope;
@@ -644,7 +646,7 @@ module tb_aw_kill_ctl;
              start + (slow ? 6 : 5) - longint'(edge_count) + 2
              ));
       end
-      rej_due.push_back(longint unsigned'(start + (slow ? 6 : 5)));
+      rej_due.push_back(edge_t'(start + (slow ? 6 : 5)));
       rej_due_client.push_back(client);
     end
   endfunction
