@@ -698,7 +698,7 @@ and a remap while the pin is high latches the new target within four edges of th
 keeps no pin cause. A kill that is already latched owes no second mass-cancel. Each pin queues the records of its
 scalar kills, four deep, ahead of its slot. A pin latches a new kill only after an APB write (a rearm of its
 target or a new map), and writes to ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` wait while a pin's queue holds two
-records. Two writes can pass before the count shows the latch of the first, and the pin may also latch the kill
+records (three of its mass-cancels owed, counting the one in its slot). Two writes can pass before the count shows the latch of the first, and the pin may also latch the kill
 it was mapped to before them, so the queue always has room.
 
 The instrument map queue takes the APB op and an instrument kill of each pin in the same cycle, staged in that

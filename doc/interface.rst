@@ -744,11 +744,11 @@ reads 1 (KILL) once initialization has ended. A kill that is
 already latched produces no second mass-cancel when its source fires again. A target outside its scope's range
 (a client above 63, a channel above 31, an instrument at or above ``N_INST``) latches nothing. A write to
 ``KILL_CMD`` or ``REARM`` waits in ``pready`` while the kill controller cannot take it (its queue of mass-cancels
-nearly full, instrument map updates pending, or a pin's own queue of owed mass-cancels busy), so no kill or rearm
-is ever lost under back-pressure. A write to ``PIN0_MAP`` or ``PIN1_MAP`` waits in ``pready`` while instrument map
-updates are pending or a pin's queue of owed mass-cancels is busy. Both waits arise only while ``m_me`` holds
-back mass-cancels or instrument kills are still being applied, and they end once these drain. A pin never waits
-to latch, whatever ``m_me`` and the queues hold.
+nearly full, instrument map updates pending, or three mass-cancels of one pin waiting for room in that queue), so
+no kill or rearm is ever lost under back-pressure. A write to ``PIN0_MAP`` or ``PIN1_MAP`` waits in ``pready`` in
+the last two cases. These cases arise only while ``m_me`` holds back mass-cancels or instrument kills are still
+being applied, and they end once these drain. A pin never waits to latch, whatever ``m_me`` and the queues
+hold.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
 same scope and target. A write refused for its ``pstrb`` does not count as a write between them. The second write clears the kill when the kill is latched and its cause was absent at
