@@ -25,6 +25,8 @@ module tb_aw_kill_ctl;
   localparam int CMD_QUERY = 3;
   localparam int CMD_IDLE = 4;
 
+  typedef longint unsigned edge_t;
+
   typedef struct {
     int kind;
     bit [1:0] scope;
@@ -638,10 +640,13 @@ module tb_aw_kill_ctl;
       // the record is taken two edges after the decision point, and the
       // kill must latch within 8 edges of that point
       if (start + (slow ? 6 : 5) > longint'(edge_count) + 6) begin
-        fail($sformatf("client %0d reject-rate kill due %0d edges after its decision point",
-                       client, start + (slow ? 6 : 5) - longint'(edge_count) + 2));
+        fail($sformatf(
+             "client %0d reject-rate kill due %0d edges after its decision point",
+             client,
+             start + (slow ? 6 : 5) - longint'(edge_count) + 2
+             ));
       end
-      rej_due.push_back(longint unsigned'(start + (slow ? 6 : 5)));
+      rej_due.push_back(edge_t'(start + (slow ? 6 : 5)));
       rej_due_client.push_back(client);
     end
   endfunction
