@@ -53,7 +53,8 @@ Units
      - ``aw_inst_tbl``
      - table RAM, feed read-modify-write pipeline, band multiply, order read port, commit records
    * - Staleness watchdog
-     - ``aw_stale_wd`` (``aw_stale_wd_hole``, ``aw_stale_wd_out``)
+     - ``aw_stale_wd`` (``aw_stale_wd_hole``, ``aw_stale_wd_hole_row``, ``aw_stale_wd_hole_chain``,
+       ``aw_stale_wd_out``)
      - per-line liveness, hole records, head chain, overflow mark and claim per channel
    * - Order parser
      - ``aw_ord_parse``
