@@ -406,7 +406,7 @@ belongs to stage ``n``.
        credit, capped at 65,535
    * - 10
      - threshold compare and gate reason; the kill controller samples the map address; the two 16 x 8 parts
-       of rate times ticks; the order enters the exposure engine
+       of rate times ticks; the order enters the exposure engine with its client's open exposure
    * - 11
      - the kill controller registers the map word; token product; the open exposure against the headroom
        (both halves) and the low half of exposure plus notional
@@ -448,12 +448,13 @@ release due at or before an order's decision point always goes first, and one du
 until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
 directly and answers two cycles after the request.
 
-The exposure that a release subtracts from is read in the cycle before it enters the engine, into a register,
-so that the low-half subtraction starts from a flop rather than from a 64-way read. The read is made for the
-release that will be at the head of the queue in the next cycle. That is a queued release, or the report still
-being received, whose client is known from its first beat (``ep_next_client``). A write made at the same edge to
-the same client is forwarded into the register, so the release sees every operation before it exactly as a
-direct read would (assertion ``a_head_expo_current``).
+Both reads of the exposure are registered a cycle ahead, so that the compare and the low-half sum or difference
+start from a flop rather than from a 64-way read. An order's exposure is registered at edge 10, with a release
+that writes at that edge forwarded into it. No order writes then, because orders are eight cycles apart. A
+release's exposure is read for the release that will head the queue in the next cycle. That is a queued release,
+or the report still being received, whose client is known from its first beat (``ep_next_client``). A write at
+the same edge to the same client is forwarded. Every operation therefore sees all earlier ones as a direct read
+would (assertions ``a_head_expo_current`` and ``a_res_expo_current``).
 
 Execution reports
 ~~~~~~~~~~~~~~~~~

@@ -14,7 +14,9 @@ module aw_credit_expo_chk (
     input logic rp_expo_valid,
     input logic [63:0] head_expo,
     input logic [63:0] expo_at_head,
-    input logic pre_hit
+    input logic pre_hit,
+    input logic [63:0] res_expo,
+    input logic [63:0] expo_at_res
 );
 
   // well-formed orders are at least eight cycles apart, so two never share
@@ -49,10 +51,14 @@ module aw_credit_expo_chk (
   a_readback_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rp_expo_valid |=> !rp_expo_valid);
 
-  // the exposure read a cycle early, with the write of that edge forwarded,
-  // equals the array at the head
+  // exposures read a cycle early, with the write of that edge forwarded,
+  // equal the array
   a_head_expo_current :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> (head_expo == expo_at_head));
+
+  a_res_expo_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid_q[10] |-> (res_expo == expo_at_res));
 
   c_release_waits :
   cover property (@(posedge clk) disable iff (!rst_n) head_valid && !rel_go);

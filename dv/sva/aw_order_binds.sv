@@ -72,7 +72,9 @@ bind aw_credit_expo aw_credit_expo_chk u_aw_credit_expo_chk (
     .rp_expo_valid(rp_expo_valid),
     .head_expo    (rel_expo),
     .expo_at_head (expo_q[head_client]),
-    .pre_hit      (pre_rel_hit || pre_res_hit)
+    .pre_hit      (pre_rel_hit || pre_res_hit),
+    .res_expo     (res_expo),
+    .expo_at_res  (expo_q[res_client_q[10]])
 );
 
 bind aw_risk_pipe aw_exe_parse_chk u_aw_exe_parse_chk (

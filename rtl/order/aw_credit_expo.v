@@ -53,6 +53,8 @@ module aw_credit_expo (
   reg     [          W-1:0] res_sum_s12;
 
   wire    [          W-1:0] res_expo;
+  wire                      res_pre_hit;
+  reg     [          W-1:0] res_expo_q;
   wire    [         HALF:0] res_head_lo_diff;
   wire    [         HALF:0] res_head_hi_diff;
   wire    [         HALF:0] res_sum_lo;
@@ -132,9 +134,22 @@ module aw_credit_expo (
     res_neg_q[11] <= res_neg_q[10];
   end
 
+  // The exposure is read at edge 10 for the compare at edge 11. A release
+  // that writes at edge 10 is forwarded into the read, and no order writes
+  // then because orders are eight cycles apart.
+  assign res_pre_hit = rel_write && (rel_client_s1 == res_client_q[9]);
+
+  always @(posedge clk) begin
+    if (res_pre_hit) begin
+      res_expo_q <= {rel_diff_hi[HALF-1:0], rel_diff_lo_s1};
+    end else begin
+      res_expo_q <= expo_q[res_client_q[9]];
+    end
+  end
+
   // edge 11: the exposure as of every earlier operation against the headroom,
   // and the low half of the new exposure
-  assign res_expo   = expo_q[res_client_q[10]];
+  assign res_expo   = res_expo_q;
   assign res_sum_lo = {1'b0, res_expo[HALF-1:0]} + {1'b0, res_notional_q[10][HALF-1:0]};
 
   always @(posedge clk) begin
