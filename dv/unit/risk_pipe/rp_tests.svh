@@ -666,9 +666,47 @@ task automatic credit_rate();
   ptp_step_max = 3;
 endtask
 
+// Three releases queue behind one order, so the last of them reaches the
+// engine while the next order, nine cycles later, reads the exposure of the
+// same client. The sweep moves the reports across that point, where the
+// release is forwarded into the order's read.
+task automatic credit_forward();
+  rp_frame first;
+  rp_frame second;
+  int client;
+  int other;
+  client = 40;
+  other  = 41;
+  @(negedge clk);
+  w.limit[client] = 1000000;
+  w.limit[other]  = 1000000;
+  for (int shift = 0; shift <= 12; shift++) begin
+    send(order(1, 1, 1000, 30, sess_of(client)), R_NONE);
+    send(order(1, 1, 1000, 30, sess_of(other)), R_NONE);
+    drain();
+    first = order(1, 1, 1000, 2, sess_of(other));
+    first = with_act(first, shift, ACT_EXE, other, 500, EXE_GOOD);
+    first = with_act(first, shift + 4, ACT_EXE, other, 600, EXE_GOOD);
+    first = with_act(first, shift + 8, ACT_EXE, client, 700, EXE_GOOD);
+    second = order(1, 1, 1000, 3, sess_of(client));
+    second.gap_before = 1;
+    send(first, R_NONE);
+    send(second, R_NONE);
+    drain();
+    check_exposure_all();
+    exe_send(6'(client), w.expo[client], EXE_GOOD);
+    exe_send(6'(other), w.expo[other], EXE_GOOD);
+    drain();
+  end
+  @(negedge clk);
+  w.limit[client] = '1;
+  w.limit[other]  = '1;
+endtask
+
 task automatic test_credit();
   credit_exposure();
   credit_rate();
+  credit_forward();
   check_exposure_all();
 endtask
 
