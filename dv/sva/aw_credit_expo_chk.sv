@@ -14,6 +14,8 @@ module aw_credit_expo_chk (
     input logic rp_expo_valid,
     input logic [63:0] head_expo,
     input logic [63:0] expo_at_head,
+    input logic [63:0] head_amount,
+    input logic [63:0] amount_at_head,
     input logic pre_hit,
     input logic [63:0] res_expo,
     input logic [63:0] expo_at_res
@@ -55,6 +57,9 @@ module aw_credit_expo_chk (
   // equal the array
   a_head_expo_current :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> (head_expo == expo_at_head));
+
+  a_head_amount_current :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> (head_amount == amount_at_head));
 
   a_res_expo_current :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -57,24 +57,26 @@ bind aw_risk_pipe aw_axis_chk #(
 );
 
 bind aw_credit_expo aw_credit_expo_chk u_aw_credit_expo_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .res_valid_q  (res_valid_q),
-    .slot0_valid  (slot_valid_q[0]),
-    .slot1_valid  (slot_valid_q[1]),
-    .ep_rel_valid (ep_rel_valid),
-    .head_valid   (head_valid),
-    .head_age     (head_age),
-    .rel_go       (rel_go),
-    .rel_write    (rel_write),
-    .res_write    (res_write),
-    .rel_valid_s1 (rel_valid_s1),
-    .rp_expo_valid(rp_expo_valid),
-    .head_expo    (rel_expo),
-    .expo_at_head (expo_q[head_client]),
-    .pre_hit      (pre_rel_hit || pre_res_hit),
-    .res_expo     (res_expo),
-    .expo_at_res  (expo_q[res_client_q[10]])
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .res_valid_q   (res_valid_q),
+    .slot0_valid   (slot_valid_q[0]),
+    .slot1_valid   (slot_valid_q[1]),
+    .ep_rel_valid  (ep_rel_valid),
+    .head_valid    (head_valid),
+    .head_age      (head_age),
+    .rel_go        (rel_go),
+    .rel_write     (rel_write),
+    .res_write     (res_write),
+    .rel_valid_s1  (rel_valid_s1),
+    .rp_expo_valid (rp_expo_valid),
+    .head_expo     (rel_expo),
+    .expo_at_head  (expo_q[head_client]),
+    .head_amount   (head_amount),
+    .amount_at_head(slot_valid_q[0] ? slot_amount_q[0] : ep_rel_amount),
+    .pre_hit       (pre_rel_hit || pre_res_hit),
+    .res_expo      (res_expo),
+    .expo_at_res   (expo_q[res_client_q[10]])
 );
 
 bind aw_risk_pipe aw_exe_parse_chk u_aw_exe_parse_chk (

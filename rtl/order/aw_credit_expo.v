@@ -10,6 +10,7 @@ module aw_credit_expo (
     input  wire          ep_rel_valid,
     input  wire [   5:0] ep_rel_client,
     input  wire [   5:0] ep_next_client,
+    input  wire [  63:0] ep_next_amount,
     input  wire [  63:0] ep_rel_amount,
     output reg           ex_refuse_valid,
     output reg  [   5:0] ex_refuse_client,
@@ -75,7 +76,12 @@ module aw_credit_expo (
   wire                      rel_go;
 
   // exposure of the head, read a cycle ahead
+  wire                      pre_slot0;
+  wire                      pre_slot1;
+  wire                      pre_report;
   wire    [AW_CLIENT_W-1:0] pre_client;
+  wire    [          W-1:0] pre_amount;
+  reg     [          W-1:0] head_amount_q;
   wire                      pre_rel_hit;
   wire                      pre_res_hit;
   reg     [          W-1:0] head_expo_q;
@@ -179,7 +185,7 @@ module aw_credit_expo (
   // last beat (age 0), six cycles before its apply edge.
   assign head_valid = slot_valid_q[0] || ep_rel_valid;
   assign head_client = slot_valid_q[0] ? slot_client_q[0] : ep_rel_client;
-  assign head_amount = slot_valid_q[0] ? slot_amount_q[0] : ep_rel_amount;
+  assign head_amount = head_amount_q;
   assign head_age = slot_valid_q[0] ? slot_age_q[0] : {AGE_W{1'b0}};
 
   // an order holds the engine from edge 10 to its write at edge 13, and a
@@ -241,13 +247,17 @@ module aw_credit_expo (
     end
   end
 
-  // The head's exposure is read in the cycle before, for the release that
-  // will head the queue then, which is not always the current head. A write
-  // at the same edge is forwarded into the read, so the read sees every
-  // operation applied before the release would have read.
-  assign pre_client = (slot_valid_q[0] && !rel_go) ? slot_client_q[0] :
-      (slot_valid_q[0] && slot_valid_q[1]) ? slot_client_q[1] :
-      (ep_rel_valid && (slot_valid_q[0] || !rel_go)) ? ep_rel_client : ep_next_client;
+  // The head's exposure and amount are taken in the cycle before, for the
+  // release that will head the queue then, which is not always the current
+  // head. A write at the same edge is forwarded into the read, so the read
+  // sees every operation applied before the release would have read.
+  assign pre_slot0 = slot_valid_q[0] && !rel_go;
+  assign pre_slot1 = slot_valid_q[0] && slot_valid_q[1];
+  assign pre_report = ep_rel_valid && (slot_valid_q[0] || !rel_go);
+  assign pre_client = pre_slot0 ? slot_client_q[0] : pre_slot1 ? slot_client_q[1] :
+      pre_report ? ep_rel_client : ep_next_client;
+  assign pre_amount = pre_slot0 ? slot_amount_q[0] : pre_slot1 ? slot_amount_q[1] :
+      pre_report ? ep_rel_amount : ep_next_amount;
   assign pre_rel_hit = rel_write && (rel_client_s1 == pre_client);
   assign pre_res_hit = res_write && (res_client_s12 == pre_client);
 
@@ -259,6 +269,7 @@ module aw_credit_expo (
     end else begin
       head_expo_q <= expo_q[pre_client];
     end
+    head_amount_q <= pre_amount;
   end
 
   // release, refused by the borrow of its high half

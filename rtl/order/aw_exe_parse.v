@@ -10,6 +10,7 @@ module aw_exe_parse (
     output reg         ep_rel_valid,
     output reg  [ 5:0] ep_rel_client,
     output wire [ 5:0] ep_next_client,
+    output wire [63:0] ep_next_amount,
     output reg  [63:0] ep_rel_amount,
     output reg         ep_bad_valid,
     output reg  [ 5:0] ep_bad_client
@@ -79,6 +80,7 @@ module aw_exe_parse (
   end
 
   assign ep_next_client = client_q;
+  assign ep_next_amount = amount_q;
 
   // report outcome, one cycle after the last beat
   always @(posedge clk or negedge rst_n) begin

@@ -132,6 +132,7 @@ module aw_risk_pipe #(
   wire                        ep_rel_valid;
   wire    [  AW_CLIENT_W-1:0] ep_rel_client;
   wire    [  AW_CLIENT_W-1:0] ep_next_client;
+  wire    [AW_NOTIONAL_W-1:0] ep_next_amount;
   wire    [AW_NOTIONAL_W-1:0] ep_rel_amount;
   wire                        ep_bad_valid;
   wire    [  AW_CLIENT_W-1:0] ep_bad_client;
@@ -398,6 +399,7 @@ module aw_risk_pipe #(
       .ep_rel_valid    (ep_rel_valid),
       .ep_rel_client   (ep_rel_client),
       .ep_next_client  (ep_next_client),
+      .ep_next_amount  (ep_next_amount),
       .ep_rel_amount   (ep_rel_amount),
       .ex_refuse_valid (ex_refuse_valid),
       .ex_refuse_client(ex_refuse_client),
@@ -420,6 +422,7 @@ module aw_risk_pipe #(
       .ep_rel_valid  (ep_rel_valid),
       .ep_rel_client (ep_rel_client),
       .ep_next_client(ep_next_client),
+      .ep_next_amount(ep_next_amount),
       .ep_rel_amount (ep_rel_amount),
       .ep_bad_valid  (ep_bad_valid),
       .ep_bad_client (ep_bad_client)
