@@ -451,10 +451,11 @@ directly and answers two cycles after the request.
 Both reads of the exposure are registered a cycle ahead, so that the compare and the low-half sum or difference
 start from a flop rather than from a 64-way read. An order's exposure is registered at edge 10, with a release
 that writes at that edge forwarded into it. No order writes then, because orders are eight cycles apart. A
-release's exposure is read for the release that will head the queue in the next cycle. That is a queued release,
-or the report still being received, whose client is known from its first beat (``ep_next_client``). A write at
-the same edge to the same client is forwarded. Every operation therefore sees all earlier ones as a direct read
-would (assertions ``a_head_expo_current`` and ``a_res_expo_current``).
+release's exposure and amount are taken for the release that will head the queue in the next cycle. That is a
+queued release, or the report still being received, whose client and amount are known from its first two beats
+(``ep_next_client``, ``ep_next_amount``). A write at the same edge to the same client is forwarded. Every
+operation therefore sees all earlier ones as a direct read would (assertions ``a_head_expo_current``,
+``a_head_amount_current`` and ``a_res_expo_current``).
 
 Execution reports
 ~~~~~~~~~~~~~~~~~
@@ -543,8 +544,8 @@ the output side applies it directly and refreshes the channel's outputs.
    * - 4
      - row write; the head and the three members after it; update to the output side
 
-Stage 4 keeps the head and each member it finds as a one-hot slot vector, so each of the four steps of the walk
-is one AND-OR over the row rather than a select on the index that the step before produced.
+The walks of stages 2 and 4 keep each slot they reach as a one-hot vector, so each of their four steps is one
+AND-OR over the row rather than a select on the index that the step before produced.
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
 the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 9 edges after
