@@ -53,7 +53,8 @@ Units
      - ``aw_inst_tbl``
      - table RAM, feed read-modify-write pipeline, band multiply, order read port, commit records
    * - Staleness watchdog
-     - ``aw_stale_wd`` (``aw_stale_wd_hole``, ``aw_stale_wd_out``)
+     - ``aw_stale_wd`` (``aw_stale_wd_hole``, ``aw_stale_wd_hole_row``, ``aw_stale_wd_hole_chain``,
+       ``aw_stale_wd_out``)
      - per-line liveness, hole records, head chain, overflow mark and claim per channel
    * - Order parser
      - ``aw_ord_parse``
@@ -529,7 +530,7 @@ belongs to stage ``n``.
        credit, capped at 65,535
    * - 10
      - threshold compare and gate reason; the kill controller samples the map address; the two 16 x 8 parts
-       of rate times ticks; the order enters the exposure engine
+       of rate times ticks; the order enters the exposure engine with its client's open exposure
    * - 11
      - the kill controller registers the map word; token product; the open exposure against the headroom
        (both halves) and the low half of exposure plus notional
@@ -571,12 +572,14 @@ release due at or before an order's decision point always goes first, and one du
 until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
 directly and answers two cycles after the request.
 
-The exposure that a release subtracts from is read in the cycle before it enters the engine, into a register,
-so that the low-half subtraction starts from a flop rather than from a 64-way read. The read is made for the
-release that will be at the head of the queue in the next cycle. That is a queued release, or the report still
-being received, whose client is known from its first beat (``ep_next_client``). A write made at the same edge to
-the same client is forwarded into the register, so the release sees every operation before it exactly as a
-direct read would (assertion ``a_head_expo_current``).
+Both reads of the exposure are registered a cycle ahead, so that the compare and the low-half sum or difference
+start from a flop rather than from a 64-way read. An order's exposure is registered at edge 10, with a release
+that writes at that edge forwarded into it. No order writes then, because orders are eight cycles apart. A
+release's exposure and amount are taken for the release that will head the queue in the next cycle. That is a
+queued release, or the report still being received, whose client and amount are known from its first two beats
+(``ep_next_client``, ``ep_next_amount``). A write at the same edge to the same client is forwarded. Every
+operation therefore sees all earlier ones as a direct read would (assertions ``a_head_expo_current``,
+``a_head_amount_current`` and ``a_res_expo_current``).
 
 Execution reports
 ~~~~~~~~~~~~~~~~~
@@ -665,8 +668,8 @@ the output side applies it directly and refreshes the channel's outputs.
    * - 4
      - row write; the head and the three members after it; update to the output side
 
-Stage 4 keeps the head and each member it finds as a one-hot slot vector, so each of the four steps of the walk
-is one AND-OR over the row rather than a select on the index that the step before produced.
+The walks of stages 2 and 4 keep each slot they reach as a one-hot vector, so each of their four steps is one
+AND-OR over the row rather than a select on the index that the step before produced.
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
 the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 9 edges after
