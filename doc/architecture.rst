@@ -246,11 +246,12 @@ the claiming line itself delivers. The other line's packets never clear it, beca
 still delivers the old stream after the leading line has moved to a new session or jumped. A packet below ``E``
 leaves the claims alone and only extends the run below ``E``. A resync clears both claims. A session claim keeps
 the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
-session that is not the next successor restarts only the successor count, and one below the claim's sequence
-moves the claim down to it, so the resync of an accepted session claim starts at the lowest new-session sequence
-that line delivered. A jump claim moves to a packet that is not its next successor, as before. Claims, their
-successor counts and their ingress times are kept per feed line in flops and compared in two 32-bit halves across
-s1 and s2, as are all 64-bit sequence and time compares.
+session that is not the next successor restarts only the successor count, and one below the claim's sequence moves
+the claim down to it. The resync of an accepted session claim starts at the lower of the claim's sequence and the
+accepting packet's, taken from the sign of the difference that the confirmation already forms. A jump claim moves
+to a packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
+feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
+compares.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.

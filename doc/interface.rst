@@ -366,12 +366,13 @@ accepting packet then form a hole revealed at the accepting packet's ingress tim
 the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
 that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,
 when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel to the new session with ``E``
-at the claim's sequence, which is the lowest sequence the claiming line delivered in that session. The claim
-packets that were dropped and every other new-session packet that either line delivered are then applied, or
-requested and recovered, like those of an accepted jump. Every hole record of the old session is removed, a gap of
-the old session still being recovered is cancelled, and a later retransmission of the old session is dropped and
-counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
-packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
+at the lowest new-session sequence seen: the claim's sequence, which is the lowest sequence the claiming line
+delivered in that session, or the accepting packet's when that is lower. The claim packets that were dropped and
+every other new-session packet that either line delivered are then applied, or requested and recovered, like those
+of an accepted jump. Every hole record of the old session is removed, a gap of the old session still being
+recovered is cancelled, and a later retransmission of the old session is dropped and counted. A single forged
+packet therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the
+line timeout, the channel resyncs to the lowest of them.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.

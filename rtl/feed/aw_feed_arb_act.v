@@ -42,6 +42,8 @@ module aw_feed_arb_act #(
     input wire [63:0] c_accept_seq,
     input wire [31:0] c_accept_sess,
     input wire c_any,
+    input wire c_own,
+    input wire c_other,
     input wire c_below_fire,
     input wire [63:0] c_below_low,
     output wire [63:0] s_next_s2,
@@ -392,9 +394,10 @@ module aw_feed_arb_act #(
           cev_en = !c_any;
           cev_code = AW_HEV_CLAIM_OPEN;
         end else begin
+          // the watchdog's claim ends only with the last line's claim
           contra = 1'b1;
           above_pkt = 1'b1;
-          cev_en = c_any;
+          cev_en = c_own && !c_other;
           if (eq_e_s2) begin
             verdict = AW_VERDICT_APPLY;
             upd_e   = 1'b1;

@@ -9,6 +9,7 @@ module aw_feed_arb_claim (
     input wire [4:0] chan_s2,
     input wire line_b_s2,
     input wire other_up_s2,
+    input wire new_sess_s2,
     input wire [31:0] sess_s2,
     input wire [63:0] seq_s2,
     input wire [63:0] seq_next_s2,
@@ -22,6 +23,8 @@ module aw_feed_arb_claim (
     output wire [63:0] accept_seq_s2,
     output wire [31:0] accept_sess_s2,
     output wire any_claim_s2,
+    output wire own_claim_s2,
+    output wire other_claim_s2,
     output wire below_fire_s2,
     output wire [63:0] below_low_s2
 );
@@ -132,6 +135,7 @@ module aw_feed_arb_claim (
   // s2: claim rules for a packet beyond the window or of another session
   wire [1:0] near;
   wire [1:0] late;
+  wire [1:0] lower;
   genvar line;
   generate
     for (line = 0; line < 2; line = line + 1) begin : g_rule
@@ -145,6 +149,7 @@ module aw_feed_arb_claim (
       assign near[line] = (hi_zero && (dseq_lo_s2[line][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}})) ||
           (hi_ones && (dseq_lo_s2[line][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b1}}) &&
           (dseq_lo_s2[line][AW_WINDOW_W-1:0] != {AW_WINDOW_W{1'b0}}));
+      assign lower[line] = dseq_hi_s2[line][32] || ((dseq_hi_s2[line] == 33'd0) && borrow);
       assign late[line] = !(((dtime_hi_s2[line] == 33'd0) && !dtime_lo_s2[line][32]) ||
           ((dtime_hi_s2[line] == 33'd1) && dtime_lo_s2[line][32])) ||
           (dtime_lo_s2[line][31:0] > cfg_line_timeout);
@@ -167,10 +172,17 @@ module aw_feed_arb_claim (
   assign timed_out = cv_s2[own] && late[own];
   assign own_accept = succ_last || timed_out;
 
+  // a session claim resyncs at the lowest new-session sequence seen, which
+  // may be the accepting packet itself
+  wire accept_lower;
+
+  assign accept_lower = new_sess_s2 && (confirm ? lower[other] : lower[own]);
   assign accept_s2 = confirm || own_accept;
-  assign accept_seq_s2 = confirm ? cseq_s2[other] : cseq_s2[own];
+  assign accept_seq_s2 = accept_lower ? seq_s2 : (confirm ? cseq_s2[other] : cseq_s2[own]);
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
   assign any_claim_s2 = |cv_s2;
+  assign own_claim_s2 = cv_s2[own];
+  assign other_claim_s2 = cv_s2[other];
 
   // s2: a run of packets below E, and its lowest sequence
   wire below_low;
@@ -183,9 +195,13 @@ module aw_feed_arb_claim (
   assign below_fire_s2 = bv_s2 && below_late;
   assign below_low_s2 = (bv_s2 && !below_low) ? blow_s2 : seq_s2;
 
-  // updates
+  // updates. A session claim keeps its first packet's time and its lowest
+  // sequence; a jump claim restarts at any packet that is not its successor.
   wire claim_upd;
-  assign claim_upd = claim_pkt_s2 && !accept_s2;
+  wire keep_first;
+
+  assign claim_upd  = claim_pkt_s2 && !accept_s2;
+  assign keep_first = new_sess_s2 && cv_s2[own] && sess_eq_s2[own];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,15 +223,23 @@ module aw_feed_arb_claim (
         blow_q[i] <= {AW_SEQ_W{1'b0}};
       end
     end else begin
-      if (clear_s2 || contra_s2) begin
+      // only the claiming line's own packets contradict its claim
+      if (clear_s2) begin
         cv_q[0][chan_s2] <= 1'b0;
         cv_q[1][chan_s2] <= 1'b0;
+      end else if (contra_s2) begin
+        cv_q[own][chan_s2] <= 1'b0;
       end else if (claim_upd) begin
         cv_q[own][chan_s2] <= 1'b1;
         cnext_q[own][chan_s2] <= seq_next_s2;
         if (succ) begin
           if (ccnt_s2[own] != SUCC_LAST) begin
             ccnt_q[own][chan_s2] <= ccnt_s2[own] + 1'b1;
+          end
+        end else if (keep_first) begin
+          ccnt_q[own][chan_s2] <= {CW{1'b0}};
+          if (lower[own]) begin
+            cseq_q[own][chan_s2] <= seq_s2;
           end
         end else begin
           cseq_q[own][chan_s2]  <= seq_s2;

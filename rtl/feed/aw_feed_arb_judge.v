@@ -284,6 +284,8 @@ module aw_feed_arb_judge #(
   wire [AW_SEQ_W-1:0] c_accept_seq;
   wire [AW_FSESS_W-1:0] c_accept_sess;
   wire c_any;
+  wire c_own;
+  wire c_other;
   wire c_below_fire;
   wire [AW_SEQ_W-1:0] c_below_low;
   wire claim_pkt;
@@ -303,6 +305,7 @@ module aw_feed_arb_judge #(
       .chan_s2(c_s2),
       .line_b_s2(line_s2 == AW_LINE_B),
       .other_up_s2(other_up_s2),
+      .new_sess_s2(!sess_eq_s2),
       .sess_s2(sess_s2),
       .seq_s2(s_s2),
       .seq_next_s2(s_next_s2),
@@ -316,6 +319,8 @@ module aw_feed_arb_judge #(
       .accept_seq_s2(c_accept_seq),
       .accept_sess_s2(c_accept_sess),
       .any_claim_s2(c_any),
+      .own_claim_s2(c_own),
+      .other_claim_s2(c_other),
       .below_fire_s2(c_below_fire),
       .below_low_s2(c_below_low)
   );
@@ -400,6 +405,8 @@ module aw_feed_arb_judge #(
       .c_accept_seq(c_accept_seq),
       .c_accept_sess(c_accept_sess),
       .c_any(c_any),
+      .c_own(c_own),
+      .c_other(c_other),
       .c_below_fire(c_below_fire),
       .c_below_low(c_below_low),
       .s_next_s2(s_next_s2),

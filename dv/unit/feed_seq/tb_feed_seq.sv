@@ -387,15 +387,16 @@ module tb_feed_seq;
       if (confirm) begin
         cs = r.cl[oth].seq;
         csess = r.cl[oth].sess;
-        return 1'b1;
-      end
-      if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[oth]) ||
-          (r.cl[own].v && p.time_ns - r.cl[own].t > line_timeout)) begin
+      end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[oth]) ||
+                   (r.cl[own].v && p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
         csess = r.cl[own].sess;
-        return 1'b1;
+      end else begin
+        return 1'b0;
       end
-      return 1'b0;
+      // a session change starts at the lowest new-session sequence seen
+      if (p.sess != r.sess && p.seq < cs) cs = p.seq;
+      return 1'b1;
     endfunction
 
     function void claim_update(int c, packet p);
@@ -407,6 +408,11 @@ module tb_feed_seq;
       if (r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next) begin
         if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
         r.cl[own].next = p.seq + 1;
+      end else if (r.cl[own].v && r.cl[own].sess == p.sess && p.sess != r.sess) begin
+        // a session claim keeps its first time and its lowest sequence
+        if (p.seq < r.cl[own].seq) r.cl[own].seq = p.seq;
+        r.cl[own].next = p.seq + 1;
+        r.cl[own].cnt = 0;
       end else begin
         r.cl[own].v = 1'b1;
         r.cl[own].seq = p.seq;
@@ -417,12 +423,12 @@ module tb_feed_seq;
       end
     endfunction
 
-    function void contra(int c, longint unsigned t);
+    // only the claiming line's own packets clear its claim
+    function void contra(int c, int line, longint unsigned t);
       chan_ref r;
       r = ch[c];
-      if (r.cl[0].v || r.cl[1].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
-      r.cl[0].v = 1'b0;
-      r.cl[1].v = 1'b0;
+      if (r.cl[line].v && !r.cl[1-line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      r.cl[line].v = 1'b0;
     endfunction
 
     bit debug;
@@ -568,7 +574,7 @@ module tb_feed_seq;
       end
       verdict_inwin(c, p);
       // a slot's claim event follows its hole event
-      contra(c, p.time_ns);
+      contra(c, p.line, p.time_ns);
       return 1;
     endfunction
 
@@ -654,6 +660,7 @@ module tb_feed_seq;
     bit old_cell[int];
     int declared;
     int resynced;
+    longint unsigned resync_seq[NC];
 
     function void reset(int order[$]);
       free_pool = order;
@@ -802,6 +809,7 @@ module tb_feed_seq;
           else void'(r.ops.pop_front());
           model.cancel_gaps(chan);
           resynced++;
+          resync_seq[chan] = seq;
           started[chan] = 1'b1;
           next_apply[chan] = seq;
         end
@@ -1195,6 +1203,18 @@ module tb_feed_seq;
         if (model.resyncs[AW_RSY_BELOW_E] != 1 || model.below_with_holes != 1 ||
             hev_all_seen != 1)
           tb_fail("expected one resync below E with hole records, removing every record");
+      end
+      "session_skew": begin
+        $display("claims accepted %0d at %0d, next to apply %0d, declared %0d, old retransmissions dropped %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[SKEW_CHAN],
+                 stub.next_apply[SKEW_CHAN], stub.declared,
+                 model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[SKEW_CHAN] != SKEW_NEW_FIRST ||
+            stub.next_apply[SKEW_CHAN] != SKEW_NEW_FIRST + SKEW_NEW || stub.declared != 1 ||
+            model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP] != 1)
+          tb_fail("expected one claim resync at the first new sequence, every new sequence applied once, and the old gap cancelled");
+        foreach (model.gap_v[k])
+        if (model.gap_v[k]) tb_fail($sformatf("gap slot %0d still open", k));
       end
       "top_seq": begin
         $display("jumps %0d, starts %0d, claim events %0d", model.verdicts[AW_VERDICT_JUMP],
@@ -1992,6 +2012,35 @@ module tb_feed_seq;
     put(AW_LINE_A, 9, 32'h9a, 64'd5411, t + 8 * 40);
   endtask
 
+  // a session change under skew (VF-2): A moves to the new session 300 packets
+  // ahead of B. A loses the last old-session packets and the first new one, so
+  // B delivers old packets at E while A's claim ages, and B's first new packet
+  // is below A's claim. Both lines lose three old packets early, and their gap
+  // is still open at the change.
+  localparam int SKEW_CHAN = 20;
+  localparam int SKEW_LAG = 300;
+  localparam int SKEW_OLD = 1500;
+  localparam int SKEW_NEW = 1200;
+  localparam longint unsigned SKEW_NEW_FIRST = 64'd40;
+  task automatic sc_session_skew();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < SKEW_OLD + SKEW_NEW; k++) begin
+      bit [31:0] sess;
+      longint unsigned s;
+      bit both_lose;
+      bit a_loses;
+      sess = (k < SKEW_OLD) ? 32'h2000 : 32'h2001;
+      s = (k < SKEW_OLD) ? 64'd100 + k : SKEW_NEW_FIRST + (k - SKEW_OLD);
+      both_lose = (k >= 50 && k <= 52);
+      a_loses = (k >= SKEW_OLD - 3 && k <= SKEW_OLD);
+      if (!both_lose && !a_loses) put(AW_LINE_A, SKEW_CHAN, sess, s, t + 8 * k);
+      if (!both_lose) put(AW_LINE_B, SKEW_CHAN, sess, s, t + 4 + 8 * (k + SKEW_LAG));
+    end
+    // a late retransmission of the cancelled gap
+    put(AW_LINE_R, SKEW_CHAN, 32'h2000, 64'd150, t + 8 * (SKEW_OLD + SKEW_NEW + SKEW_LAG) + 16);
+  endtask
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2392,6 +2441,7 @@ module tb_feed_seq;
       "declare_ptp": sc_declare_ptp();
       "claim_confirm": sc_claim_confirm();
       "claim_succ": sc_claim_succ();
+      "session_skew": sc_session_skew();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
       "below_e": sc_below_e();

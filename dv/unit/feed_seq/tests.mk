@@ -84,3 +84,6 @@ $(eval $(call feed_seq_test,claim_far,1 2))
 $(eval $(call feed_seq_test,claim_dup,1 2))
 $(eval $(call feed_seq_test,below_records,1 2))
 $(eval $(call feed_seq_test,top_seq,1 2))
+
+# a session change while the lines are skewed, with an old gap still open
+$(eval $(call feed_seq_test,session_skew,1 2))
