@@ -389,7 +389,7 @@ missing sequences only.
 The hole at ``E`` is declared a gap in any of these cases:
 
 - the other feed line (not the one whose packet revealed the hole) delivers a packet of the current session whose
-  sequence is above the hole's last sequence, whatever its ingress time;
+  sequence is above the hole's last sequence and below ``E + 1024``, whatever its ingress time;
 - the other feed line delivers a packet whose ingress time is later than the reveal time plus ``GAP_TIMER``
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds

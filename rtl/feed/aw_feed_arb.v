@@ -137,6 +137,7 @@ module aw_feed_arb #(
   wire [AW_SEQ_W-1:0] wk_ch_e;
   wire [RW-1:0] wk_ch_r;
   wire [AW_FSESS_W-1:0] wk_ch_sess;
+  wire [AW_TIME_W-1:0] wk_ch_req_time;
   wire wq_push;
   wire [AW_CHAN_W-1:0] wq_push_chan;
   wire judge_ring_we_next;
@@ -183,6 +184,7 @@ module aw_feed_arb #(
       .wk_ch_e(wk_ch_e),
       .wk_ch_r(wk_ch_r),
       .wk_ch_sess(wk_ch_sess),
+      .wk_ch_req_time(wk_ch_req_time),
       .wq_push(wq_push),
       .wq_chan(wq_push_chan),
       .ring_we_next(judge_ring_we_next),
@@ -317,7 +319,7 @@ module aw_feed_arb #(
     wk_chan,
     wk_emit_seq,
     AW_LINE_A,
-    {AW_TIME_W{1'b0}},
+    (wk_emit_gap ? wk_ch_req_time : {AW_TIME_W{1'b0}}),
     wk_ch_sess,
     {AW_SEQ_W{1'b0}},
     (wk_emit_gap ? {{(AW_GAP_COUNT_W - AW_HOLE_OFS_W) {1'b0}}, wk_emit_pay[AW_HOLE_OFS_W-1:0]} :

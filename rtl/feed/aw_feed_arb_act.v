@@ -145,6 +145,10 @@ module aw_feed_arb_act #(
   wire [RW:0] ring_span_s2;
   wire fill_cand_s2;
   wire other_decl_s2;
+  wire [OW-1:0] s_ofs_s2;
+  wire [OW-1:0] front_ofs_s2;
+  wire above_front_s2;
+  wire evidence_s2;
   wire holes_s2;
   wire far_s2;
   wire far_large_s2;
@@ -170,9 +174,18 @@ module aw_feed_arb_act #(
   // the hole at E is declared by a later packet of the other feed line or by
   // ptp_time. A descriptor checks both, so it is never judged ahead of a
   // declaration that is due. A feed B packet of the channel with the same
-  // ingress time declares ahead of the feed A packet judged before it.
-  assign other_decl_s2 = pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
-      (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due);
+  // ingress time declares ahead of the feed A packet judged before it. A
+  // packet of the current session from the other line above the hole's last
+  // sequence shows that both lines lost it, and declares whatever its time.
+  // Only a packet inside the window counts, so that one forged far-future
+  // packet cannot declare every hole of the channel and use up the gap slots.
+  assign s_ofs_s2 = de_lo_s2[OW-1:0];
+  assign front_ofs_s2 = h_front_hi - e_lo_s2;
+  assign above_front_s2 = inwin_s2 && !top_s2 && (s_ofs_s2 > front_ofs_s2);
+  assign evidence_s2 = cur_s2 && h_front_valid && ((line_s2 == AW_LINE_B) != h_front_line_b) &&
+      above_front_s2;
+  assign other_decl_s2 = evidence_s2 || (pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
+      (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due));
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&
       (reveal_s2 ? !eq_hp_s2 : (lt_hp_s2 && h_in_hole && h_split));
 
@@ -197,7 +210,7 @@ module aw_feed_arb_act #(
     end else if (decl_s2) begin
       // a descriptor that arrived by the deadline is judged first, and the
       // scan asks again
-      if (v_s2 && synced_s2 && h_front_valid && h_front_due && !mark_far_s2 &&
+      if (v_s2 && synced_s2 && h_front_valid && h_front_due && !mark_far_s2 && !owed_s2 &&
           (!head_v_s2 || h_front_head_past)) begin
         act = ACT_MARK;
       end
@@ -215,8 +228,10 @@ module aw_feed_arb_act #(
         rsy_seq = c_accept_seq;
         stall = walk_s2;
       end else if (other_decl_s2) begin
+        // the due time of the marked declaration is kept per channel, so a
+        // second one waits until the walk has issued the first
         act   = ACT_MARK;
-        stall = mark_far_s2;
+        stall = mark_far_s2 || owed_s2;
       end else if (below_cur_s2 && c_below_fire) begin
         act = ACT_RESYNC;
         rsy_cause = AW_RSY_BELOW_E;

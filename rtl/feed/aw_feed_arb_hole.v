@@ -23,6 +23,7 @@ module aw_feed_arb_hole (
     output wire front_late_s2,
     output wire front_due_s2,
     output wire front_head_past_s2,
+    output wire [63:0] front_req_time_s2,
     output wire [10:0] front_hi_s2,
     output wire next_valid_s2,
     output wire [10:0] next_lo_s2,
@@ -77,6 +78,8 @@ module aw_feed_arb_hole (
   reg [32:0] age_hi_s2;
   reg [32:0] head_lo_s2;
   reg [32:0] head_hi_s2;
+  reg [32:0] req_lo_s2;
+  reg [31:0] req_hi_s2;
 
   always @(*) begin
     v_s1 = {NR{1'b0}};
@@ -147,6 +150,8 @@ module aw_feed_arb_hole (
     age_hi_s2 <= sub_fast(time_s1[63:32], ftime_s1[63:32]);
     head_lo_s2 <= sub_fast(head_time_s1[31:0], ftime_s1[31:0]);
     head_hi_s2 <= sub_fast(head_time_s1[63:32], ftime_s1[63:32]);
+    req_lo_s2 <= {1'b0, ftime_s1[31:0]} + {1'b0, thr_ptp[31:0]};
+    req_hi_s2 <= ftime_s1[63:32] + {31'd0, thr_ptp[32]};
   end
 
   // s2: the record that holds S, the records above it and the first free one
@@ -213,6 +218,10 @@ module aw_feed_arb_hole (
   assign front_late_s2 = !age_hi_zero || (age_lo_s2[31:0] > thr_gap);
   assign front_due_s2 = !age_hi_zero || ({1'b0, age_lo_s2[31:0]} > thr_ptp);
   assign front_head_past_s2 = !head_hi_zero || ({1'b0, head_lo_s2[31:0]} > thr_ptp);
+
+  // first request time of the front hole: reveal time plus GAP_TIMER plus the
+  // declaration slack
+  assign front_req_time_s2 = {req_hi_s2 + {31'd0, req_lo_s2[32]}, req_lo_s2[31:0]};
 
   // s2: next records of the channel
   reg [NR-1:0] v_new;

@@ -34,6 +34,7 @@ module aw_feed_arb_judge #(
     output reg [63:0] wk_ch_e,
     output reg [10:0] wk_ch_r,
     output reg [31:0] wk_ch_sess,
+    output reg [63:0] wk_ch_req_time,
     output wire wq_push,
     output wire [4:0] wq_chan,
     output wire ring_we_next,
@@ -81,6 +82,7 @@ module aw_feed_arb_judge #(
   reg [AW_SEQ_W-1:0] ch_e[0:NC-1];
   reg [AW_SEQ_W-1:0] ch_hp[0:NC-1];
   reg [RW-1:0] ch_r[0:NC-1];
+  reg [AW_TIME_W-1:0] ch_req_time[0:NC-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,6 +231,7 @@ module aw_feed_arb_judge #(
   wire h_front_late;
   wire h_front_due;
   wire h_front_head_past;
+  wire [AW_TIME_W-1:0] h_front_req_time;
   wire [OW-1:0] h_front_hi;
   wire h_next_valid;
   wire [OW-1:0] h_next_lo;
@@ -267,6 +270,7 @@ module aw_feed_arb_judge #(
       .front_late_s2(h_front_late),
       .front_due_s2(h_front_due),
       .front_head_past_s2(h_front_head_past),
+      .front_req_time_s2(h_front_req_time),
       .front_hi_s2(h_front_hi),
       .next_valid_s2(h_next_valid),
       .next_lo_s2(h_next_lo),
@@ -469,6 +473,7 @@ module aw_feed_arb_judge #(
         ch_e[i] <= {AW_SEQ_W{1'b0}};
         ch_hp[i] <= {AW_SEQ_W{1'b0}};
         ch_r[i] <= {RW{1'b0}};
+        ch_req_time[i] <= {AW_TIME_W{1'b0}};
       end
     end else begin
       if (start) begin
@@ -495,6 +500,7 @@ module aw_feed_arb_judge #(
       if (mark_set) begin
         ch_owed[c_s2] <= 1'b1;
         ch_mark[c_s2] <= e_s2[OW-1:0];
+        ch_req_time[c_s2] <= h_front_req_time;
       end
 
       for (i = 0; i < NC; i = i + 1) begin
@@ -518,10 +524,12 @@ module aw_feed_arb_judge #(
     wk_ch_e = {AW_SEQ_W{1'b0}};
     wk_ch_r = {RW{1'b0}};
     wk_ch_sess = {AW_FSESS_W{1'b0}};
+    wk_ch_req_time = {AW_TIME_W{1'b0}};
     for (i = 0; i < NC; i = i + 1) begin
       wk_ch_e = wk_ch_e | (ch_e[i] & {AW_SEQ_W{wk_chan_sel[i]}});
       wk_ch_r = wk_ch_r | (ch_r[i] & {RW{wk_chan_sel[i]}});
       wk_ch_sess = wk_ch_sess | (ch_sess[i] & {AW_FSESS_W{wk_chan_sel[i]}});
+      wk_ch_req_time = wk_ch_req_time | (ch_req_time[i] & {AW_TIME_W{wk_chan_sel[i]}});
     end
   end
 
@@ -570,6 +578,7 @@ module aw_feed_arb_judge #(
       .seq_s2(s_s2),
       .op_sess_s2(op_sess),
       .time_s2(t_s2),
+      .thr_ptp(thr_ptp_q),
       .hp_s2(hp_s2),
       .cause_s2(rsy_cause),
       .hev_en_s2(hev_en),

@@ -18,6 +18,7 @@ module aw_feed_arb_out #(
     input wire [63:0] seq_s2,
     input wire [31:0] op_sess_s2,
     input wire [63:0] time_s2,
+    input wire [32:0] thr_ptp,
     input wire [63:0] hp_s2,
     input wire [2:0] cause_s2,
     input wire hev_en_s2,
@@ -61,6 +62,8 @@ module aw_feed_arb_out #(
   reg [AW_SEQ_W-1:0] s_s3;
   reg [AW_FSESS_W-1:0] sess_s3;
   reg [AW_TIME_W-1:0] t_s3;
+  reg [32:0] req_lo_s3;
+  reg [31:0] req_hi_s3;
   reg [AW_SEQ_W-1:0] hp_s3;
   reg [AW_RSY_W-1:0] cause_s3;
   reg hev_s3;
@@ -97,6 +100,8 @@ module aw_feed_arb_out #(
     s_s3 <= seq_s2;
     sess_s3 <= op_sess_s2;
     t_s3 <= time_s2;
+    req_lo_s3 <= {1'b0, time_s2[31:0]} + {1'b0, thr_ptp[31:0]};
+    req_hi_s3 <= time_s2[63:32] + {31'd0, thr_ptp[32]};
     hp_s3 <= hp_s2;
     cause_s3 <= cause_s2;
     hev_code_s3 <= hev_code_s2;
@@ -126,6 +131,7 @@ module aw_feed_arb_out #(
   reg [CNT_W-1:0] count_s4;
   reg [AW_FSESS_W-1:0] sess_s4;
   reg [AW_TIME_W-1:0] t_s4;
+  reg [AW_TIME_W-1:0] op_t_s4;
   reg [AW_SEQ_W-1:0] high_s4;
   reg [AW_RSY_W-1:0] cause_s4;
   reg cev_s4;
@@ -169,6 +175,12 @@ module aw_feed_arb_out #(
     count_s4 <= count_s3;
     sess_s4 <= sess_s3;
     t_s4 <= t_s3;
+    // a declaration made by its slot carries the time of its first request
+    if (op1_code_s3 == AW_LOP_GAP_DECLARE) begin
+      op_t_s4 <= {req_hi_s3 + {31'd0, req_lo_s3[32]}, req_lo_s3[31:0]};
+    end else begin
+      op_t_s4 <= t_s3;
+    end
     high_s4 <= high_s3;
     cause_s4 <= cause_s3;
     cev_code_s4 <= cev_code_s3;
@@ -213,10 +225,10 @@ module aw_feed_arb_out #(
   assign op_first_valid = op1_s4;
   assign op_second_valid = op2_s4;
   assign op_first_data = {
-    op1_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, count_s4, cause_s4
+    op1_code_s4, cell_s4, c_s4, seq_s4, line_s4, op_t_s4, sess_s4, high_s4, count_s4, cause_s4
   };
   assign op_second_data = {
-    op2_code_s4, cell_s4, c_s4, seq_s4, line_s4, t_s4, sess_s4, high_s4, {CNT_W{1'b0}}, cause_s4
+    op2_code_s4, cell_s4, c_s4, seq_s4, line_s4, op_t_s4, sess_s4, high_s4, {CNT_W{1'b0}}, cause_s4
   };
 
   assign ev_valid = ev_valid_q;

@@ -175,6 +175,7 @@ module tb_feed_seq;
     int count;
     int cause;
     bit [31:0] sess;
+    longint unsigned req_time;
   } exp_op_t;
 
   typedef struct {
@@ -224,6 +225,7 @@ module tb_feed_seq;
     int resyncs[8];
     int declares;
     int far_declares;
+    int evidence_declares;
     int below_with_holes;
     int errors;
     longint unsigned gap_timer;
@@ -259,6 +261,7 @@ module tb_feed_seq;
       o.count = count;
       o.cause = cause;
       o.sess  = sess;
+      o.req_time = 0;
       ch[c].ops.push_back(o);
     endfunction
 
@@ -302,6 +305,7 @@ module tb_feed_seq;
       f = r.holes.pop_front();
       if (f.lo != r.e) fail($sformatf("channel %0d: front hole at %0d, E %0d", c, f.lo, r.e));
       push_op(c, AW_LOP_GAP_DECLARE, 0, r.e, int'(f.hi - r.e + 1), 0, r.sess);
+      r.ops[$].req_time = f.t + gap_timer + 1000;
       declares++;
       r.e = f.hi + 1;
       advance(c);
@@ -451,6 +455,7 @@ module tb_feed_seq;
       bit line_b;
       bit top;
       bit accepted;
+      bit evidence;
       longint unsigned cs;
       bit [31:0] csess;
       int k;
@@ -511,6 +516,7 @@ module tb_feed_seq;
           return 2;
         end
         push_op(c, AW_LOP_GAP_DECLARE, 0, r.e, int'(p.seq - r.e), 0, r.sess);
+        r.ops[$].req_time = p.time_ns + gap_timer + 1000;
         declares++;
         far_declares++;
         hev(c, AW_HEV_OPEN, r.hp, p.seq - 1, p.time_ns, r.hp - 1);
@@ -522,9 +528,15 @@ module tb_feed_seq;
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         return 2;
       end
-      // both rules are measured at the packet's ingress time
-      if (r.holes.size() > 0 && (((line_b != r.holes[0].line_b || twin) &&
-            p.time_ns - r.holes[0].t > gap_timer) || p.time_ns - r.holes[0].t > gap_timer + 1000)) begin
+      // a packet of the other line above the hole's last sequence and inside
+      // the window declares it at once; the other two rules are measured at
+      // the packet's ingress time
+      evidence = r.holes.size() > 0 && cur && !top && line_b != r.holes[0].line_b &&
+          p.seq > r.holes[0].hi && p.seq - r.e < AW_WINDOW;
+      if (r.holes.size() > 0 && (evidence ||
+            ((line_b != r.holes[0].line_b || twin) && p.time_ns - r.holes[0].t > gap_timer) ||
+            p.time_ns - r.holes[0].t > gap_timer + 1000)) begin
+        if (evidence && p.time_ns - r.holes[0].t <= gap_timer) evidence_declares++;
         mark(c);
         return 3;
       end
@@ -683,7 +695,7 @@ module tb_feed_seq;
     endfunction
 
     function void take(int code, int pcell, int chan, longint unsigned seq, int count, int cause,
-                       bit [31:0] sess, int line);
+                       bit [31:0] sess, int line, longint unsigned op_time);
       chan_ref r;
       exp_op_t o;
       ops++;
@@ -769,7 +781,12 @@ module tb_feed_seq;
                  o.seq,
                  o.count
                  ));
-          else void'(r.ops.pop_front());
+          else begin
+            if (op_time != o.req_time)
+              fail($sformatf("channel %0d GAP_DECLARE at %0d: request time %0d, expected %0d", chan,
+                             seq, op_time, o.req_time));
+            void'(r.ops.pop_front());
+          end
           declared++;
           model.gap_declared(chan, sess, seq, count);
           if (count > AW_GAP_MAX) started[chan] = 1'b0;
@@ -874,6 +891,9 @@ module tb_feed_seq;
   longint unsigned late_sends = 0;
   longint unsigned stall_until = 0;
   longint unsigned declare_cycle[$];
+  int rtx_frames = 0;
+  bit no_request_check = 1'b0;
+  always @(posedge clk) if (rst_n && m_rtx_tvalid && m_rtx_tlast) rtx_frames++;
 
   // measurement of the walk
   longint unsigned total_intake = 0;
@@ -999,7 +1019,8 @@ module tb_feed_seq;
     if (rst_n && stub != null) begin
       if (dut.arb_lop_valid && dut.rec_lop_ready) begin
         stub.take(dut.arb_lop_code, dut.arb_lop_pkt, dut.arb_lop_chan, dut.arb_lop_seq,
-                  dut.arb_lop_count, dut.arb_lop_cause, dut.arb_lop_sess, dut.arb_lop_line);
+                  dut.arb_lop_count, dut.arb_lop_cause, dut.arb_lop_sess, dut.arb_lop_line,
+                  dut.arb_lop_time);
         if (dut.arb_lop_code == AW_LOP_GAP_DECLARE) declare_cycle.push_back(cycle);
       end
       for (int port = 0; port < 2; port++) begin
@@ -1215,6 +1236,40 @@ module tb_feed_seq;
           tb_fail("expected one claim resync at the first new sequence, every new sequence applied once, and the old gap cancelled");
         foreach (model.gap_v[k])
         if (model.gap_v[k]) tb_fail($sformatf("gap slot %0d still open", k));
+      end
+      "both_lose": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("declared %0d (by evidence %0d) %0d cycles after the evidence, fills %0d, resyncs %0d, requests %0d, next to apply %0d",
+                 stub.declared, model.evidence_declares,
+                 (declare_cycle.size() > 0) ? declare_cycle[0] - lose_evidence_at : -1, model.fills,
+                 all_resyncs, rtx_frames, stub.next_apply[LOSE_CHAN]);
+        if (stub.declared != 1 || model.evidence_declares != 1 || declare_cycle.size() != 1 ||
+            declare_cycle[0] > lose_evidence_at + 200 || model.fills != LOSE_LEN || all_resyncs != 0 ||
+            stub.next_apply[LOSE_CHAN] != 100 + LOSE_N)
+          tb_fail("expected one declaration by evidence, every lost packet recovered and no resync");
+        // the fills end before the first request is due, so none is sent
+        if (no_request_check && rtx_frames != 0)
+          tb_fail($sformatf("%0d retransmission requests sent for a gap filled before its due time",
+                            rtx_frames));
+      end
+      "stall_free": begin
+        longint unsigned bound;
+        bound = 2 * STALL_HELD + 8 * stall_parked + 48;
+        $display("refused for room A %0d B %0d R %0d; walk to resync %0d cycles, bound %0d (%0d descriptors of the channel meanwhile); hole resyncs %0d",
+                 sched.dropped[0], sched.dropped[1], sched.dropped[2],
+                 stall_resync_at - stall_walk_at, bound, stall_parked,
+                 model.resyncs[AW_RSY_HOLES]);
+        if (sched.dropped[0] + sched.dropped[1] + sched.dropped[2] != 0)
+          tb_fail("descriptors were refused for intake room");
+        if (stall_walk_at == 0 || stall_resync_at == 0 || model.resyncs[AW_RSY_HOLES] != 1 ||
+            stall_resync_at - stall_walk_at > bound)
+          tb_fail("the stalled channel did not resync once within its bound");
+        for (int c = 0; c < NC - 1; c++)
+        if (stub.next_apply[c] != stall_bg_seq[c])
+          tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
+                            stub.next_apply[c], stall_bg_seq[c]));
       end
       "top_seq": begin
         $display("jumps %0d, starts %0d, claim events %0d", model.verdicts[AW_VERDICT_JUMP],
@@ -2041,6 +2096,110 @@ module tb_feed_seq;
     put(AW_LINE_R, SKEW_CHAN, 32'h2000, 64'd150, t + 8 * (SKEW_OLD + SKEW_NEW + SKEW_LAG) + 16);
   endtask
 
+  // both lines lose the same 500 packets of a channel at full line rate
+  // (VF-1). B lags by 20 packets, and its first packet above the loss declares
+  // the hole at once, long before a window's worth of A's packets could turn
+  // into a jump. The recovery line then delivers the 500 packets.
+  localparam int LOSE_CHAN = 21;
+  localparam int LOSE_N = 3000;
+  localparam int LOSE_FIRST = 900;
+  localparam int LOSE_LEN = 500;
+  localparam int LOSE_LAG = 20;
+  longint unsigned lose_evidence_at;
+  task automatic sc_both_lose();
+    longint unsigned t;
+    longint unsigned t_rec;
+    t = cycle;
+    for (int k = 0; k < LOSE_N; k++) begin
+      if (k < LOSE_FIRST || k >= LOSE_FIRST + LOSE_LEN) begin
+        put(AW_LINE_A, LOSE_CHAN, 32'h2100, 64'd100 + k, t + 8 * k);
+        put(AW_LINE_B, LOSE_CHAN, 32'h2100, 64'd100 + k, t + 4 + 8 * (k + LOSE_LAG));
+      end
+    end
+    lose_evidence_at = t + 4 + 8 * (LOSE_FIRST + LOSE_LEN + LOSE_LAG);
+    t_rec = lose_evidence_at + 200;
+    for (int j = 0; j < LOSE_LEN; j++)
+      put(AW_LINE_R, LOSE_CHAN, 32'h2100, 64'd100 + LOSE_FIRST + j, t_rec + 8 * j);
+  endtask
+
+  // the intake under one stalled channel (RV-11): feed A, feed B and the
+  // recovery line at one frame per 8 cycles over 32 channels. Channel 31 holds
+  // 1,023 packets above a hole that A lost, B fills it 42 us later, and the
+  // channel advances over all of them. During that walk A reveals a 33rd hole
+  // on the channel, whose resync waits for the walk, and B carries a forged
+  // far-future packet of it. No frame may be refused for intake room, the
+  // other channels must be applied in full, and the channel must resync
+  // within 2W + 8P + 48 cycles of its walk's first move.
+  localparam int STALL_CHAN = 31;
+  localparam int STALL_HELD = 1023;
+  localparam int STALL_HOLES = 33;
+  localparam longint unsigned STALL_BASE = 64'd5000;
+  localparam int STALL_LAG = 16 * STALL_HELD + 64;
+  longint unsigned stall_bg_seq[NC];
+  longint unsigned stall_walk_at = 0;
+  longint unsigned stall_resync_at = 0;
+  int stall_parked = 0;
+  task automatic sc_stall_free();
+    longint unsigned t;
+    longint unsigned x_seq;
+    int n_slots;
+    int k_walk;
+    int x_left;
+    cfg_gap_timer = 32'd200_000;
+    foreach (stall_bg_seq[c]) stall_bg_seq[c] = 64'd1000;
+    t = cycle;
+    k_walk = STALL_LAG / 8 + 4;
+    n_slots = k_walk + 600;
+    x_seq = STALL_BASE;
+    x_left = 0;
+    for (int k = 0; k < n_slots; k++) begin
+      int c;
+      bit [31:0] sess;
+      longint unsigned s;
+      bit a_sends;
+      a_sends = 1'b1;
+      // channel 31: its start, the lost packet and 1,023 held behind it on
+      // even slots, then 33 packets two apart from the fill's slot on
+      if (k < 2 * (STALL_HELD + 2) && k % 2 == 0) begin
+        c = STALL_CHAN;
+        s = x_seq;
+        a_sends = (x_seq != STALL_BASE + 1);
+        x_seq++;
+      end else if (k >= k_walk && k < k_walk + 2 * STALL_HOLES && k % 2 == 0) begin
+        if (k == k_walk) x_seq = STALL_BASE + STALL_HELD + 2;
+        c = STALL_CHAN;
+        s = x_seq + 1;
+        x_seq += 2;
+      end else begin
+        c = k % (NC - 1);
+        s = stall_bg_seq[c];
+        stall_bg_seq[c]++;
+      end
+      sess = 32'h3100 + c;
+      if (a_sends) put(AW_LINE_A, c, sess, s, t + 8 * k);
+      put(AW_LINE_B, c, sess, s, t + 4 + STALL_LAG + 8 * k);
+      // recovery copies of packets applied long ago, dropped as duplicates
+      if (k >= 64) put(AW_LINE_R, k % (NC - 1), 32'h3100 + k % (NC - 1), 64'd1000, t + 2 + 8 * k);
+    end
+    // the forged packet rides on B during the walk
+    put(AW_LINE_B, STALL_CHAN, 32'h3100 + STALL_CHAN, 64'd1_000_000_000_000,
+        t + 6 + STALL_LAG + 8 * 40);
+  endtask
+
+  // the walk's first move and the resync of the stalled channel, and the
+  // descriptors of that channel that arrive between them
+  always @(posedge clk) begin
+    if (rst_n && test_name == "stall_free") begin
+      if (dut.arb_lop_valid && dut.rec_lop_ready && dut.arb_lop_chan == STALL_CHAN) begin
+        if (dut.arb_lop_code == AW_LOP_MOVE_HELD && stall_walk_at == 0) stall_walk_at = cycle;
+        if (dut.arb_lop_code == AW_LOP_RESYNC && stall_resync_at == 0) stall_resync_at = cycle;
+      end
+      if (stall_walk_at != 0 && stall_resync_at == 0)
+        for (int l = 0; l < NL; l++)
+          if (rx_desc_valid[l] && rx_desc_chan[l*AW_CHAN_W+:AW_CHAN_W] == STALL_CHAN) stall_parked++;
+    end
+  end
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2209,10 +2368,12 @@ module tb_feed_seq;
     cfg_line_timeout = 32'd20_000;
     cfg_gap_timer = 32'd200_000;
     t = cycle;
+    // B stops before the holes, so no packet of its own above them declares
+    // them, and the records are still open at the resync
     for (int k = 0; k < 200; k++) begin
       if (!((k >= 100 && k < 105) || k == 110 || k == 150)) begin
         put(AW_LINE_A, 28, 32'h28, 64'd1000 + k, t + 8 * k);
-        put(AW_LINE_B, 28, 32'h28, 64'd1000 + k, t + 4 + 8 * k);
+        if (k < 100) put(AW_LINE_B, 28, 32'h28, 64'd1000 + k, t + 4 + 8 * k);
       end
     end
     t = t + 8 * 200;
@@ -2379,6 +2540,7 @@ module tb_feed_seq;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "inorder";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     debug_model = $test$plusargs("DEBUG");
+    no_request_check = $test$plusargs("NOREQ");
     for (int c = 0; c < BUF_CELLS; c++) init_order.push_back(c);
     init_order.shuffle();
     stub = new();
@@ -2442,6 +2604,8 @@ module tb_feed_seq;
       "claim_confirm": sc_claim_confirm();
       "claim_succ": sc_claim_succ();
       "session_skew": sc_session_skew();
+      "both_lose": sc_both_lose();
+      "stall_free": sc_stall_free();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
       "below_e": sc_below_e();

@@ -87,3 +87,17 @@ $(eval $(call feed_seq_test,top_seq,1 2))
 
 # a session change while the lines are skewed, with an old gap still open
 $(eval $(call feed_seq_test,session_skew,1 2))
+
+# both lines lose the same 500 packets of a full-rate channel, with and without
+# the check that a gap filled before its due time costs no request
+$(eval $(call feed_seq_test,both_lose,1 2))
+TESTS += feed_seq_both_lose_no_request
+feed_seq_both_lose_no_request_F := $(FEED_SEQ_F)
+feed_seq_both_lose_no_request_TOP := tb_feed_seq
+feed_seq_both_lose_no_request_DUT := $(FEED_SEQ_DUT)
+feed_seq_both_lose_no_request_SEEDS := 1
+feed_seq_both_lose_no_request_ARGS := +TEST=both_lose +NOREQ=1
+
+# full rate on all three lines while one channel walks 1,023 positions and
+# then resyncs, with a forged packet during the walk
+$(eval $(call feed_seq_test,stall_free,1 2))
