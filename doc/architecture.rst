@@ -192,11 +192,12 @@ before either is judged. So a descriptor is never judged ahead of a declaration 
 that fell due after its ingress time.
 
 A descriptor of the current session from the other feed line also declares the hole at ``E``, whatever its time,
-when its sequence lies above the hole's last sequence. That is evidence that both lines lost the hole. Within the
-window the test compares the 11-bit offsets from ``E`` of the sequence and of the record's last sequence, which
-the hole module already holds at s2. A packet beyond the window (a jump, or the last sequence) is above every
-record. The record keeps the line of the packet that revealed it (``front_line_b``), so the test costs one 11-bit
-compare. After the declaration the same descriptor looks again, and the next hole at ``E`` is tested the same way.
+when its sequence lies above the hole's last sequence and inside the window. That is evidence that both lines lost
+the hole. The test compares the 11-bit offsets from ``E`` of the sequence and of the record's last sequence, which
+the hole module already holds at s2. The record keeps the line of the packet that revealed it (``front_line_b``),
+so the test costs one 11-bit compare. A packet beyond the window does not count, because a single forged
+far-future packet could otherwise declare every hole of the channel and, with more than eight, exhaust the gap
+slots and resync it. A real loss that large is confirmed as a jump by both lines anyway. After the declaration the same descriptor looks again, and the next hole at ``E`` is tested the same way.
 
 Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus
 1,000 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time``
@@ -249,11 +250,12 @@ the claiming line itself delivers. The other line's packets never clear it, beca
 still delivers the old stream after the leading line has moved to a new session or jumped. A packet below ``E``
 leaves the claims alone and only extends the run below ``E``. A resync clears both claims. A session claim keeps
 the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
-session that is not the next successor restarts only the successor count, and one below the claim's sequence
-moves the claim down to it, so the resync of an accepted session claim starts at the lowest new-session sequence
-that line delivered. A jump claim moves to a packet that is not its next successor, as before. Claims, their
-successor counts and their ingress times are kept per feed line in flops and compared in two 32-bit halves across
-s1 and s2, as are all 64-bit sequence and time compares.
+session that is not the next successor restarts only the successor count, and one below the claim's sequence moves
+the claim down to it. The resync of an accepted session claim starts at the lower of the claim's sequence and the
+accepting packet's, taken from the sign of the difference that the confirmation already forms. A jump claim moves
+to a packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
+feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
+compares.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.
