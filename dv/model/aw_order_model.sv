@@ -665,6 +665,8 @@ class aw_order_model;
   aw_credit_model credit;
   int reason_count[16];
   int unsure_orders;
+  // orders whose staleness the model could not decide; every test requires none
+  int stale_unsure;
 
   function new(aw_cfg_model cfg, aw_tbl_model tbl, aw_kill_model kill);
     this.cfg = cfg;
@@ -724,10 +726,11 @@ class aw_order_model;
       checks[5]  = e.halted;
       checks[6]  = !e.qvalid;
       checks[7]  = e.epoch != o.chan_epoch || e.stale;
-      checks[8]  = (o.dark == 1 || o.gap_stale == 1) ? 1 : (o.dark == 2 ? 2 : 0);
+      checks[8]  = (o.dark == 1 || o.gap_stale == 1) ? 1 : ((o.dark == 0 && o.gap_stale == 0) ? 0 : 2);
       checks[9]  = o.price < e.low || o.price > e.high;
       checks[10] = o.qty > cfg.max_qty[e.cls];
     end
+    if (checks[8] == 2) stale_unsure++;
     o.pre_outcomes.delete();
     for (int i = 1; i <= 10 && !stop; i++) begin
       if (checks[i] == 0) continue;

@@ -120,20 +120,25 @@ class aw_hole;
   bit unrecorded;
 endclass
 
-// watchdog state per channel: dark evidence and open holes
+// watchdog state per channel: line passes and open holes
 class aw_chan_watch;
-  // receiver pass assumed within this many cycles of a frame's last beat
-  static int RX_MAX = 1024;
-  // a committed packet assumed to have passed its receiver at most this long before
-  static longint unsigned HOLD_NS = 100000;
+  // a frame's receiver result is known this many cycles after its last beat
+  static int RX_LATENCY = 6;
 
-  longint ingress[32][$];
-  longint last_commit[32];
+  // last-beat edges of the frames that passed the receiver checks on feed line A or B
+  longint passes[32][$];
+  // the pass superseded last, to tell whether the channel was dark before the current one
+  longint prior_pass[32];
+  // orders sampled one cycle before, at and after a line-timeout crossing, and around a dark channel's
+  // first visible pass
+  int timeout_hits[3];
+  int return_hits[3];
+  // orders at a crossing where ptp_time minus the ingress time equals the line timeout exactly
+  int timeout_exact;
   bit synced[32];
   longint highest[32];
   aw_hole open[32][$];
   aw_hole closing[32][$];
-  int unsure_count;
   // frames count only once the channel maps are programmed
   bit enabled;
   bit trace;
@@ -168,8 +173,8 @@ class aw_chan_watch;
   function void reset();
     enabled = 0;
     for (int c = 0; c < 32; c++) begin
-      ingress[c].delete();
-      last_commit[c] = -1;
+      passes[c].delete();
+      prior_pass[c] = -1;
       synced[c] = 0;
       highest[c] = 0;
       open[c].delete();
@@ -218,7 +223,6 @@ class aw_chan_watch;
   function void frame_in(int ch, longint seq, bit [31:0] sess, longint e);
     aw_hole h;
     if (!enabled) return;
-    ingress[ch].push_back(e);
     if (!synced[ch] || sess != session[ch]) begin
       synced[ch]  = 1;
       session[ch] = sess;
@@ -287,41 +291,59 @@ class aw_chan_watch;
   endfunction
 
   function void commit(int ch, longint seq, longint e);
-    last_commit[ch] = e;
     for (int i = closing[ch].size() - 1; i >= 0; i--) if (seq >= closing[ch][i].target) closing[ch].delete(i);
     if (mark_set[ch] && seq >= mark_seq[ch]) mark_set[ch] = 0;
   endfunction
 
-  // 0 live, 1 dark, 2 undecided
+  // a frame of channel ch that passed the receiver checks of feed line A or B took its last beat at edge e
+  function void line_pass(int ch, longint e);
+    if (passes[ch].size() != 0 && passes[ch][$] == e) return;
+    passes[ch].push_back(e);
+  endfunction
+
+  // The receiver's result is registered 6 edges after the last beat, so a sample point sees the pass from
+  // the edge after that.
+  static function longint seen_from(longint last_beat);
+    return last_beat + RX_LATENCY + 1;
+  endfunction
+
+  // first edge at which a channel whose latest pass has ingress edge l reads dark
+  static function longint dark_from(longint l, longint unsigned timeout_ns);
+    longint c = l + longint'(timeout_ns) * 1000 / 2560 - 2;
+    if (c < l) c = l;
+    while (aw_time::ptp(c) - aw_time::ptp(l) < timeout_ns) c++;
+    return c;
+  endfunction
+
+  // ingress edge of the latest pass of channel ch, -1 when there is none
+  function longint last_pass(int ch);
+    return (passes[ch].size() == 0) ? -1 : passes[ch][$];
+  endfunction
+
+  // 1 when channel ch is dark at sample edge s: no pass seen by then has an ingress time younger than the
+  // line timeout
   function int dark(int ch, longint s, longint unsigned timeout_ns);
-    longint unsigned ts = aw_time::ptp(s);
-    longint latest;
-    longint bound;
-    while (ingress[ch].size() >= 2 && ingress[ch][1] + RX_MAX <= s) void'(ingress[ch].pop_front());
-    if (ingress[ch].size() > 0 && ingress[ch][0] + RX_MAX <= s && ts - aw_time::ptp(ingress[ch][0]) < timeout_ns)
-      return 0;
-    if (last_commit[ch] >= 0 && last_commit[ch] <= s + 1 && ts - aw_time::ptp(last_commit[ch]) + HOLD_NS < timeout_ns)
-      return 0;
-    latest = -1;
-    for (int i = 0; i < ingress[ch].size(); i++) if (ingress[ch][i] <= s) latest = ingress[ch][i];
-    if (latest < 0) begin
-      if (last_commit[ch] < 0) return 1;
-      unsure_count++;
-      return 2;
+    longint l;
+    longint c;
+    bit is_dark;
+    while (passes[ch].size() >= 2 && seen_from(passes[ch][1]) <= s) prior_pass[ch] = passes[ch].pop_front();
+    if (passes[ch].size() == 0 || seen_from(passes[ch][0]) > s) begin
+      if (passes[ch].size() != 0 && seen_from(passes[ch][0]) == s + 1) return_hits[0]++;
+      return 1;
     end
-    bound = latest + RX_MAX;
-    if (bound > s) bound = s;
-    if (ts - aw_time::ptp(bound) >= timeout_ns) return 1;
-    unsure_count++;
-    if (trace)
-      $display(
-          "watchdog undecided: chan %0d sample edge %0d, last frame edge %0d, first kept %0d",
-          ch,
-          s,
-          latest,
-          ingress[ch][0]
-      );
-    return 2;
+    l = passes[ch][0];
+    c = dark_from(l, timeout_ns);
+    is_dark = aw_time::ptp(s) - aw_time::ptp(l) >= timeout_ns;
+    if (s - c >= -1 && s - c <= 1) begin
+      timeout_hits[s-c+1]++;
+      if (s == c && aw_time::ptp(s) - aw_time::ptp(l) == timeout_ns) timeout_exact++;
+      if (trace) $display("line timeout: chan %0d sample edge %0d, dark from edge %0d", ch, s, c);
+    end
+    if (is_dark && passes[ch].size() >= 2 && seen_from(passes[ch][1]) == s + 1) return_hits[0]++;
+    if (!is_dark && s - seen_from(l) <= 1 &&
+        (prior_pass[ch] < 0 || dark_from(prior_pass[ch], timeout_ns) < seen_from(l)))
+      return_hits[s-seen_from(l)+1]++;
+    return is_dark;
   endfunction
 
   // open time of the channel's oldest open hole

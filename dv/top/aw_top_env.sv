@@ -287,6 +287,7 @@ class aw_env;
     for (int l = 0; l < 3; l++) begin
       if (!feed_mon[l].sample(cfg, chan, seq, session, msgs)) continue;
       lines.frame(l, now);
+      if (l < 2) tbl.watch.line_pass(chan, now);
       if (own_lines) begin
         if (l == 2) tbl.watch.fill_in(chan, seq, session, now);
         continue;

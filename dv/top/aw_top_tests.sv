@@ -11,6 +11,7 @@ class aw_test;
   int orders_sent;
   bit expect_no_rtx = 1;
   longint unsigned coid_next;
+  longint timed_push = -100;
   int unsigned base_price[int unsigned];
 
   function new(aw_env env);
@@ -290,6 +291,93 @@ class aw_test;
     while (!env.idle()) @(posedge ctl.clk);
   endtask
 
+  task wait_lines();
+    while (env.line_a.q.size() != 0 || env.line_a.busy || env.line_b.q.size() != 0 || env.line_b.busy)
+      @(posedge ctl.clk);
+  endtask
+
+  // One order on instrument i with its sample edge at s, given to the order driver 13 cycles ahead. A push 9
+  // cycles after the previous one would meet its last beat at the same edge, so it is left out.
+  task order_sampled_at(int i, longint s, int session = 1);
+    aw_entry e = env.tbl.get(i);
+    while (longint'(ctl.cycle) < s - 13) @(posedge ctl.clk);
+    if (longint'(ctl.cycle) != s - 13 || env.ord_drv.q.size() != 0) return;
+    if (env.ord_drv.busy && longint'(ctl.cycle) - timed_push != 8) return;
+    env.ord_drv.push(make_order(1, 0, i, e.qvalid ? (e.low + e.high) / 2 : price_of(i), 1, session));
+    timed_push = longint'(ctl.cycle);
+    orders_sent++;
+  endtask
+
+  // the single outcome of the decided order with decision point d, 8'hFF when there is none
+  function bit [7:0] outcome_at(longint d);
+    for (int k = env.decided.size() - 1; k >= 0; k--)
+      if (env.decided[k].e0 + 12 == d) return (env.decided[k].outcomes.size() == 1) ? env.decided[k].outcomes[0] : 8'hFF;
+    return 8'hFF;
+  endfunction
+
+  // Three channels get one frame each, 16 cycles apart, and then an order each sampled one cycle before, at
+  // and after the edge at which the channel turns dark.
+  task timeout_round(int chans[$], bit on_a, bit on_b);
+    bit [255:0] none[$];
+    longint dark_edge[3];
+    wait_lines();
+    for (int k = 0; k < 3; k++) begin
+      void'(env.src.send(chans[k], none, on_a, on_b));
+      if (on_a) env.line_a.q[$].idle = 8;
+      if (on_b) env.line_b.q[$].idle = 8;
+    end
+    wait_lines();
+    cycles(8);
+    for (int k = 0; k < 3; k++)
+      dark_edge[k] = aw_chan_watch::dark_from(env.tbl.watch.last_pass(chans[k]), env.cfg.line_timeout);
+    for (int k = 0; k < 3; k++) order_sampled_at(chans[k] + 32 * k, dark_edge[k] + k - 1);
+    wait_orders();
+  endtask
+
+  // Three dark channels get one frame each, and an order each sampled one cycle before, at and after the edge
+  // at which that frame's pass becomes visible. An idle line driver ends an 8-beat frame 9 cycles after the
+  // push, and a sample point sees the pass 7 cycles later.
+  task return_round(int chans[$], bit on_a, bit on_b);
+    bit [255:0] none[$];
+    longint pushed;
+    wait_lines();
+    wait_orders();
+    for (int k = 0; k < 3; k++) begin
+      @(posedge ctl.clk);
+      pushed = longint'(ctl.cycle);
+      void'(env.src.send(chans[k], none, on_a, on_b));
+      order_sampled_at(chans[k] + 32 * k, aw_chan_watch::seen_from(pushed + 9) + k - 1);
+      cycles(16);
+    end
+    wait_orders();
+  endtask
+
+  // Orders at every line-timeout crossing: a channel turning dark, and a dark channel coming back, with the last
+  // frame on both feed lines, on A alone and on B alone. The instruments must be quoted and free of holes.
+  task line_timeout_cases(int first_chan, longint unsigned timeout_ns);
+    longint unsigned saved = env.cfg.line_timeout;
+    int chans[$];
+    bit [1:0] lines[3] = '{2'b11, 2'b01, 2'b10};
+    for (int k = 0; k < 3; k++) chans.push_back(first_chan + k);
+    env.apb.write(16'h0020, timeout_ns);
+    cycles(20);
+    foreach (lines[r]) begin
+      int prior[2] = '{env.tbl.watch.timeout_hits.sum(), env.tbl.watch.return_hits.sum()};
+      timeout_round(chans, lines[r][0], lines[r][1]);
+      cycles(20);
+      return_round(chans, lines[r][0], lines[r][1]);
+      if (env.tbl.watch.timeout_hits.sum() - prior[0] != 3 || env.tbl.watch.return_hits.sum() - prior[1] != 3)
+        aw_report::fail("coverage", $sformatf(
+                        "line-timeout round %0d: %0d orders at the dark crossing and %0d at the return, 3 each expected",
+                        r,
+                        env.tbl.watch.timeout_hits.sum() - prior[0],
+                        env.tbl.watch.return_hits.sum() - prior[1]
+                        ));
+    end
+    cycles(100);
+    env.apb.write(16'h0020, saved);
+  endtask
+
   task drain();
     orders_on = 0;
     wait_orders();
@@ -364,7 +452,16 @@ class aw_test;
     aw_report::measure("commit_records", env.tbl.records);
     aw_report::measure("table_writes", env.tbl.writes);
     aw_report::measure("unsure_orders", env.model.unsure_orders);
-    aw_report::measure("watchdog_unsure", env.tbl.watch.unsure_count);
+    aw_report::measure("watchdog_unsure", env.model.stale_unsure);
+    if (env.model.stale_unsure != 0)
+      aw_report::fail("model", $sformatf("%0d orders with an undecided staleness outcome", env.model.stale_unsure));
+    aw_report::measure("line_timeout_cycle_before", env.tbl.watch.timeout_hits[0]);
+    aw_report::measure("line_timeout_cycle_at", env.tbl.watch.timeout_hits[1]);
+    aw_report::measure("line_timeout_cycle_after", env.tbl.watch.timeout_hits[2]);
+    aw_report::measure("line_timeout_exact_ns", env.tbl.watch.timeout_exact);
+    aw_report::measure("line_return_cycle_before", env.tbl.watch.return_hits[0]);
+    aw_report::measure("line_return_cycle_at", env.tbl.watch.return_hits[1]);
+    aw_report::measure("line_return_cycle_after", env.tbl.watch.return_hits[2]);
     aw_report::measure("epoch_changes", env.tbl.epoch_changes);
     aw_report::measure("heartbeat_unknown_flag_differs", env.tbl.heartbeat_unknown_differs);
     aw_report::measure("feed_frames_passed", env.feed_mon[0].passed + env.feed_mon[1].passed + env.feed_mon[2].passed);
@@ -891,6 +988,8 @@ class aw_test_order_gate extends aw_test;
     quote(27, price_of(27), price_of(27) + 10);
     cycles(1200);
     steady(27, 2);
+    wait_orders();
+    line_timeout_cases(10, 10000);
     env.apb.write(16'h0020, 1000000);
     for (int i = 0; i < n_cfg; i++) if (i % 32 < 30) quote(i, price_of(i), price_of(i) + 10);
     cycles(3000);

@@ -80,6 +80,7 @@ class aw_test_stale extends aw_test_credit_base;
     order_train(inst, 10);
     env.apb.write(16'h0020, 1000000);
     wait_idle();
+    line_timeout_cases(0, 10000);
     aw_report::measure("stale_rejects", env.model.reason_count[8]);
 
     // a 33rd hole resyncs the channel from the revealing packet; no orders while its epoch moves
