@@ -161,6 +161,8 @@ class aw_kill_model;
 
   bit pin_level[2];
   longint pin_change[2];
+  // kill named by each pin's map, as the last PIN_MAP write left it
+  bit [17:0] pin_target[2];
 
   bit pend_valid;
   bit [17:0] pend_data;
@@ -189,7 +191,10 @@ class aw_kill_model;
     irq_kill = 0;
     irq_unsure_until = 0;
     events.q.delete();
-    for (int i = 0; i < 2; i++) pin_change[i] = -100;
+    for (int i = 0; i < 2; i++) begin
+      pin_change[i] = -100;
+      pin_target[i] = 0;
+    end
   endfunction
 
   function bit latched(int unsigned key);
@@ -268,12 +273,18 @@ class aw_kill_model;
     return pin_level[i];
   endfunction
 
+  // a pin's cause needs its map to name the kill as well
+  function int pin_cause(int i, int unsigned key, longint e);
+    if (aw_kill_key(pin_target[i][17:16], pin_target[i][15:0]) != key) return 0;
+    return pin_sync(i, e);
+  endfunction
+
   function int cause_present(int unsigned key, longint e);
     aw_kill_span s;
     if (!latched(key)) return 0;
     s = spans[key][$];
-    if (s.cause == AW_CAUSE_PIN0) return pin_sync(0, e);
-    if (s.cause == AW_CAUSE_PIN1) return pin_sync(1, e);
+    if (s.cause == AW_CAUSE_PIN0) return pin_cause(0, key, e);
+    if (s.cause == AW_CAUSE_PIN1) return pin_cause(1, key, e);
     if (s.cause == AW_CAUSE_LINES && lines != null) return cfg.kill_auto[0] ? lines.both_down(e) : 0;
     if (s.cause == AW_CAUSE_RATE && credit != null) return credit.rate_cause(key & 16'h3F, aw_time::ptp(e));
     return 0;
@@ -289,6 +300,17 @@ class aw_kill_model;
         void'(latch(map[17:16], map[15:0], AW_CAUSE_PIN0 + i, e + 3, e + 7, e + 1, e + 7));
       end
     end
+  endfunction
+
+  // A write that names another kill while the pin stays high latches that kill by P + 4. A pin that moved
+  // within the synchronizer's window is stimulus outside the model.
+  function void pin_map_write(int i, bit [17:0] map, longint p);
+    bit other = aw_kill_key(map[17:16], map[15:0]) != aw_kill_key(pin_target[i][17:16], pin_target[i][15:0]);
+    pin_target[i] = map;
+    if (!other || !pin_level[i]) return;
+    if (pin_sync(i, p) == 2)
+      aw_report::fail("model", $sformatf("PIN%0d_MAP written at edge %0d while the pin settles", i, p));
+    void'(latch(map[17:16], map[15:0], AW_CAUSE_PIN0 + i, p + 1, p + 4, p, p + 4));
   endfunction
 
   function void apb_write(bit [15:0] addr, bit [31:0] data, longint p);
@@ -325,6 +347,7 @@ class aw_kill_model;
       end
     end else begin
       pend_valid = 0;
+      if (addr == 16'h0048 || addr == 16'h004C) pin_map_write(addr[2], data[17:0], p);
       if (addr == 16'h0010 && data[0]) begin
         irq_kill = 0;
         if (p + 3 > irq_unsure_until) irq_unsure_until = p + 3;

@@ -49,6 +49,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_pin_busy x = new(env);
       t = x;
     end
+    "pin_states": begin
+      aw_test_pin_states x = new(env);
+      t = x;
+    end
     "events": begin
       aw_test_events x = new(env);
       t = x;

@@ -470,3 +470,171 @@ class aw_test_pin_busy extends aw_test_credit_base;
     check_kill_regs();
   endtask
 endclass
+
+// pin 0 latching while its mass-cancels wait for a stalled m_me, after map changes, and over orders in flight
+class aw_test_pin_states extends aw_test_credit_base;
+  int map_waits;
+  // edges from the call of a PIN_MAP write to its completion, as last measured
+  longint map_latency = 2;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  // the pin is raised at a falling edge, and rise is the edge that samples it high
+  task pin_rise(int pin, output longint rise);
+    @(negedge ctl.clk);
+    ctl.kill_pin[pin] = 1;
+    @(posedge ctl.clk);
+    rise = longint'(ctl.cycle);
+  endtask
+
+  task pin_fall(int pin);
+    @(negedge ctl.clk);
+    ctl.kill_pin[pin] = 0;
+  endtask
+
+  // A PIN_MAP write may wait in pready while the mass-cancel queue is nearly full. One that still waits after
+  // 400 cycles gets m_me ready until it completes.
+  task map_write(int pin, bit [31:0] map);
+    bit done = 0;
+    int percent = env.me_ready.percent;
+    fork
+      begin
+        env.apb.write(pin ? 16'h004C : 16'h0048, map);
+        done = 1;
+      end
+    join_none
+    repeat (400) if (!done) @(posedge ctl.clk);
+    if (done) return;
+    map_waits++;
+    env.me_ready.percent = 100;
+    while (!done) @(posedge ctl.clk);
+    env.me_ready.percent = percent;
+  endtask
+
+  function int owed();
+    int n = 0;
+    foreach (env.kill.mc_q[i]) if (!env.kill.mc_q[i].seen) n++;
+    return n;
+  endfunction
+
+  // orders of the pin's client decided at rise + 1 and rise + 9, with the pin sampled high at a planned edge
+  task rise_over_orders(int session, int inst);
+    longint rise;
+    longint plan = longint'(ctl.cycle) + 40;
+    fork
+      order_sampled_at(inst, plan - 7, session);
+      order_sampled_at(inst, plan + 1, session);
+      begin
+        while (longint'(ctl.cycle) < plan - 1) @(posedge ctl.clk);
+        pin_rise(0, rise);
+      end
+    join
+    wait_orders();
+    cycles(20);
+    if (rise != plan) aw_report::fail("tb", $sformatf("pin sampled high at edge %0d, planned %0d", rise, plan));
+    if (outcome_at(plan + 1) != AW_ACCEPT || outcome_at(plan + 9) != AW_KILLED)
+      aw_report::fail("coverage", $sformatf("pin rising at edge %0d: orders decided at rise + 1 and + 9 not placed",
+                                            plan));
+  endtask
+
+  // with the pin high, a PIN_MAP write completing at a planned edge P names the client of the session, with
+  // orders decided at P - 2 and P + 6
+  task map_over_orders(int session, int inst);
+    longint plan = longint'(ctl.cycle) + 40;
+    fork
+      order_sampled_at(inst, plan - 10, session);
+      order_sampled_at(inst, plan - 2, session);
+      begin
+        while (longint'(ctl.cycle) < plan - map_latency) @(posedge ctl.clk);
+        env.apb.write(16'h0048, (1 << 16) | client_of(session));
+      end
+    join
+    wait_orders();
+    cycles(20);
+    if (env.apb.last_edge != plan) aw_report::fail("tb", $sformatf("PIN0_MAP write at edge %0d, planned %0d",
+                                                                   env.apb.last_edge, plan));
+    if (outcome_at(plan - 2) != AW_ACCEPT || outcome_at(plan + 6) != AW_KILLED)
+      aw_report::fail("coverage", $sformatf("PIN0_MAP write at edge %0d: orders decided at P - 2 and P + 6 not placed",
+                                            plan));
+  endtask
+
+  virtual task body();
+    longint rise;
+    int inst = 5;
+    longint latch_times[$];
+    longint rises[int];
+    bring_up();
+    quote_all();
+    env.sb.strict_latency = 0;
+
+    // m_me stalled while pin 0 latches four client kills, one per map
+    env.me_ready.percent = 0;
+    cycles(20);
+    for (int k = 0; k < 4; k++) begin
+      map_write(0, (1 << 16) | client_of(10 + k));
+      cycles(20);
+      pin_rise(0, rise);
+      rises[client_of(10+k)] = rise;
+      cycles(30);
+      pin_fall(0);
+      cycles(30);
+    end
+    aw_report::measure("pin_mass_cancels_owed_before_map_change", owed());
+
+    // a new map and the pin rising again, then a map change while it stays high
+    map_write(0, (1 << 16) | client_of(14));
+    cycles(20);
+    pin_rise(0, rise);
+    rises[client_of(14)] = rise;
+    cycles(10);
+    check_kill_regs();
+    map_write(0, (1 << 16) | client_of(15));
+    cycles(10);
+    check_kill_regs();
+    pin_fall(0);
+    cycles(30);
+    aw_report::measure("pin_mass_cancels_owed", owed());
+    aw_report::measure("pin_map_writes_waited", map_waits);
+
+    // every owed mass-cancel is sent once m_me is ready
+    env.me_ready.percent = 100;
+    cycles(400);
+    foreach (env.kill.mc_q[i]) begin
+      aw_mc_exp m = env.kill.mc_q[i];
+      if (!m.seen)
+        aw_report::fail("masscancel", $sformatf("scope %0d target %0d cause %0d not sent once m_me was ready",
+                                                m.scope, m.target, m.cause));
+      else if (m.cause == AW_CAUSE_PIN0 && rises.exists(m.target))
+        latch_times.push_back(longint'(m.seen_time - aw_time::ptp(rises[m.target])));
+    end
+    aw_report::measure("pin_kill_time_minus_ptp_at_rise_min_ns", latch_times.min()[0]);
+    aw_report::measure("pin_kill_time_minus_ptp_at_rise_max_ns", latch_times.max()[0]);
+    for (int k = 0; k < 6; k++) rearm_kill(1, client_of(10 + k));
+    cycles(20);
+    check_kill_regs();
+
+    // orders in flight as the pin rises and as its map changes, with m_me ready and with m_me stalled before
+    // anything is owed
+    for (int rep = 0; rep < 4; rep++) begin
+      longint start = longint'(ctl.cycle);
+      env.apb.write(16'h0048, (1 << 16) | client_of(16));
+      map_latency = env.apb.last_edge - start;
+      cycles(20);
+      env.me_ready.percent = (rep % 2) ? 0 : 100;
+      rise_over_orders(16, inst);
+      cycles(20);
+      map_over_orders(17, inst);
+      pin_fall(0);
+      cycles(30);
+      env.me_ready.percent = 100;
+      cycles(100);
+      rearm_kill(1, client_of(16));
+      rearm_kill(1, client_of(17));
+      cycles(20);
+    end
+    env.apb.write(16'h0048, 0);
+    check_kill_regs();
+  endtask
+endclass

@@ -274,3 +274,11 @@ include dv/top/feed/corpus.mk
 # the feed corpus is built before any run that replays it
 $(foreach seed,$(top_order_rate_feed_SEEDS),$(BUILD)/test/top_order_rate_feed/$(seed)/result \
   $(BUILD)/vtest/top_order_rate_feed/$(seed)/result): $(BUILD)/corpus/msgs.txt
+
+TESTS += top_pin_states
+
+top_pin_states_F := dv/top/top.f
+top_pin_states_TOP := tb_top
+top_pin_states_DUT := aw_ptr_top
+top_pin_states_SEEDS := 1 2
+top_pin_states_ARGS := +test=pin_states +max_cycles=400000 $(TOP_ARGS)
