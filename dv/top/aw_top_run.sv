@@ -53,6 +53,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_pin_states x = new(env);
       t = x;
     end
+    "reject_pairs": begin
+      aw_test_reject_pairs x = new(env);
+      t = x;
+    end
+    "reset_access": begin
+      aw_test_reset_access x = new(env);
+      t = x;
+    end
     "events": begin
       aw_test_events x = new(env);
       t = x;

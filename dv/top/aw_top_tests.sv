@@ -1270,3 +1270,115 @@ class aw_test_reset_mid extends aw_test;
     exe_on  = 0;
   endtask
 endclass
+
+// resets in mid-traffic, each with an access in the first cycle after its release and another in the first
+// cycle after initialization
+class aw_test_reset_access extends aw_test_reset_mid;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task reset_in_traffic(int hold);
+    env.tbl.watch.enabled = 0;
+    #(0.3 + 0.001 * $urandom_range(0, 900));
+    ctl.rst_n = 0;
+    repeat (hold) @(negedge ctl.clk);
+    ctl.rst_n = 1;
+  endtask
+
+  function void check_value(string what, bit [31:0] v, bit [31:0] expected, bit [31:0] mask = '1);
+    if ((v & mask) != (expected & mask))
+      aw_report::fail("register", $sformatf("%s read 0x%08x, expected 0x%08x", what, v, expected & mask));
+  endfunction
+
+  // Called at the falling edge that releases the reset, so that the setup phase is the first cycle after it.
+  // Registers without side effects answer during initialization; a RAM, kill or rearm access waits for its end.
+  task first_access(int kind);
+    bit [31:0] v;
+    bit err;
+    bit in_init;
+    case (kind)
+      0: env.apb.access(0, 16'h0000, 0, v, err, 1);
+      1: env.apb.access(0, 16'h0008, 0, v, err, 1);
+      2: env.apb.access(0, 16'h0100 + 4 * 17, 0, v, err, 1);
+      3: env.apb.access(1, 16'h0060, 77, v, err, 1);
+      4: env.apb.access(1, 16'h009C, 1, v, err, 1);
+      5: env.apb.access(0, 16'h0064, 0, v, err, 1);
+      6: env.apb.access(1, 16'h0040, (1 << 16) | client_of(9), v, err, 1);
+      default: env.apb.access(1, 16'h0044, 0, v, err, 1);
+    endcase
+    in_init = !env.init_done;
+    if (err) aw_report::fail("apb", $sformatf("access kind %0d in the first cycle: pslverr", kind));
+    if (kind < 4 && !in_init)
+      aw_report::fail("init", $sformatf("access kind %0d waited for the end of initialization", kind));
+    case (kind)
+      0: check_value("ID", v, 32'h4157_5054);
+      1: check_value("STATUS", v, 0, 32'h1);
+      2: check_value("COUNTER[17]", v, 0);
+      3: env.apb.check(16'h0060, 77, '1, "KILL_INST_SEL written in the first cycle");
+      4: for (int k = 0; k < 5; k++) env.apb.check(16'h0084 + 4 * k, 0, '1, "INST_DATA after reset");
+      5: check_value("KILL_INST", v, 0, 32'h1);
+      6: ;
+      default: begin
+        env.apb.write(16'h0044, 0);
+        env.apb.check(16'h0068, 2, 3, "REARM_STATUS of a pair begun in the first cycle");
+      end
+    endcase
+  endtask
+
+  // an access whose setup phase is the first cycle after the edge at which initialization is seen to end
+  task access_after_init(int kind);
+    bit [31:0] v;
+    bit err;
+    while (!env.init_done) @(posedge ctl.clk);
+    case (kind)
+      0: env.apb.access(1, 16'h0040, (1 << 16) | client_of(11), v, err, 1);
+      1: begin
+        env.apb.access(0, 16'h0064, 0, v, err, 1);
+        check_value("KILL_INST", v, 0, 32'h1);
+      end
+      2: begin
+        env.apb.access(1, 16'h0044, 0, v, err, 1);
+        env.apb.write(16'h0044, 0);
+        env.apb.check(16'h0068, 2, 3, "REARM_STATUS of a pair begun after initialization");
+      end
+      default: begin
+        env.apb.access(1, 16'h009C, 1, v, err, 1);
+        for (int k = 0; k < 5; k++) env.apb.check(16'h0084 + 4 * k, 0, '1, "INST_DATA after initialization");
+      end
+    endcase
+    if (err) aw_report::fail("apb", $sformatf("access kind %0d after initialization: pslverr", kind));
+  endtask
+
+  virtual task body();
+    env.sb.strict_latency = 0;
+    bring_up();
+    load_on = 1;
+    exe_on  = 1;
+    cycles(3000);
+    fork
+      order_stream();
+    join_none
+    orders_on = 1;
+    env.me_ready.percent = 70;
+    cycles(2000);
+    for (int kind = 0; kind < 9; kind++) begin
+      // the last reset comes again during the initialization of the one before
+      reset_in_traffic(4 + kind % 3);
+      if (kind == 8) begin
+        cycles(3000);
+        reset_in_traffic(5);
+      end
+      first_access(kind % 8);
+      access_after_init(kind % 4);
+      env.me_ready.percent = 100;
+      check_exposure();
+      quiet_bring_up();
+      env.me_ready.percent = 70;
+    end
+    orders_on = 0;
+    wait_orders();
+    load_on = 0;
+    exe_on  = 0;
+  endtask
+endclass

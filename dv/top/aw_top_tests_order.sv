@@ -638,3 +638,65 @@ class aw_test_pin_states extends aw_test_credit_base;
     check_kill_regs();
   endtask
 endclass
+
+// reject-rate kills of clients that send an order and a one-beat frame back to back
+class aw_test_reject_pairs extends aw_test_credit_base;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  // The order is rejected COLLAR and the one-beat frame MALFORMED. Right behind the order, the frame breaks the
+  // one-order-per-8-cycles contract and is answered late; 9 cycles behind, it is answered at 16.
+  task pair(int session, int i, int gap);
+    aw_entry e = env.tbl.get(i);
+    aw_frame f = make_order(1, 0, i, e.high + 100, 1, session);
+    aw_frame g = make_order(1, 0, i, e.high + 100, 1, session);
+    g.data = new[8] (g.data);
+    g.keep = new[1] (g.keep);
+    g.idle = gap;
+    send_order(f);
+    send_order(g);
+  endtask
+
+  function int rate_latches(int c);
+    int n = 0;
+    foreach (env.kill.mc_q[k]) if (env.kill.mc_q[k].cause == AW_CAUSE_RATE && env.kill.mc_q[k].target == c) n++;
+    return n;
+  endfunction
+
+  virtual task body();
+    int i = 6;
+    longint times[$];
+    bring_up();
+    quote_all();
+    env.sb.strict_latency = 0;
+    for (int rep = 0; rep < 9; rep++) begin
+      int s = 20 + rep;
+      int c = client_of(s);
+      // an even bucket size, so that an order's reject takes the level over it
+      int size = 2 * (2 + rep % 3);
+      int kills = rate_latches(c);
+      env.apb.write(16'h200C + 16 * c, size << 16);
+      cycles(20 + rep);
+      for (int k = 0; k < size / 2 + 3; k++) pair(s, i, (rep % 2) ? 8 : 0);
+      wait_idle();
+      if (rate_latches(c) != kills + 1)
+        aw_report::fail("model", $sformatf("client %0d: %0d reject-rate kills, one expected", c,
+                                           rate_latches(c) - kills));
+      check_kill_regs();
+      env.apb.write(16'h200C + 16 * c, 0);
+      cycles(20);
+      rearm_kill(1, c);
+      cycles(20);
+      check_kill_regs();
+    end
+    foreach (env.kill.mc_q[k])
+      if (env.kill.mc_q[k].cause == AW_CAUSE_RATE && env.kill.mc_q[k].seen)
+        times.push_back(longint'(env.kill.mc_q[k].seen_time - env.kill.mc_q[k].time_lo));
+    if (times.size() != 0) begin
+      aw_report::measure("reject_rate_kill_time_minus_ptp_at_decision_min_ns", times.min()[0]);
+      aw_report::measure("reject_rate_kill_time_minus_ptp_at_decision_max_ns", times.max()[0]);
+    end
+    aw_report::measure("reject_rate_kills", times.size());
+  endtask
+endclass

@@ -282,3 +282,18 @@ top_pin_states_TOP := tb_top
 top_pin_states_DUT := aw_ptr_top
 top_pin_states_SEEDS := 1 2
 top_pin_states_ARGS := +test=pin_states +max_cycles=400000 $(TOP_ARGS)
+
+TESTS += top_reject_pairs top_reset_access
+
+top_reject_pairs_F := dv/top/top.f
+top_reject_pairs_TOP := tb_top
+top_reject_pairs_DUT := aw_ptr_top
+top_reject_pairs_SEEDS := 1 2
+top_reject_pairs_ARGS := +test=reject_pairs +max_cycles=400000 $(TOP_ARGS)
+
+top_reset_access_F := dv/top/top.f
+top_reset_access_TOP := tb_top
+top_reset_access_DUT := aw_ptr_top
+top_reset_access_SEEDS := 1 2
+top_reset_access_ARGS := +test=reset_access +max_cycles=600000 $(TOP_ARGS)
+top_reset_access_TIMEOUT := 900
