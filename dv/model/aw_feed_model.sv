@@ -57,6 +57,8 @@ class aw_feed_rec;
   bit [2:0] op;
   bit unknown;
   bit last;
+  // message byte 4, trading status of a quote, status or snapshot
+  bit [7:0] status;
   // may be dropped by a resync of its channel before it is applied
   bit optional;
   // the gap whose list carries the packet, if any
@@ -77,6 +79,7 @@ class aw_feed_pkt;
   int count;
   bit [7:0] type_q[$];
   bit [15:0] inst_q[$];
+  bit [7:0] status_q[$];
   // ptp_time at the edge that took the last beat, ns
   longint ingress;
 endclass
@@ -189,6 +192,7 @@ class aw_feed_rx_model;
       int m = hdr + 16 + 32 * k;
       p.type_q.push_back(d[m]);
       p.inst_q.push_back({d[m+3], d[m+2]});
+      p.status_q.push_back(d[m+4]);
     end
     return AW_RX_PASS;
   endfunction
@@ -202,6 +206,8 @@ localparam int AW_FEED_HOLE_RECORDS = 32;
 localparam int AW_FEED_RETRY_MAX = 3;
 localparam int AW_FEED_CLAIM_SUCCESSORS = 16;
 localparam longint AW_FEED_PTP_GRACE_NS = 1000;
+// a declared gap's first request waits until reveal + GAP_TIMER + this
+localparam longint AW_FEED_DECLARE_SLACK_NS = 1000;
 // how long a gap list may stay in use after its last record is committed or its gap is dropped
 localparam longint AW_FEED_LIST_DRAIN_NS = 2000;
 
@@ -223,6 +229,7 @@ localparam bit [7:0] AW_EVT_GAP_CLOSED = 8'h08;
 
 // a claim recorded by one feed line
 class aw_feed_claim;
+  int line;
   bit session_change;
   bit [31:0] session;
   longint unsigned seq;
@@ -248,6 +255,7 @@ class aw_feed_gap;
   longint unsigned hi;
   longint unsigned next;
   longint declared;
+  longint reveal;
   // declared by the ptp_time rule, which the block may act on a little later
   bit by_time;
   longint requested;
@@ -273,6 +281,8 @@ class aw_feed_request;
   bit seen;
   // a retry whose gap completed within the timer slack after it was due may be left out
   bit optional;
+  // a first request whose gap completed or was cancelled before it was due is never sent
+  bit withdrawn;
   aw_feed_gap gap;
 
   function string text();
@@ -324,6 +334,8 @@ endclass
 class aw_feed_seq_model;
   aw_feed_chan ch[AW_FEED_CHANNELS];
   aw_feed_rec expected[AW_FEED_CHANNELS][$];
+  // halted flag of each instrument after the last quote, status or snapshot committed to it
+  bit halted[int];
   int n_inst = 16384;
   int n_configured = 0;
   // the instrument id of a heartbeat is judged like any other message's
@@ -373,6 +385,8 @@ class aw_feed_seq_model;
   int unsigned gaps_completed;
   int unsigned request_frames;
   int unsigned optional_requests;
+  int unsigned withdrawn_requests;
+  int unsigned evidence_declarations;
   int unsigned outside;
   int unsigned late_fill_max;
   int unsigned claims_accepted;
@@ -404,12 +418,15 @@ class aw_feed_seq_model;
     gaps_completed = 0;
     request_frames = 0;
     optional_requests = 0;
+    withdrawn_requests = 0;
+    evidence_declarations = 0;
     claims_accepted = 0;
     watermark_resyncs = 0;
     watermark_dropped = 0;
     gap_lists_max = 0;
     last_seq_drops = 0;
     now_ns = 0;
+    halted.delete();
     foreach (outcome[l, o]) outcome[l][o] = 0;
     foreach (undecided[l]) undecided[l] = 0;
     foreach (resync_cause[k]) resync_cause[k] = 0;
@@ -479,6 +496,7 @@ class aw_feed_seq_model;
       r.seq = p.seq;
       r.epoch = epoch;
       r.inst = p.inst_q[k];
+      r.status = k < p.status_q.size() ? p.status_q[k] : 8'd0;
       r.op = 3'(p.type_q[k]);
       r.unknown = is_unknown(p.chan, p.inst_q[k]) && (heartbeat_id_checked || r.op != 4);
       r.last = k == p.count - 1;
@@ -546,6 +564,7 @@ class aw_feed_seq_model;
     log_event(AW_EVT_RESYNC, {16'd0, 8'(cause), 3'd0, 5'(st.index)}, now);
     foreach (st.gaps[i])
       if (!st.gaps[i].complete && !st.gaps[i].cancelled) begin
+        withdraw_first(st.gaps[i], now);
         st.gaps[i].cancelled = 1;
         slots_used--;
       end
@@ -568,20 +587,39 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  function aw_feed_request request(aw_feed_gap g, longint now, bit retry);
+  // a retry leaves when it is due; the first request waits for reveal + GAP_TIMER + 1 us
+  function aw_feed_request request(aw_feed_gap g, longint due, bit retry);
     aw_feed_request q = new();
     q.chan = g.chan;
     q.session = g.session;
     q.first = g.next;
     q.count = int'(g.hi - g.next + 1);
-    q.due = now;
+    q.due = due;
     q.retry = retry;
     q.gap = g;
-    g.requested = now;
+    g.requested = due;
     g.requests++;
     request_frames++;
     requests.push_back(q);
     return q;
+  endfunction
+
+  // The first request of a gap that completes or is cancelled before it is due is never sent. One
+  // due within the judge slack of that moment may go either way.
+  function void withdraw_first(aw_feed_gap g, longint now);
+    for (int i = requests.size() - 1; i >= 0; i--) begin
+      aw_feed_request q = requests[i];
+      if (q.gap != g || q.retry || q.seen) continue;
+      if (now + judge_slack_ns < q.due) begin
+        q.withdrawn = 1;
+        requests.delete(i);
+        request_frames--;
+        withdrawn_requests++;
+      end else if (now <= q.due + timer_slack_ns && !q.optional) begin
+        q.optional = 1;
+        optional_requests++;
+      end
+    end
   endfunction
 
   // the hole at E becomes a gap, or the channel resyncs past it
@@ -602,13 +640,17 @@ class aw_feed_seq_model;
       g.hi = h.hi;
       g.next = h.lo;
       g.declared = now;
+      g.reveal = h.reveal;
       g.by_time = by_time;
       slots_used++;
       gaps_declared++;
       st.gaps.push_back(g);
       all_gaps.push_back(g);
       log_event(AW_EVT_GAP_DECLARED, {27'd0, 5'(st.index)}, now);
-      void'(request(g, now, 0));
+      begin
+        longint due = h.reveal + gap_timer_ns + AW_FEED_DECLARE_SLACK_NS;
+        void'(request(g, due > now ? due : now, 0));
+      end
       it.gap = g;
       it.epoch = st.epoch;
       st.order.push_back(it);
@@ -660,6 +702,7 @@ class aw_feed_seq_model;
           requests[i].optional = 1;
           optional_requests++;
         end
+      withdraw_first(g, now);
       g.complete = 1;
       slots_used--;
       gaps_completed++;
@@ -695,12 +738,16 @@ class aw_feed_seq_model;
   // below it as an ordinary hole. Only an accepting packet beyond the claim's own window declares
   // that hole at once, so that it can be applied.
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p);
+    longint unsigned start = c.seq;
     claims_accepted++;
+    // a confirming packet below the claim restarts the channel at its own sequence, so that no
+    // packet either line delivered is skipped
+    if (p.line != c.line && p.seq < start) start = p.seq;
     if (c.session_change) st.session = c.session;
-    resync(st, AW_RSY_CLAIM, c.seq, 1, p.ingress);
-    if (p.seq >= window_end(c.seq)) begin
+    resync(st, AW_RSY_CLAIM, start, 1, p.ingress);
+    if (p.seq >= window_end(start)) begin
       aw_feed_hole h = new();
-      h.lo = c.seq;
+      h.lo = start;
       h.hi = p.seq - 1;
       h.reveal = p.ingress;
       h.line = p.line;
@@ -726,6 +773,7 @@ class aw_feed_seq_model;
     end
     if (mine == null || mine.session != p.session || mine.session_change != session_change) begin
       mine = new();
+      mine.line = p.line;
       mine.session_change = session_change;
       mine.session = p.session;
       mine.seq = p.seq;
@@ -837,6 +885,7 @@ class aw_feed_seq_model;
       if (st.synced) begin
         check_undecided(st, p);
         declare_by_other(p);
+        declare_by_evidence(st, p);
       end
       last_seq(st, p);
       return;
@@ -853,7 +902,24 @@ class aw_feed_seq_model;
     end
     check_undecided(st, p);
     declare_by_other(p);
+    declare_by_evidence(st, p);
     classify(st, p);
+  endfunction
+
+  // A current-session packet on the other feed line above the last sequence of the hole at E
+  // shows that line lost the hole too, so the hole is declared before the packet is judged. The
+  // block may judge the packet on either side of the declaration, which changes only whether it
+  // counts as applied or held.
+  function void declare_by_evidence(aw_feed_chan st, aw_feed_pkt p);
+    bit fired = 0;
+    if (p.line == 2 || !st.synced || p.session != st.session) return;
+    while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
+           p.seq > st.holes[0].hi) begin
+      evidence_declarations++;
+      fired = 1;
+      declare(st, p.ingress, 0);
+    end
+    if (fired) undecided[p.line]++;
   endfunction
 
   // The last sequence is never applied or held and records no claim. It neither confirms nor
@@ -922,8 +988,7 @@ class aw_feed_seq_model;
       return;
     end
     st.below_since = -1;
-    st.claim[0] = null;
-    st.claim[1] = null;
+    st.claim[p.line] = null;
 
     if (p.seq == st.expect_seq) begin
       outcome[p.line][AW_SEQ_APPLIED]++;
@@ -1010,6 +1075,7 @@ class aw_feed_seq_model;
         bit stays = 0;
         foreach (later[k]) if (later[k] == st.gaps[i]) stays = 1;
         if (!stays && !st.gaps[i].complete && !st.gaps[i].cancelled) begin
+          withdraw_first(st.gaps[i], now);
           st.gaps[i].cancelled = 1;
           slots_used--;
           foreach (st.gaps[i].fills[k]) undecided[st.gaps[i].fills[k].line]++;

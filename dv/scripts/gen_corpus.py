@@ -88,7 +88,7 @@ def header(chan, count, session, seq, version=1):
 
 def message(rng, kind, inst, status=None):
     if status is None:
-        status = rng.randrange(2) if kind in (2, 3) else rng.randrange(256)
+        status = rng.randrange(2) if kind in (1, 2, 3) else rng.randrange(256)
     prices = [rng.randrange(1 << 32) for _ in range(4)]
     if rng.random() < 0.6:
         bid = rng.randrange(1000, 100000)

@@ -7,6 +7,7 @@ package aw_feed_pkg;
   localparam bit [15:0] AW_FEED_INST_ADDR = 16'h0080;
   localparam bit [15:0] AW_FEED_INST_CFG = 16'h0098;
   localparam bit [15:0] AW_FEED_INST_CMD = 16'h009C;
+  localparam bit [15:0] AW_FEED_INST_DATA0 = 16'h0084;
   localparam bit [15:0] AW_FEED_MAP_GROUP = 16'h1000;
   localparam bit [15:0] AW_FEED_MAP_PORT = 16'h1004;
   localparam bit [15:0] AW_FEED_COUNTER = 16'h0100;
@@ -536,6 +537,7 @@ package aw_feed_pkg;
       else if (r.unknown) seq.unknown_msgs++;
       else if (r.op == 4) seq.heartbeats++;
       else seq.table_msgs++;
+      if (r.op >= 1 && r.op <= 3 && !r.unknown) seq.halted[r.inst] = r.status == 1;
       if (r.last) seq.applied++;
     endfunction
 
@@ -545,6 +547,7 @@ package aw_feed_pkg;
       if (trace) $display("feed trace: cycle %0d commit %s", cycle, r.text());
       forever begin
         if (seq.expected[r.chan].size() != 0 && same_rec(seq.expected[r.chan][0], r)) begin
+          r.status = seq.expected[r.chan][0].status;
           seq.record_done(seq.expected[r.chan].pop_front());
           count_record(r);
           mid_packet[r.chan] = !r.last;
@@ -1087,6 +1090,7 @@ package aw_feed_pkg;
       check_counters(env, name);
       env.measure(name);
       if (name == "feed_corrupt") measure_corrupt(env);
+      if (name == "feed_msgs") check_halted(env, name);
       if (name == "feed_forged") begin
         $display("MEASURE %s_jumps %0d", name, env.seq.jumps);
         if (env.variants_sent.exists("forged_edge"))
@@ -1135,6 +1139,28 @@ package aw_feed_pkg;
       $display("MEASURE %s_counters_wrong %0d", name, wrong);
       $display("MEASURE %s_outcomes_undecided %0d", name,
                env.seq.undecided[0] + env.seq.undecided[1] + env.seq.undecided[2]);
+    endtask
+
+    // every configured entry's halted flag against the last quote, status or snapshot committed to it
+    static task check_halted(aw_feed_env env, string name);
+      int unsigned wrong = 0;
+      int unsigned halted = 0;
+      for (int i = 0; i < env.n_configured; i++) begin
+        bit [31:0] word;
+        bit want = env.seq.halted.exists(i) ? env.seq.halted[i] : 1'b0;
+        apb.write(AW_FEED_INST_ADDR, i);
+        apb.write(AW_FEED_INST_CMD, 1);
+        apb.read(AW_FEED_INST_DATA0, word);
+        if (want) halted++;
+        if (word[1] != want) begin
+          wrong++;
+          if (wrong <= 10)
+            env.fail($sformatf("instrument %0d: halted flag %0d, model %0d (last write %s)", i, word[1], want,
+                               env.seq.halted.exists(i) ? "committed" : "none"));
+        end
+      end
+      $display("MEASURE %s_entries_halted %0d", name, halted);
+      $display("MEASURE %s_halted_flags_wrong %0d", name, wrong);
     endtask
 
     // DR-10: the first requests ask for exactly the packets lost on both lines
@@ -1229,6 +1255,8 @@ package aw_feed_pkg;
       $display("MEASURE %s_gaps_declared %0d", name, env.seq.gaps_declared);
       $display("MEASURE %s_gaps_completed %0d", name, env.seq.gaps_completed);
       $display("MEASURE %s_requests_owed %0d", name, env.seq.request_frames);
+      $display("MEASURE %s_requests_withdrawn %0d", name, env.seq.withdrawn_requests);
+      $display("MEASURE %s_declared_by_evidence %0d", name, env.seq.evidence_declarations);
       $display("MEASURE %s_requests_seen %0d", name, env.rtx_agent.frames);
       $display("MEASURE %s_retries_seen %0d", name, env.rtx_agent.retries_seen);
       $display("MEASURE %s_request_delay_max_ns %0d", name, env.rtx_agent.max_delay_ns);

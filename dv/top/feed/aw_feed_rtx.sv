@@ -320,9 +320,9 @@ class aw_feed_rtx;
         q = r;
         break;
       end
-      // a retry asks for what is still missing when it leaves, which fills judged near its
-      // deadline may move
-      if (r.retry && r.gap != null && first >= r.gap.lo && first <= r.gap.next && first + count - 1 == r.gap.hi &&
+      // a request asks for what is still missing when it leaves, which fills judged near its
+      // due time may move
+      if (r.gap != null && first >= r.gap.lo && first <= r.gap.next && first + count - 1 == r.gap.hi &&
           q == null)
         q = r;
     end
