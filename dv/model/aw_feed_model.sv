@@ -59,6 +59,10 @@ class aw_feed_rec;
   bit last;
   // message byte 4, trading status of a quote, status or snapshot
   bit [7:0] status;
+  // epoch advances still owed to the sweep when the packet was queued; the record may carry
+  // any epoch from epoch - owed to epoch
+  int owed;
+  longint ingress;
   // may be dropped by a resync of its channel before it is applied
   bit optional;
   // the gap whose list carries the packet, if any
@@ -205,6 +209,8 @@ localparam int AW_FEED_GAP_MAX = 4096;
 localparam int AW_FEED_HOLE_RECORDS = 32;
 localparam int AW_FEED_RETRY_MAX = 3;
 localparam int AW_FEED_CLAIM_SUCCESSORS = 16;
+// advances allowed since the start of the last completed sweep pass
+localparam int AW_FEED_EPOCH_BUDGET = 15;
 localparam longint AW_FEED_PTP_GRACE_NS = 1000;
 // a declared gap's first request waits until reveal + GAP_TIMER + this
 localparam longint AW_FEED_DECLARE_SLACK_NS = 1000;
@@ -296,6 +302,7 @@ class aw_feed_item;
   aw_feed_pkt pkt;
   aw_feed_gap gap;
   bit [3:0] epoch;
+  int owed;
 
   function longint unsigned first_seq();
     return pkt != null ? pkt.seq : gap.lo;
@@ -316,12 +323,17 @@ class aw_feed_chan;
   bit [31:0] session;
   bit [3:0] epoch;
   int advances;
+  // advances that wait for a sweep pass, and the ptp time of the first of them
+  int owed;
+  longint owed_since = -1;
+  longint advanced_at = -1;
   longint unsigned highest;
   aw_feed_pkt held[longint unsigned];
   aw_feed_hole holes[$];
   aw_feed_item order[$];
   aw_feed_gap gaps[$];
-  aw_feed_claim claim[2];
+  // each feed line's jump claim [0] and session claim [1], kept apart so that neither displaces the other
+  aw_feed_claim claim[2][2];
   longint below_since = -1;
   longint unsigned below_lowest;
   longint last_fill_ns = -1;
@@ -351,6 +363,9 @@ class aw_feed_seq_model;
 
   // a watermark resync is taken from the record stream when the test allows it
   bit watermark_allowed = 0;
+  // Advances beyond the budget wait for a sweep pass. The test must make every advance of the
+  // channel within one pass, because the model does not know where passes start.
+  bit epoch_budget = 0;
 
   // line state
   longint line_last[3];
@@ -475,13 +490,15 @@ class aw_feed_seq_model;
   endfunction
 
   // records of one packet, in the epoch it was queued with
-  function void emit(aw_feed_pkt p, bit [3:0] epoch, aw_feed_gap g = null);
+  function void emit(aw_feed_pkt p, bit [3:0] epoch, aw_feed_gap g = null, int owed = 0);
     aw_feed_rec r;
     if (p.count == 0) begin
       r = new();
       r.chan = p.chan;
       r.seq = p.seq;
       r.epoch = epoch;
+      r.owed = owed;
+      r.ingress = p.ingress;
       r.op = 0;
       r.last = 1;
       r.gap = g;
@@ -495,6 +512,8 @@ class aw_feed_seq_model;
       r.chan = p.chan;
       r.seq = p.seq;
       r.epoch = epoch;
+      r.owed = owed;
+      r.ingress = p.ingress;
       r.inst = p.inst_q[k];
       r.status = k < p.status_q.size() ? p.status_q[k] : 8'd0;
       r.op = 3'(p.type_q[k]);
@@ -517,7 +536,7 @@ class aw_feed_seq_model;
     while (st.order.size() != 0) begin
       aw_feed_item it = st.order[0];
       if (it.pkt != null) begin
-        emit(it.pkt, it.epoch);
+        emit(it.pkt, it.epoch, null, it.owed);
         void'(st.order.pop_front());
         continue;
       end
@@ -535,6 +554,7 @@ class aw_feed_seq_model;
     aw_feed_item it = new();
     it.pkt = p;
     it.epoch = st.epoch;
+    it.owed = st.owed;
     st.order.push_back(it);
     release_order(st);
   endfunction
@@ -553,9 +573,13 @@ class aw_feed_seq_model;
     foreach (expected[chan][i]) expected[chan][i].optional = 1;
   endfunction
 
-  function void resync(aw_feed_chan st, int cause, longint unsigned new_e, bit drop_held, longint now);
+  function void resync(aw_feed_chan st, int cause, longint unsigned new_e, bit drop_held, longint now,
+                       bit clear_sessions = 1);
     st.advances++;
-    if (st.advances >= 15)
+    if (epoch_budget && st.advances > AW_FEED_EPOCH_BUDGET) begin
+      st.owed++;
+      if (st.owed_since < 0) st.owed_since = now;
+    end else if (!epoch_budget && st.advances >= AW_FEED_EPOCH_BUDGET)
       outside_model($sformatf("channel %0d: %0d resyncs, the epoch may wait for a sweep pass (DR-02)", st.index,
                               st.advances));
     st.epoch++;
@@ -572,8 +596,14 @@ class aw_feed_seq_model;
     st.gaps.delete();
     st.order.delete();
     mark_optional(st.index);
-    st.claim[0] = null;
-    st.claim[1] = null;
+    // An accepted session claim or a resync to a lower E clears every claim. An accepted jump
+    // clears the jump claims and leaves the session claims standing. Other causes keep the claims.
+    if (cause == AW_RSY_BELOW_E || (cause == AW_RSY_CLAIM && clear_sessions))
+      foreach (st.claim[l, k]) st.claim[l][k] = null;
+    else if (cause == AW_RSY_CLAIM) begin
+      st.claim[0][0] = null;
+      st.claim[1][0] = null;
+    end
     st.below_since = -1;
     st.expect_seq = new_e;
     if (drop_held) begin
@@ -744,7 +774,7 @@ class aw_feed_seq_model;
     // packet either line delivered is skipped
     if (p.line != c.line && p.seq < start) start = p.seq;
     if (c.session_change) st.session = c.session;
-    resync(st, AW_RSY_CLAIM, start, 1, p.ingress);
+    resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
     if (p.seq >= window_end(start)) begin
       aw_feed_hole h = new();
       h.lo = start;
@@ -764,8 +794,8 @@ class aw_feed_seq_model;
 
   // a forward jump or session change; returns 1 when the packet is dropped
   function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
-    aw_feed_claim mine = st.claim[p.line];
-    aw_feed_claim other = st.claim[1-p.line];
+    aw_feed_claim mine = st.claim[p.line][session_change];
+    aw_feed_claim other = st.claim[1-p.line][session_change];
     if (other != null && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW) begin
       accept_claim(st, other, p);
@@ -779,7 +809,7 @@ class aw_feed_seq_model;
       mine.seq = p.seq;
       mine.last = p.seq;
       mine.ingress = p.ingress;
-      st.claim[p.line] = mine;
+      st.claim[p.line][session_change] = mine;
       return 1;
     end
     if (p.seq == mine.last + 1) mine.successors++;
@@ -988,7 +1018,8 @@ class aw_feed_seq_model;
       return;
     end
     st.below_since = -1;
-    st.claim[p.line] = null;
+    st.claim[p.line][0] = null;
+    st.claim[p.line][1] = null;
 
     if (p.seq == st.expect_seq) begin
       outcome[p.line][AW_SEQ_APPLIED]++;

@@ -268,6 +268,40 @@ feed_claim_replay_DUT := aw_ptr_top
 feed_claim_replay_SEEDS := 1 2
 feed_claim_replay_ARGS := +test=feed_claim_replay +max_cycles=400000 $(FEED_ARGS)
 
+# intake under a walk, declaration by evidence
+TESTS += feed_walk feed_vf1_joint feed_vf1_watermark feed_claim_kinds feed_sweep_owed
+
+feed_walk_F := dv/top/top.f
+feed_walk_TOP := tb_top
+feed_walk_DUT := aw_ptr_top
+feed_walk_SEEDS := 1 2
+feed_walk_ARGS := +test=feed_walk +max_cycles=250000 $(FEED_ARGS)
+
+feed_vf1_joint_F := dv/top/top.f
+feed_vf1_joint_TOP := tb_top
+feed_vf1_joint_DUT := aw_ptr_top
+feed_vf1_joint_SEEDS := 1 2 3
+feed_vf1_joint_ARGS := +test=feed_vf1_joint +max_cycles=250000 $(FEED_ARGS)
+
+feed_vf1_watermark_F := dv/top/top.f
+feed_vf1_watermark_TOP := tb_top
+feed_vf1_watermark_DUT := aw_ptr_top
+feed_vf1_watermark_SEEDS := 1 2
+feed_vf1_watermark_ARGS := +test=feed_vf1_watermark +max_cycles=300000 $(FEED_ARGS)
+
+feed_claim_kinds_F := dv/top/top.f
+feed_claim_kinds_TOP := tb_top
+feed_claim_kinds_DUT := aw_ptr_top
+feed_claim_kinds_SEEDS := 1 2
+feed_claim_kinds_ARGS := +test=feed_claim_kinds +max_cycles=300000 $(FEED_ARGS)
+
+# a table of 1,024 instruments, so that two sweep passes fit in the run
+feed_sweep_owed_F := dv/top/feed/top_1k.f
+feed_sweep_owed_TOP := tb_top
+feed_sweep_owed_DUT := aw_ptr_top
+feed_sweep_owed_SEEDS := 1
+feed_sweep_owed_ARGS := +test=feed_sweep_owed +max_cycles=300000 $(FEED_ARGS)
+
 # after the seeds above, because it makes each run depend on its corpus
 include dv/top/feed/corpus.mk
 

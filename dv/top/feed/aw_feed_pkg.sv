@@ -414,6 +414,15 @@ package aw_feed_pkg;
     int unsigned errors;
     bit mid_packet[AW_FEED_CHANNELS];
     int unsigned optional_dropped;
+    // packets committed whole, in commit order, with their epoch
+    longint unsigned committed_seq[AW_FEED_CHANNELS][$];
+    bit [3:0] committed_epoch[AW_FEED_CHANNELS][$];
+    longint committed_cycle[AW_FEED_CHANNELS][$];
+    // longest run of cycles without a commit record between these cycles
+    longint idle_from = -1;
+    longint idle_to = -1;
+    longint idle_run;
+    longint idle_run_max;
 
     function new(virtual aw_axis_if #(1) vif_a, virtual aw_axis_if #(1) vif_b, virtual aw_axis_if #(1) vif_r,
                  virtual aw_commit_if cm);
@@ -441,6 +450,11 @@ package aw_feed_pkg;
       foreach (passed[l]) passed[l] = 0;
       foreach (first_seen[l]) first_seen[l] = -1;
       foreach (mid_packet[c]) mid_packet[c] = 0;
+      foreach (committed_seq[c]) begin
+        committed_seq[c].delete();
+        committed_epoch[c].delete();
+        committed_cycle[c].delete();
+      end
       seq.reset();
     endfunction
 
@@ -527,7 +541,8 @@ package aw_feed_pkg;
     endfunction
 
     static function bit same_rec(aw_feed_rec e, aw_feed_rec r);
-      bit same = e.seq == r.seq && e.epoch == r.epoch && e.op == r.op && e.last == r.last;
+      bit epoch_ok = e.epoch == r.epoch || (e.owed != 0 && int'(4'(e.epoch - r.epoch)) <= e.owed);
+      bit same = e.seq == r.seq && epoch_ok && e.op == r.op && e.last == r.last;
       if (e.op != 0) same = same && e.inst == r.inst && e.unknown == r.unknown;
       return same;
     endfunction
@@ -545,9 +560,15 @@ package aw_feed_pkg;
       aw_feed_rec e;
       seen_records++;
       if (trace) $display("feed trace: cycle %0d commit %s", cycle, r.text());
+      if (r.last) begin
+        committed_seq[r.chan].push_back(r.seq);
+        committed_epoch[r.chan].push_back(r.epoch);
+        committed_cycle[r.chan].push_back(cycle);
+      end
       forever begin
         if (seq.expected[r.chan].size() != 0 && same_rec(seq.expected[r.chan][0], r)) begin
           r.status = seq.expected[r.chan][0].status;
+          owed_seen(seq.expected[r.chan][0], r);
           seq.record_done(seq.expected[r.chan].pop_front());
           count_record(r);
           mid_packet[r.chan] = !r.last;
@@ -589,6 +610,20 @@ package aw_feed_pkg;
       end
     endfunction
 
+    // The first record that shows every owed advance made ends the channel's owed state. A later
+    // record of a packet queued while advances were owed must show them too.
+    function void owed_seen(aw_feed_rec e, aw_feed_rec r);
+      aw_feed_chan st = seq.ch[r.chan];
+      if (e.owed == 0) return;
+      if (r.epoch == e.epoch) begin
+        if (st.owed != 0) begin
+          st.owed = 0;
+          st.advanced_at = e.ingress;
+        end
+      end else if (st.owed == 0)
+        fail($sformatf("record with epoch %0d after the owed advances to %0d were seen: %s", r.epoch, e.epoch, r.text()));
+    endfunction
+
     task watch();
       forever begin
         @(negedge vif[0].clk);
@@ -606,6 +641,11 @@ package aw_feed_pkg;
           if (in_reset) begin
             fail($sformatf("commit during reset or initialization: %s", r.text()));
           end else compare(r);
+        end
+        if (idle_from >= 0 && cycle >= idle_from && cycle < idle_to) begin
+          if (cm.valid === 1'b1) idle_run = 0;
+          else idle_run++;
+          if (idle_run > idle_run_max) idle_run_max = idle_run;
         end
         if (rtx != null && rtx.tvalid === 1'b1 && rtx.tready === 1'b1) rtx_beats++;
         if (rtx_agent != null && !in_reset) rtx_agent.check_owed(edge_ptp);

@@ -98,7 +98,8 @@ class aw_feed_rec_tests;
     string directed[$] = '{"feed_session_gap", "feed_watermark", "feed_forged_claim", "feed_retry_dead",
                             "feed_gap_large", "feed_gaps_nine", "feed_reset_merge", "feed_dr09", "feed_dr11",
                             "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33",
-                            "feed_window", "feed_ingress", "feed_same_edge", "feed_claim_replay"};
+                            "feed_window", "feed_ingress", "feed_same_edge", "feed_claim_replay", "feed_walk",
+                            "feed_vf1_joint", "feed_vf1_watermark", "feed_claim_kinds", "feed_sweep_owed"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -107,6 +108,20 @@ class aw_feed_rec_tests;
     rtx.rtt_cycles = us(20);
     case (name)
       "feed_session_gap": rtx.rtt_cycles = us(80);
+      "feed_walk": env.gap_timer_ns = 60000;
+      "feed_claim_kinds": ;
+      "feed_sweep_owed": env.seq.epoch_budget = 1;
+      "feed_vf1_joint": begin
+        rtx.rtt_cycles = us(20);
+        rtx.rtt_jitter = us(5);
+        rtx.ready_percent = 100;
+      end
+      "feed_vf1_watermark": begin
+        env.seq.watermark_allowed = 1;
+        rtx.rtt_cycles = us(40);
+        rtx.pace_cycles = 64;
+        rtx.ready_percent = 100;
+      end
       "feed_watermark": begin
         env.seq.watermark_allowed = 1;
         rtx.rtt_cycles = us(40);
@@ -181,11 +196,20 @@ class aw_feed_rec_tests;
       "feed_ingress": ingress(env, plan);
       "feed_same_edge": same_edge(env, plan);
       "feed_claim_replay": claim_replay(env, plan);
+      "feed_walk": walk(env, plan);
+      "feed_claim_kinds": claim_kinds(env, plan);
+      "feed_sweep_owed": sweep_owed(env, plan);
+      "feed_vf1_joint": vf1(env, plan, 6000);
+      "feed_vf1_watermark": vf1(env, plan, 10000);
       default: ;
     endcase
     finish(env);
     $display("MEASURE %s_joint_losses %0d", name, plan.joint_lost);
     reached(name, env);
+    if (name == "feed_session_gap") new_session_whole(env, name, '{2, 3, 4, 6});
+    if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9});
+    if (name == "feed_walk") walk_time(env, plan);
+    if (name == "feed_sweep_owed") sweep_time(env);
   endtask
 
   static function void need(aw_feed_env env, bit ok, string what);
@@ -197,8 +221,33 @@ class aw_feed_rec_tests;
     aw_feed_seq_model m = env.seq;
     case (name)
       "feed_session_gap": begin
-        need(env, m.gaps_declared == 1, "one old-session gap");
-        need(env, m.resync_cause[AW_RSY_CLAIM] == 1, "one accepted session claim");
+        need(env, m.gaps_declared == 2 && m.gaps_completed == 1,
+             "an old-session gap cancelled by the change, and a new-session loss recovered");
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 4 && m.resyncs == 4, "one accepted session claim per channel");
+        need(env, m.recovery_drops >= 3, "late old-session answers dropped");
+      end
+      "feed_walk": begin
+        need(env, m.held_count >= 1023 && m.resyncs == 1 && m.resync_cause[AW_RSY_CLAIM] == 1,
+             "1,023 packets held on one channel, then a session change");
+        need(env, m.jumps >= 1 && m.request_frames == 0 && m.gaps_declared == 0,
+             "a forged jump, and no gap");
+        need(env, m.recovery_drops > 1000, "recovery line at full rate");
+      end
+      "feed_sweep_owed": need(env, m.resync_cause[AW_RSY_CLAIM] == 17 && m.ch[11].owed_since >= 0,
+                              "17 session changes in a row, the last two owed to the sweep");
+      "feed_claim_kinds": begin
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 2 && m.resyncs == 2, "one accepted session claim per channel");
+        need(env, m.jumps >= 2 && m.gaps_declared == 0, "a forged jump on each claiming line, and no gap");
+      end
+      "feed_vf1_joint": begin
+        need(env, m.gaps_declared == 1 && m.evidence_declarations == 1 && m.requests.size() == 1 &&
+             m.requests[0].count == 500, "500 packets lost on both lines declared by evidence and requested");
+        need(env, m.resyncs == 0, "no resync");
+      end
+      "feed_vf1_watermark": begin
+        need(env, m.gaps_declared == 1 && m.evidence_declarations == 1, "the joint loss declared by evidence");
+        need(env, m.watermark_resyncs == 1 && m.resyncs == 1, "one watermark resync during the merge");
+        need(env, m.fills > 0 && m.fills < 500, "the resync falls inside the merge");
       end
       "feed_watermark": begin
         need(env, m.watermark_resyncs == 1, "one watermark resync");
@@ -261,18 +310,227 @@ class aw_feed_rec_tests;
     env.drain();
   endtask
 
-  // a session change on both lines while an old-session gap waits for its retransmission
+  // Session changes on both lines, one packet every 0.5 us, with the first packet of the new
+  // session at 100 us. Channel 2 has no skew. On channel 3 feed A leads by 5 us and loses the last
+  // three old packets, so feed B's copies arrive at E while A's claim stands, and both lines lose
+  // new sequence 10. On channel 4 feed B leads by 19.999 us and loses new sequence 1, so feed A's
+  // copy confirms below the claim. On channel 6 feed A leads by 5 us, and a 3-packet loss on both
+  // lines 30 us before the change is still waiting for its 80 us round trip.
   static function void session_gap(aw_feed_env env, aw_feed_plan plan);
-    plan.skew = us(1.3);
-    for (int i = 0; i < 300; i++) begin
-      longint t = us(i);
-      bit lose = i >= 100 && i < 103;
-      for (int c = 0; c < 4; c++) void'(plan.put(c, t + 20 * c));
-      if (i == 150) begin
-        plan.session[5] = 32'h5E55_1005;
-        plan.next[5] = 1;
+    int chans[4] = '{2, 3, 4, 6};
+    int skews[4] = '{0, us(5), 7812, us(5)};
+    int leads[4] = '{0, 0, 1, 0};
+    for (int i = 0; i < 400; i++) begin
+      longint t = us(0.5 * i);
+      for (int k = 0; k < 4; k++) begin
+        int c = chans[k];
+        bit lose_a = 0;
+        bit lose_b = 0;
+        plan.skew = skews[k];
+        plan.lead = leads[k];
+        if (i == 200) begin
+          plan.session[c] = 32'h5E55_1000 + c;
+          plan.next[c] = 1;
+        end
+        if (c == 3 && i >= 197 && i < 200) lose_a = 1;
+        if (c == 3 && plan.next[c] == 10 && i >= 200) {lose_a, lose_b} = 2'b11;
+        if (c == 4 && i == 200) lose_b = 1;
+        if (c == 6 && i >= 140 && i < 143) {lose_a, lose_b} = 2'b11;
+        void'(plan.put(c, t + 40 * k, lose_a, lose_b));
       end
-      void'(plan.put(5, t + 90, lose, lose));
+    end
+    plan.skew = 0;
+    plan.lead = 0;
+  endfunction
+
+  // Message model counterexample: a forged jump of the old session on the line that holds a session
+  // claim must not displace that claim. Channel 8: feed A leads by 5 us and forges 2 us after the
+  // first new packet. Channel 9: feed B leads by 5 us and forges the same way. The lagging line
+  // confirms at sequence 1, and every new packet is applied.
+  static function void claim_kinds(aw_feed_env env, aw_feed_plan plan);
+    for (int i = 0; i < 400; i++) begin
+      longint t = us(0.5 * i);
+      for (int c = 8; c < 10; c++) begin
+        plan.skew = us(5);
+        plan.lead = c - 8;
+        if (i == 200) begin
+          plan.session[c] = 32'h5E55_4000 + c;
+          plan.next[c] = 1;
+        end
+        void'(plan.put(c, t + 60 * (c - 8)));
+      end
+    end
+    plan.put_one(0, 8, env.rtx_agent.lib_first[8] + 70000, 32'h5E55_0008, us(102) + 7);
+    plan.put_one(1, 9, env.rtx_agent.lib_first[9] + 70000, 32'h5E55_0009, us(102) + 67);
+    plan.skew = 0;
+    plan.lead = 0;
+  endfunction
+
+  // Contract 5: channel 11 changes session 17 times in 17 consecutive packets on both lines, each
+  // confirmed at its own edge, so advances 16 and 17 wait for the sweep. Both lines then carry
+  // channel 12 in frames of 45 quotes back to back, and feed B alone adds a frame of channel 13
+  // after every fifth, so the decoder always has messages waiting. Channel 11 goes on between the
+  // long frames, and its records show when the owed advances are made.
+  static function void sweep_owed(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    longint stop;
+    bit [7:0] m[$];
+    aw_feed_frame f;
+    plan.quote_every = 0;
+    for (int i = 0; i < 20; i++) begin
+      for (int c = 11; c < 14; c++) void'(plan.put(c, t + 8 * (c - 11)));
+      t += 64;
+    end
+    for (int k = 1; k <= 17; k++) begin
+      plan.session[11] = 32'h5E55_5000 + k;
+      plan.next[11] = 1;
+      void'(plan.put(11, t));
+      t += 8;
+    end
+    env.idle_from = env.phase_start + t + 4000;
+    stop = t + 45000;
+    for (int i = 0; t < stop; i++) begin
+      longint unsigned seq12 = plan.next[12]++;
+      m.delete();
+      for (int k = 0; k < 45; k++) plan.quote(12, seq12 + k, m);
+      for (int l = 0; l < 2; l++) begin
+        f = aw_feed_build::make(l, 12, plan.session[12], seq12, m);
+        env.place(l, f, env.phase_start + t);
+      end
+      t += 188;
+      void'(plan.put(11, t));
+      t += 8;
+      if (i % 5 == 4) begin
+        longint unsigned seq13 = plan.next[13]++;
+        m.delete();
+        for (int k = 0; k < 45; k++) plan.quote(13, seq13 + k, m);
+        f = aw_feed_build::make(1, 13, plan.session[13], seq13, m);
+        env.place(1, f, env.phase_start + t);
+      end
+    end
+    env.idle_to = env.phase_start + stop;
+  endfunction
+
+  // the owed advances are made within two sweep passes of the table under the backlog
+  static function void sweep_time(aw_feed_env env);
+    aw_feed_chan st = env.seq.ch[11];
+    longint bound = 2 * 16 * env.n_inst + 1024;
+    longint delay;
+    void'($value$plusargs("feed_sweep_bound=%d", bound));
+    $display("MEASURE feed_sweep_owed_bound_cycles %0d", bound);
+    $display("MEASURE feed_sweep_owed_commit_idle_max_cycles %0d", env.idle_run_max);
+    if (env.idle_run_max >= 64)
+      env.fail($sformatf("the feed backlog emptied: %0d cycles without a commit", env.idle_run_max));
+    if (st.advanced_at < 0) begin
+      env.fail("the owed epoch advances were never seen in the channel's records");
+      return;
+    end
+    delay = longint'(real'(st.advanced_at - st.owed_since) / 2.56);
+    $display("MEASURE feed_sweep_owed_advance_cycles %0d", delay);
+    // channel 11 sends a packet every 196 cycles, so the advance is seen up to that much later
+    if (delay > bound + 196)
+      env.fail($sformatf("owed epoch advances made %0d cycles after the resync, bound %0d", delay, bound));
+  endfunction
+
+  // every packet of the new session, from sequence 1, committed once and in order in the last epoch
+  static function void new_session_whole(aw_feed_env env, string name, int chans[$]);
+    foreach (chans[k]) begin
+      int c = chans[k];
+      int n = env.committed_seq[c].size();
+      bit [3:0] last_epoch;
+      longint unsigned want = 1;
+      if (n == 0) begin
+        env.fail($sformatf("channel %0d: nothing committed", c));
+        continue;
+      end
+      last_epoch = env.committed_epoch[c][n-1];
+      foreach (env.committed_seq[c][i]) begin
+        if (env.committed_epoch[c][i] != last_epoch) continue;
+        if (env.committed_seq[c][i] != want) begin
+          env.fail($sformatf("channel %0d: new-session packet %0d committed where %0d was due", c,
+                             env.committed_seq[c][i], want));
+          break;
+        end
+        want++;
+      end
+      $display("MEASURE %s_chan%0d_new_session_packets %0d", name, c, want - 1);
+      if (want - 1 != 200) env.fail($sformatf("channel %0d: %0d of 200 new-session packets committed", c, want - 1));
+    end
+  endfunction
+
+  // RV-11: all three lines at full rate with 60-byte frames over 32 channels. Feed A loses the
+  // packet at E of channel 5 and delivers the next 1,023, which are held because the gap timer is
+  // 60 us. Feed B lags by 25 us, so its copy of the missing packet starts an advance over all 1,023,
+  // and feed A sends a forged far-future packet of the channel 40 ns later. Ten microseconds on,
+  // the channel changes session on both lines. The recovery line repeats old packets throughout,
+  // which are all dropped.
+  static int walk_chan = 5;
+  static longint unsigned walk_first;
+
+  static function void walk(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    longint walk_at;
+    int c = 0;
+    plan.quote_every = 0;
+    plan.skew = us(25);
+    for (int i = 0; i < 640; i++) begin
+      void'(plan.put(i % 32, t));
+      t += 8;
+    end
+    walk_first = plan.put(walk_chan, t, 1, 0);
+    t += 8;
+    for (int i = 0; i < 1023; i++) begin
+      void'(plan.put(walk_chan, t));
+      t += 8;
+    end
+    walk_at = t - 8 * 1024 + plan.skew;
+    plan.put_one(0, walk_chan, plan.next[walk_chan] + 100000, plan.session[walk_chan], walk_at + 16);
+    for (int i = 0; t < walk_at + us(80); i++) begin
+      if (t >= walk_at + us(10) && plan.session[walk_chan] == 32'h5E55_0000 + walk_chan) begin
+        plan.session[walk_chan] = 32'h5E55_3000 + walk_chan;
+        plan.next[walk_chan] = 1;
+      end
+      void'(plan.put(i % 32, t));
+      t += 8;
+    end
+    for (longint r = 2000; r < t + plan.skew; r += 8) begin
+      int k = $urandom_range(0, 31);
+      aw_feed_frame f = aw_feed_build::make(2, k, 32'h5E55_0000 + k, env.rtx_agent.lib_first[k], plan.empty);
+      env.place(2, f, env.phase_start + r);
+    end
+  endfunction
+
+  // the advance over the held packets ends within the assumed bound
+  static function void walk_time(aw_feed_env env, aw_feed_plan plan);
+    longint bound = 8704;
+    longint start = -1;
+    longint stop = -1;
+    void'($value$plusargs("feed_walk_bound=%d", bound));
+    foreach (env.committed_seq[walk_chan][i]) begin
+      if (env.committed_seq[walk_chan][i] == walk_first && start < 0) start = env.committed_cycle[walk_chan][i];
+      if (env.committed_seq[walk_chan][i] == walk_first + 1023 && stop < 0) stop = env.committed_cycle[walk_chan][i];
+    end
+    if (start < 0 || stop < 0) begin
+      env.fail("the walked packets were not committed");
+      return;
+    end
+    $display("MEASURE feed_walk_cycles %0d", stop - start);
+    $display("MEASURE feed_walk_bound_cycles %0d", bound);
+    if (stop - start > bound)
+      env.fail($sformatf("the advance over 1,023 held packets took %0d cycles to commit, bound %0d", stop - start,
+                         bound));
+  endfunction
+
+  // VF-1: one channel at full line rate, both lines lose the same 500 packets with under 1 us of
+  // skew; the lagging line's next packet declares the hole at once
+  static function void vf1(aw_feed_env env, aw_feed_plan plan, int packets);
+    plan.quote_every = 0;
+    plan.lead = $urandom_range(0, 1);
+    plan.skew = $urandom_range(0, us(0.99));
+    $display("MEASURE %s_skew_cycles %0d", packets > 6000 ? "feed_vf1_watermark" : "feed_vf1_joint", plan.skew);
+    for (int i = 0; i < packets; i++) begin
+      bit lose = i >= 2000 && i < 2500;
+      void'(plan.put(7, 8 * i, lose, lose));
     end
   endfunction
 
