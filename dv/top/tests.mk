@@ -295,8 +295,8 @@ feed_claim_kinds_DUT := aw_ptr_top
 feed_claim_kinds_SEEDS := 1 2
 feed_claim_kinds_ARGS := +test=feed_claim_kinds +max_cycles=300000 $(FEED_ARGS)
 
-# a table of 1,024 instruments, so that two sweep passes fit in the run
-feed_sweep_owed_F := dv/top/feed/top_1k.f
+# a table of 128 instruments, so that two sweep passes fit in the backlog that the buffer can hold
+feed_sweep_owed_F := dv/top/feed/top_128.f
 feed_sweep_owed_TOP := tb_top
 feed_sweep_owed_DUT := aw_ptr_top
 feed_sweep_owed_SEEDS := 1

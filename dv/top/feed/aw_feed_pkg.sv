@@ -574,8 +574,25 @@ package aw_feed_pkg;
           mid_packet[r.chan] = !r.last;
           return;
         end
-        // the rest of a stream that a resync cut short is dropped whole, never inside a packet
+        // The rest of a stream that a resync cut short is dropped, never inside a packet. After several
+        // resyncs in a row, whole packets of a later cut stream may still be applied, so the records are
+        // dropped up to the first one that matches.
         if (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional && !mid_packet[r.chan]) begin
+          int upto = -1;
+          foreach (seq.expected[r.chan][i]) begin
+            if (!seq.expected[r.chan][i].optional) break;
+            if ((i == 0 || seq.expected[r.chan][i-1].last) && same_rec(seq.expected[r.chan][i], r)) begin
+              upto = i;
+              break;
+            end
+          end
+          if (upto > 0) begin
+            repeat (upto) begin
+              seq.record_done(seq.expected[r.chan].pop_front());
+              optional_dropped++;
+            end
+            continue;
+          end
           while (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional) begin
             seq.record_done(seq.expected[r.chan].pop_front());
             optional_dropped++;

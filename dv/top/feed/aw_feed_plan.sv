@@ -110,7 +110,11 @@ class aw_feed_rec_tests;
       "feed_session_gap": rtx.rtt_cycles = us(80);
       "feed_walk": env.gap_timer_ns = 60000;
       "feed_claim_kinds": ;
-      "feed_sweep_owed": env.seq.epoch_budget = 1;
+      "feed_sweep_owed": begin
+        env.seq.epoch_budget = 1;
+        rtx.rtt_cycles = us(40);
+        rtx.ready_percent = 100;
+      end
       "feed_vf1_joint": begin
         rtx.rtt_cycles = us(20);
         rtx.rtt_jitter = us(5);
@@ -233,8 +237,11 @@ class aw_feed_rec_tests;
              "a forged jump, and no gap");
         need(env, m.recovery_drops > 1000, "recovery line at full rate");
       end
-      "feed_sweep_owed": need(env, m.resync_cause[AW_RSY_CLAIM] == 17 && m.ch[11].owed_since >= 0,
-                              "17 session changes in a row, the last two owed to the sweep");
+      "feed_sweep_owed": begin
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 17 && m.ch[11].owed_since >= 0,
+             "17 session changes in a row, the last two owed to the sweep");
+        need(env, m.gaps_declared == 1 && m.gaps_completed == 1, "one gap that holds the backlog back");
+      end
       "feed_claim_kinds": begin
         need(env, m.resync_cause[AW_RSY_CLAIM] == 2 && m.resyncs == 2, "one accepted session claim per channel");
         need(env, m.jumps >= 2 && m.gaps_declared == 0, "a forged jump on each claiming line, and no gap");
@@ -295,10 +302,10 @@ class aw_feed_rec_tests;
         need(env, m.resync_cause[AW_RSY_BELOW_E] == 0, "no resync of lines below E");
       end
       "feed_window": begin
-        need(env, m.gaps_declared == 1 && m.gaps_completed == 1 && m.requests[0].count == 985,
-             "a loss of 985 packets at one thirty-second of line rate recovered by one request");
-        need(env, m.resync_cause[AW_RSY_CLAIM] == 1 && m.resyncs == 1,
-             "a loss of 100 packets at full line rate confirmed as a jump");
+        need(env, m.gaps_declared == 2 && m.gaps_completed == 2 && m.requests.size() == 2 &&
+             m.requests[0].count == 985, "a loss of 985 packets at one thirty-second of line rate recovered by one request");
+        need(env, m.requests.size() == 2 && m.requests[1].count == 100 && m.evidence_declarations == 2 && m.resyncs == 0,
+             "a loss of 100 packets at full line rate declared by feed B's copy and recovered without a resync");
       end
       default: ;
     endcase
@@ -366,49 +373,59 @@ class aw_feed_rec_tests;
     plan.lead = 0;
   endfunction
 
-  // Contract 5: channel 11 changes session 17 times in 17 consecutive packets on both lines, each
-  // confirmed at its own edge, so advances 16 and 17 wait for the sweep. Both lines then carry
-  // channel 12 in frames of 45 quotes back to back, and feed B alone adds a frame of channel 13
-  // after every fifth, so the decoder always has messages waiting. Channel 11 goes on between the
-  // long frames, and its records show when the owed advances are made.
+  // Contract 5: both lines carry channel 12 in frames of 45 quotes back to back, and one of its
+  // packets is lost on both lines, so about 3,000 cells of quotes queue behind its gap until the
+  // answer comes 40 us after the request. Just after that answer releases the queue, channel 11
+  // changes session 17 times in 17 consecutive packets on both lines, each confirmed at its own
+  // edge, so advances 16 and 17 are owed to the sweep while the decoder works through the backlog.
+  // Channel 11 goes on between the long frames, and its records show when the owed advances are made.
   static function void sweep_owed(aw_feed_env env, aw_feed_plan plan);
     longint t = 0;
+    longint reveal = -1;
+    longint burst;
     longint stop;
     bit [7:0] m[$];
-    aw_feed_frame f;
     plan.quote_every = 0;
     for (int i = 0; i < 20; i++) begin
-      for (int c = 11; c < 14; c++) void'(plan.put(c, t + 8 * (c - 11)));
+      for (int c = 11; c < 13; c++) void'(plan.put(c, t + 8 * (c - 11)));
       t += 64;
     end
-    for (int k = 1; k <= 17; k++) begin
-      plan.session[11] = 32'h5E55_5000 + k;
-      plan.next[11] = 1;
-      void'(plan.put(11, t));
-      t += 8;
-    end
-    env.idle_from = env.phase_start + t + 4000;
-    stop = t + 45000;
+    burst = -1;
+    stop = t + 60000;
     for (int i = 0; t < stop; i++) begin
       longint unsigned seq12 = plan.next[12]++;
+      bit lose = i == 10;
       m.delete();
       for (int k = 0; k < 45; k++) plan.quote(12, seq12 + k, m);
-      for (int l = 0; l < 2; l++) begin
-        f = aw_feed_build::make(l, 12, plan.session[12], seq12, m);
-        env.place(l, f, env.phase_start + t);
+      if (!lose) begin
+        aw_feed_frame f;
+        env.rtx_agent.remember(12, plan.session[12], seq12, aw_feed_build::make(0, 12, plan.session[12], seq12, m));
+        for (int l = 0; l < 2; l++) begin
+          f = aw_feed_build::make(l, 12, plan.session[12], seq12, m);
+          env.place(l, f, env.phase_start + t);
+        end
+      end else begin
+        env.rtx_agent.remember(12, plan.session[12], seq12, aw_feed_build::make(0, 12, plan.session[12], seq12, m));
+        plan.joint_lost++;
       end
+      if (i == 11) reveal = t + 187;
       t += 188;
-      void'(plan.put(11, t));
-      t += 8;
-      if (i % 5 == 4) begin
-        longint unsigned seq13 = plan.next[13]++;
-        m.delete();
-        for (int k = 0; k < 45; k++) plan.quote(13, seq13 + k, m);
-        f = aw_feed_build::make(1, 13, plan.session[13], seq13, m);
-        env.place(1, f, env.phase_start + t);
+      if (reveal >= 0 && burst < 0 && t >= reveal + us(61.5)) begin
+        burst = t;
+        for (int k = 1; k <= 17; k++) begin
+          // each session starts at its own sequence, so that the records of cut streams differ
+          plan.session[11] = 32'h5E55_5000 + k;
+          plan.next[11] = 100 * k;
+          void'(plan.put(11, t));
+          t += 8;
+        end
+        env.idle_from = env.phase_start + burst + 500;
+        env.idle_to = env.phase_start + burst + 5000;
+      end else begin
+        void'(plan.put(11, t));
+        t += 8;
       end
     end
-    env.idle_to = env.phase_start + stop;
   endfunction
 
   // the owed advances are made within two sweep passes of the table under the backlog
@@ -719,17 +736,18 @@ class aw_feed_rec_tests;
     end
   endfunction
 
-  // 33 single losses on both lines, 0.4 us apart, reveal 33 holes before the first is declared
+  // 33 single losses on feed A, 0.4 us apart, reveal 33 holes before feed B, 15 us behind, fills
+  // the first; feed B never delivers past a hole before filling it, so none is declared
   static function void holes33(aw_feed_env env, aw_feed_plan plan);
     longint t = 0;
-    plan.skew = us(0.5);
+    plan.skew = us(15);
     plan.quote_every = 0;
     for (int i = 0; i < 20; i++) begin
       void'(plan.put(5, t));
       t += us(1);
     end
     for (int k = 0; k < 33; k++) begin
-      void'(plan.put(5, t, 1, 1));
+      void'(plan.put(5, t, 1, 0));
       void'(plan.put(5, t + us(0.2)));
       t += us(0.4);
     end
@@ -741,10 +759,10 @@ class aw_feed_rec_tests;
   endfunction
 
   // Recovery limits: a joint loss is recovered only while the packets behind it stay inside the
-  // window until the declaration. At one thirty-second of line rate about 31 packets follow the
-  // reveal in 20 us, so 985 lost packets end 1,016 above E. At full line rate the 924th packet
-  // after a 100-packet loss is beyond the window 18.9 us after the reveal, and feed B confirms it
-  // at the same edge.
+  // window until the declaration. Feed B lags by 40 cycles, and its copy of the revealing packet
+  // declares the hole, so 985 lost packets at one thirty-second of line rate end 1,016 above E
+  // only briefly. At full line rate with no skew, feed B's copy at the revealing edge declares the
+  // 100-packet hole at once, long before the packet 1,024 above E comes 18.9 us later.
   static function void window(aw_feed_env env, aw_feed_plan plan);
     longint t = 0;
     plan.quote_every = 0;
