@@ -7,6 +7,7 @@ package aw_feed_pkg;
   localparam bit [15:0] AW_FEED_INST_ADDR = 16'h0080;
   localparam bit [15:0] AW_FEED_INST_CFG = 16'h0098;
   localparam bit [15:0] AW_FEED_INST_CMD = 16'h009C;
+  localparam bit [15:0] AW_FEED_INST_DATA0 = 16'h0084;
   localparam bit [15:0] AW_FEED_MAP_GROUP = 16'h1000;
   localparam bit [15:0] AW_FEED_MAP_PORT = 16'h1004;
   localparam bit [15:0] AW_FEED_COUNTER = 16'h0100;
@@ -413,6 +414,15 @@ package aw_feed_pkg;
     int unsigned errors;
     bit mid_packet[AW_FEED_CHANNELS];
     int unsigned optional_dropped;
+    // packets committed whole, in commit order, with their epoch
+    longint unsigned committed_seq[AW_FEED_CHANNELS][$];
+    bit [3:0] committed_epoch[AW_FEED_CHANNELS][$];
+    longint committed_cycle[AW_FEED_CHANNELS][$];
+    // longest run of cycles without a commit record between these cycles
+    longint idle_from = -1;
+    longint idle_to = -1;
+    longint idle_run;
+    longint idle_run_max;
 
     function new(virtual aw_axis_if #(1) vif_a, virtual aw_axis_if #(1) vif_b, virtual aw_axis_if #(1) vif_r,
                  virtual aw_commit_if cm);
@@ -440,6 +450,11 @@ package aw_feed_pkg;
       foreach (passed[l]) passed[l] = 0;
       foreach (first_seen[l]) first_seen[l] = -1;
       foreach (mid_packet[c]) mid_packet[c] = 0;
+      foreach (committed_seq[c]) begin
+        committed_seq[c].delete();
+        committed_epoch[c].delete();
+        committed_cycle[c].delete();
+      end
       seq.reset();
     endfunction
 
@@ -526,7 +541,8 @@ package aw_feed_pkg;
     endfunction
 
     static function bit same_rec(aw_feed_rec e, aw_feed_rec r);
-      bit same = e.seq == r.seq && e.epoch == r.epoch && e.op == r.op && e.last == r.last;
+      bit epoch_ok = e.epoch == r.epoch || (e.owed != 0 && int'(4'(e.epoch - r.epoch)) <= e.owed);
+      bit same = e.seq == r.seq && epoch_ok && e.op == r.op && e.last == r.last;
       if (e.op != 0) same = same && e.inst == r.inst && e.unknown == r.unknown;
       return same;
     endfunction
@@ -536,6 +552,7 @@ package aw_feed_pkg;
       else if (r.unknown) seq.unknown_msgs++;
       else if (r.op == 4) seq.heartbeats++;
       else seq.table_msgs++;
+      if (r.op >= 1 && r.op <= 3 && !r.unknown) seq.halted[r.inst] = r.status == 1;
       if (r.last) seq.applied++;
     endfunction
 
@@ -543,15 +560,39 @@ package aw_feed_pkg;
       aw_feed_rec e;
       seen_records++;
       if (trace) $display("feed trace: cycle %0d commit %s", cycle, r.text());
+      if (r.last) begin
+        committed_seq[r.chan].push_back(r.seq);
+        committed_epoch[r.chan].push_back(r.epoch);
+        committed_cycle[r.chan].push_back(cycle);
+      end
       forever begin
         if (seq.expected[r.chan].size() != 0 && same_rec(seq.expected[r.chan][0], r)) begin
+          r.status = seq.expected[r.chan][0].status;
+          owed_seen(seq.expected[r.chan][0], r);
           seq.record_done(seq.expected[r.chan].pop_front());
           count_record(r);
           mid_packet[r.chan] = !r.last;
           return;
         end
-        // the rest of a stream that a resync cut short is dropped whole, never inside a packet
+        // The rest of a stream that a resync cut short is dropped, never inside a packet. After several
+        // resyncs in a row, whole packets of a later cut stream may still be applied, so the records are
+        // dropped up to the first one that matches.
         if (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional && !mid_packet[r.chan]) begin
+          int upto = -1;
+          foreach (seq.expected[r.chan][i]) begin
+            if (!seq.expected[r.chan][i].optional) break;
+            if ((i == 0 || seq.expected[r.chan][i-1].last) && same_rec(seq.expected[r.chan][i], r)) begin
+              upto = i;
+              break;
+            end
+          end
+          if (upto > 0) begin
+            repeat (upto) begin
+              seq.record_done(seq.expected[r.chan].pop_front());
+              optional_dropped++;
+            end
+            continue;
+          end
           while (seq.expected[r.chan].size() != 0 && seq.expected[r.chan][0].optional) begin
             seq.record_done(seq.expected[r.chan].pop_front());
             optional_dropped++;
@@ -586,6 +627,20 @@ package aw_feed_pkg;
       end
     endfunction
 
+    // The first record that shows every owed advance made ends the channel's owed state. A later
+    // record of a packet queued while advances were owed must show them too.
+    function void owed_seen(aw_feed_rec e, aw_feed_rec r);
+      aw_feed_chan st = seq.ch[r.chan];
+      if (e.owed == 0) return;
+      if (r.epoch == e.epoch) begin
+        if (st.owed != 0) begin
+          st.owed = 0;
+          st.advanced_at = e.ingress;
+        end
+      end else if (st.owed == 0)
+        fail($sformatf("record with epoch %0d after the owed advances to %0d were seen: %s", r.epoch, e.epoch, r.text()));
+    endfunction
+
     task watch();
       forever begin
         @(negedge vif[0].clk);
@@ -603,6 +658,11 @@ package aw_feed_pkg;
           if (in_reset) begin
             fail($sformatf("commit during reset or initialization: %s", r.text()));
           end else compare(r);
+        end
+        if (idle_from >= 0 && cycle >= idle_from && cycle < idle_to) begin
+          if (cm.valid === 1'b1) idle_run = 0;
+          else idle_run++;
+          if (idle_run > idle_run_max) idle_run_max = idle_run;
         end
         if (rtx != null && rtx.tvalid === 1'b1 && rtx.tready === 1'b1) rtx_beats++;
         if (rtx_agent != null && !in_reset) rtx_agent.check_owed(edge_ptp);
@@ -1087,6 +1147,7 @@ package aw_feed_pkg;
       check_counters(env, name);
       env.measure(name);
       if (name == "feed_corrupt") measure_corrupt(env);
+      if (name == "feed_msgs") check_halted(env, name);
       if (name == "feed_forged") begin
         $display("MEASURE %s_jumps %0d", name, env.seq.jumps);
         if (env.variants_sent.exists("forged_edge"))
@@ -1135,6 +1196,28 @@ package aw_feed_pkg;
       $display("MEASURE %s_counters_wrong %0d", name, wrong);
       $display("MEASURE %s_outcomes_undecided %0d", name,
                env.seq.undecided[0] + env.seq.undecided[1] + env.seq.undecided[2]);
+    endtask
+
+    // every configured entry's halted flag against the last quote, status or snapshot committed to it
+    static task check_halted(aw_feed_env env, string name);
+      int unsigned wrong = 0;
+      int unsigned halted = 0;
+      for (int i = 0; i < env.n_configured; i++) begin
+        bit [31:0] word;
+        bit want = env.seq.halted.exists(i) ? env.seq.halted[i] : 1'b0;
+        apb.write(AW_FEED_INST_ADDR, i);
+        apb.write(AW_FEED_INST_CMD, 1);
+        apb.read(AW_FEED_INST_DATA0, word);
+        if (want) halted++;
+        if (word[1] != want) begin
+          wrong++;
+          if (wrong <= 10)
+            env.fail($sformatf("instrument %0d: halted flag %0d, model %0d (last write %s)", i, word[1], want,
+                               env.seq.halted.exists(i) ? "committed" : "none"));
+        end
+      end
+      $display("MEASURE %s_entries_halted %0d", name, halted);
+      $display("MEASURE %s_halted_flags_wrong %0d", name, wrong);
     endtask
 
     // DR-10: the first requests ask for exactly the packets lost on both lines
@@ -1229,6 +1312,8 @@ package aw_feed_pkg;
       $display("MEASURE %s_gaps_declared %0d", name, env.seq.gaps_declared);
       $display("MEASURE %s_gaps_completed %0d", name, env.seq.gaps_completed);
       $display("MEASURE %s_requests_owed %0d", name, env.seq.request_frames);
+      $display("MEASURE %s_requests_withdrawn %0d", name, env.seq.withdrawn_requests);
+      $display("MEASURE %s_declared_by_evidence %0d", name, env.seq.evidence_declarations);
       $display("MEASURE %s_requests_seen %0d", name, env.rtx_agent.frames);
       $display("MEASURE %s_retries_seen %0d", name, env.rtx_agent.retries_seen);
       $display("MEASURE %s_request_delay_max_ns %0d", name, env.rtx_agent.max_delay_ns);
