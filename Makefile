@@ -42,9 +42,10 @@ RUNS := $(foreach test,$(SELECTED_TESTS),\
 
 # Verilator build and run of one test: $(call VERILATOR_CMD,list,top,seed,dir,plusargs)
 VERILATOR := verilator
-VERILATOR_CMD = $(VERILATOR) --binary --assert --timing --timescale 1ns/1ps \
+VERILATOR_FLAGS := --binary --assert --timing --timescale 1ns/1ps \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style -j 1 \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+VERILATOR_CMD = $(VERILATOR) $(VERILATOR_FLAGS) \
   -f $(1) --top-module $(2) -Mdir $(4)/obj -o sim >$(4)/build.log 2>&1 \
   && $(4)/obj/sim +verilator+seed+$(3) +verilator+rand+reset+2 $(5)
 
@@ -105,3 +106,71 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# coverage: the runs below, built with line, branch and user coverage once per
+# testbench, each on the first seed of its test unless NAME_COV_SEEDS is set
+COV_DIR := $(BUILD)/coverage
+COV_JOBS ?= $(NPROC)
+COV_TIMEOUT ?= 900
+COV_BUILD_JOBS ?= 4
+COV_MIN_LINE ?= 90
+COV_MIN_BRANCH ?= 90
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+VERILATOR_COVERAGE := verilator_coverage
+
+# top-level runs come first, so that the longest build starts first
+COV_TESTS ?= top_smoke top_apb_regs top_order_gate top_gap_threshold top_order_rate top_kills \
+  top_backpressure top_reset_mid top_credit top_rate top_auto_kill top_pin_busy top_events top_stale \
+  top_recovery feed_corrupt feed_forged feed_session_gap feed_watermark feed_retry_dead feed_gaps_nine \
+  feed_hostile feed_holes33 feed_below_e feed_window feed_claim_replay \
+  common_stream common_ram common_mul common_sync ctrl_kill ctrl_regs ctrl_apb ctrl_events ctrl_wd \
+  feed_seq_chaos feed_seq_special gap_rec_random gap_rec_events inst_tbl_random line_rx_causes \
+  line_rx_random msg_dec_random pkt_buf risk_pipe_directed risk_pipe_random
+
+cov_seeds = $(or $($(1)_COV_SEEDS),$(firstword $($(1)_SEEDS)))
+cov_corpus = $(foreach pair,$(FEED_CORPUS_TESTS),$(if $(filter $(1),$(firstword $(subst :, ,$(pair)))),\
+  $(CORPUS_DIR)/$(lastword $(subst :, ,$(pair))).txt)) $(if $(filter top_order_rate_feed,$(1)),$(CORPUS_DIR)/msgs.txt)
+COV_RUNS := $(foreach test,$(COV_TESTS),$(foreach seed,$(call cov_seeds,$(test)),$(COV_DIR)/run/$(test)/$(seed)/result))
+UNKNOWN_COV_TESTS := $(filter-out $(TESTS),$(COV_TESTS))
+
+.PHONY: coverage coverage-runs
+
+coverage:
+ifneq ($(UNKNOWN_COV_TESTS),)
+	@echo "coverage: not registered: $(UNKNOWN_COV_TESTS)"; exit 1
+endif
+	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs; \
+	scripts/test_summary.sh /dev/null $(COV_RUNS) | tee $(COV_DIR)/runs.txt; \
+	[ "$${PIPESTATUS[0]}" -eq 0 ] || status=1; \
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat \
+	  $(patsubst %/result,%/coverage.dat,$(COV_RUNS)) >$(COV_DIR)/merge.log 2>&1 \
+	  || { echo "coverage: merge failed ($(COV_DIR)/merge.log)"; status=1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  >>$(COV_DIR)/merge.log 2>&1 || { echo "coverage: annotation failed ($(COV_DIR)/merge.log)"; status=1; }; \
+	python3 scripts/coverage_report.py $(COV_DIR)/merged.dat $(RTL_F) $(COV_EXCLUSIONS) $(COV_DIR) \
+	  $(COV_MIN_LINE) $(COV_MIN_BRANCH) || status=1; \
+	exit $$status
+
+coverage-runs: $(COV_RUNS)
+
+# one build per testbench top, with the file list of the first test that names it
+$(foreach test,$(COV_TESTS),$(if $(COV_F_$($(test)_TOP)),,$(eval COV_F_$($(test)_TOP) := $($(test)_F))))
+
+$(COV_DIR)/bench/%/obj/sim:
+	@mkdir -p $(COV_DIR)/bench/$*
+	@echo "coverage: building $*"
+	@$(VERILATOR) $(VERILATOR_FLAGS) --build-jobs $(COV_BUILD_JOBS) --coverage-line --coverage-user -f $(COV_F_$*) --top-module $* \
+	  -Mdir $(@D) -o sim >$(COV_DIR)/bench/$*/build.log 2>&1 \
+	  || { echo "coverage: build of $* failed ($(COV_DIR)/bench/$*/build.log)"; exit 1; }
+
+$(foreach test,$(COV_TESTS),$(foreach seed,$(call cov_seeds,$(test)),\
+  $(eval $(COV_DIR)/run/$(test)/$(seed)/result: $(COV_DIR)/bench/$($(test)_TOP)/obj/sim $(call cov_corpus,$(test)))))
+
+$(COV_DIR)/run/%/result:
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@scripts/run_test.sh $@ $(or $($(firstword $(subst /, ,$*))_COV_TIMEOUT),$(COV_TIMEOUT)) \
+	  $(firstword $(subst /, ,$*)) $(lastword $(subst /, ,$*)) -- \
+	  $(COV_DIR)/bench/$($(firstword $(subst /, ,$*))_TOP)/obj/sim +verilator+seed+$(lastword $(subst /, ,$*)) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(@D)/coverage.dat $($(firstword $(subst /, ,$*))_ARGS)
