@@ -11,4 +11,5 @@ dv/top/aw_commit_if.sv
 dv/top/aw_ctl_if.sv
 dv/top/feed/aw_feed_pkg.sv
 dv/top/aw_top_pkg.sv
+dv/top/aw_top_cov.sv
 dv/top/tb_top.sv
