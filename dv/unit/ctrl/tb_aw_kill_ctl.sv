@@ -633,7 +633,7 @@ module tb_aw_kill_ctl;
     rej_slow[client] = slow;
     if (slow) rej_slow_start = start;
     if ((cfg != 0) && (level > longint'(cfg[31:16]))) begin
-      rej_due.push_back(longint unsigned'(start + (slow ? 6 : 5)));
+      rej_due.push_back(start + (slow ? 6 : 5));
       rej_due_client.push_back(client);
     end
   endfunction
