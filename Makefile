@@ -133,15 +133,19 @@ cov_corpus = $(foreach pair,$(FEED_CORPUS_TESTS),$(if $(filter $(1),$(firstword 
 COV_RUNS := $(foreach test,$(COV_TESTS),$(foreach seed,$(call cov_seeds,$(test)),$(COV_DIR)/run/$(test)/$(seed)/result))
 UNKNOWN_COV_TESTS := $(filter-out $(TESTS),$(COV_TESTS))
 
-.PHONY: coverage coverage-runs
+.PHONY: coverage coverage-runs coverage-report
 
 coverage:
 ifneq ($(UNKNOWN_COV_TESTS),)
 	@echo "coverage: not registered: $(UNKNOWN_COV_TESTS)"; exit 1
 endif
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	@$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs; \
+	$(MAKE) --no-print-directory coverage-report
+
+# the report alone, on the runs already in COV_DIR
+coverage-report:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(COV_JOBS) coverage-runs; \
 	scripts/test_summary.sh /dev/null $(COV_RUNS) | tee $(COV_DIR)/runs.txt; \
 	[ "$${PIPESTATUS[0]}" -eq 0 ] || status=1; \
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat \
