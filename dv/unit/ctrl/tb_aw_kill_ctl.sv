@@ -646,7 +646,7 @@ module tb_aw_kill_ctl;
              start + (slow ? 6 : 5) - longint'(edge_count) + 2
              ));
       end
-      rej_due.push_back(edge_t'(start + (slow ? 6 : 5)));
+      rej_due.push_back(start + (slow ? 6 : 5));
       rej_due_client.push_back(client);
     end
   endfunction
