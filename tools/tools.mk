@@ -27,3 +27,4 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
 TOOL_VERSIONS = poppy --version; gatesyn --version; eqcheck --version; laypnr -version
 
 include tools/synth.mk
+include tools/pnr.mk
