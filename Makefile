@@ -23,6 +23,32 @@ SYNTH_SDC := syn/aw_ptr.sdc
 SYNTH_PARAMS ?=
 SYNTH_DIR ?= $(BUILD)/synth
 
+# layout: each unit of the top at the layout size, one at a time, outside CI
+PNR_DIR ?= $(BUILD)/pnr
+PNR_UNITS ?= u_msg_dec u_ord_parse u_rx_a u_ctrl u_kill_ctl u_risk_pipe u_inst_tbl \
+  u_feed_seq u_stale_wd u_pkt_buf
+PNR_LAYOUT_SIZE := N_INST=1024 BUF_CELLS=256
+u_rx_a_MODULE := aw_line_rx
+u_rx_a_PARAMS := LINE=0 BUF_CELLS=256
+u_pkt_buf_MODULE := aw_pkt_buf
+u_pkt_buf_PARAMS := BUF_CELLS=256
+u_feed_seq_MODULE := aw_feed_seq
+u_feed_seq_PARAMS := BUF_CELLS=256
+u_msg_dec_MODULE := aw_msg_dec
+u_msg_dec_PARAMS :=
+u_inst_tbl_MODULE := aw_inst_tbl
+u_inst_tbl_PARAMS := N_INST=1024
+u_stale_wd_MODULE := aw_stale_wd
+u_stale_wd_PARAMS :=
+u_ord_parse_MODULE := aw_ord_parse
+u_ord_parse_PARAMS := N_INST=1024
+u_risk_pipe_MODULE := aw_risk_pipe
+u_risk_pipe_PARAMS := N_INST=1024
+u_kill_ctl_MODULE := aw_kill_ctl
+u_kill_ctl_PARAMS := N_INST=1024
+u_ctrl_MODULE := aw_ctrl
+u_ctrl_PARAMS := N_INST=1024 BUF_CELLS=256
+
 include tools/tools.mk
 
 # source files named in a file list, without options and comments
@@ -54,7 +80,8 @@ run_command = $(if $(filter verilator,$(TEST_SIM)),\
   bash -c '$(call VERILATOR_CMD,$($(2)_F),$($(2)_TOP),$(3),$(4),$($(2)_ARGS))',\
   $(call SIM_CMD,$($(2)_F),$($(2)_TOP),$(3),$($(2)_DUT),$(4),$($(2)_ARGS)))
 
-.PHONY: lint test test-verilator test-runs elab synth model mutants clean FORCE
+.PHONY: lint test test-verilator test-runs elab synth pnr pnr-unit pnr-synth pnr-layout pnr-eq \
+  pnr-table model mutants clean FORCE
 
 lint:
 	@status=0; \
@@ -90,6 +117,48 @@ elab:
 
 synth:
 	@$(call SYNTH_CMD,$(TOP),$(RTL_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
+
+# pnr runs every unit in turn, and fails if any step of any unit fails or
+# the table finds a missing or unreadable report; PNR_ONE=unit runs one unit
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_ONE)
+PNR_ONE_MODULE = $($(PNR_ONE)_MODULE)
+PNR_ONE_PARAMS = $($(PNR_ONE)_PARAMS)
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_ONE=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-table || status=1; \
+	exit $$status
+
+pnr-unit:
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-layout
+	@$(MAKE) --no-print-directory pnr-eq
+
+pnr-synth:
+	@if [ -z "$(PNR_ONE_MODULE)" ]; then echo "pnr: unknown unit '$(PNR_ONE)'"; exit 1; fi
+	@rm -rf $(PNR_UNIT_DIR) && mkdir -p $(PNR_UNIT_DIR)
+	@echo "pnr: $(PNR_ONE): synthesis of $(PNR_ONE_MODULE) $(PNR_ONE_PARAMS)"
+	@$(call PNR_SYNTH_CMD,$(PNR_ONE_MODULE),$(PNR_ONE_PARAMS),$(PNR_UNIT_DIR)) \
+	  || { echo "pnr: $(PNR_ONE): synthesis failed, see $(PNR_UNIT_DIR)/synth.log"; exit 1; }
+
+pnr-layout:
+	@echo "pnr: $(PNR_ONE): layout"
+	@rm -rf $(PNR_UNIT_DIR)/flow
+	@$(call PNR_FLOW_CMD,$(PNR_ONE),$(PNR_ONE_MODULE),$(PNR_UNIT_DIR)) \
+	  || { echo "pnr: $(PNR_ONE): layout failed, see $(PNR_UNIT_DIR)/flow.log"; exit 1; }
+
+pnr-eq:
+	@echo "pnr: $(PNR_ONE): equivalence of the routed netlist"
+	@$(call PNR_EQ_CMD,$(PNR_ONE_MODULE),$(PNR_ONE_PARAMS),$(PNR_UNIT_DIR)) \
+	  || { echo "pnr: $(PNR_ONE): equivalence check did not run"; exit 1; }
+	@result=$$(cat $(PNR_UNIT_DIR)/eq/result.txt); \
+	if [ "$$result" != equal ]; then echo "pnr: $(PNR_ONE): equivalence $$result"; exit 1; fi
+
+pnr-table:
+	@scripts/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
 
 model:
 	@scripts/run_models.sh $(BUILD)/model $(MODEL_TIMEOUT) $(wildcard model/*.m)
