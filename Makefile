@@ -81,7 +81,7 @@ run_command = $(if $(filter verilator,$(TEST_SIM)),\
   $(call SIM_CMD,$($(2)_F),$($(2)_TOP),$(3),$($(2)_DUT),$(4),$($(2)_ARGS)))
 
 .PHONY: lint test test-verilator test-runs elab synth pnr pnr-unit pnr-synth pnr-layout pnr-eq \
-  pnr-table model mutants clean FORCE
+  pnr-table gls gls-netlist gls-sim model mutants clean FORCE
 
 lint:
 	@status=0; \
@@ -121,6 +121,7 @@ synth:
 # pnr runs every unit in turn, and fails if any step of any unit fails or
 # the table finds a missing or unreadable report; PNR_ONE=unit runs one unit
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_ONE)
+PNR_PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
 PNR_ONE_MODULE = $($(PNR_ONE)_MODULE)
 PNR_ONE_PARAMS = $($(PNR_ONE)_PARAMS)
 
@@ -146,7 +147,9 @@ pnr-synth:
 
 pnr-layout:
 	@echo "pnr: $(PNR_ONE): layout"
-	@rm -rf $(PNR_UNIT_DIR)/flow
+	@rm -rf $(PNR_UNIT_DIR)/flow $(PNR_UNIT_DIR)/lef
+	@syn/pnr/macro_abstract.sh $(PNR_PLATFORM_DIR)/lef $(PNR_UNIT_DIR)/lef \
+	  $$(cat $(PNR_UNIT_DIR)/macros.txt) >$(PNR_UNIT_DIR)/macro_lefs.txt
 	@$(call PNR_FLOW_CMD,$(PNR_ONE),$(PNR_ONE_MODULE),$(PNR_UNIT_DIR)) \
 	  || { echo "pnr: $(PNR_ONE): layout failed, see $(PNR_UNIT_DIR)/flow.log"; exit 1; }
 
@@ -159,6 +162,47 @@ pnr-eq:
 
 pnr-table:
 	@scripts/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+
+# gate-level run of one top-level test on the netlist of the top at the layout
+# size, from unknown register values, with a check that every control output
+# is known once reset is released
+GLS_DIR ?= $(BUILD)/gls
+GLS_TEST ?= top_smoke
+GLS_SEED ?= 1
+GLS_TIMEOUT ?= 7200
+GLS_N_INST := 1024
+GLS_BUF_CELLS := 256
+GLS_RUN = $(GLS_DIR)/$(GLS_TEST)/$(GLS_SEED)
+
+gls:
+	@$(MAKE) --no-print-directory gls-netlist
+	@$(MAKE) --no-print-directory gls-sim
+
+gls-netlist:
+	@rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
+	@echo "gls: synthesis of $(TOP) at N_INST=$(GLS_N_INST) BUF_CELLS=$(GLS_BUF_CELLS)"
+	@$(call GLS_SYNTH_CMD,$(TOP),N_INST=$(GLS_N_INST) BUF_CELLS=$(GLS_BUF_CELLS),$(GLS_DIR)) \
+	  || { echo "gls: synthesis failed, see $(GLS_DIR)/synth.log"; exit 1; }
+
+gls-sim:
+	@test -f $(GLS_DIR)/$(TOP)_gates.v || { echo "gls: no netlist, run make gls-netlist"; exit 1; }
+	@scripts/gls_wrapper.py rtl/top/$(TOP).v $(TOP)_gates $(GLS_N_INST) $(GLS_BUF_CELLS) \
+	  >$(GLS_DIR)/$(TOP)_wrapper.v
+	@{ echo "+define+AW_N_INST=$(GLS_N_INST)+AW_BUF_CELLS=$(GLS_BUF_CELLS)"; \
+	  echo "+incdir+rtl/include"; \
+	  for file in $(GLS_CELL_MODELS); do echo $$file; done; \
+	  echo "-f $(MODELS_F)"; \
+	  echo "$(GLS_DIR)/$(TOP)_gates.v"; \
+	  echo "$(GLS_DIR)/$(TOP)_wrapper.v"; \
+	  echo "dv/gls/aw_gls_known_chk.sv"; \
+	  echo "dv/gls/aw_gls_binds.sv"; \
+	  sed -e '\|^-f $(RTL_F)|d' -e '\|^-f dv/sva/aw_sva.f|d' $($(GLS_TEST)_F); \
+	} >$(GLS_DIR)/gls.f
+	@rm -rf $(GLS_RUN) && mkdir -p $(GLS_RUN)
+	@echo "gls: $(GLS_TEST) seed $(GLS_SEED) on the netlist"
+	@scripts/run_test.sh $(GLS_RUN)/result $(GLS_TIMEOUT) $(GLS_TEST)_gates $(GLS_SEED) -- \
+	  $(call GLS_SIM_CMD,$(GLS_DIR)/gls.f,$(GLS_SEED),$(GLS_RUN),$($(GLS_TEST)_ARGS))
+	@cat $(GLS_RUN)/result; grep -q '^PASS' $(GLS_RUN)/result
 
 model:
 	@scripts/run_models.sh $(BUILD)/model $(MODEL_TIMEOUT) $(wildcard model/*.m)

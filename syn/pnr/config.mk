@@ -1,5 +1,6 @@
 # one unit of aw_ptr_top at the layout size; the calling makefile gives
-# PNR_UNIT (instance name), PNR_TOP (module), PNR_NETLIST and PNR_MACROS
+# PNR_UNIT (instance name), PNR_TOP (module), PNR_NETLIST, PNR_MACROS and
+# PNR_MACRO_LEFS (the abstracts written by macro_abstract.sh)
 
 PNR_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -13,7 +14,7 @@ export SDC_FILE = $(PNR_CONFIG_DIR)constraint.sdc
 # corners: setup at WC, hold at BC, both timed in every repair
 export CORNER = WC
 export CORNERS = WC BC
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS = $(PNR_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
