@@ -147,7 +147,7 @@ pnr-synth:
 
 pnr-layout:
 	@echo "pnr: $(PNR_ONE): layout"
-	@rm -rf $(PNR_UNIT_DIR)/flow $(PNR_UNIT_DIR)/lef
+	@rm -rf $(PNR_UNIT_DIR)/flow $(PNR_UNIT_DIR)/lef $(PNR_UNIT_DIR)/eq
 	@syn/pnr/macro_abstract.sh $(PNR_PLATFORM_DIR)/lef $(abspath $(PNR_UNIT_DIR))/lef \
 	  $$(cat $(PNR_UNIT_DIR)/macros.txt) >$(PNR_UNIT_DIR)/macro_lefs.txt
 	@$(call PNR_FLOW_CMD,$(PNR_ONE),$(PNR_ONE_MODULE),$(PNR_UNIT_DIR)) \
