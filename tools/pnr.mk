@@ -2,6 +2,9 @@
 
 PNR_EXE := $(shell command -v laypnr)
 PNR_CORES ?= 4
+
+# the flow's last step: finish, or an earlier one such as place or cts
+PNR_FLOW_TARGET ?= finish
 PNR_CONFIG = $(abspath syn/pnr/config.mk)
 PNR_SDC = syn/pnr/constraint.sdc
 
@@ -23,7 +26,8 @@ PNR_FLOW_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(3)/flow) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
   PNR_UNIT=$(1) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)/$(2).v) \
-  PNR_MACROS="$$(cat $(3)/macros.txt)" PNR_MACRO_LEFS="$$(cat $(3)/macro_lefs.txt)" finish >$(3)/flow.log 2>&1
+  PNR_MACROS="$$(cat $(3)/macros.txt)" PNR_MACRO_LEFS="$$(cat $(3)/macro_lefs.txt)" \
+  $(PNR_FLOW_TARGET) >$(3)/flow.log 2>&1
 
 # equivalence of the routed netlist with the RTL; the checker refuses inputs in
 # its working folder, so it runs in eq/ with its inputs in eq/in
