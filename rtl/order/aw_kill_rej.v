@@ -44,6 +44,9 @@ module aw_kill_rej (
 
   integer                      i;
 
+  // clients whose REJECT_RATE is set, decoded ahead of the issue mux
+  reg     [   AW_N_CLIENT-1:0] rate_on;
+
   // level and tick of the last update, per client
   reg     [       LEVEL_W-1:0] level_q           [0:AW_N_CLIENT-1];
   reg     [        TICK_W-1:0] tick_q            [0:AW_N_CLIENT-1];
@@ -56,6 +59,7 @@ module aw_kill_rej (
   wire                         q_in_ready;
   wire    [          OP_W-1:0] q_data;
   wire    [     Q_COUNT_W-1:0] q_count;
+  wire                         rej_want;
   wire                         rej_issue;
   wire                         rej_issue_from_q;
   wire    [          OP_W-1:0] rej_op;
@@ -194,17 +198,21 @@ module aw_kill_rej (
   assign cand_fast_hit = |(cand_same[5:1] & ~slow_q[5:1] & ~fill_q[5:1]);
   assign rej_can = !cand_slow_busy && !(rej_q[1] && slow_q[1]);
   assign rej_issue_from_q = q_valid && rej_can;
-  assign rej_issue = rej_issue_from_q || (dec_counts && !q_valid && rej_can);
+  assign rej_want = q_valid || dec_counts;
+  assign rej_issue = rej_want && rej_can;
   assign dec_queue = dec_counts && (q_valid || !rej_can);
-  assign first_issue = first_go && !rej_issue;
+
+  // a probe takes a slot in which no reject is waiting, so the issue muxes
+  // select on the reject's presence and not on its hazard checks
+  assign first_issue = first_go && !rej_want;
   assign fresh_issue = probe_hold && !first_pend_q && !probe_first && (first_q == 6'd0) &&
-      (fresh_q == 6'd0) && !rej_issue && pend_zero && !probe_reject;
+      (fresh_q == 6'd0) && !rej_want && pend_zero && !probe_reject;
 
   always @(*) begin
-    if (rej_issue) begin
+    if (rej_want) begin
       issue_client = rej_op[TICK_W+:AW_CLIENT_W];
       issue_tick   = rej_op[TICK_W-1:0];
-    end else if (first_issue) begin
+    end else if (first_go) begin
       issue_client = first_client_q;
       issue_tick   = first_tick_q;
     end else begin
@@ -278,6 +286,12 @@ module aw_kill_rej (
     end
   end
 
+  always @(*) begin
+    for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
+      rate_on[i] = (cfg_rej_rate[i*32+:32] != 32'd0);
+    end
+  end
+
   // stage 1: the client's bucket and configuration
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,7 +307,7 @@ module aw_kill_rej (
       slow_q <= {slow_q[5:1], rej_issue && cand_fast_hit};
       stale_q <= {stale_q[5:1], rej_issue && issue_stale};
       first_q <= {first_q[5:1], first_issue};
-      fresh_q <= {fresh_q[5:1], fresh_issue && !rej_issue};
+      fresh_q <= {fresh_q[5:1], fresh_issue};
       cancel_q <= {cancel_q[5:1], 1'b0} | {6{fresh_cancel}};
       fill_q[1] <= cfg_rej_wr[issue_client] || (rej_issue && issue_stale);
       for (i = 2; i <= 6; i = i + 1) begin
@@ -319,7 +333,7 @@ module aw_kill_rej (
     end
     leak_q[1] <= cfg_rej_rate[issue_client*32+:DELTA_W];
     size_s1   <= cfg_rej_rate[issue_client*32+DELTA_W+:DELTA_W];
-    on_q[1]   <= (cfg_rej_rate[issue_client*32+:32] != 32'd0);
+    on_q[1]   <= rate_on[issue_client];
     for (i = 2; i <= 6; i = i + 1) begin
       leak_q[i] <= leak_q[i-1];
     end
