@@ -125,9 +125,13 @@ module aw_kill_pin #(
         end else if (!pin_level[i]) begin
           pin_done_q[i] <= 1'b0;
         end
-        if (pin_map_push[i]) begin
+        // a remap in the cycle that pushes the old target still leaves
+        // the new one to push
+        if (pin_arm[i] && map_change[i]) begin
+          inst_sent_q[i] <= 1'b0;
+        end else if (pin_map_push[i]) begin
           inst_sent_q[i] <= 1'b1;
-        end else if (rearm_hit[i] || (pin_arm[i] && map_change[i])) begin
+        end else if (rearm_hit[i]) begin
           inst_sent_q[i] <= 1'b0;
         end
       end

@@ -1564,11 +1564,30 @@ module tb_aw_kill_ctl;
       end
     end
     wait_edges(20);
-    random_rp  = 0;
     mc_percent = 100;
     set_pin(0, 1'b0);
     set_pin(1, 1'b0);
     quiet(20);
+
+    // pin 1 rises on one instrument and is remapped to another a few cycles
+    // later, so that the remap can meet the first kill's push
+    for (int delay = 0; delay < 6; delay++) begin
+      set_pin_map(1, SCOPE_INST, 16'(4800 + 2 * delay));
+      wait_edges(4);
+      set_pin(1, 1'b1);
+      repeat (delay) @(negedge clk);
+      set_pin_map(1, SCOPE_INST, 16'(4801 + 2 * delay));
+      last_inst = 16'(4801 + 2 * delay);
+      wait_edges(PIN_SLACK + 8);
+      set_pin(1, 1'b0);
+      wait_edges(6);
+    end
+    random_rp = 0;
+    quiet(20);
+    for (int delay = 0; delay < 6; delay++) begin
+      push_rearm(SCOPE_INST, 16'(4800 + 2 * delay));
+      push_rearm(SCOPE_INST, 16'(4801 + 2 * delay));
+    end
     for (int client = 0; client < 14; client++) push_rearm(SCOPE_CLIENT, 16'(client));
     for (int client = 50; client < 54; client++) push_rearm(SCOPE_CLIENT, 16'(client));
     push_rearm(SCOPE_INST, 4600);
