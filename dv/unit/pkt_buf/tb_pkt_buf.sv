@@ -326,7 +326,13 @@ module tb_pkt_buf #(
       if (s >= 0 && (op_mode == 7 || $urandom_range(99) < fill_pct)) begin
         op.code = LOP_GAP_APPEND;
         op.slot = s;
-        p.lseq  = (op_mode == 7) ? lnext[c]++ : gap_next[s]++;
+        if (op_mode == 7) begin
+          p.lseq = lnext[c];
+          lnext[c]++;
+        end else begin
+          p.lseq = gap_next[s];
+          gap_next[s]++;
+        end
       end else if (op_mode == 7) begin
         op.code = LOP_FREE_PKT;
       end else if ($urandom_range(99) < hold_pct) begin
