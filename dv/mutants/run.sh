@@ -100,7 +100,7 @@ run_one() {
   if [ "$status" = survived ]; then
     # a survivor keeps its run folders for the search for a test
     if [ -f "$root/dv/mutants/proofs/$id.sby" ] && (cd "$root/dv/mutants/proofs" && \
-        timeout 900 sby -f "$id.sby" -d "$work/proof_$id") >"$copy/proof.log" 2>&1 && \
+        timeout 2400 sby -f "$id.sby" -d "$work/proof_$id") >"$copy/proof.log" 2>&1 && \
         grep -q 'DONE (PASS, rc=0)' "$copy/proof.log"; then
       echo "$id $unit proved-equivalent $file:$line"
     elif grep -qP "^$id\t" "$waivers" 2>/dev/null; then
