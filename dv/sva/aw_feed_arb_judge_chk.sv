@@ -54,6 +54,11 @@ module aw_feed_arb_judge_chk (
   a_owed_walk :
   assert property (@(posedge clk) disable iff (!rst_n) (v_s2 && owed_s2) |-> walk_s2);
 
+  // one marked declaration per channel, since its request time is kept in a
+  // single register until the walk issues it
+  a_one_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) (act == 3'd3) |-> !owed_s2);
+
   a_fill_after_decl :
   assert property (@(posedge clk) disable iff (!rst_n) (head_take && fill_cand_s2) |-> !owed_s2);
 
