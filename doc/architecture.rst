@@ -293,7 +293,8 @@ Once a descriptor of a channel is parked, every later one is parked behind it un
 channel's descriptors are still judged in ingress-time order. The stored entry keeps the line and the twin flag
 of the descriptor at intake, so a replayed descriptor meets exactly the rules it would have met at the head. A
 declaration request for a channel with parked descriptors compares the deadline with the ingress time of the
-parked head instead of the intake head.
+parked head instead of the intake head. The pipeline model ``model/feed_pipe.m`` checks the diversion, the blocked
+flag and the replay against a one-at-a-time reference (``PARK``).
 
 ``aw_feed_arb_park`` holds 1,024 entries of 175 bits (line, twin flag, session, sequence, cell, ingress time) in
 ``aw_ram_1r1w``, a next-link RAM of 1,024 x 10 bits, a free list of entry numbers and, per channel, the head,

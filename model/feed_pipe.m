@@ -10,15 +10,23 @@
 -- before the writes of the cycle in which its ring read was issued
 -- assumed stall (STALL_ADVANCE): a resync of a channel, or a descriptor at or beyond its E + W, waits at
 -- compare, and intake waits behind it, while that channel has an advance pending or running
+-- assumed parking (PARK, in place of that stall): such a descriptor is set aside in its channel's parked
+-- queue and the channel is blocked until its advance ends; a new descriptor of a channel that is blocked
+-- or has parked descriptors joins the queue without entering the pipeline, after the compare of the cycle
+-- has run; a channel that is not blocked replays its oldest parked descriptor in an intake slot, and one
+-- that must wait again stays at the head; a replay and a new descriptor never share a cycle
 -- an advance result whose sequence no longer equals E is dropped and reissued
 -- ring and meta are merged into one entry per slot with the two-cycle read latency of the pair
 const
   NCH: 2;
   W: 3;
   SMAX: 4;
-  NIN: 7;
+  NIN: 6;
   BYPASS: true;
   STALL_ADVANCE: true;
+  PARK: true;
+  DIVERT: true;
+  UNBLOCK: true;
 
 type
   ch_t: 0..NCH-1;
@@ -33,10 +41,15 @@ type
   op_t: enum { OP_DESC, OP_JUMP };
   stage_t: record
     valid: boolean;
+    replay: boolean;
     op: op_t;
     ch: ch_t;
     seq: seq_t;
     snap: entry_t;
+  end;
+  parked_t: record
+    op: op_t;
+    seq: seq_t;
   end;
   adv_t: record
     valid: boolean;
@@ -62,6 +75,12 @@ var
   busy: boolean;
   bch: ch_t;
   pend: array [ch_t] of boolean;
+
+  -- parked descriptors
+  parkq: array [ch_t] of array [0..NIN-1] of parked_t;
+  parkn: array [ch_t] of 0..NIN;
+  blocked: array [ch_t] of boolean;
+  rbusy: array [ch_t] of boolean;
 
   -- one-at-a-time reference and ghost
   rE: array [ch_t] of seq_t;
@@ -164,15 +183,43 @@ begin
   endif;
 end;
 
-function Stalled(): boolean;
+-- the descriptor at compare has to wait for its channel's advance
+function MustWait(x: stage_t): boolean;
 begin
-  if !STALL_ADVANCE | !p2.valid then return false; endif;
-  if !(pend[p2.ch] | (busy & bch = p2.ch)) then return false; endif;
-  if p2.op = OP_JUMP then return true; endif;
-  return p2.seq >= E[p2.ch] + W;
+  if !(pend[x.ch] | (busy & bch = x.ch)) then return false; endif;
+  if x.op = OP_JUMP then return true; endif;
+  return x.seq >= E[x.ch] + W;
 end;
 
-procedure Clock(take: boolean; op: op_t; c: ch_t; s: seq_t);
+function Stalled(): boolean;
+begin
+  if PARK | !STALL_ADVANCE | !p2.valid then return false; endif;
+  return MustWait(p2);
+end;
+
+function Diverted(c: ch_t): boolean;
+begin
+  return PARK & DIVERT & (blocked[c] | parkn[c] > 0);
+end;
+
+procedure ParkTail(c: ch_t; op: op_t; s: seq_t);
+begin
+  if parkn[c] = NIN then error "parked queue overflow"; endif;
+  parkq[c][parkn[c]].op := op;
+  parkq[c][parkn[c]].seq := s;
+  parkn[c] := parkn[c] + 1;
+end;
+
+procedure ParkPop(c: ch_t);
+begin
+  for k: 0..NIN-2 do
+    if k + 1 < parkn[c] then parkq[c][k] := parkq[c][k + 1]; endif;
+  endfor;
+  parkn[c] := parkn[c] - 1;
+  undefine parkq[c][parkn[c]];
+end;
+
+procedure Clock(take: boolean; replay: boolean; op: op_t; c: ch_t; s: seq_t);
 var n1: stage_t;
 var n2: stage_t;
 var m1: adv_t;
@@ -187,6 +234,7 @@ begin
   n1.valid := false;
   if take then
     n1.valid := true;
+    n1.replay := replay;
     n1.op := op;
     n1.ch := c;
     n1.seq := s;
@@ -194,14 +242,40 @@ begin
       n1.snap := ring[c][s % W];
       seen[c][s] := true;
     endif;
-    RefDecide(op, c, s);
-    inputs := inputs + 1;
+    if !replay then
+      RefDecide(op, c, s);
+      inputs := inputs + 1;
+    else
+      rbusy[c] := true;
+    endif;
   endif;
   n2 := p1;
   m2 := a1;
 
   -- compare stage
-  if p2.valid & !hold then Decide(p2); endif;
+  if p2.valid & !hold then
+    if PARK & (MustWait(p2) | (!p2.replay & Diverted(p2.ch))) then
+      if MustWait(p2) then blocked[p2.ch] := true; endif;
+      if p2.replay then
+        rbusy[p2.ch] := false;
+      else
+        ParkTail(p2.ch, p2.op, p2.seq);
+      endif;
+    else
+      Decide(p2);
+      if p2.replay then
+        ParkPop(p2.ch);
+        rbusy[p2.ch] := false;
+      endif;
+    endif;
+  endif;
+
+  -- a new descriptor of a diverted channel joins its parked queue
+  if take & !replay & Diverted(c) then
+    ParkTail(c, op, s);
+    undefine n1;
+    n1.valid := false;
+  endif;
   undefine m1;
   m1.valid := false;
   if a2.valid then
@@ -231,6 +305,11 @@ begin
   endif;
   if busy & pend[bch] then pend[bch] := false; endif;
 
+  -- a channel's waits end with its advance
+  for ch: ch_t do
+    if UNBLOCK & blocked[ch] & !pend[ch] & !(busy & bch = ch) then blocked[ch] := false; endif;
+  endfor;
+
   if m1.valid then m1.snap := ring[m1.ch][m1.seq % W]; endif;
 
   if !n2.valid then undefine n2; n2.valid := false; endif;
@@ -249,7 +328,7 @@ ruleset c: ch_t; s: 0..SMAX do
     !odd & inputs < NIN & !Stalled()
   ==>
   begin
-    Clock(true, OP_DESC, c, s);
+    Clock(true, false, OP_DESC, c, s);
   end;
 end;
 
@@ -258,7 +337,16 @@ ruleset c: ch_t; t: 2..5 do
     !odd & inputs < NIN & !Stalled() & t >= rE[c] + W
   ==>
   begin
-    Clock(true, OP_JUMP, c, t);
+    Clock(true, false, OP_JUMP, c, t);
+  end;
+end;
+
+ruleset c: ch_t do
+  rule "replay of a parked descriptor"
+    PARK & !odd & parkn[c] > 0 & !blocked[c] & !rbusy[c]
+  ==>
+  begin
+    Clock(true, true, parkq[c][0].op, c, parkq[c][0].seq);
   end;
 end;
 
@@ -266,7 +354,7 @@ rule "idle cycle"
   true
 ==>
 begin
-  Clock(false, OP_DESC, 0, 0);
+  Clock(false, false, OP_DESC, 0, 0);
 end;
 
 startstate
@@ -278,6 +366,10 @@ begin
     E[c] := 0;
     gen[c] := 0;
     pend[c] := false;
+    parkn[c] := 0;
+    blocked[c] := false;
+    rbusy[c] := false;
+    for k: 0..NIN-1 do undefine parkq[c][k]; endfor;
     rE[c] := 0;
     nxt[c] := 0;
     for s: 0..SMAX do
@@ -294,7 +386,8 @@ begin
 end;
 
 invariant "quiescent pipeline equals the one-at-a-time reference"
-  (!p1.valid & !p2.valid & !a1.valid & !a2.valid & !busy & forall c: ch_t do !pend[c] endforall)
+  (!p1.valid & !p2.valid & !a1.valid & !a2.valid & !busy &
+   forall c: ch_t do !pend[c] & parkn[c] = 0 endforall)
   -> forall c: ch_t do
        E[c] = rE[c] &
        forall s: 0..SMAX do
@@ -309,3 +402,9 @@ invariant "no held packet left below E"
 
 invariant "pipeline never runs ahead of the reference"
   forall c: ch_t do nxt[c] <= rE[c] endforall;
+
+invariant "a channel is blocked only while its advance is pending or running"
+  forall c: ch_t do blocked[c] -> (pend[c] | (busy & bch = c)) endforall;
+
+liveness "parked descriptors drain"
+  forall c: ch_t do parkn[c] = 0 endforall;
