@@ -194,17 +194,18 @@ the hole. The test compares the 11-bit offsets from ``E`` of the sequence and of
 the hole module already holds at s2. The record keeps the line of the packet that revealed it (``front_line_b``),
 so the test costs one 11-bit compare. A packet beyond the window does not count, because a single forged
 far-future packet could otherwise declare every hole of the channel and, with more than eight, exhaust the gap
-slots and resync it. A real loss that large is confirmed as a jump by both lines anyway. After the declaration the same descriptor looks again, and the next hole at ``E`` is tested the same way.
+slots and resync it. A real loss that large is confirmed as a jump by both lines anyway. After the declaration the
+same descriptor looks again, and the next hole at ``E`` is tested the same way.
 
-Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus
-1,000 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time``
-reaches it, so a declaration by evidence costs no request when the lagging line or a reordered packet fills the
-gap in time. The due time of a marked declaration is formed at s2 from the front reveal time and
-``GAP_TIMER`` plus 1,000 (the low half summed at s1, the high half and carry at s2) and kept per channel in a
-64-bit register until the walk issues the declaration. A channel therefore has at most one declaration marked and
-not yet issued. A second declaration of the channel is parked until the walk issues the first. A declaration of an
-accepted claim's range leaves from its slot and carries the accepting packet's ingress time plus ``GAP_TIMER``
-plus 1,000, summed over s3 and s4 in ``aw_feed_arb_out``.
+Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus 1,000
+ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time`` reaches it,
+so a declaration by evidence costs no request when the lagging line or a reordered packet fills the gap in time.
+The due time of a marked declaration is formed at s2 from the front reveal time and ``GAP_TIMER`` plus 1,000 (both
+halves summed at s1, the carry added at s2) and kept per channel in a 64-bit register until the walk issues the
+declaration. A channel therefore has at most one declaration marked and not yet issued. A second declaration of
+the channel is parked until the walk issues the first. A declaration of an accepted claim's range leaves from its
+slot and carries the accepting packet's ingress time plus ``GAP_TIMER`` plus 1,000, summed over s3 and s4 in
+``aw_feed_arb_out``.
 
 The scan visits one channel per cycle and asks for a slot for a channel whose hole is due by ``ptp_time``. Its
 threshold is 40 ns above the deadline, so that every descriptor that arrived by the deadline has left the
