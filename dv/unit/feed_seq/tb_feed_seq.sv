@@ -416,7 +416,7 @@ module tb_feed_seq;
         // a session claim keeps its first time and its lowest sequence
         if (p.seq < r.cl[own].seq) r.cl[own].seq = p.seq;
         r.cl[own].next = p.seq + 1;
-        r.cl[own].cnt = 0;
+        r.cl[own].cnt  = 0;
       end else begin
         r.cl[own].v = 1'b1;
         r.cl[own].seq = p.seq;
@@ -506,7 +506,7 @@ module tb_feed_seq;
         outcome(0, p.line, AW_VERDICT_JUMP, c);
         return 1;
       end
-      accepted = r.accepted;
+      accepted   = r.accepted;
       r.accepted = 1'b0;
       // the packet that accepted a claim lies beyond the claim's window: the
       // hole up to it is declared at once, or resyncs when too large
@@ -783,8 +783,13 @@ module tb_feed_seq;
                  ));
           else begin
             if (op_time != o.req_time)
-              fail($sformatf("channel %0d GAP_DECLARE at %0d: request time %0d, expected %0d", chan,
-                             seq, op_time, o.req_time));
+              fail($sformatf(
+                   "channel %0d GAP_DECLARE at %0d: request time %0d, expected %0d",
+                   chan,
+                   seq,
+                   op_time,
+                   o.req_time
+                   ));
             void'(r.ops.pop_front());
           end
           declared++;
@@ -1226,14 +1231,15 @@ module tb_feed_seq;
           tb_fail("expected one resync below E with hole records, removing every record");
       end
       "session_skew": begin
-        $display("claims accepted %0d at %0d, next to apply %0d, declared %0d, old retransmissions dropped %0d",
-                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[SKEW_CHAN],
-                 stub.next_apply[SKEW_CHAN], stub.declared,
-                 model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP]);
+        $display(
+            "claims accepted %0d at %0d, next to apply %0d, declared %0d, old retransmissions dropped %0d",
+            model.resyncs[AW_RSY_CLAIM], stub.resync_seq[SKEW_CHAN], stub.next_apply[SKEW_CHAN],
+            stub.declared, model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP]);
         if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[SKEW_CHAN] != SKEW_NEW_FIRST ||
             stub.next_apply[SKEW_CHAN] != SKEW_NEW_FIRST + SKEW_NEW || stub.declared != 1 ||
             model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP] != 1)
-          tb_fail("expected one claim resync at the first new sequence, every new sequence applied once, and the old gap cancelled");
+          tb_fail(
+              "expected one claim resync at the first new sequence, every new sequence applied once, and the old gap cancelled");
         foreach (model.gap_v[k])
         if (model.gap_v[k]) tb_fail($sformatf("gap slot %0d still open", k));
       end
@@ -1241,26 +1247,29 @@ module tb_feed_seq;
         int all_resyncs;
         all_resyncs = model.gap_resyncs;
         foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
-        $display("declared %0d (by evidence %0d) %0d cycles after the evidence, fills %0d, resyncs %0d, requests %0d, next to apply %0d",
-                 stub.declared, model.evidence_declares,
-                 (declare_cycle.size() > 0) ? declare_cycle[0] - lose_evidence_at : -1, model.fills,
-                 all_resyncs, rtx_frames, stub.next_apply[LOSE_CHAN]);
+        $display(
+            "declared %0d (by evidence %0d) %0d cycles after the evidence, fills %0d, resyncs %0d, requests %0d, next to apply %0d",
+            stub.declared, model.evidence_declares,
+            (declare_cycle.size() > 0) ? declare_cycle[0] - lose_evidence_at : -1, model.fills,
+            all_resyncs, rtx_frames, stub.next_apply[LOSE_CHAN]);
         if (stub.declared != 1 || model.evidence_declares != 1 || declare_cycle.size() != 1 ||
             declare_cycle[0] > lose_evidence_at + 200 || model.fills != LOSE_LEN || all_resyncs != 0 ||
             stub.next_apply[LOSE_CHAN] != 100 + LOSE_N)
-          tb_fail("expected one declaration by evidence, every lost packet recovered and no resync");
+          tb_fail(
+              "expected one declaration by evidence, every lost packet recovered and no resync");
         // the fills end before the first request is due, so none is sent
         if (no_request_check && rtx_frames != 0)
-          tb_fail($sformatf("%0d retransmission requests sent for a gap filled before its due time",
-                            rtx_frames));
+          tb_fail(
+              $sformatf(
+              "%0d retransmission requests sent for a gap filled before its due time", rtx_frames));
       end
       "stall_free": begin
         longint unsigned bound;
         bound = 2 * STALL_HELD + 8 * stall_parked + 48;
-        $display("refused for room A %0d B %0d R %0d; walk to resync %0d cycles, bound %0d (%0d descriptors of the channel meanwhile); hole resyncs %0d",
-                 sched.dropped[0], sched.dropped[1], sched.dropped[2],
-                 stall_resync_at - stall_walk_at, bound, stall_parked,
-                 model.resyncs[AW_RSY_HOLES]);
+        $display(
+            "refused for room A %0d B %0d R %0d; walk to resync %0d cycles, bound %0d (%0d descriptors of the channel meanwhile); hole resyncs %0d",
+            sched.dropped[0], sched.dropped[1], sched.dropped[2], stall_resync_at - stall_walk_at,
+            bound, stall_parked, model.resyncs[AW_RSY_HOLES]);
         if (sched.dropped[0] + sched.dropped[1] + sched.dropped[2] != 0)
           tb_fail("descriptors were refused for intake room");
         if (stall_walk_at == 0 || stall_resync_at == 0 || model.resyncs[AW_RSY_HOLES] != 1 ||
@@ -1268,8 +1277,12 @@ module tb_feed_seq;
           tb_fail("the stalled channel did not resync once within its bound");
         for (int c = 0; c < NC - 1; c++)
         if (stub.next_apply[c] != stall_bg_seq[c])
-          tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
-                            stub.next_apply[c], stall_bg_seq[c]));
+          tb_fail($sformatf(
+                  "channel %0d applied up to %0d, sent up to %0d",
+                  c,
+                  stub.next_apply[c],
+                  stall_bg_seq[c]
+                  ));
       end
       "top_seq": begin
         $display("jumps %0d, starts %0d, claim events %0d", model.verdicts[AW_VERDICT_JUMP],
@@ -2196,7 +2209,7 @@ module tb_feed_seq;
       end
       if (stall_walk_at != 0 && stall_resync_at == 0)
         for (int l = 0; l < NL; l++)
-          if (rx_desc_valid[l] && rx_desc_chan[l*AW_CHAN_W+:AW_CHAN_W] == STALL_CHAN) stall_parked++;
+        if (rx_desc_valid[l] && rx_desc_chan[l*AW_CHAN_W+:AW_CHAN_W] == STALL_CHAN) stall_parked++;
     end
   end
 
