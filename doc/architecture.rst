@@ -147,8 +147,6 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
      - Holds
    * - ``aw_feed_arb_in``
      - one intake queue of 8 descriptors per line, the arrival order of the lines, the intake credit
-   * - ``aw_feed_arb_park``
-     - the parked store (1,024 descriptors in per-channel lists), the choice of the channel to replay
    * - ``aw_feed_arb_judge``
      - per channel ``E``, the sequence after the highest seen (``HP``), the session, the count of positions
        left to the walk and the due time of the marked declaration, and slot stages s1 and s2
@@ -169,11 +167,10 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
 
 Intake issues a slot on even cycles and the walk reads the ring on odd ones, so the ring and every channel field
 have one writer in any cycle. A slot reads its channel's fields at s1 and decides at s2. It carries out exactly one
-action: the verdict of a descriptor, a resync, the declaration of the hole at ``E``, the declaration of an
-accepted claim's range, or parking the descriptor. The descriptor stays where it is (at the head of the intake
-queues or of its channel's parked list) until the slot of its verdict, and each action other than parking is
-followed by a fresh look at the same descriptor. A slot takes, in this order, a declaration request from the scan,
-the descriptor at the head of the intake queues, and the parked descriptor that the parked store offers.
+action: the verdict of the descriptor at the head of the queues, a resync, the declaration of the hole at ``E``,
+or the declaration of an accepted claim's range. The descriptor stays at the head until the slot of its verdict,
+and each action is followed by a fresh look at the same descriptor. A declaration request from the scan takes
+a slot ahead of any descriptor.
 
 Hole records are kept in sequence order from index 0, each as the low 11 bits of its first and last sequence.
 Every record lies between ``E`` and ``E + 1023``, so 11-bit differences order them. The record at index 0 always
@@ -206,7 +203,7 @@ so a declaration by evidence costs no request when the lagging line or a reorder
 The due time of a marked declaration is formed at s2 from the front reveal time and ``GAP_TIMER`` plus 1,000 (both
 halves summed at s1, the carry added at s2) and kept per channel in a 64-bit register until the walk issues the
 declaration. A channel therefore has at most one declaration marked and not yet issued. A second declaration of
-the channel is parked until the walk issues the first. A declaration of an accepted claim's range leaves from its
+the channel waits at s2 until the walk issues the first, and intake on every line waits with it. A declaration of an accepted claim's range leaves from its
 slot and carries the accepting packet's ingress time plus ``GAP_TIMER`` plus 1,000, summed over s3 and s4 in
 ``aw_feed_arb_out``.
 
@@ -219,20 +216,21 @@ the ring at ``E``, moves ``E`` past the hole and the held run above it, and adds
 issues the declaration when it reaches the mark, after the moves of earlier packets and before those of later
 ones, and then skips the hole.
 
-A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) is parked while its
+A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) waits at s2 while its
 channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its mark,
-and the candidate is replayed after the walk issues the declaration at that position. Gap recovery therefore has
+and the wait ends when the walk issues the declaration at that position. Gap recovery therefore has
 opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
 gap it declared (DR-09).
 
 The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
 arrives while its channel's walk runs is held and moved by the walk, and its outcome is still ``applied``. A ring
 slot is written only while the walk is less than a window behind it. A packet that would write further ahead
-is parked until the walk catches up, which takes at most two cycles per position left.
+waits at s2 until the walk catches up, which takes at most two cycles per position left.
 
-A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. Its descriptor is
-parked until the channel's walk has finished, so that every packet the walk still owes is moved before the drop.
-The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
+A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. It waits at s2 until
+the channel's walk has finished, so that every packet the walk still owes is applied before the drop. Intake on
+every line waits with it, for up to about 4,000 cycles after a long advance, and the receivers drop frames under
+NO_CELL meanwhile (``feed_seq_stall_free`` measures it). The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
 new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync sets ``E`` lower (an accepted
 session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
 resync of the arbiter.
@@ -267,8 +265,13 @@ cycles after its judge cycle and frames are at least eight cycles apart, so at m
 its way to a queue at any time. The queue therefore never overflows, however long the packet buffer holds the
 list port back.
 
-Parked descriptors
-^^^^^^^^^^^^^^^^^^
+Planned intake without stalls
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The design in this section and the two after it is planned and not built. It was model-checked in
+``model/feed_pipe.m`` and reviewed, and the review found faults in it that must be fixed before its RTL is
+written (RV2-5 to RV2-8, RV2-11 and RV2-13 in ``doc/design_review.rst``). The built block stalls as described
+above.
 
 No channel's walk, resync or declaration may hold up another channel's descriptors. A descriptor that has to wait
 for its own channel is therefore set aside in the channel's parked list, and the intake moves on. Each channel has
@@ -314,8 +317,8 @@ sequence is then missing as if its line had lost it, and the rules of holes and 
 2,730 cycles of all three lines at full rate, which covers a channel that carries every line for a whole
 full-window walk (2 x 1,023 cycles and its start).
 
-Throughput and bounds
-^^^^^^^^^^^^^^^^^^^^^
+Planned throughput and bounds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A slot is issued every two cycles, and the three lines deliver at most three descriptors in eight cycles. A
 diverted descriptor uses no slot. A replay takes every slot that no declaration request and no undiverted intake
@@ -330,8 +333,8 @@ channel's parked list of ``P`` descriptors then drains within ``8P + 16`` cycles
 parks is judged within ``2W + 8P + 48`` cycles of its parking, where ``W`` counts the walk positions queued
 ahead of it and in its own walk, and ``P`` the descriptors it has parked by the end of that walk.
 
-Parked descriptors and the watchdog
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Planned parking and the watchdog
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Hole events carry ingress times, and the watchdog closes a filled hole only at the commit of the last packet that
 its advance moves. A descriptor parked behind the walk must therefore be judged before that commit, so that the

@@ -281,9 +281,9 @@ architecture and this specification.
      - A halt status is lost with a cancelled gap, the channel resyncs, and a later quote restores the entry,
        so orders pass for an instrument that the venue halted.
      - high
-     - None. The requirements make a quote or snapshot restore an entry after a resync, which conflicts with
-       the halted invariant; the customer must decide (README known issues).
-     - Not tested.
+     - A quote carries the trading status in byte 4 and sets the halted flag as a status or snapshot does (only
+       the value 1 halts), so a quote after a resync restores the status with the prices.
+     - ``inst_tbl_random``, ``inst_tbl_1k`` (quotes with status 0, 1 and above 1, against the bench model).
    * - RV-10
      - A session change resyncs to a low sequence, the watchdog removes only the holes below it, and the old
        session's holes block the channel until the new session passes them.
@@ -348,11 +348,16 @@ These faults were found by reading the first build of the sequencer and the kill
      - Every packet gets the outcome the specification's table gives it.
      - ``feed_seq_advance_meet``, ``feed_corrupt`` (every counter against the model).
    * - IR-4
-     - A pin fires while its previous mass-cancel is still owed, or while map operations are queued, and misses
-       its 3-to-7-edge latch window.
+     - A pin fires while its earlier mass-cancels are owed, while map operations are queued, or while APB takes
+       the map port, and misses its 3-to-7-edge latch window. A pin with four mass-cancels owed waits to latch.
      - high
-     - Every source latches its state bit in the cycle it fires, apart from the mass-cancel queue.
-     - ``ctrl_kill``, ``top_pin_busy``.
+     - A pin latches at the edge after it arms, in every state. The instrument map queue takes the APB operation
+       and an instrument kill of each pin in one cycle, and a pin pushes each instrument kill once until it is
+       rearmed. ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` writes wait in ``pready`` while a pin's record queue
+       holds two records or the map queue holds more than three operations, so both queues always have room.
+     - ``ctrl_kill_pin_full`` (``m_me`` taking nothing, a pin map write held while the pin rises again, an
+       instrument pin behind a blocked queue head, remaps at six distances from a rise), ``ctrl_kill``,
+       ``top_pin_busy``; assertions ``a_pin0_take``, ``a_pin1_take``, ``a_pin_record_room``, ``a_queue_room``.
    * - IR-5
      - A burst of instrument rearms overflows the four-entry map queue.
      - high

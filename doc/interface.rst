@@ -315,15 +315,11 @@ The block keeps, per channel, an expected sequence ``E``, the session, and a 4-b
 when all its messages are sent to the instrument table. Per channel and epoch, packets are applied strictly in
 sequence and each exactly once. A packet that fails any check is never applied, in whole or in part.
 
-Descriptors of one channel are judged in ingress-time order. Two packets of a channel with the same ingress time
-are judged in the order feed A, feed B, recovery. Channels are judged independently. A channel whose descriptors
-wait for its own advance, resync or declaration to finish never delays the descriptors of another channel, and
-the receivers never drop a frame under NO_CELL because of it. A channel that waits judges each waiting descriptor
-within ``2W + 8P + 48`` cycles, while the packet buffer accepts list operations, where ``W`` is the number of
-sequence positions that advances of any channel still had to move when the descriptor arrived, its own channel's
-included, and ``P`` the number of the channel's descriptors that arrive until its own advance is done. At most
-1,024 descriptors wait over all channels. A descriptor that would have to wait beyond that is dropped and counted
-with the frames dropped under NO_CELL (counter 13), and its sequence is then missing as if its line had lost it.
+Descriptors are judged in ingress-time order. Two packets with the same ingress time are judged in the order
+feed A, feed B, recovery. While one channel waits for its own advance (a resync, a packet that would be held a
+window or more ahead of the advance, or a fill or a second declaration behind a declaration that the advance has
+not yet issued), the descriptors of every line wait with it, and the receivers drop frames under NO_CELL
+meanwhile.
 
 Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packet with sequence 2^64 - 1 is never
 applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at
