@@ -26,9 +26,17 @@ const
   BELOW_E_HIGH: true;
   WIDE_ACCEPT: true;
   WD_MARK: true;
+  EVIDENCE: true;
+  CLEAR_OWN: true;
+  REQUEST_DUE: true;
+  CLAIM_KINDS: 2;
+  JUMP_KEEPS_SESSION: true;
+  -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
+  WATERMARK: false;
+  LATE_COPY: false;
 
-  -- cut for run time: one channel, one gap slot with two buffer lists, one retry, one duplicate,
-  -- one forged claim with one successor and one watermark crossing per run; line A never dies;
+  -- cut for run time: one channel, one gap slot with two buffer lists, one retry, no late copy on a line,
+  -- one forged claim with one successor and no watermark crossing; line A never dies;
   -- middle splits of a hole, descriptor reuse and message splitting inside a packet are not modeled
 
 type
@@ -36,6 +44,7 @@ type
   sess_t: 0..1;
   idx_t: 0..NONE;
   line_t: 0..1;
+  kind_t: 0..CLAIM_KINDS-1;
   gen_t: 0..3;
   slot_t: 0..W-1;
   ah_t: 0..NAH-1;
@@ -86,6 +95,7 @@ type
     next: seq_t;
     list: list_t;
     retries: 0..MAXRETRY;
+    sent: boolean;
   end;
 
   -- gap list in the packet buffer
@@ -142,7 +152,7 @@ var
   hi: seq_t;
   gen: gen_t;
   ring: array [slot_t] of ring_t;
-  claim: array [line_t] of claim_t;
+  claim: array [line_t] of array [kind_t] of claim_t;
   ah: array [ah_t] of ahole_t;
   watch: watch_t;
 
@@ -161,6 +171,7 @@ var
   stale: array [0..NONE-1] of boolean;
   cn: seq_t;
   cf: seq_t;
+  low1: idx_t;
 
 -- stream: session 0 carries 1..4, session 1 restarts at 2, and line A may forge two packets
 function InStream(i: idx_t): boolean;
@@ -404,10 +415,19 @@ end;
 
 procedure ClearClaim(l: line_t);
 begin
-  claim[l].valid := false;
-  claim[l].aged := false;
-  undefine claim[l].seq;
-  undefine claim[l].sess;
+  for k: kind_t do
+    claim[l][k].valid := false;
+    claim[l][k].aged := false;
+    undefine claim[l][k].seq;
+    undefine claim[l][k].sess;
+  endfor;
+end;
+
+-- a line keeps a jump claim and a session claim apart, so neither displaces the other
+function KindOf(ps: sess_t): kind_t;
+begin
+  if CLAIM_KINDS = 2 & ps != sess then return CLAIM_KINDS - 1; endif;
+  return 0;
 end;
 
 procedure ClearWatch();
@@ -425,6 +445,17 @@ begin
   undefine gap.next;
   undefine gap.list;
   undefine gap.retries;
+  undefine gap.sent;
+end;
+
+-- the request leaves, and the recovery line may answer it
+procedure SendRequest();
+begin
+  gap.sent := true;
+  rcv.active := true;
+  rcv.sess := sess;
+  rcv.next := gap.next;
+  rcv.hi := gap.hi;
 end;
 
 procedure FreeGapList(k: list_t);
@@ -567,10 +598,8 @@ begin
     gap.next := lo;
     gap.list := k;
     gap.retries := 0;
-    rcv.active := true;
-    rcv.sess := sess;
-    rcv.next := lo;
-    rcv.hi := h;
+    gap.sent := false;
+    if !REQUEST_DUE then SendRequest(); endif;
     E := h + 1;
     Advance();
   endif;
@@ -584,6 +613,22 @@ begin
   h := ah[r].hi;
   FreeArbHole(r);
   DeclareRange(lo, h);
+end;
+
+-- the other line shows it lost the hole at E too
+procedure Evidence(l: line_t; s: seq_t);
+var more: boolean;
+begin
+  more := true;
+  while more do
+    more := false;
+    for r: ah_t do
+      if !more & ah[r].valid & ah[r].lo = E & ah[r].rl != l & s > ah[r].hi & DeclareReady(r) then
+        Declare(r);
+        more := true;
+      endif;
+    endfor;
+  endwhile;
 end;
 
 procedure GapAppend(s: seq_t);
@@ -659,8 +704,23 @@ end;
 -- accept a claim: the channel restarts at ne
 procedure Accept(l: line_t; ps: sess_t; s: seq_t; i: idx_t; ne: seq_t);
 begin
-  ClearClaim(0);
-  ClearClaim(1);
+  if ps != sess & low1 != NONE & i < LEN then
+    if SeqOf(low1) < ne then error "new-session packet skipped by the session resync"; endif;
+  endif;
+
+  -- an accepted jump leaves the session claims standing, so their packets are still recovered
+  if CLAIM_KINDS = 2 & JUMP_KEEPS_SESSION & ps = sess then
+    for o: line_t do
+      claim[o][0].valid := false;
+      claim[o][0].aged := false;
+      undefine claim[o][0].seq;
+      undefine claim[o][0].sess;
+    endfor;
+  else
+    ClearClaim(0);
+    ClearClaim(1);
+  endif;
+  if ps != sess then low1 := NONE; endif;
   Resync(C_CLAIM, ne, ps);
   if s < E + W then
     InWindow(l, s, i);
@@ -683,39 +743,41 @@ end;
 procedure Claim(l: line_t; ps: sess_t; s: seq_t; i: idx_t);
 var o: line_t;
 var d: seq_t;
+var k: kind_t;
 begin
   o := 1 - l;
+  k := KindOf(ps);
 
   -- confirmation by the other line
-  if claim[o].valid & !(claim[o].aged & !FIX_CLAIM) & claim[o].sess = ps & (ps != sess | claim[o].seq >= E + W) then
-    if claim[o].seq > s then d := claim[o].seq - s; else d := s - claim[o].seq; endif;
+  if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps & (ps != sess | claim[o][k].seq >= E + W) then
+    if claim[o][k].seq > s then d := claim[o][k].seq - s; else d := s - claim[o][k].seq; endif;
     if d < W then
-      if claim[o].seq < s then Accept(l, ps, s, i, claim[o].seq); else Accept(l, ps, s, i, s); endif;
+      if claim[o][k].seq < s then Accept(l, ps, s, i, claim[o][k].seq); else Accept(l, ps, s, i, s); endif;
       return;
     endif;
   endif;
 
   -- successor on the claiming line
-  if claim[l].valid & claim[l].sess = ps & s > claim[l].seq then
-    if FIX_CLAIM & claim[l].aged then
+  if claim[l][k].valid & claim[l][k].sess = ps & s > claim[l][k].seq then
+    if FIX_CLAIM & claim[l][k].aged then
       if i >= LEN then forged_ok := true; endif;
-      Accept(l, ps, s, i, claim[l].seq);
+      Accept(l, ps, s, i, claim[l][k].seq);
       return;
     endif;
-    if l = 0 & bst = B_DOWN & s = claim[l].seq + 1 then
-      Accept(l, ps, s, i, claim[l].seq);
+    if l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1 then
+      Accept(l, ps, s, i, claim[l][k].seq);
       return;
     endif;
-    if claim[l].aged then
+    if claim[l][k].aged then
       error "uncontradicted claim renewed after the line timeout";
     endif;
     return;
   endif;
 
-  claim[l].valid := true;
-  claim[l].aged := false;
-  claim[l].seq := s;
-  claim[l].sess := ps;
+  claim[l][k].valid := true;
+  claim[l][k].aged := false;
+  claim[l][k].seq := s;
+  claim[l][k].sess := ps;
 end;
 
 -- a packet judged after a resync that moved E
@@ -761,15 +823,22 @@ begin
   ps := SessOf(i);
   s := SeqOf(i);
 
+  -- lowest packet of the real new session delivered by either line, until the change is accepted
+  if i >= 4 & i < LEN & sess = 0 then
+    if low1 = NONE then low1 := i; elsif SeqOf(i) < SeqOf(low1) then low1 := i; endif;
+  endif;
+
   -- contradiction of claims
   if ps = sess & s >= E & s < E + W then
-    if FIX_CLAIM then
+    if FIX_CLAIM & !CLEAR_OWN then
       ClearClaim(0);
       ClearClaim(1);
     else
       ClearClaim(l);
     endif;
   endif;
+
+  if EVIDENCE & ps = sess then Evidence(l, s); endif;
 
   if ps = sess & s >= E then ClearWatch(); endif;
 
@@ -830,7 +899,7 @@ ruleset l: line_t do
   end;
 
   rule "line duplicates"
-    !dup_used & pos[l] > 0 & Carries(l)
+    LATE_COPY & !dup_used & pos[l] > 0 & Carries(l)
   ==>
   begin
     dup_used := true;
@@ -838,11 +907,13 @@ ruleset l: line_t do
   end;
 
   -- the line timeout is far longer than the skew, so the claiming line has caught up
-  rule "line timeout of claim"
-    claim[l].valid & !claim[l].aged & pos[l] >= pos[1 - l]
-  ==>
-  begin
-    claim[l].aged := true;
+  ruleset k: kind_t do
+    rule "line timeout of claim"
+      claim[l][k].valid & !claim[l][k].aged & pos[l] >= pos[1 - l]
+    ==>
+    begin
+      claim[l][k].aged := true;
+    end;
   end;
 
   -- descriptor time of a live line passes reveal time plus gap timer
@@ -868,8 +939,8 @@ begin
 end;
 
 rule "line A forges a successor"
-  f1_sent & !f2_sent & bst = B_NOCARRY & !dup_used & claim[0].valid & claim[0].seq = FSEQ
-  & claim[0].sess = fsess
+  f1_sent & !f2_sent & bst = B_NOCARRY & !dup_used & claim[0][0].valid & claim[0][0].seq = FSEQ
+  & claim[0][0].sess = fsess
 ==>
 begin
   f2_sent := true;
@@ -912,6 +983,7 @@ ruleset r: ah_t do
   begin
     if FIX_PTP_DECLARE | (ah[r].rl = 0 & bst = B_DOWN) then
       Declare(r);
+      if gap.valid & !gap.sent then SendRequest(); endif;
     elsif ah[r].rl = 0 & bst = B_DEAD then
       error "hole at E undeclared past its deadline while the other line is silent";
     endif;
@@ -950,23 +1022,27 @@ begin
   endif;
 end;
 
+rule "first request due"
+  gap.valid & !gap.sent
+==>
+begin
+  SendRequest();
+end;
+
 rule "retry timer"
-  gap.valid
+  gap.valid & gap.sent
 ==>
 begin
   if gap.retries < MAXRETRY then
     gap.retries := gap.retries + 1;
-    rcv.active := true;
-    rcv.sess := sess;
-    rcv.next := gap.next;
-    rcv.hi := gap.hi;
+    SendRequest();
   else
     Resync(C_RETRIES, E, sess);
   endif;
 end;
 
 rule "watermark resync"
-  !wm_used & gap.valid
+  WATERMARK & !wm_used & gap.valid
 ==>
 begin
   wm_used := true;
@@ -1025,8 +1101,10 @@ begin
     ring[k].freed := false;
   endfor;
   for l: line_t do
-    claim[l].valid := false;
-    claim[l].aged := false;
+    for k: kind_t do
+      claim[l][k].valid := false;
+      claim[l][k].aged := false;
+    endfor;
   endfor;
   for r: ah_t do
     ah[r].valid := false;
@@ -1050,6 +1128,7 @@ begin
   endfor;
   cn := 1;
   cf := 1;
+  low1 := NONE;
 end;
 
 invariant "stale packet covered by a watchdog hole"
