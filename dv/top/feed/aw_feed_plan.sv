@@ -211,7 +211,7 @@ class aw_feed_rec_tests;
     $display("MEASURE %s_joint_losses %0d", name, plan.joint_lost);
     reached(name, env);
     if (name == "feed_session_gap") new_session_whole(env, name, '{2, 3, 4, 6});
-    if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9});
+    if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9, 10});
     if (name == "feed_walk") walk_time(env, plan);
     if (name == "feed_sweep_owed") sweep_time(env);
   endtask
@@ -243,8 +243,10 @@ class aw_feed_rec_tests;
         need(env, m.gaps_declared == 1 && m.gaps_completed == 1, "one gap that holds the backlog back");
       end
       "feed_claim_kinds": begin
-        need(env, m.resync_cause[AW_RSY_CLAIM] == 2 && m.resyncs == 2, "one accepted session claim per channel");
-        need(env, m.jumps >= 2 && m.gaps_declared == 0, "a forged jump on each claiming line, and no gap");
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 4 && m.resyncs == 4,
+             "one accepted session claim per channel and one accepted jump");
+        need(env, m.jumps >= 2 && m.gaps_declared == 1 && m.gaps_completed == 1,
+             "a forged jump on each claiming line, and the two new packets lost on feed B recovered");
       end
       "feed_vf1_joint": begin
         need(env, m.gaps_declared == 1 && m.evidence_declarations == 1 && m.requests.size() == 1 &&
@@ -350,21 +352,28 @@ class aw_feed_rec_tests;
     plan.lead = 0;
   endfunction
 
-  // Message model counterexample: a forged jump of the old session on the line that holds a session
-  // claim must not displace that claim. Channel 8: feed A leads by 5 us and forges 2 us after the
-  // first new packet. Channel 9: feed B leads by 5 us and forges the same way. The lagging line
-  // confirms at sequence 1, and every new packet is applied.
+  // Message model counterexamples. A forged jump of the old session on the line that holds a
+  // session claim must not displace that claim: on channel 8 feed A leads by 5 us and forges 2 us
+  // after the first new packet, and on channel 9 feed B does the same. The lagging line confirms at
+  // sequence 1, and every new packet is applied. An accepted jump must leave a waiting session claim
+  // standing: on channel 10 both lines jump 5,000 ahead 5 us before the session change, feed A leads
+  // by 5 us, and feed B's copy of the jump confirms it at the edge of feed A's first new packet. Feed
+  // B loses new sequences 1 and 2, so they are requested and recovered.
   static function void claim_kinds(aw_feed_env env, aw_feed_plan plan);
     for (int i = 0; i < 400; i++) begin
       longint t = us(0.5 * i);
-      for (int c = 8; c < 10; c++) begin
-        plan.skew = us(5);
-        plan.lead = c - 8;
+      for (int c = 8; c < 11; c++) begin
+        bit lose_b = 0;
+        // channel 10's copies on feed B come 40 cycles later still, after feed A's first new packet
+        plan.skew = us(5) + (c == 10 ? 40 : 0);
+        plan.lead = c == 9;
+        if (c == 10 && i == 190) plan.next[c] += 5000;
         if (i == 200) begin
           plan.session[c] = 32'h5E55_4000 + c;
           plan.next[c] = 1;
         end
-        void'(plan.put(c, t + 60 * (c - 8)));
+        if (c == 10 && i >= 200 && plan.next[c] <= 2) lose_b = 1;
+        void'(plan.put(c, t + (c == 10 ? 0 : 60 * (c - 7)), 0, lose_b));
       end
     end
     plan.put_one(0, 8, env.rtx_agent.lib_first[8] + 70000, 32'h5E55_0008, us(102) + 7);
