@@ -287,8 +287,6 @@ class aw_feed_request;
   bit seen;
   // a retry whose gap completed within the timer slack after it was due may be left out
   bit optional;
-  // a first request whose gap completed or was cancelled before it was due is never sent
-  bit withdrawn;
   aw_feed_gap gap;
 
   function string text();
@@ -641,7 +639,6 @@ class aw_feed_seq_model;
       aw_feed_request q = requests[i];
       if (q.gap != g || q.retry || q.seen) continue;
       if (now + judge_slack_ns < q.due) begin
-        q.withdrawn = 1;
         requests.delete(i);
         request_frames--;
         withdrawn_requests++;
