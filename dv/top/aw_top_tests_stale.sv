@@ -277,7 +277,10 @@ class aw_test_recovery extends aw_test_events;
     x = lose(ch);
     q.push_back(aw_make_msg(1, 19, 0, price_of(19), 100, price_of(19) + 10, 100));
     q.push_back(aw_make_msg(1, 51, 0, price_of(51), 100, price_of(51) + 10, 100));
-    for (int k = 1; k < 5; k++) void'(env.src.send(ch, (k == 2) ? q : none));
+    for (int k = 1; k < 5; k++) begin
+      if (k == 2) void'(env.src.send(ch, q));
+      else void'(env.src.send(ch, none));
+    end
     // y lost on feed A only, revealed 4,000 cycles after x; feed B sends it after x's resync and before y's
     // own declaration
     while (env.now < t0 + 4000) @(posedge ctl.clk);
