@@ -497,9 +497,8 @@ class aw_tbl_model;
       e.stale = r.epoch != chan_epoch[r.chan];
       writes++;
     end
-    if (r.op == 2 || r.op == 3) begin
-      e.halted = m[32];
-      writes++;
-    end
+    // quote, status and snapshot all carry the trading status
+    if (r.op == 1 || r.op == 2 || r.op == 3) e.halted = m[32];
+    if (r.op == 2) writes++;
   endfunction
 endclass

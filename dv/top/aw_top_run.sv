@@ -53,6 +53,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_pin_states x = new(env);
       t = x;
     end
+    "quote_status": begin
+      aw_test_quote_status x = new(env);
+      t = x;
+    end
     "reject_pairs": begin
       aw_test_reject_pairs x = new(env);
       t = x;

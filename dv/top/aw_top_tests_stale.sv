@@ -303,3 +303,70 @@ class aw_test_recovery extends aw_test_events;
     env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
   endtask
 endclass
+
+// trading status carried by quotes: a halt lost in a gap that a resync cancels comes back with the next quote
+class aw_test_quote_status extends aw_test_credit_base;
+  bit [255:0] none[$];
+  int inst = 108;
+
+  function new(aw_env env);
+    super.new(env);
+    expect_no_rtx = 0;
+  endfunction
+
+  // orders on the instrument after a message settles, which must all take the reason given
+  task expect_orders(int n, bit [7:0] reason, string what);
+    int prior = env.model.reason_count[reason];
+    int q[$] = '{inst};
+    cycles(300);
+    order_train(q, n);
+    wait_idle();
+    if (env.model.reason_count[reason] - prior != n)
+      aw_report::fail("model", $sformatf("%s: %0d of %0d orders with reason %0d", what,
+                                         env.model.reason_count[reason] - prior, n, reason));
+  endtask
+
+  virtual task body();
+    int ch = inst % 32;
+    int p = price_of(inst);
+    bit [255:0] halt[$];
+    bring_up();
+    quote_all();
+
+    // each of status, quote and snapshot sets the trading status
+    quote(inst, p, p + 10, 2, 1);
+    expect_orders(3, AW_HALTED, "halted by a status message");
+    quote(inst, p, p + 10, 1, 0);
+    expect_orders(3, AW_ACCEPT, "trading again by a quote");
+    quote(inst, p, p + 10, 1, 1);
+    expect_orders(3, AW_HALTED, "halted by a quote");
+    quote(inst, p, p + 10, 3, 0);
+    expect_orders(3, AW_ACCEPT, "trading again by a snapshot");
+    quote(inst, p + 10, p, 1, 1);
+    expect_orders(2, AW_HALTED, "halted by a crossed quote");
+    quote(inst, p, p + 10, 1, 0);
+    expect_orders(2, AW_ACCEPT, "trading again");
+
+    // a halt lost on both lines: its gap is requested and never answered
+    halt.push_back(aw_make_msg(2, inst, 1, 0, 0, 0, 0));
+    void'(env.src.send(ch, halt, 0, 0));
+    void'(env.src.send(ch, none));
+    cycles(9500);
+    if (env.rtx_frames == 0) aw_report::fail("rtx", "no request for the lost halt");
+    expect_orders(2, AW_ACCEPT, "halt lost in the gap");
+
+    // a session change on both lines resyncs the channel and cancels the gap
+    env.src.session[ch] = 32'h5E55_3000 + ch;
+    void'(env.src.send(ch, none, 1, 1, 5000));
+    cycles(400);
+    void'(env.src.send(ch, none));
+    expect_orders(2, AW_EPOCH, "entry behind the new epoch");
+
+    // the next quote carries the halt, so status and prices return together
+    quote(inst, p, p + 10, 1, 1);
+    expect_orders(3, AW_HALTED, "halt restored by a quote");
+    quote(inst, p, p + 10, 1, 0);
+    expect_orders(3, AW_ACCEPT, "trading restored by a quote");
+    aw_report::measure("requests", env.rtx_frames);
+  endtask
+endclass

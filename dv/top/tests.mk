@@ -297,3 +297,11 @@ top_reset_access_DUT := aw_ptr_top
 top_reset_access_SEEDS := 1 2
 top_reset_access_ARGS := +test=reset_access +max_cycles=600000 $(TOP_ARGS)
 top_reset_access_TIMEOUT := 900
+
+TESTS += top_quote_status
+
+top_quote_status_F := dv/top/top.f
+top_quote_status_TOP := tb_top
+top_quote_status_DUT := aw_ptr_top
+top_quote_status_SEEDS := 1 2
+top_quote_status_ARGS := +test=quote_status +max_cycles=400000 $(TOP_ARGS)
