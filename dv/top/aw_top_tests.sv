@@ -757,6 +757,11 @@ endclass
 
 class aw_test_order_rate extends aw_test;
   int n_orders = 5200;
+  // Channels 30, 28 and 29 go dark in this order under load, each with one order of session 63 sampled one cycle
+  // before, at or after its crossing. Session 63 maps to a client that the random kills never name.
+  int dark_chans[3] = '{30, 28, 29};
+  int dark_insts[3] = '{94, 60, 93};
+  longint dark_edge[3] = '{-1, -1, -1};
 
   function new(aw_env env);
     super.new(env);
@@ -765,9 +770,11 @@ class aw_test_order_rate extends aw_test;
 
   virtual task body();
     bring_up();
-    // channels 28 and 29 are quoted once and then go dark past the line timeout
+    // channels 28, 29 and 30 are quoted once and then go dark past the line timeout
     fed_chans = 28;
     env.apb.write(16'h0020, 20000);
+    env.apb.write(16'h0800 + 4 * 63, 32'h8000_0000 | client_of(63));
+    quote(94, price_of(94), price_of(94) + 10);
     for (int i = 28; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
     for (int i = 29; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
     // some clients near their limits or rates, so that every reason is reachable
@@ -777,14 +784,25 @@ class aw_test_order_rate extends aw_test;
     exe_on = 1;
     env.src.recovery_load = 1;
     cycles(6000);
+    foreach (dark_chans[k])
+      dark_edge[k] = aw_chan_watch::dark_from(env.tbl.watch.last_pass(dark_chans[k]), env.cfg.line_timeout);
     send_orders();
+    if (env.tbl.watch.timeout_hits.sum() < 3)
+      aw_report::fail("coverage", $sformatf("%0d orders at the line-timeout crossings under load, 3 expected",
+                                            env.tbl.watch.timeout_hits.sum()));
     env.src.recovery_load = 0;
     load_on = 0;
     exe_on = 0;
   endtask
 
   task send_orders();
+    int next = 0;
     for (int k = 0; k < n_orders; k++) begin
+      while (next < 3 && dark_edge[next] >= 0 && longint'(ctl.cycle) >= dark_edge[next] - 80) begin
+        wait_orders();
+        order_sampled_at(dark_insts[next], dark_edge[next] + next - 1, 63);
+        next++;
+      end
       send_order(random_order());
       if (k % 700 == 100) kill_cmd(1, client_of($urandom_range(0, 47)));
       if (k % 700 == 300) kill_cmd(2, $urandom_range(0, 29));
