@@ -111,6 +111,8 @@ class aw_stream_drv #(
   bit busy;
   int unsigned frames;
   longint last_edge;
+  // edge of the last beat of the frame being sent, known from its first beat on while tready stays high
+  longint cur_end = -1;
 
   function new(virtual aw_axis_if #(.USER_W(W)) vif, virtual aw_ctl_if ctl);
     this.vif   = vif;
@@ -152,6 +154,7 @@ class aw_stream_drv #(
         vif.tkeep  = f.keep[b];
         vif.tlast  = b == f.beats() - 1;
         vif.tuser  = f.user;
+        if (b == 0) cur_end = longint'(ctl.cycle) + f.beats() - 1;
         do @(posedge vif.clk); while (!vif.tready);
       end
       frames++;

@@ -787,12 +787,34 @@ class aw_test_order_rate extends aw_test;
     foreach (dark_chans[k])
       dark_edge[k] = aw_chan_watch::dark_from(env.tbl.watch.last_pass(dark_chans[k]), env.cfg.line_timeout);
     send_orders();
-    if (env.tbl.watch.timeout_hits.sum() < 3)
-      aw_report::fail("coverage", $sformatf("%0d orders at the line-timeout crossings under load, 3 expected",
-                                            env.tbl.watch.timeout_hits.sum()));
+    if (env.tbl.watch.timeout_hits.sum() < 3 || env.tbl.watch.return_hits.sum() < 3)
+      aw_report::fail("coverage", $sformatf(
+                      "%0d orders at the line-timeout crossings and %0d at the returns under load, 3 each expected",
+                      env.tbl.watch.timeout_hits.sum(),
+                      env.tbl.watch.return_hits.sum()
+                      ));
     env.src.recovery_load = 0;
     load_on = 0;
     exe_on = 0;
+  endtask
+
+  // Each dark channel gets one frame on feed A, put at the head of the line's queue while a load frame is being
+  // sent, so that its last beat comes 8 cycles after that frame's. An order is sampled one cycle before, at or
+  // after the first sample point that sees it.
+  task return_under_load();
+    bit [255:0] none[$];
+    for (int k = 0; k < 3; k++) begin
+      int ch = dark_chans[k];
+      longint last_beat;
+      wait_orders();
+      while (env.line_a.cur_end < longint'(ctl.cycle) + 2) @(posedge ctl.clk);
+      env.store.put(ch, env.src.seq[ch], none);
+      env.line_a.q.push_front(env.src.build(0, ch, env.src.session[ch], env.src.seq[ch], none));
+      env.src.seq[ch] += 1;
+      last_beat = env.line_a.cur_end + 8;
+      order_sampled_at(dark_insts[k], aw_chan_watch::seen_from(last_beat) + k - 1, 63);
+      cycles(30);
+    end
   endtask
 
   task send_orders();
@@ -801,6 +823,10 @@ class aw_test_order_rate extends aw_test;
       while (next < 3 && dark_edge[next] >= 0 && longint'(ctl.cycle) >= dark_edge[next] - 80) begin
         wait_orders();
         order_sampled_at(dark_insts[next], dark_edge[next] + next - 1, 63);
+        next++;
+      end
+      if (next == 3 && longint'(ctl.cycle) >= dark_edge[2] + 400) begin
+        return_under_load();
         next++;
       end
       send_order(random_order());
