@@ -311,8 +311,10 @@ class aw_test;
 
   // the single outcome of the decided order with decision point d, 8'hFF when there is none
   function bit [7:0] outcome_at(longint d);
-    for (int k = env.decided.size() - 1; k >= 0; k--)
-      if (env.decided[k].e0 + 12 == d) return (env.decided[k].outcomes.size() == 1) ? env.decided[k].outcomes[0] : 8'hFF;
+    for (int k = env.decided.size() - 1; k >= 0; k--) begin
+      aw_order_rec o = env.decided[k];
+      if (o.e0 + 12 == d) return (o.outcomes.size() == 1) ? o.outcomes[0] : 8'hFF;
+    end
     return 8'hFF;
   endfunction
 
@@ -369,7 +371,7 @@ class aw_test;
       return_round(chans, lines[r][0], lines[r][1]);
       if (env.tbl.watch.timeout_hits.sum() - prior[0] != 3 || env.tbl.watch.return_hits.sum() - prior[1] != 3)
         aw_report::fail("coverage", $sformatf(
-                        "line-timeout round %0d: %0d orders at the dark crossing and %0d at the return, 3 each expected",
+                        "line-timeout round %0d: %0d orders at the crossing and %0d at the return, 3 each expected",
                         r,
                         env.tbl.watch.timeout_hits.sum() - prior[0],
                         env.tbl.watch.return_hits.sum() - prior[1]
