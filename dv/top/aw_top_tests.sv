@@ -127,9 +127,10 @@ class aw_test;
     int unsigned bid = price_of(i) + $urandom_range(0, 40);
     int unsigned ask = bid + 1 + $urandom_range(0, 30);
     int r = $urandom_range(0, 99);
-    if (r < 4) return aw_make_msg(1, i, 0, ask, 100, bid, 100);
-    if (r < 6) return aw_make_msg(1, i, 0, bid, 0, ask, 100);
-    if (r < 75) return aw_make_msg(1, i, 0, bid, $urandom_range(1, 1000), ask, $urandom_range(1, 1000));
+    bit halted = $urandom_range(0, 99) < 10;
+    if (r < 4) return aw_make_msg(1, i, halted, ask, 100, bid, 100);
+    if (r < 6) return aw_make_msg(1, i, halted, bid, 0, ask, 100);
+    if (r < 75) return aw_make_msg(1, i, halted, bid, $urandom_range(1, 1000), ask, $urandom_range(1, 1000));
     if (r < 83) return aw_make_msg(3, i, ($urandom_range(0, 99) < 20), bid, 100, ask, 100);
     if (r < 90) return aw_make_msg(2, i, ($urandom_range(0, 99) < 25), 0, 0, 0, 0);
     return aw_make_msg(4, i, 0, 0, 0, 0, 0);
@@ -310,8 +311,10 @@ class aw_test;
 
   // the single outcome of the decided order with decision point d, 8'hFF when there is none
   function bit [7:0] outcome_at(longint d);
-    for (int k = env.decided.size() - 1; k >= 0; k--)
-      if (env.decided[k].e0 + 12 == d) return (env.decided[k].outcomes.size() == 1) ? env.decided[k].outcomes[0] : 8'hFF;
+    for (int k = env.decided.size() - 1; k >= 0; k--) begin
+      aw_order_rec o = env.decided[k];
+      if (o.e0 + 12 == d) return (o.outcomes.size() == 1) ? o.outcomes[0] : 8'hFF;
+    end
     return 8'hFF;
   endfunction
 
@@ -368,7 +371,7 @@ class aw_test;
       return_round(chans, lines[r][0], lines[r][1]);
       if (env.tbl.watch.timeout_hits.sum() - prior[0] != 3 || env.tbl.watch.return_hits.sum() - prior[1] != 3)
         aw_report::fail("coverage", $sformatf(
-                        "line-timeout round %0d: %0d orders at the dark crossing and %0d at the return, 3 each expected",
+                        "line-timeout round %0d: %0d orders at the crossing and %0d at the return, 3 each expected",
                         r,
                         env.tbl.watch.timeout_hits.sum() - prior[0],
                         env.tbl.watch.return_hits.sum() - prior[1]
@@ -756,6 +759,11 @@ endclass
 
 class aw_test_order_rate extends aw_test;
   int n_orders = 5200;
+  // Channels 30, 28 and 29 go dark in this order under load, each with one order of session 63 sampled one cycle
+  // before, at or after its crossing. Session 63 maps to a client that the random kills never name.
+  int dark_chans[3] = '{30, 28, 29};
+  int dark_insts[3] = '{94, 60, 93};
+  longint dark_edge[3] = '{-1, -1, -1};
 
   function new(aw_env env);
     super.new(env);
@@ -764,9 +772,11 @@ class aw_test_order_rate extends aw_test;
 
   virtual task body();
     bring_up();
-    // channels 28 and 29 are quoted once and then go dark past the line timeout
+    // channels 28, 29 and 30 are quoted once and then go dark past the line timeout
     fed_chans = 28;
     env.apb.write(16'h0020, 20000);
+    env.apb.write(16'h0800 + 4 * 63, 32'h8000_0000 | client_of(63));
+    quote(94, price_of(94), price_of(94) + 10);
     for (int i = 28; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
     for (int i = 29; i < n_cfg; i += 32) quote(i, price_of(i), price_of(i) + 10);
     // some clients near their limits or rates, so that every reason is reachable
@@ -776,14 +786,51 @@ class aw_test_order_rate extends aw_test;
     exe_on = 1;
     env.src.recovery_load = 1;
     cycles(6000);
+    foreach (dark_chans[k])
+      dark_edge[k] = aw_chan_watch::dark_from(env.tbl.watch.last_pass(dark_chans[k]), env.cfg.line_timeout);
     send_orders();
+    if (env.tbl.watch.timeout_hits.sum() < 3 || env.tbl.watch.return_hits.sum() < 3)
+      aw_report::fail("coverage", $sformatf(
+                      "%0d orders at the line-timeout crossings and %0d at the returns under load, 3 each expected",
+                      env.tbl.watch.timeout_hits.sum(),
+                      env.tbl.watch.return_hits.sum()
+                      ));
     env.src.recovery_load = 0;
     load_on = 0;
     exe_on = 0;
   endtask
 
+  // Each dark channel gets one frame on feed A, put at the head of the line's queue while a load frame is being
+  // sent, so that its last beat comes 8 cycles after that frame's. An order is sampled one cycle before, at or
+  // after the first sample point that sees it.
+  task return_under_load();
+    bit [255:0] none[$];
+    for (int k = 0; k < 3; k++) begin
+      int ch = dark_chans[k];
+      longint last_beat;
+      wait_orders();
+      while (env.line_a.cur_end < longint'(ctl.cycle) + 2) @(posedge ctl.clk);
+      env.store.put(ch, env.src.seq[ch], none);
+      env.line_a.q.push_front(env.src.build(0, ch, env.src.session[ch], env.src.seq[ch], none));
+      env.src.seq[ch] += 1;
+      last_beat = env.line_a.cur_end + 8;
+      order_sampled_at(dark_insts[k], aw_chan_watch::seen_from(last_beat) + k - 1, 63);
+      cycles(30);
+    end
+  endtask
+
   task send_orders();
+    int next = 0;
     for (int k = 0; k < n_orders; k++) begin
+      while (next < 3 && dark_edge[next] >= 0 && longint'(ctl.cycle) >= dark_edge[next] - 80) begin
+        wait_orders();
+        order_sampled_at(dark_insts[next], dark_edge[next] + next - 1, 63);
+        next++;
+      end
+      if (next == 3 && longint'(ctl.cycle) >= dark_edge[2] + 400) begin
+        return_under_load();
+        next++;
+      end
       send_order(random_order());
       if (k % 700 == 100) kill_cmd(1, client_of($urandom_range(0, 47)));
       if (k % 700 == 300) kill_cmd(2, $urandom_range(0, 29));
