@@ -805,8 +805,9 @@ in it.
 Staleness watchdog
 ------------------
 
-A channel is dark when, for each feed line, no packet of the channel has passed the receiver checks on that line
-for ``LINE_TIMEOUT`` nanoseconds of ``ptp_time``. Every channel starts dark after reset. An order for an
+A channel is dark at an order's sample point when no packet of the channel that passed the receiver checks of
+feed line A or B has an ingress time less than ``LINE_TIMEOUT`` before ``ptp_time`` there. The receiver's result
+is registered 6 edges after the last beat, so a packet counts from the sample point 7 edges after its last beat. Every channel starts dark after reset. An order for an
 instrument on a dark channel is rejected STALE.
 
 A channel has a gap open from the reveal time of its oldest open hole. A hole closes when the table has
