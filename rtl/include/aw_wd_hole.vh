@@ -15,6 +15,7 @@ localparam integer F_HIGH = F_LOW + AW_SEQ_W;
 localparam integer F_TIME = F_HIGH + AW_SEQ_W;
 localparam integer SLOT_W = F_TIME + AW_TIME_W;
 localparam integer ROW_W = N_SLOT * SLOT_W;
+localparam [N_SLOT-1:0] SLOT_ONE = {{(N_SLOT - 1) {1'b0}}, 1'b1};
 
 // operations: the hole event codes, an advance, and a merged entry
 localparam [2:0] OP_ADV = 3'd0;

@@ -66,6 +66,7 @@ module aw_stale_wd_hole (
   localparam [2:0] EV_WAIT_MAX = 3'd4;
 
   integer slot;
+  integer step;
 
   // channel in flight at stages 1 to 4
   reg [N_STAGE-1:0] busy_valid;
@@ -115,8 +116,12 @@ module aw_stale_wd_hole (
   reg [N_SLOT-1:0] hop_free_d;
   reg hop_valid_d;
   reg [SLOT_IDX_W-1:0] hop_slot_d;
-  reg [SLOT_IDX_W-1:0] hop_walk;
-  reg hop_walk_valid;
+  reg [N_SLOT-1:0] hop_next_valid;
+  reg [N_SLOT-1:0] hop_next_hot[0:N_SLOT-1];
+  reg [N_SLOT-1:0] hop_hot[0:MAX_POPS];
+  reg [MAX_POPS:0] hop_valid;
+  reg hop_done;
+  reg [N_SLOT-1:0] hop_end_hot;
   reg [1:0] epoch_s2;
   reg reset_follow_s2;
   reg mark_set_s2;
@@ -377,21 +382,42 @@ module aw_stale_wd_hole (
     key_a = (code_s2 == AW_HEV_RESYNC) ? lo_dec_s2 : lo_s2;
   end
 
-  // step the head over the pops made on the output side since the last
-  // update; the stepped-over members are freed
+  // Step the head over the pops made on the output side since the last
+  // update; the stepped-over members are freed. Slots are one-hot here as in
+  // the chain walk of stage 4, so each step is one AND-OR over the row.
   always @(*) begin
-    hop_free_d = {N_SLOT{1'b0}};
-    hop_walk = head_slot_s2;
-    hop_walk_valid = head_valid_s2;
-    for (slot = 0; slot < MAX_POPS; slot = slot + 1) begin
-      if (hop_walk_valid && (slot < pops_s2)) begin
-        hop_free_d[hop_walk] = 1'b1;
-        hop_walk_valid = row_s2[hop_walk*SLOT_W+F_NEXT_VALID];
-        hop_walk = row_s2[hop_walk*SLOT_W+F_NEXT+:SLOT_IDX_W];
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      hop_next_valid[slot] = row_s2[slot*SLOT_W+F_NEXT_VALID];
+      hop_next_hot[slot]   = SLOT_ONE << row_s2[slot*SLOT_W+F_NEXT+:SLOT_IDX_W];
+    end
+    hop_hot[0]   = SLOT_ONE << head_slot_s2;
+    hop_valid[0] = head_valid_s2;
+    for (step = 1; step <= MAX_POPS; step = step + 1) begin
+      hop_hot[step] = {N_SLOT{1'b0}};
+      for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+        hop_hot[step] = hop_hot[step] | ({N_SLOT{hop_hot[step-1][slot]}} & hop_next_hot[slot]);
+      end
+      hop_valid[step] = hop_valid[step-1] && |(hop_hot[step-1] & hop_next_valid);
+    end
+
+    // the walk ends at the pop count or at the end of the chain
+    hop_free_d  = {N_SLOT{1'b0}};
+    hop_done    = 1'b0;
+    hop_valid_d = 1'b0;
+    hop_end_hot = {N_SLOT{1'b0}};
+    for (step = 0; step <= MAX_POPS; step = step + 1) begin
+      if (!hop_done && (!hop_valid[step] || (step[2:0] == pops_s2) || (step == MAX_POPS))) begin
+        hop_done = 1'b1;
+        hop_valid_d = hop_valid[step];
+        hop_end_hot = hop_hot[step];
+      end else if (!hop_done) begin
+        hop_free_d = hop_free_d | hop_hot[step];
       end
     end
-    hop_valid_d = hop_walk_valid;
-    hop_slot_d  = hop_walk;
+    hop_slot_d = {SLOT_IDX_W{1'b0}};
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      hop_slot_d = hop_slot_d | ({SLOT_IDX_W{hop_end_hot[slot]}} & slot[SLOT_IDX_W-1:0]);
+    end
   end
 
   always @(posedge clk) begin

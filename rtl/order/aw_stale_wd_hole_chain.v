@@ -19,8 +19,6 @@ module aw_stale_wd_hole_chain (
   `include "aw_defs.vh"
   `include "aw_wd_hole.vh"
 
-  localparam [N_SLOT-1:0] SLOT_ONE = {{(N_SLOT - 1) {1'b0}}, 1'b1};
-
   integer slot;
   integer entry;
 
