@@ -544,8 +544,10 @@ the output side applies it directly and refreshes the channel's outputs.
    * - 4
      - row write; the head and the three members after it; update to the output side
 
-The walks of stages 2 and 4 keep each slot they reach as a one-hot vector, so each of their four steps is one
-AND-OR over the row rather than a select on the index that the step before produced.
+The walks of stages 2 and 4 keep each slot they reach as a one-hot vector, so each step is one AND-OR over the
+row rather than a select on the index that the step before produced. Stage 4 also forms, for every slot in
+parallel, the slot two steps on, and reaches the member after the head from the head and every later entry
+from the entry two before it, each in one step, so its walk is three steps deep.
 
 A channel with an operation in stage 1, 2 or 4 waits. An operation in stage 3 can be followed at once, because
 the follower takes the new row and head from stage 4. A hole event therefore reaches the outputs 9 edges after

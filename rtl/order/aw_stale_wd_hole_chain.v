@@ -26,6 +26,8 @@ module aw_stale_wd_hole_chain (
   reg [N_SLOT-1:0] open;
   reg [N_SLOT-1:0] next_valid;
   reg [N_SLOT-1:0] next_hot[0:N_SLOT-1];
+  reg [N_SLOT-1:0] next2_valid;
+  reg [N_SLOT-1:0] next2_hot[0:N_SLOT-1];
 
   // chain entries as one-hot slot vectors
   reg [N_SLOT-1:0] chain_hot[0:N_ENTRY];
@@ -35,26 +37,55 @@ module aw_stale_wd_hole_chain (
   reg [AW_TIME_W-1:0] entry_after_time[0:N_ENTRY-1];
   reg [AW_TIME_W-1:0] head_time;
 
-  // The walk keeps every slot index one-hot, so that each of its four steps
-  // is one AND-OR over the row. Chained binary selects were too slow for
-  // the period. An index past the end of the chain still follows the next
-  // field, exactly as a binary walk would.
+  // one step and two steps along the next fields from a one-hot slot
+  function [N_SLOT-1:0] hop;
+    input [N_SLOT-1:0] from;
+    integer index;
+    begin
+      hop = {N_SLOT{1'b0}};
+      for (index = 0; index < N_SLOT; index = index + 1) begin
+        hop = hop | ({N_SLOT{from[index]}} & next_hot[index]);
+      end
+    end
+  endfunction
+
+  function [N_SLOT-1:0] hop2;
+    input [N_SLOT-1:0] from;
+    integer index;
+    begin
+      hop2 = {N_SLOT{1'b0}};
+      for (index = 0; index < N_SLOT; index = index + 1) begin
+        hop2 = hop2 | ({N_SLOT{from[index]}} & next2_hot[index]);
+      end
+    end
+  endfunction
+
+  // The walk keeps every slot index one-hot, so that each step is one AND-OR
+  // over the row, and the successor two steps on is formed for every slot in
+  // parallel. Entries 2 to 4 then take one step each from entries 0 to 2, so
+  // the last entry is three steps deep rather than four. An index past the
+  // end of the chain still follows the next field, as a binary walk would.
   always @(*) begin
     for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
       open[slot] = row_s4[slot*SLOT_W+F_OPEN];
       next_valid[slot] = row_s4[slot*SLOT_W+F_NEXT_VALID];
       next_hot[slot] = SLOT_ONE << row_s4[slot*SLOT_W+F_NEXT+:SLOT_IDX_W];
     end
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      next2_hot[slot]   = hop(next_hot[slot]);
+      next2_valid[slot] = next_valid[slot] && |(next_hot[slot] & next_valid);
+    end
 
     chain_hot[0]   = SLOT_ONE << head_slot_s4;
+    chain_hot[1]   = hop(chain_hot[0]);
+    chain_hot[2]   = hop2(chain_hot[0]);
+    chain_hot[3]   = hop2(chain_hot[1]);
+    chain_hot[4]   = hop2(chain_hot[2]);
     chain_valid[0] = head_valid_s4;
-    for (entry = 1; entry <= N_ENTRY; entry = entry + 1) begin
-      chain_hot[entry] = {N_SLOT{1'b0}};
-      for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
-        chain_hot[entry] = chain_hot[entry] | ({N_SLOT{chain_hot[entry-1][slot]}} & next_hot[slot]);
-      end
-      chain_valid[entry] = chain_valid[entry-1] && |(chain_hot[entry-1] & next_valid);
-    end
+    chain_valid[1] = chain_valid[0] && |(chain_hot[0] & next_valid);
+    chain_valid[2] = chain_valid[0] && |(chain_hot[0] & next2_valid);
+    chain_valid[3] = chain_valid[1] && |(chain_hot[1] & next2_valid);
+    chain_valid[4] = chain_valid[2] && |(chain_hot[2] & next2_valid);
   end
 
   // fields of the chain slots
