@@ -363,7 +363,8 @@ the buffer is ready.
    * - Module
      - Holds
    * - ``aw_gap_rec``
-     - the skid buffer and compare stage, the execute stage's registers, the slot picks and each channel's ``E``
+     - the skid buffer and compare stage, the execute stage's registers, the slot picks, each channel's ``E`` and
+       the slot whose request frame has not yet left
    * - ``aw_gap_exec``
      - the execute stage's decisions, the list operation queue, the count of GAP_OPEN operations not yet taken by
        the buffer, the watermark resync pacing and the fill outcome register
@@ -391,21 +392,25 @@ gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packe
 A slot is free only while the buffer has an idle gap list for it. Gap recovery counts the GAP_OPEN operations it
 has queued that the buffer has not yet taken (``pb_gap_opened``), and a declaration finds a free slot only while
 ``pb_gap_idle`` exceeds that count. Otherwise it resyncs the channel with cause 3. A declaration takes the lowest
-free slot, opens it in the buffer and logs event 0x07. The slot's deadline is loaded with the declaration's
-time, which is when its first request falls due, and a flag marks the deadline as that of the first request. Its
-expiry is taken like a retry's. The slot's remaining range is owed and the deadline restarts at ``ptp_time`` plus
-``RETRY_TIMER``, but the flag is cleared instead of the retry count being raised. A gap that completes or is
-cancelled before then frees its slot, and the slot's expiry goes with it, so no request is sent. Requests are
-kept per slot rather than in a queue, so ``m_rtx`` back-pressure never holds up the operation stream. The frame
-builder takes the oldest slot that owes a request each time it is idle. A slot that is freed (its gap completed
-or cancelled) before its frame starts drops the request, and a retry that finds the previous request still
-unsent replaces it. Each later expiry owes the remaining range again and restarts the deadline, three times at
-most, and the fourth resyncs the channel. Expiries and the watermark run as internal operations in
-the execute stage. An internal operation waits for at most one operation of the arbiter, and is dropped when its
-slot was written after it was chosen, because a write clears the slot's expiry until it has been compared again.
+free slot, opens it in the buffer and logs event 0x07. The declaration carries the due time of the gap's first
+request, and the slot's deadline is loaded with it, together with a flag that marks the deadline as that of the
+first request. That expiry is taken like a retry's, except that the flag is cleared instead of the retry count
+being raised. A gap that completes or is cancelled before then frees its slot, and the slot's expiry goes with
+it, so no request is sent.
+
+Requests are kept per slot rather than in a queue, so ``m_rtx`` back-pressure never holds up the operation stream.
+An expiry marks the slot's remaining range as owed, and the frame builder takes the oldest slot that owes a request
+each time it is idle. A slot that is freed (its gap completed or cancelled) before the builder takes it drops the
+request. When the first beat of the slot's frame is taken on ``m_rtx``, the slot's deadline is loaded with
+``ptp_time`` plus ``RETRY_TIMER``. The timer ignores a slot from its expiry until that beat has left, so a retry
+never falls due before the request it follows, however long ``m_rtx`` is held. Each later expiry owes the remaining
+range again, three times at most, and the fourth resyncs the channel. Expiries and the watermark run as internal
+operations in the execute stage. An internal operation waits for at most one operation of the arbiter, and is
+dropped when its slot was written after it was chosen, because a write clears the slot's expiry until it has been
+compared again.
 
 A request frame is built from the slot's owed range and a snapshot of the ``RTX_*`` registers, both taken when the
-frame starts. The IPv4 header checksum depends only on the two addresses, so it is computed from the registers in a
+builder takes the slot. The IPv4 header checksum depends only on the two addresses, so it is computed from the registers in a
 four-stage pipeline that runs all the time, with the other fields delayed alongside it. ``seq_rtx_sent`` pulses in
 the cycle after each frame's last beat.
 

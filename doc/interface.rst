@@ -756,8 +756,10 @@ A declared gap's first request falls due at the hole's reveal time plus ``GAP_TI
 of the gap still missing then, from the gap's next awaited sequence to its last. A gap that is complete or
 cancelled before its first request falls due sends none, so a packet that was only reordered fills its gap without
 a request, and a fill whose ingress time is at or before the reveal time plus ``GAP_TIMER`` always comes first.
-When the gap is not complete ``RETRY_TIMER`` (250 µs by default) after a request, the remaining range is requested
-again, at most three times. A gap still open ``RETRY_TIMER`` after its third retry resyncs the channel.
+Retries count from the requests as they leave. When the gap is not complete ``RETRY_TIMER`` (250 µs by default)
+after the first beat of a request has been taken on ``m_rtx``, the remaining range is requested again, at most
+three times. A gap still open ``RETRY_TIMER`` after its third retry resyncs the channel. No retry falls due before
+the first request has left, so while ``m_rtx`` is held a gap waits without retries and without a retry resync.
 
 The first beat of a first request leaves within 16 cycles of the later of its due time and the cycle in which
 gap recovery accepts the declaration, while ``m_rtx_tready`` is high and no other request is being sent. Owed

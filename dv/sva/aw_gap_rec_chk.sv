@@ -16,6 +16,10 @@ module aw_gap_rec_chk (
     input logic [7:0] slot_owed,
     input logic [7:0] slot_first,
     input logic [7:0] sent_slot,
+    input logic [7:0] retry_slot,
+    input logic [7:0] slot_expired,
+    input logic [7:0] frame_slot,
+    input logic [7:0] start_slot,
     input logic hole_push,
     input logic hole_room,
     input logic ev_push,
@@ -83,6 +87,21 @@ module aw_gap_rec_chk (
   a_open_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       (open_slot != '0) |=> ((slot_first & $past(open_slot)) == $past(open_slot)));
+
+  // a retry falls due only after the request before it has left
+  a_retry_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) (retry_slot & (slot_owed | frame_slot)) == '0);
+
+  a_expired_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_expired & (slot_owed | frame_slot)) == '0);
+
+  a_one_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      frame_slot
+  ) && ((frame_slot & slot_owed) == '0) && ((frame_slot & ~slot_valid) == '0));
+
+  a_start_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_slot & ~frame_slot) == '0);
 
   a_one_sent :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

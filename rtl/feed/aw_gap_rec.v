@@ -131,6 +131,7 @@ module aw_gap_rec #(
   wire [NG-1:0] slot_retry_max;
   wire [NG-1:0] slot_write;
   wire [NG-1:0] slot_expired;
+  wire [NG-1:0] slot_armed;
   wire [NG*AW_CHAN_W-1:0] slot_chan;
   wire [NG*AW_FSESS_W-1:0] slot_sess;
   wire [NG*AW_TIME_W-1:0] slot_deadline;
@@ -187,6 +188,9 @@ module aw_gap_rec #(
   wire [NG-1:0] slot_owed;
   wire [NG-1:0] owed_oldest;
   wire [NG-1:0] sent_slot;
+  wire [NG-1:0] start_slot;
+  wire rtx_start;
+  reg [NG-1:0] frame_slot_q;
   wire [NG*AW_SEQ_W-1:0] req_first;
   wire [NG*CNT_W-1:0] req_count;
   reg [AW_GAP_W-1:0] owed_idx;
@@ -242,6 +246,7 @@ module aw_gap_rec #(
       .clear_slot(clear_slot),
       .retry_slot(retry_slot),
       .sent_slot(sent_slot),
+      .start_slot(start_slot),
       .slot_valid(slot_valid),
       .slot_owed(slot_owed),
       .owed_oldest(owed_oldest),
@@ -260,12 +265,15 @@ module aw_gap_rec #(
       .req_count(req_count)
   );
 
+  // a slot is not timed while it owes a request or its frame waits on m_rtx
+  assign slot_armed = slot_valid & ~slot_owed & ~frame_slot_q;
+
   aw_gap_timer u_timer (
       .clk(clk),
       .rst_n(rst_n),
       .ptp_time(ptp_time),
       .cfg_retry_timer(cfg_retry_timer),
-      .slot_armed(slot_valid),
+      .slot_armed(slot_armed),
       .slot_write(slot_write),
       .slot_deadline(slot_deadline),
       .deadline_now(deadline_now),
@@ -497,6 +505,17 @@ module aw_gap_rec #(
   // requests: the oldest slot that owes one goes next
   assign sent_slot = owed_oldest & {NG{req_take}};
 
+  // slot of the frame taken whose first beat has not yet left
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_slot_q <= {NG{1'b0}};
+    end else begin
+      frame_slot_q <= (sent_slot | (frame_slot_q & ~{NG{rtx_start}})) & ~clear_slot;
+    end
+  end
+
+  assign start_slot = frame_slot_q & {NG{rtx_start}};
+
   aw_gap_rtx u_rtx (
       .clk(clk),
       .rst_n(rst_n),
@@ -513,6 +532,7 @@ module aw_gap_rec #(
       .req_first(req_first[owed_idx*AW_SEQ_W+:AW_SEQ_W]),
       .req_count(req_count[owed_idx*CNT_W+:CNT_W]),
       .rtx_sent(seq_rtx_sent),
+      .rtx_start(rtx_start),
       .m_rtx_tdata(m_rtx_tdata),
       .m_rtx_tkeep(m_rtx_tkeep),
       .m_rtx_tlast(m_rtx_tlast),

@@ -14,6 +14,7 @@ module aw_gap_rtx (
     input wire [63:0] req_first,
     input wire [12:0] req_count,
     output wire rtx_sent,
+    output wire rtx_start,
     output wire [63:0] m_rtx_tdata,
     output wire [7:0] m_rtx_tkeep,
     output wire m_rtx_tlast,
@@ -64,6 +65,7 @@ module aw_gap_rtx (
   reg [63:0] tdata_q;
   reg [7:0] tkeep_q;
   reg tlast_q;
+  reg thead_q;
   reg sent_q;
 
   wire out_free;
@@ -202,11 +204,13 @@ module aw_gap_rtx (
     if (!rst_n) begin
       tvalid_q <= 1'b0;
       tlast_q  <= 1'b0;
+      thead_q  <= 1'b0;
       sent_q   <= 1'b0;
     end else begin
       if (out_free) begin
         tvalid_q <= beat_issue;
         tlast_q  <= beat_issue && (beat_q == BEAT_LAST);
+        thead_q  <= beat_issue && (beat_q == {BEAT_W{1'b0}});
       end
       sent_q <= tvalid_q && m_rtx_tready && tlast_q;
     end
@@ -224,5 +228,6 @@ module aw_gap_rtx (
   assign m_rtx_tlast = tlast_q;
   assign m_rtx_tvalid = tvalid_q;
   assign rtx_sent = sent_q;
+  assign rtx_start = tvalid_q && m_rtx_tready && thead_q;
 
 endmodule

@@ -17,6 +17,7 @@ module aw_gap_slots (
     input wire [7:0] clear_slot,
     input wire [7:0] retry_slot,
     input wire [7:0] sent_slot,
+    input wire [7:0] start_slot,
     output wire [7:0] slot_valid,
     output wire [7:0] slot_owed,
     output wire [7:0] owed_oldest,
@@ -51,7 +52,10 @@ module aw_gap_slots (
 
   // A slot opens waiting for its first request, which falls due at open_due.
   // The due time is loaded as the slot's deadline, so its expiry is taken
-  // like a retry's, only without counting a retry.
+  // like a retry's, only without counting a retry. Every later deadline is
+  // loaded when the first beat of the slot's request frame leaves, and the
+  // timer ignores the slot from the time it owes a request until then, so no
+  // retry falls due before the request it follows.
   reg [NG-1:0] first_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -116,9 +120,13 @@ module aw_gap_slots (
         if (open_slot[slot]) begin
           retry_q <= {RW{1'b0}};
           deadline_q <= open_due;
-        end else if (retry_slot[slot]) begin
-          retry_q <= retry_q + {{(RW - 1) {1'b0}}, !first_q[slot]};
-          deadline_q <= deadline_now;
+        end else begin
+          if (retry_slot[slot]) begin
+            retry_q <= retry_q + {{(RW - 1) {1'b0}}, !first_q[slot]};
+          end
+          if (start_slot[slot]) begin
+            deadline_q <= deadline_now;
+          end
         end
       end
 
@@ -144,7 +152,8 @@ module aw_gap_slots (
 
       assign slot_last[slot] = last_q;
       assign slot_retry_max[slot] = !first_q[slot] && (retry_q == RETRY_MAX);
-      assign slot_write[slot] = open_slot[slot] || fill_slot[slot] || clear_slot[slot] || retry_slot[slot];
+      assign slot_write[slot] = open_slot[slot] || fill_slot[slot] || clear_slot[slot] ||
+          retry_slot[slot] || start_slot[slot];
       assign slot_chan[slot*AW_CHAN_W+:AW_CHAN_W] = chan_q;
       assign slot_sess[slot*AW_FSESS_W+:AW_FSESS_W] = sess_q;
       assign slot_deadline[slot*AW_TIME_W+:AW_TIME_W] = deadline_q;

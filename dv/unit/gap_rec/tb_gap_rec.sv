@@ -531,6 +531,12 @@ module tb_gap_rec;
   longint unsigned frame_start_ns;
   longint unsigned first_latency[$];
   int n_first_exact = 0;
+  // request frames and resync events, kept for the timing tests
+  int frame_log_chan[$];
+  longint unsigned frame_log_at[$];
+  int resync_log_chan[$];
+  int resync_log_cause[$];
+  longint unsigned resync_log_at[$];
   bit debug_first = 0;
   int quiet_chan[$];
 
@@ -604,6 +610,8 @@ module tb_gap_rec;
     byte want[60];
     bit matched = 0;
     r = frame_req(frame_bytes);
+    frame_log_chan.push_back(r.chan);
+    frame_log_at.push_back(now);
     foreach (model.reqs[i]) begin
       if (frame_equal(model.reqs[i], frame_bytes)) begin
         if (model.reqs[i].first_req && (now < model.reqs[i].due)) begin
@@ -792,6 +800,11 @@ module tb_gap_rec;
       for (int p = 0; p < 3; p++) begin
         if (seq_evt_valid[p]) begin
           n_evts[p]++;
+          if (p == 0) begin
+            resync_log_chan.push_back(int'(seq_evt_data[4:0]));
+            resync_log_cause.push_back(int'(seq_evt_data[10:8]));
+            resync_log_at.push_back(ptp_time);
+          end
           if (model.evts[p].size() == 0) begin
             fail($sformatf(
                  "unexpected event on port %0d: code %h data %h",
@@ -1234,6 +1247,98 @@ module tb_gap_rec;
     cfg_retry_timer = 32'd250_000;
   endtask
 
+  // request times of one channel's gap whose first request leaves at or after
+  // start: that one, three retries RETRY_TIMER apart, and the resync after
+  // the third, each within 16 cycles of the step before
+  task automatic check_request_times(string where, int chan, longint unsigned start);
+    longint unsigned want;
+    longint unsigned prev;
+    int n;
+    n = 0;
+    prev = start;
+    foreach (frame_log_chan[i]) begin
+      if (frame_log_chan[i] != chan) continue;
+      want = (n == 0) ? start : prev + cfg_retry_timer;
+      $display("MEASURE %s request %0d at %0d ns from the start, wanted %0d", where, n,
+               frame_log_at[i] - start, want - start);
+      if (frame_log_at[i] + 10 < want || frame_log_at[i] > want + FIRST_LATENCY_NS) begin
+        fail($sformatf(
+             "%s: request %0d of channel %0d at %0d ns, expected %0d ns",
+             where,
+             n,
+             chan,
+             frame_log_at[i] - start,
+             want - start
+             ));
+      end
+      prev = frame_log_at[i];
+      n++;
+    end
+    if (n != 1 + AW_RETRY_MAX)
+      fail($sformatf(
+           "%s: %0d requests of channel %0d, expected %0d", where, n, chan, 1 + AW_RETRY_MAX));
+    n = 0;
+    foreach (resync_log_chan[i]) begin
+      if (resync_log_chan[i] != chan) continue;
+      n++;
+      want = prev + cfg_retry_timer;
+      $display("MEASURE %s resync at %0d ns from the start, wanted %0d", where,
+               resync_log_at[i] - start, want - start);
+      if (resync_log_cause[i] != AW_RSY_RETRIES)
+        fail($sformatf("%s: resync cause %0d", where, resync_log_cause[i]));
+      if (resync_log_at[i] + 10 < want || resync_log_at[i] > want + 2 * FIRST_LATENCY_NS) begin
+        fail($sformatf(
+             "%s: resync of channel %0d at %0d ns, expected %0d ns",
+             where,
+             chan,
+             resync_log_at[i] - start,
+             want - start
+             ));
+      end
+    end
+    if (n != 1) fail($sformatf("%s: %0d resyncs of channel %0d, expected 1", where, n, chan));
+  endtask
+
+  // a joint loss declared by evidence at t0 carries the due time t0 + 21 us
+  // (GAP_TIMER 20 us), and RETRY_TIMER is 10 us: nothing goes out at t0 + 10 us,
+  // the retries follow at 31, 41 and 51 us and the resync at 61 us. A second
+  // gap's first request then waits on m_rtx until 25 us past its due time,
+  // and its retries count from the time it leaves.
+  task automatic test_retry_due();
+    bit [31:0] sess = 32'h2100_0a0a;
+    op_t o;
+    longint unsigned due;
+    longint unsigned released;
+    cfg_retry_timer = 32'd10_000;
+
+    due = ptp_time + 21_000;
+    o = mk(AW_LOP_GAP_DECLARE, 5, 300, sess, 0, 4);
+    o.at = due;
+    send(o);
+    wait_ns(70_000);
+    wait_idle();
+    check_request_times("in step", 5, due);
+
+    due = ptp_time + 21_000;
+    o = mk(AW_LOP_GAP_DECLARE, 6, 700, sess, 1, 3);
+    o.at = due;
+    send(o);
+    wait_ns(15_000);
+    @(negedge clk);
+    rtx_ready_pct = 0;
+    rtx_ready_always = 0;
+    wait_ns(31_000);
+    @(negedge clk);
+    rtx_ready_pct = 100;
+    released = ptp_time;
+    wait_ns(60_000);
+    wait_idle();
+    rtx_ready_always = 1;
+    check_request_times("m_rtx held", 6, released);
+    if (n_frames != 8) fail($sformatf("%0d request frames, expected 8", n_frames));
+    cfg_retry_timer = 32'd250_000;
+  endtask
+
   task automatic test_resync();
     bit [31:0] sess = 32'h0000_beef;
     // every cause with gaps open
@@ -1521,6 +1626,7 @@ module tb_gap_rec;
       "lists": test_lists();
       "retry": test_retry();
       "first": test_first();
+      "retry_due": test_retry_due();
       "resync": test_resync();
       "watermark": test_watermark();
       "events": test_events();

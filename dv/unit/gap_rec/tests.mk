@@ -17,6 +17,10 @@ $(eval $(call gap_rec_test,retry,1))
 
 # first requests at the declaration's due time, and none for a gap complete or cancelled by then
 $(eval $(call gap_rec_test,first,1 2))
+
+# retries count from the time each request leaves, with RETRY_TIMER 10 us and a
+# first request 21 us after the declaration, and with m_rtx held past its due time
+$(eval $(call gap_rec_test,retry_due,1 2))
 $(eval $(call gap_rec_test,resync,1 2))
 $(eval $(call gap_rec_test,watermark,1 2))
 $(eval $(call gap_rec_test,events,1 2))
