@@ -434,13 +434,14 @@ While ``pb_watermark`` is high and no watermark resync is running, the channel o
 The next watermark resync waits until that resync's ``FREE_APPLY`` has been taken by the buffer and 16 more cycles
 have passed, which covers the buffer's list update and its watermark register.
 
-A FILL hole event carries the fill's sequence in ``lo`` and ``hi``, its ingress time and the operation's ``high``.
-A RESYNC hole event carries the time of the arbiter's operation for a declaration that finds no slot or is too
-large, ``ptp_time`` for retries and the watermark, and zero in ``high``. The arbiter's hole events have no ready, so they always take the output register of the hole
-stream. The block's own events (FILL and RESYNC) wait in a four-entry queue for cycles without an arbiter event,
-and the execute stage makes a new one only when the queue and the two adder stages before it have room. Line
-changes from the arbiter's line timers are kept as six pending bits and logged one per cycle, downs before ups and
-lower lines first.
+A FILL hole event carries the fill's sequence in ``lo`` and ``hi``, its ingress time and the operation's ``high``. A
+RESYNC hole event carries the ``ptp_time`` at which the resync starts, and zero in ``high``. That holds for a
+declaration that finds no slot or is too large as well, because the time such a declaration carries is its first
+request's due time, which still lies ahead. The arbiter's hole events have no ready, so they always take the output
+register of the hole stream. The block's own events (FILL and RESYNC) wait in a four-entry queue for cycles without
+an arbiter event, and the execute stage makes a new one only when the queue and the two adder stages before it have
+room. Line changes from the arbiter's line timers are kept as six pending bits and logged one per cycle, downs
+before ups and lower lines first.
 
 Instrument table pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~

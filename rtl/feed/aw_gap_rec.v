@@ -397,7 +397,10 @@ module aw_gap_rec #(
       b_slot_q <= hit_idx;
     end
 
+    // a declaration carries its first request's due time, which is still
+    // ahead, so the resync it turns into is stamped with the time it is made
     if (to_rsy) begin
+      b_time_q   <= ptp_time;
       b_cause_q  <= to_rsy_cause;
       b_e_base_q <= to_rsy_base;
       b_e_add_q  <= to_rsy_add;

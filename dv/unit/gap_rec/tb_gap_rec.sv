@@ -208,7 +208,8 @@ module tb_gap_rec;
     longint unsigned lo;
     longint unsigned hi;
     longint unsigned at;
-    bit check_time;
+    // 0: any time, 1: exactly at, 2: from at to ptp_time when the event leaves
+    int check_time;
     longint unsigned high;
   } hole_t;
 
@@ -340,7 +341,7 @@ module tb_gap_rec;
     endfunction
 
     function void exp_hole(int code, int chan, longint unsigned lo, longint unsigned at,
-                           bit check_time, longint unsigned high);
+                           int check_time, longint unsigned high);
       hole_t h;
       h.code = code;
       h.chan = chan;
@@ -422,7 +423,7 @@ module tb_gap_rec;
     endfunction
 
     function void resync(int chan, int cause, longint unsigned e, longint unsigned at,
-                         bit check_time, bit arb_cause = 1'b0);
+                         int check_time, bit arb_cause = 1'b0);
       for (int k = 0; k < NG; k++) begin
         if (slot_valid[k] && slot_chan[k] == chan) begin
           exp_lop(AW_LOP_FREE_GAP, 0, chan, 0, k);
@@ -476,10 +477,11 @@ module tb_gap_rec;
             if (!slot_valid[k]) free = k;
           end
           if (o.count > AW_GAP_MAX) begin
-            resync(o.chan, AW_RSY_GAP_LARGE, o.seq + o.count, o.at, 1);
+            // o.at is the first request's due time, so the resync takes the time it is made
+            resync(o.chan, AW_RSY_GAP_LARGE, o.seq + o.count, now, 2);
           end else if (free < 0 || lists.size() >= N_LISTS) begin
             // a slot counts as free only while the buffer has an idle list
-            resync(o.chan, AW_RSY_NO_SLOT, o.seq + o.count, o.at, 1);
+            resync(o.chan, AW_RSY_NO_SLOT, o.seq + o.count, now, 2);
           end else begin
             slot_valid[free] = 1;
             slot_chan[free] = o.chan;
@@ -697,14 +699,14 @@ module tb_gap_rec;
       end
     end
     if (k_due >= 0) begin
-      model.resync(chan, AW_RSY_RETRIES, model.e_seq[chan], 0, 0);
+      model.resync(chan, AW_RSY_RETRIES, model.e_seq[chan], 0, 2);
       return 1;
     end
     if ((pb_watermark || cycle < wm_high_cycle + 32) && model.age.size() > 0 && model.slot_chan[model.age[0]] == chan) begin
       if (wm_seen && cycle < wm_last_apply_cycle + WM_GAP_CYCLES) begin
         fail($sformatf("watermark resync of channel %0d too soon after the last", chan));
       end
-      model.resync(chan, AW_RSY_WATERMARK, model.e_seq[chan], 0, 0);
+      model.resync(chan, AW_RSY_WATERMARK, model.e_seq[chan], 0, 2);
       wm_seen = 1;
       return 1;
     end
@@ -847,7 +849,9 @@ module tb_gap_rec;
         end
         if (h.code >= 0) begin
           if (seq_hole_code != 3'(h.code) || seq_hole_chan != 5'(h.chan) || seq_hole_lo != h.lo ||
-              seq_hole_hi != h.hi || (h.check_time && seq_hole_time != h.at) || seq_hole_high != h.high) begin
+              seq_hole_hi != h.hi || ((h.check_time == 1) && seq_hole_time != h.at) ||
+              ((h.check_time == 2) && (seq_hole_time < h.at || seq_hole_time > ptp_time)) ||
+              seq_hole_high != h.high) begin
             fail($sformatf(
                  "hole event %0d chan %0d lo %0d hi %0d time %0d high %0d, expected %0d %0d %0d %0d %0d %0d%s",
                  seq_hole_code,
@@ -1339,6 +1343,46 @@ module tb_gap_rec;
     cfg_retry_timer = 32'd250_000;
   endtask
 
+  // declarations that turn into resyncs (too large, no free slot) carry a due
+  // time 21 us ahead, while their RESYNC hole events carry the resync's time
+  task automatic test_resync_time();
+    bit [31:0] sess = 32'h7173_0021;
+    op_t o;
+    o = mk(AW_LOP_GAP_DECLARE, 2, 5000, sess, 0, 4097);
+    o.at = ptp_time + 21_000;
+    send(o);
+    for (int i = 0; i < NG; i++) begin
+      o = mk(AW_LOP_GAP_DECLARE, 8 + i, 100, sess, 0, 2);
+      o.at = ptp_time + 21_000;
+      send(o);
+    end
+    o = mk(AW_LOP_GAP_DECLARE, 20, 900, sess, 1, 3);
+    o.at = ptp_time + 21_000;
+    send(o);
+    // the same with the list port ready a third of the time
+    pb_ready_pct = 30;
+    o = mk(AW_LOP_GAP_DECLARE, 21, 64'h0000_0003_ffff_ff00, sess, 1, 4097);
+    o.at = ptp_time + 21_000;
+    send(o);
+    o = mk(AW_LOP_GAP_DECLARE, 22, 70, sess, 0, 1);
+    o.at = ptp_time + 21_000;
+    send(o);
+    wait_idle();
+    pb_ready_pct = 100;
+    if (model.resyncs_by_cause[AW_RSY_GAP_LARGE] != 2 || model.resyncs_by_cause[AW_RSY_NO_SLOT] != 2) begin
+      fail($sformatf(
+           "%0d resyncs for a large gap and %0d for no free slot, expected 2 and 2",
+           model.resyncs_by_cause[AW_RSY_GAP_LARGE],
+           model.resyncs_by_cause[AW_RSY_NO_SLOT]
+           ));
+    end
+    for (int i = 0; i < NG; i++) begin
+      send(mk(AW_LOP_FILL_CAND, 8 + i, 100, sess, AW_LINE_R));
+      send(mk(AW_LOP_FILL_CAND, 8 + i, 101, sess, AW_LINE_R));
+    end
+    wait_idle();
+  endtask
+
   task automatic test_resync();
     bit [31:0] sess = 32'h0000_beef;
     // every cause with gaps open
@@ -1627,6 +1671,7 @@ module tb_gap_rec;
       "retry": test_retry();
       "first": test_first();
       "retry_due": test_retry_due();
+      "resync_time": test_resync_time();
       "resync": test_resync();
       "watermark": test_watermark();
       "events": test_events();

@@ -22,6 +22,10 @@ $(eval $(call gap_rec_test,first,1 2))
 # first request 21 us after the declaration, and with m_rtx held past its due time
 $(eval $(call gap_rec_test,retry_due,1 2))
 $(eval $(call gap_rec_test,resync,1 2))
+
+# the RESYNC hole event of a declaration that is too large or finds no slot
+# carries the resync's time, not the first request's due time
+$(eval $(call gap_rec_test,resync_time,1 2))
 $(eval $(call gap_rec_test,watermark,1 2))
 $(eval $(call gap_rec_test,events,1 2))
 $(eval $(call gap_rec_test,backpressure,1 2 3))
