@@ -389,14 +389,15 @@ and then compared again. A hit appends the packet to the slot's gap list and adv
 (both halves incremented in parallel, the high half by the stored carry of the low half). The fill that completes a
 gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packet.
 
-A slot is free only while the buffer has an idle gap list for it. Gap recovery counts the GAP_OPEN operations it
-has queued that the buffer has not yet taken (``pb_gap_opened``), and a declaration finds a free slot only while
+A slot is free only while the buffer has an idle gap list for it. Gap recovery counts the GAP_OPEN operations it has
+queued that the buffer has not yet taken (``pb_gap_opened``), and a declaration finds a free slot only while
 ``pb_gap_idle`` exceeds that count. Otherwise it resyncs the channel with cause 3. A declaration takes the lowest
 free slot, opens it in the buffer and logs event 0x07. The declaration carries the due time of the gap's first
 request, and the slot's deadline is loaded with it, together with a flag that marks the deadline as that of the
-first request. That expiry is taken like a retry's, except that the flag is cleared instead of the retry count
-being raised. A gap that completes or is cancelled before then frees its slot, and the slot's expiry goes with
-it, so no request is sent.
+first request. That expiry is taken like a retry's, except that the flag is cleared instead of the retry count being
+raised. The first request therefore leaves when ``ptp_time`` reaches the due time, or at once when that time has
+passed as the gap opens, and not when the gap is declared. A gap that completes or is cancelled before then frees
+its slot, and the slot's expiry goes with it, so no request is sent.
 
 Requests are kept per slot rather than in a queue, so ``m_rtx`` back-pressure never holds up the operation stream.
 An expiry marks the slot's remaining range as owed, and the frame builder takes the oldest slot that owes a request
@@ -410,18 +411,18 @@ dropped when its slot was written after it was chosen, because a write clears th
 compared again.
 
 A request frame is built from the slot's owed range and a snapshot of the ``RTX_*`` registers, both taken when the
-builder takes the slot. The IPv4 header checksum depends only on the two addresses, so it is computed from the registers in a
-four-stage pipeline that runs all the time, with the other fields delayed alongside it. ``seq_rtx_sent`` pulses in
-the cycle after each frame's last beat.
+builder takes the slot. The IPv4 header checksum depends only on the two addresses, so it is computed from the
+registers in a four-stage pipeline that runs all the time, with the other fields delayed alongside it.
+``seq_rtx_sent`` pulses in the cycle after each frame's last beat.
 
 A resync, from any cause, frees the channel's slots one per cycle (``FREE_GAP``), then its apply queue
 (``FREE_APPLY``). In the cycle of ``FREE_APPLY`` it logs event 0x04 and requests the epoch advance. For its own
 causes it also sends the watchdog a RESYNC hole event, whose ``lo`` and ``hi`` are the ``E`` from which the new
-epoch continues. The arbiter sends that event for its causes. The block keeps each channel's ``E`` from the operation stream as a base and a small addend (the sequence after the
-last apply or move, the sequence after a declared gap, or the arbiter's resync sequence), and the hole path adds
-them over two stages. For a gap larger than 4,096 packets the count is saturated at 4,097, so ``lo`` is the first
-missing sequence plus 4,097. That is at or below the true ``E`` and above every sequence of the hole, so the
-watchdog removes the same records.
+epoch continues. The arbiter sends that event for its causes. The block keeps each channel's ``E`` from the
+operation stream as a base and a small addend (the sequence after the last apply or move, the sequence after a
+declared gap, or the arbiter's resync sequence), and the hole path adds them over two stages. For a gap larger than
+4,096 packets the count is saturated at 4,097, so ``lo`` is the first missing sequence plus 4,097. That is at or
+below the true ``E`` and above every sequence of the hole, so the watchdog removes the same records.
 
 An epoch advance is made at once while the channel has none owed and fewer than 15 were made since the start of the
 last completed sweep pass. Otherwise it is owed, ``seq_rsy_pend`` is set for the channel, and each owed advance is
