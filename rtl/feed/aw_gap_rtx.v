@@ -66,6 +66,7 @@ module aw_gap_rtx (
   reg [7:0] tkeep_q;
   reg tlast_q;
   reg thead_q;
+  reg start_q;
   reg sent_q;
 
   wire out_free;
@@ -205,6 +206,7 @@ module aw_gap_rtx (
       tvalid_q <= 1'b0;
       tlast_q  <= 1'b0;
       thead_q  <= 1'b0;
+      start_q  <= 1'b0;
       sent_q   <= 1'b0;
     end else begin
       if (out_free) begin
@@ -212,7 +214,8 @@ module aw_gap_rtx (
         tlast_q  <= beat_issue && (beat_q == BEAT_LAST);
         thead_q  <= beat_issue && (beat_q == {BEAT_W{1'b0}});
       end
-      sent_q <= tvalid_q && m_rtx_tready && tlast_q;
+      start_q <= tvalid_q && m_rtx_tready && thead_q;
+      sent_q  <= tvalid_q && m_rtx_tready && tlast_q;
     end
   end
 
@@ -228,6 +231,6 @@ module aw_gap_rtx (
   assign m_rtx_tlast = tlast_q;
   assign m_rtx_tvalid = tvalid_q;
   assign rtx_sent = sent_q;
-  assign rtx_start = tvalid_q && m_rtx_tready && thead_q;
+  assign rtx_start = start_q;
 
 endmodule
