@@ -366,7 +366,8 @@ the buffer is ready.
    * - Module
      - Holds
    * - ``aw_gap_rec``
-     - the skid buffer and compare stage, the execute stage's registers, the slot picks and each channel's ``E``
+     - the skid buffer and compare stage, the execute stage's registers, the slot picks, each channel's ``E`` and
+       the slot whose request frame has not yet left
    * - ``aw_gap_exec``
      - the execute stage's decisions, the list operation queue, the count of GAP_OPEN operations not yet taken by
        the buffer, the watermark resync pacing and the fill outcome register
@@ -391,35 +392,40 @@ and then compared again. A hit appends the packet to the slot's gap list and adv
 (both halves incremented in parallel, the high half by the stored carry of the low half). The fill that completes a
 gap takes a second cycle for ``GAP_DONE`` and event 0x08. A miss frees the packet.
 
-A slot is free only while the buffer has an idle gap list for it. Gap recovery counts the GAP_OPEN operations it
-has queued that the buffer has not yet taken (``pb_gap_opened``), and a declaration finds a free slot only while
+A slot is free only while the buffer has an idle gap list for it. Gap recovery counts the GAP_OPEN operations it has
+queued that the buffer has not yet taken (``pb_gap_opened``), and a declaration finds a free slot only while
 ``pb_gap_idle`` exceeds that count. Otherwise it resyncs the channel with cause 3. A declaration takes the lowest
-free slot, opens it in the buffer and logs event 0x07. The slot's deadline is loaded with the declaration's
-time, which is when its first request falls due, and a flag marks the deadline as that of the first request. Its
-expiry is taken like a retry's. The slot's remaining range is owed and the deadline restarts at ``ptp_time`` plus
-``RETRY_TIMER``, but the flag is cleared instead of the retry count being raised. A gap that completes or is
-cancelled before then frees its slot, and the slot's expiry goes with it, so no request is sent. Requests are
-kept per slot rather than in a queue, so ``m_rtx`` back-pressure never holds up the operation stream. The frame
-builder takes the oldest slot that owes a request each time it is idle. A slot that is freed (its gap completed
-or cancelled) before its frame starts drops the request, and a retry that finds the previous request still
-unsent replaces it. Each later expiry owes the remaining range again and restarts the deadline, three times at
-most, and the fourth resyncs the channel. Expiries and the watermark run as internal operations in
-the execute stage. An internal operation waits for at most one operation of the arbiter, and is dropped when its
-slot was written after it was chosen, because a write clears the slot's expiry until it has been compared again.
+free slot, opens it in the buffer and logs event 0x07. The declaration carries the due time of the gap's first
+request, and the slot's deadline is loaded with it, together with a flag that marks the deadline as that of the
+first request. That expiry is taken like a retry's, except that the flag is cleared instead of the retry count being
+raised. The first request therefore leaves when ``ptp_time`` reaches the due time, or at once when that time has
+passed as the gap opens, and not when the gap is declared. A gap that completes or is cancelled before then frees
+its slot, and the slot's expiry goes with it, so no request is sent.
+
+Requests are kept per slot rather than in a queue, so ``m_rtx`` back-pressure never holds up the operation stream.
+An expiry marks the slot's remaining range as owed, and the frame builder takes the oldest slot that owes a request
+each time it is idle. A slot that is freed (its gap completed or cancelled) before the builder takes it drops the
+request. When the first beat of the slot's frame is taken on ``m_rtx``, the slot's deadline is loaded with
+``ptp_time`` plus ``RETRY_TIMER``. The timer ignores a slot from its expiry until that beat has left, so a retry
+never falls due before the request it follows, however long ``m_rtx`` is held. Each later expiry owes the remaining
+range again, three times at most, and the fourth resyncs the channel. Expiries and the watermark run as internal
+operations in the execute stage. An internal operation waits for at most one operation of the arbiter, and is
+dropped when its slot was written after it was chosen, because a write clears the slot's expiry until it has been
+compared again.
 
 A request frame is built from the slot's owed range and a snapshot of the ``RTX_*`` registers, both taken when the
-frame starts. The IPv4 header checksum depends only on the two addresses, so it is computed from the registers in a
-four-stage pipeline that runs all the time, with the other fields delayed alongside it. ``seq_rtx_sent`` pulses in
-the cycle after each frame's last beat.
+builder takes the slot. The IPv4 header checksum depends only on the two addresses, so it is computed from the
+registers in a four-stage pipeline that runs all the time, with the other fields delayed alongside it.
+``seq_rtx_sent`` pulses in the cycle after each frame's last beat.
 
 A resync, from any cause, frees the channel's slots one per cycle (``FREE_GAP``), then its apply queue
 (``FREE_APPLY``). In the cycle of ``FREE_APPLY`` it logs event 0x04 and requests the epoch advance. For its own
 causes it also sends the watchdog a RESYNC hole event, whose ``lo`` and ``hi`` are the ``E`` from which the new
-epoch continues. The arbiter sends that event for its causes. The block keeps each channel's ``E`` from the operation stream as a base and a small addend (the sequence after the
-last apply or move, the sequence after a declared gap, or the arbiter's resync sequence), and the hole path adds
-them over two stages. For a gap larger than 4,096 packets the count is saturated at 4,097, so ``lo`` is the first
-missing sequence plus 4,097. That is at or below the true ``E`` and above every sequence of the hole, so the
-watchdog removes the same records.
+epoch continues. The arbiter sends that event for its causes. The block keeps each channel's ``E`` from the
+operation stream as a base and a small addend (the sequence after the last apply or move, the sequence after a
+declared gap, or the arbiter's resync sequence), and the hole path adds them over two stages. For a gap larger than
+4,096 packets the count is saturated at 4,097, so ``lo`` is the first missing sequence plus 4,097. That is at or
+below the true ``E`` and above every sequence of the hole, so the watchdog removes the same records.
 
 An epoch advance is made at once while the channel has none owed and fewer than 15 were made since the start of the
 last completed sweep pass. Otherwise it is owed, ``seq_rsy_pend`` is set for the channel, and each owed advance is
@@ -432,13 +438,14 @@ While ``pb_watermark`` is high and no watermark resync is running, the channel o
 The next watermark resync waits until that resync's ``FREE_APPLY`` has been taken by the buffer and 16 more cycles
 have passed, which covers the buffer's list update and its watermark register.
 
-A FILL hole event carries the fill's sequence in ``lo`` and ``hi``, its ingress time and the operation's ``high``.
-A RESYNC hole event carries the time of the arbiter's operation for a declaration that finds no slot or is too
-large, ``ptp_time`` for retries and the watermark, and zero in ``high``. The arbiter's hole events have no ready, so they always take the output register of the hole
-stream. The block's own events (FILL and RESYNC) wait in a four-entry queue for cycles without an arbiter event,
-and the execute stage makes a new one only when the queue and the two adder stages before it have room. Line
-changes from the arbiter's line timers are kept as six pending bits and logged one per cycle, downs before ups and
-lower lines first.
+A FILL hole event carries the fill's sequence in ``lo`` and ``hi``, its ingress time and the operation's ``high``. A
+RESYNC hole event carries the ``ptp_time`` at which the resync starts, and zero in ``high``. That holds for a
+declaration that finds no slot or is too large as well, because the time such a declaration carries is its first
+request's due time, which still lies ahead. The arbiter's hole events have no ready, so they always take the output
+register of the hole stream. The block's own events (FILL and RESYNC) wait in a four-entry queue for cycles without
+an arbiter event, and the execute stage makes a new one only when the queue and the two adder stages before it have
+room. Line changes from the arbiter's line timers are kept as six pending bits and logged one per cycle, downs
+before ups and lower lines first.
 
 Instrument table pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -208,7 +208,8 @@ module tb_gap_rec;
     longint unsigned lo;
     longint unsigned hi;
     longint unsigned at;
-    bit check_time;
+    // 0: any time, 1: exactly at, 2: from at to ptp_time when the event leaves
+    int check_time;
     longint unsigned high;
   } hole_t;
 
@@ -340,7 +341,7 @@ module tb_gap_rec;
     endfunction
 
     function void exp_hole(int code, int chan, longint unsigned lo, longint unsigned at,
-                           bit check_time, longint unsigned high);
+                           int check_time, longint unsigned high);
       hole_t h;
       h.code = code;
       h.chan = chan;
@@ -422,7 +423,7 @@ module tb_gap_rec;
     endfunction
 
     function void resync(int chan, int cause, longint unsigned e, longint unsigned at,
-                         bit check_time, bit arb_cause = 1'b0);
+                         int check_time, bit arb_cause = 1'b0);
       for (int k = 0; k < NG; k++) begin
         if (slot_valid[k] && slot_chan[k] == chan) begin
           exp_lop(AW_LOP_FREE_GAP, 0, chan, 0, k);
@@ -476,10 +477,11 @@ module tb_gap_rec;
             if (!slot_valid[k]) free = k;
           end
           if (o.count > AW_GAP_MAX) begin
-            resync(o.chan, AW_RSY_GAP_LARGE, o.seq + o.count, o.at, 1);
+            // o.at is the first request's due time, so the resync takes the time it is made
+            resync(o.chan, AW_RSY_GAP_LARGE, o.seq + o.count, now, 2);
           end else if (free < 0 || lists.size() >= N_LISTS) begin
             // a slot counts as free only while the buffer has an idle list
-            resync(o.chan, AW_RSY_NO_SLOT, o.seq + o.count, o.at, 1);
+            resync(o.chan, AW_RSY_NO_SLOT, o.seq + o.count, now, 2);
           end else begin
             slot_valid[free] = 1;
             slot_chan[free] = o.chan;
@@ -531,6 +533,12 @@ module tb_gap_rec;
   longint unsigned frame_start_ns;
   longint unsigned first_latency[$];
   int n_first_exact = 0;
+  // request frames and resync events, kept for the timing tests
+  int frame_log_chan[$];
+  longint unsigned frame_log_at[$];
+  int resync_log_chan[$];
+  int resync_log_cause[$];
+  longint unsigned resync_log_at[$];
   bit debug_first = 0;
   int quiet_chan[$];
 
@@ -604,6 +612,8 @@ module tb_gap_rec;
     byte want[60];
     bit matched = 0;
     r = frame_req(frame_bytes);
+    frame_log_chan.push_back(r.chan);
+    frame_log_at.push_back(now);
     foreach (model.reqs[i]) begin
       if (frame_equal(model.reqs[i], frame_bytes)) begin
         if (model.reqs[i].first_req && (now < model.reqs[i].due)) begin
@@ -689,14 +699,14 @@ module tb_gap_rec;
       end
     end
     if (k_due >= 0) begin
-      model.resync(chan, AW_RSY_RETRIES, model.e_seq[chan], 0, 0);
+      model.resync(chan, AW_RSY_RETRIES, model.e_seq[chan], 0, 2);
       return 1;
     end
     if ((pb_watermark || cycle < wm_high_cycle + 32) && model.age.size() > 0 && model.slot_chan[model.age[0]] == chan) begin
       if (wm_seen && cycle < wm_last_apply_cycle + WM_GAP_CYCLES) begin
         fail($sformatf("watermark resync of channel %0d too soon after the last", chan));
       end
-      model.resync(chan, AW_RSY_WATERMARK, model.e_seq[chan], 0, 0);
+      model.resync(chan, AW_RSY_WATERMARK, model.e_seq[chan], 0, 2);
       wm_seen = 1;
       return 1;
     end
@@ -792,6 +802,11 @@ module tb_gap_rec;
       for (int p = 0; p < 3; p++) begin
         if (seq_evt_valid[p]) begin
           n_evts[p]++;
+          if (p == 0) begin
+            resync_log_chan.push_back(int'(seq_evt_data[4:0]));
+            resync_log_cause.push_back(int'(seq_evt_data[10:8]));
+            resync_log_at.push_back(ptp_time);
+          end
           if (model.evts[p].size() == 0) begin
             fail($sformatf(
                  "unexpected event on port %0d: code %h data %h",
@@ -834,7 +849,9 @@ module tb_gap_rec;
         end
         if (h.code >= 0) begin
           if (seq_hole_code != 3'(h.code) || seq_hole_chan != 5'(h.chan) || seq_hole_lo != h.lo ||
-              seq_hole_hi != h.hi || (h.check_time && seq_hole_time != h.at) || seq_hole_high != h.high) begin
+              seq_hole_hi != h.hi || ((h.check_time == 1) && seq_hole_time != h.at) ||
+              ((h.check_time == 2) && (seq_hole_time < h.at || seq_hole_time > ptp_time)) ||
+              seq_hole_high != h.high) begin
             fail($sformatf(
                  "hole event %0d chan %0d lo %0d hi %0d time %0d high %0d, expected %0d %0d %0d %0d %0d %0d%s",
                  seq_hole_code,
@@ -1234,6 +1251,138 @@ module tb_gap_rec;
     cfg_retry_timer = 32'd250_000;
   endtask
 
+  // request times of one channel's gap whose first request leaves at or after
+  // start: that one, three retries RETRY_TIMER apart, and the resync after
+  // the third, each within 16 cycles of the step before
+  task automatic check_request_times(string where, int chan, longint unsigned start);
+    longint unsigned want;
+    longint unsigned prev;
+    int n;
+    n = 0;
+    prev = start;
+    foreach (frame_log_chan[i]) begin
+      if (frame_log_chan[i] != chan) continue;
+      want = (n == 0) ? start : prev + cfg_retry_timer;
+      $display("MEASURE %s request %0d at %0d ns from the start, wanted %0d", where, n,
+               frame_log_at[i] - start, want - start);
+      if (frame_log_at[i] + 10 < want || frame_log_at[i] > want + FIRST_LATENCY_NS) begin
+        fail($sformatf(
+             "%s: request %0d of channel %0d at %0d ns, expected %0d ns",
+             where,
+             n,
+             chan,
+             frame_log_at[i] - start,
+             want - start
+             ));
+      end
+      prev = frame_log_at[i];
+      n++;
+    end
+    if (n != 1 + AW_RETRY_MAX)
+      fail($sformatf(
+           "%s: %0d requests of channel %0d, expected %0d", where, n, chan, 1 + AW_RETRY_MAX));
+    n = 0;
+    foreach (resync_log_chan[i]) begin
+      if (resync_log_chan[i] != chan) continue;
+      n++;
+      want = prev + cfg_retry_timer;
+      $display("MEASURE %s resync at %0d ns from the start, wanted %0d", where,
+               resync_log_at[i] - start, want - start);
+      if (resync_log_cause[i] != AW_RSY_RETRIES)
+        fail($sformatf("%s: resync cause %0d", where, resync_log_cause[i]));
+      if (resync_log_at[i] + 10 < want || resync_log_at[i] > want + 2 * FIRST_LATENCY_NS) begin
+        fail($sformatf(
+             "%s: resync of channel %0d at %0d ns, expected %0d ns",
+             where,
+             chan,
+             resync_log_at[i] - start,
+             want - start
+             ));
+      end
+    end
+    if (n != 1) fail($sformatf("%s: %0d resyncs of channel %0d, expected 1", where, n, chan));
+  endtask
+
+  // a joint loss declared by evidence at t0 carries the due time t0 + 21 us
+  // (GAP_TIMER 20 us), and RETRY_TIMER is 10 us: nothing goes out at t0 + 10 us,
+  // the retries follow at 31, 41 and 51 us and the resync at 61 us. A second
+  // gap's first request then waits on m_rtx until 25 us past its due time,
+  // and its retries count from the time it leaves.
+  task automatic test_retry_due();
+    bit [31:0] sess = 32'h2100_0a0a;
+    op_t o;
+    longint unsigned due;
+    longint unsigned released;
+    cfg_retry_timer = 32'd10_000;
+
+    due = ptp_time + 21_000;
+    o = mk(AW_LOP_GAP_DECLARE, 5, 300, sess, 0, 4);
+    o.at = due;
+    send(o);
+    wait_ns(70_000);
+    wait_idle();
+    check_request_times("in step", 5, due);
+
+    due = ptp_time + 21_000;
+    o = mk(AW_LOP_GAP_DECLARE, 6, 700, sess, 1, 3);
+    o.at = due;
+    send(o);
+    wait_ns(15_000);
+    @(negedge clk);
+    rtx_ready_pct = 0;
+    rtx_ready_always = 0;
+    wait_ns(31_000);
+    @(negedge clk);
+    rtx_ready_pct = 100;
+    released = ptp_time;
+    wait_ns(60_000);
+    wait_idle();
+    rtx_ready_always = 1;
+    check_request_times("m_rtx held", 6, released);
+    if (n_frames != 8) fail($sformatf("%0d request frames, expected 8", n_frames));
+    cfg_retry_timer = 32'd250_000;
+  endtask
+
+  // declarations that turn into resyncs (too large, no free slot) carry a due
+  // time 21 us ahead, while their RESYNC hole events carry the resync's time
+  task automatic test_resync_time();
+    bit [31:0] sess = 32'h7173_0021;
+    op_t o;
+    o = mk(AW_LOP_GAP_DECLARE, 2, 5000, sess, 0, 4097);
+    o.at = ptp_time + 21_000;
+    send(o);
+    for (int i = 0; i < NG; i++) begin
+      o = mk(AW_LOP_GAP_DECLARE, 8 + i, 100, sess, 0, 2);
+      o.at = ptp_time + 21_000;
+      send(o);
+    end
+    o = mk(AW_LOP_GAP_DECLARE, 20, 900, sess, 1, 3);
+    o.at = ptp_time + 21_000;
+    send(o);
+    // the same with the list port ready a third of the time
+    pb_ready_pct = 30;
+    o = mk(AW_LOP_GAP_DECLARE, 21, 64'h0000_0003_ffff_ff00, sess, 1, 4097);
+    o.at = ptp_time + 21_000;
+    send(o);
+    o = mk(AW_LOP_GAP_DECLARE, 22, 70, sess, 0, 1);
+    o.at = ptp_time + 21_000;
+    send(o);
+    wait_idle();
+    pb_ready_pct = 100;
+    if (model.resyncs_by_cause[AW_RSY_GAP_LARGE] != 2 || model.resyncs_by_cause[AW_RSY_NO_SLOT] != 2) begin
+      fail($sformatf(
+           "%0d resyncs for a large gap and %0d for no free slot, expected 2 and 2",
+           model.resyncs_by_cause[AW_RSY_GAP_LARGE],
+           model.resyncs_by_cause[AW_RSY_NO_SLOT]
+           ));
+    end
+    for (int i = 0; i < NG; i++) begin
+      send(mk(AW_LOP_FILL_CAND, 8 + i, 100, sess, AW_LINE_R));
+      send(mk(AW_LOP_FILL_CAND, 8 + i, 101, sess, AW_LINE_R));
+    end
+    wait_idle();
+  endtask
+
   task automatic test_resync();
     bit [31:0] sess = 32'h0000_beef;
     // every cause with gaps open
@@ -1521,6 +1670,8 @@ module tb_gap_rec;
       "lists": test_lists();
       "retry": test_retry();
       "first": test_first();
+      "retry_due": test_retry_due();
+      "resync_time": test_resync_time();
       "resync": test_resync();
       "watermark": test_watermark();
       "events": test_events();
