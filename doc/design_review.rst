@@ -276,7 +276,8 @@ architecture and this specification.
      - medium
      - Every age is an unsigned difference, so a step back makes lines look silent and channels dark. The
        specification states this, and the block errs toward blocking.
-     - Not tested.
+     - Not tested. The testbench's ``ptp_time`` only advances, and no test steps it back; the rule rests on the
+       unsigned-difference form of every age compare, which was read in the specification and not run.
    * - RV-9
      - A halt status is lost with a cancelled gap, the channel resyncs, and a later quote restores the entry,
        so orders pass for an instrument that the venue halted.
@@ -296,9 +297,11 @@ architecture and this specification.
        drop frames under NO_CELL on every line, and one forged packet during a walk causes joint losses on
        every channel.
      - high
-     - None in this release. A fix parks the waiting descriptors of a channel in a queue of their own so that
-       other channels pass; it is listed in the README's known issues.
-     - Not tested.
+     - Planned, not built: per-channel parked lists with replay and a tail register that keeps the watchdog's
+       older hole open (``doc/architecture.rst``, Planned intake without stalls), checked in
+       ``model/feed_pipe.m`` with ``PARK`` set. Its review found the faults RV2-5 to RV2-8, RV2-11 and RV2-13,
+       which must be fixed before its RTL. Listed in the README's known issues.
+     - ``feed_seq_stall_free`` and ``feed_walk`` (both fail and are listed as known issues).
    * - RV-12
      - The specification and the plan disagreed on the NO_CELL rule of the intake credit, on the declaration of
        an accepted claim's hole and on event losses at capture.
@@ -381,19 +384,226 @@ Verification findings
        20 µs before the declaration, so the window overflows, both lines confirm a forward jump and the channel
        resyncs. The buffer limit of DR-11 is never reached, and no hole can exceed 1,023 packets.
      - medium
-     - None in this release. The specification states the limit the window sets (Recovery limits), and a gap
-       larger than 4,096 packets cannot arise from the feed lines.
-     - ``feed_dr11``, ``feed_gap_large``.
+     - A packet of the current session from the other feed line, inside the window and above the hole's last
+       sequence, declares the hole at once (declaration by evidence). The first request waits until the reveal
+       time plus ``GAP_TIMER`` plus 1 µs, so a packet that was only reordered costs no request.
+     - ``feed_seq_both_lose`` (500 packets lost on both lines at full rate, no resync),
+       ``feed_seq_both_lose_no_request``, ``feed_vf1_joint``, ``feed_vf1_watermark``, ``feed_window``.
    * - VF-2
      - A session change with skew: the lagging line's in-window packets of the old session clear the leading
        line's claim, so the first packets of the new session are dropped as duplicates and never requested.
      - medium
-     - None in this release; the instruments stay blocked by the epoch until quoted again. Listed in the
-       README's known issues.
-     - ``feed_session_gap`` shows it.
+     - A claim is cleared only by the claiming line's own packets. A session claim keeps its first time and its
+       lowest sequence, and its resync starts at the lower of that sequence and the accepting packet's.
+     - ``feed_seq_session_skew``, ``feed_seq_claim_confirm``, ``feed_session_gap`` (skews of 0, 5 and
+       19.999 µs, and an old-session gap still waiting at the change).
    * - VF-3
      - A packet of feed A and the declaring packet of feed B have the same ingress time, and the two orders of
        judgement give different outcome counters.
      - low
      - The specification states that a declaration acts on every packet of its ingress time.
      - ``feed_retry_dead``.
+   * - VF-4
+     - Seed 3 of the sequencer bench's dual-line scenario loses a channel's first packet on the leading line. The
+       leading line's next packet starts the channel one higher, and the lagging copy of the lost sequence is a
+       duplicate, as the specification requires, while the bench still counted it as owed.
+     - low
+     - The bench's count was at fault, not the block. The scenario keeps each channel's first packet on the
+       leading line, and every other draw is unchanged.
+     - ``feed_seq_dual_random`` (seeds 1 to 4).
+   * - VF-5
+     - A client sends an order and a short frame every 9 cycles while rearm pairs are written for it. The first
+       write's probe holds the client's reject counted after the write until earlier rejects are judged, so its
+       reject-rate kill latches 9 edges after the decision point.
+     - high
+     - The probe holds no reject. It reads the bucket in the first free issue slot after earlier rejects are
+       judged, which the order spacing places before any later reject of the client writes.
+     - ``ctrl_kill_pairs`` (70 rearm pairs, any kill due later than 8 edges fails), ``ctrl_kill_fixes``,
+       ``top_reject_pairs``; assertion ``a_rej_never_held``.
+   * - VF-6
+     - A continuous backlog of feed operations leaves the table no idle issue slot, so the sweeper makes no
+       progress, no pass ends, and a channel that owes an epoch advance stays dark without bound.
+     - high
+     - After 9 cycles without a visit the sweeper goes ahead of the feed and APB. Visits are at most 16 cycles
+       apart, a pass ends within ``16 x N_INST`` cycles, and an owed advance is made within
+       ``32 x N_INST + 14`` cycles.
+     - ``inst_tbl_saturated``, ``inst_tbl_saturated_1k``, ``feed_sweep_owed``; assertions ``a_sweep_share``,
+       ``a_sweep_pass_bound``, ``a_owed_advance_bound``.
+   * - VF-7
+     - The specification did not say whether a channel's silence counts from a packet's ingress time or from
+       the receiver's result, nor from which sample point a packet counts, so the model left 4 to 10 orders per
+       seed undecided at the line timeout.
+     - low
+     - The specification counts from the ingress time and makes a packet visible from the sample point 7 edges
+       after its last beat. An undecided staleness outcome fails the run.
+     - ``top_order_gate``, ``top_stale`` (9 crossings each way per seed), ``top_order_rate`` (3 each way under
+       load).
+   * - VF-8
+     - A gap's request was sent at its declaration, so a packet that was only reordered, or a fill arriving just
+       after the declaration, still cost a retransmission request.
+     - medium
+     - The first request falls due at the reveal time plus ``GAP_TIMER`` plus 1 µs and is dropped when the gap
+       completes or is cancelled first.
+     - ``gap_rec_first``, ``feed_seq_both_lose_no_request``, ``feed_arb_joint``.
+
+Review of the intake, declaration and session plan
+--------------------------------------------------
+
+The plan for intake that no channel can stall, declaration by evidence and the session change under skew was
+reviewed, before its RTL was complete, by a reviewer who had no part in it and read only the requirements, the
+plan and the specification. The parked intake was not built in this release, so its findings stand against the
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV2-1
+     - Feed B lags by 15 µs and feed A has lost ten single packets. One forged B packet of the current session
+       far beyond the window (or with sequence 2^64 - 1, or in the window above the highest sequence seen)
+       declares the hole at ``E`` by evidence, then each next hole, takes all eight gap slots and resyncs the
+       channel when the ninth finds none.
+     - high
+     - Only a packet of the current session inside the window and at or below the highest sequence seen counts
+       as evidence, and a declaration by evidence that would find no free slot is not made.
+     - @@RV2-1@@
+   * - RV2-2
+     - Feed B lags by 10 µs and delivers one forged jump. Every later B packet is below ``E``, so under
+       own-line clearing nothing clears B's claim, the channel is stale for a line timeout and the claim is then
+       accepted, dropping about 2 ms of the channel's data over three resyncs.
+     - high
+     - A line's claim is also cleared by a later packet of its own line below ``E + 1024`` whose sequence is
+       above the last that line delivered.
+     - @@RV2-2@@
+   * - RV2-3
+     - The watchdog keeps one claim time per channel while claims are cleared per line. A forged B claim and a
+       later A session claim stand together; B's next packet clears B's claim and the watchdog drops its only
+       claim while A's still stands, so orders pass against a quote older than the threshold.
+     - high
+     - On every claim change the arbiter reports the ingress time of the oldest claim still standing, or a
+       clear when none stands.
+     - @@RV2-3@@
+   * - RV2-4
+     - The claiming line lost the first packet of a jump or a new session, so its claim lies one above the
+       other line's confirming packet. The resync sets ``E`` at the claim and the confirming packet is dropped
+       as a duplicate.
+     - high
+     - An accepted claim sets ``E`` and the highest sequence seen to the lower of the claim's sequence and the
+       accepting packet's.
+     - @@RV2-4@@
+   * - RV2-5
+     - In the planned intake, the tail register holds the last packet of a walk pass, but a filled hole closes at
+       the highest sequence seen when it was filled. Packets at ``E`` during the walk extend the pass beyond it,
+       so the hole closes while a parked descriptor still waits, and the hole that descriptor reveals is shown
+       late.
+     - high
+     - Not built. No close sequence of a channel may commit while an earlier-arrived descriptor of the channel
+       is parked (the walk pauses before the close sequence, or the watchdog defers the close while the channel
+       has parked descriptors).
+     - Not tested: the parked intake is not built.
+   * - RV2-6
+     - Scan requests for channels whose declarations cannot be made (a mark not yet issued, or a blocked
+       channel) take every slot they ask for, and intake falls to one descriptor per 8 cycles.
+     - high
+     - Not built. The scan makes no request for a channel with an unissued mark or a blocked channel.
+     - Not tested: the parked intake is not built.
+   * - RV2-7
+     - Replays of one channel in consecutive slots read the list head in the cycle the previous replay's
+       outcome is decided, so a popped descriptor is judged twice or the channel drains at half rate.
+     - medium
+     - Not built. The successor's entry is prefetched into a second register.
+     - Not tested: the parked intake is not built.
+   * - RV2-8
+     - The stated finish bound and the store's size count only the channel's own walk. A channel whose pass is
+       queued again behind other channels' walks waits about 6,050 cycles against a bound of about 2,100, and a
+       walk backlog of about 2,000 positions overflows the 1,024-entry store.
+     - medium
+     - Not built. A channel with parked descriptors keeps its place in the walk queue, and the store is sized
+       against the walker's worst backlog or stated as a limit of its own.
+     - Not tested: the parked intake is not built.
+   * - RV2-9
+     - Lines in step lose the same packets at t0 and the hole is declared by evidence at about t0, with its first
+       request due at t0 + 21 µs. A retry deadline counted from the declaration owes the range again at
+       t0 + 10 µs when ``RETRY_TIMER`` is 10 µs, before the first request.
+     - medium
+     - A slot's first deadline is the declaration's due time. Each later deadline is ``ptp_time`` plus
+       ``RETRY_TIMER`` when the first beat of the slot's request is taken on ``m_rtx``, and no retry falls due
+       while a request is owed or waits on ``m_rtx``.
+     - ``gap_rec_retry_due`` (first request due 21 µs after the declaration, ``RETRY_TIMER`` 10 µs, then
+       ``m_rtx`` held 25 µs past the due time); assertions ``a_retry_not_owed``, ``a_expired_not_owed``.
+   * - RV2-10
+     - A forged packet of the new session with a sequence below its true start moves the session claim down,
+       so ``E`` starts at a sequence that no line will deliver, and the whole new session queues behind an
+       unanswerable gap until the watermark resync.
+     - medium
+     - A session claim never moves down to a lone lower packet of its line.
+     - @@RV2-10@@
+   * - RV2-11
+     - In the planned intake, a parked packet exactly a window ahead of a pending tail position parks again,
+       and no pass is queued to move the tail, so the channel hangs.
+     - high
+     - Not built. The window test measures from the next unread position, or a tail-only pass is queued
+       whenever the head waits on a walk.
+     - Not tested: the parked intake is not built.
+   * - RV2-12
+     - The Recovery limits text said the window limits a joint loss, while with declaration by evidence the
+       buffer watermark sets the limit (about 117 minimum-size packets at full rate).
+     - low
+     - The specification's Recovery limits are written from the rules.
+     - ``feed_vf1_watermark`` (a 500-packet joint loss at full rate ends in a watermark resync in mid-merge).
+   * - RV2-13
+     - The plan did not say how a diverted descriptor is freed and reported when the parked store is full.
+     - low
+     - Not built. The diversion then takes a slot.
+     - Not tested: the parked intake is not built.
+
+Timing review
+-------------
+
+These paths were found long in logic, not only in fan-out, by reading the full-size synthesis results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-1
+     - The watchdog hole engine's stage 4 walked the head chain through four chained 32-way selects of a slot
+       index and then read 64-bit fields (-484 ps as written at full size).
+     - medium
+     - Slots are one-hot vectors, every slot's successor two steps on is formed in parallel, so the walk is three
+       steps deep. The stage 2 pop walk is one-hot too, and the engine is split into three modules.
+     - ``top_stale``, ``top_gap_threshold`` (outcomes unchanged); ``make synth`` (+110.9 ps as written).
+   * - TR-2
+     - The release read the 64-entry exposure array straight into the low-half subtraction, the estimate's
+       worst path (+39.1 ps).
+     - medium
+     - The next head's exposure and amount are read a cycle ahead with the same-edge write forwarded, and the
+       order's exposure is registered at edge 10 with a release forwarded.
+     - ``risk_pipe_credit`` (releases swept across the next order's exposure read), ``risk_pipe_reports``,
+       ``risk_pipe_random``; assertions ``a_head_expo_current``, ``a_head_amount_current``,
+       ``a_res_expo_current``; ``make synth`` (+493.1 ps as written).
+   * - TR-3
+     - ``make elab`` warned (SV-276) that three reads in ``aw_stale_wd_out`` could pass the end of their
+       vectors.
+     - low
+     - The entries after the pops are selected by shifting, and the head by an index into exactly four
+       entries.
+     - ``make elab`` (no warning).
+   * - TR-4
+     - The reject-rate record went from ``ptp_time`` through the rearm judgement into its queue's write enables
+       (-61 ps as written at full size).
+     - medium
+     - The record is staged for a cycle before its queue, and free record slots load every cycle, so only the
+       owed bits wait on the late push. Decision latency and every latch bound are unchanged.
+     - ``ctrl_kill``, ``ctrl_kill_pairs``, ``top_kills``; ``aw_kill_ctl`` synthesized alone (+458.7 ps as
+       written on the ``ptp_time`` path).
