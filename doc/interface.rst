@@ -451,17 +451,16 @@ made at most 14 cycles after the second pass that ends after the resync asked fo
 Recovery limits
 ~~~~~~~~~~~~~~~
 
-A hole must be declared before the packets behind it reach ``E + 1024``, because a later packet beyond the window
-is a forward jump. A loss on both feed lines of ``k`` consecutive packets is declared when the lagging line
-delivers its first packet above the loss, so it is recovered when fewer than ``1024 - k`` packets of its channel
-arrive on the leading line within the skew. With the lines in step, a channel at full rate recovers a loss of
-several hundred packets, while a skew of 20 µs (about 977 minimum-size packets at full rate) leaves room only for
-a loss of a few tens. A larger loss is confirmed as a jump by both lines and resyncs the channel. Since a hole never
-spans more than 1,023 packets, a gap larger than 4,096 packets (resync cause 2) cannot arise from the feed lines.
+A loss on both feed lines of ``k`` consecutive packets is declared when the other line delivers its first packet
+above the loss, so the window does not limit it while ``k`` is below 1,024. Packets of the leading line that fall
+beyond the window meanwhile are dropped as forward jumps, and the lagging line's copies of them are applied after
+the declaration. A loss of 1,024 packets or more is confirmed as a jump by both lines and resyncs the channel, so
+a gap larger than 4,096 packets (resync cause 2) cannot arise from the feed lines.
 
 A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the
-buffer reaches seven eighths of 4,096 cells about 73 µs after the gap, so a request's round trip must end before
-that, and a retry at 250 µs is reached only on a channel below about a quarter of line rate. Other channels keep
+buffer reaches seven eighths of 4,096 cells about 73 µs after the gap. The first request leaves 21 µs after the
+reveal, so with a round trip of 50 µs only about 117 minimum-size packets can be merged before the watermark
+resyncs the channel, and a retry at 250 µs is reached only on a channel below about a quarter of line rate. Other channels keep
 draining meanwhile.
 
 Instrument table
