@@ -99,6 +99,7 @@ module aw_feed_arb_act #(
   localparam integer RW = AW_WINDOW_W + 1;
   localparam [RW-1:0] R_ONE = {{(RW - 1) {1'b0}}, 1'b1};
   localparam [OW-1:0] OFS_ONE = {{(OW - 1) {1'b0}}, 1'b1};
+  localparam [RW:0] SPAN_WINDOW = AW_WINDOW[RW:0];
 
   // actions of a slot
   localparam [2:0] ACT_NONE = 3'd0;
@@ -163,9 +164,10 @@ module aw_feed_arb_act #(
   assign reveal_s2 = !lt_hp_s2 && !eq_hp_s2;
 
   // a ring slot may be written only while the walk has read the slot's last
-  // use, one window below it
+  // use, one window below it, so the packet's distance from E plus the
+  // positions left must stay below AW_WINDOW
   assign ring_span_s2 = {1'b0, de_lo_s2[AW_WINDOW_W:0]} + {1'b0, r_s2};
-  assign ring_far_s2 = inwin_cur_s2 && ring_span_s2[RW];
+  assign ring_far_s2 = inwin_cur_s2 && (ring_span_s2 >= SPAN_WINDOW);
   assign mark_far_s2 = r_s2[RW-1];
 
   // a fill candidate waits for the declarations still in the ring, so that
