@@ -8,6 +8,7 @@ module aw_feed_arb_judge_chk (
     input logic h_loading,
     input logic h_front_valid,
     input logic [10:0] front_lo_s2,
+    input logic [63:0] s_s2,
     input logic [63:0] e_s2,
     input logic [63:0] hp_s2,
     input logic [10:0] r_s2,
@@ -17,7 +18,10 @@ module aw_feed_arb_judge_chk (
     input logic [2:0] act,
     input logic walk_s2,
     input logic owed_s2,
-    input logic fill_cand_s2
+    input logic fill_cand_s2,
+    input logic ring_we,
+    input logic ring_gap,
+    input logic [9:0] ring_slot
 );
 
   // slots are judged on odd cycles
@@ -42,6 +46,25 @@ module aw_feed_arb_judge_chk (
   // the positions left never wrap
   a_mark_near :
   assert property (@(posedge clk) disable iff (!rst_n) (act == 3'd3) |-> !r_s2[10]);
+
+  // a ring write lands less than a window ahead of the walk's next read, so
+  // it never replaces a slot the walk has still to read
+  logic [63:0] ring_seq_s2;
+  logic [63:0] ring_ahead_s2;
+
+  assign ring_seq_s2   = ring_gap ? e_s2 : s_s2;
+  assign ring_ahead_s2 = (ring_seq_s2 - e_s2) + {53'd0, r_s2};
+
+  a_ring_write_near :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_we |-> ((ring_seq_s2[9:0] == ring_slot) && (ring_ahead_s2 < 64'd1024)))
+  else
+    $error(
+        "aw_feed_arb_judge_chk: ring write of sequence %0h with E %0h and %0d positions left",
+        ring_seq_s2,
+        e_s2,
+        r_s2
+    );
 
   a_r_known :
   assert property (@(posedge clk) disable iff (!rst_n) upd_r |-> !$isunknown(r_new));

@@ -80,6 +80,7 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .h_loading(h_loading),
     .h_front_valid(h_front_valid),
     .front_lo_s2(u_hole.lo_s2[10:0]),
+    .s_s2(s_s2),
     .e_s2(e_s2),
     .hp_s2(hp_s2),
     .r_s2(r_s2),
@@ -89,7 +90,10 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .act(u_act.act),
     .walk_s2(walk_s2),
     .owed_s2(owed_s2),
-    .fill_cand_s2(u_act.fill_cand_s2)
+    .fill_cand_s2(u_act.fill_cand_s2),
+    .ring_we(ring_we),
+    .ring_gap(ring_gap),
+    .ring_slot(ring_slot)
 );
 
 bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (
