@@ -1284,6 +1284,20 @@ module tb_feed_seq;
                   stall_bg_seq[c]
                   ));
       end
+      "walk_ahead": begin
+        $display(
+            "jumps %0d, slots held back for the ring %0d, channel %0d applied up to %0d of %0d",
+            model.verdicts[AW_VERDICT_JUMP], ahead_far_stalls, AHEAD_CHAN,
+            stub.next_apply[AHEAD_CHAN], ahead_next[AHEAD_CHAN]);
+        if (model.verdicts[AW_VERDICT_JUMP] != AHEAD_JUMPS || ahead_far_stalls == 0)
+          tb_fail("expected the live jumps and a packet held back until the walk caught up");
+        for (int c = 0; c < NC; c++)
+        if (stub.next_apply[c] != ahead_next[c])
+          tb_fail(
+              $sformatf(
+              "channel %0d applied up to %0d, sent up to %0d", c, stub.next_apply[c], ahead_next[c]
+              ));
+      end
       "top_seq": begin
         $display("jumps %0d, starts %0d, claim events %0d", model.verdicts[AW_VERDICT_JUMP],
                  model.verdicts[AW_VERDICT_START], claim_open_seen);
@@ -2213,6 +2227,59 @@ module tb_feed_seq;
     end
   end
 
+  // an advance with live packets ahead of it: both lines warm up over 32
+  // channels, then A loses the packet at E of channel 5 and sends the next
+  // 1,023 in a burst, then the live packets of all channels, and B sends the
+  // same stream later. A's first live packets of the channel lie beyond the
+  // window and are jumps; B's fill starts the advance, and A's next packet
+  // of the channel would write the ring a window ahead of the walk.
+  localparam int AHEAD_CHAN = 5;
+  localparam int AHEAD_HELD = 1023;
+  localparam int AHEAD_JUMPS = 24;
+  localparam int AHEAD_WARM = 64;
+  localparam longint unsigned AHEAD_BASE = 64'h0123_4567_0050_0585;
+  localparam int AHEAD_LIVE = AHEAD_HELD + 1 + AHEAD_WARM;
+  // B's fill comes 4 cycles ahead of A's next packet of the channel
+  localparam int AHEAD_LAG = AHEAD_HELD + AHEAD_CHAN + 32 * AHEAD_JUMPS;
+  localparam int AHEAD_SLOTS = AHEAD_LIVE + 32 * 80;
+  longint unsigned ahead_next[NC];
+  int ahead_far_stalls = 0;
+  task automatic sc_walk_ahead();
+    longint unsigned t;
+    cfg_gap_timer = 32'd60_000;
+    foreach (ahead_next[c])
+      ahead_next[c] = (c == AHEAD_CHAN) ? AHEAD_BASE - AHEAD_WARM / 32 : 64'd1000 + c;
+    t = cycle;
+    for (int k = 0; k < AHEAD_SLOTS; k++) begin
+      int c;
+      bit [31:0] sess;
+      longint unsigned s;
+      bit lag;
+      if (k < AHEAD_WARM) begin
+        c   = k % NC;
+        lag = 1'b0;
+      end else if (k < AHEAD_LIVE) begin
+        c   = AHEAD_CHAN;
+        lag = 1'b1;
+      end else begin
+        c   = (k - AHEAD_LIVE) % NC;
+        lag = 1'b1;
+      end
+      s = ahead_next[c];
+      ahead_next[c]++;
+      sess = 32'h5E55_0000 + c;
+      if (s != AHEAD_BASE) put(AW_LINE_A, c, sess, s, t + 8 * k);
+      put(AW_LINE_B, c, sess, s, t + 4 + 8 * (k + (lag ? AHEAD_LAG : 0)));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "walk_ahead" && dut.u_arb.u_judge.v_s2 &&
+        dut.u_arb.u_judge.c_s2 == AHEAD_CHAN && dut.u_arb.u_judge.u_act.ring_far_s2 &&
+        dut.u_arb.u_judge.u_act.act == 3'd0)
+      ahead_far_stalls++;
+  end
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2619,6 +2686,7 @@ module tb_feed_seq;
       "session_skew": sc_session_skew();
       "both_lose": sc_both_lose();
       "stall_free": sc_stall_free();
+      "walk_ahead": sc_walk_ahead();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
       "below_e": sc_below_e();

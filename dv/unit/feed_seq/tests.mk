@@ -101,3 +101,7 @@ feed_seq_both_lose_no_request_ARGS := +TEST=both_lose +NOREQ=1
 # full rate on all three lines while one channel walks 1,023 positions and
 # then resyncs, with a forged packet during the walk
 $(eval $(call feed_seq_test,stall_free,1 2))
+
+# live packets of a channel arrive while it advances over 1,023 held packets,
+# and the first of them would write the ring a window ahead of the walk
+$(eval $(call feed_seq_test,walk_ahead,1 2))
