@@ -389,14 +389,16 @@ missing sequences only.
 The hole at ``E`` is declared a gap in any of these cases:
 
 - the other feed line (not the one whose packet revealed the hole) delivers a packet of the current session whose
-  sequence is above the hole's last sequence and below ``E + 1024``, whatever its ingress time;
+  sequence is above the hole's last sequence and at or below the highest sequence seen, whatever its ingress time;
 - the other feed line delivers a packet whose ingress time is later than the reveal time plus ``GAP_TIMER``
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
   the loss when the other line has stopped but is not yet down;
 - a claim is accepted beyond the window (see above).
 
-After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap slots.
+A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
+rule, so a single forged packet cannot declare the holes of its channel. After a declaration the next hole at
+``E`` is tested by the same rules. A declared gap takes one of 8 gap slots.
 Its first retransmission request is sent on ``m_rtx`` at the first cycle at which ``ptp_time`` is at or past the
 reveal time plus ``GAP_TIMER`` plus 1 µs, or at once when that time has already passed as the gap opens, and never
 when the gap has completed or was cancelled before then. A packet that was only reordered therefore fills its gap

@@ -177,13 +177,14 @@ module aw_feed_arb_act #(
   // ingress time declares ahead of the feed A packet judged before it. A
   // packet of the current session from the other line above the hole's last
   // sequence shows that both lines lost it, and declares whatever its time.
-  // Only a packet inside the window counts, so that one forged far-future
-  // packet cannot declare every hole of the channel and use up the gap slots.
+  // Only a packet below HP counts, one that the revealing line has passed, so
+  // that one forged packet above it cannot declare every hole of the channel
+  // and use up the gap slots.
   assign s_ofs_s2 = de_lo_s2[OW-1:0];
   assign front_ofs_s2 = h_front_hi - e_lo_s2;
   assign above_front_s2 = inwin_s2 && !top_s2 && (s_ofs_s2 > front_ofs_s2);
   assign evidence_s2 = cur_s2 && h_front_valid && ((line_s2 == AW_LINE_B) != h_front_line_b) &&
-      above_front_s2;
+      above_front_s2 && lt_hp_s2;
   assign other_decl_s2 = evidence_s2 || (pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
       (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due));
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&

@@ -528,11 +528,11 @@ module tb_feed_seq;
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         return 2;
       end
-      // a packet of the other line above the hole's last sequence and inside
-      // the window declares it at once; the other two rules are measured at
-      // the packet's ingress time
+      // a packet of the other line above the hole's last sequence and below
+      // HP declares it at once; the other two rules are measured at the
+      // packet's ingress time
       evidence = r.holes.size() > 0 && cur && !top && line_b != r.holes[0].line_b &&
-          p.seq > r.holes[0].hi && p.seq - r.e < AW_WINDOW;
+          p.seq > r.holes[0].hi && p.seq < r.hp;
       if (r.holes.size() > 0 && (evidence ||
             ((line_b != r.holes[0].line_b || twin) && p.time_ns - r.holes[0].t > gap_timer) ||
             p.time_ns - r.holes[0].t > gap_timer + 1000)) begin
@@ -1270,6 +1270,21 @@ module tb_feed_seq;
         if (stub.next_apply[c] != stall_bg_seq[c])
           tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
                             stub.next_apply[c], stall_bg_seq[c]));
+      end
+      "forged_evidence": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("declared %0d (by evidence %0d), fills %0d, resyncs %0d, jumps %0d, requests %0d",
+                 stub.declared, model.evidence_declares, model.fills, all_resyncs,
+                 model.verdicts[AW_VERDICT_JUMP], rtx_frames);
+        if (stub.declared != 1 || model.evidence_declares != 1 || model.fills != 5 ||
+            all_resyncs != 0 || model.verdicts[AW_VERDICT_JUMP] != 2)
+          tb_fail("expected only the joint loss declared and filled, and no resync");
+        for (int c = 0; c < 4; c++)
+        if (stub.next_apply[c] != 100 + FE_N)
+          tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
+                            stub.next_apply[c], 100 + FE_N));
       end
       "top_seq": begin
         $display("jumps %0d, starts %0d, claim events %0d", model.verdicts[AW_VERDICT_JUMP],
@@ -2200,6 +2215,49 @@ module tb_feed_seq;
     end
   end
 
+  // forged evidence (RV2-1): B lags A by 15 us and A loses ten single
+  // packets on channels 0 to 2. While their holes are open, one forged B frame
+  // of the current session arrives on each: E + 10^9, the last sequence, and
+  // E + 1,000 (in the window, above HP). Both lines lose five packets of
+  // channel 3 in the same interval, and B's next packet declares them.
+  localparam int FE_STEP = 32;
+  localparam int FE_LAG = 184;
+  localparam int FE_N = 1300;
+  localparam int FE_FIRST = 200;
+  localparam int FE_JOINT = 250;
+  localparam int FE_FORGE = 300;
+  task automatic sc_forged_evidence();
+    longint unsigned t;
+    longint unsigned e;
+    longint unsigned forged[3];
+    cfg_gap_timer = 32'd100_000;
+    e = 64'd100 + FE_FIRST;
+    forged = '{e + 64'd1_000_000_000, '1, e + 64'd1000};
+    t = cycle;
+    for (int k = 0; k < FE_N + FE_LAG; k++) begin
+      for (int c = 0; c < 4; c++) begin
+        int kb;
+        bit a_loses;
+        bit both_lose;
+        a_loses = (c < 3) && (k >= FE_FIRST) && (k < FE_FIRST + 100) && (k % 10 == 0);
+        both_lose = (c == 3) && (k >= FE_JOINT) && (k < FE_JOINT + 5);
+        if (k < FE_N && !a_loses && !both_lose)
+          put(AW_LINE_A, c, 32'h4e00 + c, 64'd100 + k, t + FE_STEP * k + 8 * c);
+        kb = k - FE_LAG;
+        both_lose = (c == 3) && (kb >= FE_JOINT) && (kb < FE_JOINT + 5);
+        if (kb >= 0 && !both_lose)
+          put(AW_LINE_B, c, 32'h4e00 + c, 64'd100 + kb, t + 4 + FE_STEP * k + 8 * c);
+      end
+      if (k == FE_FORGE) begin
+        for (int c = 0; c < 3; c++) put(AW_LINE_B, c, 32'h4e00 + c, forged[c], t + FE_STEP * k + 30);
+      end
+      if (k == FE_JOINT + 5 + FE_LAG + 8) begin
+        for (int j = 0; j < 5; j++)
+          put(AW_LINE_R, 3, 32'h4e03, 64'd100 + FE_JOINT + j, t + FE_STEP * k + 8 * j);
+      end
+    end
+  endtask
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2608,6 +2666,7 @@ module tb_feed_seq;
       "stall_free": sc_stall_free();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
+      "forged_evidence": sc_forged_evidence();
       "below_e": sc_below_e();
       "claim_far": sc_claim_far();
       "claim_dup": sc_claim_dup();

@@ -101,3 +101,7 @@ feed_seq_both_lose_no_request_ARGS := +TEST=both_lose +NOREQ=1
 # full rate on all three lines while one channel walks 1,023 positions and
 # then resyncs, with a forged packet during the walk
 $(eval $(call feed_seq_test,stall_free,1 2))
+
+# one forged frame on the lagging line while the channel has ten holes open,
+# next to a loss on both lines that must still get its gap slot
+$(eval $(call feed_seq_test,forged_evidence,1 2))
