@@ -233,8 +233,10 @@ new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync 
 session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
 resync of the arbiter.
 
-An accepted claim resyncs the channel to the claimed sequence and session with ``E`` and ``HP`` at the claimed
-sequence, and the accepting packet is judged again in the new epoch. Within the window it reveals the range from
+An accepted claim resyncs the channel to the claimed session with ``E`` and ``HP`` at the lower of the claimed
+sequence and the accepting packet's, taken from the sign of the difference that the claim compare already forms.
+The accepting packet is judged again in the new epoch, and is applied when it lay below the claim. Above the
+claim but within the window it reveals the range from
 the claim up to itself as a hole with its own ingress time, which is then filled or declared like any other.
 Beyond the window the channel's accepted flag, set by the claim's resync, makes the next slot declare the range
 from ``E`` up to the packet at once. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
@@ -248,8 +250,7 @@ still delivers the old stream after the leading line has moved to a new session 
 leaves the claims alone and only extends the run below ``E``. A resync clears both claims. A session claim keeps
 the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
 session that is not the next successor restarts only the successor count, and one below the claim's sequence moves
-the claim down to it. The resync of an accepted session claim starts at the lower of the claim's sequence and the
-accepting packet's, taken from the sign of the difference that the confirmation already forms. A jump claim moves
+the claim down to it. A jump claim moves
 to a packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
 feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
 compares.

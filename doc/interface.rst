@@ -360,8 +360,9 @@ itself delivers. Packets of the other line never clear it, so a line that lags b
 the old stream without hiding the change. A duplicate below ``E`` clears nothing, so replayed old packets cannot
 keep a claim from ageing.
 
-An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
-and the dropped claim packet is recovered like any other missing packet. The sequences from the claim up to the
+An accepted jump resyncs the channel to the claimed sequence, or to the accepting packet's sequence when that is
+lower: the epoch advances, the held packets are dropped, the accepting packet is applied, and the dropped claim
+packets are recovered like any other missing packets. The sequences from the claim up to the
 accepting packet then form a hole revealed at the accepting packet's ingress time, which is filled or declared by
 the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
 that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,

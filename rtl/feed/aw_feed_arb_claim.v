@@ -172,11 +172,11 @@ module aw_feed_arb_claim (
   assign timed_out = cv_s2[own] && late[own];
   assign own_accept = succ_last || timed_out;
 
-  // a session claim resyncs at the lowest new-session sequence seen, which
-  // may be the accepting packet itself
+  // an accepted claim resyncs at the accepting packet when that lies below
+  // the claim, so that the packet is applied
   wire accept_lower;
 
-  assign accept_lower = new_sess_s2 && (confirm ? lower[other] : lower[own]);
+  assign accept_lower = confirm ? lower[other] : lower[own];
   assign accept_s2 = confirm || own_accept;
   assign accept_seq_s2 = accept_lower ? seq_s2 : (confirm ? cseq_s2[other] : cseq_s2[own]);
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];

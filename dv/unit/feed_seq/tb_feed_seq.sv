@@ -398,8 +398,8 @@ module tb_feed_seq;
       end else begin
         return 1'b0;
       end
-      // a session change starts at the lowest new-session sequence seen
-      if (p.sess != r.sess && p.seq < cs) cs = p.seq;
+      // the accepting packet is applied even when it lies below the claim
+      if (p.seq < cs) cs = p.seq;
       return 1'b1;
     endfunction
 
@@ -1270,6 +1270,23 @@ module tb_feed_seq;
         if (stub.next_apply[c] != stall_bg_seq[c])
           tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
                             stub.next_apply[c], stall_bg_seq[c]));
+      end
+      "claim_lower": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d of %0d resyncs, declared %0d, resync at %0d %0d %0d %0d",
+                 model.resyncs[AW_RSY_CLAIM], all_resyncs, stub.declared, stub.resync_seq[0],
+                 stub.resync_seq[1], stub.resync_seq[2], stub.resync_seq[3]);
+        if (model.resyncs[AW_RSY_CLAIM] != 4 || all_resyncs != 4 || stub.declared != 0)
+          tb_fail("expected one claim resync per channel and no declaration");
+        for (int c = 0; c < 4; c++) begin
+          longint unsigned first;
+          first = (c < 2) ? 64'd100_000 : 64'd1;
+          if (stub.resync_seq[c] != first || stub.next_apply[c] != first + CL_NEW)
+            tb_fail($sformatf("channel %0d resynced at %0d and applied up to %0d, expected %0d and %0d",
+                              c, stub.resync_seq[c], stub.next_apply[c], first, first + CL_NEW));
+        end
       end
       "forged_evidence": begin
         int all_resyncs;
@@ -2258,6 +2275,40 @@ module tb_feed_seq;
     end
   endtask
 
+  // an accepting packet below the claim (RV2-4): the venue jumps from 5,000
+  // to 100,000 (channels 0 and 1) or starts a new session at 1 (channels 2
+  // and 3). A loses the first one or the first three packets after the change,
+  // so its claim lies above them, and B, 20 packets behind, confirms it with
+  // the first one. Every packet B delivers must be applied in order.
+  localparam int CL_LAG = 20;
+  localparam int CL_OLD = 100;
+  localparam int CL_NEW = 200;
+  task automatic sc_claim_lower();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < CL_OLD + CL_NEW + CL_LAG; k++) begin
+      for (int c = 0; c < 4; c++) begin
+        int j;
+        int lost;
+        bit [31:0] sess;
+        longint unsigned s;
+        lost = (c % 2) ? 3 : 1;
+        j = k;
+        if (j < CL_OLD + CL_NEW) begin
+          sess = (c >= 2 && j >= CL_OLD) ? 32'h4c10 + c : 32'h4c00 + c;
+          s = (j < CL_OLD) ? 64'd4901 + j : ((c < 2) ? 64'd100_000 : 64'd1) + (j - CL_OLD);
+          if (j < CL_OLD || j >= CL_OLD + lost) put(AW_LINE_A, c, sess, s, t + 32 * k + 8 * c);
+        end
+        j = k - CL_LAG;
+        if (j >= 0) begin
+          sess = (c >= 2 && j >= CL_OLD) ? 32'h4c10 + c : 32'h4c00 + c;
+          s = (j < CL_OLD) ? 64'd4901 + j : ((c < 2) ? 64'd100_000 : 64'd1) + (j - CL_OLD);
+          put(AW_LINE_B, c, sess, s, t + 4 + 32 * k + 8 * c);
+        end
+      end
+    end
+  endtask
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2666,6 +2717,7 @@ module tb_feed_seq;
       "stall_free": sc_stall_free();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
+      "claim_lower": sc_claim_lower();
       "forged_evidence": sc_forged_evidence();
       "below_e": sc_below_e();
       "claim_far": sc_claim_far();

@@ -105,3 +105,7 @@ $(eval $(call feed_seq_test,stall_free,1 2))
 # one forged frame on the lagging line while the channel has ten holes open,
 # next to a loss on both lines that must still get its gap slot
 $(eval $(call feed_seq_test,forged_evidence,1 2))
+
+# a jump and a session change whose first packets the claiming line lost, so
+# the confirming packet lies below the claim
+$(eval $(call feed_seq_test,claim_lower,1 2))
