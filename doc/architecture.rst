@@ -244,10 +244,13 @@ hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
 
-A line's claim is cleared only by a packet of the current session at or above ``E`` and below ``E + 1024`` that
-the claiming line itself delivers. The other line's packets never clear it, because under skew the lagging line
-still delivers the old stream after the leading line has moved to a new session or jumped. A packet below ``E``
-leaves the claims alone and only extends the run below ``E``. A resync clears both claims. A session claim keeps
+A line's claim is cleared only by a packet of the current session below ``E + 1024`` that the claiming line
+itself delivers and that lies above the line's last sequence. The other line's packets never clear it, because
+under skew the lagging line still delivers the old stream after the leading line has moved to a new session or
+jumped. The last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept
+per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. Every packet
+that clears a claim also raises it, whether or not a claim stands. A resync clears both claims and both last
+sequences, so the first packet of each line after it counts as above. A session claim keeps
 the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
 session that is not the next successor restarts only the successor count, and one below the claim's sequence moves
 the claim down to it. A jump claim moves

@@ -355,10 +355,11 @@ also beyond the window and within 1,024 of the claim. When the other line is dow
 the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
 the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
 having a gap open since the claim's ingress time. A line's claim is contradicted and cleared only by a packet of
-the current session at or above ``E`` and below ``E + 1024`` (one that is applied or held) that the claiming line
-itself delivers. Packets of the other line never clear it, so a line that lags by up to the skew keeps delivering
-the old stream without hiding the change. A duplicate below ``E`` clears nothing, so replayed old packets cannot
-keep a claim from ageing.
+the current session below ``E + 1024`` that the claiming line itself delivers and whose sequence is above every
+earlier such packet of that line since the channel's last resync. Packets of the other line never clear it, so a
+line that lags by up to the skew keeps delivering the old stream without hiding the change. A forged claim on the
+lagging line is cleared by that line's next genuine packet, even though that packet lies below ``E``. A replayed
+old packet lies below the line's highest sequence and clears nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel to the claimed sequence, or to the accepting packet's sequence when that is
 lower: the epoch advances, the held packets are dropped, the accepting packet is applied, and the dropped claim

@@ -41,9 +41,6 @@ module aw_feed_arb_act #(
     input wire c_accept,
     input wire [63:0] c_accept_seq,
     input wire [31:0] c_accept_sess,
-    input wire c_any,
-    input wire c_own,
-    input wire c_other,
     input wire c_below_fire,
     input wire [63:0] c_below_low,
     output wire [63:0] s_next_s2,
@@ -88,9 +85,7 @@ module aw_feed_arb_act #(
     output reg claim_clear,
     output reg [2:0] hev_code,
     output reg hev_en,
-    output reg hev_all,
-    output reg [2:0] cev_code,
-    output reg cev_en
+    output reg hev_all
 );
 
   `include "aw_defs.vh"
@@ -308,8 +303,6 @@ module aw_feed_arb_act #(
     hev_code = AW_HEV_OPEN;
     hev_en = 1'b0;
     hev_all = 1'b0;
-    cev_code = AW_HEV_CLAIM_CLEAR;
-    cev_en = 1'b0;
 
     case (act)
       ACT_RESYNC: begin
@@ -331,7 +324,6 @@ module aw_feed_arb_act #(
         sess_new = c_accept_sess;
         do_clear = 1'b1;
         claim_clear = 1'b1;
-        cev_en = c_any;
         // the watchdog hears of the resync before any hole of the new epoch.
         // A new session or a resync below E removes every record.
         hev_en = 1'b1;
@@ -395,25 +387,20 @@ module aw_feed_arb_act #(
           upd_e = 1'b1;
           upd_hp = 1'b1;
         end else if (!sess_eq_s2) begin
-          verdict = AW_VERDICT_SESSION;
+          verdict   = AW_VERDICT_SESSION;
           claim_pkt = 1'b1;
-          cev_en = !c_any;
-          cev_code = AW_HEV_CLAIM_OPEN;
         end else if (below_s2) begin
           op1_code = AW_LOP_FILL_CAND;
           ev_en = 1'b0;
           below_pkt = 1'b1;
+          contra = 1'b1;
         end else if (!inwin_s2) begin
-          verdict = AW_VERDICT_JUMP;
+          verdict   = AW_VERDICT_JUMP;
           claim_pkt = 1'b1;
           above_pkt = 1'b1;
-          cev_en = !c_any;
-          cev_code = AW_HEV_CLAIM_OPEN;
         end else begin
-          // the watchdog's claim ends only with the last line's claim
           contra = 1'b1;
           above_pkt = 1'b1;
-          cev_en = c_own && !c_other;
           if (eq_e_s2) begin
             verdict = AW_VERDICT_APPLY;
             upd_e   = 1'b1;

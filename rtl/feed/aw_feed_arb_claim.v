@@ -22,11 +22,11 @@ module aw_feed_arb_claim (
     output wire accept_s2,
     output wire [63:0] accept_seq_s2,
     output wire [31:0] accept_sess_s2,
-    output wire any_claim_s2,
-    output wire own_claim_s2,
-    output wire other_claim_s2,
     output wire below_fire_s2,
-    output wire [63:0] below_low_s2
+    output wire [63:0] below_low_s2,
+    output reg ev_en_s2,
+    output reg [2:0] ev_code_s2,
+    output reg [63:0] ev_time_s2
 );
 
   `include "aw_defs.vh"
@@ -47,6 +47,10 @@ module aw_feed_arb_claim (
   reg [AW_SEQ_W-1:0] cnext_q[0:1][0:NC-1];
   reg [CW-1:0] ccnt_q[0:1][0:NC-1];
 
+  // highest current-session sequence each line delivered below E + 1024
+  reg [NC-1:0] lv_q[0:1];
+  reg [AW_SEQ_W-1:0] lseq_q[0:1][0:NC-1];
+
   // runs of packets below E
   reg [NC-1:0] bv_q;
   reg [AW_TIME_W-1:0] btime_q[0:NC-1];
@@ -58,6 +62,7 @@ module aw_feed_arb_claim (
   reg [AW_TIME_W-1:0] ctime_s1[0:1];
   reg [AW_SEQ_W-1:0] cnext_s1[0:1];
   reg [CW-1:0] ccnt_s1[0:1];
+  reg [AW_SEQ_W-1:0] lseq_s1[0:1];
   reg [AW_TIME_W-1:0] btime_s1;
   reg [AW_SEQ_W-1:0] blow_s1;
 
@@ -70,6 +75,7 @@ module aw_feed_arb_claim (
       ctime_s1[i] = {AW_TIME_W{1'b0}};
       cnext_s1[i] = {AW_SEQ_W{1'b0}};
       ccnt_s1[i]  = {CW{1'b0}};
+      lseq_s1[i]  = {AW_SEQ_W{1'b0}};
     end
     for (i = 0; i < NC; i = i + 1) begin
       cseq_s1[0] = cseq_s1[0] | (cseq_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
@@ -82,6 +88,8 @@ module aw_feed_arb_claim (
       cnext_s1[1] = cnext_s1[1] | (cnext_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
       ccnt_s1[0] = ccnt_s1[0] | (ccnt_q[0][i] & {CW{sel_s1[i]}});
       ccnt_s1[1] = ccnt_s1[1] | (ccnt_q[1][i] & {CW{sel_s1[i]}});
+      lseq_s1[0] = lseq_s1[0] | (lseq_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
+      lseq_s1[1] = lseq_s1[1] | (lseq_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
       btime_s1 = btime_s1 | (btime_q[i] & {AW_TIME_W{sel_s1[i]}});
       blow_s1 = blow_s1 | (blow_q[i] & {AW_SEQ_W{sel_s1[i]}});
     end
@@ -97,6 +105,9 @@ module aw_feed_arb_claim (
   reg [AW_SEQ_W-1:0] cseq_s2[0:1];
   reg [AW_FSESS_W-1:0] csess_s2[0:1];
   reg [CW-1:0] ccnt_s2[0:1];
+  reg [1:0] lv_s2;
+  reg [32:0] dlast_lo_s2[0:1];
+  reg [32:0] dlast_hi_s2[0:1];
   reg bv_s2;
   reg dlow_borrow_s2;
   wire [32:0] dlow_lo_s1;
@@ -123,6 +134,9 @@ module aw_feed_arb_claim (
       cseq_s2[i] <= cseq_s1[i];
       csess_s2[i] <= csess_s1[i];
       ccnt_s2[i] <= ccnt_s1[i];
+      lv_s2[i] <= |(lv_q[i] & sel_s1);
+      dlast_lo_s2[i] <= sub_fast(seq_s1[31:0], lseq_s1[i][31:0]);
+      dlast_hi_s2[i] <= sub_fast(seq_s1[63:32], lseq_s1[i][63:32]);
     end
     bv_s2 <= |(bv_q & sel_s1);
     dlow_borrow_s2 <= dlow_lo_s1[32];
@@ -136,6 +150,7 @@ module aw_feed_arb_claim (
   wire [1:0] near;
   wire [1:0] late;
   wire [1:0] lower;
+  wire [1:0] above_last;
   genvar line;
   generate
     for (line = 0; line < 2; line = line + 1) begin : g_rule
@@ -153,6 +168,8 @@ module aw_feed_arb_claim (
       assign late[line] = !(((dtime_hi_s2[line] == 33'd0) && !dtime_lo_s2[line][32]) ||
           ((dtime_hi_s2[line] == 33'd1) && dtime_lo_s2[line][32])) ||
           (dtime_lo_s2[line][31:0] > cfg_line_timeout);
+      assign above_last[line] = !dlast_hi_s2[line][32] && !((dlast_hi_s2[line] == 33'd0) &&
+          dlast_lo_s2[line][32]) && !((dlast_hi_s2[line] == 33'd0) && (dlast_lo_s2[line] == 33'd0));
     end
   endgenerate
 
@@ -180,9 +197,6 @@ module aw_feed_arb_claim (
   assign accept_s2 = confirm || own_accept;
   assign accept_seq_s2 = accept_lower ? seq_s2 : (confirm ? cseq_s2[other] : cseq_s2[own]);
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
-  assign any_claim_s2 = |cv_s2;
-  assign own_claim_s2 = cv_s2[own];
-  assign other_claim_s2 = cv_s2[other];
 
   // s2: a run of packets below E, and its lowest sequence
   wire below_low;
@@ -199,15 +213,40 @@ module aw_feed_arb_claim (
   // sequence; a jump claim restarts at any packet that is not its successor.
   wire claim_upd;
   wire keep_first;
+  wire last_upd;
+  wire own_clear;
 
   assign claim_upd  = claim_pkt_s2 && !accept_s2;
   assign keep_first = new_sess_s2 && cv_s2[own] && sess_eq_s2[own];
+
+  // a packet of the current session below E + 1024 clears its own line's claim
+  // only when it lies above every earlier one of that line, so replays of old
+  // packets never clear a claim
+  assign last_upd   = contra_s2 && (!lv_s2[own] || above_last[own]);
+  assign own_clear  = last_upd && cv_s2[own];
+
+  // claim events for the watchdog
+  always @(*) begin
+    ev_en_s2   = 1'b0;
+    ev_code_s2 = AW_HEV_CLAIM_CLEAR;
+    ev_time_s2 = time_s2;
+    if (clear_s2) begin
+      ev_en_s2 = |cv_s2;
+    end else if (own_clear) begin
+      ev_en_s2 = !cv_s2[other];
+    end else if (claim_upd) begin
+      ev_en_s2   = !(|cv_s2);
+      ev_code_s2 = AW_HEV_CLAIM_OPEN;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cv_q[0] <= {NC{1'b0}};
       cv_q[1] <= {NC{1'b0}};
       bv_q <= {NC{1'b0}};
+      lv_q[0] <= {NC{1'b0}};
+      lv_q[1] <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         cseq_q[0][i] <= {AW_SEQ_W{1'b0}};
         cseq_q[1][i] <= {AW_SEQ_W{1'b0}};
@@ -219,6 +258,8 @@ module aw_feed_arb_claim (
         cnext_q[1][i] <= {AW_SEQ_W{1'b0}};
         ccnt_q[0][i] <= {CW{1'b0}};
         ccnt_q[1][i] <= {CW{1'b0}};
+        lseq_q[0][i] <= {AW_SEQ_W{1'b0}};
+        lseq_q[1][i] <= {AW_SEQ_W{1'b0}};
         btime_q[i] <= {AW_TIME_W{1'b0}};
         blow_q[i] <= {AW_SEQ_W{1'b0}};
       end
@@ -227,8 +268,14 @@ module aw_feed_arb_claim (
       if (clear_s2) begin
         cv_q[0][chan_s2] <= 1'b0;
         cv_q[1][chan_s2] <= 1'b0;
+        lv_q[0][chan_s2] <= 1'b0;
+        lv_q[1][chan_s2] <= 1'b0;
       end else if (contra_s2) begin
-        cv_q[own][chan_s2] <= 1'b0;
+        if (last_upd) begin
+          cv_q[own][chan_s2]   <= 1'b0;
+          lv_q[own][chan_s2]   <= 1'b1;
+          lseq_q[own][chan_s2] <= seq_s2;
+        end
       end else if (claim_upd) begin
         cv_q[own][chan_s2] <= 1'b1;
         cnext_q[own][chan_s2] <= seq_next_s2;

@@ -287,9 +287,6 @@ module aw_feed_arb_judge #(
   wire c_accept;
   wire [AW_SEQ_W-1:0] c_accept_seq;
   wire [AW_FSESS_W-1:0] c_accept_sess;
-  wire c_any;
-  wire c_own;
-  wire c_other;
   wire c_below_fire;
   wire [AW_SEQ_W-1:0] c_below_low;
   wire claim_pkt;
@@ -297,6 +294,9 @@ module aw_feed_arb_judge #(
   wire below_pkt;
   wire above_pkt;
   wire claim_clear;
+  wire cev_en;
+  wire [2:0] cev_code;
+  wire [AW_TIME_W-1:0] cev_time;
 
   aw_feed_arb_claim u_claim (
       .clk(clk),
@@ -322,11 +322,11 @@ module aw_feed_arb_judge #(
       .accept_s2(c_accept),
       .accept_seq_s2(c_accept_seq),
       .accept_sess_s2(c_accept_sess),
-      .any_claim_s2(c_any),
-      .own_claim_s2(c_own),
-      .other_claim_s2(c_other),
       .below_fire_s2(c_below_fire),
-      .below_low_s2(c_below_low)
+      .below_low_s2(c_below_low),
+      .ev_en_s2(cev_en),
+      .ev_code_s2(cev_code),
+      .ev_time_s2(cev_time)
   );
 
 
@@ -362,8 +362,6 @@ module aw_feed_arb_judge #(
   wire [2:0] hev_code;
   wire hev_en;
   wire hev_all;
-  wire [2:0] cev_code;
-  wire cev_en;
 
   aw_feed_arb_act #(
       .CELL_W(CELL_W),
@@ -408,9 +406,6 @@ module aw_feed_arb_judge #(
       .c_accept(c_accept),
       .c_accept_seq(c_accept_seq),
       .c_accept_sess(c_accept_sess),
-      .c_any(c_any),
-      .c_own(c_own),
-      .c_other(c_other),
       .c_below_fire(c_below_fire),
       .c_below_low(c_below_low),
       .s_next_s2(s_next_s2),
@@ -455,9 +450,7 @@ module aw_feed_arb_judge #(
       .claim_clear(claim_clear),
       .hev_code(hev_code),
       .hev_en(hev_en),
-      .hev_all(hev_all),
-      .cev_code(cev_code),
-      .cev_en(cev_en)
+      .hev_all(hev_all)
   );
 
   // channel state: intake writes on odd cycles, the walk on even ones
@@ -586,6 +579,7 @@ module aw_feed_arb_judge #(
       .hev_all_s2(hev_all),
       .cev_en_s2(cev_en),
       .cev_code_s2(cev_code),
+      .cev_time_s2(cev_time),
       .op_first_valid(op_first_valid),
       .op_first_data(op_first_data),
       .op_second_valid(op_second_valid),

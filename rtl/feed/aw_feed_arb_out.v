@@ -26,6 +26,7 @@ module aw_feed_arb_out #(
     input wire hev_all_s2,
     input wire cev_en_s2,
     input wire [2:0] cev_code_s2,
+    input wire [63:0] cev_time_s2,
     output wire op_first_valid,
     output wire [OP_W-1:0] op_first_data,
     output wire op_second_valid,
@@ -71,6 +72,7 @@ module aw_feed_arb_out #(
   reg hev_all_s3;
   reg cev_s3;
   reg [2:0] cev_code_s3;
+  reg [AW_TIME_W-1:0] cev_time_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,6 +109,7 @@ module aw_feed_arb_out #(
     hev_code_s3 <= hev_code_s2;
     hev_all_s3 <= hev_all_s2;
     cev_code_s3 <= cev_code_s2;
+    cev_time_s3 <= cev_time_s2;
   end
 
   // highest sequence seen and the top of a new hole, one below HP and S
@@ -130,12 +133,12 @@ module aw_feed_arb_out #(
   reg [AW_SEQ_W-1:0] seq_s4;
   reg [CNT_W-1:0] count_s4;
   reg [AW_FSESS_W-1:0] sess_s4;
-  reg [AW_TIME_W-1:0] t_s4;
   reg [AW_TIME_W-1:0] op_t_s4;
   reg [AW_SEQ_W-1:0] high_s4;
   reg [AW_RSY_W-1:0] cause_s4;
   reg cev_s4;
   reg [2:0] cev_code_s4;
+  reg [AW_TIME_W-1:0] cev_time_s4;
 
   reg ev_valid_q;
   reg [2:0] ev_code_q;
@@ -174,7 +177,6 @@ module aw_feed_arb_out #(
     seq_s4 <= seq_s3;
     count_s4 <= count_s3;
     sess_s4 <= sess_s3;
-    t_s4 <= t_s3;
     // a declaration made by its slot carries the time of its first request
     if (op1_code_s3 == AW_LOP_GAP_DECLARE) begin
       op_t_s4 <= {req_hi_s3 + {31'd0, req_lo_s3[32]}, req_lo_s3[31:0]};
@@ -184,6 +186,7 @@ module aw_feed_arb_out #(
     high_s4 <= high_s3;
     cause_s4 <= cause_s3;
     cev_code_s4 <= cev_code_s3;
+    cev_time_s4 <= cev_time_s3;
 
     ev_code_q <= verdict_s3;
     ev_line_q <= line_s3;
@@ -216,7 +219,7 @@ module aw_feed_arb_out #(
       hole_chan_q <= c_s4;
       hole_lo_q   <= seq_s4;
       hole_hi_q   <= seq_s4;
-      hole_time_q <= t_s4;
+      hole_time_q <= cev_time_s4;
       hole_high_q <= high_s4;
     end
   end

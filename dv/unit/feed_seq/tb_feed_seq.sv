@@ -205,6 +205,8 @@ module tb_feed_seq;
     int held[longint unsigned];
     hole_t holes[$];
     claim_t cl[2];
+    bit lv[2];
+    longint unsigned lseq[2];
     bit bv;
     bit accepted;
     longint unsigned btime;
@@ -325,6 +327,8 @@ module tb_feed_seq;
       if (r.cl[0].v || r.cl[1].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
       r.cl[0].v = 1'b0;
       r.cl[1].v = 1'b0;
+      r.lv[0] = 1'b0;
+      r.lv[1] = 1'b0;
       r.bv = 1'b0;
       r.accepted = (cause == AW_RSY_CLAIM);
       r.e = s;
@@ -427,12 +431,16 @@ module tb_feed_seq;
       end
     endfunction
 
-    // only the claiming line's own packets clear its claim
-    function void contra(int c, int line, longint unsigned t);
+    // only the claiming line's own packets clear its claim, and only one above
+    // every earlier packet of that line below E + 1024
+    function void contra(int c, int line, longint unsigned s, longint unsigned t);
       chan_ref r;
       r = ch[c];
+      if (r.lv[line] && s <= r.lseq[line]) return;
       if (r.cl[line].v && !r.cl[1-line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
       r.cl[line].v = 1'b0;
+      r.lv[line] = 1'b1;
+      r.lseq[line] = s;
     endfunction
 
     bit debug;
@@ -575,6 +583,7 @@ module tb_feed_seq;
         end else if (p.seq < r.blow) begin
           r.blow = p.seq;
         end
+        contra(c, p.line, p.seq, p.time_ns);
         return 1;
       end
       r.bv = 1'b0;
@@ -586,7 +595,7 @@ module tb_feed_seq;
       end
       verdict_inwin(c, p);
       // a slot's claim event follows its hole event
-      contra(c, p.line, p.time_ns);
+      contra(c, p.line, p.seq, p.time_ns);
       return 1;
     endfunction
 
@@ -1286,6 +1295,25 @@ module tb_feed_seq;
           if (stub.resync_seq[c] != first || stub.next_apply[c] != first + CL_NEW)
             tb_fail($sformatf("channel %0d resynced at %0d and applied up to %0d, expected %0d and %0d",
                               c, stub.resync_seq[c], stub.next_apply[c], first, first + CL_NEW));
+        end
+      end
+      "claim_lag": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("jumps %0d, session changes %0d, resyncs %0d, claim events %0d, B claims standing %b",
+                 model.verdicts[AW_VERDICT_JUMP], model.verdicts[AW_VERDICT_SESSION], all_resyncs,
+                 claim_open_seen, {dut.u_arb.u_judge.u_claim.cv_q[1][1],
+                                   dut.u_arb.u_judge.u_claim.cv_q[1][0]});
+        if (model.verdicts[AW_VERDICT_JUMP] != 1 || model.verdicts[AW_VERDICT_SESSION] != 1 ||
+            all_resyncs != 0 || claim_open_seen != 2)
+          tb_fail("expected one jump, one session change, two claims and no resync");
+        for (int c = 0; c < 2; c++) begin
+          if (model.ch[c].cl[AW_LINE_B].v || dut.u_arb.u_judge.u_claim.cv_q[1][c])
+            tb_fail($sformatf("channel %0d: feed B's claim was never cleared", c));
+          if (stub.next_apply[c] != 100 + LC_N)
+            tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
+                              stub.next_apply[c], 100 + LC_N));
         end
       end
       "forged_evidence": begin
@@ -2309,6 +2337,31 @@ module tb_feed_seq;
     end
   endtask
 
+  // a forged claim on the lagging line (RV2-2): B lags A by 15 us, so every
+  // genuine B packet lies below E. One forged B frame makes a jump claim on
+  // channel 0 and a session claim on channel 1, and B's next genuine packet,
+  // above every earlier one of B, must clear it. The run lasts well past the
+  // line timeout.
+  localparam int LC_LAG = 184;
+  localparam int LC_N = 1000;
+  localparam int LC_FORGE = 300;
+  task automatic sc_claim_lag();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    for (int k = 0; k < LC_N + LC_LAG; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (k < LC_N) put(AW_LINE_A, c, 32'h4d00 + c, 64'd100 + k, t + 32 * k + 8 * c);
+        if (k >= LC_LAG)
+          put(AW_LINE_B, c, 32'h4d00 + c, 64'd100 + k - LC_LAG, t + 4 + 32 * k + 8 * c);
+      end
+      if (k == LC_FORGE) begin
+        put(AW_LINE_B, 0, 32'h4d00, 64'd100 + k + 64'd1_000_000_000, t + 32 * k + 20);
+        put(AW_LINE_B, 1, 32'h4d11, 64'd100 + k, t + 32 * k + 28);
+      end
+    end
+  endtask
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2717,6 +2770,7 @@ module tb_feed_seq;
       "stall_free": sc_stall_free();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
+      "claim_lag": sc_claim_lag();
       "claim_lower": sc_claim_lower();
       "forged_evidence": sc_forged_evidence();
       "below_e": sc_below_e();

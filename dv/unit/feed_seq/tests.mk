@@ -109,3 +109,7 @@ $(eval $(call feed_seq_test,forged_evidence,1 2))
 # a jump and a session change whose first packets the claiming line lost, so
 # the confirming packet lies below the claim
 $(eval $(call feed_seq_test,claim_lower,1 2))
+
+# a forged jump and a forged session claim on the lagging line, cleared by that
+# line's next genuine packet
+$(eval $(call feed_seq_test,claim_lag,1 2))
