@@ -252,8 +252,8 @@ per line and channel in flops with a valid bit, and compared in two 32-bit halve
 that clears a claim also raises it, whether or not a claim stands. A resync clears both claims and both last
 sequences, so the first packet of each line after it counts as above. A session claim keeps
 the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
-session that is not the next successor restarts only the successor count, and one below the claim's sequence moves
-the claim down to it. A jump claim moves
+session that is not the next successor restarts only the successor count and never moves the claim down. A jump
+claim moves
 to a packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
 feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
 compares.

@@ -350,8 +350,10 @@ with sequence ``S`` and the channel's session is classified against ``E``:
    * - other session
      - session change: dropped, counted and recorded as the line's session claim
 
-A claim is confirmed when the other feed line presents a packet of the same channel and claimed session that is
-also beyond the window and within 1,024 of the claim. When the other line is down, the claim is accepted after
+A jump claim is confirmed when the other feed line presents a packet of the same channel and session that is also
+beyond the window and within 1,024 of the claim. A session claim is confirmed when the other feed line presents a
+packet of the claimed session within 1,024 of the claim, wherever that packet lies against ``E``, so a new session
+that restarts at a low sequence can be confirmed. When the other line is down, the claim is accepted after
 the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
 the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
 having a gap open since the claim's ingress time. A line's claim is contradicted and cleared only by a packet of
@@ -368,8 +370,9 @@ accepting packet then form a hole revealed at the accepting packet's ingress tim
 the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
 that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,
 when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel to the new session with ``E``
-at the lowest new-session sequence seen: the claim's sequence, which is the lowest sequence the claiming line
-delivered in that session, or the accepting packet's when that is lower. The claim packets that were dropped and
+at the claim's sequence, which is that of the first packet the claiming line delivered in the new session, or at
+the accepting packet's when that is lower. A later, lower packet of the claiming line does not move the claim
+down, so a single forged packet cannot set ``E`` below the new session's first sequence. The claim packets that were dropped and
 every other new-session packet that either line delivered are then applied, or requested and recovered, like those
 of an accepted jump. Every hole record of the old session is removed, a gap of the old session still being
 recovered is cancelled, and a later retransmission of the old session is dropped and counted. A single forged

@@ -209,8 +209,9 @@ module aw_feed_arb_claim (
   assign below_fire_s2 = bv_s2 && below_late;
   assign below_low_s2 = (bv_s2 && !below_low) ? blow_s2 : seq_s2;
 
-  // updates. A session claim keeps its first packet's time and its lowest
-  // sequence; a jump claim restarts at any packet that is not its successor.
+  // updates. A session claim keeps its first packet's sequence and time, and
+  // never moves down to a lower packet, which could be forged. A jump claim
+  // restarts at any packet that is not its successor.
   wire claim_upd;
   wire keep_first;
   wire last_upd;
@@ -285,9 +286,6 @@ module aw_feed_arb_claim (
           end
         end else if (keep_first) begin
           ccnt_q[own][chan_s2] <= {CW{1'b0}};
-          if (lower[own]) begin
-            cseq_q[own][chan_s2] <= seq_s2;
-          end
         end else begin
           cseq_q[own][chan_s2]  <= seq_s2;
           csess_q[own][chan_s2] <= sess_s2;

@@ -417,8 +417,7 @@ module tb_feed_seq;
         if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
         r.cl[own].next = p.seq + 1;
       end else if (r.cl[own].v && r.cl[own].sess == p.sess && p.sess != r.sess) begin
-        // a session claim keeps its first time and its lowest sequence
-        if (p.seq < r.cl[own].seq) r.cl[own].seq = p.seq;
+        // a session claim keeps its first sequence and time
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt = 0;
       end else begin
@@ -1315,6 +1314,17 @@ module tb_feed_seq;
             tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
                               stub.next_apply[c], 100 + LC_N));
         end
+      end
+      "claim_down": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, requests %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
+                 rtx_frames, stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
+            stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW)
+          tb_fail("expected one claim resync at 100, no declaration, no request and every new packet applied");
       end
       "forged_evidence": begin
         int all_resyncs;
@@ -2362,6 +2372,31 @@ module tb_feed_seq;
     end
   endtask
 
+  // a forged packet below a session claim (RV2-10): the venue starts a new
+  // session at 100, A leads B by 20 packets, and a forged packet of the new
+  // session with sequence 0 follows A's first few. B confirms A's claim with
+  // its first new packet, and the channel must resync at 100 with nothing to
+  // request, past the gap timer and its 1 us.
+  localparam int CD_LAG = 20;
+  localparam int CD_OLD = 100;
+  localparam int CD_NEW = 1500;
+  task automatic sc_claim_down();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < CD_OLD + CD_NEW + CD_LAG; k++) begin
+      int j;
+      j = k;
+      if (j < CD_OLD + CD_NEW)
+        put(AW_LINE_A, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
+            (j < CD_OLD) ? 64'd4901 + j : 64'd100 + j - CD_OLD, t + 16 * k);
+      if (k == CD_OLD + 5) put(AW_LINE_A, 0, 32'h4f01, 64'd0, t + 16 * k + 8);
+      j = k - CD_LAG;
+      if (j >= 0)
+        put(AW_LINE_B, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
+            (j < CD_OLD) ? 64'd4901 + j : 64'd100 + j - CD_OLD, t + 4 + 16 * k);
+    end
+  endtask
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2770,6 +2805,7 @@ module tb_feed_seq;
       "stall_free": sc_stall_free();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
+      "claim_down": sc_claim_down();
       "claim_lag": sc_claim_lag();
       "claim_lower": sc_claim_lower();
       "forged_evidence": sc_forged_evidence();

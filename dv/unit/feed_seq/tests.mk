@@ -113,3 +113,6 @@ $(eval $(call feed_seq_test,claim_lower,1 2))
 # a forged jump and a forged session claim on the lagging line, cleared by that
 # line's next genuine packet
 $(eval $(call feed_seq_test,claim_lag,1 2))
+
+# a forged packet of the new session below the claiming line's session claim
+$(eval $(call feed_seq_test,claim_down,1 2))
