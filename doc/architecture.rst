@@ -248,15 +248,21 @@ A line's claim is cleared only by a packet of the current session below ``E + 10
 itself delivers and that lies above the line's last sequence. The other line's packets never clear it, because
 under skew the lagging line still delivers the old stream after the leading line has moved to a new session or
 jumped. The last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept
-per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. Every packet
-that clears a claim also raises it, whether or not a claim stands. A resync clears both claims and both last
-sequences, so the first packet of each line after it counts as above. A session claim keeps
-the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
-session that is not the next successor restarts only the successor count and never moves the claim down. A jump
-claim moves
-to a packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
+per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet
+above the last sequence replaces it, whether or not a claim stands. A resync clears both claims and both last
+sequences, so the first packet of each line after it counts as above. A session claim keeps the sequence and
+ingress time of the first packet its line delivered in the new session. A later packet of that session that is
+not the next successor restarts only the successor count and never moves the claim down. A jump claim moves to a
+packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
 feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
 compares.
+
+The watchdog keeps one claim time per channel, so the claim module reports every change of the two lines' claims
+as one claim event at s5. A claim that is made or restarted, or a line's claim that is cleared while the other
+line's stands, sends CLAIM_OPEN with the ingress time of the oldest claim still standing. The time of a new claim
+is compared with the other line's claim time by the subtraction that the line timeout already uses. A cleared
+claim with none left, and a resync that finds a claim, send CLAIM_CLEAR. A successor or a later packet of a
+session claim changes no claim time and sends nothing.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.

@@ -356,7 +356,7 @@ packet of the claimed session within 1,024 of the claim, wherever that packet li
 that restarts at a low sequence can be confirmed. When the other line is down, the claim is accepted after
 the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
 the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
-having a gap open since the claim's ingress time. A line's claim is contradicted and cleared only by a packet of
+having a gap open since the claim's ingress time, or, while both lines hold a claim, since the older of the two. A line's claim is contradicted and cleared only by a packet of
 the current session below ``E + 1024`` that the claiming line itself delivers and whose sequence is above every
 earlier such packet of that line since the channel's last resync. Packets of the other line never clear it, so a
 line that lags by up to the skew keeps delivering the old stream without hiding the change. A forged claim on the
@@ -804,7 +804,8 @@ A channel has a gap open from the reveal time of its oldest open hole. A hole cl
 committed the sequence just before the channel's next open hole, or the highest sequence seen when there is
 none, as that was when the hole was filled. A resync removes only the holes below the ``E`` from which the new
 epoch continues. A claim that is waiting for the line timeout counts as a hole opened at the claim's ingress time
-until it is accepted or cleared.
+until it is accepted or cleared. While both feed lines hold a claim the older one counts, and when one of them is
+cleared the other one's time takes its place.
 
 The watchdog keeps 32 hole records per channel. A hole that finds every record of its channel in use is not
 recorded. Instead the channel's overflow mark takes that hole's reveal time, unless it is already set, and the

@@ -102,3 +102,21 @@ bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (
     .dec(dec),
     .issue(issue)
 );
+
+bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cv_a(cv_q[0]),
+    .cv_b(cv_q[1]),
+    .clear(clear_s2),
+    .contra(contra_s2),
+    .line_b(line_b_s2),
+    .restart(restart),
+    .own_clear(own_clear),
+    .other_claim(cv_s2[other]),
+    .other_time(ctime_s2[other]),
+    .pkt_time(time_s2),
+    .ev_en(ev_en_s2),
+    .ev_code(ev_code_s2),
+    .ev_time(ev_time_s2)
+);

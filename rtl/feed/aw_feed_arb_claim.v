@@ -105,6 +105,7 @@ module aw_feed_arb_claim (
   reg [AW_SEQ_W-1:0] cseq_s2[0:1];
   reg [AW_FSESS_W-1:0] csess_s2[0:1];
   reg [CW-1:0] ccnt_s2[0:1];
+  reg [AW_TIME_W-1:0] ctime_s2[0:1];
   reg [1:0] lv_s2;
   reg [32:0] dlast_lo_s2[0:1];
   reg [32:0] dlast_hi_s2[0:1];
@@ -134,6 +135,7 @@ module aw_feed_arb_claim (
       cseq_s2[i] <= cseq_s1[i];
       csess_s2[i] <= csess_s1[i];
       ccnt_s2[i] <= ccnt_s1[i];
+      ctime_s2[i] <= ctime_s1[i];
       lv_s2[i] <= |(lv_q[i] & sel_s1);
       dlast_lo_s2[i] <= sub_fast(seq_s1[31:0], lseq_s1[i][31:0]);
       dlast_hi_s2[i] <= sub_fast(seq_s1[63:32], lseq_s1[i][63:32]);
@@ -151,6 +153,7 @@ module aw_feed_arb_claim (
   wire [1:0] late;
   wire [1:0] lower;
   wire [1:0] above_last;
+  wire [1:0] earlier;
   genvar line;
   generate
     for (line = 0; line < 2; line = line + 1) begin : g_rule
@@ -168,6 +171,7 @@ module aw_feed_arb_claim (
       assign late[line] = !(((dtime_hi_s2[line] == 33'd0) && !dtime_lo_s2[line][32]) ||
           ((dtime_hi_s2[line] == 33'd1) && dtime_lo_s2[line][32])) ||
           (dtime_lo_s2[line][31:0] > cfg_line_timeout);
+      assign earlier[line] = dtime_hi_s2[line][32] || ((dtime_hi_s2[line] == 33'd0) && dtime_lo_s2[line][32]);
       assign above_last[line] = !dlast_hi_s2[line][32] && !((dlast_hi_s2[line] == 33'd0) &&
           dlast_lo_s2[line][32]) && !((dlast_hi_s2[line] == 33'd0) && (dlast_lo_s2[line] == 33'd0));
     end
@@ -226,18 +230,28 @@ module aw_feed_arb_claim (
   assign last_upd   = contra_s2 && (!lv_s2[own] || above_last[own]);
   assign own_clear  = last_upd && cv_s2[own];
 
-  // claim events for the watchdog
+  // claim events for the watchdog. Every change reports the time of the
+  // oldest claim still standing on either line, or a clear when none stands.
+  wire restart;
+
+  assign restart = claim_upd && !succ && !keep_first;
+
   always @(*) begin
     ev_en_s2   = 1'b0;
-    ev_code_s2 = AW_HEV_CLAIM_CLEAR;
+    ev_code_s2 = AW_HEV_CLAIM_OPEN;
     ev_time_s2 = time_s2;
     if (clear_s2) begin
-      ev_en_s2 = |cv_s2;
+      ev_en_s2   = |cv_s2;
+      ev_code_s2 = AW_HEV_CLAIM_CLEAR;
     end else if (own_clear) begin
-      ev_en_s2 = !cv_s2[other];
-    end else if (claim_upd) begin
-      ev_en_s2   = !(|cv_s2);
-      ev_code_s2 = AW_HEV_CLAIM_OPEN;
+      ev_en_s2   = 1'b1;
+      ev_code_s2 = cv_s2[other] ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
+      ev_time_s2 = ctime_s2[other];
+    end else if (restart) begin
+      ev_en_s2 = 1'b1;
+      if (cv_s2[other] && !earlier[other]) begin
+        ev_time_s2 = ctime_s2[other];
+      end
     end
   end
 

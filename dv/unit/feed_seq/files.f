@@ -29,6 +29,7 @@ dv/sva/aw_feed_arb_chk.sv
 dv/sva/aw_feed_arb_in_chk.sv
 dv/sva/aw_feed_arb_hole_chk.sv
 dv/sva/aw_feed_arb_judge_chk.sv
+dv/sva/aw_feed_arb_claim_chk.sv
 dv/sva/aw_feed_arb_walk_chk.sv
 dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_feed_seq_binds.sv

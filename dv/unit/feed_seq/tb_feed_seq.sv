@@ -412,7 +412,6 @@ module tb_feed_seq;
       int own;
       r   = ch[c];
       own = p.line;
-      if (!r.cl[0].v && !r.cl[1].v) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
       if (r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next) begin
         if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
         r.cl[own].next = p.seq + 1;
@@ -427,6 +426,10 @@ module tb_feed_seq;
         r.cl[own].t = p.time_ns;
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt = 0;
+        // the watchdog hears the oldest claim still standing
+        if (r.cl[1-own].v && r.cl[1-own].t <= p.time_ns)
+          hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[1-own].t, 0);
+        else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
       end
     endfunction
 
@@ -436,7 +439,8 @@ module tb_feed_seq;
       chan_ref r;
       r = ch[c];
       if (r.lv[line] && s <= r.lseq[line]) return;
-      if (r.cl[line].v && !r.cl[1-line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      if (r.cl[line].v && r.cl[1-line].v) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[1-line].t, 0);
+      else if (r.cl[line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
       r.cl[line].v = 1'b0;
       r.lv[line] = 1'b1;
       r.lseq[line] = s;
@@ -893,6 +897,8 @@ module tb_feed_seq;
   longint unsigned hev_count = 0;
   int hev_all_seen = 0;
   int claim_open_seen = 0;
+  int last_claim_code[NC];
+  longint unsigned last_claim_time[NC];
   int up_events[NL];
   int down_events[NL];
   longint unsigned last_send_cycle = 0;
@@ -1062,6 +1068,10 @@ module tb_feed_seq;
         if (dut.arb_hole_code == AW_HEV_RESYNC && dut.arb_hole_lo == '1 && dut.arb_hole_hi == '1)
           hev_all_seen++;
         if (dut.arb_hole_code == AW_HEV_CLAIM_OPEN) claim_open_seen++;
+        if (dut.arb_hole_code == AW_HEV_CLAIM_OPEN || dut.arb_hole_code == AW_HEV_CLAIM_CLEAR) begin
+          last_claim_code[dut.arb_hole_chan] = dut.arb_hole_code;
+          last_claim_time[dut.arb_hole_chan] = dut.arb_hole_time;
+        end
         if (r.hev.size() == 0) begin
           ev_errors++;
           $error("hole event %0d channel %0d not expected", dut.arb_hole_code, dut.arb_hole_chan);
@@ -1325,6 +1335,16 @@ module tb_feed_seq;
         if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
             stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW)
           tb_fail("expected one claim resync at 100, no declaration, no request and every new packet applied");
+      end
+      "claim_oldest": begin
+        $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B standing %0d",
+                 claim_open_seen, last_claim_code[0], last_claim_time[0],
+                 model.ch[0].cl[AW_LINE_A].t, model.ch[0].cl[AW_LINE_A].v,
+                 model.ch[0].cl[AW_LINE_B].v);
+        if (!model.ch[0].cl[AW_LINE_A].v || model.ch[0].cl[AW_LINE_B].v || claim_open_seen != 3 ||
+            last_claim_code[0] != AW_HEV_CLAIM_OPEN ||
+            last_claim_time[0] != model.ch[0].cl[AW_LINE_A].t)
+          tb_fail("expected the last claim event to carry the time of A's standing claim");
       end
       "forged_evidence": begin
         int all_resyncs;
@@ -2397,6 +2417,33 @@ module tb_feed_seq;
     end
   endtask
 
+  // the watchdog's claim time under per-line clearing (RV2-3): A loses p, and
+  // B, 26 packets behind, carries a forged jump 24 packets (about 1 us) before
+  // A moves to a new session, then pauses. B's copy of p clears B's claim
+  // while A's session claim stands, so the last claim event must report A's
+  // claim time.
+  localparam int CO_LAG = 26;
+  localparam int CO_P = 150;
+  localparam int CO_SWITCH = 200;
+  localparam int CO_RESUME = 210;
+  localparam int CO_N = 300;
+  task automatic sc_claim_oldest();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < CO_N + CO_LAG; k++) begin
+      int j;
+      if (k < CO_N && k != CO_P) begin
+        if (k < CO_SWITCH) put(AW_LINE_A, 0, 32'h5000, 64'd100 + k, t + 16 * k);
+        else put(AW_LINE_A, 0, 32'h5001, 64'd1 + k - CO_SWITCH, t + 16 * k);
+      end
+      j = k - CO_LAG;
+      if (k == CO_SWITCH - 24) put(AW_LINE_B, 0, 32'h5000, 64'd1_000_000, t + 4 + 16 * k);
+      else if (j >= 0 && j < CO_P) put(AW_LINE_B, 0, 32'h5000, 64'd100 + j, t + 4 + 16 * k);
+      else if (k >= CO_RESUME)
+        put(AW_LINE_B, 0, 32'h5000, 64'd100 + CO_P + k - CO_RESUME, t + 4 + 16 * k);
+    end
+  endtask
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2805,6 +2852,7 @@ module tb_feed_seq;
       "stall_free": sc_stall_free();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
+      "claim_oldest": sc_claim_oldest();
       "claim_down": sc_claim_down();
       "claim_lag": sc_claim_lag();
       "claim_lower": sc_claim_lower();

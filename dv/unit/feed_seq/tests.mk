@@ -116,3 +116,7 @@ $(eval $(call feed_seq_test,claim_lag,1 2))
 
 # a forged packet of the new session below the claiming line's session claim
 $(eval $(call feed_seq_test,claim_down,1 2))
+
+# the watchdog's claim time when one line's claim is cleared and the other's
+# stands
+$(eval $(call feed_seq_test,claim_oldest,1 2))
