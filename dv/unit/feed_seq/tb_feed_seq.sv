@@ -1353,9 +1353,14 @@ module tb_feed_seq;
         $display("declared %0d (by evidence %0d), fills %0d, resyncs %0d, jumps %0d, requests %0d",
                  stub.declared, model.evidence_declares, model.fills, all_resyncs,
                  model.verdicts[AW_VERDICT_JUMP], rtx_frames);
-        if (stub.declared != 1 || model.evidence_declares != 1 || model.fills != 5 ||
-            all_resyncs != 0 || model.verdicts[AW_VERDICT_JUMP] != 2)
+        if (forged_below) begin
+          // the holes below the forged frame may be declared, but only while
+          // gap slots are free
+          if (all_resyncs != 0) tb_fail("a forged frame below HP resynced a channel");
+        end else if (stub.declared != 1 || model.evidence_declares != 1 || model.fills != 5 ||
+                     all_resyncs != 0 || model.verdicts[AW_VERDICT_JUMP] != 2) begin
           tb_fail("expected only the joint loss declared and filled, and no resync");
+        end
         for (int c = 0; c < 4; c++)
         if (stub.next_apply[c] != 100 + FE_N)
           tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
@@ -2301,6 +2306,7 @@ module tb_feed_seq;
   localparam int FE_FIRST = 200;
   localparam int FE_JOINT = 250;
   localparam int FE_FORGE = 300;
+  bit forged_below = 1'b0;
   task automatic sc_forged_evidence();
     longint unsigned t;
     longint unsigned e;
@@ -2308,6 +2314,8 @@ module tb_feed_seq;
     cfg_gap_timer = 32'd100_000;
     e = 64'd100 + FE_FIRST;
     forged = '{e + 64'd1_000_000_000, '1, e + 64'd1000};
+    // the variant whose third frame lies below HP, above every hole
+    if (forged_below) forged[2] = e + 64'd95;
     t = cycle;
     for (int k = 0; k < FE_N + FE_LAG; k++) begin
       for (int c = 0; c < 4; c++) begin
@@ -2785,6 +2793,7 @@ module tb_feed_seq;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     debug_model = $test$plusargs("DEBUG");
     no_request_check = $test$plusargs("NOREQ");
+    forged_below = $test$plusargs("BELOW");
     for (int c = 0; c < BUF_CELLS; c++) init_order.push_back(c);
     init_order.shuffle();
     stub = new();

@@ -106,6 +106,15 @@ $(eval $(call feed_seq_test,stall_free,1 2))
 # next to a loss on both lines that must still get its gap slot
 $(eval $(call feed_seq_test,forged_evidence,1 2))
 
+# the same with the third forged frame below HP, above all ten holes: the
+# holes may be declared only while gap slots are free, never into a resync
+TESTS += feed_seq_forged_evidence_below
+feed_seq_forged_evidence_below_F := $(FEED_SEQ_F)
+feed_seq_forged_evidence_below_TOP := tb_feed_seq
+feed_seq_forged_evidence_below_DUT := $(FEED_SEQ_DUT)
+feed_seq_forged_evidence_below_SEEDS := 1
+feed_seq_forged_evidence_below_ARGS := +TEST=forged_evidence +BELOW=1
+
 # a jump and a session change whose first packets the claiming line lost, so
 # the confirming packet lies below the claim
 $(eval $(call feed_seq_test,claim_lower,1 2))
