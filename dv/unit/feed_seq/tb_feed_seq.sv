@@ -2408,6 +2408,7 @@ module tb_feed_seq;
   localparam int CD_LAG = 20;
   localparam int CD_OLD = 100;
   localparam int CD_NEW = 1500;
+  bit claim_down_b = 1'b0;
   task automatic sc_claim_down();
     longint unsigned t;
     t = cycle;
@@ -2417,7 +2418,8 @@ module tb_feed_seq;
       if (j < CD_OLD + CD_NEW)
         put(AW_LINE_A, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
             (j < CD_OLD) ? 64'd4901 + j : 64'd100 + j - CD_OLD, t + 16 * k);
-      if (k == CD_OLD + 5) put(AW_LINE_A, 0, 32'h4f01, 64'd0, t + 16 * k + 8);
+      if (k == CD_OLD + 5)
+        put(claim_down_b ? AW_LINE_B : AW_LINE_A, 0, 32'h4f01, 64'd0, t + 16 * k + 8);
       j = k - CD_LAG;
       if (j >= 0)
         put(AW_LINE_B, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
@@ -2794,6 +2796,7 @@ module tb_feed_seq;
     debug_model = $test$plusargs("DEBUG");
     no_request_check = $test$plusargs("NOREQ");
     forged_below = $test$plusargs("BELOW");
+    claim_down_b = $test$plusargs("FORGE_B");
     for (int c = 0; c < BUF_CELLS; c++) init_order.push_back(c);
     init_order.shuffle();
     stub = new();

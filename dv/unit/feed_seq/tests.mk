@@ -126,6 +126,14 @@ $(eval $(call feed_seq_test,claim_lag,1 2))
 # a forged packet of the new session below the claiming line's session claim
 $(eval $(call feed_seq_test,claim_down,1 2))
 
+# the forged packet on the other line, which confirms the claim with it
+TESTS += feed_seq_claim_down_other
+feed_seq_claim_down_other_F := $(FEED_SEQ_F)
+feed_seq_claim_down_other_TOP := tb_feed_seq
+feed_seq_claim_down_other_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_down_other_SEEDS := 1
+feed_seq_claim_down_other_ARGS := +TEST=claim_down +FORGE_B=1
+
 # the watchdog's claim time when one line's claim is cleared and the other's
 # stands
 $(eval $(call feed_seq_test,claim_oldest,1 2))
