@@ -440,7 +440,7 @@ Later packets carry the new epoch. What happens to ``E`` and the held packets de
      - the revealing packet's sequence
      - dropped
    * - accepted jump or session claim
-     - the claimed sequence
+     - the claimed sequence, or the accepting packet's when that is lower
      - dropped
    * - lines below ``E``
      - the lowest sequence delivered below ``E``
