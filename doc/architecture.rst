@@ -189,12 +189,13 @@ before either is judged. So a descriptor is never judged ahead of a declaration 
 that fell due after its ingress time.
 
 A descriptor of the current session from the other feed line also declares the hole at ``E``, whatever its time,
-when its sequence lies above the hole's last sequence and below HP. That is evidence that both lines lost
-the hole. The test compares the 11-bit offsets from ``E`` of the sequence and of the record's last sequence, which
-the hole module already holds at s2, and reuses the HP compare of the slot. The record keeps the line of the packet
-that revealed it (``front_line_b``), so the test costs one 11-bit compare. A packet at or above HP does not count,
+when its sequence lies above the hole's last sequence and below HP. That is evidence that both lines lost the hole.
+The test compares the 11-bit offsets from ``E`` of the sequence and of the record's last sequence, which the hole
+module already holds at s2, and reuses the HP compare of the slot. The record keeps the line of the packet that
+revealed it (``front_line_b``), so the test costs one 11-bit compare. A packet at or above HP does not count,
 because the revealing line has not passed it, and a single forged packet there could otherwise declare every hole
-of the channel and, with more than eight, exhaust the gap slots and resync it. After the declaration the same descriptor looks again, and the next hole at ``E`` is tested the same way.
+of the channel and, with more than eight, exhaust the gap slots and resync it. After the declaration the same
+descriptor looks again, and the next hole at ``E`` is tested the same way.
 
 Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus
 1,000 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time``

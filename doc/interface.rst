@@ -353,28 +353,29 @@ with sequence ``S`` and the channel's session is classified against ``E``:
 A jump claim is confirmed when the other feed line presents a packet of the same channel and session that is also
 beyond the window and within 1,024 of the claim. A session claim is confirmed when the other feed line presents a
 packet of the claimed session within 1,024 of the claim, wherever that packet lies against ``E``, so a new session
-that restarts at a low sequence can be confirmed. When the other line is down, the claim is accepted after
-the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
-the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
-having a gap open since the claim's ingress time, or, while both lines hold a claim, since the older of the two. A line's claim is contradicted and cleared only by a packet of
-the current session below ``E + 1024`` that the claiming line itself delivers and whose sequence is above every
-earlier such packet of that line since the channel's last resync. Packets of the other line never clear it, so a
-line that lags by up to the skew keeps delivering the old stream without hiding the change. A forged claim on the
-lagging line is cleared by that line's next genuine packet, even though that packet lies below ``E``. A replayed
-old packet lies below the line's highest sequence and clears nothing, so replays cannot keep a claim from ageing.
+that restarts at a low sequence can be confirmed. When the other line is down, the claim is accepted after the
+claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at the
+claiming line's first later packet that arrives after the line timeout. Until then the channel counts as having a
+gap open since the claim's ingress time, or, while both lines hold a claim, since the older of the two. A line's
+claim is contradicted and cleared only by a packet of the current session below ``E + 1024`` that the claiming line
+itself delivers and whose sequence is above every earlier such packet of that line since the channel's last resync.
+Packets of the other line never clear it, so a line that lags by up to the skew keeps delivering the old stream
+without hiding the change. A forged claim on the lagging line is cleared by that line's next genuine packet, even
+though that packet lies below ``E``. A replayed old packet lies below the line's highest sequence and clears
+nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel to the claimed sequence, or to the accepting packet's sequence when that is
 lower: the epoch advances, the held packets are dropped, the accepting packet is applied, and the dropped claim
-packets are recovered like any other missing packets. The sequences from the claim up to the
-accepting packet then form a hole revealed at the accepting packet's ingress time, which is filled or declared by
-the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
-that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,
-when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel to the new session with ``E``
-at the claim's sequence, which is that of the first packet the claiming line delivered in the new session, or at
-the accepting packet's when that is lower. A later, lower packet of the claiming line does not move the claim
-down, so a single forged packet cannot set ``E`` below the new session's first sequence. The claim packets that were dropped and
-every other new-session packet that either line delivered are then applied, or requested and recovered, like those
-of an accepted jump. Every hole record of the old session is removed, a gap of the old session still being
+packets are recovered like any other missing packets. The sequences from the claim up to the accepting packet then
+form a hole revealed at the accepting packet's ingress time, which is filled or declared by the rules of Holes and
+gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is that hole declared at
+once, so that the accepting packet can be applied (or the channel resyncs again, cause 2, when the hole exceeds
+4,096 packets). An accepted session claim resyncs the channel to the new session with ``E`` at the claim's
+sequence, which is that of the first packet the claiming line delivered in the new session, or at the accepting
+packet's when that is lower. A later, lower packet of the claiming line does not move the claim down, so a forged
+packet on that line cannot set ``E`` below the new session's first sequence. The claim packets that were dropped
+and every other new-session packet that either line delivered are then applied, or requested and recovered, like
+those of an accepted jump. Every hole record of the old session is removed, a gap of the old session still being
 recovered is cancelled, and a later retransmission of the old session is dropped and counted. A single forged
 packet therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the
 line timeout, the channel resyncs to the lowest of them.
