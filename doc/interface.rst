@@ -372,13 +372,12 @@ gaps. Only when the accepting packet lies at or beyond the claimed sequence plus
 once, so that the accepting packet can be applied (or the channel resyncs again, cause 2, when the hole exceeds
 4,096 packets). An accepted session claim resyncs the channel to the new session with ``E`` at the claim's
 sequence, which is that of the first packet the claiming line delivered in the new session, or at the accepting
-packet's when that is lower. A later, lower packet of the claiming line does not move the claim down, so a forged
-packet on that line cannot set ``E`` below the new session's first sequence. The claim packets that were dropped
-and every other new-session packet that either line delivered are then applied, or requested and recovered, like
-those of an accepted jump. Every hole record of the old session is removed, a gap of the old session still being
-recovered is cancelled, and a later retransmission of the old session is dropped and counted. A single forged
-packet therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the
-line timeout, the channel resyncs to the lowest of them.
+packet's when that is lower. A later, lower packet of the claiming line does not move the claim down. The claim
+packets that were dropped and every other new-session packet that either line delivered are then applied, or
+requested and recovered, like those of an accepted jump. Every hole record of the old session is removed, a gap of
+the old session still being recovered is cancelled, and a later retransmission of the old session is dropped and
+counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
+packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.
