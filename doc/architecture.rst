@@ -189,13 +189,13 @@ before either is judged. So a descriptor is never judged ahead of a declaration 
 that fell due after its ingress time.
 
 A descriptor of the current session from the other feed line also declares the hole at ``E``, whatever its time,
-when its sequence lies above the hole's last sequence and inside the window. That is evidence that both lines lost
-the hole. The test compares the 11-bit offsets from ``E`` of the sequence and of the record's last sequence, which
-the hole module already holds at s2. The record keeps the line of the packet that revealed it (``front_line_b``),
-so the test costs one 11-bit compare. A packet beyond the window does not count, because a single forged
-far-future packet could otherwise declare every hole of the channel and, with more than eight, exhaust the gap
-slots and resync it. A real loss that large is confirmed as a jump by both lines anyway. After the declaration the
-same descriptor looks again, and the next hole at ``E`` is tested the same way.
+when its sequence lies above the hole's last sequence and below HP. That is evidence that both lines lost the hole.
+The test compares the 11-bit offsets from ``E`` of the sequence and of the record's last sequence, which the hole
+module already holds at s2, and reuses the HP compare of the slot. The record keeps the line of the packet that
+revealed it (``front_line_b``), so the test costs one 11-bit compare. A packet at or above HP does not count,
+because the revealing line has not passed it, and a single forged packet there could otherwise declare every hole
+of the channel and, with more than eight, exhaust the gap slots and resync it. After the declaration the same
+descriptor looks again, and the next hole at ``E`` is tested the same way.
 
 Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus 1,000
 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time`` reaches it,
@@ -235,8 +235,10 @@ new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync 
 session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
 resync of the arbiter.
 
-An accepted claim resyncs the channel to the claimed sequence and session with ``E`` and ``HP`` at the claimed
-sequence, and the accepting packet is judged again in the new epoch. Within the window it reveals the range from
+An accepted claim resyncs the channel to the claimed session with ``E`` and ``HP`` at the lower of the claimed
+sequence and the accepting packet's, taken from the sign of the difference that the claim compare already forms.
+The accepting packet is judged again in the new epoch, and is applied when it lay below the claim. Above the
+claim but within the window it reveals the range from
 the claim up to itself as a hole with its own ingress time, which is then filled or declared like any other.
 Beyond the window the channel's accepted flag, set by the claim's resync, makes the next slot declare the range
 from ``E`` up to the packet at once. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
@@ -244,17 +246,25 @@ hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
 
-A line's claim is cleared only by a packet of the current session at or above ``E`` and below ``E + 1024`` that
-the claiming line itself delivers. The other line's packets never clear it, because under skew the lagging line
-still delivers the old stream after the leading line has moved to a new session or jumped. A packet below ``E``
-leaves the claims alone and only extends the run below ``E``. A resync clears both claims. A session claim keeps
-the sequence and ingress time of the first packet its line delivered in the new session. A later packet of that
-session that is not the next successor restarts only the successor count, and one below the claim's sequence moves
-the claim down to it. The resync of an accepted session claim starts at the lower of the claim's sequence and the
-accepting packet's, taken from the sign of the difference that the confirmation already forms. A jump claim moves
-to a packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
+A line's claim is cleared only by a packet of the current session below ``E + 1024`` that the claiming line
+itself delivers and that lies above the line's last sequence. The other line's packets never clear it, because
+under skew the lagging line still delivers the old stream after the leading line has moved to a new session or
+jumped. The last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept
+per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet
+above the last sequence replaces it, whether or not a claim stands. A resync clears both claims and both last
+sequences, so the first packet of each line after it counts as above. A session claim keeps the sequence and
+ingress time of the first packet its line delivered in the new session. A later packet of that session that is
+not the next successor restarts only the successor count and never moves the claim down. A jump claim moves to a
+packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
 feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
 compares.
+
+The watchdog keeps one claim time per channel, so the claim module reports every change of the two lines' claims
+as one claim event at s5. A claim that is made or restarted, or a line's claim that is cleared while the other
+line's stands, sends CLAIM_OPEN with the ingress time of the oldest claim still standing. The time of a new claim
+is compared with the other line's claim time by the subtraction that the line timeout already uses. A cleared
+claim with none left, and a resync that finds a claim, send CLAIM_CLEAR. A successor or a later packet of a
+session claim changes no claim time and sends nothing.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.

@@ -346,29 +346,34 @@ with sequence ``S`` and the channel's session is classified against ``E``:
    * - other session
      - session change: dropped, counted and recorded as the line's session claim
 
-A claim is confirmed when the other feed line presents a packet of the same channel and claimed session that is
-also beyond the window and within 1,024 of the claim. When the other line is down, the claim is accepted after
-the claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at
-the claiming line's first later packet that arrives after the line timeout. Until then the channel counts as
-having a gap open since the claim's ingress time. A line's claim is contradicted and cleared only by a packet of
-the current session at or above ``E`` and below ``E + 1024`` (one that is applied or held) that the claiming line
-itself delivers. Packets of the other line never clear it, so a line that lags by up to the skew keeps delivering
-the old stream without hiding the change. A duplicate below ``E`` clears nothing, so replayed old packets cannot
-keep a claim from ageing.
+A jump claim is confirmed when the other feed line presents a packet of the same channel and session that is also
+beyond the window and within 1,024 of the claim. A session claim is confirmed when the other feed line presents a
+packet of the claimed session within 1,024 of the claim, wherever that packet lies against ``E``, so a new session
+that restarts at a low sequence can be confirmed. When the other line is down, the claim is accepted after the
+claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at the
+claiming line's first later packet that arrives after the line timeout. Until then the channel counts as having a
+gap open since the claim's ingress time, or, while both lines hold a claim, since the older of the two. A line's
+claim is contradicted and cleared only by a packet of the current session below ``E + 1024`` that the claiming line
+itself delivers and whose sequence is above every earlier such packet of that line since the channel's last resync.
+Packets of the other line never clear it, so a line that lags by up to the skew keeps delivering the old stream
+without hiding the change. A forged claim on the lagging line is cleared by that line's next genuine packet, even
+though that packet lies below ``E``. A replayed old packet lies below the line's highest sequence and clears
+nothing, so replays cannot keep a claim from ageing.
 
-An accepted jump resyncs the channel to the claimed sequence: the epoch advances, the held packets are dropped,
-and the dropped claim packet is recovered like any other missing packet. The sequences from the claim up to the
-accepting packet then form a hole revealed at the accepting packet's ingress time, which is filled or declared by
-the rules of Holes and gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is
-that hole declared at once, so that the accepting packet can be applied (or the channel resyncs again, cause 2,
-when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel to the new session with ``E``
-at the lowest new-session sequence seen: the claim's sequence, which is the lowest sequence the claiming line
-delivered in that session, or the accepting packet's when that is lower. The claim packets that were dropped and
-every other new-session packet that either line delivered are then applied, or requested and recovered, like those
-of an accepted jump. Every hole record of the old session is removed, a gap of the old session still being
-recovered is cancelled, and a later retransmission of the old session is dropped and counted. A single forged
-packet therefore changes nothing but a counter. If every live feed line delivers only packets below ``E`` for the
-line timeout, the channel resyncs to the lowest of them.
+An accepted jump resyncs the channel to the claimed sequence, or to the accepting packet's sequence when that is
+lower: the epoch advances, the held packets are dropped, the accepting packet is applied, and the dropped claim
+packets are recovered like any other missing packets. The sequences from the claim up to the accepting packet then
+form a hole revealed at the accepting packet's ingress time, which is filled or declared by the rules of Holes and
+gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is that hole declared at
+once, so that the accepting packet can be applied (or the channel resyncs again, cause 2, when the hole exceeds
+4,096 packets). An accepted session claim resyncs the channel to the new session with ``E`` at the claim's
+sequence, which is that of the first packet the claiming line delivered in the new session, or at the accepting
+packet's when that is lower. A later, lower packet of the claiming line does not move the claim down. The claim
+packets that were dropped and every other new-session packet that either line delivered are then applied, or
+requested and recovered, like those of an accepted jump. Every hole record of the old session is removed, a gap of
+the old session still being recovered is cancelled, and a later retransmission of the old session is dropped and
+counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
+packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.
@@ -385,14 +390,15 @@ missing sequences only.
 The hole at ``E`` is declared a gap in any of these cases:
 
 - the other feed line (not the one whose packet revealed the hole) delivers a packet of the current session whose
-  sequence is above the hole's last sequence and below ``E + 1024``, whatever its ingress time;
+  sequence is above the hole's last sequence and at or below the highest sequence seen, whatever its ingress time;
 - the other feed line delivers a packet whose ingress time is later than the reveal time plus ``GAP_TIMER``
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
   the loss when the other line has stopped but is not yet down;
 - a claim is accepted beyond the window (see above).
 
-After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap slots
+A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
+rule, so a single forged packet cannot declare the holes of its channel. After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap slots
 and asks for its missing packets on ``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the
 packets behind it wait for the gap to be filled before
 they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
@@ -425,7 +431,7 @@ Later packets carry the new epoch. What happens to ``E`` and the held packets de
      - the revealing packet's sequence
      - dropped
    * - accepted jump or session claim
-     - the claimed sequence
+     - the claimed sequence, or the accepting packet's when that is lower
      - dropped
    * - lines below ``E``
      - the lowest sequence delivered below ``E``
@@ -815,7 +821,8 @@ A channel has a gap open from the reveal time of its oldest open hole. A hole cl
 committed the sequence just before the channel's next open hole, or the highest sequence seen when there is
 none, as that was when the hole was filled. A resync removes only the holes below the ``E`` from which the new
 epoch continues. A claim that is waiting for the line timeout counts as a hole opened at the claim's ingress time
-until it is accepted or cleared.
+until it is accepted or cleared. While both feed lines hold a claim the older one counts, and when one of them is
+cleared the other one's time takes its place.
 
 The watchdog keeps 32 hole records per channel. A hole that finds every record of its channel in use is not
 recorded. Instead the channel's overflow mark takes that hole's reveal time, unless it is already set, and the

@@ -205,6 +205,8 @@ module tb_feed_seq;
     int held[longint unsigned];
     hole_t holes[$];
     claim_t cl[2];
+    bit lv[2];
+    longint unsigned lseq[2];
     bit bv;
     bit accepted;
     longint unsigned btime;
@@ -325,6 +327,8 @@ module tb_feed_seq;
       if (r.cl[0].v || r.cl[1].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
       r.cl[0].v = 1'b0;
       r.cl[1].v = 1'b0;
+      r.lv[0] = 1'b0;
+      r.lv[1] = 1'b0;
       r.bv = 1'b0;
       r.accepted = (cause == AW_RSY_CLAIM);
       r.e = s;
@@ -398,8 +402,8 @@ module tb_feed_seq;
       end else begin
         return 1'b0;
       end
-      // a session change starts at the lowest new-session sequence seen
-      if (p.sess != r.sess && p.seq < cs) cs = p.seq;
+      // the accepting packet is applied even when it lies below the claim
+      if (p.seq < cs) cs = p.seq;
       return 1'b1;
     endfunction
 
@@ -408,13 +412,11 @@ module tb_feed_seq;
       int own;
       r   = ch[c];
       own = p.line;
-      if (!r.cl[0].v && !r.cl[1].v) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
       if (r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next) begin
         if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
         r.cl[own].next = p.seq + 1;
       end else if (r.cl[own].v && r.cl[own].sess == p.sess && p.sess != r.sess) begin
-        // a session claim keeps its first time and its lowest sequence
-        if (p.seq < r.cl[own].seq) r.cl[own].seq = p.seq;
+        // a session claim keeps its first sequence and time
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt  = 0;
       end else begin
@@ -424,15 +426,24 @@ module tb_feed_seq;
         r.cl[own].t = p.time_ns;
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt = 0;
+        // the watchdog hears the oldest claim still standing
+        if (r.cl[1-own].v && r.cl[1-own].t <= p.time_ns)
+          hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[1-own].t, 0);
+        else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
       end
     endfunction
 
-    // only the claiming line's own packets clear its claim
-    function void contra(int c, int line, longint unsigned t);
+    // only the claiming line's own packets clear its claim, and only one above
+    // every earlier packet of that line below E + 1024
+    function void contra(int c, int line, longint unsigned s, longint unsigned t);
       chan_ref r;
       r = ch[c];
-      if (r.cl[line].v && !r.cl[1-line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      if (r.lv[line] && s <= r.lseq[line]) return;
+      if (r.cl[line].v && r.cl[1-line].v) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[1-line].t, 0);
+      else if (r.cl[line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
       r.cl[line].v = 1'b0;
+      r.lv[line] = 1'b1;
+      r.lseq[line] = s;
     endfunction
 
     bit debug;
@@ -528,11 +539,11 @@ module tb_feed_seq;
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         return 2;
       end
-      // a packet of the other line above the hole's last sequence and inside
-      // the window declares it at once; the other two rules are measured at
-      // the packet's ingress time
+      // a packet of the other line above the hole's last sequence and below
+      // HP declares it at once; the other two rules are measured at the
+      // packet's ingress time
       evidence = r.holes.size() > 0 && cur && !top && line_b != r.holes[0].line_b &&
-          p.seq > r.holes[0].hi && p.seq - r.e < AW_WINDOW;
+          p.seq > r.holes[0].hi && p.seq < r.hp;
       if (r.holes.size() > 0 && (evidence ||
             ((line_b != r.holes[0].line_b || twin) && p.time_ns - r.holes[0].t > gap_timer) ||
             p.time_ns - r.holes[0].t > gap_timer + 1000)) begin
@@ -575,6 +586,7 @@ module tb_feed_seq;
         end else if (p.seq < r.blow) begin
           r.blow = p.seq;
         end
+        contra(c, p.line, p.seq, p.time_ns);
         return 1;
       end
       r.bv = 1'b0;
@@ -586,7 +598,7 @@ module tb_feed_seq;
       end
       verdict_inwin(c, p);
       // a slot's claim event follows its hole event
-      contra(c, p.line, p.time_ns);
+      contra(c, p.line, p.seq, p.time_ns);
       return 1;
     endfunction
 
@@ -890,6 +902,8 @@ module tb_feed_seq;
   longint unsigned hev_count = 0;
   int hev_all_seen = 0;
   int claim_open_seen = 0;
+  int last_claim_code[NC];
+  longint unsigned last_claim_time[NC];
   int up_events[NL];
   int down_events[NL];
   longint unsigned last_send_cycle = 0;
@@ -1059,6 +1073,10 @@ module tb_feed_seq;
         if (dut.arb_hole_code == AW_HEV_RESYNC && dut.arb_hole_lo == '1 && dut.arb_hole_hi == '1)
           hev_all_seen++;
         if (dut.arb_hole_code == AW_HEV_CLAIM_OPEN) claim_open_seen++;
+        if (dut.arb_hole_code == AW_HEV_CLAIM_OPEN || dut.arb_hole_code == AW_HEV_CLAIM_CLEAR) begin
+          last_claim_code[dut.arb_hole_chan] = dut.arb_hole_code;
+          last_claim_time[dut.arb_hole_chan] = dut.arb_hole_time;
+        end
         if (r.hev.size() == 0) begin
           ev_errors++;
           $error("hole event %0d channel %0d not expected", dut.arb_hole_code, dut.arb_hole_chan);
@@ -1297,6 +1315,83 @@ module tb_feed_seq;
               $sformatf(
               "channel %0d applied up to %0d, sent up to %0d", c, stub.next_apply[c], ahead_next[c]
               ));
+      end
+      "claim_lower": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d of %0d resyncs, declared %0d, resync at %0d %0d %0d %0d",
+                 model.resyncs[AW_RSY_CLAIM], all_resyncs, stub.declared, stub.resync_seq[0],
+                 stub.resync_seq[1], stub.resync_seq[2], stub.resync_seq[3]);
+        if (model.resyncs[AW_RSY_CLAIM] != 4 || all_resyncs != 4 || stub.declared != 0)
+          tb_fail("expected one claim resync per channel and no declaration");
+        for (int c = 0; c < 4; c++) begin
+          longint unsigned first;
+          first = (c < 2) ? 64'd100_000 : 64'd1;
+          if (stub.resync_seq[c] != first || stub.next_apply[c] != first + CL_NEW)
+            tb_fail($sformatf("channel %0d resynced at %0d and applied up to %0d, expected %0d and %0d",
+                              c, stub.resync_seq[c], stub.next_apply[c], first, first + CL_NEW));
+        end
+      end
+      "claim_lag": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("jumps %0d, session changes %0d, resyncs %0d, claim events %0d, B claims standing %b",
+                 model.verdicts[AW_VERDICT_JUMP], model.verdicts[AW_VERDICT_SESSION], all_resyncs,
+                 claim_open_seen, {dut.u_arb.u_judge.u_claim.cv_q[1][1],
+                                   dut.u_arb.u_judge.u_claim.cv_q[1][0]});
+        if (model.verdicts[AW_VERDICT_JUMP] != 1 || model.verdicts[AW_VERDICT_SESSION] != 1 ||
+            all_resyncs != 0 || claim_open_seen != 2)
+          tb_fail("expected one jump, one session change, two claims and no resync");
+        for (int c = 0; c < 2; c++) begin
+          if (model.ch[c].cl[AW_LINE_B].v || dut.u_arb.u_judge.u_claim.cv_q[1][c])
+            tb_fail($sformatf("channel %0d: feed B's claim was never cleared", c));
+          if (stub.next_apply[c] != 100 + LC_N)
+            tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
+                              stub.next_apply[c], 100 + LC_N));
+        end
+      end
+      "claim_down": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, requests %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
+                 rtx_frames, stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
+            stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW)
+          tb_fail("expected one claim resync at 100, no declaration, no request and every new packet applied");
+      end
+      "claim_oldest": begin
+        $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B standing %0d",
+                 claim_open_seen, last_claim_code[0], last_claim_time[0],
+                 model.ch[0].cl[AW_LINE_A].t, model.ch[0].cl[AW_LINE_A].v,
+                 model.ch[0].cl[AW_LINE_B].v);
+        if (!model.ch[0].cl[AW_LINE_A].v || model.ch[0].cl[AW_LINE_B].v || claim_open_seen != 3 ||
+            last_claim_code[0] != AW_HEV_CLAIM_OPEN ||
+            last_claim_time[0] != model.ch[0].cl[AW_LINE_A].t)
+          tb_fail("expected the last claim event to carry the time of A's standing claim");
+      end
+      "forged_evidence": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("declared %0d (by evidence %0d), fills %0d, resyncs %0d, jumps %0d, requests %0d",
+                 stub.declared, model.evidence_declares, model.fills, all_resyncs,
+                 model.verdicts[AW_VERDICT_JUMP], rtx_frames);
+        if (forged_below) begin
+          // the holes below the forged frame may be declared, but only while
+          // gap slots are free
+          if (all_resyncs != 0) tb_fail("a forged frame below HP resynced a channel");
+        end else if (stub.declared != 1 || model.evidence_declares != 1 || model.fills != 5 ||
+                     all_resyncs != 0 || model.verdicts[AW_VERDICT_JUMP] != 2) begin
+          tb_fail("expected only the joint loss declared and filled, and no resync");
+        end
+        for (int c = 0; c < 4; c++)
+        if (stub.next_apply[c] != 100 + FE_N)
+          tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
+                            stub.next_apply[c], 100 + FE_N));
       end
       "top_seq": begin
         $display("jumps %0d, starts %0d, claim events %0d", model.verdicts[AW_VERDICT_JUMP],
@@ -2280,6 +2375,165 @@ module tb_feed_seq;
       ahead_far_stalls++;
   end
 
+  // forged evidence (RV2-1): B lags A by 15 us and A loses ten single
+  // packets on channels 0 to 2. While their holes are open, one forged B frame
+  // of the current session arrives on each: E + 10^9, the last sequence, and
+  // E + 1,000 (in the window, above HP). Both lines lose five packets of
+  // channel 3 in the same interval, and B's next packet declares them.
+  localparam int FE_STEP = 32;
+  localparam int FE_LAG = 184;
+  localparam int FE_N = 1300;
+  localparam int FE_FIRST = 200;
+  localparam int FE_JOINT = 250;
+  localparam int FE_FORGE = 300;
+  bit forged_below = 1'b0;
+  task automatic sc_forged_evidence();
+    longint unsigned t;
+    longint unsigned e;
+    longint unsigned forged[3];
+    cfg_gap_timer = 32'd100_000;
+    e = 64'd100 + FE_FIRST;
+    forged = '{e + 64'd1_000_000_000, '1, e + 64'd1000};
+    // the variant whose third frame lies below HP, above every hole
+    if (forged_below) forged[2] = e + 64'd95;
+    t = cycle;
+    for (int k = 0; k < FE_N + FE_LAG; k++) begin
+      for (int c = 0; c < 4; c++) begin
+        int kb;
+        bit a_loses;
+        bit both_lose;
+        a_loses = (c < 3) && (k >= FE_FIRST) && (k < FE_FIRST + 100) && (k % 10 == 0);
+        both_lose = (c == 3) && (k >= FE_JOINT) && (k < FE_JOINT + 5);
+        if (k < FE_N && !a_loses && !both_lose)
+          put(AW_LINE_A, c, 32'h4e00 + c, 64'd100 + k, t + FE_STEP * k + 8 * c);
+        kb = k - FE_LAG;
+        both_lose = (c == 3) && (kb >= FE_JOINT) && (kb < FE_JOINT + 5);
+        if (kb >= 0 && !both_lose)
+          put(AW_LINE_B, c, 32'h4e00 + c, 64'd100 + kb, t + 4 + FE_STEP * k + 8 * c);
+      end
+      if (k == FE_FORGE) begin
+        for (int c = 0; c < 3; c++) put(AW_LINE_B, c, 32'h4e00 + c, forged[c], t + FE_STEP * k + 30);
+      end
+      if (k == FE_JOINT + 5 + FE_LAG + 8) begin
+        for (int j = 0; j < 5; j++)
+          put(AW_LINE_R, 3, 32'h4e03, 64'd100 + FE_JOINT + j, t + FE_STEP * k + 8 * j);
+      end
+    end
+  endtask
+
+  // an accepting packet below the claim (RV2-4): the venue jumps from 5,000
+  // to 100,000 (channels 0 and 1) or starts a new session at 1 (channels 2
+  // and 3). A loses the first one or the first three packets after the change,
+  // so its claim lies above them, and B, 20 packets behind, confirms it with
+  // the first one. Every packet B delivers must be applied in order.
+  localparam int CL_LAG = 20;
+  localparam int CL_OLD = 100;
+  localparam int CL_NEW = 200;
+  task automatic sc_claim_lower();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < CL_OLD + CL_NEW + CL_LAG; k++) begin
+      for (int c = 0; c < 4; c++) begin
+        int j;
+        int lost;
+        bit [31:0] sess;
+        longint unsigned s;
+        lost = (c % 2) ? 3 : 1;
+        j = k;
+        if (j < CL_OLD + CL_NEW) begin
+          sess = (c >= 2 && j >= CL_OLD) ? 32'h4c10 + c : 32'h4c00 + c;
+          s = (j < CL_OLD) ? 64'd4901 + j : ((c < 2) ? 64'd100_000 : 64'd1) + (j - CL_OLD);
+          if (j < CL_OLD || j >= CL_OLD + lost) put(AW_LINE_A, c, sess, s, t + 32 * k + 8 * c);
+        end
+        j = k - CL_LAG;
+        if (j >= 0) begin
+          sess = (c >= 2 && j >= CL_OLD) ? 32'h4c10 + c : 32'h4c00 + c;
+          s = (j < CL_OLD) ? 64'd4901 + j : ((c < 2) ? 64'd100_000 : 64'd1) + (j - CL_OLD);
+          put(AW_LINE_B, c, sess, s, t + 4 + 32 * k + 8 * c);
+        end
+      end
+    end
+  endtask
+
+  // a forged claim on the lagging line (RV2-2): B lags A by 15 us, so every
+  // genuine B packet lies below E. One forged B frame makes a jump claim on
+  // channel 0 and a session claim on channel 1, and B's next genuine packet,
+  // above every earlier one of B, must clear it. The run lasts well past the
+  // line timeout.
+  localparam int LC_LAG = 184;
+  localparam int LC_N = 1000;
+  localparam int LC_FORGE = 300;
+  task automatic sc_claim_lag();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    for (int k = 0; k < LC_N + LC_LAG; k++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (k < LC_N) put(AW_LINE_A, c, 32'h4d00 + c, 64'd100 + k, t + 32 * k + 8 * c);
+        if (k >= LC_LAG)
+          put(AW_LINE_B, c, 32'h4d00 + c, 64'd100 + k - LC_LAG, t + 4 + 32 * k + 8 * c);
+      end
+      if (k == LC_FORGE) begin
+        put(AW_LINE_B, 0, 32'h4d00, 64'd100 + k + 64'd1_000_000_000, t + 32 * k + 20);
+        put(AW_LINE_B, 1, 32'h4d11, 64'd100 + k, t + 32 * k + 28);
+      end
+    end
+  endtask
+
+  // a forged packet below a session claim (RV2-10): the venue starts a new
+  // session at 100, A leads B by 20 packets, and a forged packet of the new
+  // session with sequence 0 follows A's first few. B confirms A's claim with
+  // its first new packet, and the channel must resync at 100 with nothing to
+  // request, past the gap timer and its 1 us.
+  localparam int CD_LAG = 20;
+  localparam int CD_OLD = 100;
+  localparam int CD_NEW = 1500;
+  bit claim_down_b = 1'b0;
+  task automatic sc_claim_down();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < CD_OLD + CD_NEW + CD_LAG; k++) begin
+      int j;
+      j = k;
+      if (j < CD_OLD + CD_NEW)
+        put(AW_LINE_A, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
+            (j < CD_OLD) ? 64'd4901 + j : 64'd100 + j - CD_OLD, t + 16 * k);
+      if (k == CD_OLD + 5)
+        put(claim_down_b ? AW_LINE_B : AW_LINE_A, 0, 32'h4f01, 64'd0, t + 16 * k + 8);
+      j = k - CD_LAG;
+      if (j >= 0)
+        put(AW_LINE_B, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
+            (j < CD_OLD) ? 64'd4901 + j : 64'd100 + j - CD_OLD, t + 4 + 16 * k);
+    end
+  endtask
+
+  // the watchdog's claim time under per-line clearing (RV2-3): A loses p, and
+  // B, 26 packets behind, carries a forged jump 24 packets (about 1 us) before
+  // A moves to a new session, then pauses. B's copy of p clears B's claim
+  // while A's session claim stands, so the last claim event must report A's
+  // claim time.
+  localparam int CO_LAG = 26;
+  localparam int CO_P = 150;
+  localparam int CO_SWITCH = 200;
+  localparam int CO_RESUME = 210;
+  localparam int CO_N = 300;
+  task automatic sc_claim_oldest();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < CO_N + CO_LAG; k++) begin
+      int j;
+      if (k < CO_N && k != CO_P) begin
+        if (k < CO_SWITCH) put(AW_LINE_A, 0, 32'h5000, 64'd100 + k, t + 16 * k);
+        else put(AW_LINE_A, 0, 32'h5001, 64'd1 + k - CO_SWITCH, t + 16 * k);
+      end
+      j = k - CO_LAG;
+      if (k == CO_SWITCH - 24) put(AW_LINE_B, 0, 32'h5000, 64'd1_000_000, t + 4 + 16 * k);
+      else if (j >= 0 && j < CO_P) put(AW_LINE_B, 0, 32'h5000, 64'd100 + j, t + 4 + 16 * k);
+      else if (k >= CO_RESUME)
+        put(AW_LINE_B, 0, 32'h5000, 64'd100 + CO_P + k - CO_RESUME, t + 4 + 16 * k);
+    end
+  endtask
+
   // B down: A's jump is accepted after 16 consecutive successors
   task automatic sc_claim_succ();
     longint unsigned t;
@@ -2621,6 +2875,8 @@ module tb_feed_seq;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     debug_model = $test$plusargs("DEBUG");
     no_request_check = $test$plusargs("NOREQ");
+    forged_below = $test$plusargs("BELOW");
+    claim_down_b = $test$plusargs("FORGE_B");
     for (int c = 0; c < BUF_CELLS; c++) init_order.push_back(c);
     init_order.shuffle();
     stub = new();
@@ -2689,6 +2945,11 @@ module tb_feed_seq;
       "walk_ahead": sc_walk_ahead();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
+      "claim_oldest": sc_claim_oldest();
+      "claim_down": sc_claim_down();
+      "claim_lag": sc_claim_lag();
+      "claim_lower": sc_claim_lower();
+      "forged_evidence": sc_forged_evidence();
       "below_e": sc_below_e();
       "claim_far": sc_claim_far();
       "claim_dup": sc_claim_dup();

@@ -105,3 +105,39 @@ $(eval $(call feed_seq_test,stall_free,1 2))
 # live packets of a channel arrive while it advances over 1,023 held packets,
 # and the first of them would write the ring a window ahead of the walk
 $(eval $(call feed_seq_test,walk_ahead,1 2))
+
+# one forged frame on the lagging line while the channel has ten holes open,
+# next to a loss on both lines that must still get its gap slot
+$(eval $(call feed_seq_test,forged_evidence,1 2))
+
+# the same with the third forged frame below HP, above all ten holes: the
+# holes may be declared only while gap slots are free, never into a resync
+TESTS += feed_seq_forged_evidence_below
+feed_seq_forged_evidence_below_F := $(FEED_SEQ_F)
+feed_seq_forged_evidence_below_TOP := tb_feed_seq
+feed_seq_forged_evidence_below_DUT := $(FEED_SEQ_DUT)
+feed_seq_forged_evidence_below_SEEDS := 1
+feed_seq_forged_evidence_below_ARGS := +TEST=forged_evidence +BELOW=1
+
+# a jump and a session change whose first packets the claiming line lost, so
+# the confirming packet lies below the claim
+$(eval $(call feed_seq_test,claim_lower,1 2))
+
+# a forged jump and a forged session claim on the lagging line, cleared by that
+# line's next genuine packet
+$(eval $(call feed_seq_test,claim_lag,1 2))
+
+# a forged packet of the new session below the claiming line's session claim
+$(eval $(call feed_seq_test,claim_down,1 2))
+
+# the forged packet on the other line, which confirms the claim with it
+TESTS += feed_seq_claim_down_other
+feed_seq_claim_down_other_F := $(FEED_SEQ_F)
+feed_seq_claim_down_other_TOP := tb_feed_seq
+feed_seq_claim_down_other_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_down_other_SEEDS := 1
+feed_seq_claim_down_other_ARGS := +TEST=claim_down +FORGE_B=1
+
+# the watchdog's claim time when one line's claim is cleared and the other's
+# stands
+$(eval $(call feed_seq_test,claim_oldest,1 2))
