@@ -834,7 +834,8 @@ Limits
   values.
 - Four pops can be made between two engine updates of a channel; a fifth waits for the next update.
 - A resync that leaves a filled hole below the lowest open hole drops that hole from the head chain.
-- One claim is kept per channel. A second claim keeps the first one's time until a clear.
+- One claim time is kept per channel, that of the last CLAIM_OPEN. The arbiter sends CLAIM_OPEN with the oldest
+  standing claim's time on every claim change, and CLAIM_CLEAR when no claim stands.
 - A fill must reach the watchdog before the commit of its close sequence is presented, and a fill of a hole that a
   merged entry dropped before the commit of the mark's sequence. A head that is filled only
   after its close sequence was committed leaves at the channel's next commit.

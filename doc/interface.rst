@@ -398,8 +398,8 @@ The hole at ``E`` is declared a gap in any of these cases:
 - a claim is accepted beyond the window (see above).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
-rule, so a single forged packet cannot declare the holes of its channel. After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap slots
-and asks for its missing packets on ``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the
+rule. After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap
+slots and asks for its missing packets on ``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the
 packets behind it wait for the gap to be filled before
 they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
 beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the channel lies before

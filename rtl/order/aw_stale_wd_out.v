@@ -243,7 +243,7 @@ module aw_stale_wd_out (
       end
     end
     if (a_cl_hit) begin
-      if (cl_open && !claim_set_q[a_chan]) begin
+      if (cl_open) begin
         a_claim_set  = 1'b1;
         a_claim_time = cl_time;
       end
@@ -520,7 +520,7 @@ module aw_stale_wd_out (
       // claims
       if (cl_valid) begin
         refresh_req_q[cl_chan] <= 1'b1;
-        if (cl_open && !claim_set_q[cl_chan]) begin
+        if (cl_open) begin
           claim_set_q[cl_chan]  <= 1'b1;
           claim_time_q[cl_chan] <= cl_time;
         end
