@@ -17,6 +17,12 @@ KNOWN_ISSUES := dv/known_issues.txt
 # Murphi models
 MODEL_TIMEOUT ?= 300
 
+# formal proofs: each dv/formal/*.sby, a few at a time, each within the time-out
+FORMAL_DIR ?= $(BUILD)/formal
+FORMAL_TIMEOUT ?= 240
+FORMAL_JOBS ?= 4
+FORMAL_PROOFS ?= $(wildcard dv/formal/*.sby)
+
 # synthesis: full size at the top's default parameters unless SYNTH_PARAMS
 # gives others, such as "N_INST=1024 BUF_CELLS=256"
 SYNTH_SDC := syn/aw_ptr.sdc
@@ -82,7 +88,7 @@ run_command = $(if $(filter verilator,$(TEST_SIM)),\
   $(call SIM_CMD,$($(2)_F),$($(2)_TOP),$(3),$($(2)_DUT),$(4),$($(2)_ARGS)))
 
 .PHONY: lint test test-verilator test-runs elab synth pnr pnr-unit pnr-synth pnr-layout pnr-eq \
-  pnr-table gls gls-netlist gls-sim model mutants clean FORCE
+  pnr-table gls gls-netlist gls-sim model formal mutants clean FORCE
 
 lint:
 	@status=0; \
@@ -207,6 +213,9 @@ gls-sim:
 
 model:
 	@scripts/run_models.sh $(BUILD)/model $(MODEL_TIMEOUT) $(wildcard model/*.m)
+
+formal:
+	@scripts/formal.sh $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 mutants:
 	@if [ -f dv/mutants/run.sh ]; then \
