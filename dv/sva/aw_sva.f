@@ -10,6 +10,7 @@ dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_gap_evt_chk.sv
 dv/sva/aw_gap_epoch_chk.sv
+dv/sva/aw_gap_slots_chk.sv
 dv/sva/aw_gap_rec_chk.sv
 dv/sva/aw_inst_tbl_chk.sv
 dv/sva/aw_kill_ctl_chk.sv
@@ -28,6 +29,7 @@ dv/sva/aw_ctrl_binds.sv
 dv/sva/aw_ctrl_evt_binds.sv
 dv/sva/aw_feed_seq_binds.sv
 dv/sva/aw_gap_binds.sv
+dv/sva/aw_gap_slots_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv
 dv/sva/aw_kill_binds.sv

@@ -38,4 +38,6 @@ dv/sva/aw_gap_rec_chk.sv
 dv/sva/aw_gap_evt_chk.sv
 dv/sva/aw_gap_epoch_chk.sv
 dv/sva/aw_gap_binds.sv
+dv/sva/aw_gap_slots_chk.sv
+dv/sva/aw_gap_slots_binds.sv
 dv/unit/feed_seq/tb_feed_seq.sv
