@@ -21,6 +21,7 @@ dv/sva/aw_ord_parse_chk.sv
 dv/sva/aw_pkt_buf_chk.sv
 dv/sva/aw_risk_pipe_chk.sv
 dv/sva/aw_credit_expo_chk.sv
+dv/sva/aw_credit_limit_chk.sv
 dv/sva/aw_exe_parse_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_stale_wd_chk.sv
@@ -33,6 +34,7 @@ dv/sva/aw_gap_binds.sv
 dv/sva/aw_gap_slots_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv
+dv/sva/aw_credit_limit_binds.sv
 dv/sva/aw_kill_binds.sv
 dv/sva/aw_kill_clear_binds.sv
 dv/sva/aw_pkt_buf_binds.sv

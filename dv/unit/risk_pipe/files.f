@@ -21,5 +21,7 @@ dv/sva/aw_risk_pipe_chk.sv
 dv/sva/aw_credit_expo_chk.sv
 dv/sva/aw_exe_parse_chk.sv
 dv/sva/aw_order_binds.sv
+dv/sva/aw_credit_limit_chk.sv
+dv/sva/aw_credit_limit_binds.sv
 dv/unit/risk_pipe/rp_tb_pkg.sv
 dv/unit/risk_pipe/tb_risk_pipe.sv
