@@ -20,6 +20,7 @@ dv/sva/aw_msg_dec_chk.sv
 dv/sva/aw_ord_parse_chk.sv
 dv/sva/aw_pkt_buf_chk.sv
 dv/sva/aw_risk_pipe_chk.sv
+dv/sva/aw_order_latency_chk.sv
 dv/sva/aw_credit_expo_chk.sv
 dv/sva/aw_credit_limit_chk.sv
 dv/sva/aw_exe_parse_chk.sv
@@ -40,3 +41,4 @@ dv/sva/aw_kill_clear_binds.sv
 dv/sva/aw_pkt_buf_binds.sv
 dv/sva/aw_stale_wd_binds.sv
 dv/sva/aw_tbl_binds.sv
+dv/sva/aw_order_latency_binds.sv
