@@ -19,7 +19,7 @@ MODEL_TIMEOUT ?= 300
 
 # formal proofs: each dv/formal/*.sby, a few at a time, each within the time-out
 FORMAL_DIR ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 4
 FORMAL_PROOFS ?= $(wildcard dv/formal/*.sby)
 

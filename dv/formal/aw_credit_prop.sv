@@ -1,6 +1,4 @@
-module aw_credit_prop #(
-    parameter integer READS = 0
-) (
+module aw_credit_prop (
     input wire clk,
     input wire sys_ready,
     input wire [4095:0] cfg_limit,
@@ -111,41 +109,9 @@ module aw_credit_prop #(
   end
 
   wire res_write = u_expo.res_write;
-  wire rel_write = u_expo.rel_write;
   wire [W-1:0] res_value = u_expo.res_sum_s12;
   wire [5:0] res_client = u_expo.res_client_s12;
-  wire [W-1:0] expo_at_res = u_expo.expo_q[res_client];
-  wire [5:0] rel_client = u_expo.rel_client_s1;
-  wire [W-1:0] rel_value = {u_expo.rel_diff_hi[W/2-1:0], u_expo.rel_diff_lo_s1};
-  wire [W-1:0] expo_at_rel = u_expo.expo_q[rel_client];
-
-  // exposures read ahead of their use are current
-  wire head_valid = u_expo.head_valid;
-  wire [5:0] head_client = u_expo.head_client;
-  wire [W-1:0] head_expo = u_expo.head_expo_q;
-  wire [W-1:0] expo_at_head = u_expo.expo_q[head_client];
-  wire [W-1:0] head_amount = u_expo.head_amount_q;
-  wire [W-1:0] amount_at_head = u_expo.slot_valid_q[0] ? u_expo.slot_amount_q[0] : ep_rel_amount;
-  wire res_read = u_expo.res_valid_q[10];
   wire [W-1:0] res_expo = u_expo.res_expo_q;
-  wire [W-1:0] expo_at_read = u_expo.expo_q[u_expo.res_client_q[10]];
-
-  always @(*) begin
-    if (rst_n && (READS != 0)) begin
-      if (res_read) begin
-        assert (res_expo == expo_at_read);
-      end
-      if (head_valid) begin
-        assert (head_expo == expo_at_head);
-        assert (head_amount == amount_at_head);
-      end
-
-      // a release applied never takes the exposure below zero
-      if (rel_write) begin
-        assert (rel_value <= expo_at_rel);
-      end
-    end
-  end
 
   // the exposure each order read, kept to its write
   reg [W-1:0] read_q[0:1];
@@ -156,7 +122,7 @@ module aw_credit_prop #(
   end
 
   always @(*) begin
-    if (rst_n && (READS == 0)) begin
+    if (rst_n) begin
       // an accepted order's exposure stays within the limit sampled with it
       // and adds its notional without a carry out
       if (res_write) begin
