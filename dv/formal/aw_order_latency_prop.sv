@@ -1,6 +1,6 @@
 module aw_order_latency_prop #(
     parameter integer N_INST = 16,
-    parameter integer DECISION = 0
+    parameter integer CHECK = 0
 ) (
     input wire clk,
     input wire [63:0] ptp_time,
@@ -41,6 +41,11 @@ module aw_order_latency_prop #(
   localparam integer LATENCY = 16;
   localparam integer SPACING = 8;
 
+  // properties checked: the answer's latency, the decision edge, or kills
+  localparam integer CHECK_LATENCY = 0;
+  localparam integer CHECK_DECISION = 1;
+  localparam integer CHECK_KILL = 2;
+
   // one reset cycle, then run
   reg init_q = 1'b1;
   wire rst_n = !init_q;
@@ -75,6 +80,8 @@ module aw_order_latency_prop #(
   wire m_ses_tlast;
   wire m_ses_tvalid;
   wire rp_dec_valid;
+  wire rp_dec_accept;
+  wire [5:0] rp_dec_client;
 
   aw_ord_parse #(
       .N_INST(N_INST)
@@ -172,9 +179,9 @@ module aw_order_latency_prop #(
       .m_ses_tvalid     (m_ses_tvalid),
       .m_ses_tready     (m_ses_tready),
       .rp_dec_valid     (rp_dec_valid),
-      .rp_dec_accept    (),
+      .rp_dec_accept    (rp_dec_accept),
       .rp_dec_reason    (),
-      .rp_dec_client    (),
+      .rp_dec_client    (rp_dec_client),
       .rp_dec_sess_en   (),
       .rp_dec_time      (),
       .rp_evt_valid     (),
@@ -242,13 +249,35 @@ module aw_order_latency_prop #(
 
   // every record is decided exactly twelve cycles later, and nothing else is
   always @(*) begin
-    if (rst_n && (DECISION != 0)) begin
+    if (rst_n && (CHECK == CHECK_DECISION)) begin
       assert (rp_dec_valid == record_q[11]);
     end
   end
 
+  // kill state of the sampling cycles: the scalar scopes two cycles before the
+  // decision output, the instrument's map read one cycle before
+  reg [1:0] global_q;
+  reg [63:0] client_q[0:1];
+  reg inst_q;
+
+  always @(posedge clk) begin
+    global_q <= {global_q[0], kc_kill_global};
+    client_q[0] <= kc_kill_client;
+    client_q[1] <= client_q[0];
+    inst_q <= kc_rp_inst_kill;
+  end
+
+  // no order is accepted under a global, client or instrument kill
   always @(*) begin
-    if (rst_n && (DECISION == 0) && due_q[LATENCY-1]) begin
+    if (rst_n && (CHECK == CHECK_KILL) && rp_dec_valid && rp_dec_accept) begin
+      assert (!global_q[1]);
+      assert (!client_q[1][rp_dec_client]);
+      assert (!inst_q);
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && (CHECK == CHECK_LATENCY) && due_q[LATENCY-1]) begin
       assert (me_start != ses_start);
       cover (me_start);
       cover (ses_start);

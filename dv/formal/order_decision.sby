@@ -7,7 +7,7 @@ depth 14
 smtbmc yices
 
 [script]
-read_slang -I include aw_fifo.v aw_skid.v aw_csa_tree.v aw_mul32.v aw_ord_parse.v aw_exe_parse.v aw_credit_expo.v aw_credit_rate.v aw_risk_gate.v aw_risk_ser.v aw_risk_out.v aw_risk_pipe.v aw_order_latency_prop.sv --blackboxed-module aw_mul32 --blackboxed-module aw_credit_rate --blackboxed-module aw_credit_expo -G DECISION=1 --top aw_order_latency_prop
+read_slang -I include aw_fifo.v aw_skid.v aw_csa_tree.v aw_mul32.v aw_ord_parse.v aw_exe_parse.v aw_credit_expo.v aw_credit_rate.v aw_risk_gate.v aw_risk_ser.v aw_risk_out.v aw_risk_pipe.v aw_order_latency_prop.sv --blackboxed-module aw_mul32 --blackboxed-module aw_credit_rate --blackboxed-module aw_credit_expo -G CHECK=1 --top aw_order_latency_prop
 delete t:aw_mul32 t:aw_credit_rate t:aw_credit_expo
 setundef -undriven -anyseq
 prep -top aw_order_latency_prop

@@ -15,6 +15,7 @@ dv/sva/aw_gap_rec_chk.sv
 dv/sva/aw_inst_tbl_chk.sv
 dv/sva/aw_kill_ctl_chk.sv
 dv/sva/aw_kill_clear_chk.sv
+dv/sva/aw_kill_gate_chk.sv
 dv/sva/aw_line_rx_chk.sv
 dv/sva/aw_msg_dec_chk.sv
 dv/sva/aw_ord_parse_chk.sv
@@ -38,6 +39,7 @@ dv/sva/aw_order_binds.sv
 dv/sva/aw_credit_limit_binds.sv
 dv/sva/aw_kill_binds.sv
 dv/sva/aw_kill_clear_binds.sv
+dv/sva/aw_kill_gate_binds.sv
 dv/sva/aw_pkt_buf_binds.sv
 dv/sva/aw_stale_wd_binds.sv
 dv/sva/aw_tbl_binds.sv
