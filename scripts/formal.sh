@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# usage: formal.sh work_dir timeout_s jobs proof.sby...
-# Runs every proof, at most jobs at a time, prints one line per proof and
-# fails unless every proof ends in PASS within the time-out.
 set -u
 
 work_dir=$1
