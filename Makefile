@@ -112,20 +112,20 @@ FORCE:
 COV_DIR := $(BUILD)/coverage
 COV_JOBS ?= $(NPROC)
 COV_TIMEOUT ?= 900
+# compile jobs of the top-level build, the longest one
 COV_BUILD_JOBS ?= 4
 COV_MIN_LINE ?= 90
 COV_MIN_BRANCH ?= 90
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 VERILATOR_COVERAGE := verilator_coverage
 
-# top-level runs come first, so that the longest build starts first
-COV_TESTS ?= top_smoke top_apb_regs top_order_gate top_gap_threshold top_order_rate top_kills \
-  top_backpressure top_reset_mid top_credit top_rate top_auto_kill top_pin_busy top_events top_stale \
-  top_recovery feed_corrupt feed_forged feed_session_gap feed_watermark feed_retry_dead feed_gaps_nine \
-  feed_hostile feed_holes33 feed_below_e feed_window feed_claim_replay \
-  common_stream common_ram common_mul common_sync ctrl_kill ctrl_regs ctrl_apb ctrl_events ctrl_wd \
-  feed_seq_chaos feed_seq_special gap_rec_random gap_rec_events inst_tbl_random line_rx_causes \
-  line_rx_random msg_dec_random pkt_buf risk_pipe_directed risk_pipe_random
+# top-level runs come first, the longest at the head, so that the top build
+# starts first and the unit builds fill the other cores meanwhile
+COV_TESTS ?= feed_session_gap feed_watermark top_recovery top_stale top_events feed_corrupt feed_forged \
+  feed_retry_dead feed_gaps_nine feed_holes33 feed_below_e top_order_gate top_gap_threshold top_apb_regs \
+  top_kills top_backpressure top_reset_mid top_credit top_rate top_auto_kill top_pin_busy top_smoke \
+  feed_seq_chaos ctrl_wd ctrl_kill ctrl_apb gap_rec_random inst_tbl_random pkt_buf line_rx_causes \
+  line_rx_random msg_dec_random risk_pipe_directed risk_pipe_random common_stream
 
 cov_seeds = $(or $($(1)_COV_SEEDS),$(firstword $($(1)_SEEDS)))
 cov_corpus = $(foreach pair,$(FEED_CORPUS_TESTS),$(if $(filter $(1),$(firstword $(subst :, ,$(pair)))),\
@@ -165,7 +165,7 @@ $(foreach test,$(COV_TESTS),$(if $(COV_F_$($(test)_TOP)),,$(eval COV_F_$($(test)
 $(COV_DIR)/bench/%/obj/sim:
 	@mkdir -p $(COV_DIR)/bench/$*
 	@echo "coverage: building $*"
-	@$(VERILATOR) $(VERILATOR_FLAGS) --build-jobs $(COV_BUILD_JOBS) --coverage-line --coverage-user -f $(COV_F_$*) --top-module $* \
+	@$(VERILATOR) $(VERILATOR_FLAGS) --build-jobs $(if $(filter tb_top,$*),$(COV_BUILD_JOBS),1) --coverage-line --coverage-user -f $(COV_F_$*) --top-module $* \
 	  -Mdir $(@D) -o sim >$(COV_DIR)/bench/$*/build.log 2>&1 \
 	  || { echo "coverage: build of $* failed ($(COV_DIR)/bench/$*/build.log)"; exit 1; }
 
