@@ -225,6 +225,7 @@ module aw_top_cov (
   bit exe_keep_bad;
 
   bit rst_seen;
+  int edges_since_release = 2;
   bit rst_n_last;
   bit traffic_last;
 
@@ -527,8 +528,11 @@ module aw_top_cov (
     if (ctl.rst_n === 1'b0) begin
       if (rst_n_last === 1'b1 && traffic_last) reset_cov.sample(0);
       rst_seen = 1;
+      edges_since_release = 0;
       clear_state();
-    end else if (ctl.rst_n === 1'b1 && rst_n_last === 1'b0 && rst_seen) begin
+    end else if (ctl.rst_n === 1'b1 && rst_seen && edges_since_release < 2) begin
+      // the release lands between edges, so the first whole cycle after it ends at the second edge
+      edges_since_release++;
       if (apb_if.psel === 1'b1) reset_cov.sample(1);
       if (fa_if.tvalid === 1'b1 || fb_if.tvalid === 1'b1 || rr_if.tvalid === 1'b1 || ord_if.tvalid === 1'b1 ||
           exe_if.tvalid === 1'b1)
