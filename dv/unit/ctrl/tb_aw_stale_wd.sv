@@ -353,11 +353,10 @@ module tb_aw_stale_wd;
           HEV_OPEN: gaps.open_hole(seq_hole_chan, seq_hole_lo, seq_hole_hi, seq_hole_time);
           HEV_FILL: gaps.fill(seq_hole_chan, seq_hole_lo, seq_hole_high);
           HEV_RESYNC: gaps.resync(seq_hole_chan, seq_hole_lo);
+          // every open carries the oldest standing claim's time
           HEV_CLAIM_OPEN: begin
-            if (!gaps.claim_set[seq_hole_chan]) begin
-              gaps.claim_set[seq_hole_chan]  = 1;
-              gaps.claim_time[seq_hole_chan] = seq_hole_time;
-            end
+            gaps.claim_set[seq_hole_chan]  = 1;
+            gaps.claim_time[seq_hole_chan] = seq_hole_time;
           end
           HEV_CLAIM_CLEAR: gaps.claim_set[seq_hole_chan] = 0;
           default: ;
