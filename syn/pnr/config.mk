@@ -29,6 +29,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# units with more port bits than a die at 40% has pin places around its edge
+# (risk pipe 10,081, control 15,436) get a larger die
+ifeq ($(DESIGN_NICKNAME),u_risk_pipe)
+export CORE_UTILIZATION = 18
+endif
+ifeq ($(DESIGN_NICKNAME),u_ctrl)
+export CORE_UTILIZATION = 11
+endif
+
 # timing repair
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 0
