@@ -132,6 +132,38 @@ picks again. Pops pause while a FREE_APPLY or FREE_GAP is in the second and thir
 list head that a pop in flight would leave stale. A gap list drains at the decoder's rate of one cell every two
 cycles (0.517 cells per cycle in ``pkt_buf`` with all three receivers writing).
 
+Message decoder
+~~~~~~~~~~~~~~~
+
+The decoder ``aw_msg_dec`` picks a ready channel round robin and pops it without waiting for the cells of the
+packets it has already popped. The buffer streams cells in pop order, so a channel's packets keep their order,
+and a gap list, which the buffer makes ready only when nothing of its channel is queued ahead of it, is applied
+after every packet popped before it. The buffer's job queue credit (``pb_pop_ready``) bounds the packets in
+flight. The buffer's channel ready is registered and still shows a channel in the cycle it is popped, so the pick
+made beside a pop leaves that channel out and continues the round robin after it. A popped channel is ready again
+two cycles after its pop, and the buffer takes a pop at most every second cycle.
+
+Each cell carries two messages and pushes up to two entries into a four-entry message queue, which loads the
+table's operation register at one operation per cycle. The cell ready is registered and stays asserted while the
+queue has room for two entries. A packet without a message yields one operation of type none, so that every
+packet ends in exactly one operation marked last. ``aw_msg_dec_chk`` checks that cells arrive in pop order and
+that the pick beside a pop never repeats its channel.
+
+The rates below are measured by ``make test T=msg_dec_packet_rate`` in the unit bench, whose buffer model returns
+a packet's first cell five cycles after its pop, drops a popped channel's ready for one cycle, allows four
+packets in flight and leaves the cell RAM to the decoder in five of every eight cycles. Every packet has one or
+two messages and the table is always ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channels with packets queued
+     - Packets per cycle
+   * - one
+     - 0.334
+   * - 32
+     - 0.437
+
 Feed sequencer
 ~~~~~~~~~~~~~~
 

@@ -16,6 +16,7 @@ module aw_msg_dec_chk #(
     input logic dec_cell_ready,
     input logic pb_cell_first,
     input logic pb_cell_last,
+    input logic [CHAN_W-1:0] pb_cell_chan,
     input logic [MCNT_W-1:0] pb_cell_mcnt,
     input logic dec_op_valid,
     input logic tbl_op_ready,
@@ -30,7 +31,7 @@ module aw_msg_dec_chk #(
   localparam int MQ_DEPTH = 4;
   localparam int MAX_OPEN_LASTS = MQ_DEPTH + 1;
 
-  logic pop_open;
+  logic [CHAN_W-1:0] pops_open[$];
   int unsigned packets_open;
 
   a_known :
@@ -54,26 +55,37 @@ module aw_msg_dec_chk #(
       dec_pop_chan
   )));
 
+  // the pick beside a pop never repeats its channel, whose registered ready
+  // has not yet fallen
+  a_pop_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |=> !(dec_pop_valid && $stable(
+      dec_pop_chan
+  )));
+
+  // packets stream back in pop order
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_open <= 1'b0;
+      pops_open.delete();
       packets_open <= 0;
     end else begin
+      if (pb_cell_valid && dec_cell_ready && pb_cell_first) begin
+        a_cell_in_pop_order :
+        assert ((pops_open.size() != 0) && (pb_cell_chan == pops_open[0]))
+        else $error("aw_msg_dec_chk: first cell of channel %0d out of pop order", pb_cell_chan);
+      end
+      if (pb_cell_valid && dec_cell_ready && pb_cell_last && (pops_open.size() != 0)) begin
+        void'(pops_open.pop_front());
+      end
       if (pop_fire) begin
-        pop_open <= 1'b1;
-      end else if (pb_cell_valid && dec_cell_ready && pb_cell_last) begin
-        pop_open <= 1'b0;
+        pops_open.push_back(dec_pop_chan);
       end
       packets_open <= packets_open + int'(pb_cell_valid && dec_cell_ready && pb_cell_last) -
           int'(dec_op_valid && tbl_op_ready && dec_op_last);
     end
   end
 
-  a_one_pop_open :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_pop_valid |-> !pop_open);
-
   a_cells_after_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) pb_cell_valid |-> pop_open);
+  assert property (@(posedge clk) disable iff (!rst_n) pb_cell_valid |-> (pops_open.size() != 0));
 
   // cell count agrees with the message count
   a_cell_count :
@@ -103,6 +115,9 @@ module aw_msg_dec_chk #(
   a_last_after_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
       (dec_op_valid && tbl_op_ready && dec_op_last) |-> (packets_open != 0));
+
+  c_pop_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) pop_fire ##2 pop_fire);
 
   c_pop_wait :
   cover property (@(posedge clk) disable iff (!rst_n) dec_pop_valid && !pb_pop_ready);

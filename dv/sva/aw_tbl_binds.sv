@@ -44,6 +44,7 @@ bind aw_msg_dec aw_msg_dec_chk u_aw_msg_dec_chk (
     .dec_cell_ready(dec_cell_ready),
     .pb_cell_first(pb_cell_first),
     .pb_cell_last(pb_cell_last),
+    .pb_cell_chan(pb_cell_chan),
     .pb_cell_mcnt(pb_cell_mcnt),
     .dec_op_valid(dec_op_valid),
     .tbl_op_ready(tbl_op_ready),

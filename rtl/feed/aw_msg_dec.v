@@ -85,8 +85,10 @@ module aw_msg_dec (
   output reg dec_op_last;
 
   // pop scheduler
-  reg dec_busy_q;
   reg [AW_CHAN_W-1:0] dec_rr_next_q;
+  wire [AW_CHAN_W-1:0] dec_rr_base;
+  wire [AW_N_CHAN-1:0] dec_popped_mask;
+  wire [AW_N_CHAN-1:0] dec_pick_ready;
   wire [AW_N_CHAN-1:0] dec_rr_mask;
   wire [AW_N_CHAN-1:0] dec_ready_upper;
   wire [AW_N_CHAN-1:0] dec_pick_pool;
@@ -96,7 +98,6 @@ module aw_msg_dec (
   wire dec_pop_fire;
   wire dec_pop_lost;
   wire dec_cell_fire;
-  wire dec_cell_end;
   wire dec_pick_allowed;
 
   // cell split
@@ -176,14 +177,21 @@ module aw_msg_dec (
   assign dec_pop_lost = dec_pop_valid && !pb_chan_ready[dec_pop_chan];
   assign dec_pop_fire = dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan];
   assign dec_cell_fire = pb_cell_valid && dec_cell_ready;
-  assign dec_cell_end = dec_cell_fire && pb_cell_last;
+
+  // the buffer's ready is registered and still shows a channel popped in this
+  // cycle, so the pick made beside a pop leaves that channel out and starts
+  // after it
+  assign dec_rr_base = dec_pop_fire ? dec_pop_chan + 1'b1 : dec_rr_next_q;
+  assign dec_popped_mask = dec_pop_fire ? ({{(AW_N_CHAN - 1) {1'b0}}, 1'b1} << dec_pop_chan) :
+      {AW_N_CHAN{1'b0}};
+  assign dec_pick_ready = pb_chan_ready & ~dec_popped_mask;
 
   // round robin pick: lowest ready channel at or above the pointer, else the
   // lowest ready channel
-  assign dec_rr_mask = ~((1 << dec_rr_next_q) - 1);
-  assign dec_ready_upper = pb_chan_ready & dec_rr_mask;
-  assign dec_pick_pool = (dec_ready_upper != {AW_N_CHAN{1'b0}}) ? dec_ready_upper : pb_chan_ready;
-  assign dec_pick_found = (pb_chan_ready != {AW_N_CHAN{1'b0}});
+  assign dec_rr_mask = ~((1 << dec_rr_base) - 1);
+  assign dec_ready_upper = dec_pick_ready & dec_rr_mask;
+  assign dec_pick_pool = (dec_ready_upper != {AW_N_CHAN{1'b0}}) ? dec_ready_upper : dec_pick_ready;
+  assign dec_pick_found = (dec_pick_ready != {AW_N_CHAN{1'b0}});
 
   always @(*) begin
     dec_pick_chan = {AW_CHAN_W{1'b0}};
@@ -196,32 +204,24 @@ module aw_msg_dec (
     end
   end
 
-  // a new pop waits for the last cell of the previous one. The pick may be
-  // made in the cycle that takes that last cell.
-  assign dec_pick_allowed = (!dec_pop_valid || dec_pop_lost) && (!dec_busy_q || dec_cell_end);
+  // pops run ahead of the cell stream, which returns packets in pop order.
+  // The buffer's job queue credit bounds the packets in flight.
+  assign dec_pick_allowed = !dec_pop_valid || dec_pop_lost || dec_pop_fire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_pop_valid <= 1'b0;
       dec_pop_chan  <= {AW_CHAN_W{1'b0}};
-      dec_busy_q    <= 1'b0;
       dec_rr_next_q <= {AW_CHAN_W{1'b0}};
     end else begin
       if (dec_pop_fire) begin
-        dec_pop_valid <= 1'b0;
-        dec_busy_q    <= 1'b1;
-        dec_rr_next_q <= dec_pop_chan + 1'b1;
-      end else begin
-        if (dec_cell_end) begin
-          dec_busy_q <= 1'b0;
-        end
-        if (dec_pop_lost) begin
-          dec_pop_valid <= 1'b0;
-        end
-        if (dec_pick_allowed && dec_pick_found) begin
-          dec_pop_valid <= 1'b1;
-          dec_pop_chan  <= dec_pick_chan;
-        end
+        dec_rr_next_q <= dec_rr_base;
+      end
+      if (dec_pick_allowed) begin
+        dec_pop_valid <= dec_pick_found;
+      end
+      if (dec_pick_allowed && dec_pick_found) begin
+        dec_pop_chan <= dec_pick_chan;
       end
     end
   end

@@ -174,15 +174,21 @@ module tb_aw_msg_dec;
   int unsigned op_ready_percent = 100;
   int unsigned cell_gap_min = 1;
   int unsigned cell_gap_max = 1;
+  int unsigned pop_latency_min = 1;
   int unsigned pop_latency_max = 4;
   bit source_enable = 1'b1;
   int unsigned revoke_percent = 0;
+  int unsigned arrive_chans = AW_N_CHAN;
+  int unsigned pop_credit = 4;
+  bit ram_shared = 1'b0;
 
   // buffer-like source state
   packet_gen gen;
   packet_t chan_q[AW_N_CHAN][$];
   logic [AW_SEQ_W-1:0] chan_seq[AW_N_CHAN];
   bit streaming = 1'b0;
+  packet_t flight_pkt[$];
+  longint unsigned flight_due[$];
   packet_t stream_pkt;
   int unsigned stream_cell = 0;
   int unsigned stream_cells = 0;
@@ -192,11 +198,15 @@ module tb_aw_msg_dec;
   op_t exp_ops[$];
   logic [AW_N_CHAN-1:0] ready_last_edge = '0;
   logic pop_valid_last_edge = 1'b0;
+  logic pop_fire_last_edge = 1'b0;
+  logic pop_lost_last_edge = 1'b0;
+  logic [AW_CHAN_W-1:0] pop_chan_last_edge = '0;
   logic [AW_CHAN_W-1:0] rr_next = '0;
   longint unsigned edge_count = 0;
   int unsigned errors = 0;
   longint unsigned packets_popped = 0;
   longint unsigned ops_seen = 0;
+  longint unsigned packets_done = 0;
   longint unsigned cells_taken = 0;
   longint unsigned resets_done = 0;
   longint unsigned withdrawn = 0;
@@ -236,6 +246,7 @@ module tb_aw_msg_dec;
     end
     exp = exp_ops.pop_front();
     ops_seen++;
+    if (exp.last) packets_done++;
     if ((dec_op_type !== exp.op) || (dec_op_chan !== exp.chan) || (dec_op_seq !== exp.seq) ||
         (dec_op_epoch !== exp.epoch) || (dec_op_last !== exp.last)) begin
       fail($sformatf(
@@ -286,11 +297,16 @@ module tb_aw_msg_dec;
     if (!rst_n) begin
       exp_ops.delete();
       streaming = 1'b0;
+      flight_pkt.delete();
+      flight_due.delete();
+      stream_wait = 0;
       pb_cell_valid <= 1'b0;
       pb_pop_ready  <= 1'b0;
       tbl_op_ready  <= 1'b0;
       rr_next = '0;
       pop_valid_last_edge = 1'b0;
+      pop_fire_last_edge = 1'b0;
+      pop_lost_last_edge = 1'b0;
       idle_cycles = 0;
     end else begin
       edge_count++;
@@ -298,23 +314,34 @@ module tb_aw_msg_dec;
     end
   end
 
+  // cell ram slots left by receiver writes, three in every eight cycles
+  function automatic bit ram_free();
+    return !ram_shared || ((edge_count % 8) >= 3);
+  endfunction
+
   task automatic step();
     packet_t pkt;
     logic [AW_CHAN_W-1:0] chan;
+    logic [AW_N_CHAN-1:0] pick_ready;
+    bit pop_fire;
+    bit pop_lost;
 
     // op handshake
     if (dec_op_valid && tbl_op_ready) check_op();
 
-    // a new pop request shows the round robin pick of the cycle before
-    if (dec_pop_valid && !pop_valid_last_edge) begin
-      if (dec_pop_chan !== rr_pick(ready_last_edge)) begin
+    // a new pop request shows the round robin pick of the cycle before,
+    // leaving out a channel popped in that cycle
+    pick_ready = ready_last_edge;
+    if (pop_fire_last_edge) pick_ready[pop_chan_last_edge] = 1'b0;
+    if (dec_pop_valid && (!pop_valid_last_edge || pop_fire_last_edge || pop_lost_last_edge)) begin
+      if (dec_pop_chan !== rr_pick(pick_ready)) begin
         fail($sformatf(
              "pop of channel %0d, round robin gives %0d (ready %h)",
              dec_pop_chan,
              rr_pick(
-                 ready_last_edge
+                 pick_ready
              ),
-             ready_last_edge
+             pick_ready
              ));
       end
     end
@@ -325,41 +352,50 @@ module tb_aw_msg_dec;
       stream_cell++;
       pb_cell_valid <= 1'b0;
       if (stream_cell == stream_cells) streaming = 1'b0;
-      else stream_wait = $urandom_range(cell_gap_max, cell_gap_min);
+      stream_wait = $urandom_range(cell_gap_max, cell_gap_min);
     end
 
     // a pop on a channel whose ready fell is withdrawn, not taken
-    if (dec_pop_valid && !pb_chan_ready[dec_pop_chan]) withdrawn++;
+    pop_lost = dec_pop_valid && !pb_chan_ready[dec_pop_chan];
+    if (pop_lost) withdrawn++;
 
-    // pop handshake
-    if (dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan]) begin
-      if (streaming) fail("pop while a packet is still streaming");
+    // pop handshake: packets stream in pop order after the pop latency
+    pop_fire = dec_pop_valid && pb_pop_ready && pb_chan_ready[dec_pop_chan];
+    if (pop_fire) begin
       if (chan_q[dec_pop_chan].size() == 0) begin
         fail($sformatf("pop of empty channel %0d", dec_pop_chan));
       end else begin
-        stream_pkt = chan_q[dec_pop_chan].pop_front();
-        packet_gen::expected(stream_pkt, exp_ops);
-        streaming = 1'b1;
-        stream_cell = 0;
-        stream_cells = (stream_pkt.mcnt == 0) ? 1 : (stream_pkt.mcnt + 1) / 2;
-        stream_wait = $urandom_range(pop_latency_max, 1);
+        pkt = chan_q[dec_pop_chan].pop_front();
+        packet_gen::expected(pkt, exp_ops);
+        flight_pkt.push_back(pkt);
+        flight_due.push_back(edge_count + $urandom_range(pop_latency_max, pop_latency_min));
         packets_popped++;
         rr_next = dec_pop_chan + 1'b1;
       end
+    end
+
+    // next packet
+    if (!streaming && (flight_pkt.size() != 0) && (edge_count >= flight_due[0])) begin
+      stream_pkt = flight_pkt.pop_front();
+      void'(flight_due.pop_front());
+      streaming = 1'b1;
+      stream_cell = 0;
+      stream_cells = (stream_pkt.mcnt == 0) ? 1 : (stream_pkt.mcnt + 1) / 2;
+      if (stream_wait == 0) stream_wait = 1;
     end
 
     // next cell after its gap
     if (streaming && (!pb_cell_valid || dec_cell_ready)) begin
       if (stream_wait > 1) begin
         stream_wait--;
-      end else if (stream_wait == 1) begin
+      end else if ((stream_wait == 1) && ram_free()) begin
         stream_wait = 0;
         present_cell();
       end
     end
 
     // a ready channel is popped once the previous packet has streamed
-    if ((pb_chan_ready != 0) && !streaming && !dec_pop_valid) begin
+    if ((pb_chan_ready != 0) && !streaming && (flight_pkt.size() == 0) && !dec_pop_valid) begin
       idle_cycles++;
       if (idle_cycles == IDLE_LIMIT) begin
         fail($sformatf("no pop for %0d cycles with channels ready (%h)", IDLE_LIMIT, pb_chan_ready
@@ -372,7 +408,7 @@ module tb_aw_msg_dec;
 
     // arrivals
     if (source_enable && ($urandom_range(99) < arrive_percent)) begin
-      chan = AW_CHAN_W'($urandom_range(AW_N_CHAN - 1));
+      chan = AW_CHAN_W'($urandom_range(arrive_chans - 1));
       if (chan_q[chan].size() < QUEUE_CAP) begin
         pkt = gen.make(chan, chan_seq[chan]);
         chan_seq[chan]++;
@@ -382,16 +418,27 @@ module tb_aw_msg_dec;
 
     ready_last_edge = pb_chan_ready;
     pop_valid_last_edge = dec_pop_valid;
+    pop_fire_last_edge = pop_fire;
+    pop_lost_last_edge = pop_lost;
+    pop_chan_last_edge = dec_pop_chan;
     for (int index = 0; index < AW_N_CHAN; index++) begin
       pb_chan_ready[index] <= (chan_q[index].size() != 0);
     end
+
+    // the buffer's ready is registered, and a popped channel is not ready
+    // again until its next head is read
+    if (pop_fire) pb_chan_ready[dec_pop_chan] <= 1'b0;
 
     // the buffer takes a channel's ready away when a gap opens ahead of its
     // queued packets or the queue is freed
     if ((revoke_percent != 0) && dec_pop_valid && ($urandom_range(99) < revoke_percent)) begin
       pb_chan_ready[dec_pop_chan] <= 1'b0;
     end
-    pb_pop_ready <= ($urandom_range(99) < pop_ready_percent);
+    // pop ready falls for a cycle after each pop, and the job queue gives a
+    // credit per packet popped and not yet streamed
+    pb_pop_ready <= ($urandom_range(
+        99
+    ) < pop_ready_percent) && !pop_fire && ((flight_pkt.size() + int'(streaming)) < pop_credit);
     tbl_op_ready <= ($urandom_range(99) < op_ready_percent);
   endtask
 
@@ -409,7 +456,8 @@ module tb_aw_msg_dec;
 
   task automatic drain();
     source_enable = 1'b0;
-    while ((pb_chan_ready != 0) || streaming || (exp_ops.size() != 0) || dec_op_valid) begin
+    while ((pb_chan_ready != 0) || streaming || (flight_pkt.size() != 0) || (exp_ops.size() != 0) ||
+           dec_op_valid) begin
       @(posedge clk);
     end
     repeat (10) @(posedge clk);
@@ -482,6 +530,42 @@ module tb_aw_msg_dec;
     if (rate_half < 0.9) fail("below 0.9 ops per cycle at one cell per 2 cycles");
   endtask
 
+  // single-cell packets per cycle, with the table always ready
+  task automatic measure_packets(string label, int unsigned chans, output real rate);
+    longint unsigned start_packets;
+    longint unsigned start_edge;
+    arrive_chans = chans;
+    source_enable = 1'b1;
+    arrive_percent = 100;
+    op_ready_percent = 100;
+    pop_ready_percent = 100;
+    repeat (400) @(posedge clk);
+    start_packets = packets_done;
+    start_edge = edge_count;
+    repeat (8000) @(posedge clk);
+    rate = real'(packets_done - start_packets) / real'(edge_count - start_edge);
+    $display("tb_aw_msg_dec: %s: %0d packets in %0d cycles, %0.4f packets per cycle", label,
+             packets_done - start_packets, edge_count - start_edge, rate);
+    drain();
+  endtask
+
+  // pop latency and cell ram sharing as in the packet buffer
+  task automatic run_packet_rate();
+    real rate_one;
+    real rate_many;
+    gen.empty_percent = 0;
+    gen.max_mcnt = 2;
+    pop_latency_min = 5;
+    pop_latency_max = 5;
+    cell_gap_min = 1;
+    cell_gap_max = 1;
+    ram_shared = 1'b1;
+    measure_packets("one channel", 1, rate_one);
+    measure_packets("32 channels", AW_N_CHAN, rate_many);
+    if (rate_one < 0.25) fail("one channel below one single-cell packet per 4 cycles");
+    if (rate_many < 0.25) fail("32 channels below one single-cell packet per 4 cycles");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("packets=%d", packets_target)) packets_target = 3000;
@@ -492,6 +576,7 @@ module tb_aw_msg_dec;
     do_reset(1'b0);
     case (test_name)
       "throughput": run_throughput();
+      "packet_rate": run_packet_rate();
       default: run_random();
     endcase
     $display(

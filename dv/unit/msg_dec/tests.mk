@@ -1,4 +1,4 @@
-TESTS += msg_dec_random msg_dec_throughput msg_dec_withdraw
+TESTS += msg_dec_random msg_dec_throughput msg_dec_withdraw msg_dec_packet_rate
 
 msg_dec_random_F := dv/unit/msg_dec/files.f
 msg_dec_random_TOP := tb_aw_msg_dec
@@ -17,3 +17,9 @@ msg_dec_withdraw_TOP := tb_aw_msg_dec
 msg_dec_withdraw_DUT := aw_msg_dec
 msg_dec_withdraw_SEEDS := 1 2
 msg_dec_withdraw_ARGS := +test=random +packets=2000 +revoke=30
+
+msg_dec_packet_rate_F := dv/unit/msg_dec/files.f
+msg_dec_packet_rate_TOP := tb_aw_msg_dec
+msg_dec_packet_rate_DUT := aw_msg_dec
+msg_dec_packet_rate_SEEDS := 1
+msg_dec_packet_rate_ARGS := +test=packet_rate
