@@ -149,10 +149,10 @@ queue has room for two entries. A packet without a message yields one operation 
 packet ends in exactly one operation marked last. ``aw_msg_dec_chk`` checks that cells arrive in pop order and
 that the pick beside a pop never repeats its channel.
 
-The rates below are measured by ``make test T=msg_dec_packet_rate`` in the unit bench, whose buffer model returns
-a packet's first cell five cycles after its pop, drops a popped channel's ready for one cycle, allows four
-packets in flight and leaves the cell RAM to the decoder in five of every eight cycles. Every packet has one or
-two messages and the table is always ready.
+The rates below are measured by ``make test T=msg_dec_packet_rate`` in the unit bench. Its buffer model returns a
+packet's first cell no sooner than five cycles after its pop, drops a popped channel's ready for one cycle, allows
+four packets in flight and leaves the cell RAM to the decoder in five of every eight cycles. Every packet has one
+or two messages and the table is always ready.
 
 .. list-table::
    :header-rows: 1
