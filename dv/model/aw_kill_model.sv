@@ -73,6 +73,16 @@ class aw_line_model;
     return (longint'(cfg.line_timeout) * 1000 + 2559) / 2560;
   endfunction
 
+  // Age in cycles at edge e of a frame whose last beat was at edge f. A step of ptp_time between them makes
+  // the age the unsigned difference of the two times, so a backward step ages the frame past any timeout.
+  static function longint age(longint e, longint f);
+    longint unsigned now = aw_time::ptp(e);
+    longint unsigned then = aw_time::ptp(f);
+    if (!aw_time::stepped(f, e)) return e - f;
+    if (now < then) return AW_NEVER;
+    return longint'((now - then) * 1000 / 2560);
+  endfunction
+
   // 0 down, 1 up, 2 undecided
   function int level(int l, longint e);
     longint t = timeout_cycles();
@@ -80,8 +90,8 @@ class aw_line_model;
     bit maybe_up = 0;
     foreach (frames[l][i]) begin
       longint f = frames[l][i];
-      if (f <= e - UP_MAX && e - f < t - EARLY) sure_up = 1;
-      if (f <= e && e - f < t + UP_MAX + DOWN_LAG) maybe_up = 1;
+      if (f <= e - UP_MAX && age(e, f) < t - EARLY) sure_up = 1;
+      if (f <= e && (e - UP_MAX - DOWN_LAG <= f || age(e - UP_MAX - DOWN_LAG, f) < t)) maybe_up = 1;
     end
     return sure_up ? 1 : (maybe_up ? 2 : 0);
   endfunction
@@ -127,8 +137,20 @@ class aw_line_model;
 
   // first edge at which line l is surely down, with no further frame
   function longint up_until(int l);
+    longint f;
+    longint lo;
+    longint hi;
     if (frames[l].size() == 0) return -1;
-    return frames[l][$] + timeout_cycles() + UP_MAX + DOWN_LAG;
+    f  = frames[l][$];
+    lo = f;
+    hi = f + timeout_cycles();
+    // first edge at which the last frame has aged out; the age never falls while a test runs
+    while (lo < hi) begin
+      longint mid = lo + (hi - lo) / 2;
+      if (age(mid, f) >= timeout_cycles()) hi = mid;
+      else lo = mid + 1;
+    end
+    return lo + UP_MAX + DOWN_LAG;
   endfunction
 
   // The block may latch as soon as neither feed line is surely up, so the expectation is added then rather
@@ -229,8 +251,8 @@ class aw_kill_model;
     m.scope = scope;
     m.cause = cause;
     m.target = (scope == 0) ? 0 : target;
-    m.time_lo = aw_time::ptp(time_lo_edge);
-    m.time_hi = aw_time::ptp(time_hi_edge);
+    m.time_lo = aw_time::lowest(time_lo_edge, time_hi_edge);
+    m.time_hi = aw_time::highest(time_lo_edge, time_hi_edge);
     m.before_edge = start_lo;
     m.latch_edge = start_lo;
     mc_q.push_back(m);

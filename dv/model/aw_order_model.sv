@@ -22,9 +22,46 @@ localparam bit [7:0] AW_EXPOSURE = 8'h0C;
 
 class aw_time;
   static longint unsigned ps_base;
+  // steps of ptp_time, in increasing edge order, each taking effect at its edge
+  static longint step_edge[$];
+  static longint step_ps[$];
+
+  static function void add_step(longint e, longint ps);
+    if (step_edge.size() != 0 && e <= step_edge[$]) $fatal(1, "ptp_time steps must be added in edge order");
+    step_edge.push_back(e);
+    step_ps.push_back(ps);
+  endfunction
+
+  // the step that takes effect at edge e, zero when there is none
+  static function longint step_at(longint e);
+    foreach (step_edge[i]) if (step_edge[i] == e) return step_ps[i];
+    return 0;
+  endfunction
 
   static function longint unsigned ptp(longint e);
-    return (ps_base + longint'(e) * 2560) / 1000;
+    longint unsigned ps = ps_base + longint'(e) * 2560;
+    foreach (step_edge[i]) if (step_edge[i] <= e) ps += longint'(step_ps[i]);
+    return ps / 1000;
+  endfunction
+
+  // 1 when a step takes effect after edge lo and at or before edge hi
+  static function bit stepped(longint lo, longint hi);
+    foreach (step_edge[i]) if (step_edge[i] > lo && step_edge[i] <= hi) return 1;
+    return 0;
+  endfunction
+
+  // lowest and highest ptp_time from edge lo to edge hi
+  static function longint unsigned lowest(longint lo, longint hi);
+    longint unsigned t = ptp(lo);
+    foreach (step_edge[i]) if (step_edge[i] > lo && step_edge[i] <= hi && ptp(step_edge[i]) < t) t = ptp(step_edge[i]);
+    return t;
+  endfunction
+
+  static function longint unsigned highest(longint lo, longint hi);
+    longint unsigned t = ptp(hi);
+    foreach (step_edge[i])
+    if (step_edge[i] > lo && step_edge[i] <= hi && ptp(step_edge[i] - 1) > t) t = ptp(step_edge[i] - 1);
+    return t;
   endfunction
 endclass
 
@@ -325,8 +362,8 @@ class aw_evt_sink;
     e.code = code;
     e.data = data;
     e.data_mask = mask;
-    e.time_lo = aw_time::ptp(lo_edge);
-    e.time_hi = aw_time::ptp(hi_edge);
+    e.time_lo = aw_time::lowest(lo_edge, hi_edge);
+    e.time_hi = aw_time::highest(lo_edge, hi_edge);
     e.optional = optional;
     q.push_back(e);
   endfunction

@@ -311,6 +311,16 @@ class aw_chan_watch;
   static function longint dark_from(longint l, longint unsigned timeout_ns);
     longint c = l + longint'(timeout_ns) * 1000 / 2560 - 2;
     if (c < l) c = l;
+    // a step of ptp_time can end the timeout early, so search back from the estimate
+    if (aw_time::stepped(l, c) && aw_time::ptp(c) - aw_time::ptp(l) >= timeout_ns) begin
+      longint lo = l;
+      while (lo < c) begin
+        longint mid = lo + (c - lo) / 2;
+        if (aw_time::ptp(mid) - aw_time::ptp(l) >= timeout_ns) c = mid;
+        else lo = mid + 1;
+      end
+      return c;
+    end
     while (aw_time::ptp(c) - aw_time::ptp(l) < timeout_ns) c++;
     return c;
   endfunction

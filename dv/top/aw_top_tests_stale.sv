@@ -322,8 +322,9 @@ class aw_test_quote_status extends aw_test_credit_base;
     order_train(q, n);
     wait_idle();
     if (env.model.reason_count[reason] - prior != n)
-      aw_report::fail("model", $sformatf("%s: %0d of %0d orders with reason %0d", what,
-                                         env.model.reason_count[reason] - prior, n, reason));
+      aw_report::fail("model", $sformatf(
+                      "%s: %0d of %0d orders with reason %0d", what, env.model.reason_count[reason] - prior, n, reason
+                      ));
   endtask
 
   virtual task body();
@@ -369,4 +370,136 @@ class aw_test_quote_status extends aw_test_credit_base;
     expect_orders(3, AW_ACCEPT, "trading restored by a quote");
     aw_report::measure("requests", env.rtx_frames);
   endtask
+endclass
+
+// ptp_time steps in mid-traffic: back by 1 s, and forward by more than LINE_TIMEOUT
+class aw_test_ptp_step extends aw_test_credit_base;
+  int quoted[$];
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task feed_all();
+    bit [255:0] none[$];
+    for (int c = 0; c < fed_chans; c++) void'(env.src.send(c, none));
+  endtask
+
+  // one order every 8 cycles, cycling over every channel's instruments
+  task orders_for(int n);
+    for (int k = 0; k < n; k++) begin
+      int i = quoted[k%quoted.size()];
+      send_order(make_order(1, 0, i, mid_price(i), 1, 1 + k % 40));
+    end
+  endtask
+
+  // outcomes of the orders decided with their sample edge from lo to hi
+  function void tally(longint lo, longint hi, output int total, output int stale, output int killed,
+                      output int accepted);
+    total = 0;
+    stale = 0;
+    killed = 0;
+    accepted = 0;
+    foreach (env.decided[k]) begin
+      aw_order_rec o = env.decided[k];
+      if (o.e0 + 4 < lo || o.e0 + 4 > hi || o.outcomes.size() != 1) continue;
+      total++;
+      if (o.outcomes[0] == AW_STALE) stale++;
+      if (o.outcomes[0] == AW_KILLED) killed++;
+      if (o.outcomes[0] == AW_ACCEPT) accepted++;
+    end
+  endfunction
+
+  task step_case(string name, longint step_ns, bit auto_kill);
+    longint step_edge;
+    longint back_edge;
+    int total;
+    int stale;
+    int killed;
+    int accepted;
+    bit [31:0] v;
+    int kills_before = lines_kills();
+
+    env.apb.write(16'h006C, auto_kill);
+    env.apb.write(16'h0010, 32'h7);
+    feed_all();
+    orders_for(120);
+    wait_idle();
+
+    // the feed stops long enough for every frame to count, while orders keep coming
+    keepalive_on = 0;
+    wait_lines();
+    cycles(100);
+    step_edge = longint'(ctl.cycle) + 40;
+    aw_time::add_step(step_edge, step_ns * 1000);
+    orders_for(300);
+    wait_idle();
+    env.apb.read(16'h0008, v);
+    if (v[5:4] != {env.lines.state[1] == 1, env.lines.state[0] == 1})
+      aw_report::fail("line", $sformatf(
+                      "%s: STATUS line bits %b, model A %0d B %0d", name, v[5:4], env.lines.state[0], env.lines.state[1]
+                      ));
+    check_kill_regs();
+
+    // packets again on every channel
+    back_edge = longint'(ctl.cycle);
+    feed_all();
+    keepalive_on = 1;
+    wait_lines();
+    cycles(100);
+    if (auto_kill) begin
+      rearm_kill(0, 0);
+      cycles(20);
+      check_kill_regs();
+    end
+    orders_for(200);
+    wait_idle();
+
+    // outcomes while dark and after the return
+    tally(step_edge + 8, back_edge, total, stale, killed, accepted);
+    aw_report::measure($sformatf("%s_orders_dark", name), total);
+    aw_report::measure($sformatf("%s_stale", name), stale);
+    aw_report::measure($sformatf("%s_killed", name), killed);
+    if (total < 100 || accepted != 0 || stale + killed != total || (auto_kill ? killed == 0 : stale != total))
+      aw_report::fail(
+          "model", $sformatf(
+          "%s: %0d orders after the step, %0d stale, %0d killed, %0d accepted", name, total, stale, killed, accepted));
+    tally(back_edge + 400, longint'(ctl.cycle), total, stale, killed, accepted);
+    aw_report::measure($sformatf("%s_accepted_after", name), accepted);
+    if (total < 100 || accepted < total / 2)
+      aw_report::fail("model", $sformatf("%s: %0d orders after packets returned, %0d accepted", name, total, accepted));
+    if (lines_kills() - kills_before != int'(auto_kill))
+      aw_report::fail("kill", $sformatf(
+                      "%s: %0d all-lines-down kills, %0d expected", name, lines_kills() - kills_before, auto_kill));
+    env.apb.write(16'h006C, 0);
+  endtask
+
+  virtual task body();
+    bring_up();
+    for (int i = 0; i < n_cfg; i++) if (i % 32 < fed_chans) quoted.push_back(i);
+    quote_all();
+    env.apb.write(16'h0014, 32'h5);
+    step_case("back", -64'sd1_000_000_000, 0);
+    step_case("forward", longint'(env.cfg.line_timeout) + 50_000, 0);
+    step_case("back_auto", -64'sd1_000_000_000, 1);
+    step_case("forward_auto", longint'(env.cfg.line_timeout) + 50_000, 1);
+    line_down_count();
+    aw_report::measure("line_down_events", env.lines.down_events);
+    aw_report::measure("line_up_events", env.lines.up_events);
+    aw_report::measure("mass_cancels_lines", lines_kills());
+  endtask
+
+  task line_down_count();
+    bit [31:0] v;
+    env.apb.read(16'h0100 + 4 * 60, v);
+    if (v != env.lines.down_events)
+      aw_report::fail("counter", $sformatf("counter 60 (line-down events) %0d, expected %0d", v, env.lines.down_events
+                      ));
+  endtask
+
+  function int lines_kills();
+    int n = 0;
+    foreach (env.kill.mc_q[k]) if (env.kill.mc_q[k].cause == AW_CAUSE_LINES) n++;
+    return n;
+  endfunction
 endclass

@@ -32,14 +32,14 @@ module tb_top;
   aw_apb_if apb_if (.clk(clk));
   aw_commit_if cm_if (.clk(clk));
 
-  // time of day: 2.56 ns per cycle, kept in picoseconds
+  // time of day: 2.56 ns per cycle, kept in picoseconds, with any steps a test schedules
   initial begin
     ptp_ps = ((64'd1 << 40) + 64'($urandom) * 64'd1024 + 64'($urandom_range(0, 999))) * 64'd1000;
     ctl.ps_base = ptp_ps;
   end
 
   always @(posedge clk) begin
-    ptp_ps <= ptp_ps + 64'd2560;
+    ptp_ps <= ptp_ps + 64'd2560 + 64'(aw_time::step_at(longint'(cycle) + 1));
     cycle  <= cycle + 1;
   end
 

@@ -339,3 +339,11 @@ top_quote_status_TOP := tb_top
 top_quote_status_DUT := aw_ptr_top
 top_quote_status_SEEDS := 1 2
 top_quote_status_ARGS := +test=quote_status +max_cycles=400000 $(TOP_ARGS)
+
+TESTS += top_ptp_step
+
+top_ptp_step_F := dv/top/top.f
+top_ptp_step_TOP := tb_top
+top_ptp_step_DUT := aw_ptr_top
+top_ptp_step_SEEDS := 1 2
+top_ptp_step_ARGS := +test=ptp_step +max_cycles=500000 $(TOP_ARGS)
