@@ -276,8 +276,11 @@ architecture and this specification.
      - medium
      - Every age is an unsigned difference, so a step back makes lines look silent and channels dark. The
        specification states this, and the block errs toward blocking.
-     - Not tested. The testbench's ``ptp_time`` only advances, and no test steps it back; the rule rests on the
-       unsigned-difference form of every age compare, which was read in the specification and not run.
+     - ``top_ptp_step`` (``ptp_time`` steps back by 1 s and forward by ``LINE_TIMEOUT`` plus 50 µs in
+       mid-traffic, each with ``KILL_AUTO[0]`` clear and set: every order between the step and the return of
+       packets is rejected STALE, or KILLED once the all-lines-down kill has latched, and orders are accepted
+       again as the model predicts). Gap declarations and retries across a step are not tested, because no hole
+       is open at a step.
    * - RV-9
      - A halt status is lost with a cancelled gap, the channel resyncs, and a later quote restores the entry,
        so orders pass for an instrument that the venue halted.
