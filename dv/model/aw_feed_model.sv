@@ -265,6 +265,8 @@ class aw_feed_gap;
   // declared by the ptp_time rule, which the block may act on a little later
   bit by_time;
   longint requested;
+  // first beat of the latest request taken on m_rtx, -1 while it waits
+  longint departed = -1;
   int requests;
   bit complete;
   bit cancelled;
@@ -330,8 +332,10 @@ class aw_feed_chan;
   aw_feed_hole holes[$];
   aw_feed_item order[$];
   aw_feed_gap gaps[$];
-  // each feed line's jump claim [0] and session claim [1], kept apart so that neither displaces the other
-  aw_feed_claim claim[2][2];
+  aw_feed_claim claim[2];
+  // highest current-session sequence below E + 1024 that each feed line delivered
+  longint unsigned line_seq[2];
+  bit line_seq_valid[2];
   longint below_since = -1;
   longint unsigned below_lowest;
   longint last_fill_ns = -1;
@@ -572,7 +576,7 @@ class aw_feed_seq_model;
   endfunction
 
   function void resync(aw_feed_chan st, int cause, longint unsigned new_e, bit drop_held, longint now,
-                       bit clear_sessions = 1);
+                       bit new_session = 0);
     st.advances++;
     if (epoch_budget && st.advances > AW_FEED_EPOCH_BUDGET) begin
       st.owed++;
@@ -594,13 +598,14 @@ class aw_feed_seq_model;
     st.gaps.delete();
     st.order.delete();
     mark_optional(st.index);
-    // An accepted session claim or a resync to a lower E clears every claim. An accepted jump
-    // clears the jump claims and leaves the session claims standing. Other causes keep the claims.
-    if (cause == AW_RSY_BELOW_E || (cause == AW_RSY_CLAIM && clear_sessions))
-      foreach (st.claim[l, k]) st.claim[l][k] = null;
-    else if (cause == AW_RSY_CLAIM) begin
-      st.claim[0][0] = null;
-      st.claim[1][0] = null;
+    // an accepted claim or a resync to a lower E clears both claims, other causes keep them
+    if (cause == AW_RSY_BELOW_E || cause == AW_RSY_CLAIM) begin
+      st.claim[0] = null;
+      st.claim[1] = null;
+    end
+    if (cause == AW_RSY_BELOW_E || (cause == AW_RSY_CLAIM && new_session)) begin
+      st.line_seq_valid[0] = 0;
+      st.line_seq_valid[1] = 0;
     end
     st.below_since = -1;
     st.expect_seq = new_e;
@@ -626,6 +631,7 @@ class aw_feed_seq_model;
     q.retry = retry;
     q.gap = g;
     g.requested = due;
+    g.departed = -1;
     g.requests++;
     request_frames++;
     requests.push_back(q);
@@ -767,9 +773,8 @@ class aw_feed_seq_model;
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p);
     longint unsigned start = c.seq;
     claims_accepted++;
-    // a confirming packet below the claim restarts the channel at its own sequence, so that no
-    // packet either line delivered is skipped
-    if (p.line != c.line && p.seq < start) start = p.seq;
+    // an accepting packet below the claim restarts the channel at its own sequence, so that it is applied
+    if (p.seq < start) start = p.seq;
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
     if (p.seq >= window_end(start)) begin
@@ -791,9 +796,9 @@ class aw_feed_seq_model;
 
   // a forward jump or session change; returns 1 when the packet is dropped
   function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
-    aw_feed_claim mine = st.claim[p.line][session_change];
-    aw_feed_claim other = st.claim[1-p.line][session_change];
-    if (other != null && other.session == p.session &&
+    aw_feed_claim mine = st.claim[p.line];
+    aw_feed_claim other = st.claim[1-p.line];
+    if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW) begin
       accept_claim(st, other, p);
       return 0;
@@ -806,7 +811,7 @@ class aw_feed_seq_model;
       mine.seq = p.seq;
       mine.last = p.seq;
       mine.ingress = p.ingress;
-      st.claim[p.line][session_change] = mine;
+      st.claim[p.line] = mine;
       return 1;
     end
     if (p.seq == mine.last + 1) mine.successors++;
@@ -840,7 +845,7 @@ class aw_feed_seq_model;
         declare(st, now, 1);
       for (int i = 0; i < st.gaps.size(); i++) begin
         aw_feed_gap g = st.gaps[i];
-        if (g.complete || g.cancelled || now < g.requested + retry_timer_ns) continue;
+        if (g.complete || g.cancelled || g.departed < 0 || now < g.departed + retry_timer_ns) continue;
         if (g.requests <= AW_FEED_RETRY_MAX) void'(request(g, now, 1));
         else begin
           resync(st, AW_RSY_RETRIES, st.expect_seq, 0, now);
@@ -866,8 +871,8 @@ class aw_feed_seq_model;
       aw_feed_gap g = st.gaps[i];
       if (g.complete || g.cancelled) continue;
       if (g.by_time && p.ingress >= g.declared && p.ingress <= g.declared + timer_slack_ns) near = 1;
-      if (g.requests > AW_FEED_RETRY_MAX && p.ingress > g.requested + retry_timer_ns - 64 &&
-          p.ingress <= g.requested + retry_timer_ns + timer_slack_ns)
+      if (g.requests > AW_FEED_RETRY_MAX && g.departed >= 0 && p.ingress > g.departed + retry_timer_ns - 64 &&
+          p.ingress <= g.departed + retry_timer_ns + timer_slack_ns)
         outside_model($sformatf("channel %0d sequence 0x%0h judged at the last retry deadline of gap 0x%0h", p.chan,
                                 p.seq, g.lo));
     end
@@ -912,7 +917,6 @@ class aw_feed_seq_model;
       if (st.synced) begin
         check_undecided(st, p);
         declare_by_other(p);
-        declare_by_evidence(st, p);
       end
       last_seq(st, p);
       return;
@@ -924,6 +928,7 @@ class aw_feed_seq_model;
       st.expect_seq = p.seq + 1;
       st.highest = p.seq;
       outcome[p.line][AW_SEQ_FIRST]++;
+      own_line(st, p);
       queue(st, p);
       return;
     end
@@ -933,15 +938,19 @@ class aw_feed_seq_model;
     classify(st, p);
   endfunction
 
-  // A current-session packet on the other feed line above the last sequence of the hole at E
-  // shows that line lost the hole too, so the hole is declared before the packet is judged. The
-  // block may judge the packet on either side of the declaration, which changes only whether it
-  // counts as applied or held.
+  // A current-session packet on the other feed line above the last sequence of the hole at E, inside
+  // the window and at or below the highest sequence seen, shows that line lost the hole too, so the
+  // hole is declared before the packet is judged. A declaration that would find no free slot or
+  // idle gap list is not made, and the hole waits for the timer rules. The block may judge the
+  // packet on either side of the declaration, which changes only whether it counts as applied or held.
   function void declare_by_evidence(aw_feed_chan st, aw_feed_pkt p);
     bit fired = 0;
     if (p.line == 2 || !st.synced || p.session != st.session) return;
     while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
-           p.seq > st.holes[0].hi) begin
+           p.seq > st.holes[0].hi && p.seq < window_end(st.expect_seq) && p.seq <= st.highest) begin
+      if (st.holes[0].hi - st.holes[0].lo + 1 <= AW_FEED_GAP_MAX &&
+          (slots_used >= AW_FEED_GAP_SLOTS || !gap_list_idle(st, p.ingress)))
+        break;
       evidence_declarations++;
       fired = 1;
       declare(st, p.ingress, 0);
@@ -989,7 +998,23 @@ class aw_feed_seq_model;
       classify(st, p);
       return;
     end
+    own_line(st, p);
     judge_in_session(st, p);
+  endfunction
+
+  // A current-session packet below E + 1024 clears its own line's claim when it lies above the
+  // highest such sequence that line delivered, so replayed old packets and the other line never do.
+  function void own_line(aw_feed_chan st, aw_feed_pkt p);
+    if (!st.line_seq_valid[p.line] || p.seq > st.line_seq[p.line]) begin
+      st.claim[p.line] = null;
+      st.line_seq[p.line] = p.seq;
+      st.line_seq_valid[p.line] = 1;
+    end
+  endfunction
+
+  // first beat of a gap's latest request taken on m_rtx; its next retry counts from here
+  function void departed(aw_feed_request q, longint at);
+    if (q.gap != null && q.gap.departed < 0) q.gap.departed = at;
   endfunction
 
   // a packet of the channel's session below E + 1024
@@ -1002,6 +1027,7 @@ class aw_feed_seq_model;
       if (st.below_since < 0) st.below_since = p.ingress;
       else if (p.ingress - st.below_since >= line_timeout_ns) begin
         resync(st, AW_RSY_BELOW_E, st.below_lowest, 1, p.ingress);
+        own_line(st, p);
         judge_in_session(st, p);
         return;
       end
@@ -1015,8 +1041,6 @@ class aw_feed_seq_model;
       return;
     end
     st.below_since = -1;
-    st.claim[p.line][0] = null;
-    st.claim[p.line][1] = null;
 
     if (p.seq == st.expect_seq) begin
       outcome[p.line][AW_SEQ_APPLIED]++;

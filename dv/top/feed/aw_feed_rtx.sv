@@ -291,7 +291,7 @@ class aw_feed_rtx;
   endfunction
 
   // a whole frame seen on m_rtx
-  function void frame_seen(bit [7:0] d[$], bit [7:0] keep[$], bit last_ok, longint start_ns);
+  function void frame_seen(bit [7:0] d[$], bit [7:0] keep[$], bit last_ok, longint start_ns, longint taken_ns);
     int chan;
     int count;
     bit [31:0] session;
@@ -332,6 +332,7 @@ class aw_feed_rtx;
       return;
     end
     q.seen = 1;
+    env.seq.departed(q, taken_ns);
     matched++;
     if (q.retry) retries_seen++;
     regs.frame(chan, count, session, first, want);
@@ -358,6 +359,7 @@ class aw_feed_rtx;
         foreach (want[k]) hex = {hex, $sformatf("%02x", want[k])};
         $display("feed selfcheck: request %s frame %s", r.text(), hex);
         r.seen = 1;
+        env.seq.departed(r, now);
         if (respond) answer(r.chan, r.session, r.first, r.count);
         continue;
       end
@@ -379,6 +381,7 @@ class aw_feed_rtx;
     bit [7:0] d[$];
     bit [7:0] keep[$];
     longint start_ns = -1;
+    longint taken_ns = -1;
     forever begin
       @(posedge vif.clk);
       if (env.in_reset) begin
@@ -390,10 +393,11 @@ class aw_feed_rtx;
       if (vif.tvalid !== 1'b1) continue;
       if (start_ns < 0) start_ns = longint'(env.ctl.ptp_time);
       if (vif.tready !== 1'b1) continue;
+      if (keep.size() == 0) taken_ns = longint'(env.ctl.ptp_time);
       for (int i = 0; i < 8; i++) d.push_back(vif.tdata[8*i+:8]);
       keep.push_back(vif.tkeep);
       if (vif.tlast === 1'b1 || keep.size() >= 8) begin
-        frame_seen(d, keep, vif.tlast === 1'b1 && keep.size() == 8, start_ns);
+        frame_seen(d, keep, vif.tlast === 1'b1 && keep.size() == 8, start_ns, taken_ns);
         d.delete();
         keep.delete();
         start_ns = -1;
