@@ -269,7 +269,7 @@ feed_claim_replay_SEEDS := 1 2
 feed_claim_replay_ARGS := +test=feed_claim_replay +max_cycles=400000 $(FEED_ARGS)
 
 # intake under a walk, declaration by evidence
-TESTS += feed_walk feed_vf1_joint feed_vf1_watermark feed_claim_kinds feed_sweep_owed
+TESTS += feed_walk feed_vf1_joint feed_vf1_watermark feed_claim_kinds feed_sweep_owed feed_claim_lagging
 
 feed_walk_F := dv/top/top.f
 feed_walk_TOP := tb_top
@@ -339,3 +339,9 @@ top_quote_status_TOP := tb_top
 top_quote_status_DUT := aw_ptr_top
 top_quote_status_SEEDS := 1 2
 top_quote_status_ARGS := +test=quote_status +max_cycles=400000 $(TOP_ARGS)
+
+feed_claim_lagging_F := dv/top/top.f
+feed_claim_lagging_TOP := tb_top
+feed_claim_lagging_DUT := aw_ptr_top
+feed_claim_lagging_SEEDS := 1 2
+feed_claim_lagging_ARGS := +test=feed_claim_lagging +max_cycles=300000 $(FEED_ARGS)

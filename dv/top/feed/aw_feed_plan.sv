@@ -99,7 +99,8 @@ class aw_feed_rec_tests;
                             "feed_gap_large", "feed_gaps_nine", "feed_reset_merge", "feed_dr09", "feed_dr11",
                             "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33",
                             "feed_window", "feed_ingress", "feed_same_edge", "feed_claim_replay", "feed_walk",
-                            "feed_vf1_joint", "feed_vf1_watermark", "feed_claim_kinds", "feed_sweep_owed"};
+                            "feed_vf1_joint", "feed_vf1_watermark", "feed_claim_kinds", "feed_sweep_owed",
+                            "feed_claim_lagging"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -154,6 +155,7 @@ class aw_feed_rec_tests;
       "feed_ingress": ;
       "feed_same_edge": ;
       "feed_claim_replay": env.line_timeout_ns = 100000;
+      "feed_claim_lagging": env.line_timeout_ns = 100000;
       "feed_hostile": begin
         env.retry_timer_ns = 40000;
         rtx.rtt_cycles = us(15);
@@ -200,6 +202,7 @@ class aw_feed_rec_tests;
       "feed_ingress": ingress(env, plan);
       "feed_same_edge": same_edge(env, plan);
       "feed_claim_replay": claim_replay(env, plan);
+      "feed_claim_lagging": claim_lagging(env, plan);
       "feed_walk": walk(env, plan);
       "feed_claim_kinds": claim_kinds(env, plan);
       "feed_sweep_owed": sweep_owed(env, plan);
@@ -301,6 +304,12 @@ class aw_feed_rec_tests;
         need(env, m.gaps_declared == 2 && m.gaps_completed == 2, "the claim's hole and the loss near the last sequence");
         need(env, m.last_seq_drops == 4, "the last sequence on both lines of two channels");
         need(env, m.resync_cause[AW_RSY_BELOW_E] == 0, "no resync of lines below E");
+      end
+      "feed_claim_lagging": begin
+        need(env, m.jumps == 2 && m.session_claims == 2,
+             "a forged jump and a forged session change on the lagging line, each followed by a successor");
+        need(env, m.claims_accepted == 0 && m.resyncs == 0 && m.gaps_declared == 0,
+             "both claims cleared by the lagging line's next packets, no resync");
       end
       "feed_window": begin
         need(env, m.gaps_declared == 2 && m.gaps_completed == 2 && m.requests.size() == 2 &&
@@ -865,6 +874,22 @@ class aw_feed_rec_tests;
     plan.next[10] = top;
     env.rtx_agent.lib_first[10] = top;
     for (int i = 0; i < 300; i++) void'(plan.put(10, us(i) + 60, i == 250, i == 250));
+  endfunction
+
+  // Feed B lags by 5 us on channels 5 and 6 and forges a far-future packet 30 us in, a jump on
+  // channel 5 and a new session on channel 6. Its next packets lie below E, because feed A has
+  // delivered them, but above the last sequence feed B delivered, so they clear the claims. A
+  // successor of each forged packet 120 us later, past the 100 us line timeout, then only records
+  // a new claim, and nothing is accepted.
+  static function void claim_lagging(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(5);
+    for (int i = 0; i < 260; i++)
+      for (int c = 5; c < 7; c++) void'(plan.put(c, us(i) + 40 * c));
+    plan.put_one(1, 5, plan.next[5] + 70000, plan.session[5], us(30.5) + 200);
+    plan.put_one(1, 6, 5, 32'h5E55_6006, us(30.5) + 240);
+    plan.put_one(1, 5, plan.next[5] + 70001, plan.session[5], us(150.5) + 200);
+    plan.put_one(1, 6, 6, 32'h5E55_6006, us(150.5) + 240);
+    plan.skew = 0;
   endfunction
 
   // a reset while a gap is being merged, then traffic whose sequences recur
