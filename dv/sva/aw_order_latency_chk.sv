@@ -47,11 +47,13 @@ module aw_order_latency_chk (
     end
   end
 
-  // a frame ending a full order slot after the previous one is answered by
-  // exactly one message starting 16 cycles later
+  // a frame ending a full order slot after the previous one is answered by a
+  // message starting 16 cycles later. A mass-cancel may start on m_me in the
+  // cycle a reject starts on m_ses, so only one message is not required here;
+  // the scoreboard checks that each order gets exactly one.
   a_order_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (last_beat && spaced && calm_q) ##LATENCY calm_q |-> (me_start != ses_start));
+      (last_beat && spaced && calm_q) ##LATENCY calm_q |-> (me_start || ses_start));
 
   c_order_latency :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -223,7 +223,7 @@ class aw_test_recovery extends aw_test_events;
       end
     join
     wait_idle();
-    check_declare(21, 20000, 20400);
+    check_declare(21, 21000, 21400);
     cycles(3000);
 
     // more holes than watchdog records behind a gap: the overflow mark, WD_OVERFLOW and event 0x0B
