@@ -188,6 +188,7 @@ class aw_kill_model;
     mc_q.delete();
     pend_valid = 0;
     rearm_status = 0;
+    clear_counts();
     irq_kill = 0;
     irq_unsure_until = 0;
     events.q.delete();
@@ -195,6 +196,13 @@ class aw_kill_model;
       pin_change[i] = -100;
       pin_target[i] = 0;
     end
+  endfunction
+
+  // rearm counts follow counters 57 and 58, which a reset or COUNTER_CLEAR zeroes
+  function void clear_counts();
+    rearm_accepted = 0;
+    rearm_refused = 0;
+    rearm_unsure = 0;
   endfunction
 
   function bit latched(int unsigned key);
@@ -314,6 +322,7 @@ class aw_kill_model;
   endfunction
 
   function void apb_write(bit [15:0] addr, bit [31:0] data, longint p);
+    if (addr == 16'h0200) clear_counts();
     if (addr == 16'h0040) begin
       void'(latch(data[17:16], data[15:0], AW_CAUSE_APB, p + 2, p + 2, p, p + 2));
       pend_valid = 0;

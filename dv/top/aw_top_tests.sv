@@ -416,10 +416,46 @@ class aw_test;
       aw_report::fail("counter", $sformatf("counter 61 (reports refused) %0d, expected %0d to %0d", v, lo, hi));
   endtask
 
+  // orders counted by counter k (18 accepted, 19 rejected, 20 to 31 by reason) in a read completing at edge p
+  function void order_counter_bounds(int k, longint p, output int lo, output int hi);
+    lo = 0;
+    hi = 0;
+    foreach (env.decided[i]) begin
+      aw_order_rec o = env.decided[i];
+      longint d = o.e0 + 12;
+      int hits = 0;
+      foreach (o.outcomes[j]) begin
+        bit [7:0] r = o.outcomes[j];
+        if ((k == 18 && r == 0) || (k == 19 && r != 0) || (k >= 20 && k <= 31 && r == k - 19)) hits++;
+      end
+      if (d <= p && hits != 0) hi++;
+      if (d + 8 <= p - 6 && hits == o.outcomes.size()) lo++;
+    end
+  endfunction
+
+  // order and rearm counters against the models once the orders have drained
+  task check_counters();
+    bit [31:0] v;
+    int lo;
+    int hi;
+    for (int k = 18; k <= 31; k++) begin
+      env.apb.read(16'h0100 + 4 * k, v);
+      order_counter_bounds(k, env.apb.last_edge, lo, hi);
+      if (v < lo || v > hi)
+        aw_report::fail("counter", $sformatf("counter %0d read %0d at the end, expected %0d to %0d", k, v, lo, hi));
+    end
+    env.apb.read(16'h0100 + 4 * 57, v);
+    lo = env.kill.rearm_accepted;
+    hi = env.kill.rearm_accepted + env.kill.rearm_unsure;
+    if (v < lo || v > hi)
+      aw_report::fail("counter", $sformatf("counter 57 (rearms accepted) %0d at the end, expected %0d to %0d", v, lo, hi));
+  endtask
+
   task finish();
     aw_scoreboard sb = env.sb;
     sb.final_check(env.now - 300);
     if (env.init_done) check_exposure();
+    if (env.init_done) check_counters();
     // every hole of these tests is filled well inside the gap timer
     aw_report::measure("rtx_frames", env.rtx_frames);
     aw_report::measure("irq_checks", env.irq_checks);
@@ -1092,6 +1128,26 @@ class aw_test_kills extends aw_test;
     cycles(30);
   endtask
 
+  // pin 0 on an instrument, pin 1 on a channel and on the global scope
+  task pin_other_scopes();
+    pin_pulse(0, (3 << 16) | 21);
+    env.apb.write(16'h0060, 21);
+    env.apb.check(16'h0064, 1, 1, "KILL_INST after pin 0");
+    pin_pulse(1, (2 << 16) | 8);
+    rearm_kill(3, 21);
+    rearm_kill(2, 8);
+    cycles(50);
+    check_kill_regs();
+    env.apb.check(16'h0064, 0, 1, "KILL_INST after the pin 0 rearm");
+    pin_pulse(1, 0);
+    rearm_kill(0, 0);
+    cycles(50);
+    env.apb.check(16'h0068, 2, 3, "REARM_STATUS after pin 1 on the global scope");
+    check_kill_regs();
+    env.apb.write(16'h0048, 0);
+    env.apb.write(16'h004C, 0);
+  endtask
+
   virtual task body();
     bit [31:0] refused;
     bring_up();
@@ -1181,6 +1237,7 @@ class aw_test_kills extends aw_test;
     env.apb.check(16'h0064, 0, 1, "KILL_INST after rearm");
     env.apb.write(16'h0048, 0);
     env.apb.write(16'h004C, 0);
+    pin_other_scopes();
 
     // broken pairs
     kill_cmd(2, 5);
