@@ -77,6 +77,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_stale x = new(env);
       t = x;
     end
+    "claim_gap_large": begin
+      aw_test_claim_gap_large x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

@@ -370,3 +370,61 @@ class aw_test_quote_status extends aw_test_credit_base;
     aw_report::measure("requests", env.rtx_frames);
   endtask
 endclass
+
+// a jump claim on feed A that ages past the line timeout and is accepted by a packet more than 4,096 beyond it:
+// the claim resync is followed by a second one, cause 2, past the hole
+class aw_test_claim_gap_large extends aw_test_events;
+  localparam longint unsigned TIMEOUT_NS = 20000;
+  localparam longint unsigned JUMP = 2000;
+  localparam longint unsigned HOLE = 5000;
+  bit [255:0] none[$];
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task wait_lines_idle();
+    while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
+    @(posedge ctl.clk);
+  endtask
+
+  virtual task body();
+    int ch = 18;
+    bit [63:0] claim;
+    bit [63:0] accept;
+    longint t0;
+    bring_up();
+    env.apb.write(16'h0020, 32'(TIMEOUT_NS));
+    cycles(100);
+    drain_ring();
+
+    // channel in step on both lines
+    for (int k = 0; k < 4; k++) void'(env.src.send(ch, none));
+    wait_lines_idle();
+    cycles(200);
+
+    // claim on feed A only, then silence on the channel for longer than the line timeout
+    claim = env.src.send(ch, none, 1, 0, int'(JUMP));
+    wait_lines_idle();
+    cycles(int'(TIMEOUT_NS * 100 / 256) + 1000);
+
+    // feed A's next packet lies HOLE past the claim and accepts it
+    t0 = env.now;
+    accept = env.src.send(ch, none, 1, 0, int'(HOLE - 1));
+    if (accept != claim + HOLE) aw_report::fail("tb", $sformatf("accepting packet 0x%0h, planned 0x%0h", accept, claim + HOLE));
+    env.kill.events.add(8'h04, (5 << 8) | ch, 32'hFF1F, t0, t0 + 2000);
+    env.kill.events.add(8'h04, (2 << 8) | ch, 32'hFF1F, t0, t0 + 2000);
+    wait_lines_idle();
+    cycles(300);
+    env.tbl.watch.resync_at(ch, claim);
+    env.tbl.watch.resync_at(ch, accept);
+
+    // the channel goes on from the accepting packet on both lines
+    for (int k = 0; k < 8; k++) void'(env.src.send(ch, none));
+    wait_lines_idle();
+    cycles(500);
+    drain_ring();
+    env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
+    env.apb.check(16'h0100 + 4 * 62, 0, '1, "counter 62 (requests)");
+  endtask
+endclass
