@@ -81,6 +81,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_gap_large x = new(env);
       t = x;
     end
+    "line_outcomes": begin
+      aw_test_line_outcomes x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

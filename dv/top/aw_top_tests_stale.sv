@@ -428,3 +428,86 @@ class aw_test_claim_gap_large extends aw_test_events;
     env.apb.check(16'h0100 + 4 * 62, 0, '1, "counter 62 (requests)");
   endtask
 endclass
+
+// sequencer outcomes that only the lagging feed line gives: a declared gap filled from feed A and from feed B,
+// and a session change seen first on feed B
+class aw_test_line_outcomes extends aw_test_events;
+  bit [255:0] none[$];
+
+  function new(aw_env env);
+    super.new(env);
+    expect_no_rtx = 0;
+  endfunction
+
+  task wait_lines_idle();
+    while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
+    @(posedge ctl.clk);
+  endtask
+
+  function bit requested(int ch, bit [63:0] seq);
+    foreach (env.rtx_log[i]) if (env.rtx_log[i].chan == ch && env.rtx_log[i].first == seq) return 1;
+    return 0;
+  endfunction
+
+  virtual task body();
+    int fill_a = 16;
+    int fill_b = 17;
+    int change_b = 15;
+    bit [63:0] lost_a;
+    bit [63:0] lost_b;
+    bit [63:0] claim;
+    longint t0;
+    bring_up();
+    cycles(100);
+    drain_ring();
+    for (int k = 0; k < 3; k++) begin
+      void'(env.src.send(fill_a, none));
+      void'(env.src.send(fill_b, none));
+      void'(env.src.send(change_b, none));
+    end
+    wait_lines_idle();
+    cycles(200);
+
+    // holes revealed on one line while the other stays silent on the channel, so both are declared by time
+    lost_a = env.src.send(fill_a, none, 0, 0);
+    void'(env.src.send(fill_a, none, 0, 1));
+    lost_b = env.src.send(fill_b, none, 0, 0);
+    void'(env.src.send(fill_b, none, 1, 0));
+    wait_lines_idle();
+    cycles(9500);
+    if (!requested(fill_a, lost_a)) aw_report::fail("rtx", $sformatf("channel %0d: no request for 0x%0h", fill_a, lost_a));
+    if (!requested(fill_b, lost_b)) aw_report::fail("rtx", $sformatf("channel %0d: no request for 0x%0h", fill_b, lost_b));
+
+    // the silent lines deliver the lost packets late, each the gap's next awaited sequence
+    env.src.resend(fill_a, lost_a, none, 1, 0);
+    env.src.resend(fill_b, lost_b, none, 0, 1);
+    wait_lines_idle();
+    cycles(300);
+
+    // feed B starts a new session, and feed A's copy of the same packet confirms it
+    env.src.session[change_b] += 1;
+    claim = env.src.send(change_b, none, 0, 1);
+    wait_lines_idle();
+    cycles(100);
+    t0 = env.now;
+    env.src.resend(change_b, claim, none, 1, 0);
+    env.kill.events.add(8'h04, (5 << 8) | change_b, 32'hFF1F, t0, t0 + 2000);
+    wait_lines_idle();
+    cycles(300);
+    env.tbl.watch.resync_at(change_b, claim);
+    for (int k = 0; k < 4; k++) begin
+      void'(env.src.send(fill_a, none));
+      void'(env.src.send(fill_b, none));
+      void'(env.src.send(change_b, none));
+    end
+    wait_lines_idle();
+    cycles(500);
+    drain_ring();
+
+    env.apb.check(16'h0100 + 4 * (32 + 6), 1, '1, "counter 38 (gap fills from feed A)");
+    env.apb.check(16'h0100 + 4 * (40 + 6), 1, '1, "counter 46 (gap fills from feed B)");
+    env.apb.check(16'h0100 + 4 * (40 + 4), 1, '1, "counter 44 (session changes on feed B)");
+    env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
+    env.apb.check(16'h0100 + 4 * 62, env.rtx_frames, '1, "counter 62 (requests)");
+  endtask
+endclass

@@ -347,3 +347,11 @@ top_claim_gap_large_TOP := tb_top
 top_claim_gap_large_DUT := aw_ptr_top
 top_claim_gap_large_SEEDS := 1 2
 top_claim_gap_large_ARGS := +test=claim_gap_large +max_cycles=200000 $(TOP_ARGS)
+
+TESTS += top_line_outcomes
+
+top_line_outcomes_F := dv/top/top.f
+top_line_outcomes_TOP := tb_top
+top_line_outcomes_DUT := aw_ptr_top
+top_line_outcomes_SEEDS := 1 2
+top_line_outcomes_ARGS := +test=line_outcomes +max_cycles=200000 $(TOP_ARGS)
