@@ -85,6 +85,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_line_outcomes x = new(env);
       t = x;
     end
+    "no_cell": begin
+      aw_test_no_cell x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

@@ -511,3 +511,48 @@ class aw_test_line_outcomes extends aw_test_events;
     env.apb.check(16'h0100 + 4 * 62, env.rtx_frames, '1, "counter 62 (requests)");
   endtask
 endclass
+
+// feed A alone fills the packet buffer with packets held behind holes that no timer declares, so later frames
+// find no free cell
+class aw_test_no_cell extends aw_test;
+  localparam int CHANNELS = 8;
+  localparam int HELD = 600;
+  localparam int CELLS = 4096;
+  bit [255:0] none[$];
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit [31:0] used;
+    bit [31:0] dropped;
+    bring_up();
+    env.apb.write(16'h0024, 900000);
+    for (int k = 0; k < 2; k++) for (int c = 0; c < CHANNELS; c++) void'(env.src.send(c, none));
+    while (env.src.pending() > 0) @(posedge ctl.clk);
+    cycles(300);
+
+    // one packet lost on both lines per channel, then feed A runs on alone
+    keepalive_on = 0;
+    for (int c = 0; c < CHANNELS; c++) void'(env.src.send(c, none, 0, 0));
+    for (int k = 0; k < HELD; k++) for (int c = 0; c < CHANNELS; c++) void'(env.src.send(c, none, 1, 0));
+    while (env.src.pending() > 0) @(posedge ctl.clk);
+    cycles(300);
+
+    env.apb.read(16'h002C, used);
+    env.apb.read(16'h0100 + 4 * 13, dropped);
+    aw_report::measure("buffer_cells_used", used);
+    aw_report::measure("no_cell_drops", dropped);
+    if (dropped < CHANNELS * HELD - CELLS)
+      aw_report::fail("counter", $sformatf("counter 13 (NO_CELL) %0d, at least %0d expected", dropped,
+                                           CHANNELS * HELD - CELLS));
+
+    // the held packets leave only by a declaration, so a reset ends the case
+    env.tbl.watch.enabled = 0;
+    assert_reset();
+    wait_init();
+    keepalive_on = 1;
+    cycles(500);
+  endtask
+endclass

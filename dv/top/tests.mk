@@ -355,3 +355,11 @@ top_line_outcomes_TOP := tb_top
 top_line_outcomes_DUT := aw_ptr_top
 top_line_outcomes_SEEDS := 1 2
 top_line_outcomes_ARGS := +test=line_outcomes +max_cycles=200000 $(TOP_ARGS)
+
+TESTS += top_no_cell
+
+top_no_cell_F := dv/top/top.f
+top_no_cell_TOP := tb_top
+top_no_cell_DUT := aw_ptr_top
+top_no_cell_SEEDS := 1 2
+top_no_cell_ARGS := +test=no_cell +max_cycles=300000 $(TOP_ARGS)
