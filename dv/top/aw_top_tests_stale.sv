@@ -503,3 +503,189 @@ class aw_test_ptp_step extends aw_test_credit_base;
     return n;
   endfunction
 endclass
+
+// a jump claim on feed A that ages past the line timeout and is accepted by a packet more than 4,096 beyond it:
+// the claim resync is followed by a second one, cause 2, past the hole
+class aw_test_claim_gap_large extends aw_test_events;
+  localparam longint unsigned TIMEOUT_NS = 20000;
+  localparam longint unsigned JUMP = 2000;
+  localparam longint unsigned HOLE = 5000;
+  bit [255:0] none[$];
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task wait_lines_idle();
+    while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
+    @(posedge ctl.clk);
+  endtask
+
+  virtual task body();
+    int ch = 18;
+    bit [63:0] claim;
+    bit [63:0] accept;
+    longint t0;
+    bring_up();
+    env.apb.write(16'h0020, 32'(TIMEOUT_NS));
+    cycles(100);
+    drain_ring();
+
+    // channel in step on both lines
+    for (int k = 0; k < 4; k++) void'(env.src.send(ch, none));
+    wait_lines_idle();
+    cycles(200);
+
+    // claim on feed A only, then silence on the channel for longer than the line timeout
+    claim = env.src.send(ch, none, 1, 0, int'(JUMP));
+    wait_lines_idle();
+    cycles(int'(TIMEOUT_NS * 100 / 256) + 1000);
+
+    // feed A's next packet lies HOLE past the claim and accepts it
+    t0 = env.now;
+    accept = env.src.send(ch, none, 1, 0, int'(HOLE - 1));
+    if (accept != claim + HOLE) aw_report::fail("tb", $sformatf("accepting packet 0x%0h, planned 0x%0h", accept, claim + HOLE));
+    env.kill.events.add(8'h04, (5 << 8) | ch, 32'hFF1F, t0, t0 + 2000);
+    env.kill.events.add(8'h04, (2 << 8) | ch, 32'hFF1F, t0, t0 + 2000);
+    wait_lines_idle();
+    cycles(300);
+    env.tbl.watch.resync_at(ch, claim);
+    env.tbl.watch.resync_at(ch, accept);
+
+    // the channel goes on from the accepting packet on both lines
+    for (int k = 0; k < 8; k++) void'(env.src.send(ch, none));
+    wait_lines_idle();
+    cycles(500);
+    drain_ring();
+    env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
+    env.apb.check(16'h0100 + 4 * 62, 0, '1, "counter 62 (requests)");
+  endtask
+endclass
+
+// sequencer outcomes that only the lagging feed line gives: a declared gap filled from feed A and from feed B,
+// and a session change seen first on feed B
+class aw_test_line_outcomes extends aw_test_events;
+  bit [255:0] none[$];
+
+  function new(aw_env env);
+    super.new(env);
+    expect_no_rtx = 0;
+  endfunction
+
+  task wait_lines_idle();
+    while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
+    @(posedge ctl.clk);
+  endtask
+
+  function bit requested(int ch, bit [63:0] seq);
+    foreach (env.rtx_log[i]) if (env.rtx_log[i].chan == ch && env.rtx_log[i].first == seq) return 1;
+    return 0;
+  endfunction
+
+  virtual task body();
+    int fill_a = 16;
+    int fill_b = 17;
+    int change_b = 15;
+    bit [63:0] lost_a;
+    bit [63:0] lost_b;
+    bit [63:0] claim;
+    longint t0;
+    bring_up();
+    cycles(100);
+    drain_ring();
+    for (int k = 0; k < 3; k++) begin
+      void'(env.src.send(fill_a, none));
+      void'(env.src.send(fill_b, none));
+      void'(env.src.send(change_b, none));
+    end
+    wait_lines_idle();
+    cycles(200);
+
+    // holes revealed on one line while the other stays silent on the channel, so both are declared by time
+    lost_a = env.src.send(fill_a, none, 0, 0);
+    void'(env.src.send(fill_a, none, 0, 1));
+    lost_b = env.src.send(fill_b, none, 0, 0);
+    void'(env.src.send(fill_b, none, 1, 0));
+    wait_lines_idle();
+    cycles(9500);
+    if (!requested(fill_a, lost_a)) aw_report::fail("rtx", $sformatf("channel %0d: no request for 0x%0h", fill_a, lost_a));
+    if (!requested(fill_b, lost_b)) aw_report::fail("rtx", $sformatf("channel %0d: no request for 0x%0h", fill_b, lost_b));
+
+    // the silent lines deliver the lost packets late, each the gap's next awaited sequence
+    env.src.resend(fill_a, lost_a, none, 1, 0);
+    env.src.resend(fill_b, lost_b, none, 0, 1);
+    wait_lines_idle();
+    cycles(300);
+
+    // feed B starts a new session, and feed A's copy of the same packet confirms it
+    env.src.session[change_b] += 1;
+    claim = env.src.send(change_b, none, 0, 1);
+    wait_lines_idle();
+    cycles(100);
+    t0 = env.now;
+    env.src.resend(change_b, claim, none, 1, 0);
+    env.kill.events.add(8'h04, (5 << 8) | change_b, 32'hFF1F, t0, t0 + 2000);
+    wait_lines_idle();
+    cycles(300);
+    env.tbl.watch.resync_at(change_b, claim);
+    for (int k = 0; k < 4; k++) begin
+      void'(env.src.send(fill_a, none));
+      void'(env.src.send(fill_b, none));
+      void'(env.src.send(change_b, none));
+    end
+    wait_lines_idle();
+    cycles(500);
+    drain_ring();
+
+    env.apb.check(16'h0100 + 4 * (32 + 6), 1, '1, "counter 38 (gap fills from feed A)");
+    env.apb.check(16'h0100 + 4 * (40 + 6), 1, '1, "counter 46 (gap fills from feed B)");
+    env.apb.check(16'h0100 + 4 * (40 + 4), 1, '1, "counter 44 (session changes on feed B)");
+    env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
+    env.apb.check(16'h0100 + 4 * 62, env.rtx_frames, '1, "counter 62 (requests)");
+  endtask
+endclass
+
+// feed A alone fills the packet buffer with packets held behind holes that no timer declares, so later frames
+// find no free cell
+class aw_test_no_cell extends aw_test;
+  localparam int CHANNELS = 8;
+  localparam int HELD = 600;
+  localparam int CELLS = 4096;
+  bit [255:0] none[$];
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit [31:0] used;
+    bit [31:0] dropped;
+    bring_up();
+    env.apb.write(16'h0024, 900000);
+    for (int k = 0; k < 2; k++) for (int c = 0; c < CHANNELS; c++) void'(env.src.send(c, none));
+    while (env.src.pending() > 0) @(posedge ctl.clk);
+    cycles(300);
+
+    // one packet lost on both lines per channel, then feed A runs on alone
+    keepalive_on = 0;
+    for (int c = 0; c < CHANNELS; c++) void'(env.src.send(c, none, 0, 0));
+    for (int k = 0; k < HELD; k++) for (int c = 0; c < CHANNELS; c++) void'(env.src.send(c, none, 1, 0));
+    while (env.src.pending() > 0) @(posedge ctl.clk);
+    cycles(300);
+
+    env.apb.read(16'h002C, used);
+    env.apb.read(16'h0100 + 4 * 13, dropped);
+    aw_report::measure("buffer_cells_used", used);
+    aw_report::measure("no_cell_drops", dropped);
+    if (dropped < CHANNELS * HELD - CELLS)
+      aw_report::fail("counter", $sformatf("counter 13 (NO_CELL) %0d, at least %0d expected", dropped,
+                                           CHANNELS * HELD - CELLS));
+
+    // the held packets leave only by a declaration, so a reset ends the case
+    env.tbl.watch.enabled = 0;
+    assert_reset();
+    wait_init();
+    keepalive_on = 1;
+    cycles(500);
+  endtask
+endclass

@@ -353,3 +353,27 @@ feed_claim_lagging_TOP := tb_top
 feed_claim_lagging_DUT := aw_ptr_top
 feed_claim_lagging_SEEDS := 1 2
 feed_claim_lagging_ARGS := +test=feed_claim_lagging +max_cycles=300000 $(FEED_ARGS)
+
+TESTS += top_claim_gap_large
+
+top_claim_gap_large_F := dv/top/top.f
+top_claim_gap_large_TOP := tb_top
+top_claim_gap_large_DUT := aw_ptr_top
+top_claim_gap_large_SEEDS := 1 2
+top_claim_gap_large_ARGS := +test=claim_gap_large +max_cycles=200000 $(TOP_ARGS)
+
+TESTS += top_line_outcomes
+
+top_line_outcomes_F := dv/top/top.f
+top_line_outcomes_TOP := tb_top
+top_line_outcomes_DUT := aw_ptr_top
+top_line_outcomes_SEEDS := 1 2
+top_line_outcomes_ARGS := +test=line_outcomes +max_cycles=200000 $(TOP_ARGS)
+
+TESTS += top_no_cell
+
+top_no_cell_F := dv/top/top.f
+top_no_cell_TOP := tb_top
+top_no_cell_DUT := aw_ptr_top
+top_no_cell_SEEDS := 1 2
+top_no_cell_ARGS := +test=no_cell +max_cycles=300000 $(TOP_ARGS)
