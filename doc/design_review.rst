@@ -474,7 +474,9 @@ plan.
      - high
      - Only a packet of the current session inside the window and at or below the highest sequence seen counts
        as evidence, and a declaration by evidence that would find no free slot is not made.
-     - @@RV2-1@@
+     - ``feed_seq_forged_evidence`` (three forged variants, plus a joint loss on a fourth channel that is still
+       declared and recovered). A declaration by evidence is still made without a free gap slot:
+       ``feed_seq_forged_evidence_below``, ``feed_gaps_nine`` and ``top_recovery`` fail and are listed.
    * - RV2-2
      - Feed B lags by 10 µs and delivers one forged jump. Every later B packet is below ``E``, so under
        own-line clearing nothing clears B's claim, the channel is stale for a line timeout and the claim is then
@@ -482,7 +484,8 @@ plan.
      - high
      - A line's claim is also cleared by a later packet of its own line below ``E + 1024`` whose sequence is
        above the last that line delivered.
-     - @@RV2-2@@
+     - ``feed_seq_claim_lag`` (a forged jump and a forged session claim on feed B, lagging 15 µs: one jump, one
+       session change, no resync, both claims cleared), ``feed_claim_lagging``.
    * - RV2-3
      - The watchdog keeps one claim time per channel while claims are cleared per line. A forged B claim and a
        later A session claim stand together; B's next packet clears B's claim and the watchdog drops its only
@@ -490,7 +493,8 @@ plan.
      - high
      - On every claim change the arbiter reports the ingress time of the oldest claim still standing, or a
        clear when none stands.
-     - @@RV2-3@@
+     - ``feed_seq_claim_oldest``; assertion ``a_open_oldest`` in ``aw_feed_arb_claim_chk``. Every CLAIM_OPEN
+       now loads the watchdog's claim time (``ctrl_wd``, ``ctrl_wd_long``, ``top_stale``).
    * - RV2-4
      - The claiming line lost the first packet of a jump or a new session, so its claim lies one above the
        other line's confirming packet. The resync sets ``E`` at the claim and the confirming packet is dropped
@@ -498,7 +502,8 @@ plan.
      - high
      - An accepted claim sets ``E`` and the highest sequence seen to the lower of the claim's sequence and the
        accepting packet's.
-     - @@RV2-4@@
+     - ``feed_seq_claim_lower`` (a jump from 5,000 to 100,000 and a session restart at 1, with the claiming
+       line losing its first one or first three packets), ``feed_session_gap``.
    * - RV2-5
      - In the planned intake, the tail register holds the last packet of a walk pass, but a filled hole closes at
        the highest sequence seen when it was filled. Packets at ``E`` during the walk extend the pass beyond it,
@@ -545,7 +550,8 @@ plan.
        unanswerable gap until the watermark resync.
      - medium
      - A session claim never moves down to a lone lower packet of its line.
-     - @@RV2-10@@
+     - ``feed_seq_claim_down``. A forged low packet on the confirming line still sets ``E``:
+       ``feed_seq_claim_down_other`` fails and is listed.
    * - RV2-11
      - In the planned intake, a parked packet exactly a window ahead of a pending tail position parks again,
        and no pass is queued to move the tail, so the channel hangs.
