@@ -448,6 +448,33 @@ Verification findings
      - The first request falls due at the reveal time plus ``GAP_TIMER`` plus 1 µs and is dropped when the gap
        completes or is cancelled first.
      - ``gap_rec_first``, ``feed_seq_both_lose_no_request``, ``feed_arb_joint``.
+   * - VF-9
+     - A channel advances over 1,023 held packets while live packets of it arrive inside the window. The
+       ring-distance test fired only when the packet's offset from ``E`` plus the walk count reached 2,048, so a
+       packet was held into a ring slot the walk had still to read, and the walk moved that packet, 1,024 above,
+       in place of the one due.
+     - high
+     - A ring write waits at s2 while the offset plus the walk count is at least 1,024, so the walk reads every
+       slot before it is written again.
+     - ``feed_seq_walk_ahead``, ``feed_walk``; assertion ``a_ring_write_near`` in ``aw_feed_arb_judge_chk``.
+   * - VF-10
+     - The decoder picked its next pop only after the last cell of the previous packet, so a single-cell packet
+       cost 8 cycles and a backlog (an advance over 1,023 held packets, or a merge of recovered packets) never
+       drained under live load.
+     - high
+     - Pops run ahead of the cell stream, which returns packets in pop order, and the buffer's job queue credit
+       bounds the packets in flight. The pick made beside a pop leaves the popped channel out, because the
+       buffer's registered ready still shows it.
+     - ``msg_dec_packet_rate`` (0.334 single-cell packets per cycle on one channel and 0.437 on 32, against
+       0.125), ``msg_dec_random``, ``msg_dec_withdraw``, ``feed_walk``; assertions ``a_cell_in_pop_order``,
+       ``a_pop_not_repeated``.
+   * - VF-11
+     - A forged new-session packet below the true start on the line that confirms a session claim sets ``E``
+       there, because an accepted claim resyncs at the lower of the claim and the accepting packet, and the range
+       below the true start is requested and never answered.
+     - medium
+     - None in this release (README known issues).
+     - ``feed_seq_claim_down_other`` (fails, listed).
 
 Review of the intake, declaration and session plan
 --------------------------------------------------

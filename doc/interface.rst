@@ -461,7 +461,8 @@ A loss on both feed lines of ``k`` consecutive packets is declared when the othe
 above the loss, so the window does not limit it while ``k`` is below 1,024. Packets of the leading line that fall
 beyond the window meanwhile are dropped as forward jumps, and the lagging line's copies of them are applied after
 the declaration. A loss of 1,024 packets or more is confirmed as a jump by both lines and resyncs the channel, so
-a gap larger than 4,096 packets (resync cause 2) cannot arise from the feed lines.
+a loss on both lines never makes a gap larger than 4,096 packets. Resync cause 2 follows only a claim accepted by
+ageing at a packet of the claiming line more than 4,096 beyond it.
 
 A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the
 buffer reaches seven eighths of 4,096 cells about 73 µs after the gap. The first request leaves 21 µs after the
