@@ -618,7 +618,8 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
      - medium
      - Slots are one-hot vectors, every slot's successor two steps on is formed in parallel, so the walk is three
        steps deep. The stage 2 pop walk is one-hot too, and the engine is split into three modules.
-     - ``top_stale``, ``top_gap_threshold`` (outcomes unchanged); ``make synth`` (+110.9 ps as written).
+     - ``top_stale``, ``top_gap_threshold`` (outcomes unchanged); ``make synth`` (the chain walk is no longer
+       among the 5,000 worst endpoints as written; the stage 2 head slot into stage 3 fails by 252.0 ps).
    * - TR-2
      - The release read the 64-entry exposure array straight into the low-half subtraction, the estimate's
        worst path (+39.1 ps).
@@ -627,7 +628,8 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
        order's exposure is registered at edge 10 with a release forwarded.
      - ``risk_pipe_credit`` (releases swept across the next order's exposure read), ``risk_pipe_reports``,
        ``risk_pipe_random``; assertions ``a_head_expo_current``, ``a_head_amount_current``,
-       ``a_res_expo_current``; ``make synth`` (+493.1 ps as written).
+       ``a_res_expo_current``; ``make synth`` (the release's low half is no longer among the 5,000 worst
+       endpoints as written; the high-half write fails by 116.2 ps).
    * - TR-3
      - ``make elab`` warned (SV-276) that three reads in ``aw_stale_wd_out`` could pass the end of their
        vectors.
@@ -641,5 +643,5 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
      - medium
      - The record is staged for a cycle before its queue, and free record slots load every cycle, so only the
        owed bits wait on the late push. Decision latency and every latch bound are unchanged.
-     - ``ctrl_kill``, ``ctrl_kill_pairs``, ``top_kills``; ``aw_kill_ctl`` synthesized alone (+458.7 ps as
-       written on the ``ptp_time`` path).
+     - ``ctrl_kill``, ``ctrl_kill_pairs``, ``top_kills``; ``make synth`` (the ``ptp_time`` path is no longer
+       among the 5,000 worst endpoints as written; the tick update fails by 125.1 ps).
