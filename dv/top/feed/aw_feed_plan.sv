@@ -391,7 +391,7 @@ class aw_feed_rec_tests;
     plan.lead = 0;
   endfunction
 
-  // Contract 5: both lines carry channel 12 in frames of 45 quotes back to back, and one of its
+  // sweeper share: both lines carry channel 12 in frames of 45 quotes back to back, and one of its
   // packets is lost on both lines, so about 3,000 cells of quotes queue behind its gap until the
   // answer comes 40 us after the request. Just after that answer releases the queue, channel 11
   // changes session 17 times in 17 consecutive packets on both lines, each confirmed at its own
