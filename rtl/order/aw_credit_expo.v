@@ -97,6 +97,7 @@ module aw_credit_expo (
   wire    [          W-1:0] rel_expo;
   wire    [         HALF:0] rel_diff_lo;
   wire    [         HALF:0] rel_diff_hi;
+  wire    [          W-1:0] rel_expo_new;
   wire                      rel_refuse;
   wire                      rel_write;
 
@@ -147,7 +148,7 @@ module aw_credit_expo (
 
   always @(posedge clk) begin
     if (res_pre_hit) begin
-      res_expo_q <= {rel_diff_hi[HALF-1:0], rel_diff_lo_s1};
+      res_expo_q <= rel_expo_new;
     end else begin
       res_expo_q <= expo_q[res_client_q[9]];
     end
@@ -263,7 +264,7 @@ module aw_credit_expo (
 
   always @(posedge clk) begin
     if (pre_rel_hit) begin
-      head_expo_q <= {rel_diff_hi[HALF-1:0], rel_diff_lo_s1};
+      head_expo_q <= rel_expo_new;
     end else if (pre_res_hit) begin
       head_expo_q <= res_sum_s12;
     end else begin
@@ -277,6 +278,7 @@ module aw_credit_expo (
   assign rel_diff_lo = {1'b0, rel_expo[HALF-1:0]} - {1'b0, head_amount[HALF-1:0]};
   assign rel_diff_hi = {1'b0, rel_expo_hi_s1} - {1'b0, rel_amount_hi_s1} -
       {{HALF{1'b0}}, rel_borrow_s1};
+  assign rel_expo_new = {rel_diff_hi[HALF-1:0], rel_diff_lo_s1};
   assign rel_refuse = rel_diff_hi[HALF];
   assign rel_write = rel_valid_s1 && !rel_refuse;
 
@@ -306,7 +308,7 @@ module aw_credit_expo (
         expo_q[i] <= {W{1'b0}};
       end
     end else if (rel_write) begin
-      expo_q[rel_client_s1] <= {rel_diff_hi[HALF-1:0], rel_diff_lo_s1};
+      expo_q[rel_client_s1] <= rel_expo_new;
     end else if (res_write) begin
       expo_q[res_client_s12] <= res_sum_s12;
     end
