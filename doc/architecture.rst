@@ -196,6 +196,8 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
      - slot stages s3 and s4 (operations, outcomes, hole events) and the operation queue
    * - ``aw_feed_arb_line``
      - line timers and their per-line pulses
+   * - ``aw_feed_arb_park``
+     - the deferred store of 1,024 descriptors, per channel its entry count and blocked flag
 
 Intake issues a slot on even cycles and the walk reads the ring on odd ones, so the ring and every channel field
 have one writer in any cycle. A slot reads its channel's fields at s1 and decides at s2. It carries out exactly one
@@ -235,7 +237,7 @@ so a declaration by evidence costs no request when the lagging line or a reorder
 The due time of a marked declaration is formed at s2 from the front reveal time and ``GAP_TIMER`` plus 1,000 (both
 halves summed at s1, the carry added at s2) and kept per channel in a 64-bit register until the walk issues the
 declaration. A channel therefore has at most one declaration marked and not yet issued. A second declaration of
-the channel waits at s2 until the walk issues the first, and intake on every line waits with it. A declaration of an accepted claim's range leaves from its
+the channel parks until the walk issues the first (see Deferred intake). A declaration of an accepted claim's range leaves from its
 slot and carries the accepting packet's ingress time plus ``GAP_TIMER`` plus 1,000, summed over s3 and s4 in
 ``aw_feed_arb_out``.
 
@@ -248,7 +250,7 @@ the ring at ``E``, moves ``E`` past the hole and the held run above it, and adds
 issues the declaration when it reaches the mark, after the moves of earlier packets and before those of later
 ones, and then skips the hole.
 
-A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) waits at s2 while its
+A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) parks while its
 channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its mark,
 and the wait ends when the walk issues the declaration at that position. Gap recovery therefore has
 opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
@@ -257,12 +259,10 @@ gap it declared (DR-09).
 The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
 arrives while its channel's walk runs is held and moved by the walk, and its outcome is still ``applied``. A ring
 slot is written only while the walk is less than a window behind it. A packet that would write further ahead
-waits at s2 until the walk catches up, which takes at most two cycles per position left.
+parks until the walk ends.
 
-A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. It waits at s2 until
-the channel's walk has finished, so that every packet the walk still owes is applied before the drop. Intake on
-every line waits with it, for up to about 4,000 cycles after a long advance, and the receivers drop frames under
-NO_CELL meanwhile (``feed_seq_stall_free`` measures it). The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
+A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. It parks until the
+channel's walk has finished, so that every packet the walk still owes is applied before the drop. The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
 new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync sets ``E`` lower (an accepted
 session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
 resync of the arbiter.
@@ -307,22 +307,19 @@ cycles after its judge cycle and frames are at least eight cycles apart, so at m
 its way to a queue at any time. The queue therefore never overflows, however long the packet buffer holds the
 list port back.
 
-Planned intake without stalls
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Deferred intake
+^^^^^^^^^^^^^^^
 
-The design in this section and the two after it is planned and not built. It was model-checked in
-``model/feed_pipe.m`` and reviewed, and the review found faults in it that must be fixed before its RTL is
-written (RV2-5 to RV2-8, RV2-11 and RV2-13 in ``doc/design_review.rst``). The built block stalls as described
-above.
+No channel's walk, resync or declaration holds up another channel's descriptors. A descriptor that has to wait
+for its own channel is set aside in one shared deferred store, ``aw_feed_arb_park``, and the intake moves on.
+The store is a FIFO of 1,024 entries in ``aw_ram_1r1w``. Each entry holds the channel, the line, the twin flag,
+the session, the sequence, the cell and the ingress time of one descriptor (180 bits at full size). Per channel
+the module keeps a count of its entries in the store (11 bits) and a blocked flag.
 
-No channel's walk, resync or declaration may hold up another channel's descriptors. A descriptor that has to wait
-for its own channel is therefore set aside in the channel's parked list, and the intake moves on. Each channel has
-a blocked flag, set by a slot that parks a descriptor and cleared when the channel's walk ends or issues the
-channel's marked declaration, whichever the parked head waits for. A channel is diverted while it is blocked or its
-parked list is not empty. On an even cycle, the intake head of a diverted channel is appended to its list without
-a slot, and that cycle's slot goes to a declaration request or a replay. A slot that meets one of the waits below
-parks its descriptor: an intake descriptor is appended to its channel's empty list, and a replayed one stays at
-the head of its list.
+A slot that meets one of the waits below parks its descriptor and sets its channel's blocked flag. A descriptor
+from the intake is appended to the store and leaves the intake queue. A replayed descriptor stays at the head of
+the store. The walk clears the flag when it issues the channel's last position or the channel's marked
+declaration, whichever comes first. A replay whose wait has not ended parks again.
 
 .. list-table::
    :header-rows: 1
@@ -335,63 +332,76 @@ the head of its list.
      - the walk ends
    * - fill candidate behind a marked declaration
      - the walk issues the declaration
-   * - second declaration while one is marked
-     - the walk issues the first
+   * - second declaration while one is marked, or while 1,024 or more positions are left to walk
+     - the walk issues the first, or ends
 
-Once a descriptor of a channel is parked, every later one is parked behind it until the list is empty, so a
-channel's descriptors are still judged in ingress-time order. The stored entry keeps the line and the twin flag
-of the descriptor at intake, so a replayed descriptor meets exactly the rules it would have met at the head. A
-declaration request for a channel with parked descriptors compares the deadline with the ingress time of the
-parked head instead of the intake head. The pipeline model ``model/feed_pipe.m`` checks the diversion, the blocked
-flag and the replay against a one-at-a-time reference (``PARK``).
+A channel is diverted while it is blocked or has entries in the store. On an even cycle, an intake head of a
+diverted channel is appended to the store without a slot. The slot of that cycle goes to the first of:
 
-``aw_feed_arb_park`` holds 1,024 entries of 175 bits (line, twin flag, session, sequence, cell, ingress time) in
-``aw_ram_1r1w``, a next-link RAM of 1,024 x 10 bits, a free list of entry numbers and, per channel, the head,
-tail and count in flops. It takes at most one append per cycle (diversions on even cycles, parking at s2 on odd
-ones). On each odd cycle it reads the head entry of the channel it offers next, so the entry is in a register at
-the following s1. A channel is ready while its list is not empty and it is not blocked. The choice is round robin
-over ready channels, except that a channel whose head is a resync goes first. A replay whose slot gives it a
-verdict or a resync is popped; one whose slot parks it again stays at the head.
+#. a declaration request from the scan,
+#. the intake head, when its channel is not diverted,
+#. the store head, when its entry has been read and its channel is not blocked.
 
-A full store cannot take a descriptor that must park. That descriptor is freed with ``AW_LOP_FREE_PKT`` and
-reported on ``arb_park_drop`` (one bit per line), which the control unit adds to the NO_CELL counter. Its
-sequence is then missing as if its line had lost it, and the rules of holes and gaps recover it. The store holds
-2,730 cycles of all three lines at full rate, which covers a channel that carries every line for a whole
-full-window walk (2 x 1,023 cycles and its start).
+A slot's verdict pops its descriptor from the intake or from the store. A declaration, a resync or the two-cycle
+reload of the front reveal time leaves the descriptor where it is, and the next slot looks at it again. Because
+every descriptor of a diverted channel goes into the store behind the ones already there, and the store is
+replayed in order, the descriptors of one channel are still judged in ingress-time order.
 
-Planned throughput and bounds
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+The store is read on odd cycles, so that the head entry is in the RAM's output register at the next s1. During
+the s2 of a replay the entry after it is read, on the guess that the replay is popped. When it is not, the next
+slot takes no replay and the head is read again, so one slot is lost and no entry is judged twice (RV2-7). An
+entry appended in the cycle of its read is not yet valid, and is read again two cycles later.
+
+The scan makes no request for a channel that is diverted, has a declaration marked and not yet issued, or has
+1,024 or more positions left to walk, and a declaration slot for a channel that is diverted by its s2 does
+nothing. A declaration request therefore never takes a slot that cannot declare (RV2-6). A deferred descriptor
+that arrived after the deadline declares the hole at its own slot.
+
+A replay exactly a window ahead of the walk parks until the walk has ended, which always follows, because a
+positive walk count always has its walk queued. No tail of a pass is kept back, so no pass is needed to release
+it (RV2-11).
+
+When the store is full, an intake head that must be diverted takes a slot instead, and an intake descriptor that
+must park is not appended. Either is freed at its s2 with ``AW_LOP_FREE_PKT``, gets no outcome, and is reported on
+``arb_park_drop`` (one bit per line), which the control unit adds to the NO_CELL counter of its line. Its sequence
+is then missing as if its line had lost it, and the hole and gap rules recover it (RV2-13).
+
+Deferred intake throughput and bounds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A slot is issued every two cycles, and the three lines deliver at most three descriptors in eight cycles. A
-diverted descriptor uses no slot. A replay takes every slot that no declaration request and no undiverted intake
-descriptor takes, so at full input the parked lists drain at least one descriptor per eight cycles faster than
-the parked channels receive new ones. The intake queues leave at one descriptor per two cycles apart from
-declaration slots and the two-cycle reload of the front reveal time, so ``seq_rx_room`` falls only when the list
-port holds the operation queue back.
+diverted descriptor uses no slot, so the intake queues leave at one descriptor per slot apart from declaration
+slots and front reloads, and ``seq_rx_room`` falls only when the list port holds the operation queue back. The
+store is replayed in every slot that the scan and the undiverted intake leave, which at full input is at least
+one slot in four once the intake queues' backlog of 24 descriptors has been served.
 
 The walk moves one position every two cycles while the operation queue has room, so a walk of ``r`` positions
-ends within ``2r + 6`` cycles of leaving the walk queue, and walks start in the order their channels entered it. A
-channel's parked list of ``P`` descriptors then drains within ``8P + 16`` cycles. So every descriptor a channel
-parks is judged within ``2W + 8P + 48`` cycles of its parking, where ``W`` counts the walk positions queued
-ahead of it and in its own walk, and ``P`` the descriptors it has parked by the end of that walk.
+ends within ``2r + 6`` cycles of leaving the walk queue. Each channel has at most one walk queued, and walks leave
+in the order their channels entered the queue. A descriptor that parks is judged within
+``2W + 8(Q + A) + 224`` cycles of its parking, where:
 
-Planned parking and the watchdog
+* ``W`` counts the walk positions that end before its wait does: those of the walks queued ahead of its channel's
+  walk, of its own walk, and of the walk of every channel whose entry is ahead of it in the store and blocked,
+* ``Q`` counts the entries ahead of it in the store,
+* ``A`` counts the declaration slots and the slots of actions other than a verdict taken meanwhile.
+
+The 224 cycles cover the intake backlog and the first replay after the wait ends. The walking channel of
+``feed_seq_stall_free`` (1,023 positions, then a resync behind about 65 deferred descriptors of its channel)
+is measured against this bound.
+
+The store holds 1,024 entries, or 2,730 cycles of all three lines at full rate. A channel that carries every
+line stays below it for a walk backlog of up to about 1,300 positions, and two full-window walks of one channel
+back to back fill it. Beyond that, descriptors of diverted channels are freed and counted as above.
+
+Deferred intake and the watchdog
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Hole events carry ingress times, and the watchdog closes a filled hole only at the commit of the last packet that
-its advance moves. A descriptor parked behind the walk must therefore be judged before that commit, so that the
-older hole still covers the channel while the descriptor waits and a hole it reveals is never shown late.
-
-While its channel's parked list is not empty, the walk keeps the last packet of a pass in the channel's tail
-register (cell and the low 11 bits of the sequence, 23 bits per channel) instead of moving it, and the channel
-still counts as walking, so a packet at ``E`` is held behind the tail. The pass ends there and clears the
-channel's waits, because the tail's ring entry has been read. The tail is moved ahead of the first position of the
-channel's next pass, or by a pass of the tail alone, which the parked store queues when the list is empty or its
-head is a resync. The last move of an advance thus follows the verdict of every descriptor parked behind it except
-a resync. A resync head is offered first and judged within eight cycles of the pass that moves the tail, and its
-``AW_LOP_FREE_HELD`` follows that move in the operation stream. A pass whose last position is a declaration mark
-ends as usual, because no packet of it is left to commit. ``a_park_tail`` in ``aw_feed_arb_walk_chk`` checks that
-the walk never moves a channel's last held packet while the channel's parked head is other than a resync.
+Hole events carry ingress times, and the watchdog closes a filled hole at the commit of the last packet that its
+advance moves. A descriptor parked behind that walk is judged after the walk ends, so a hole that it reveals
+reaches the watchdog late by the time from the walk's last move to the descriptor's verdict, at most
+``8(Q + A) + 224`` cycles with ``Q`` and ``A`` as above. During that time the channel shows no open hole although
+one exists since the descriptor's ingress time (RV2-5, open). ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
+that every channel's descriptors leave the store in the order they entered it.
 
 Gap recovery
 ~~~~~~~~~~~~

@@ -315,11 +315,15 @@ The block keeps, per channel, an expected sequence ``E``, the session, and a 4-b
 when all its messages are sent to the instrument table. Per channel and epoch, packets are applied strictly in
 sequence and each exactly once. A packet that fails any check is never applied, in whole or in part.
 
-Descriptors are judged in ingress-time order. Two packets with the same ingress time are judged in the order
-feed A, feed B, recovery. While one channel waits for its own advance (a resync, a packet that would be held a
-window or more ahead of the advance, or a fill or a second declaration behind a declaration that the advance has
-not yet issued), the descriptors of every line wait with it, and the receivers drop frames under NO_CELL
-meanwhile.
+The descriptors of one channel are judged in ingress-time order, and two of them with the same ingress time in
+the order feed A, feed B, recovery. Descriptors of different channels have no judging order between them. A
+channel that waits for its own advance (a resync, a packet that would be held a window or more ahead of the
+advance, or a fill or a second declaration behind a declaration that the advance has not yet issued) has its
+descriptors set aside in a shared store of 1,024 entries, and the other channels are judged meanwhile. Such a
+descriptor is judged within ``2W + 8(Q + A) + 224`` cycles of the wait starting, where ``W`` counts the advance
+positions that end first (its own channel's and those queued ahead of it), ``Q`` the descriptors set aside ahead of
+it and ``A`` the declarations and resyncs made meanwhile. When the store is full, a descriptor that must be set aside
+is dropped and counted under NO_CELL of its line, and its sequence is recovered like a lost packet.
 
 Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packet with sequence 2^64 - 1 is never
 applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at
