@@ -23,6 +23,7 @@ rtl/feed/aw_feed_arb_judge.v
 rtl/feed/aw_feed_arb_line.v
 rtl/feed/aw_feed_arb_ops.v
 rtl/feed/aw_feed_arb_out.v
+rtl/feed/aw_feed_arb_park.v
 rtl/feed/aw_feed_arb_scan.v
 rtl/feed/aw_feed_arb_walk.v
 rtl/feed/aw_feed_seq.v

@@ -124,3 +124,29 @@ bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
     .ev_code(ev_code_s2),
     .ev_time(ev_time_s2)
 );
+
+bind aw_feed_arb_park aw_feed_arb_park_chk #(
+    .DEPTH(DEPTH)
+) u_aw_feed_arb_park_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .odd(odd),
+    .append(append),
+    .divert(divert),
+    .pop(pop),
+    .fill_q(fill_q),
+    .wr_ptr_q(wr_ptr_q),
+    .rd_ptr_q(rd_ptr_q),
+    .count_flat(count_q),
+    .blocked_q(blocked_q),
+    .in_chan_sel(in_chan_sel),
+    .chan_sel_s2(chan_sel_s2),
+    .in_div(in_div),
+    .head_issue(head_issue),
+    .use_in(use_in),
+    .use_rep(use_rep),
+    .head_drop(head_drop),
+    .head_chan_sel(head_chan_sel),
+    .head_seq(head_seq),
+    .in_seq(in_seq)
+);

@@ -7,6 +7,7 @@ dv/sva/aw_feed_arb_hole_chk.sv
 dv/sva/aw_feed_arb_judge_chk.sv
 dv/sva/aw_feed_arb_claim_chk.sv
 dv/sva/aw_feed_arb_walk_chk.sv
+dv/sva/aw_feed_arb_park_chk.sv
 dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_fifo_chk.sv
 dv/sva/aw_gap_evt_chk.sv

@@ -14,6 +14,7 @@ module aw_feed_arb #(
     input wire [3*$clog2(BUF_CELLS)-1:0] rx_desc_first,
     input wire [191:0] rx_desc_time,
     output wire [2:0] seq_rx_room,
+    output wire [2:0] arb_park_drop,
     output wire arb_lop_valid,
     input wire rec_lop_ready,
     output wire [3:0] arb_lop_code,
@@ -68,16 +69,16 @@ module aw_feed_arb #(
   assign arb_init_done = init_done_q;
 
   // intake queues
-  wire head_valid;
-  wire [1:0] head_line;
-  wire [AW_CHAN_W-1:0] head_chan;
-  wire [NC-1:0] head_chan_sel;
-  wire [AW_FSESS_W-1:0] head_sess;
-  wire [AW_SEQ_W-1:0] head_seq;
-  wire [CELL_W-1:0] head_cell;
-  wire [AW_TIME_W-1:0] head_time;
-  wire [NC-1:0] head_twin_sel;
-  wire head_take;
+  wire in_valid;
+  wire [1:0] in_line;
+  wire [AW_CHAN_W-1:0] in_chan;
+  wire [NC-1:0] in_chan_sel;
+  wire [AW_FSESS_W-1:0] in_sess;
+  wire [AW_SEQ_W-1:0] in_seq;
+  wire [CELL_W-1:0] in_cell;
+  wire [AW_TIME_W-1:0] in_time;
+  wire [NC-1:0] in_twin_sel;
+  wire in_take;
 
   aw_feed_arb_in #(
       .CELL_W(CELL_W)
@@ -91,8 +92,57 @@ module aw_feed_arb #(
       .rx_desc_first(rx_desc_first),
       .rx_desc_time(rx_desc_time),
       .seq_rx_room(seq_rx_room),
-      .take(head_take),
+      .take(in_take),
+      .head_valid(in_valid),
+      .head_line(in_line),
+      .head_chan(in_chan),
+      .head_chan_sel(in_chan_sel),
+      .head_sess(in_sess),
+      .head_seq(in_seq),
+      .head_cell(in_cell),
+      .head_time(in_time),
+      .head_twin_sel(in_twin_sel)
+  );
+
+  // deferred store
+  wire odd;
+  wire head_valid;
+  wire head_drop;
+  wire [1:0] head_line;
+  wire [AW_CHAN_W-1:0] head_chan;
+  wire [NC-1:0] head_chan_sel;
+  wire [AW_FSESS_W-1:0] head_sess;
+  wire [AW_SEQ_W-1:0] head_seq;
+  wire [CELL_W-1:0] head_cell;
+  wire [AW_TIME_W-1:0] head_time;
+  wire [NC-1:0] head_twin_sel;
+  wire head_issue;
+  wire head_take;
+  wire head_park;
+  wire park_drop;
+  wire [NC-1:0] wk_chan_sel;
+  wire wk_clear;
+  wire [NC-1:0] div_mask;
+  wire [NC-1:0] hold_mask;
+
+  aw_feed_arb_park #(
+      .CELL_W(CELL_W)
+  ) u_park (
+      .clk(clk),
+      .rst_n(rst_n),
+      .odd(odd),
+      .in_valid(in_valid && init_done_q),
+      .in_line(in_line),
+      .in_chan(in_chan),
+      .in_chan_sel(in_chan_sel),
+      .in_sess(in_sess),
+      .in_seq(in_seq),
+      .in_cell(in_cell),
+      .in_time(in_time),
+      .in_twin_sel(in_twin_sel),
+      .in_take(in_take),
       .head_valid(head_valid),
+      .head_drop(head_drop),
       .head_line(head_line),
       .head_chan(head_chan),
       .head_chan_sel(head_chan_sel),
@@ -100,7 +150,15 @@ module aw_feed_arb #(
       .head_seq(head_seq),
       .head_cell(head_cell),
       .head_time(head_time),
-      .head_twin_sel(head_twin_sel)
+      .head_twin_sel(head_twin_sel),
+      .head_issue(head_issue),
+      .slot_take(head_take),
+      .slot_park(head_park),
+      .park_drop(park_drop),
+      .wk_chan_sel(wk_chan_sel),
+      .wk_clear(wk_clear),
+      .div_mask(div_mask),
+      .arb_park_drop(arb_park_drop)
   );
 
   // line silence
@@ -117,7 +175,6 @@ module aw_feed_arb #(
   );
 
   // judge
-  wire odd;
   wire op_room;
   wire req_valid;
   wire [AW_CHAN_W-1:0] req_chan;
@@ -127,7 +184,6 @@ module aw_feed_arb #(
   wire [NC*AW_TIME_W-1:0] front_time_flat;
   wire [NC-1:0] front_valid;
   wire [NC-1:0] front_loading;
-  wire [NC-1:0] wk_chan_sel;
   wire [AW_CHAN_W-1:0] wk_chan;
   wire [RW-1:0] wk_r_dec;
   wire wk_done;
@@ -159,7 +215,7 @@ module aw_feed_arb #(
       .cfg_line_timeout(cfg_line_timeout),
       .cfg_gap_timer(cfg_gap_timer),
       .line_up(seq_line_up),
-      .head_valid(head_valid && init_done_q),
+      .head_valid(head_valid),
       .head_line(head_line),
       .head_chan(head_chan),
       .head_chan_sel(head_chan_sel),
@@ -168,7 +224,16 @@ module aw_feed_arb #(
       .head_cell(head_cell),
       .head_time(head_time),
       .head_twin_sel(head_twin_sel),
+      .head_drop(head_drop),
+      .intake_valid(in_valid && init_done_q),
+      .intake_time(in_time),
+      .head_issue(head_issue),
       .head_take(head_take),
+      .head_park(head_park),
+      .park_drop(park_drop),
+      .div_mask(div_mask),
+      .hold_mask(hold_mask),
+      .wk_clear(wk_clear),
       .req_valid(req_valid),
       .req_chan(req_chan),
       .now(ptp_now),
@@ -219,6 +284,7 @@ module aw_feed_arb #(
       .front_time_flat(front_time_flat),
       .front_valid(front_valid),
       .front_loading(front_loading),
+      .skip_mask(div_mask | hold_mask),
       .req_valid(req_valid),
       .req_chan(req_chan),
       .ptp_now(ptp_now),

@@ -45,6 +45,7 @@ module aw_feed_arb_act #(
     input wire [63:0] c_below_low,
     output wire [63:0] s_next_s2,
     output wire take,
+    output wire park,
     output wire acted,
     output wire accepted_set,
     output reg [2:0] verdict,
@@ -455,7 +456,9 @@ module aw_feed_arb_act #(
     endcase
   end
 
+  // a wait parks the descriptor; the reload of the front reveal time does not
   assign take = (act == ACT_VERDICT);
+  assign park = stall && !(v_s2 && h_loading && synced_s2);
   assign acted = (act != ACT_NONE);
   assign accepted_set = (act == ACT_RESYNC) && (rsy_cause == AW_RSY_CLAIM);
 

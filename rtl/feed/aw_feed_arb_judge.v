@@ -18,7 +18,16 @@ module aw_feed_arb_judge #(
     input wire [CELL_W-1:0] head_cell,
     input wire [63:0] head_time,
     input wire [31:0] head_twin_sel,
+    input wire head_drop,
+    input wire intake_valid,
+    input wire [63:0] intake_time,
+    output wire head_issue,
     output wire head_take,
+    output wire head_park,
+    input wire park_drop,
+    input wire [31:0] div_mask,
+    output wire [31:0] hold_mask,
+    output wire wk_clear,
     input wire req_valid,
     input wire [4:0] req_chan,
     input wire [63:0] now,
@@ -122,6 +131,7 @@ module aw_feed_arb_judge #(
   assign s_s1 = head_seq;
   assign t_s1 = decl_s1 ? now : head_time;
   assign req_take = issue_s1 && decl_s1;
+  assign head_issue = issue_s1 && !decl_s1;
 
   always @(*) begin
     e_s1 = {AW_SEQ_W{1'b0}};
@@ -148,9 +158,12 @@ module aw_feed_arb_judge #(
   end
 
   assign wk_mark_done = wk_emit && wk_emit_gap && (wk_emit_lo == wk_mark);
+  assign wk_clear = wk_done || wk_mark_done;
 
   reg v_s2;
   reg decl_s2;
+  reg drop_s2;
+  reg div_s2;
   reg head_v_s2;
   reg twin_s2;
   reg [1:0] line_s2;
@@ -188,7 +201,9 @@ module aw_feed_arb_judge #(
   // the walk's write of this cycle is applied to the fields read here
   always @(posedge clk) begin
     decl_s2 <= decl_s1;
-    head_v_s2 <= head_valid;
+    drop_s2 <= head_drop && !decl_s1;
+    div_s2 <= |(div_mask & sel_s1);
+    head_v_s2 <= intake_valid;
     twin_s2 <= |(head_twin_sel & sel_s1);
     line_s2 <= decl_s1 ? AW_LINE_R : head_line;
     c_s2 <= c_s1;
@@ -250,7 +265,7 @@ module aw_feed_arb_judge #(
       .rst_n(rst_n),
       .sel_s1(sel_s1),
       .time_s1(t_s1),
-      .head_time_s1(head_time),
+      .head_time_s1(intake_time),
       .s_lo_s1(s_s1[OW-1:0]),
       .thr_gap(cfg_gap_timer),
       .thr_ptp(thr_ptp_q),
@@ -330,7 +345,12 @@ module aw_feed_arb_judge #(
   );
 
 
-  // s2: the slot's action and verdict
+  // s2: the slot's action and verdict. A descriptor freed for a full store
+  // and a declaration for a diverted channel take no action.
+  wire act_v_s2;
+  wire verdict_take;
+  wire park;
+  wire freed;
   wire acted;
   wire accepted_set;
   wire [2:0] verdict;
@@ -367,7 +387,7 @@ module aw_feed_arb_judge #(
       .CELL_W(CELL_W),
       .PAY_W (PAY_W)
   ) u_act (
-      .v_s2(v_s2),
+      .v_s2(act_v_s2),
       .decl_s2(decl_s2),
       .head_v_s2(head_v_s2),
       .twin_s2(twin_s2),
@@ -409,7 +429,8 @@ module aw_feed_arb_judge #(
       .c_below_fire(c_below_fire),
       .c_below_low(c_below_low),
       .s_next_s2(s_next_s2),
-      .take(head_take),
+      .take(verdict_take),
+      .park(park),
       .acted(acted),
       .accepted_set(accepted_set),
       .verdict(verdict),
@@ -452,6 +473,19 @@ module aw_feed_arb_judge #(
       .hev_en(hev_en),
       .hev_all(hev_all)
   );
+
+  assign act_v_s2 = v_s2 && !drop_s2 && !(decl_s2 && div_s2);
+  assign freed = v_s2 && !decl_s2 && (drop_s2 || (park && park_drop));
+  assign head_take = verdict_take || freed;
+  assign head_park = park;
+
+  // channels whose declaration cannot be made now
+  genvar chan;
+  generate
+    for (chan = 0; chan < NC; chan = chan + 1) begin : g_hold
+      assign hold_mask[chan] = ch_owed[chan] || ch_r[chan][RW-1];
+    end
+  endgenerate
 
   // channel state: intake writes on odd cycles, the walk on even ones
   always @(posedge clk or negedge rst_n) begin
@@ -559,7 +593,7 @@ module aw_feed_arb_judge #(
       .rst_n(rst_n),
       .ev_en_s2(ev_en),
       .verdict_s2(verdict),
-      .op1_en_s2(op1_en),
+      .op1_en_s2(op1_en || freed),
       .op1_code_s2(op1_code),
       .op2_en_s2(op2_en),
       .op2_code_s2(op2_code),

@@ -6,6 +6,7 @@ module aw_feed_arb_scan (
     input wire [2047:0] front_time_flat,
     input wire [31:0] front_valid,
     input wire [31:0] front_loading,
+    input wire [31:0] skip_mask,
     output wire req_valid,
     output wire [4:0] req_chan,
     output wire [63:0] ptp_now,
@@ -52,7 +53,8 @@ module aw_feed_arb_scan (
       time_q <= ptp_time;
       idx_q <= idx_q + 1'b1;
       sel_q <= {sel_q[NC-2:0], sel_q[NC-1]};
-      cand_b_q <= |(front_valid & ~front_loading & sel_q);
+      // no request for a channel that cannot declare now
+      cand_b_q <= |(front_valid & ~front_loading & ~skip_mask & sel_q);
       if (req_take) begin
         req_valid_q <= 1'b0;
       end else if (!req_valid_q && cand_b_q && expired_b) begin

@@ -334,4 +334,6 @@ localparam [31:0] AW_DECLARE_SLACK_NS = 32'd1_000;
 localparam [31:0] AW_SCAN_MARGIN_NS = 32'd40;
 localparam integer AW_CLAIM_CNT_W = 4;
 localparam integer AW_ARB_IN_DEPTH = 8;
+localparam integer AW_PARK_DEPTH = 1024;
+localparam integer AW_PARK_COUNT_W = 11;
 /* verilator lint_on UNUSEDPARAM */

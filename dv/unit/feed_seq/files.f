@@ -8,6 +8,7 @@ rtl/feed/aw_feed_arb_in.v
 rtl/feed/aw_feed_arb_hole.v
 rtl/feed/aw_feed_arb_claim.v
 rtl/feed/aw_feed_arb_out.v
+rtl/feed/aw_feed_arb_park.v
 rtl/feed/aw_feed_arb_act.v
 rtl/feed/aw_feed_arb_judge.v
 rtl/feed/aw_feed_arb_scan.v
@@ -32,6 +33,7 @@ dv/sva/aw_feed_arb_hole_chk.sv
 dv/sva/aw_feed_arb_judge_chk.sv
 dv/sva/aw_feed_arb_claim_chk.sv
 dv/sva/aw_feed_arb_walk_chk.sv
+dv/sva/aw_feed_arb_park_chk.sv
 dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_feed_seq_binds.sv
 dv/sva/aw_axis_chk.sv

@@ -991,6 +991,9 @@ module tb_feed_seq;
     pb_gap_idle <= 5'(16 - lists_used + open_now);
   end
 
+  int park_freed[NL] = '{0, 0, 0};
+  int park_peak = 0;
+
   // the model judges each descriptor in the arbiter's verdict slot, with the
   // slot's ptp_time, and follows its declaration slots
   always @(posedge clk) begin
@@ -998,23 +1001,43 @@ module tb_feed_seq;
       if (dut.u_arb.u_judge.v_s2 && !dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.u_act.act != 3'd0) begin
         int l;
         packet p;
+        int c;
+        int pos[NL];
+        int first_line;
         l = dut.u_arb.u_judge.line_s2;
-        if (sched.delivered[l].size() == 0) begin
-          tb_fail($sformatf("line %0d judged with nothing delivered", l));
+        c = dut.u_arb.u_judge.c_s2;
+        // channels are judged in any order against each other, and each
+        // channel in delivery order with lines A, B, recovery at one cycle
+        first_line = -1;
+        for (int k = 0; k < NL; k++) begin
+          pos[k] = -1;
+          foreach (sched.delivered[k][j]) begin
+            if (sched.delivered[k][j].chan == c) begin
+              pos[k] = j;
+              break;
+            end
+          end
+          if (pos[k] >= 0 && (first_line < 0 ||
+              sched.delivered[k][pos[k]].delivered_at < sched.delivered[first_line][pos[first_line]].delivered_at))
+            first_line = k;
+        end
+        if (pos[l] < 0) begin
+          tb_fail($sformatf("line %0d channel %0d judged with nothing delivered", l, c));
         end else begin
           int act;
           bit twin;
-          p = sched.delivered[l][0];
-          if (p.seq != dut.u_arb.u_judge.s_s2 || p.chan != dut.u_arb.u_judge.c_s2)
+          p = sched.delivered[l][pos[l]];
+          if (p.seq != dut.u_arb.u_judge.s_s2 || first_line != l)
             tb_fail($sformatf(
-                    "line %0d judged seq %0d, delivered seq %0d", l, dut.u_arb.u_judge.s_s2, p.seq
+                    "line %0d channel %0d judged seq %0d, first delivered seq %0d on line %0d",
+                    l, c, dut.u_arb.u_judge.s_s2, p.seq, first_line
                     ));
           model.line_timeout = cfg_line_timeout;
           model.gap_timer = cfg_gap_timer;
           // a B packet of the same channel and ingress time declares ahead of A's
-          twin = (l == AW_LINE_A) && sched.delivered[AW_LINE_B].size() > 0 &&
-              sched.delivered[AW_LINE_B][0].delivered_at == p.delivered_at &&
-              sched.delivered[AW_LINE_B][0].chan == p.chan;
+          twin = 1'b0;
+          if (l == AW_LINE_A && pos[AW_LINE_B] >= 0)
+            twin = sched.delivered[AW_LINE_B][pos[AW_LINE_B]].delivered_at == p.delivered_at;
           act = model.step(p, dut.u_arb.u_judge.now_s2, dut.u_arb.u_judge.other_up_s2, twin);
           if (act != dut.u_arb.u_judge.u_act.act)
             tb_fail($sformatf(
@@ -1025,11 +1048,37 @@ module tb_feed_seq;
                     dut.u_arb.u_judge.u_act.act,
                     act
                     ));
-          if (act == 1) void'(sched.delivered[l].pop_front());
+          if (act == 1) sched.delivered[l].delete(pos[l]);
         end
       end
       if (dut.u_arb.u_judge.v_s2 && dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.u_act.act == 3'd3)
         model.decl_slot(dut.u_arb.u_judge.c_s2, dut.u_arb.u_judge.now_s2);
+      // a descriptor freed because the deferred store is full is lost to the
+      // model as if its line had dropped it; its cell comes back freed
+      if (dut.u_arb.u_judge.freed) begin
+        int l;
+        int c;
+        int j;
+        l = dut.u_arb.u_judge.line_s2;
+        c = dut.u_arb.u_judge.c_s2;
+        j = -1;
+        // it may pass deferred descriptors of its channel, since it is lost
+        foreach (sched.delivered[l][i]) begin
+          if (sched.delivered[l][i].chan == c && sched.delivered[l][i].seq == dut.u_arb.u_judge.s_s2 &&
+              sched.delivered[l][i].pcell == dut.u_arb.u_judge.cell_s2) begin
+            j = i;
+            break;
+          end
+        end
+        if (j < 0) begin
+          tb_fail($sformatf("line %0d channel %0d freed seq %0d never delivered", l, c,
+                            dut.u_arb.u_judge.s_s2));
+        end else begin
+          model.exp_free[sched.delivered[l][j].pcell] = 1'b1;
+          sched.delivered[l].delete(j);
+          park_freed[l]++;
+        end
+      end
     end
   end
 
@@ -1283,11 +1332,11 @@ module tb_feed_seq;
       end
       "stall_free": begin
         longint unsigned bound;
-        bound = 2 * STALL_HELD + 8 * stall_parked + 48;
+        bound = 2 * STALL_HELD + 8 * (stall_parked + stall_actions) + PARK_BOUND_SLACK;
         $display(
-            "refused for room A %0d B %0d R %0d; walk to resync %0d cycles, bound %0d (%0d descriptors of the channel meanwhile); hole resyncs %0d",
+            "refused for room A %0d B %0d R %0d; walk to resync %0d cycles, bound %0d (%0d descriptors of the channel and %0d actions meanwhile); hole resyncs %0d",
             sched.dropped[0], sched.dropped[1], sched.dropped[2], stall_resync_at - stall_walk_at,
-            bound, stall_parked, model.resyncs[AW_RSY_HOLES]);
+            bound, stall_parked, stall_actions, model.resyncs[AW_RSY_HOLES]);
         if (sched.dropped[0] + sched.dropped[1] + sched.dropped[2] != 0)
           tb_fail("descriptors were refused for intake room");
         if (stall_walk_at == 0 || stall_resync_at == 0 || model.resyncs[AW_RSY_HOLES] != 1 ||
@@ -1302,6 +1351,7 @@ module tb_feed_seq;
                   stall_bg_seq[c]
                   ));
       end
+      "park_worst": park_worst_check();
       "walk_ahead": begin
         $display(
             "jumps %0d, slots held back for the ring %0d, channel %0d applied up to %0d of %0d",
@@ -1419,6 +1469,8 @@ module tb_feed_seq;
     $display("gap fills %0d, resyncs by gap recovery at a declaration %0d", model.fills,
              model.gap_resyncs);
     $display("input fifo peak fill A %0d B %0d R %0d", max_fill[0], max_fill[1], max_fill[2]);
+    $display("freed for a full deferred store A %0d B %0d R %0d, store peak %0d", park_freed[0],
+             park_freed[1], park_freed[2], park_peak);
     $display("packets at E held behind a running walk and moved by it: %0d", stub.late_holds);
   endfunction
 
@@ -2261,6 +2313,9 @@ module tb_feed_seq;
   longint unsigned stall_walk_at = 0;
   longint unsigned stall_resync_at = 0;
   int stall_parked = 0;
+  int stall_actions = 0;
+  // a descriptor that parks is judged within 2W + 8(Q + A) + 224 cycles
+  localparam int PARK_BOUND_SLACK = 224;
   task automatic sc_stall_free();
     longint unsigned t;
     longint unsigned x_seq;
@@ -2316,11 +2371,140 @@ module tb_feed_seq;
         if (dut.arb_lop_code == AW_LOP_MOVE_HELD && stall_walk_at == 0) stall_walk_at = cycle;
         if (dut.arb_lop_code == AW_LOP_RESYNC && stall_resync_at == 0) stall_resync_at = cycle;
       end
-      if (stall_walk_at != 0 && stall_resync_at == 0)
+      if (stall_walk_at != 0 && stall_resync_at == 0) begin
         for (int l = 0; l < NL; l++)
         if (rx_desc_valid[l] && rx_desc_chan[l*AW_CHAN_W+:AW_CHAN_W] == STALL_CHAN) stall_parked++;
+        if (slot_acted_other()) stall_actions++;
+      end
     end
   end
+
+  // a slot that declares or resyncs, and so leaves its descriptor to be
+  // looked at again
+  function automatic bit slot_acted_other();
+    return dut.u_arb.u_judge.v_s2 &&
+        (dut.u_arb.u_judge.u_act.act >= 3'd2 || (dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.u_act.act != 3'd0));
+  endfunction
+
+  // the deferred intake at its worst: feed A, feed B and the recovery line at
+  // one frame per 8 cycles over all 32 channels. Channels 31 and 30 each hold
+  // 1,023 packets above a packet that A lost, and B fills both 16 cycles
+  // apart, so the walk of channel 30 queues behind that of channel 31. Each
+  // channel then reveals a 33rd hole during the walks and resyncs, and B
+  // carries a forged far-future packet of channel 30 meanwhile. No frame may
+  // be refused, no request sent, every other channel must be applied in full,
+  // and each walking channel must resync within 2W + 8(Q + A) + 224 cycles of
+  // the first walk's first move, where W counts both walks for channel 30.
+  localparam int PW_HELD = 1023;
+  localparam int PW_HOLES = 33;
+  localparam longint unsigned PW_BASE = 64'd7000;
+  localparam int PW_LAG = 32 * PW_HELD + 96;
+  localparam int PW_FIRST = 31;
+  localparam int PW_SECOND = 30;
+  longint unsigned pw_bg_seq[NC];
+  longint unsigned pw_walk_at = 0;
+  longint unsigned pw_resync_at[2] = '{0, 0};
+  int pw_parked[2] = '{0, 0};
+  int pw_actions[2] = '{0, 0};
+  task automatic sc_park_worst();
+    longint unsigned t;
+    longint unsigned x_seq[2];
+    int k_walk;
+    int n_slots;
+    cfg_gap_timer = 32'd400_000;
+    foreach (pw_bg_seq[c]) pw_bg_seq[c] = 64'd1000;
+    t = cycle;
+    k_walk = PW_LAG / 8 + 8;
+    n_slots = k_walk + 4 * PW_HOLES + 800;
+    x_seq[0] = PW_BASE;
+    x_seq[1] = PW_BASE;
+    for (int k = 0; k < n_slots; k++) begin
+      int c;
+      int w;
+      bit [31:0] sess;
+      longint unsigned s;
+      bit a_sends;
+      a_sends = 1'b1;
+      w = -1;
+      if (k % 4 == 0) w = 0;
+      if (k % 4 == 2) w = 1;
+      if (w >= 0 && k < 4 * (PW_HELD + 2)) begin
+        // the start, the lost packet and 1,023 held behind it
+        c = (w == 0) ? PW_FIRST : PW_SECOND;
+        s = x_seq[w];
+        a_sends = (x_seq[w] != PW_BASE + 1);
+        x_seq[w]++;
+      end else if (w >= 0 && k >= k_walk && k < k_walk + 4 * PW_HOLES) begin
+        // one packet two above the last, so each reveals a hole
+        if (k < k_walk + 4) x_seq[w] = PW_BASE + PW_HELD + 2;
+        c = (w == 0) ? PW_FIRST : PW_SECOND;
+        s = x_seq[w] + 1;
+        x_seq[w] += 2;
+      end else begin
+        c = k % (NC - 2);
+        s = pw_bg_seq[c];
+        pw_bg_seq[c]++;
+      end
+      sess = 32'h7700 + c;
+      if (a_sends) put(AW_LINE_A, c, sess, s, t + 8 * k);
+      put(AW_LINE_B, c, sess, s, t + 4 + PW_LAG + 8 * k);
+      if (k >= 64) put(AW_LINE_R, k % (NC - 2), 32'h7700 + k % (NC - 2), 64'd1000, t + 2 + 8 * k);
+    end
+    put(AW_LINE_B, PW_SECOND, 32'h7700 + PW_SECOND, 64'd2_000_000_000_000,
+        t + 6 + PW_LAG + 8 * 60);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "park_worst") begin
+      if (dut.arb_lop_valid && dut.rec_lop_ready) begin
+        if (dut.arb_lop_code == AW_LOP_MOVE_HELD && pw_walk_at == 0) pw_walk_at = cycle;
+        if (dut.arb_lop_code == AW_LOP_RESYNC && dut.arb_lop_chan == PW_FIRST && pw_resync_at[0] == 0)
+          pw_resync_at[0] = cycle;
+        if (dut.arb_lop_code == AW_LOP_RESYNC && dut.arb_lop_chan == PW_SECOND && pw_resync_at[1] == 0)
+          pw_resync_at[1] = cycle;
+      end
+      for (int w = 0; w < 2; w++) begin
+        if (pw_walk_at != 0 && pw_resync_at[w] == 0) begin
+          // entries that can stand ahead: both walking channels' descriptors
+          for (int l = 0; l < NL; l++)
+          if (rx_desc_valid[l] && (rx_desc_chan[l*AW_CHAN_W+:AW_CHAN_W] == PW_FIRST ||
+                                   rx_desc_chan[l*AW_CHAN_W+:AW_CHAN_W] == PW_SECOND))
+            pw_parked[w]++;
+          if (slot_acted_other()) pw_actions[w]++;
+        end
+      end
+    end
+  end
+
+  function automatic void park_worst_check();
+    longint unsigned bound[2];
+    // channel 30's entries stand blocked ahead of channel 31's in the store,
+    // so both walks count for each
+    bound[0] = 2 * 2 * PW_HELD + 8 * (pw_parked[0] + pw_actions[0]) + PARK_BOUND_SLACK;
+    bound[1] = 2 * 2 * PW_HELD + 8 * (pw_parked[1] + pw_actions[1]) + PARK_BOUND_SLACK;
+    $display(
+        "refused for room A %0d B %0d R %0d; requests %0d; store peak %0d; hole resyncs %0d",
+        sched.dropped[0], sched.dropped[1], sched.dropped[2], rtx_frames, park_peak,
+        model.resyncs[AW_RSY_HOLES]);
+    for (int w = 0; w < 2; w++)
+    $display("walking channel %0d: resync %0d cycles after the first walk's start, bound %0d (Q %0d, A %0d)",
+             w == 0 ? PW_FIRST : PW_SECOND, pw_resync_at[w] - pw_walk_at, bound[w], pw_parked[w],
+             pw_actions[w]);
+    if (sched.dropped[0] + sched.dropped[1] + sched.dropped[2] != 0)
+      tb_fail("descriptors were refused for intake room");
+    if (rtx_frames != 0) tb_fail("a retransmission request was sent");
+    if (model.resyncs[AW_RSY_HOLES] != 2) tb_fail("expected one hole resync of each walking channel");
+    for (int w = 0; w < 2; w++)
+    if (pw_walk_at == 0 || pw_resync_at[w] == 0 || pw_resync_at[w] - pw_walk_at > bound[w])
+      tb_fail($sformatf("walking channel %0d did not resync within its bound", w == 0 ? PW_FIRST : PW_SECOND));
+    for (int c = 0; c < NC - 2; c++)
+    if (stub.next_apply[c] != pw_bg_seq[c])
+      tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c, stub.next_apply[c],
+                        pw_bg_seq[c]));
+  endfunction
+
+  // the deferred store's peak fill
+  always @(posedge clk) if (rst_n && dut.u_arb.u_park.fill_q > park_peak) park_peak = dut.u_arb.u_park.fill_q;
 
   // an advance with live packets ahead of it: both lines warm up over 32
   // channels, then A loses the packet at E of channel 5 and sends the next
@@ -2942,6 +3126,7 @@ module tb_feed_seq;
       "session_skew": sc_session_skew();
       "both_lose": sc_both_lose();
       "stall_free": sc_stall_free();
+      "park_worst": sc_park_worst();
       "walk_ahead": sc_walk_ahead();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();

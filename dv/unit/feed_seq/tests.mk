@@ -1,6 +1,6 @@
 # feed sequencing: arbiter, hole records, claims, reorder ring, walk and list ops
 FEED_SEQ_F := dv/unit/feed_seq/files.f
-FEED_SEQ_DUT := aw_feed_seq aw_feed_arb aw_feed_arb_in aw_feed_arb_hole aw_feed_arb_claim aw_feed_arb_act aw_feed_arb_judge aw_feed_arb_out \
+FEED_SEQ_DUT := aw_feed_seq aw_feed_arb aw_feed_arb_in aw_feed_arb_hole aw_feed_arb_claim aw_feed_arb_act aw_feed_arb_judge aw_feed_arb_out aw_feed_arb_park \
   aw_feed_arb_scan aw_feed_arb_walk aw_feed_arb_ops aw_feed_arb_line aw_gap_rec \
   aw_gap_slots aw_gap_timer aw_gap_epoch aw_gap_rtx aw_gap_evt aw_gap_exec \
   aw_fifo aw_skid aw_ram_1rw aw_ram_1r1w aw_fakeram_model aw_fakeregfile_model
@@ -101,6 +101,10 @@ feed_seq_both_lose_no_request_ARGS := +TEST=both_lose +NOREQ=1
 # full rate on all three lines while one channel walks 1,023 positions and
 # then resyncs, with a forged packet during the walk
 $(eval $(call feed_seq_test,stall_free,1 2))
+
+# the same with two channels walking back to back, the recovery line at full
+# rate and no request allowed
+$(eval $(call feed_seq_test,park_worst,1 2))
 
 # live packets of a channel arrive while it advances over 1,023 held packets,
 # and the first of them would write the ring a window ahead of the walk

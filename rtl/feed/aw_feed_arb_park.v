@@ -1,0 +1,235 @@
+module aw_feed_arb_park #(
+    parameter integer CELL_W = 12
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire odd,
+    input wire in_valid,
+    input wire [1:0] in_line,
+    input wire [4:0] in_chan,
+    input wire [31:0] in_chan_sel,
+    input wire [31:0] in_sess,
+    input wire [63:0] in_seq,
+    input wire [CELL_W-1:0] in_cell,
+    input wire [63:0] in_time,
+    input wire [31:0] in_twin_sel,
+    output wire in_take,
+    output wire head_valid,
+    output wire head_drop,
+    output wire [1:0] head_line,
+    output wire [4:0] head_chan,
+    output wire [31:0] head_chan_sel,
+    output wire [31:0] head_sess,
+    output wire [63:0] head_seq,
+    output wire [CELL_W-1:0] head_cell,
+    output wire [63:0] head_time,
+    output wire [31:0] head_twin_sel,
+    input wire head_issue,
+    input wire slot_take,
+    input wire slot_park,
+    output wire park_drop,
+    input wire [31:0] wk_chan_sel,
+    input wire wk_clear,
+    output wire [31:0] div_mask,
+    output wire [2:0] arb_park_drop
+);
+
+  `include "aw_defs.vh"
+
+  localparam integer NC = AW_N_CHAN;
+  localparam integer DEPTH = AW_PARK_DEPTH;
+  localparam integer AW = $clog2(DEPTH);
+  localparam integer FW = AW + 1;
+  localparam integer CW = AW_PARK_COUNT_W;
+  localparam [FW-1:0] FILL_FULL = DEPTH[FW-1:0];
+  localparam [FW-1:0] FILL_ONE = {{(FW - 1) {1'b0}}, 1'b1};
+  localparam [CW-1:0] CNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
+
+  // entry fields
+  localparam integer P_CHAN_LSB = 0;
+  localparam integer P_LINE_LSB = P_CHAN_LSB + AW_CHAN_W;
+  localparam integer P_TWIN_LSB = P_LINE_LSB + AW_LINE_W;
+  localparam integer P_SESS_LSB = P_TWIN_LSB + 1;
+  localparam integer P_SEQ_LSB = P_SESS_LSB + AW_FSESS_W;
+  localparam integer P_CELL_LSB = P_SEQ_LSB + AW_SEQ_W;
+  localparam integer P_TIME_LSB = P_CELL_LSB + CELL_W;
+  localparam integer ENTRY_W = P_TIME_LSB + AW_TIME_W;
+
+  integer i;
+
+  reg [NC-1:0] blocked_q;
+  reg [CW-1:0] count_q[0:NC-1];
+  reg [NC-1:0] busy;
+  reg [AW-1:0] wr_ptr_q;
+  reg [AW-1:0] rd_ptr_q;
+  reg [FW-1:0] fill_q;
+  reg rd_ok_q;
+  reg src_in_s2;
+  reg src_rep_s2;
+  reg [NC-1:0] chan_sel_s2;
+  reg drop_s2;
+  reg [AW_N_LINE-1:0] drop_q;
+
+  wire full;
+  wire in_div;
+  wire in_twin;
+  wire use_in;
+  wire use_rep;
+  wire rep_ready;
+  wire divert;
+  wire park_append;
+  wire append;
+  wire pop;
+  wire spec;
+  wire dropped;
+  wire [ENTRY_W-1:0] wr_data;
+  wire [ENTRY_W-1:0] rd_data;
+  wire [AW_CHAN_W-1:0] rd_chan;
+  wire [NC-1:0] rd_chan_sel;
+  wire [AW_N_LINE-1:0] in_line_sel;
+
+  always @(*) begin
+    for (i = 0; i < NC; i = i + 1) begin
+      busy[i] = (count_q[i] != {CW{1'b0}});
+    end
+  end
+
+  assign div_mask = blocked_q | busy;
+  assign full = (fill_q == FILL_FULL);
+
+  // even cycles: a diverted intake head goes to the store without a slot, and
+  // the slot falls to the store head unless the store is full
+  assign in_div = |(in_chan_sel & div_mask);
+  assign in_twin = |(in_twin_sel & in_chan_sel);
+  assign rd_chan = rd_data[P_CHAN_LSB+:AW_CHAN_W];
+  assign rd_chan_sel = {{(NC - 1) {1'b0}}, 1'b1} << rd_chan;
+  assign rep_ready = rd_ok_q && !(|(rd_chan_sel & blocked_q));
+  assign use_in = in_valid && (!in_div || full);
+  assign use_rep = !use_in && rep_ready;
+  assign divert = !odd && in_valid && in_div && !full;
+
+  assign head_valid = use_in || use_rep;
+  assign head_drop = use_in && in_div;
+  assign head_line = use_in ? in_line : rd_data[P_LINE_LSB+:AW_LINE_W];
+  assign head_chan = use_in ? in_chan : rd_chan;
+  assign head_chan_sel = use_in ? in_chan_sel : rd_chan_sel;
+  assign head_sess = use_in ? in_sess : rd_data[P_SESS_LSB+:AW_FSESS_W];
+  assign head_seq = use_in ? in_seq : rd_data[P_SEQ_LSB+:AW_SEQ_W];
+  assign head_cell = use_in ? in_cell : rd_data[P_CELL_LSB+:CELL_W];
+  assign head_time = use_in ? in_time : rd_data[P_TIME_LSB+:AW_TIME_W];
+  assign head_twin_sel = use_in ? in_twin_sel : (rd_chan_sel & {NC{rd_data[P_TWIN_LSB]}});
+
+  // the slot's source, kept to s2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_in_s2  <= 1'b0;
+      src_rep_s2 <= 1'b0;
+      drop_s2    <= 1'b0;
+    end else begin
+      src_in_s2  <= head_issue && use_in;
+      src_rep_s2 <= head_issue && use_rep;
+      drop_s2    <= head_issue && head_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    chan_sel_s2 <= head_chan_sel;
+  end
+
+  // odd cycles: the intake descriptor of a slot that parks is appended, and
+  // freed instead when the store is full
+  assign park_drop = src_in_s2 && full;
+  assign park_append = odd && src_in_s2 && slot_park && !full;
+  assign append = divert || park_append;
+  assign pop = odd && src_rep_s2 && slot_take;
+  assign dropped = odd && src_in_s2 && (drop_s2 || (slot_park && full));
+  assign in_take = divert || (odd && src_in_s2 && (slot_take || slot_park));
+
+  // the intake head is steady from its slot's s1 to its s2
+  assign wr_data = {in_time, in_cell, in_seq, in_sess, in_twin, in_line, in_chan};
+
+  // the head is read on odd cycles. During a replay's s2 the entry after it
+  // is read, on the guess that the replay is popped; when it is not, the
+  // next slot takes no replay and the head is read again.
+  wire [AW-1:0] rd_addr;
+
+  assign spec = src_rep_s2;
+  assign rd_addr = rd_ptr_q + {{(AW - 1) {1'b0}}, spec};
+
+  aw_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_store (
+      .clk(clk),
+      .rd_en(odd),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data),
+      .wr_en(append),
+      .wr_addr(wr_ptr_q),
+      .wr_data(wr_data)
+  );
+
+  // pointers, fill and read status
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= {AW{1'b0}};
+      rd_ptr_q <= {AW{1'b0}};
+      fill_q   <= {FW{1'b0}};
+      rd_ok_q  <= 1'b0;
+    end else begin
+      if (append) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      if (append && !pop) begin
+        fill_q <= fill_q + FILL_ONE;
+      end else if (pop && !append) begin
+        fill_q <= fill_q - FILL_ONE;
+      end
+      if (odd) begin
+        rd_ok_q <= (fill_q > {{(FW - 1) {1'b0}}, spec}) && !(spec && !slot_take);
+      end
+    end
+  end
+
+  // per channel: entries in the store and the blocked flag. The walk clears
+  // the flag on even cycles and slots set it on odd ones.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= {NC{1'b0}};
+      for (i = 0; i < NC; i = i + 1) begin
+        count_q[i] <= {CW{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < NC; i = i + 1) begin
+        if (wk_clear && wk_chan_sel[i]) begin
+          blocked_q[i] <= 1'b0;
+        end
+        if (odd && slot_park && (src_in_s2 || src_rep_s2) && chan_sel_s2[i]) begin
+          blocked_q[i] <= 1'b1;
+        end
+        if (append && in_chan_sel[i]) begin
+          count_q[i] <= count_q[i] + CNT_ONE;
+        end else if (pop && chan_sel_s2[i]) begin
+          count_q[i] <= count_q[i] - CNT_ONE;
+        end
+      end
+    end
+  end
+
+  // freed descriptors, one bit per line
+  assign in_line_sel = (in_line == AW_LINE_A) ? 3'b001 : ((in_line == AW_LINE_B) ? 3'b010 : 3'b100);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= {AW_N_LINE{1'b0}};
+    end else begin
+      drop_q <= dropped ? in_line_sel : {AW_N_LINE{1'b0}};
+    end
+  end
+
+  assign arb_park_drop = drop_q;
+
+endmodule
