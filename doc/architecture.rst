@@ -398,9 +398,10 @@ Deferred intake and the watchdog
 
 Hole events carry ingress times, and the watchdog closes a filled hole at the commit of the last packet that its
 advance moves. A descriptor parked behind that walk is judged after the walk ends, so a hole that it reveals
-reaches the watchdog late by the time from the walk's last move to the descriptor's verdict, at most
-``8(Q + A) + 224`` cycles with ``Q`` and ``A`` as above. During that time the channel shows no open hole although
-one exists since the descriptor's ingress time (RV2-5, open). ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
+reaches the watchdog late by the time from the walk's last move to the descriptor's verdict. That is at most
+``2W + 8(Q + A) + 224`` cycles, with ``Q`` and ``A`` as above and ``W`` counting only the walks of other
+channels whose entries stand blocked ahead of it in the store. During that time the channel can show no open hole
+although one exists since the descriptor's ingress time (RV2-5, open). ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
 that every channel's descriptors leave the store in the order they entered it.
 
 Gap recovery

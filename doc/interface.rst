@@ -295,7 +295,8 @@ and counted under the first failing check in this order:
    * - 11
      - NO_CELL
      - the packet buffer had no free cell for the packet, or the sequencer's intake queue of the line had fewer
-       than two of its eight entries free when the frame was judged
+       than two of its eight entries free when the frame was judged, or the packet had to be set aside while the
+       sequencer's store of 1,024 set-aside descriptors was full (counted when it is freed, and never judged)
 
 The checks are applied in this order to every frame. A frame that is not IPv4 is judged on the bytes where the
 IPv4 header would stand, so it is usually counted under LENGTH rather than PROTO.
