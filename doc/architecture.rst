@@ -347,10 +347,11 @@ reload of the front reveal time leaves the descriptor where it is, and the next 
 every descriptor of a diverted channel goes into the store behind the ones already there, and the store is
 replayed in order, the descriptors of one channel are still judged in ingress-time order.
 
-The store is read on odd cycles, so that the head entry is in the RAM's output register at the next s1. During
-the s2 of a replay the entry after it is read, on the guess that the replay is popped. When it is not, the next
-slot takes no replay and the head is read again, so one slot is lost and no entry is judged twice (RV2-7). An
-entry appended in the cycle of its read is not yet valid, and is read again two cycles later.
+The store is read on even cycles, and the entry is loaded into a head register on the odd cycle after, so the
+RAM's output never feeds s1. The s1 of a replay reads the entry after it, which is loaded at the replay's s2 only
+when the replay is popped. A replay that is not popped stays in the head register, so no entry is judged twice
+and no slot is lost (RV2-7). An entry appended in the cycle of its read is not yet valid, and is read again at
+the next even cycle.
 
 The scan makes no request for a channel that is diverted, has a declaration marked and not yet issued, or has
 1,024 or more positions left to walk, and a declaration slot for a channel that is diverted by its s2 does

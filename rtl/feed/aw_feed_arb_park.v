@@ -62,8 +62,12 @@ module aw_feed_arb_park #(
   reg [NC-1:0] busy;
   reg [AW-1:0] wr_ptr_q;
   reg [AW-1:0] rd_ptr_q;
+  reg [AW-1:0] rd_next_q;
   reg [FW-1:0] fill_q;
-  reg rd_ok_q;
+  reg [ENTRY_W-1:0] head_q;
+  reg head_ok_q;
+  reg spec_q;
+  reg avail_q;
   reg src_in_s2;
   reg src_rep_s2;
   reg [NC-1:0] chan_sel_s2;
@@ -84,8 +88,9 @@ module aw_feed_arb_park #(
   wire dropped;
   wire [ENTRY_W-1:0] wr_data;
   wire [ENTRY_W-1:0] rd_data;
-  wire [AW_CHAN_W-1:0] rd_chan;
-  wire [NC-1:0] rd_chan_sel;
+  wire head_load;
+  wire [AW_CHAN_W-1:0] store_chan;
+  wire [NC-1:0] store_chan_sel;
   wire [AW_N_LINE-1:0] in_line_sel;
 
   always @(*) begin
@@ -101,23 +106,23 @@ module aw_feed_arb_park #(
   // the slot falls to the store head unless the store is full
   assign in_div = |(in_chan_sel & div_mask);
   assign in_twin = |(in_twin_sel & in_chan_sel);
-  assign rd_chan = rd_data[P_CHAN_LSB+:AW_CHAN_W];
-  assign rd_chan_sel = {{(NC - 1) {1'b0}}, 1'b1} << rd_chan;
-  assign rep_ready = rd_ok_q && !(|(rd_chan_sel & blocked_q));
+  assign store_chan = head_q[P_CHAN_LSB+:AW_CHAN_W];
+  assign store_chan_sel = {{(NC - 1) {1'b0}}, 1'b1} << store_chan;
+  assign rep_ready = head_ok_q && !(|(store_chan_sel & blocked_q));
   assign use_in = in_valid && (!in_div || full);
   assign use_rep = !use_in && rep_ready;
   assign divert = !odd && in_valid && in_div && !full;
 
   assign head_valid = use_in || use_rep;
   assign head_drop = use_in && in_div;
-  assign head_line = use_in ? in_line : rd_data[P_LINE_LSB+:AW_LINE_W];
-  assign head_chan = use_in ? in_chan : rd_chan;
-  assign head_chan_sel = use_in ? in_chan_sel : rd_chan_sel;
-  assign head_sess = use_in ? in_sess : rd_data[P_SESS_LSB+:AW_FSESS_W];
-  assign head_seq = use_in ? in_seq : rd_data[P_SEQ_LSB+:AW_SEQ_W];
-  assign head_cell = use_in ? in_cell : rd_data[P_CELL_LSB+:CELL_W];
-  assign head_time = use_in ? in_time : rd_data[P_TIME_LSB+:AW_TIME_W];
-  assign head_twin_sel = use_in ? in_twin_sel : (rd_chan_sel & {NC{rd_data[P_TWIN_LSB]}});
+  assign head_line = use_in ? in_line : head_q[P_LINE_LSB+:AW_LINE_W];
+  assign head_chan = use_in ? in_chan : store_chan;
+  assign head_chan_sel = use_in ? in_chan_sel : store_chan_sel;
+  assign head_sess = use_in ? in_sess : head_q[P_SESS_LSB+:AW_FSESS_W];
+  assign head_seq = use_in ? in_seq : head_q[P_SEQ_LSB+:AW_SEQ_W];
+  assign head_cell = use_in ? in_cell : head_q[P_CELL_LSB+:CELL_W];
+  assign head_time = use_in ? in_time : head_q[P_TIME_LSB+:AW_TIME_W];
+  assign head_twin_sel = use_in ? in_twin_sel : (store_chan_sel & {NC{head_q[P_TWIN_LSB]}});
 
   // the slot's source, kept to s2
   always @(posedge clk or negedge rst_n) begin
@@ -148,20 +153,22 @@ module aw_feed_arb_park #(
   // the intake head is steady from its slot's s1 to its s2
   assign wr_data = {in_time, in_cell, in_seq, in_sess, in_twin, in_line, in_chan};
 
-  // the head is read on odd cycles. During a replay's s2 the entry after it
-  // is read, on the guess that the replay is popped; when it is not, the
-  // next slot takes no replay and the head is read again.
+  // the store is read on even cycles into the head register at the odd
+  // cycle after. A replay's slot reads the entry after it, which is loaded
+  // only when the replay is popped, so the head register keeps an entry that
+  // parks again and no slot is lost.
   wire [AW-1:0] rd_addr;
 
-  assign spec = src_rep_s2;
-  assign rd_addr = rd_ptr_q + {{(AW - 1) {1'b0}}, spec};
+  assign spec = !odd && head_issue && use_rep;
+  assign rd_addr = spec ? rd_next_q : rd_ptr_q;
+  assign head_load = odd && !(spec_q && !slot_take);
 
   aw_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
   ) u_store (
       .clk(clk),
-      .rd_en(odd),
+      .rd_en(!odd),
       .rd_addr(rd_addr),
       .rd_data(rd_data),
       .wr_en(append),
@@ -174,22 +181,31 @@ module aw_feed_arb_park #(
     if (!rst_n) begin
       wr_ptr_q <= {AW{1'b0}};
       rd_ptr_q <= {AW{1'b0}};
-      fill_q   <= {FW{1'b0}};
-      rd_ok_q  <= 1'b0;
+      rd_next_q <= {{(AW - 1) {1'b0}}, 1'b1};
+      fill_q <= {FW{1'b0}};
+      head_ok_q <= 1'b0;
+      spec_q <= 1'b0;
+      avail_q <= 1'b0;
     end else begin
       if (append) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
+        rd_ptr_q  <= rd_next_q;
+        rd_next_q <= rd_next_q + 1'b1;
       end
       if (append && !pop) begin
         fill_q <= fill_q + FILL_ONE;
       end else if (pop && !append) begin
         fill_q <= fill_q - FILL_ONE;
       end
-      if (odd) begin
-        rd_ok_q <= (fill_q > {{(FW - 1) {1'b0}}, spec}) && !(spec && !slot_take);
+      // an entry written in the cycle of its read is not yet there
+      if (!odd) begin
+        spec_q  <= spec;
+        avail_q <= (fill_q > {{(FW - 1) {1'b0}}, spec});
+      end
+      if (head_load) begin
+        head_ok_q <= avail_q;
       end
     end
   end
@@ -216,6 +232,12 @@ module aw_feed_arb_park #(
           count_q[i] <= count_q[i] - CNT_ONE;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_load) begin
+      head_q <= rd_data;
     end
   end
 

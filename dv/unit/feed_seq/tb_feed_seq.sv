@@ -1471,6 +1471,12 @@ module tb_feed_seq;
     $display("input fifo peak fill A %0d B %0d R %0d", max_fill[0], max_fill[1], max_fill[2]);
     $display("freed for a full deferred store A %0d B %0d R %0d, store peak %0d", park_freed[0],
              park_freed[1], park_freed[2], park_peak);
+    $display("store replays %0d, kept at the head %0d, of them parked again %0d", park_replays,
+             park_kept, park_reparked);
+    for (int l = 0; l < NL; l++)
+    if (park_drop_pulses[l] != park_freed[l])
+      tb_fail($sformatf("line %0d: %0d freed descriptors reported, %0d freed", l,
+                        park_drop_pulses[l], park_freed[l]));
     $display("packets at E held behind a running walk and moved by it: %0d", stub.late_holds);
   endfunction
 
@@ -2503,8 +2509,23 @@ module tb_feed_seq;
                         pw_bg_seq[c]));
   endfunction
 
-  // the deferred store's peak fill
-  always @(posedge clk) if (rst_n && dut.u_arb.u_park.fill_q > park_peak) park_peak = dut.u_arb.u_park.fill_q;
+  // the deferred store's peak fill, its replays, the replays that stay at the
+  // head (an action or a new wait), and the freed descriptors it reports
+  int park_replays = 0;
+  int park_kept = 0;
+  int park_reparked = 0;
+  int park_drop_pulses[NL] = '{0, 0, 0};
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_arb.u_park.fill_q > park_peak) park_peak = dut.u_arb.u_park.fill_q;
+      if (dut.u_arb.u_park.odd && dut.u_arb.u_park.src_rep_s2) begin
+        park_replays++;
+        if (!dut.u_arb.u_park.slot_take) park_kept++;
+        if (dut.u_arb.u_park.slot_park) park_reparked++;
+      end
+      for (int l = 0; l < NL; l++) if (dut.seq_park_drop[l]) park_drop_pulses[l]++;
+    end
+  end
 
   // an advance with live packets ahead of it: both lines warm up over 32
   // channels, then A loses the packet at E of channel 5 and sends the next
