@@ -410,6 +410,8 @@ package aw_feed_pkg;
     int unsigned mismatches;
     int unsigned heartbeat_unknown_mismatches;
     int unsigned unexpected;
+    // records of each channel that differ from the model's stream or are not in it
+    int unsigned chan_errors[AW_FEED_CHANNELS];
     int unsigned rtx_beats;
     int unsigned errors;
     bit mid_packet[AW_FEED_CHANNELS];
@@ -450,6 +452,7 @@ package aw_feed_pkg;
       foreach (passed[l]) passed[l] = 0;
       foreach (first_seen[l]) first_seen[l] = -1;
       foreach (mid_packet[c]) mid_packet[c] = 0;
+      foreach (chan_errors[c]) chan_errors[c] = 0;
       foreach (committed_seq[c]) begin
         committed_seq[c].delete();
         committed_epoch[c].delete();
@@ -604,12 +607,14 @@ package aw_feed_pkg;
       end
       if (seq.expected[r.chan].size() == 0) begin
         unexpected++;
+        chan_errors[r.chan]++;
         if (unexpected <= 10) fail($sformatf("applied record not in the model's stream: %s", r.text()));
         else errors++;
         return;
       end
       e = seq.expected[r.chan].pop_front();
       seq.record_done(e);
+      chan_errors[r.chan]++;
       begin
         // a heartbeat whose only difference is its unknown flag is counted apart, so that
         // other mismatches stay visible past the first few

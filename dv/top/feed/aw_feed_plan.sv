@@ -100,7 +100,7 @@ class aw_feed_rec_tests;
                             "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33",
                             "feed_window", "feed_ingress", "feed_same_edge", "feed_claim_replay", "feed_walk",
                             "feed_vf1_joint", "feed_vf1_watermark", "feed_claim_kinds", "feed_sweep_owed",
-                            "feed_claim_lagging"};
+                            "feed_claim_lagging", "feed_stall_free"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -110,6 +110,7 @@ class aw_feed_rec_tests;
     case (name)
       "feed_session_gap": rtx.rtt_cycles = us(80);
       "feed_walk": env.gap_timer_ns = 60000;
+      "feed_stall_free": env.gap_timer_ns = 60000;
       "feed_claim_kinds": ;
       "feed_sweep_owed": begin
         env.seq.epoch_budget = 1;
@@ -204,6 +205,7 @@ class aw_feed_rec_tests;
       "feed_claim_replay": claim_replay(env, plan);
       "feed_claim_lagging": claim_lagging(env, plan);
       "feed_walk": walk(env, plan);
+      "feed_stall_free": stall_free(env, plan);
       "feed_claim_kinds": claim_kinds(env, plan);
       "feed_sweep_owed": sweep_owed(env, plan);
       "feed_vf1_joint": vf1(env, plan, 6000);
@@ -216,6 +218,7 @@ class aw_feed_rec_tests;
     if (name == "feed_session_gap") new_session_whole(env, name, '{2, 3, 4, 6});
     if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9, 10});
     if (name == "feed_walk") walk_time(env, plan);
+    if (name == "feed_stall_free") stall_free_check(env, plan);
     if (name == "feed_sweep_owed") sweep_time(env);
   endtask
 
@@ -238,6 +241,12 @@ class aw_feed_rec_tests;
              "1,023 packets held on one channel, then a session change");
         need(env, m.jumps >= 1 && m.request_frames == 0 && m.gaps_declared == 0,
              "a forged jump, and no gap");
+        need(env, m.recovery_drops > 1000, "recovery line at full rate");
+      end
+      "feed_stall_free": begin
+        need(env, m.held_count >= 1023 && m.resyncs == 1 && m.resync_cause[AW_RSY_CLAIM] == 1,
+             "1,023 packets held on one channel, then a session change");
+        need(env, m.jumps >= 1 && m.request_frames == 0 && m.gaps_declared == 0, "a forged jump, and no gap");
         need(env, m.recovery_drops > 1000, "recovery line at full rate");
       end
       "feed_sweep_owed": begin
@@ -555,6 +564,137 @@ class aw_feed_rec_tests;
       env.fail($sformatf("the advance over 1,023 held packets took %0d cycles to commit, bound %0d", stop - start,
                          bound));
   endfunction
+
+  // RV-11 with the resync behind the walk. Both feed lines carry all 32 channels at full rate, feed B
+  // 40 cycles behind, and the recovery line repeats old packets throughout. Feed A then carries only
+  // channel 6 for 1,023 packets while feed B carries the other channels, and the packet before them
+  // is lost on both lines, so they are held behind one hole (the gap timer is 60 us). Feed B's late
+  // copy of the missing packet starts the advance over all 1,023, and both lines return to every
+  // channel. A forged far-future packet of the channel comes on feed B 1 us into the walk, and the
+  // channel changes session on both lines 2 us into it, so the accepted claim's resync must wait for
+  // the walk while every line keeps delivering.
+  static int stall_chan = 6;
+  static longint unsigned stall_first;
+  static longint stall_at;
+
+  static function void stall_free(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    int c = 0;
+    plan.quote_every = 0;
+    plan.skew = 40;
+    for (int i = 0; i < 640; i++) begin
+      void'(plan.put(i % 32, t));
+      t += 8;
+    end
+    stall_first = plan.next[stall_chan]++;
+    env.rtx_agent.remember(stall_chan, plan.session[stall_chan], stall_first,
+                           aw_feed_build::make(0, stall_chan, plan.session[stall_chan], stall_first, plan.empty));
+    for (int i = 0; i < 1023; i++) begin
+      plan.put_one(0, stall_chan, plan.next[stall_chan]++, plan.session[stall_chan], t);
+      if (c == stall_chan) c = (c + 1) % 32;
+      void'(plan.put(c, t, 1, 0));
+      c = (c + 1) % 32;
+      t += 8;
+    end
+    stall_at = t + plan.skew;
+    plan.put_one(1, stall_chan, stall_first, plan.session[stall_chan], stall_at);
+    t = stall_at + 8;
+    plan.put_one(1, stall_chan, plan.next[stall_chan] + 100000, plan.session[stall_chan], stall_at + us(1));
+    for (int i = 0; t < stall_at + us(60); i++) begin
+      if (t >= stall_at + us(2) && plan.session[stall_chan] == 32'h5E55_0000 + stall_chan) begin
+        plan.session[stall_chan] = 32'h5E55_7000 + stall_chan;
+        plan.next[stall_chan] = 1;
+      end
+      void'(plan.put(i % 32, t));
+      t += 8;
+    end
+    for (longint r = 2000; r < t + plan.skew; r += 8) begin
+      int k = $urandom_range(0, 31);
+      aw_feed_frame f = aw_feed_build::make(2, k, 32'h5E55_0000 + k, env.rtx_agent.lib_first[k], plan.empty);
+      env.place(2, f, env.phase_start + r);
+    end
+  endfunction
+
+  // No frame refused for want of a cell or intake entry, every other channel exact and never
+  // requested, and the walking channel through its walk and its resync within the bounds
+  static task stall_free_check(aw_feed_env env, aw_feed_plan plan);
+    bit [31:0] no_cell;
+    bit [31:0] judged;
+    longint bound = 8704;
+    longint finish_bound = -1;
+    longint start = -1;
+    longint stop = -1;
+    longint first_new = -1;
+    longint trigger = env.phase_start + stall_at;
+    int walked = 0;
+    int other_errors = 0;
+    int other_requests = 0;
+    void'($value$plusargs("feed_walk_bound=%d", bound));
+    void'($value$plusargs("feed_finish_bound=%d", finish_bound));
+
+    aw_feed_tests::apb.read(AW_FEED_COUNTER + 16'(4 * (AW_CNT_RX_DROP + AW_RX_NO_CELL)), no_cell);
+    $display("MEASURE feed_stall_free_no_cell_frames %0d", no_cell);
+    if (no_cell != 0) env.fail($sformatf("%0d frames refused under NO_CELL", no_cell));
+    for (int l = 0; l < 3; l++) begin
+      int unsigned total = 0;
+      for (int o = 0; o < 8; o++) begin
+        aw_feed_tests::apb.read(AW_FEED_COUNTER + 16'(4 * (AW_CNT_SEQ + 8 * l + o)), judged);
+        total += judged;
+      end
+      $display("MEASURE feed_stall_free_judged_line%0d %0d of %0d passed", l, total, env.passed[l]);
+      if (total != env.passed[l])
+        env.fail($sformatf("line %0d: %0d of %0d frames that passed the receiver judged by the sequencer", l, total,
+                           env.passed[l]));
+    end
+
+    for (int c = 0; c < AW_FEED_CHANNELS; c++) begin
+      int owed = 0;
+      if (c == stall_chan) continue;
+      foreach (env.seq.expected[c][i]) if (!env.seq.expected[c][i].optional) owed++;
+      other_errors += env.chan_errors[c] + owed;
+      other_requests += env.rtx_agent.chan_frames[c];
+      if (env.chan_errors[c] + owed != 0)
+        env.fail($sformatf("channel %0d: %0d records wrong or missing beside the walk", c, env.chan_errors[c] + owed));
+      if (env.rtx_agent.chan_frames[c] != 0)
+        env.fail($sformatf("channel %0d: %0d requests beside the walk", c, env.rtx_agent.chan_frames[c]));
+    end
+    $display("MEASURE feed_stall_free_other_channel_errors %0d", other_errors);
+    $display("MEASURE feed_stall_free_other_channel_requests %0d", other_requests);
+
+    // the walked packets may be cut by the resync, which the specification allows
+    foreach (env.committed_seq[stall_chan][i]) begin
+      longint unsigned s = env.committed_seq[stall_chan][i];
+      if (env.committed_epoch[stall_chan][i] == env.seq.ch[stall_chan].epoch) begin
+        if (first_new < 0) first_new = env.committed_cycle[stall_chan][i];
+        continue;
+      end
+      if (s >= stall_first && s <= stall_first + 1023) begin
+        walked++;
+        if (s == stall_first && start < 0) start = env.committed_cycle[stall_chan][i];
+        if (s == stall_first + 1023 && stop < 0) stop = env.committed_cycle[stall_chan][i];
+      end
+    end
+    $display("MEASURE feed_stall_free_walked_committed %0d", walked);
+    if (start < 0) env.fail("the missing packet that starts the walk was not committed");
+    if (start >= 0 && stop >= 0) begin
+      $display("MEASURE feed_stall_free_walk_cycles %0d", stop - start);
+      $display("MEASURE feed_stall_free_walk_bound_cycles %0d", bound);
+      if (stop - start > bound)
+        env.fail($sformatf("the advance over 1,023 held packets took %0d cycles to commit, bound %0d", stop - start,
+                           bound));
+    end
+    if (first_new < 0) begin
+      env.fail("no record of the new session after the resync");
+      return;
+    end
+    $display("MEASURE feed_stall_free_finish_cycles %0d", first_new - trigger);
+    if (finish_bound >= 0) begin
+      $display("MEASURE feed_stall_free_finish_bound_cycles %0d", finish_bound);
+      if (first_new - trigger > finish_bound)
+        env.fail($sformatf("the walking channel's first record after its resync came %0d cycles after the walk began, bound %0d",
+                           first_new - trigger, finish_bound));
+    end
+  endtask
 
   // VF-1: one channel at full line rate, both lines lose the same 500 packets with under 1 us of
   // skew; the lagging line's next packet declares the hole at once

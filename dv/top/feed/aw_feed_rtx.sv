@@ -195,6 +195,7 @@ class aw_feed_rtx;
   longint unsigned lib_first[AW_FEED_CHANNELS];
 
   int unsigned frames;
+  int unsigned chan_frames[AW_FEED_CHANNELS];
   int unsigned matched;
   int unsigned retries_seen;
   int unsigned sent_back;
@@ -312,6 +313,7 @@ class aw_feed_rtx;
     count = {d[45], d[44]};
     session = {d[49], d[48], d[47], d[46]};
     for (int i = 0; i < 8; i++) first[8*i+:8] = d[50+i];
+    if (chan < AW_FEED_CHANNELS) chan_frames[chan]++;
 
     foreach (env.seq.requests[i]) begin
       aw_feed_request r = env.seq.requests[i];
