@@ -115,6 +115,7 @@ class aw_hole;
   longint lo;
   longint hi;
   longint unsigned reveal;
+  longint reveal_edge;
   longint target;
   // found every watchdog record of its channel in use
   bit unrecorded;
@@ -204,6 +205,15 @@ class aw_chan_watch;
     resyncs++;
   endfunction
 
+  // earliest reveal edge of the open holes inside [lo, hi], or -1 when none is recorded
+  function longint reveal_edge_in(int ch, longint lo, longint hi);
+    longint at = -1;
+    foreach (open[ch][i])
+      if (open[ch][i].lo >= lo && open[ch][i].hi <= hi && (at < 0 || open[ch][i].reveal_edge < at))
+        at = open[ch][i].reveal_edge;
+    return at;
+  endfunction
+
   // a request for [lo, hi] marks the holes in it as gaps
   function void declared(int ch, longint lo, longint hi);
     foreach (open[ch][i]) if (open[ch][i].lo >= lo && open[ch][i].hi <= hi) open[ch][i].gap = 1;
@@ -241,6 +251,7 @@ class aw_chan_watch;
       h.lo = highest[ch] + 1;
       h.hi = seq - 1;
       h.reveal = aw_time::ptp(e);
+      h.reveal_edge = e;
       highest[ch] = seq;
       if (records(ch) >= 32) begin
         h.unrecorded = 1;
@@ -281,6 +292,7 @@ class aw_chan_watch;
         upper.lo = seq + 1;
         upper.hi = h.hi;
         upper.reveal = h.reveal;
+        upper.reveal_edge = h.reveal_edge;
         upper.unrecorded = h.unrecorded;
         upper.gap = h.gap;
         h.hi = seq - 1;

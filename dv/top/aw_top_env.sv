@@ -410,8 +410,13 @@ class aw_env;
     r.e = rtx_first;
     if (r.count == 0 || r.count > 4096) bad = {bad, " count"};
     if (bad != "") aw_report::fail("rtx", $sformatf("request at edge %0d:%s", now, bad));
+    // A hole may be declared by evidence at any edge from its reveal on, while its first request waits
+    // for the gap timer, so the declaration's event is due from the reveal to the request.
+    begin
+      longint reveal_e = tbl.watch.reveal_edge_in(r.chan, r.first, r.first + r.count - 1);
+      kill.events.add(8'h07, r.chan, 32'h1F, (reveal_e >= 0 && reveal_e < now - 200) ? reveal_e : now - 200, now + 8);
+    end
     tbl.watch.declared(r.chan, r.first, r.first + r.count - 1);
-    kill.events.add(8'h07, r.chan, 32'h1F, now - 200, now + 8);
     rtx_reqs.push_back(r);
     rtx_log.push_back(r);
   endfunction
