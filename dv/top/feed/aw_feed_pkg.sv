@@ -23,6 +23,8 @@ package aw_feed_pkg;
   localparam bit [15:0] AW_FEED_RTX_DST_IP = 16'h0914;
   localparam bit [15:0] AW_FEED_RTX_PORTS = 16'h0918;
   localparam bit [15:0] AW_FEED_EVT_COUNT = 16'h0A00;
+  localparam bit [15:0] AW_FEED_EVT_TIME_LO = 16'h0A04;
+  localparam bit [15:0] AW_FEED_EVT_TIME_HI = 16'h0A08;
   localparam bit [15:0] AW_FEED_EVT_CODE = 16'h0A0C;
   localparam bit [15:0] AW_FEED_EVT_DATA = 16'h0A10;
   localparam bit [15:0] AW_FEED_EVT_POP = 16'h0A14;
@@ -420,6 +422,18 @@ package aw_feed_pkg;
     longint unsigned committed_seq[AW_FEED_CHANNELS][$];
     bit [3:0] committed_epoch[AW_FEED_CHANNELS][$];
     longint committed_cycle[AW_FEED_CHANNELS][$];
+    // one frame a test follows: its last beat's cycle and ingress time, and the frames of its channel
+    // that passed the receivers from 'mark_from' until it arrived
+    int mark_line = -1;
+    int mark_chan;
+    bit [31:0] mark_session;
+    longint unsigned mark_seq;
+    longint mark_from = -1;
+    longint mark_cycle = -1;
+    longint mark_ingress = -1;
+    int unsigned mark_before;
+    // ptp_time stamp of each channel's first resync event in the event log, -1 while none is read
+    longint resync_stamp[AW_FEED_CHANNELS];
     // longest run of cycles without a commit record between these cycles
     longint idle_from = -1;
     longint idle_to = -1;
@@ -436,6 +450,7 @@ package aw_feed_pkg;
       rx.set_default_maps();
       seq = new();
       for (int l = 0; l < 3; l++) drv[l] = new(l, vif[l], this);
+      foreach (resync_stamp[c]) resync_stamp[c] = -1;
       for (int l = 0; l < 3; l++) begin
         vif[l].tvalid = 0;
         vif[l].tlast = 0;
@@ -453,6 +468,7 @@ package aw_feed_pkg;
       foreach (first_seen[l]) first_seen[l] = -1;
       foreach (mid_packet[c]) mid_packet[c] = 0;
       foreach (chan_errors[c]) chan_errors[c] = 0;
+      foreach (resync_stamp[c]) resync_stamp[c] = -1;
       foreach (committed_seq[c]) begin
         committed_seq[c].delete();
         committed_epoch[c].delete();
@@ -532,6 +548,12 @@ package aw_feed_pkg;
         passed[a.line]++;
         p.ingress = a.ingress;
         passing.push_back(p);
+        if (mark_line >= 0 && p.chan == mark_chan) begin
+          if (mark_cycle < 0 && p.line == mark_line && p.session == mark_session && p.seq == mark_seq) begin
+            mark_cycle = a.cycle;
+            mark_ingress = a.ingress;
+          end else if (mark_cycle < 0 && mark_from >= 0 && a.cycle > mark_from) mark_before++;
+        end
       end
       arrivals.delete();
       for (int i = 0; i < passing.size();) begin
@@ -1251,13 +1273,22 @@ package aw_feed_pkg;
       repeat (count) begin
         bit [31:0] code;
         bit [31:0] data;
+        bit [31:0] time_lo;
+        bit [31:0] time_hi;
         string k;
         apb.read(AW_FEED_EVT_CODE, code);
         apb.read(AW_FEED_EVT_DATA, data);
+        if (code[7:0] == AW_EVT_RESYNC) begin
+          apb.read(AW_FEED_EVT_TIME_LO, time_lo);
+          apb.read(AW_FEED_EVT_TIME_HI, time_hi);
+        end
         apb.write(AW_FEED_EVT_POP, 0);
         popped++;
         case (code[7:0])
-          AW_EVT_RESYNC: k = $sformatf("resync cause %0d channel %0d", data[15:8], data[4:0]);
+          AW_EVT_RESYNC: begin
+            k = $sformatf("resync cause %0d channel %0d", data[15:8], data[4:0]);
+            if (env.resync_stamp[data[4:0]] < 0) env.resync_stamp[data[4:0]] = longint'({time_hi, time_lo});
+          end
           AW_EVT_LINE_DOWN: k = $sformatf("line %0d down", data[1:0]);
           AW_EVT_LINE_UP: k = $sformatf("line %0d up", data[1:0]);
           AW_EVT_GAP_DECLARED: k = $sformatf("gap declared channel %0d", data[4:0]);
@@ -1307,6 +1338,7 @@ package aw_feed_pkg;
       env.final_check();
       check_counters(env, name);
       check_events(env, name);
+      aw_feed_rec_tests::after_events(name, env);
       env.measure(name);
       measure_recovery(env, name);
       if (env.errors == 0) $display("TEST PASSED");

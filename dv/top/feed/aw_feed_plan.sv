@@ -598,6 +598,12 @@ class aw_feed_rec_tests;
     end
     stall_at = t + plan.skew;
     plan.put_one(1, stall_chan, stall_first, plan.session[stall_chan], stall_at);
+    // the confirming packet of the session change, and the channel's frames ahead of it
+    env.mark_line = 1;
+    env.mark_chan = stall_chan;
+    env.mark_session = 32'h5E55_7000 + stall_chan;
+    env.mark_seq = 1;
+    env.mark_from = env.phase_start + stall_at;
     t = stall_at + 8;
     plan.put_one(1, stall_chan, plan.next[stall_chan] + 100000, plan.session[stall_chan], stall_at + us(1));
     for (int i = 0; t < stall_at + us(60); i++) begin
@@ -616,12 +622,12 @@ class aw_feed_rec_tests;
   endfunction
 
   // No frame refused for want of a cell or intake entry, every other channel exact and never
-  // requested, and the walking channel through its walk and its resync within the bounds
+  // requested, and the walk committed within the bound that feed_walk assumes; the resync's own
+  // bound is checked from the event log in stall_free_bound
   static task stall_free_check(aw_feed_env env, aw_feed_plan plan);
     bit [31:0] no_cell;
     bit [31:0] judged;
     longint bound = 8704;
-    longint finish_bound = -1;
     longint start = -1;
     longint stop = -1;
     longint first_new = -1;
@@ -630,7 +636,6 @@ class aw_feed_rec_tests;
     int other_errors = 0;
     int other_requests = 0;
     void'($value$plusargs("feed_walk_bound=%d", bound));
-    void'($value$plusargs("feed_finish_bound=%d", finish_bound));
 
     aw_feed_tests::apb.read(AW_FEED_COUNTER + 16'(4 * (AW_CNT_RX_DROP + AW_RX_NO_CELL)), no_cell);
     $display("MEASURE feed_stall_free_no_cell_frames %0d", no_cell);
@@ -687,14 +692,39 @@ class aw_feed_rec_tests;
       env.fail("no record of the new session after the resync");
       return;
     end
-    $display("MEASURE feed_stall_free_finish_cycles %0d", first_new - trigger);
-    if (finish_bound >= 0) begin
-      $display("MEASURE feed_stall_free_finish_bound_cycles %0d", finish_bound);
-      if (first_new - trigger > finish_bound)
-        env.fail($sformatf("the walking channel's first record after its resync came %0d cycles after the walk began, bound %0d",
-                           first_new - trigger, finish_bound));
-    end
+    $display("MEASURE feed_stall_free_first_new_record_cycles %0d", first_new - trigger);
   endtask
+
+  // checks that read the event log
+  static function void after_events(string name, aw_feed_env env);
+    if (name == "feed_stall_free") stall_free_bound(env);
+  endfunction
+
+  // The resync waits for the walk's 1,023 positions and for the channel's descriptors set aside
+  // ahead of it, with no declaration or other resync meanwhile, so it must be made within
+  // 2 x 1,023 + 8Q + 224 cycles of its confirming packet's result, 6 cycles after that packet's last
+  // beat. Its event is stamped at most 4 cycles after it is made. Q is taken as every frame of the
+  // channel that passed the receivers from the walk's start until the confirming packet.
+  static function void stall_free_bound(aw_feed_env env);
+    longint bound;
+    longint taken;
+    if (env.mark_cycle < 0) begin
+      env.fail("the confirming packet of the session change was not seen");
+      return;
+    end
+    if (env.resync_stamp[stall_chan] < 0) begin
+      env.fail("no resync event of the walking channel in the event log");
+      return;
+    end
+    bound = 2 * 1023 + 8 * longint'(env.mark_before) + 224 + 4;
+    taken = longint'(real'(env.resync_stamp[stall_chan] - env.mark_ingress) / 2.56) - 6;
+    $display("MEASURE feed_stall_free_set_aside_ahead %0d", env.mark_before);
+    $display("MEASURE feed_stall_free_resync_wait_cycles %0d", taken);
+    $display("MEASURE feed_stall_free_resync_bound_cycles %0d", bound);
+    if (taken > bound)
+      env.fail($sformatf("the resync behind the walk was made %0d cycles after its confirming packet, bound %0d", taken,
+                         bound));
+  endfunction
 
   // VF-1: one channel at full line rate, both lines lose the same 500 packets with under 1 us of
   // skew; the lagging line's next packet declares the hole at once
