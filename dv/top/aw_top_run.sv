@@ -73,6 +73,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_recovery x = new(env);
       t = x;
     end
+    "resync_popped": begin
+      aw_test_resync_popped x = new(env);
+      t = x;
+    end
     "ptp_step": begin
       aw_test_ptp_step x = new(env);
       t = x;

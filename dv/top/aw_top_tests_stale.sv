@@ -689,3 +689,152 @@ class aw_test_no_cell extends aw_test;
     cycles(500);
   endtask
 endclass
+
+// A session change resyncs a channel while the decoder still streams packets that it popped before
+// the resync. The feed environment drives the lines and checks the applied stream. Channel 9 loses
+// one packet on both lines, feed A delivers the next 12, each of 40 quotes over the channel's eight
+// instruments, and feed B's late copy of the lost packet starts the advance over them. Feed A's first
+// packet of a new session follows at once and feed B's confirms it, so the resync comes while the
+// first of the walked packets are being decoded. Their records carry the old epoch, and orders for
+// the channel's instruments must be rejected EPOCH until a quote or snapshot of the new epoch restores
+// each one.
+class aw_test_resync_popped extends aw_test_credit_base;
+  int ch = 9;
+  bit [31:0] old_session;
+  bit [31:0] new_session;
+  longint unsigned next_seq;
+  int walked_packets;
+  int popped_packets;
+
+  function new(aw_env env);
+    super.new(env);
+    env.own_lines = 0;
+  endfunction
+
+  function int inst_of(int k);
+    return ch + 32 * k;
+  endfunction
+
+  // one message of the top testbench as the bytes of a feed frame
+  static function void push_msg(ref bit [7:0] m[$], input bit [255:0] v);
+    for (int j = 0; j < 32; j++) m.push_back(v[8*j+:8]);
+  endfunction
+
+  // a packet of channel ch on the given lines at feed cycle 'due', B 'lag' cycles after A
+  function void put(bit [31:0] sess, longint unsigned s, input bit [7:0] m[$], bit on_a, bit on_b,
+                    longint due, int lag = 0);
+    aw_feed_pkg::aw_feed_env f = env.feed_env;
+    if (f.rtx_agent != null) f.rtx_agent.remember(ch, sess, s, aw_feed_pkg::aw_feed_build::make(0, ch, sess, s, m));
+    if (on_a) f.place(0, aw_feed_pkg::aw_feed_build::make(0, ch, sess, s, m), due);
+    if (on_b) f.place(1, aw_feed_pkg::aw_feed_build::make(1, ch, sess, s, m), due + lag);
+  endfunction
+
+  // quotes (kind 1) or snapshots (kind 3) of the listed instruments in one packet of the current session
+  task restore(int ks[$], int kind);
+    bit [7:0] m[$];
+    foreach (ks[j]) push_msg(m, aw_make_msg(kind, inst_of(ks[j]), 0, price_of(inst_of(ks[j])), 100,
+                                            price_of(inst_of(ks[j])) + 10, 100));
+    put(new_session, next_seq++, m, 1, 1, env.feed_env.cycle + 4, 40);
+    cycles(600);
+  endtask
+
+  // orders on the listed instruments, each of which must take the given reason
+  task expect_orders(int ks[$], bit [7:0] reason, string what);
+    int prior = env.model.reason_count[reason];
+    int q[$];
+    foreach (ks[j]) q.push_back(inst_of(ks[j]));
+    order_train(q, 2 * q.size());
+    wait_idle();
+    if (env.model.reason_count[reason] - prior != 2 * q.size())
+      aw_report::fail("model", $sformatf("%s: %0d of %0d orders with reason %0d", what,
+                                         env.model.reason_count[reason] - prior, 2 * q.size(), reason));
+  endtask
+
+  virtual task body();
+    aw_feed_pkg::aw_feed_env f = env.feed_env;
+    bit [7:0] m[$];
+    bit [7:0] empty[$];
+    int all[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    longint unsigned lost;
+    longint t;
+    bit [3:0] old_epoch;
+    f.n_configured = n_cfg;
+    f.n_inst = env.n_inst;
+    bring_up();
+    keepalive_on = 0;
+    f.start();
+    old_session = 32'h5E55_0000 + ch;
+    new_session = 32'h5E55_8000 + ch;
+    next_seq = 1000;
+
+    // every instrument of the channel quoted and tradable
+    foreach (all[k]) push_msg(m, aw_make_msg(1, inst_of(k), 0, price_of(inst_of(k)), 100, price_of(inst_of(k)) + 10,
+                                             100));
+    put(old_session, next_seq++, m, 1, 1, f.cycle + 4, 40);
+    cycles(2000);
+    expect_orders(all, AW_ACCEPT, "quoted before the resync");
+
+    // the lost packet, then 12 packets of 40 quotes each on feed A only
+    lost = next_seq++;
+    put(old_session, lost, empty, 0, 0, 0);
+    t = f.cycle + 4;
+    for (int p = 0; p < 12; p++) begin
+      m.delete();
+      for (int j = 0; j < 40; j++) begin
+        int i = inst_of(j % 8);
+        int unsigned bid = price_of(i) + (p + j) % 5;
+        push_msg(m, aw_make_msg(1, i, 0, bid, 100, bid + 10, 100));
+      end
+      put(old_session, next_seq++, m, 1, 0, t);
+      t += 168;
+    end
+
+    // feed B's copy of the lost packet starts the advance, and the session change follows on both lines
+    t += 40;
+    put(old_session, lost, empty, 0, 1, t);
+    f.mark_line = 1;
+    f.mark_chan = ch;
+    f.mark_session = new_session;
+    f.mark_seq = 1;
+    next_seq = 1;
+    put(new_session, next_seq++, empty, 1, 0, t + 4);
+    put(new_session, 1, empty, 0, 1, t + 8);
+    f.sort_lines();
+    while (f.lines_busy()) @(negedge ctl.clk);
+    cycles(1000);
+    if (f.mark_cycle < 0) aw_report::fail("tb", "the confirming packet of the session change was not seen");
+    old_epoch = f.committed_epoch[ch][0];
+    foreach (f.committed_seq[ch][j])
+      if (f.committed_epoch[ch][j] == old_epoch && f.committed_seq[ch][j] > lost &&
+          f.committed_seq[ch][j] <= lost + 12) begin
+        walked_packets++;
+        if (f.committed_cycle[ch][j] > f.mark_cycle + 6) popped_packets++;
+      end
+    aw_report::measure("walked_packets_committed", walked_packets);
+    aw_report::measure("walked_packets_after_confirm", popped_packets);
+    if (popped_packets == 0)
+      aw_report::fail("tb", "no walked packet committed after the session change; the test did not reach its case");
+    if (f.committed_epoch[ch][f.committed_epoch[ch].size()-1] == old_epoch)
+      aw_report::fail("tb", "no record of the new epoch after the session change");
+
+    // every instrument lags its channel's epoch until a quote or snapshot of the new epoch
+    expect_orders(all, AW_EPOCH, "after the resync");
+    restore('{0, 1, 2}, 1);
+    restore('{3, 4}, 3);
+    expect_orders('{0, 1, 2, 3, 4}, AW_ACCEPT, "restored by a quote or snapshot");
+    expect_orders('{5, 6, 7}, AW_EPOCH, "not yet restored");
+    // a status message sets the trading status only, so the entry still lags
+    m.delete();
+    push_msg(m, aw_make_msg(2, inst_of(5), 0, 0, 0, 0, 0));
+    put(new_session, next_seq++, m, 1, 1, f.cycle + 4, 40);
+    cycles(600);
+    expect_orders('{5}, AW_EPOCH, "status message after the resync");
+    restore('{5, 6, 7}, 1);
+    expect_orders(all, AW_ACCEPT, "all restored");
+
+    aw_feed_pkg::aw_feed_rec_tests::finish(f);
+    f.final_check();
+    f.measure("resync_popped");
+    if (f.errors != 0) aw_report::fail("feed", $sformatf("%0d feed environment errors", f.errors));
+  endtask
+endclass

@@ -384,3 +384,11 @@ top_no_cell_TOP := tb_top
 top_no_cell_DUT := aw_ptr_top
 top_no_cell_SEEDS := 1 2
 top_no_cell_ARGS := +test=no_cell +max_cycles=300000 $(TOP_ARGS)
+
+TESTS += top_resync_popped
+
+top_resync_popped_F := dv/top/top.f
+top_resync_popped_TOP := tb_top
+top_resync_popped_DUT := aw_ptr_top
+top_resync_popped_SEEDS := 1 2
+top_resync_popped_ARGS := +test=resync_popped +max_cycles=200000 $(TOP_ARGS)
