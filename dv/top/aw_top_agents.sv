@@ -461,7 +461,7 @@ class aw_feed_mon;
       bit [255:0] v;
       for (int j = 0; j < 32; j++) v[8*j+:8] = data[ip+44+32*m+j];
       if (v[7:0] < 1 || v[7:0] > 4 || v[15:8] != 32) return 0;
-      if ((v[7:0] == 2 || v[7:0] == 3) && v[39:32] > 1) return 0;
+      if (v[7:0] >= 1 && v[7:0] <= 3 && v[39:32] > 1) return 0;
       msgs.push_back(v);
     end
     chan = found;

@@ -348,6 +348,36 @@ class aw_test_quote_status extends aw_test_credit_base;
     quote(inst, p, p + 10, 1, 0);
     expect_orders(2, AW_ACCEPT, "trading again");
 
+    // A trading status above 1 makes a quote, status or snapshot malformed: both copies are dropped
+    // under MSG and nothing of the frame is applied, so the halt stays. The same sequence then comes
+    // again without messages, so that no hole opens.
+    begin
+      bit [7:0] kinds[3] = '{1, 2, 3};
+      bit [7:0] values[2] = '{2, 255};
+      bit [31:0] msg_before;
+      bit [31:0] msg_after;
+      quote(inst, p, p + 10, 2, 1);
+      expect_orders(2, AW_HALTED, "halted before the malformed messages");
+      env.apb.read(16'h0100 + 4 * 12, msg_before);
+      foreach (kinds[k])
+        foreach (values[v]) begin
+          bit [255:0] bad[$];
+          bit [63:0] s;
+          bad.push_back(aw_make_msg(kinds[k], inst, values[v], p, 100, p + 10, 100));
+          s = env.src.send(ch, bad);
+          env.src.seq[ch] = s;
+          void'(env.src.send(ch, none));
+          expect_orders(2, AW_HALTED, $sformatf("message type %0d with trading status %0d", kinds[k], values[v]));
+        end
+      env.apb.read(16'h0100 + 4 * 12, msg_after);
+      aw_report::measure("msg_drops_trading_status", msg_after - msg_before);
+      if (msg_after - msg_before != 12)
+        aw_report::fail("counter", $sformatf("counter 12 (MSG) rose by %0d for 6 malformed frames on both lines, 12 expected",
+                                             msg_after - msg_before));
+      quote(inst, p, p + 10, 1, 0);
+      expect_orders(2, AW_ACCEPT, "trading again after the malformed messages");
+    end
+
     // a halt lost on both lines: its gap is requested and never answered
     halt.push_back(aw_make_msg(2, inst, 1, 0, 0, 0, 0));
     void'(env.src.send(ch, halt, 0, 0));
