@@ -183,7 +183,7 @@ class aw_feed_rx_model;
     for (int k = 0; k < count; k++) begin
       int m = hdr + 16 + 32 * k;
       if (d[m] < 1 || d[m] > 4 || d[m+1] != 32) return AW_RX_MSG;
-      if ((d[m] == 2 || d[m] == 3) && d[m+4] > 1) return AW_RX_MSG;
+      if (d[m] >= 1 && d[m] <= 3 && d[m+4] > 1) return AW_RX_MSG;
     end
 
     p = new();
@@ -242,6 +242,8 @@ class aw_feed_claim;
   longint unsigned last;
   int successors;
   longint ingress;
+  // the claiming line was level with E when the claim was made
+  bit level;
 endclass
 
 // missing sequences lo to hi above E
@@ -374,6 +376,8 @@ class aw_feed_seq_model;
   bit line_up[3];
 
   int slots_used;
+  // ptp times at which slots were freed; the arbiter learns of a freed slot some cycles late
+  longint slot_freed_at[$];
   int next_gap_id;
   // ptp time of the rule or packet being judged
   longint now_ns;
@@ -411,6 +415,8 @@ class aw_feed_seq_model;
   int unsigned watermark_dropped;
   int unsigned gap_lists_max;
   int unsigned last_seq_drops;
+  // confirmations refused because the lower packet's line was not level with E
+  int unsigned unlevel_confirms;
 
   function new();
     reset();
@@ -442,6 +448,7 @@ class aw_feed_seq_model;
     watermark_dropped = 0;
     gap_lists_max = 0;
     last_seq_drops = 0;
+    unlevel_confirms = 0;
     now_ns = 0;
     halted.delete();
     foreach (outcome[l, o]) outcome[l][o] = 0;
@@ -457,6 +464,7 @@ class aw_feed_seq_model;
       line_up[l] = 0;
     end
     slots_used = 0;
+    slot_freed_at.delete();
     requests.delete();
     events.delete();
     all_gaps.delete();
@@ -592,7 +600,7 @@ class aw_feed_seq_model;
       if (!st.gaps[i].complete && !st.gaps[i].cancelled) begin
         withdraw_first(st.gaps[i], now);
         st.gaps[i].cancelled = 1;
-        slots_used--;
+        free_slot(now);
       end
     foreach (st.order[i]) if (st.order[i].gap != null) st.order[i].gap.left_at = now;
     st.gaps.delete();
@@ -603,10 +611,9 @@ class aw_feed_seq_model;
       st.claim[0] = null;
       st.claim[1] = null;
     end
-    if (cause == AW_RSY_BELOW_E || (cause == AW_RSY_CLAIM && new_session)) begin
-      st.line_seq_valid[0] = 0;
-      st.line_seq_valid[1] = 0;
-    end
+    // every resync starts the lines' highest sequences afresh
+    st.line_seq_valid[0] = 0;
+    st.line_seq_valid[1] = 0;
     st.below_since = -1;
     st.expect_seq = new_e;
     if (drop_held) begin
@@ -653,6 +660,19 @@ class aw_feed_seq_model;
         optional_requests++;
       end
     end
+  endfunction
+
+  function void free_slot(longint now);
+    slots_used--;
+    slot_freed_at.push_back(now);
+    while (slot_freed_at.size() > AW_FEED_GAP_SLOTS) void'(slot_freed_at.pop_front());
+  endfunction
+
+  // slots freed so recently that the arbiter may not count them yet
+  function int slots_freed_since(longint t);
+    int n = 0;
+    foreach (slot_freed_at[i]) if (slot_freed_at[i] > t) n++;
+    return n;
   endfunction
 
   // the hole at E becomes a gap, or the channel resyncs past it
@@ -737,7 +757,7 @@ class aw_feed_seq_model;
         end
       withdraw_first(g, now);
       g.complete = 1;
-      slots_used--;
+      free_slot(now);
       gaps_completed++;
       log_event(AW_EVT_GAP_CLOSED, {27'd0, 5'(st.index)}, now);
     end
@@ -794,15 +814,28 @@ class aw_feed_seq_model;
     return e > AW_FEED_SEQ_LAST - AW_FEED_WINDOW ? AW_FEED_SEQ_LAST : e + AW_FEED_WINDOW;
   endfunction
 
-  // a forward jump or session change; returns 1 when the packet is dropped
+  // A line is level with E when its highest current-session packet since the last resync is at least
+  // E - 1, or when it has delivered none.
+  function bit level(aw_feed_chan st, int line);
+    return !st.line_seq_valid[line] || st.line_seq[line] + 1 >= st.expect_seq;
+  endfunction
+
+  // A forward jump or session change; returns 1 when the packet is dropped. The resync point is the
+  // lower of the claim and the confirming packet, so that lower one must come from a line level with E:
+  // a packet below the claim confirms only while its own line is level, and one at or above it only
+  // a claim made while its line was level.
   function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     aw_feed_claim mine = st.claim[p.line];
     aw_feed_claim other = st.claim[1-p.line];
     if (other != null && other.session_change == session_change && other.session == p.session &&
-        (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW) begin
+        (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW &&
+        (p.seq < other.seq ? level(st, p.line) : other.level)) begin
       accept_claim(st, other, p);
       return 0;
     end
+    if (other != null && other.session_change == session_change && other.session == p.session &&
+        (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
+      unlevel_confirms++;
     if (mine == null || mine.session != p.session || mine.session_change != session_change) begin
       mine = new();
       mine.line = p.line;
@@ -811,6 +844,7 @@ class aw_feed_seq_model;
       mine.seq = p.seq;
       mine.last = p.seq;
       mine.ingress = p.ingress;
+      mine.level = level(st, p.line);
       st.claim[p.line] = mine;
       return 1;
     end
@@ -951,6 +985,11 @@ class aw_feed_seq_model;
       if (st.holes[0].hi - st.holes[0].lo + 1 <= AW_FEED_GAP_MAX &&
           (slots_used >= AW_FEED_GAP_SLOTS || !gap_list_idle(st, p.ingress)))
         break;
+      // a slot freed just before may not be counted yet, and the hole would wait for the timer rules
+      if (st.holes[0].hi - st.holes[0].lo + 1 <= AW_FEED_GAP_MAX &&
+          slots_used + slots_freed_since(p.ingress - judge_slack_ns) >= AW_FEED_GAP_SLOTS)
+        outside_model($sformatf("channel %0d: a declaration by evidence %0d ns after a gap slot was freed", st.index,
+                                judge_slack_ns));
       evidence_declarations++;
       fired = 1;
       declare(st, p.ingress, 0);
@@ -1129,7 +1168,7 @@ class aw_feed_seq_model;
         if (!stays && !st.gaps[i].complete && !st.gaps[i].cancelled) begin
           withdraw_first(st.gaps[i], now);
           st.gaps[i].cancelled = 1;
-          slots_used--;
+          free_slot(now);
           foreach (st.gaps[i].fills[k]) undecided[st.gaps[i].fills[k].line]++;
         end
       end
@@ -1137,6 +1176,8 @@ class aw_feed_seq_model;
     end
     st.advances++;
     st.epoch++;
+    st.line_seq_valid[0] = 0;
+    st.line_seq_valid[1] = 0;
     resyncs++;
     resync_cause[AW_RSY_WATERMARK]++;
     log_event(AW_EVT_RESYNC, {16'd0, 8'(AW_RSY_WATERMARK), 3'd0, 5'(chan)}, now);
