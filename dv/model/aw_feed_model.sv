@@ -848,10 +848,12 @@ class aw_feed_seq_model;
       st.claim[p.line] = mine;
       return 1;
     end
+    // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
+    // packet far above the claim never moves E up to itself
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
-    if (p.ingress > mine.ingress + line_timeout_ns) begin
+    if (mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) begin
       accept_claim(st, mine, p);
       return 0;
     end
