@@ -270,7 +270,7 @@ feed_claim_replay_ARGS := +test=feed_claim_replay +max_cycles=400000 $(FEED_ARGS
 
 # intake under a walk, declaration by evidence
 TESTS += feed_walk feed_vf1_joint feed_vf1_watermark feed_claim_kinds feed_sweep_owed feed_claim_lagging \
-  feed_stall_free
+  feed_stall_free feed_claim_low
 
 feed_walk_F := dv/top/top.f
 feed_walk_TOP := tb_top
@@ -295,6 +295,12 @@ feed_claim_kinds_TOP := tb_top
 feed_claim_kinds_DUT := aw_ptr_top
 feed_claim_kinds_SEEDS := 1 2
 feed_claim_kinds_ARGS := +test=feed_claim_kinds +max_cycles=300000 $(FEED_ARGS)
+
+feed_claim_low_F := dv/top/top.f
+feed_claim_low_TOP := tb_top
+feed_claim_low_DUT := aw_ptr_top
+feed_claim_low_SEEDS := 1 2
+feed_claim_low_ARGS := +test=feed_claim_low +max_cycles=300000 $(FEED_ARGS)
 
 feed_stall_free_F := dv/top/top.f
 feed_stall_free_TOP := tb_top

@@ -100,7 +100,7 @@ class aw_feed_rec_tests;
                             "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33",
                             "feed_window", "feed_ingress", "feed_same_edge", "feed_claim_replay", "feed_walk",
                             "feed_vf1_joint", "feed_vf1_watermark", "feed_claim_kinds", "feed_sweep_owed",
-                            "feed_claim_lagging", "feed_stall_free"};
+                            "feed_claim_lagging", "feed_stall_free", "feed_claim_low"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -111,6 +111,7 @@ class aw_feed_rec_tests;
       "feed_session_gap": rtx.rtt_cycles = us(80);
       "feed_walk": env.gap_timer_ns = 60000;
       "feed_stall_free": env.gap_timer_ns = 60000;
+      "feed_claim_low": ;
       "feed_claim_kinds": ;
       "feed_sweep_owed": begin
         env.seq.epoch_budget = 1;
@@ -206,6 +207,7 @@ class aw_feed_rec_tests;
       "feed_claim_lagging": claim_lagging(env, plan);
       "feed_walk": walk(env, plan);
       "feed_stall_free": stall_free(env, plan);
+      "feed_claim_low": claim_low(env, plan);
       "feed_claim_kinds": claim_kinds(env, plan);
       "feed_sweep_owed": sweep_owed(env, plan);
       "feed_vf1_joint": vf1(env, plan, 6000);
@@ -217,6 +219,7 @@ class aw_feed_rec_tests;
     reached(name, env);
     if (name == "feed_session_gap") new_session_whole(env, name, '{2, 3, 4, 6});
     if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9, 10});
+    if (name == "feed_claim_low") new_session_whole(env, name, '{12, 13}, 100);
     if (name == "feed_walk") walk_time(env, plan);
     if (name == "feed_stall_free") stall_free_check(env, plan);
     if (name == "feed_sweep_owed") sweep_time(env);
@@ -313,6 +316,11 @@ class aw_feed_rec_tests;
         need(env, m.gaps_declared == 2 && m.gaps_completed == 2, "the claim's hole and the loss near the last sequence");
         need(env, m.last_seq_drops == 4, "the last sequence on both lines of two channels");
         need(env, m.resync_cause[AW_RSY_BELOW_E] == 0, "no resync of lines below E");
+      end
+      "feed_claim_low": begin
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 2 && m.resyncs == 2, "one accepted session claim per channel");
+        need(env, m.unlevel_confirms >= 1 && m.request_frames == 0,
+             "a forged low packet on the lagging line that confirms nothing, and no request");
       end
       "feed_claim_lagging": begin
         need(env, m.jumps == 2 && m.session_claims == 2,
@@ -477,12 +485,12 @@ class aw_feed_rec_tests;
   endfunction
 
   // every packet of the new session, from sequence 1, committed once and in order in the last epoch
-  static function void new_session_whole(aw_feed_env env, string name, int chans[$]);
+  static function void new_session_whole(aw_feed_env env, string name, int chans[$], longint unsigned first = 1);
     foreach (chans[k]) begin
       int c = chans[k];
       int n = env.committed_seq[c].size();
       bit [3:0] last_epoch;
-      longint unsigned want = 1;
+      longint unsigned want = first;
       if (n == 0) begin
         env.fail($sformatf("channel %0d: nothing committed", c));
         continue;
@@ -497,8 +505,9 @@ class aw_feed_rec_tests;
         end
         want++;
       end
-      $display("MEASURE %s_chan%0d_new_session_packets %0d", name, c, want - 1);
-      if (want - 1 != 200) env.fail($sformatf("channel %0d: %0d of 200 new-session packets committed", c, want - 1));
+      $display("MEASURE %s_chan%0d_new_session_packets %0d", name, c, want - first);
+      if (want - first != 200)
+        env.fail($sformatf("channel %0d: %0d of 200 new-session packets committed", c, want - first));
     end
   endfunction
 
@@ -1044,6 +1053,27 @@ class aw_feed_rec_tests;
     plan.next[10] = top;
     env.rtx_agent.lib_first[10] = top;
     for (int i = 0; i < 300; i++) void'(plan.put(10, us(i) + 60, i == 250, i == 250));
+  endfunction
+
+  // VF-11: a session change that restarts at sequence 100 on channels 12 and 13, feed A 5 us ahead.
+  // Feed B forges a packet of the new session with sequence 5 on channel 12 2 us after feed A's first
+  // new packet, while B still delivers the old stream and is not level with E. It must not confirm A's
+  // claim, so B's own new sequence 100 confirms it and the channel resyncs at 100, and nothing below 100
+  // is ever requested. Channel 13 changes session the same way without the forged packet.
+  static function void claim_low(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(5);
+    for (int i = 0; i < 400; i++) begin
+      longint t = us(0.5 * i);
+      for (int c = 12; c < 14; c++) begin
+        if (i == 200) begin
+          plan.session[c] = 32'h5E55_9000 + c;
+          plan.next[c] = 100;
+        end
+        void'(plan.put(c, t + 40 * (c - 12)));
+      end
+    end
+    plan.put_one(1, 12, 5, 32'h5E55_900C, us(102) + 7);
+    plan.skew = 0;
   endfunction
 
   // Feed B lags by 5 us on channels 5 and 6 and forges a far-future packet 30 us in, a jump on
