@@ -100,7 +100,7 @@ class aw_feed_rec_tests;
                             "feed_sr1", "feed_sr2", "feed_sr4", "feed_hostile", "feed_below_e", "feed_holes33",
                             "feed_window", "feed_ingress", "feed_same_edge", "feed_claim_replay", "feed_walk",
                             "feed_vf1_joint", "feed_vf1_watermark", "feed_claim_kinds", "feed_sweep_owed",
-                            "feed_claim_lagging"};
+                            "feed_claim_lagging", "feed_stall_free", "feed_claim_low"};
     int found[$] = directed.find_index() with (item == name);
     if (found.size() == 0) return 0;
     env.n_configured = 128;
@@ -110,6 +110,8 @@ class aw_feed_rec_tests;
     case (name)
       "feed_session_gap": rtx.rtt_cycles = us(80);
       "feed_walk": env.gap_timer_ns = 60000;
+      "feed_stall_free": env.gap_timer_ns = 60000;
+      "feed_claim_low": ;
       "feed_claim_kinds": ;
       "feed_sweep_owed": begin
         env.seq.epoch_budget = 1;
@@ -204,6 +206,8 @@ class aw_feed_rec_tests;
       "feed_claim_replay": claim_replay(env, plan);
       "feed_claim_lagging": claim_lagging(env, plan);
       "feed_walk": walk(env, plan);
+      "feed_stall_free": stall_free(env, plan);
+      "feed_claim_low": claim_low(env, plan);
       "feed_claim_kinds": claim_kinds(env, plan);
       "feed_sweep_owed": sweep_owed(env, plan);
       "feed_vf1_joint": vf1(env, plan, 6000);
@@ -215,7 +219,9 @@ class aw_feed_rec_tests;
     reached(name, env);
     if (name == "feed_session_gap") new_session_whole(env, name, '{2, 3, 4, 6});
     if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9, 10});
+    if (name == "feed_claim_low") new_session_whole(env, name, '{12, 13}, 100);
     if (name == "feed_walk") walk_time(env, plan);
+    if (name == "feed_stall_free") stall_free_check(env, plan);
     if (name == "feed_sweep_owed") sweep_time(env);
   endtask
 
@@ -238,6 +244,12 @@ class aw_feed_rec_tests;
              "1,023 packets held on one channel, then a session change");
         need(env, m.jumps >= 1 && m.request_frames == 0 && m.gaps_declared == 0,
              "a forged jump, and no gap");
+        need(env, m.recovery_drops > 1000, "recovery line at full rate");
+      end
+      "feed_stall_free": begin
+        need(env, m.held_count >= 1023 && m.resyncs == 1 && m.resync_cause[AW_RSY_CLAIM] == 1,
+             "1,023 packets held on one channel, then a session change");
+        need(env, m.jumps >= 1 && m.request_frames == 0 && m.gaps_declared == 0, "a forged jump, and no gap");
         need(env, m.recovery_drops > 1000, "recovery line at full rate");
       end
       "feed_sweep_owed": begin
@@ -304,6 +316,11 @@ class aw_feed_rec_tests;
         need(env, m.gaps_declared == 2 && m.gaps_completed == 2, "the claim's hole and the loss near the last sequence");
         need(env, m.last_seq_drops == 4, "the last sequence on both lines of two channels");
         need(env, m.resync_cause[AW_RSY_BELOW_E] == 0, "no resync of lines below E");
+      end
+      "feed_claim_low": begin
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 2 && m.resyncs == 2, "one accepted session claim per channel");
+        need(env, m.unlevel_confirms >= 1 && m.request_frames == 0,
+             "a forged low packet on the lagging line that confirms nothing, and no request");
       end
       "feed_claim_lagging": begin
         need(env, m.jumps == 2 && m.session_claims == 2,
@@ -468,12 +485,12 @@ class aw_feed_rec_tests;
   endfunction
 
   // every packet of the new session, from sequence 1, committed once and in order in the last epoch
-  static function void new_session_whole(aw_feed_env env, string name, int chans[$]);
+  static function void new_session_whole(aw_feed_env env, string name, int chans[$], longint unsigned first = 1);
     foreach (chans[k]) begin
       int c = chans[k];
       int n = env.committed_seq[c].size();
       bit [3:0] last_epoch;
-      longint unsigned want = 1;
+      longint unsigned want = first;
       if (n == 0) begin
         env.fail($sformatf("channel %0d: nothing committed", c));
         continue;
@@ -488,8 +505,9 @@ class aw_feed_rec_tests;
         end
         want++;
       end
-      $display("MEASURE %s_chan%0d_new_session_packets %0d", name, c, want - 1);
-      if (want - 1 != 200) env.fail($sformatf("channel %0d: %0d of 200 new-session packets committed", c, want - 1));
+      $display("MEASURE %s_chan%0d_new_session_packets %0d", name, c, want - first);
+      if (want - first != 200)
+        env.fail($sformatf("channel %0d: %0d of 200 new-session packets committed", c, want - first));
     end
   endfunction
 
@@ -553,6 +571,167 @@ class aw_feed_rec_tests;
     $display("MEASURE feed_walk_bound_cycles %0d", bound);
     if (stop - start > bound)
       env.fail($sformatf("the advance over 1,023 held packets took %0d cycles to commit, bound %0d", stop - start,
+                         bound));
+  endfunction
+
+  // RV-11 with the resync behind the walk. Both feed lines carry all 32 channels at full rate, feed B
+  // 40 cycles behind, and the recovery line repeats old packets throughout. Feed A then carries only
+  // channel 6 for 1,023 packets while feed B carries the other channels, and the packet before them
+  // is lost on both lines, so they are held behind one hole (the gap timer is 60 us). Feed B's late
+  // copy of the missing packet starts the advance over all 1,023, and both lines return to every
+  // channel. A forged far-future packet of the channel comes on feed B 1 us into the walk, and the
+  // channel changes session on both lines 2 us into it, so the accepted claim's resync must wait for
+  // the walk while every line keeps delivering.
+  static int stall_chan = 6;
+  static longint unsigned stall_first;
+  static longint stall_at;
+
+  static function void stall_free(aw_feed_env env, aw_feed_plan plan);
+    longint t = 0;
+    int c = 0;
+    plan.quote_every = 0;
+    plan.skew = 40;
+    for (int i = 0; i < 640; i++) begin
+      void'(plan.put(i % 32, t));
+      t += 8;
+    end
+    stall_first = plan.next[stall_chan]++;
+    env.rtx_agent.remember(stall_chan, plan.session[stall_chan], stall_first,
+                           aw_feed_build::make(0, stall_chan, plan.session[stall_chan], stall_first, plan.empty));
+    for (int i = 0; i < 1023; i++) begin
+      plan.put_one(0, stall_chan, plan.next[stall_chan]++, plan.session[stall_chan], t);
+      if (c == stall_chan) c = (c + 1) % 32;
+      void'(plan.put(c, t, 1, 0));
+      c = (c + 1) % 32;
+      t += 8;
+    end
+    stall_at = t + plan.skew;
+    plan.put_one(1, stall_chan, stall_first, plan.session[stall_chan], stall_at);
+    // the confirming packet of the session change, and the channel's frames ahead of it
+    env.mark_line = 1;
+    env.mark_chan = stall_chan;
+    env.mark_session = 32'h5E55_7000 + stall_chan;
+    env.mark_seq = 1;
+    env.mark_from = env.phase_start + stall_at;
+    t = stall_at + 8;
+    plan.put_one(1, stall_chan, plan.next[stall_chan] + 100000, plan.session[stall_chan], stall_at + us(1));
+    for (int i = 0; t < stall_at + us(60); i++) begin
+      if (t >= stall_at + us(2) && plan.session[stall_chan] == 32'h5E55_0000 + stall_chan) begin
+        plan.session[stall_chan] = 32'h5E55_7000 + stall_chan;
+        plan.next[stall_chan] = 1;
+      end
+      void'(plan.put(i % 32, t));
+      t += 8;
+    end
+    for (longint r = 2000; r < t + plan.skew; r += 8) begin
+      int k = $urandom_range(0, 31);
+      aw_feed_frame f = aw_feed_build::make(2, k, 32'h5E55_0000 + k, env.rtx_agent.lib_first[k], plan.empty);
+      env.place(2, f, env.phase_start + r);
+    end
+  endfunction
+
+  // No frame refused for want of a cell or intake entry, every other channel exact and never
+  // requested, and the walk committed within the bound that feed_walk assumes; the resync's own
+  // bound is checked from the event log in stall_free_bound
+  static task stall_free_check(aw_feed_env env, aw_feed_plan plan);
+    bit [31:0] no_cell;
+    bit [31:0] judged;
+    longint bound = 8704;
+    longint start = -1;
+    longint stop = -1;
+    longint first_new = -1;
+    longint trigger = env.phase_start + stall_at;
+    int walked = 0;
+    int other_errors = 0;
+    int other_requests = 0;
+    void'($value$plusargs("feed_walk_bound=%d", bound));
+
+    aw_feed_tests::apb.read(AW_FEED_COUNTER + 16'(4 * (AW_CNT_RX_DROP + AW_RX_NO_CELL)), no_cell);
+    $display("MEASURE feed_stall_free_no_cell_frames %0d", no_cell);
+    if (no_cell != 0) env.fail($sformatf("%0d frames refused under NO_CELL", no_cell));
+    for (int l = 0; l < 3; l++) begin
+      int unsigned total = 0;
+      for (int o = 0; o < 8; o++) begin
+        aw_feed_tests::apb.read(AW_FEED_COUNTER + 16'(4 * (AW_CNT_SEQ + 8 * l + o)), judged);
+        total += judged;
+      end
+      $display("MEASURE feed_stall_free_judged_line%0d %0d of %0d passed", l, total, env.passed[l]);
+      if (total != env.passed[l])
+        env.fail($sformatf("line %0d: %0d of %0d frames that passed the receiver judged by the sequencer", l, total,
+                           env.passed[l]));
+    end
+
+    for (int c = 0; c < AW_FEED_CHANNELS; c++) begin
+      int owed = 0;
+      if (c == stall_chan) continue;
+      foreach (env.seq.expected[c][i]) if (!env.seq.expected[c][i].optional) owed++;
+      other_errors += env.chan_errors[c] + owed;
+      other_requests += env.rtx_agent.chan_frames[c];
+      if (env.chan_errors[c] + owed != 0)
+        env.fail($sformatf("channel %0d: %0d records wrong or missing beside the walk", c, env.chan_errors[c] + owed));
+      if (env.rtx_agent.chan_frames[c] != 0)
+        env.fail($sformatf("channel %0d: %0d requests beside the walk", c, env.rtx_agent.chan_frames[c]));
+    end
+    $display("MEASURE feed_stall_free_other_channel_errors %0d", other_errors);
+    $display("MEASURE feed_stall_free_other_channel_requests %0d", other_requests);
+
+    // the walked packets may be cut by the resync, which the specification allows
+    foreach (env.committed_seq[stall_chan][i]) begin
+      longint unsigned s = env.committed_seq[stall_chan][i];
+      if (env.committed_epoch[stall_chan][i] == env.seq.ch[stall_chan].epoch) begin
+        if (first_new < 0) first_new = env.committed_cycle[stall_chan][i];
+        continue;
+      end
+      if (s >= stall_first && s <= stall_first + 1023) begin
+        walked++;
+        if (s == stall_first && start < 0) start = env.committed_cycle[stall_chan][i];
+        if (s == stall_first + 1023 && stop < 0) stop = env.committed_cycle[stall_chan][i];
+      end
+    end
+    $display("MEASURE feed_stall_free_walked_committed %0d", walked);
+    if (start < 0) env.fail("the missing packet that starts the walk was not committed");
+    if (start >= 0 && stop >= 0) begin
+      $display("MEASURE feed_stall_free_walk_cycles %0d", stop - start);
+      $display("MEASURE feed_stall_free_walk_bound_cycles %0d", bound);
+      if (stop - start > bound)
+        env.fail($sformatf("the advance over 1,023 held packets took %0d cycles to commit, bound %0d", stop - start,
+                           bound));
+    end
+    if (first_new < 0) begin
+      env.fail("no record of the new session after the resync");
+      return;
+    end
+    $display("MEASURE feed_stall_free_first_new_record_cycles %0d", first_new - trigger);
+  endtask
+
+  // checks that read the event log
+  static function void after_events(string name, aw_feed_env env);
+    if (name == "feed_stall_free") stall_free_bound(env);
+  endfunction
+
+  // The resync waits for the walk's 1,023 positions and for the channel's descriptors set aside
+  // ahead of it, with no declaration or other resync meanwhile, so it must be made within
+  // 2 x 1,023 + 8Q + 224 cycles of its confirming packet's result, 6 cycles after that packet's last
+  // beat. Its event is stamped at most 4 cycles after it is made. Q is taken as every frame of the
+  // channel that passed the receivers from the walk's start until the confirming packet.
+  static function void stall_free_bound(aw_feed_env env);
+    longint bound;
+    longint taken;
+    if (env.mark_cycle < 0) begin
+      env.fail("the confirming packet of the session change was not seen");
+      return;
+    end
+    if (env.resync_stamp[stall_chan] < 0) begin
+      env.fail("no resync event of the walking channel in the event log");
+      return;
+    end
+    bound = 2 * 1023 + 8 * longint'(env.mark_before) + 224 + 4;
+    taken = longint'(real'(env.resync_stamp[stall_chan] - env.mark_ingress) / 2.56) - 6;
+    $display("MEASURE feed_stall_free_set_aside_ahead %0d", env.mark_before);
+    $display("MEASURE feed_stall_free_resync_wait_cycles %0d", taken);
+    $display("MEASURE feed_stall_free_resync_bound_cycles %0d", bound);
+    if (taken > bound)
+      env.fail($sformatf("the resync behind the walk was made %0d cycles after its confirming packet, bound %0d", taken,
                          bound));
   endfunction
 
@@ -874,6 +1053,27 @@ class aw_feed_rec_tests;
     plan.next[10] = top;
     env.rtx_agent.lib_first[10] = top;
     for (int i = 0; i < 300; i++) void'(plan.put(10, us(i) + 60, i == 250, i == 250));
+  endfunction
+
+  // VF-11: a session change that restarts at sequence 100 on channels 12 and 13, feed A 5 us ahead.
+  // Feed B forges a packet of the new session with sequence 5 on channel 12 2 us after feed A's first
+  // new packet, while B still delivers the old stream and is not level with E. It must not confirm A's
+  // claim, so B's own new sequence 100 confirms it and the channel resyncs at 100, and nothing below 100
+  // is ever requested. Channel 13 changes session the same way without the forged packet.
+  static function void claim_low(aw_feed_env env, aw_feed_plan plan);
+    plan.skew = us(5);
+    for (int i = 0; i < 400; i++) begin
+      longint t = us(0.5 * i);
+      for (int c = 12; c < 14; c++) begin
+        if (i == 200) begin
+          plan.session[c] = 32'h5E55_9000 + c;
+          plan.next[c] = 100;
+        end
+        void'(plan.put(c, t + 40 * (c - 12)));
+      end
+    end
+    plan.put_one(1, 12, 5, 32'h5E55_900C, us(102) + 7);
+    plan.skew = 0;
   endfunction
 
   // Feed B lags by 5 us on channels 5 and 6 and forges a far-future packet 30 us in, a jump on
