@@ -91,11 +91,13 @@ module aw_credit_expo (
   reg     [AW_CLIENT_W-1:0] rel_client_s1;
   reg     [       HALF-1:0] rel_diff_lo_s1;
   reg                       rel_borrow_s1;
-  reg     [       HALF-1:0] rel_expo_hi_s1;
-  reg     [       HALF-1:0] rel_amount_hi_s1;
+  reg     [         HALF:0] rel_hi_plain_s1;
+  reg     [         HALF:0] rel_hi_borrow_s1;
 
   wire    [          W-1:0] rel_expo;
   wire    [         HALF:0] rel_diff_lo;
+  wire    [         HALF:0] rel_hi_plain;
+  wire    [         HALF:0] rel_hi_borrow;
   wire    [         HALF:0] rel_diff_hi;
   wire    [          W-1:0] rel_expo_new;
   wire                      rel_refuse;
@@ -273,11 +275,14 @@ module aw_credit_expo (
     head_amount_q <= pre_amount;
   end
 
-  // release, refused by the borrow of its high half
+  // release, refused by the borrow of its high half. The high half is
+  // taken with and without the low half's borrow a cycle early, so that the
+  // write enable of the exposure array follows a 2:1 pick, not a subtract.
   assign rel_expo = head_expo_q;
   assign rel_diff_lo = {1'b0, rel_expo[HALF-1:0]} - {1'b0, head_amount[HALF-1:0]};
-  assign rel_diff_hi = {1'b0, rel_expo_hi_s1} - {1'b0, rel_amount_hi_s1} -
-      {{HALF{1'b0}}, rel_borrow_s1};
+  assign rel_hi_plain = {1'b0, rel_expo[W-1:HALF]} - {1'b0, head_amount[W-1:HALF]};
+  assign rel_hi_borrow = {1'b0, rel_expo[W-1:HALF]} + {1'b1, ~head_amount[W-1:HALF]};
+  assign rel_diff_hi = rel_borrow_s1 ? rel_hi_borrow_s1 : rel_hi_plain_s1;
   assign rel_expo_new = {rel_diff_hi[HALF-1:0], rel_diff_lo_s1};
   assign rel_refuse = rel_diff_hi[HALF];
   assign rel_write = rel_valid_s1 && !rel_refuse;
@@ -296,8 +301,8 @@ module aw_credit_expo (
     rel_client_s1 <= head_client;
     rel_diff_lo_s1 <= rel_diff_lo[HALF-1:0];
     rel_borrow_s1 <= rel_diff_lo[HALF];
-    rel_expo_hi_s1 <= rel_expo[W-1:HALF];
-    rel_amount_hi_s1 <= head_amount[W-1:HALF];
+    rel_hi_plain_s1 <= rel_hi_plain;
+    rel_hi_borrow_s1 <= rel_hi_borrow;
     ex_refuse_client <= rel_client_s1;
   end
 
