@@ -164,6 +164,14 @@ module aw_kill_rej (
   wire                         kill;
   wire                         over_now;
 
+  // the judged op's write, registered before the per-client arrays
+  reg                          wb_valid_q;
+  reg     [   AW_CLIENT_W-1:0] wb_client_q;
+  reg     [       LEVEL_W-1:0] wb_level_q;
+  reg     [        TICK_W-1:0] wb_tick_q;
+  wire                         wb_issue_hit;
+  wire                         wb_slow_hit;
+
   // every reject of an enabled session counts, except a kill reject
   assign dec_counts = rp_dec_valid && !rp_dec_accept && rp_dec_sess_en &&
       (rp_dec_reason != AW_RSN_KILLED);
@@ -316,6 +324,10 @@ module aw_kill_rej (
     end
   end
 
+  // the write of the op judged in the previous cycle lands at the end of
+  // this one, so a read of its client takes it from the write register
+  assign wb_issue_hit = wb_valid_q && (wb_client_q == issue_client);
+
   always @(posedge clk) begin
     client_q[1]   <= issue_client;
     op_epoch_q[1] <= rej_op[OP_W-1-:EPOCH_W];
@@ -323,9 +335,12 @@ module aw_kill_rej (
       op_epoch_q[i] <= op_epoch_q[i-1];
     end
     now_q[1] <= issue_tick;
-    level_s1 <= level_q[issue_client];
+    level_s1 <= wb_issue_hit ? wb_level_q : level_q[issue_client];
     if (rej_issue && cand_fast_hit) begin
       prev_s1 <= cand_prev;
+      prev_set_s1 <= 1'b1;
+    end else if (wb_issue_hit) begin
+      prev_s1 <= wb_tick_q;
       prev_set_s1 <= 1'b1;
     end else begin
       prev_s1 <= tick_q[issue_client];
@@ -404,7 +419,8 @@ module aw_kill_rej (
   end
 
   // slow ops: the level their fast predecessor has written by now
-  assign slow_level = level_q[client_q[5]];
+  assign wb_slow_hit = wb_valid_q && (wb_client_q == client_q[5]);
+  assign slow_level  = wb_slow_hit ? wb_level_q : level_q[client_q[5]];
 
   always @(posedge clk) begin
     product_s6   <= product_s5;
@@ -438,8 +454,23 @@ module aw_kill_rej (
       judge_product)));
   assign write_back = judge_valid && !judge_fill && !cfg_rej_wr[judge_client];
 
-  // a write of the client's REJECT_RATE empties the bucket and wins over a
-  // reject in the engine
+  // A write of the client's REJECT_RATE empties the bucket and wins over a
+  // reject in the engine. The judged write is registered first and lands a
+  // cycle later, because its level and tick fan out to every client.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= write_back;
+    end
+  end
+
+  always @(posedge clk) begin
+    wb_client_q <= judge_client;
+    wb_level_q  <= level_next;
+    wb_tick_q   <= judge_tick;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < AW_N_CLIENT; i = i + 1) begin
@@ -452,10 +483,12 @@ module aw_kill_rej (
         if (cfg_rej_wr[i]) begin
           level_q[i] <= {LEVEL_W{1'b0}};
           tick_set_q[i] <= 1'b0;
-        end else if (write_back && (judge_client == i[AW_CLIENT_W-1:0])) begin
-          level_q[i] <= level_next;
-          tick_q[i] <= judge_tick;
+        end else if (wb_valid_q && (wb_client_q == i[AW_CLIENT_W-1:0])) begin
+          level_q[i] <= wb_level_q;
           tick_set_q[i] <= 1'b1;
+        end
+        if (wb_valid_q && (wb_client_q == i[AW_CLIENT_W-1:0])) begin
+          tick_q[i] <= wb_tick_q;
         end
       end
     end
