@@ -64,6 +64,7 @@ module aw_stale_wd_hole (
   localparam integer N_STAGE = 4;
   localparam integer MAX_POPS = 4;
   localparam [2:0] EV_WAIT_MAX = 3'd4;
+  localparam integer HOP_EARLY = 2;
 
   integer slot;
   integer step;
@@ -97,6 +98,10 @@ module aw_stale_wd_hole (
   reg [63:0] high_s1;
   wire [ROW_W-1:0] row_rd_data;
   wire follow_s1;
+  reg [ROW_W-1:0] row_in_s1;
+  reg head_valid_in_s1;
+  reg [SLOT_IDX_W-1:0] walk_slot_s1[0:HOP_EARLY];
+  reg [HOP_EARLY:0] walk_valid_s1;
 
   // stage 2: compares
   reg op_s2;
@@ -110,14 +115,14 @@ module aw_stale_wd_hole (
   reg [63:0] high_s2;
   reg [ROW_W-1:0] row_s2;
   reg [63:0] commit_seq_s2;
-  reg head_valid_s2;
-  reg [4:0] head_slot_s2;
   reg [2:0] pops_s2;
   reg [N_SLOT-1:0] hop_free_d;
   reg hop_valid_d;
   reg [SLOT_IDX_W-1:0] hop_slot_d;
   reg [N_SLOT-1:0] hop_next_valid;
   reg [N_SLOT-1:0] hop_next_hot[0:N_SLOT-1];
+  reg [N_SLOT-1:0] hop_hot_s2[0:HOP_EARLY];
+  reg [HOP_EARLY:0] hop_valid_s2;
   reg [N_SLOT-1:0] hop_hot[0:MAX_POPS];
   reg [MAX_POPS:0] hop_valid;
   reg hop_done;
@@ -328,6 +333,35 @@ module aw_stale_wd_hole (
   // channel when it is in stage 4
   assign follow_s1 = op_s4 && (chan_s4 == chan_s1);
 
+  // The first two steps of the head walk are taken here on slot numbers,
+  // and stage 2 takes the last two on one-hot slots. The walk is too long
+  // for stage 2 alone.
+  always @(*) begin
+    if (follow_s1) begin
+      row_in_s1 = row_s4;
+      head_valid_in_s1 = h_valid_s4;
+      walk_slot_s1[0] = h_slot_s4;
+    end else begin
+      row_in_s1 = row_live_q[chan_s1] ? row_rd_data : {ROW_W{1'b0}};
+      head_valid_in_s1 = st_head_valid[chan_s1];
+      walk_slot_s1[0] = st_head_slot[chan_s1*5+:5];
+    end
+    walk_valid_s1[0] = head_valid_in_s1;
+    for (step = 1; step <= HOP_EARLY; step = step + 1) begin
+      walk_valid_s1[step] = walk_valid_s1[step-1] &&
+          row_in_s1[walk_slot_s1[step-1]*SLOT_W+F_NEXT_VALID];
+      walk_slot_s1[step] = row_in_s1[walk_slot_s1[step-1]*SLOT_W+F_NEXT+:SLOT_IDX_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    row_s2 <= row_in_s1;
+    hop_valid_s2 <= walk_valid_s1;
+    for (step = 0; step <= HOP_EARLY; step = step + 1) begin
+      hop_hot_s2[step] <= SLOT_ONE << walk_slot_s1[step];
+    end
+  end
+
   always @(posedge clk) begin
     code_s2 <= code_s1;
     chan_s2 <= chan_s1;
@@ -341,11 +375,6 @@ module aw_stale_wd_hole (
     };
     time_s2 <= time_s1;
     high_s2 <= high_s1;
-    if (follow_s1) begin
-      row_s2 <= row_s4;
-    end else begin
-      row_s2 <= row_live_q[chan_s1] ? row_rd_data : {ROW_W{1'b0}};
-    end
     commit_seq_s2 <= st_commit_seq[chan_s1*64+:64];
 
     // Pops made before a new head lands belong to the old chain, which the
@@ -353,12 +382,8 @@ module aw_stale_wd_hole (
     // therefore walks none of them and counts its own pops from the cycle
     // after, when the update has landed.
     if (follow_s1) begin
-      head_valid_s2 <= h_valid_s4;
-      head_slot_s2 <= h_slot_s4;
       pops_s2 <= h_reset_s4 ? 3'd0 : {1'b0, st_pop_epoch[chan_s1*2+:2] - epoch_s4};
     end else begin
-      head_valid_s2 <= st_head_valid[chan_s1];
-      head_slot_s2 <= st_head_slot[chan_s1*5+:5];
       pops_s2 <= st_pops[chan_s1*3+:3];
     end
     epoch_s2 <= st_pop_epoch[chan_s1*2+:2];
@@ -390,9 +415,11 @@ module aw_stale_wd_hole (
       hop_next_valid[slot] = row_s2[slot*SLOT_W+F_NEXT_VALID];
       hop_next_hot[slot]   = SLOT_ONE << row_s2[slot*SLOT_W+F_NEXT+:SLOT_IDX_W];
     end
-    hop_hot[0]   = SLOT_ONE << head_slot_s2;
-    hop_valid[0] = head_valid_s2;
-    for (step = 1; step <= MAX_POPS; step = step + 1) begin
+    for (step = 0; step <= HOP_EARLY; step = step + 1) begin
+      hop_hot[step]   = hop_hot_s2[step];
+      hop_valid[step] = hop_valid_s2[step];
+    end
+    for (step = HOP_EARLY + 1; step <= MAX_POPS; step = step + 1) begin
       hop_hot[step] = {N_SLOT{1'b0}};
       for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
         hop_hot[step] = hop_hot[step] | ({N_SLOT{hop_hot[step-1][slot]}} & hop_next_hot[slot]);
