@@ -64,5 +64,10 @@ bind aw_pkt_buf aw_pkt_buf_chk #(
     .wk_wait_q       (u_free.wk_wait_q),
     .wk_more_q       (u_free.wk_more_q),
     .wk_seg_last_q   (u_free.wk_seg_last_q),
+    .wk_cur_q        (u_free.wk_cur_q),
+    .wk_addr_q       (u_free.wk_addr_q),
+    .wk_chain_last_q (u_free.wk_chain_last_q),
+    .wk_chain_end_q  (u_free.wk_chain_end_q),
+    .wk_seg_end_q    (u_free.wk_seg_end_q),
     .fl_tail_q       (u_free.fl_tail_q)
 );

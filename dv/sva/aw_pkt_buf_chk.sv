@@ -77,6 +77,11 @@ module aw_pkt_buf_chk #(
     input logic wk_wait_q,
     input logic wk_more_q,
     input logic [CELL_W-1:0] wk_seg_last_q,
+    input logic [CELL_W-1:0] wk_cur_q,
+    input logic [CELL_W-1:0] wk_addr_q,
+    input logic [CELL_W-1:0] wk_chain_last_q,
+    input logic wk_chain_end_q,
+    input logic wk_seg_end_q,
     input logic [CELL_W-1:0] fl_tail_q
 );
 
@@ -667,6 +672,15 @@ module aw_pkt_buf_chk #(
   a_walk_more :
   assert property (@(posedge clk) disable iff (!rst_n) wk_valid_q && !wk_wait_q |->
       wk_more_q == (wk_seg_last_q != fl_tail_q));
+
+  // the walker's registered end tests and its RAM address copy
+  a_walk_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wk_chain_end_q == (wk_cur_q == wk_chain_last_q)) &&
+      (wk_seg_end_q == (wk_cur_q == wk_seg_last_q)));
+
+  a_walk_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) !wk_wait_q |-> (wk_addr_q == wk_cur_q));
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -151,6 +151,18 @@ module aw_pkt_free (
   // enters the chain, because its first cell leaves the list then and may be
   // reused and relinked before the walk reaches the chain's last cell.
   reg wk_valid_q;
+  reg [CELL_W-1:0] wk_addr_q;
+  reg wk_chain_end_q;
+  reg wk_seg_end_q;
+  reg wk_valid_n;
+  reg wk_wait_n;
+  reg wk_first_n;
+  reg [1:0] wk_kind_n;
+  reg [CELL_W-1:0] wk_cur_n;
+  reg [CELL_W-1:0] wk_chain_last_n;
+  reg [CELL_W-1:0] wk_seg_last_n;
+  reg [CELL_W-1:0] wk_next_first_n;
+  reg [CELL_W-1:0] wk_next_last_n;
   reg wk_wait_q;
   reg wk_first_q;
   reg [1:0] wk_kind_q;
@@ -185,8 +197,8 @@ module aw_pkt_free (
 
   assign emit = wk_valid_q && !wk_wait_q && pf_in_ready;
   assign kind_seq = (wk_kind_q == SEG_SEQ);
-  assign at_chain_end = (wk_cur_q == wk_chain_last_q);
-  assign at_seg_end = (wk_cur_q == wk_seg_last_q);
+  assign at_chain_end = wk_chain_end_q;
+  assign at_seg_end = wk_seg_end_q;
   assign more_segs = wk_more_q;
   assign rd_link = emit && !at_chain_end && !kind_seq;
   assign rd_pnext = emit && wk_first_q && !kind_seq && (wk_chain_last_q != wk_seg_last_q);
@@ -195,6 +207,71 @@ module aw_pkt_free (
   assign pnext_rdata = (wk_kind_q == SEG_HELD) ? hn_rdata : an_rdata;
   assign fn_wr_en = spl_fire && wk_valid_q && !going_empty;
 
+  // next walker state
+  always @(*) begin
+    wk_valid_n = wk_valid_q;
+    wk_wait_n = wk_wait_q;
+    wk_first_n = wk_first_q;
+    wk_kind_n = wk_kind_q;
+    wk_cur_n = wk_cur_q;
+    wk_chain_last_n = wk_chain_last_q;
+    wk_seg_last_n = wk_seg_last_q;
+    wk_next_first_n = wk_next_first_q;
+    wk_next_last_n = wk_next_last_q;
+
+    // step
+    if (wk_wait_q) begin
+      wk_wait_n = 1'b0;
+      if (rd_pnext_q) begin
+        wk_next_first_n = pnext_rdata[CELL_W+:CELL_W];
+        wk_next_last_n  = pnext_rdata[0+:CELL_W];
+      end
+      if (rd_link_q) begin
+        wk_cur_n   = link_rdata;
+        wk_first_n = 1'b0;
+      end else if (rd_fnext_q) begin
+        wk_kind_n = fn_rdata[3*CELL_W+:2];
+        wk_cur_n = fn_rdata[2*CELL_W+:CELL_W];
+        wk_chain_last_n = fn_rdata[CELL_W+:CELL_W];
+        wk_seg_last_n = fn_rdata[0+:CELL_W];
+        wk_first_n = 1'b1;
+      end else begin
+        wk_cur_n = pnext_rdata[CELL_W+:CELL_W];
+        wk_chain_last_n = pnext_rdata[0+:CELL_W];
+        wk_first_n = 1'b1;
+      end
+    end else if (emit) begin
+      if (rd_link || rd_pnext || rd_fnext) begin
+        wk_wait_n = 1'b1;
+      end else if (going_empty) begin
+        wk_valid_n = 1'b0;
+      end else if (kind_seq) begin
+        wk_cur_n   = wk_cur_q + 1'b1;
+        wk_first_n = 1'b0;
+      end else begin
+        wk_cur_n = wk_next_first_q;
+        wk_chain_last_n = wk_next_last_q;
+        wk_first_n = 1'b1;
+      end
+    end
+
+    // splice onto the tail, or restart an empty list
+    if (spl_fire && (!wk_valid_q || going_empty)) begin
+      wk_valid_n = 1'b1;
+      wk_wait_n = 1'b0;
+      wk_first_n = 1'b1;
+      wk_kind_n = spl_kind;
+      wk_cur_n = spl_head_first;
+      wk_chain_last_n = spl_head_last;
+      wk_seg_last_n = spl_tail_last;
+    end
+  end
+
+  // The end tests of the current cell are registered, and the RAMs are
+  // addressed from a copy of the cell register, so the wide address load
+  // stays off the walker's own decisions. The copy holds during a wait,
+  // when nothing is read, which also keeps synthesis from merging it with
+  // the cell register.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_valid_q <= 1'b1;
@@ -202,8 +279,11 @@ module aw_pkt_free (
       wk_first_q <= 1'b1;
       wk_kind_q <= SEG_SEQ;
       wk_cur_q <= {CELL_W{1'b0}};
+      wk_addr_q <= {CELL_W{1'b0}};
       wk_chain_last_q <= CELL_LAST;
       wk_seg_last_q <= CELL_LAST;
+      wk_chain_end_q <= 1'b0;
+      wk_seg_end_q <= 1'b0;
       wk_next_first_q <= {CELL_W{1'b0}};
       wk_next_last_q <= {CELL_W{1'b0}};
       fl_tail_q <= CELL_LAST;
@@ -214,55 +294,22 @@ module aw_pkt_free (
       rd_link_q  <= rd_link;
       rd_pnext_q <= rd_pnext;
       rd_fnext_q <= rd_fnext;
-
-      // step
-      if (wk_wait_q) begin
-        wk_wait_q <= 1'b0;
-        if (rd_pnext_q) begin
-          wk_next_first_q <= pnext_rdata[CELL_W+:CELL_W];
-          wk_next_last_q  <= pnext_rdata[0+:CELL_W];
-        end
-        if (rd_link_q) begin
-          wk_cur_q   <= link_rdata;
-          wk_first_q <= 1'b0;
-        end else if (rd_fnext_q) begin
-          wk_kind_q <= fn_rdata[3*CELL_W+:2];
-          wk_cur_q <= fn_rdata[2*CELL_W+:CELL_W];
-          wk_chain_last_q <= fn_rdata[CELL_W+:CELL_W];
-          wk_seg_last_q <= fn_rdata[0+:CELL_W];
-          wk_first_q <= 1'b1;
-        end else begin
-          wk_cur_q <= pnext_rdata[CELL_W+:CELL_W];
-          wk_chain_last_q <= pnext_rdata[0+:CELL_W];
-          wk_first_q <= 1'b1;
-        end
-      end else if (emit) begin
-        if (rd_link || rd_pnext || rd_fnext) begin
-          wk_wait_q <= 1'b1;
-        end else if (going_empty) begin
-          wk_valid_q <= 1'b0;
-        end else if (kind_seq) begin
-          wk_cur_q   <= wk_cur_q + 1'b1;
-          wk_first_q <= 1'b0;
-        end else begin
-          wk_cur_q <= wk_next_first_q;
-          wk_chain_last_q <= wk_next_last_q;
-          wk_first_q <= 1'b1;
-        end
+      wk_valid_q <= wk_valid_n;
+      wk_wait_q  <= wk_wait_n;
+      wk_first_q <= wk_first_n;
+      wk_kind_q  <= wk_kind_n;
+      wk_cur_q   <= wk_cur_n;
+      if (!wk_wait_n) begin
+        wk_addr_q <= wk_cur_n;
       end
-
-      // splice onto the tail, or restart an empty list
+      wk_chain_last_q <= wk_chain_last_n;
+      wk_seg_last_q <= wk_seg_last_n;
+      wk_chain_end_q <= (wk_cur_n == wk_chain_last_n);
+      wk_seg_end_q <= (wk_cur_n == wk_seg_last_n);
+      wk_next_first_q <= wk_next_first_n;
+      wk_next_last_q <= wk_next_last_n;
       if (spl_fire) begin
         fl_tail_q <= spl_tail_last;
-        if (!wk_valid_q || going_empty) begin
-          wk_valid_q <= 1'b1;
-          wk_wait_q <= 1'b0;
-          wk_first_q <= 1'b1;
-          wk_kind_q <= spl_kind;
-          wk_cur_q <= spl_head_first;
-          wk_chain_last_q <= spl_head_last;
-          wk_seg_last_q <= spl_tail_last;
-        end
       end
     end
   end
@@ -299,7 +346,7 @@ module aw_pkt_free (
   ) u_link_ram (
       .clk    (clk),
       .rd_en  (rd_link),
-      .rd_addr(wk_cur_q),
+      .rd_addr(wk_addr_q),
       .rd_data(link_rdata),
       .wr_en  (lk_wr_en),
       .wr_addr(lk_wr_addr),
@@ -312,7 +359,7 @@ module aw_pkt_free (
   ) u_held_next_ram (
       .clk    (clk),
       .rd_en  (rd_pnext),
-      .rd_addr(wk_cur_q),
+      .rd_addr(wk_addr_q),
       .rd_data(hn_rdata),
       .wr_en  (hn_wr_en),
       .wr_addr(hn_wr_addr),
@@ -325,7 +372,7 @@ module aw_pkt_free (
   ) u_apply_next_ram (
       .clk    (clk),
       .rd_en  (rd_pnext),
-      .rd_addr(wk_cur_q),
+      .rd_addr(wk_addr_q),
       .rd_data(an_rdata),
       .wr_en  (an_wr_en),
       .wr_addr(an_wr_addr),
@@ -339,7 +386,7 @@ module aw_pkt_free (
   ) u_free_next_ram (
       .clk    (clk),
       .rd_en  (rd_fnext),
-      .rd_addr(wk_cur_q),
+      .rd_addr(wk_addr_q),
       .rd_data(fn_rdata),
       .wr_en  (fn_wr_en),
       .wr_addr(fl_tail_q),

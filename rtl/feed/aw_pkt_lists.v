@@ -308,6 +308,26 @@ module aw_pkt_lists (
       aq_head_last[dec_pop_chan*CELL_W+:CELL_W];
   assign pop_single = pop_gap ? gq_single[pop_list] : aq_single[dec_pop_chan];
 
+  // The head link forward is tested against every list head, so that the
+  // channel select ends in a mux and not in a compare. The pop registers
+  // load in every cycle and are read only behind p1_valid_q, which keeps
+  // the pop's channel test off their enables.
+  reg [AW_N_CHAN-1:0] aq_fwd;
+  reg [PB_GAP_LISTS-1:0] gq_fwd;
+  wire pop_fwd;
+  integer list;
+
+  always @(*) begin
+    for (list = 0; list < AW_N_CHAN; list = list + 1) begin
+      aq_fwd[list] = an_wr_en && (an_wr_addr == aq_head_first[list*CELL_W+:CELL_W]);
+    end
+    for (list = 0; list < PB_GAP_LISTS; list = list + 1) begin
+      gq_fwd[list] = an_wr_en && (an_wr_addr == gq_head_first[list*CELL_W+:CELL_W]);
+    end
+  end
+
+  assign pop_fwd = pop_gap ? gq_fwd[pop_list] : aq_fwd[dec_pop_chan];
+
   // pop, second cycle
   reg p1_valid_q;
   reg p1_more_q;
@@ -337,16 +357,14 @@ module aw_pkt_lists (
       p1_fwd_word_q <= {AN_W{1'b0}};
     end else begin
       p1_valid_q <= pop_fire;
-      if (pop_fire) begin
-        p1_more_q <= !pop_single;
-        p1_gap_q <= pop_gap;
-        p1_list_q <= pop_list;
-        p1_chan_q <= dec_pop_chan;
-        p1_first_q <= pop_head_first;
-        p1_last_q <= pop_head_last;
-        p1_fwd_q <= an_wr_en && (an_wr_addr == pop_head_first);
-        p1_fwd_word_q <= an_wr_word;
-      end
+      p1_more_q <= !pop_single;
+      p1_gap_q <= pop_gap;
+      p1_list_q <= pop_list;
+      p1_chan_q <= dec_pop_chan;
+      p1_first_q <= pop_head_first;
+      p1_last_q <= pop_head_last;
+      p1_fwd_q <= pop_fwd;
+      p1_fwd_word_q <= an_wr_word;
     end
   end
 
