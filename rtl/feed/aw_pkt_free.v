@@ -107,6 +107,8 @@ module aw_pkt_free (
   reg [CELL_W-1:0] spl_head_last;
   reg [CELL_W-1:0] spl_tail_last;
   reg [CELL_W:0] spl_cells;
+  reg spl_chain_end;
+  reg spl_seg_end;
   reg [AW_N_LINE-1:0] rd_grant;
   reg op_grant;
 
@@ -117,6 +119,8 @@ module aw_pkt_free (
     spl_head_last = st_spl_last;
     spl_tail_last = st_spl_last;
     spl_cells = {{(CELL_W + 1 - CNT_W) {1'b0}}, st_spl_cells};
+    spl_chain_end = (st_spl_first == st_spl_last);
+    spl_seg_end = spl_chain_end;
     rd_grant = {AW_N_LINE{1'b0}};
     op_grant = 1'b0;
     if (st_spl_valid) begin
@@ -131,6 +135,8 @@ module aw_pkt_free (
           spl_head_last = rd_spl_last[i*CELL_W+:CELL_W];
           spl_tail_last = rd_spl_last[i*CELL_W+:CELL_W];
           spl_cells = rd_spl_cells[i*(CELL_W+1)+:CELL_W+1];
+          spl_chain_end = (rd_spl_first[i*CELL_W+:CELL_W] == rd_spl_last[i*CELL_W+:CELL_W]);
+          spl_seg_end = spl_chain_end;
         end
       end
     end else if (op_spl_valid) begin
@@ -141,6 +147,8 @@ module aw_pkt_free (
       spl_head_last = op_spl_head_last;
       spl_tail_last = op_spl_tail_last;
       spl_cells = op_spl_cells;
+      spl_chain_end = (op_spl_head_first == op_spl_head_last);
+      spl_seg_end = (op_spl_head_first == op_spl_tail_last);
     end
   end
 
@@ -163,6 +171,8 @@ module aw_pkt_free (
   reg [CELL_W-1:0] wk_seg_last_n;
   reg [CELL_W-1:0] wk_next_first_n;
   reg [CELL_W-1:0] wk_next_last_n;
+  reg wk_chain_end_n;
+  reg wk_seg_end_n;
   reg wk_wait_q;
   reg wk_first_q;
   reg [1:0] wk_kind_q;
@@ -255,8 +265,14 @@ module aw_pkt_free (
       end
     end
 
-    // splice onto the tail, or restart an empty list
+    wk_chain_end_n = (wk_cur_n == wk_chain_last_n);
+    wk_seg_end_n   = (wk_cur_n == wk_seg_last_n);
+
+    // Splice onto the tail, or restart an empty list. A restart takes end
+    // tests made on each splice source before the splice arbitration.
     if (spl_fire && (!wk_valid_q || going_empty)) begin
+      wk_chain_end_n = spl_chain_end;
+      wk_seg_end_n = spl_seg_end;
       wk_valid_n = 1'b1;
       wk_wait_n = 1'b0;
       wk_first_n = 1'b1;
@@ -304,8 +320,8 @@ module aw_pkt_free (
       end
       wk_chain_last_q <= wk_chain_last_n;
       wk_seg_last_q <= wk_seg_last_n;
-      wk_chain_end_q <= (wk_cur_n == wk_chain_last_n);
-      wk_seg_end_q <= (wk_cur_n == wk_seg_last_n);
+      wk_chain_end_q <= wk_chain_end_n;
+      wk_seg_end_q <= wk_seg_end_n;
       wk_next_first_q <= wk_next_first_n;
       wk_next_last_q <= wk_next_last_n;
       if (spl_fire) begin
