@@ -105,7 +105,9 @@ free list is a chain of segments, so a packet, a whole list or the initial set o
 The list block ``aw_pkt_lists`` keeps the three stages and the pops, ``aw_pkt_release`` builds the list frees and
 holds the free queue with its credit, and ``aw_pkt_desc`` holds the descriptor, epoch and next-link RAMs.
 Reset makes the free list one segment over every cell, so the buffer is ready one cycle after reset. A walker
-returns one free cell every two cycles into a prefetch that keeps each receiver's offer full. Each receiver keeps
+returns one free cell every two cycles into a prefetch that keeps each receiver's offer full. The walker
+registers whether its current cell ends the chain and the segment, computed from the next state, and addresses
+its link RAMs from a copy of the cell register, so the wide address nets drive none of its own decisions. Each receiver keeps
 one free cell in hand, taken ahead of need.
 
 A slot names one of 16 gap lists, two per slot, from GAP_OPEN until GAP_DONE or FREE_GAP, so a slot can take a
@@ -125,7 +127,9 @@ therefore reports the number of idle lists (``pb_gap_idle``, registered) and pul
 GAP_OPEN it takes, one cycle before the count shows that open. An assertion checks that a GAP_OPEN always finds an
 idle list.
 
-Each channel's readiness and the list its next pop takes are registered, so a pop needs no compare. A gap opened
+Each channel's readiness and the list its next pop takes are registered, so a pop needs no compare. The
+forward of a next-link write into the pop's read is tested against every apply-queue and gap-list head in
+parallel, so the pop's channel only selects a result. A gap opened
 with nothing queued ahead of it takes the channel's ready away, possibly while the decoder waits to pop that
 channel. A pop is therefore taken only while its channel is ready, and the decoder withdraws it otherwise and
 picks again. Pops pause while a FREE_APPLY or FREE_GAP is in the second and third stages, because those read a
@@ -621,7 +625,9 @@ the engine from edge 10 to its write at edge 13: it compares the exposure agains
 edges 8 and 9 (exposure plus notional is above the limit exactly when the exposure is above the limit less the
 notional, and always when the notional is above the limit), and adds its notional when the final decision
 accepts it. A release takes two cycles, a low-half and a high-half subtraction whose borrow refuses a release
-larger than the exposure. Its report is checked one cycle after its last beat, six cycles before its apply
+larger than the exposure. The high half is subtracted in the first cycle both with and without the low half's
+borrow, so the second cycle only picks one, and the refusal and the write of the exposure array follow a 2:1
+select rather than a 32-bit subtraction. Its report is checked one cycle after its last beat, six cycles before its apply
 edge. It enters the engine at the first free cycle in which it does not run into an order, and not ahead of an
 order whose decision point is before its apply edge. Reports end at least 4 cycles apart and orders 8, so a
 release due at or before an order's decision point always goes first, and one due after it waits at most
@@ -714,16 +720,19 @@ the output side applies it directly and refreshes the channel's outputs.
    * - 0
      - pick; row read issued; low halves of ``lo - 1`` and ``hi + 1``
    * - 1
-     - row and channel state registered; high halves of ``lo - 1`` and ``hi + 1``
+     - row and channel state registered; high halves of ``lo - 1`` and ``hi + 1``; the first two steps of
+       the head walk
    * - 2
-     - every slot against the event's sequence and the last committed sequence, in 32-bit halves; the head
-       walked over the pops made since the last update
+     - every slot against the event's sequence and the last committed sequence, in 32-bit halves; the last
+       two steps of the head walk over the pops made since the last update
    * - 3
      - hit, free slot, split, fill, close sequence, resync removal, merged entry, late pop and lazy frees; the new
        row
    * - 4
      - row write; the head and the three members after it; update to the output side
 
+The head walk over up to four pops is split between stages 1 and 2. Stage 1 takes the first two steps on slot
+numbers from the row as read or forwarded, and registers the head and both members reached as one-hot vectors.
 The walks of stages 2 and 4 keep each slot they reach as a one-hot vector, so each step is one AND-OR over the
 row rather than a select on the index that the step before produced. Stage 4 also forms, for every slot in
 parallel, the slot two steps on, and reaches the member after the head from the head and every later entry
@@ -819,6 +828,11 @@ the outputs. A commit presented in the cycle ending at edge 5 is registered ther
 close sequence and the mark's sequence in halves, and decides at edge 7. A pop moves the entries up, loads the
 next member's reveal time and asks the engine to advance the head. The new open time is the oldest of the chain,
 the mark and the claim, chosen from time comparisons made in the compare stage.
+
+The compare stage reads the head entry's close sequence and the mark's sequence at the commit's channel, not at
+the channel picked for the slot, because only a commit uses them. Each time comparison is made between the
+stored values and between the values that an engine update or a claim landing in that cycle forwards, and the
+forward hits select among the results, so the channel compares behind a hit do not come before a 64-bit compare.
 
 An engine update carries four chain entries. Pops made between the engine's read and the update skip the entries
 they used, and an update that lands while a commit is being compared is the state the commit is compared with.
@@ -917,7 +931,10 @@ decision record of every order, which is presented one edge after the decision p
 leak times ticks in two 16 x 8 parts, then the level and the kill at stage 5. The engine can take a reject in
 every cycle, and rejects of different clients overlap. A reject whose client still has a reject in flight is
 slow: it takes the tick of that reject as its last tick, reads the level again at stage 5, when the earlier
-reject has written it, and is judged at stage 6. A kill therefore latches 7 edges after the reject's decision
+reject has written it, and is judged at stage 6. The judged level and tick are registered before they are
+written into the bucket of their client, because they fan out to every client's flops. The bucket therefore
+changes one cycle after the judgement, and a read of that client in between (an issue, or the level read of a
+slow reject) takes the registered write instead. A kill therefore latches 7 edges after the reject's decision
 point, or 8 edges for the second of two rejects of one client less than six cycles apart.
 
 Rejects arrive 8 cycles apart except an order followed at once by a short frame, and the next frame is then at
