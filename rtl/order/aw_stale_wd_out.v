@@ -104,8 +104,20 @@ module aw_stale_wd_out (
   reg a_cur_valid;
   reg a_mark_set;
   reg a_claim_set;
-  reg [63:0] a_thr;
-  reg [63:0] a_mark_seq;
+  wire cm_eng_hit;
+  reg [63:0] stored_cur_time;
+  reg [63:0] stored_after_time;
+  reg [63:0] stored_mark_time;
+  reg [63:0] stored_claim_time;
+  reg mark_fwd;
+  reg claim_fwd;
+  reg [2:0] after_mark;
+  reg [2:0] after_claim;
+  reg [2:0] cur_mark_order;
+  reg [2:0] cur_claim_order;
+  reg [2:0] mark_claim_order;
+  reg [63:0] cm_thr;
+  reg [63:0] cm_mark_seq;
   reg [63:0] a_cur_time;
   reg [63:0] a_after_time;
   reg [63:0] a_mark_time;
@@ -203,6 +215,7 @@ module aw_stale_wd_out (
   assign a_valid = cm_valid || refresh_any;
   assign a_chan = cm_valid ? cm_chan : refresh_chan;
   assign a_eng_hit = upd_valid && (upd_chan == a_chan);
+  assign cm_eng_hit = upd_valid && (upd_chan == cm_chan);
   assign a_cl_hit = cl_valid && (cl_chan == a_chan);
 
   // state as it stands after an engine update for the channel that lands at
@@ -210,21 +223,18 @@ module aw_stale_wd_out (
   always @(*) begin
     if (a_eng_hit) begin
       a_f0_ok = ap_valid[0] && ap_closing[0];
-      a_thr = ap_thr[0];
       a_after_valid = ap_after_valid[0];
       a_after_time = ap_after_time[0];
       a_cur_valid = ap_cur_valid;
       a_cur_time = ap_cur_time;
     end else begin
       a_f0_ok = fr_valid_q[a_chan][0] && fr_closing_q[a_chan][0];
-      a_thr = fr_thr_q[a_chan*N_FRONT];
       a_after_valid = fr_after_valid_q[a_chan][0];
       a_after_time = fr_after_time_q[a_chan*N_FRONT];
       a_cur_valid = cur_valid_q[a_chan];
       a_cur_time = cur_time_q[a_chan];
     end
     a_mark_set   = mark_set_q[a_chan];
-    a_mark_seq   = mark_seq_q[a_chan];
     a_mark_time  = mark_time_q[a_chan];
     a_claim_set  = claim_set_q[a_chan];
     a_claim_time = claim_time_q[a_chan];
@@ -235,10 +245,7 @@ module aw_stale_wd_out (
       if (upd_mark_hole) begin
         if (upd_mark_loss || (!mark_set_q[a_chan] && upd_mark_unrec)) begin
           a_mark_set  = 1'b1;
-          a_mark_seq  = upd_mark_seq;
           a_mark_time = upd_mark_time;
-        end else if (mark_set_q[a_chan]) begin
-          a_mark_seq = upd_mark_seq;
         end
       end
     end
@@ -253,7 +260,81 @@ module aw_stale_wd_out (
     end
   end
 
-  // stage a compares in halves: {high above or below, high equal, low}
+  // The threshold and mark sequence matter only to a commit, so they are
+  // read at the commit's channel and not behind the refresh pick.
+  always @(*) begin
+    cm_thr = cm_eng_hit ? ap_thr[0] : fr_thr_q[cm_chan*N_FRONT];
+    cm_mark_seq = mark_seq_q[cm_chan];
+    if (cm_eng_hit && upd_mark_hole &&
+        (upd_mark_loss || upd_mark_unrec || mark_set_q[cm_chan])) begin
+      cm_mark_seq = upd_mark_seq;
+    end
+  end
+
+  // Time compares are made for the stored and the forwarded value of each
+  // side, and the forward hits only pick among them, because a hit depends
+  // on the channel compares and would otherwise come before a 64-bit compare.
+  // Each compare is in halves: {high below, high equal, low at or below}.
+  function [2:0] time_order;
+    input [63:0] early;
+    input [63:0] late;
+    begin
+      time_order = {
+        early[63:WORD_W] < late[63:WORD_W],
+        early[63:WORD_W] == late[63:WORD_W],
+        early[WORD_W-1:0] <= late[WORD_W-1:0]
+      };
+    end
+  endfunction
+
+  always @(*) begin
+    stored_cur_time = cur_time_q[a_chan];
+    stored_after_time = fr_after_time_q[a_chan*N_FRONT];
+    stored_mark_time = mark_time_q[a_chan];
+    stored_claim_time = claim_time_q[a_chan];
+    mark_fwd = a_eng_hit && upd_mark_hole &&
+        (upd_mark_loss || (!mark_set_q[a_chan] && upd_mark_unrec));
+    claim_fwd = a_cl_hit && cl_open;
+
+    if (a_eng_hit && mark_fwd) begin
+      after_mark = time_order(ap_after_time[0], upd_mark_time);
+      cur_mark_order = time_order(ap_cur_time, upd_mark_time);
+    end else if (a_eng_hit) begin
+      after_mark = time_order(ap_after_time[0], stored_mark_time);
+      cur_mark_order = time_order(ap_cur_time, stored_mark_time);
+    end else if (mark_fwd) begin
+      after_mark = time_order(stored_after_time, upd_mark_time);
+      cur_mark_order = time_order(stored_cur_time, upd_mark_time);
+    end else begin
+      after_mark = time_order(stored_after_time, stored_mark_time);
+      cur_mark_order = time_order(stored_cur_time, stored_mark_time);
+    end
+
+    if (a_eng_hit && claim_fwd) begin
+      after_claim = time_order(ap_after_time[0], cl_time);
+      cur_claim_order = time_order(ap_cur_time, cl_time);
+    end else if (a_eng_hit) begin
+      after_claim = time_order(ap_after_time[0], stored_claim_time);
+      cur_claim_order = time_order(ap_cur_time, stored_claim_time);
+    end else if (claim_fwd) begin
+      after_claim = time_order(stored_after_time, cl_time);
+      cur_claim_order = time_order(stored_cur_time, cl_time);
+    end else begin
+      after_claim = time_order(stored_after_time, stored_claim_time);
+      cur_claim_order = time_order(stored_cur_time, stored_claim_time);
+    end
+
+    if (mark_fwd && claim_fwd) begin
+      mark_claim_order = time_order(upd_mark_time, cl_time);
+    end else if (mark_fwd) begin
+      mark_claim_order = time_order(upd_mark_time, stored_claim_time);
+    end else if (claim_fwd) begin
+      mark_claim_order = time_order(stored_mark_time, cl_time);
+    end else begin
+      mark_claim_order = time_order(stored_mark_time, stored_claim_time);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid  <= 1'b0;
@@ -276,40 +357,20 @@ module aw_stale_wd_out (
     b_mark_time <= a_mark_time;
     b_claim_set <= a_claim_set;
     b_claim_time <= a_claim_time;
+    b_after_mark <= after_mark;
+    b_after_claim <= after_claim;
+    b_cur_mark <= cur_mark_order;
+    b_cur_claim <= cur_claim_order;
+    b_mark_claim <= mark_claim_order;
     b_x_thr <= {
-      cm_seq[63:WORD_W] > a_thr[63:WORD_W],
-      cm_seq[63:WORD_W] == a_thr[63:WORD_W],
-      cm_seq[WORD_W-1:0] >= a_thr[WORD_W-1:0]
+      cm_seq[63:WORD_W] > cm_thr[63:WORD_W],
+      cm_seq[63:WORD_W] == cm_thr[63:WORD_W],
+      cm_seq[WORD_W-1:0] >= cm_thr[WORD_W-1:0]
     };
     b_x_mark <= {
-      cm_seq[63:WORD_W] > a_mark_seq[63:WORD_W],
-      cm_seq[63:WORD_W] == a_mark_seq[63:WORD_W],
-      cm_seq[WORD_W-1:0] >= a_mark_seq[WORD_W-1:0]
-    };
-    b_after_mark <= {
-      a_after_time[63:WORD_W] < a_mark_time[63:WORD_W],
-      a_after_time[63:WORD_W] == a_mark_time[63:WORD_W],
-      a_after_time[WORD_W-1:0] <= a_mark_time[WORD_W-1:0]
-    };
-    b_after_claim <= {
-      a_after_time[63:WORD_W] < a_claim_time[63:WORD_W],
-      a_after_time[63:WORD_W] == a_claim_time[63:WORD_W],
-      a_after_time[WORD_W-1:0] <= a_claim_time[WORD_W-1:0]
-    };
-    b_cur_mark <= {
-      a_cur_time[63:WORD_W] < a_mark_time[63:WORD_W],
-      a_cur_time[63:WORD_W] == a_mark_time[63:WORD_W],
-      a_cur_time[WORD_W-1:0] <= a_mark_time[WORD_W-1:0]
-    };
-    b_cur_claim <= {
-      a_cur_time[63:WORD_W] < a_claim_time[63:WORD_W],
-      a_cur_time[63:WORD_W] == a_claim_time[63:WORD_W],
-      a_cur_time[WORD_W-1:0] <= a_claim_time[WORD_W-1:0]
-    };
-    b_mark_claim <= {
-      a_mark_time[63:WORD_W] < a_claim_time[63:WORD_W],
-      a_mark_time[63:WORD_W] == a_claim_time[63:WORD_W],
-      a_mark_time[WORD_W-1:0] <= a_claim_time[WORD_W-1:0]
+      cm_seq[63:WORD_W] > cm_mark_seq[63:WORD_W],
+      cm_seq[63:WORD_W] == cm_mark_seq[63:WORD_W],
+      cm_seq[WORD_W-1:0] >= cm_mark_seq[WORD_W-1:0]
     };
   end
 
