@@ -734,7 +734,8 @@ the output side applies it directly and refreshes the channel's outputs.
 The head walk over up to four pops is split between stages 1 and 2. Stage 1 takes the first two steps on slot
 numbers from the row as read or forwarded, and registers the head and both members reached as one-hot vectors.
 The walks of stages 2 and 4 keep each slot they reach as a one-hot vector, so each step is one AND-OR over the
-row rather than a select on the index that the step before produced. Stage 4 also forms, for every slot in
+row rather than a select on the index that the step before produced. Stage 3 reaches the low field of a filled
+hole's successor the same way, from the lowest hit slot as a one-hot vector. Stage 4 also forms, for every slot in
 parallel, the slot two steps on, and reaches the member after the head from the head and every later entry
 from the entry two before it, each in one step, so its walk is three steps deep.
 

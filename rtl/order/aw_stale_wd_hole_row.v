@@ -83,6 +83,11 @@ module aw_stale_wd_hole_row (
   reg [N_SLOT-1:0] hit;
   reg hit_any;
   reg [SLOT_IDX_W-1:0] hit_slot;
+  reg [N_SLOT-1:0] hit_below;
+  reg [N_SLOT-1:0] hit_hot;
+  reg [N_SLOT-1:0] hit_next_hot;
+  reg hit_next_valid;
+  reg [63:0] hit_next_low;
   reg free_any;
   reg [SLOT_IDX_W-1:0] free_slot;
   reg [N_SLOT-1:0] removed;
@@ -140,6 +145,25 @@ module aw_stale_wd_hole_row (
         hit_any  = 1'b1;
         hit_slot = slot[SLOT_IDX_W-1:0];
       end
+    end
+
+    // The low field of the hit's successor is reached on one-hot slots, so
+    // that the two chained selects do not wait on the hit's slot number.
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      hit_below[slot] = |(hit & ((SLOT_ONE << slot) - SLOT_ONE));
+    end
+    hit_hot = hit & ~hit_below;
+    hit_next_hot = {N_SLOT{1'b0}};
+    hit_next_valid = 1'b0;
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      if (hit_hot[slot]) begin
+        hit_next_hot   = hit_next_hot | (SLOT_ONE << s_next[slot]);
+        hit_next_valid = hit_next_valid | s_next_valid[slot];
+      end
+    end
+    hit_next_low = 64'd0;
+    for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
+      hit_next_low = hit_next_low | ({64{hit_next_hot[slot]}} & s_low[slot]);
     end
 
     free_any  = 1'b0;
@@ -261,7 +285,7 @@ module aw_stale_wd_hole_row (
             // last missing sequence: the close sequence is the one before the
             // next open hole, or the highest seen
             n_open[hit_slot] = 1'b0;
-            n_low[hit_slot]  = s_next_valid[hit_slot] ? s_low[s_next[hit_slot]] : high_s3;
+            n_low[hit_slot]  = hit_next_valid ? hit_next_low : high_s3;
             for (slot = 0; slot < N_SLOT; slot = slot + 1) begin
               if (kept[slot] && s_open[slot] && s_next_valid[slot] &&
                   (s_next[slot] == hit_slot)) begin
