@@ -95,6 +95,9 @@ module aw_stale_wd_out (
   // stage a: pick and compare
   reg refresh_any;
   reg [4:0] refresh_chan;
+  reg [AW_N_CHAN-1:0] refresh_req_n;
+  reg refresh_any_n;
+  reg [4:0] refresh_chan_n;
   wire a_valid;
   wire [4:0] a_chan;
   wire a_eng_hit;
@@ -201,14 +204,41 @@ module aw_stale_wd_out (
   reg [63:0] since_next;
 
   // a commit takes the slot; a refresh waits for a free one
+  // The refresh pick is registered from the next request vector, so that
+  // the slot's channel select does not wait on a 32-way priority encode.
   always @(*) begin
-    refresh_any  = 1'b0;
-    refresh_chan = 5'd0;
+    refresh_req_n = refresh_req_q;
+    if (!cm_valid && refresh_any) begin
+      refresh_req_n[refresh_chan] = 1'b0;
+    end
+    if (upd_valid) begin
+      refresh_req_n[upd_chan] = 1'b1;
+    end
+    if (cl_valid) begin
+      refresh_req_n[cl_chan] = 1'b1;
+    end
+    if (b_valid && stale) begin
+      refresh_req_n[b_chan] = 1'b1;
+    end
+    refresh_any_n  = 1'b0;
+    refresh_chan_n = 5'd0;
     for (chan = AW_N_CHAN - 1; chan >= 0; chan = chan - 1) begin
-      if (refresh_req_q[chan]) begin
-        refresh_any  = 1'b1;
-        refresh_chan = chan[4:0];
+      if (refresh_req_n[chan]) begin
+        refresh_any_n  = 1'b1;
+        refresh_chan_n = chan[4:0];
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_req_q <= {AW_N_CHAN{1'b0}};
+      refresh_any   <= 1'b0;
+      refresh_chan  <= 5'd0;
+    end else begin
+      refresh_req_q <= refresh_req_n;
+      refresh_any   <= refresh_any_n;
+      refresh_chan  <= refresh_chan_n;
     end
   end
 
@@ -514,7 +544,6 @@ module aw_stale_wd_out (
       mark_loss_q <= {AW_N_CHAN{1'b0}};
       claim_set_q <= {AW_N_CHAN{1'b0}};
       adv_req_q <= {AW_N_CHAN{1'b0}};
-      refresh_req_q <= {AW_N_CHAN{1'b0}};
       open_q <= {AW_N_CHAN{1'b0}};
       for (chan = 0; chan < AW_N_CHAN * N_FRONT; chan = chan + 1) begin
         fr_thr_q[chan] <= {AW_SEQ_W{1'b0}};
@@ -539,14 +568,10 @@ module aw_stale_wd_out (
       if (adv_take) begin
         adv_req_q[adv_take_chan] <= 1'b0;
       end
-      if (!cm_valid && refresh_any) begin
-        refresh_req_q[refresh_chan] <= 1'b0;
-      end
 
       // engine update; entries the pops since the engine's read have used
       // are skipped
       if (upd_valid) begin
-        refresh_req_q[upd_chan] <= 1'b1;
         head_valid_q[upd_chan] <= upd_head_valid;
         head_slot_q[upd_chan] <= upd_head_slot;
         pops_q[upd_chan] <= {1'b0, upd_lag};
@@ -580,7 +605,6 @@ module aw_stale_wd_out (
 
       // claims
       if (cl_valid) begin
-        refresh_req_q[cl_chan] <= 1'b1;
         if (cl_open) begin
           claim_set_q[cl_chan]  <= 1'b1;
           claim_time_q[cl_chan] <= cl_time;
@@ -598,9 +622,7 @@ module aw_stale_wd_out (
             adv_req_q[b_chan] <= 1'b1;
           end
         end
-        if (stale) begin
-          refresh_req_q[b_chan] <= 1'b1;
-        end else begin
+        if (!stale) begin
           open_q[b_chan]  <= open_next;
           since_q[b_chan] <= since_next;
         end
