@@ -840,7 +840,8 @@ they used, and an update that lands while a commit is being compared is the stat
 Consecutive members close at least two commits apart, and these are applied at their commit down to one commit
 per cycle. An update that moves the head at the edge where a commit decides voids that commit's pop, and the
 engine then steps over a head whose close sequence is already committed. Idle cycles refresh the outputs of
-channels whose state the engine changed.
+channels whose state the engine changed, lowest channel first. The refresh pick is registered from the request
+vector as it will stand after the edge.
 
 The overflow mark is kept on the output side. A hole that finds no free slot sets it, or a fill whose upper part
 finds none, with the hole's reveal time when the mark is not set, and every later hole of the channel moves the
