@@ -229,6 +229,16 @@ because the revealing line has not passed it, and a single forged packet there c
 of the channel and, with more than eight, exhaust the gap slots and resync it. After the declaration the same
 descriptor looks again, and the next hole at ``E`` is tested the same way.
 
+Evidence declares only while a gap slot is left for it. Gap recovery reports ``rec_gap_free``, the lower of its
+free slots and the packet buffer's idle gap lists less those whose ``AW_LOP_GAP_OPEN`` is still on its way, and
+pulses ``rec_decl_taken`` when it opens a slot for a declaration or resyncs on it. Both go through two registers,
+so a slot taken and the declaration that took it reach the arbiter in the same cycle. The judge counts in
+``decl_pend_q`` the declarations it has made (marks and declarations of an accepted claim's range) and gap
+recovery has not yet taken, and registers one 6-bit compare, ``rec_gap_free > decl_pend_q``, every cycle. A slot
+is two cycles after the one before, so a declaration made at s2 is counted before the next slot reads the flag.
+A declaration in flight is thus counted once, as pending, until the cycle its slot leaves the free count. Freed
+slots reach the count late, which only delays a declaration by evidence to the timer rules.
+
 Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus 1,000
 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time`` reaches it,
 so a declaration by evidence costs no request when the lagging line or a reordered packet fills the gap in time.

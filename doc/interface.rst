@@ -390,7 +390,8 @@ missing sequences only.
 The hole at ``E`` is declared a gap in any of these cases:
 
 - the other feed line (not the one whose packet revealed the hole) delivers a packet of the current session whose
-  sequence is above the hole's last sequence and at or below the highest sequence seen, whatever its ingress time;
+  sequence is above the hole's last sequence and at or below the highest sequence seen, whatever its ingress time,
+  while a gap slot is left for the declaration (see below);
 - the other feed line delivers a packet whose ingress time is later than the reveal time plus ``GAP_TIMER``
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
@@ -398,7 +399,11 @@ The hole at ``E`` is declared a gap in any of these cases:
 - a claim is accepted beyond the window (see above).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
-rule. After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap
+rule. A gap slot is left for a declaration by the first rule when the free gap slots, each counted only while the
+packet buffer also has an idle gap list for it, outnumber the declarations already made and not yet taken by gap
+recovery. Otherwise the declaration is not made and the hole waits for the other rules, so that a forged packet
+below the highest sequence seen cannot resync the channel for want of a slot. The count reaches the arbiter some
+cycles after gap recovery frees a slot, so it can be lower than the slots free at that moment, never higher. After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap
 slots and asks for its missing packets on ``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the
 packets behind it wait for the gap to be filled before
 they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
@@ -409,7 +414,8 @@ Resync
 ~~~~~~
 
 A channel resyncs when its retries are exhausted, a gap is larger than 4,096 packets or finds no free slot (a slot
-counts as free only while the packet buffer also has an idle gap list for it), it
+counts as free only while the packet buffer also has an idle gap list for it, and only a declaration by the timer
+rules or by an accepted claim can find none), it
 needs a 33rd hole record, a claim is accepted, or the packet buffer crosses seven eighths of its cells (the
 channel with the oldest open gap, one channel at a time). Every resync cancels the channel's gaps, drops its
 queued and gap packets, advances its epoch by one (modulo 16), raises ``IRQ_STATUS.RESYNC`` and logs an event.

@@ -21,7 +21,12 @@ module aw_feed_arb_judge_chk (
     input logic fill_cand_s2,
     input logic ring_we,
     input logic ring_gap,
-    input logic [9:0] ring_slot
+    input logic [9:0] ring_slot,
+    input logic evidence_s2,
+    input logic slot_free_s2,
+    input logic decl_made,
+    input logic rec_decl_taken,
+    input logic [5:0] decl_pend
 );
 
   // slots are judged on odd cycles
@@ -84,6 +89,24 @@ module aw_feed_arb_judge_chk (
 
   a_fill_after_decl :
   assert property (@(posedge clk) disable iff (!rst_n) (head_take && fill_cand_s2) |-> !owed_s2);
+
+  // declarations made and not yet taken by gap recovery: at most one marked
+  // per channel, the ops queue and gap recovery's intake
+  a_pend_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_decl_taken && !decl_made) |-> (decl_pend != 6'd0));
+
+  a_pend_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) decl_pend <= 6'd52);
+
+  // evidence declares only while the count leaves a gap slot for it
+  a_evidence_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (v_s2 && !decl_s2 && evidence_s2) |-> slot_free_s2);
+
+  a_evidence_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (v_s2 && !decl_s2 && evidence_s2 && (act != 3'd0)) |-> (act == 3'd3));
 
   wire unused_chk;
   assign unused_chk = &{1'b0, decl_s2};

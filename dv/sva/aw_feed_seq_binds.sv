@@ -93,7 +93,12 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .fill_cand_s2(u_act.fill_cand_s2),
     .ring_we(ring_we),
     .ring_gap(ring_gap),
-    .ring_slot(ring_slot)
+    .ring_slot(ring_slot),
+    .evidence_s2(u_act.evidence_s2),
+    .slot_free_s2(slot_free_q),
+    .decl_made(decl_made),
+    .rec_decl_taken(rec_decl_taken),
+    .decl_pend(decl_pend_q)
 );
 
 bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (

@@ -18,6 +18,7 @@ module aw_feed_arb_act #(
     input wire walk_s2,
     input wire owed_s2,
     input wire accepted_s2,
+    input wire slot_free_s2,
     input wire [10:0] r_s2,
     input wire [32:0] de_lo_s2,
     input wire [32:0] de_hi_s2,
@@ -176,12 +177,14 @@ module aw_feed_arb_act #(
   // sequence shows that both lines lost it, and declares whatever its time.
   // Only a packet below HP counts, one that the revealing line has passed, so
   // that one forged packet above it cannot declare every hole of the channel
-  // and use up the gap slots.
+  // and use up the gap slots. Evidence declares only while a gap slot is left
+  // for it, and the hole otherwise waits for its timer, so a forged packet
+  // below HP cannot resync the channel for want of a slot.
   assign s_ofs_s2 = de_lo_s2[OW-1:0];
   assign front_ofs_s2 = h_front_hi - e_lo_s2;
   assign above_front_s2 = inwin_s2 && !top_s2 && (s_ofs_s2 > front_ofs_s2);
   assign evidence_s2 = cur_s2 && h_front_valid && ((line_s2 == AW_LINE_B) != h_front_line_b) &&
-      above_front_s2 && lt_hp_s2;
+      above_front_s2 && lt_hp_s2 && slot_free_s2;
   assign other_decl_s2 = evidence_s2 || (pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
       (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due));
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&

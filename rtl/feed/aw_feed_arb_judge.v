@@ -25,6 +25,8 @@ module aw_feed_arb_judge #(
     output wire req_take,
     output wire [32:0] thr_scan,
     input wire op_room,
+    input wire [3:0] rec_gap_free,
+    input wire rec_decl_taken,
     input wire [31:0] wk_chan_sel,
     input wire [10:0] wk_r_dec,
     input wire wk_done,
@@ -330,6 +332,30 @@ module aw_feed_arb_judge #(
   );
 
 
+  // gap slots left for a declaration by evidence: the free slots less the
+  // declarations made and not yet taken by gap recovery, compared a cycle
+  // ahead of the next slot
+  localparam integer PEND_W = AW_DECL_PEND_W;
+  localparam [PEND_W-1:0] PEND_ONE = {{(PEND_W - 1) {1'b0}}, 1'b1};
+
+  wire decl_made;
+  reg [PEND_W-1:0] decl_pend_q;
+  reg slot_free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decl_pend_q <= {PEND_W{1'b0}};
+      slot_free_q <= 1'b0;
+    end else begin
+      if (decl_made && !rec_decl_taken) begin
+        decl_pend_q <= decl_pend_q + PEND_ONE;
+      end else if (!decl_made && rec_decl_taken) begin
+        decl_pend_q <= decl_pend_q - PEND_ONE;
+      end
+      slot_free_q <= ({{(PEND_W - 4) {1'b0}}, rec_gap_free} > decl_pend_q);
+    end
+  end
+
   // s2: the slot's action and verdict
   wire acted;
   wire accepted_set;
@@ -383,6 +409,7 @@ module aw_feed_arb_judge #(
       .walk_s2(walk_s2),
       .owed_s2(owed_s2),
       .accepted_s2(accepted_s2),
+      .slot_free_s2(slot_free_q),
       .r_s2(r_s2),
       .de_lo_s2(de_lo_s2),
       .de_hi_s2(de_hi_s2),
@@ -452,6 +479,8 @@ module aw_feed_arb_judge #(
       .hev_en(hev_en),
       .hev_all(hev_all)
   );
+
+  assign decl_made = mark_set || (op1_en && (op1_code == AW_LOP_GAP_DECLARE));
 
   // channel state: intake writes on odd cycles, the walk on even ones
   always @(posedge clk or negedge rst_n) begin

@@ -67,6 +67,8 @@ module aw_feed_seq #(
 
   wire arb_lop_valid;
   wire rec_lop_ready;
+  wire [3:0] rec_gap_free;
+  wire rec_decl_taken;
   wire [3:0] arb_lop_code;
   wire [CELL_W-1:0] arb_lop_pkt;
   wire [4:0] arb_lop_chan;
@@ -118,6 +120,8 @@ module aw_feed_seq #(
       .seq_rx_room(seq_rx_room),
       .arb_lop_valid(arb_lop_valid),
       .rec_lop_ready(rec_lop_ready),
+      .rec_gap_free(rec_gap_free),
+      .rec_decl_taken(rec_decl_taken),
       .arb_lop_code(arb_lop_code),
       .arb_lop_pkt(arb_lop_pkt),
       .arb_lop_chan(arb_lop_chan),
@@ -160,6 +164,8 @@ module aw_feed_seq #(
       .cfg_rtx_dst_port(cfg_rtx_dst_port),
       .arb_lop_valid(arb_lop_valid),
       .rec_lop_ready(rec_lop_ready),
+      .rec_gap_free(rec_gap_free),
+      .rec_decl_taken(rec_decl_taken),
       .arb_lop_code(arb_lop_code),
       .arb_lop_pkt(arb_lop_pkt),
       .arb_lop_chan(arb_lop_chan),

@@ -60,6 +60,8 @@ module aw_gap_exec #(
     output reg gap_push,
     output reg gap_closed,
     output reg [2:0] gap_slot,
+    output reg decl_taken,
+    output wire [4:0] lists_free,
     output reg wm_busy_q,
     output wire seq_lop_valid,
     input wire pb_lop_ready,
@@ -131,7 +133,8 @@ module aw_gap_exec #(
     end
   end
 
-  assign free_any = (slot_valid != {NG{1'b1}}) && list_idle;
+  assign free_any   = (slot_valid != {NG{1'b1}}) && list_idle;
+  assign lists_free = list_idle ? (pb_gap_idle - lists_sent_q) : {LISTS_W{1'b0}};
 
   // hole event fields depend on the mode only, to keep the slot scan off the adder's path
   always @(*) begin
@@ -175,6 +178,7 @@ module aw_gap_exec #(
     gap_push = 1'b0;
     gap_closed = 1'b0;
     gap_slot = b_slot_q;
+    decl_taken = 1'b0;
     e_write = 1'b0;
     e_base_in = b_seq_q;
     e_add_in = {CNT_W{1'b0}};
@@ -271,10 +275,13 @@ module aw_gap_exec #(
           if (b_large_q) begin
             to_rsy = 1'b1;
             to_rsy_cause = AW_RSY_GAP_LARGE;
+            decl_taken = 1'b1;
           end else if (!free_any) begin
             to_rsy = 1'b1;
             to_rsy_cause = AW_RSY_NO_SLOT;
+            decl_taken = 1'b1;
           end else if (out_ready) begin
+            decl_taken = 1'b1;
             out_push = 1'b1;
             out_code = AW_LOP_GAP_OPEN;
             out_slot = free_idx;

@@ -42,6 +42,8 @@ module aw_gap_rec #(
     input wire pb_watermark,
     input wire [4:0] pb_gap_idle,
     input wire pb_gap_opened,
+    output wire [3:0] rec_gap_free,
+    output wire rec_decl_taken,
     input wire tbl_sweep_pass,
     output wire [127:0] seq_chan_epoch,
     output wire [31:0] seq_rsy_pend,
@@ -176,6 +178,8 @@ module aw_gap_rec #(
   wire gap_push;
   wire gap_closed;
   wire [AW_GAP_W-1:0] gap_slot;
+  wire decl_taken;
+  wire [4:0] lists_free;
   wire e_write;
   wire [AW_SEQ_W-1:0] e_base_in;
   wire [CNT_W-1:0] e_add_in;
@@ -470,6 +474,8 @@ module aw_gap_rec #(
       .gap_push(gap_push),
       .gap_closed(gap_closed),
       .gap_slot(gap_slot),
+      .decl_taken(decl_taken),
+      .lists_free(lists_free),
       .wm_busy_q(wm_busy_q),
       .seq_lop_valid(seq_lop_valid),
       .pb_lop_ready(pb_lop_ready),
@@ -485,6 +491,39 @@ module aw_gap_rec #(
       .rec_ev_line(rec_ev_line),
       .rec_ev_chan(rec_ev_chan)
   );
+
+  // free slots for the arbiter, counted two cycles after a slot or list is
+  // taken. The taken declarations are delayed by as much, so that a
+  // declaration is never counted both as pending and as holding no slot.
+  reg [3:0] slots_idle_q;
+  reg [4:0] lists_idle_q;
+  reg [3:0] gap_free_q;
+  reg [1:0] decl_taken_q;
+  reg [3:0] slots_idle;
+
+  always @(*) begin
+    slots_idle = 4'd0;
+    for (k = 0; k < NG; k = k + 1) begin
+      slots_idle = slots_idle + {3'd0, !slot_valid[k]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_idle_q <= 4'd0;
+      lists_idle_q <= 5'd0;
+      gap_free_q   <= 4'd0;
+      decl_taken_q <= 2'd0;
+    end else begin
+      slots_idle_q <= slots_idle;
+      lists_idle_q <= lists_free;
+      gap_free_q   <= ({1'b0, slots_idle_q} < lists_idle_q) ? slots_idle_q : lists_idle_q[3:0];
+      decl_taken_q <= {decl_taken_q[0], decl_taken};
+    end
+  end
+
+  assign rec_gap_free   = gap_free_q;
+  assign rec_decl_taken = decl_taken_q[1];
 
   // expected sequence per channel
   always @(posedge clk) begin
