@@ -294,7 +294,12 @@ under skew the lagging line still delivers the old stream after the leading line
 jumped. The last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept
 per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet
 above the last sequence replaces it, whether or not a claim stands. A resync clears both claims and both last
-sequences, so the first packet of each line after it counts as above. A session claim keeps the sequence and
+sequences, so the first packet of each line after it counts as above. A line is level with ``E`` when it has no
+last sequence or its last sequence is at least ``E - 1``. The difference of the last sequence and ``E`` is formed
+at s1 in two halves for both lines, like the others, and the claim keeps whether its line was level when it was
+made. A confirming packet below the claim needs its own line level, and one at or above the claim needs the claim
+to have been made level, so a lone forged packet on the lagging line neither confirms from below nor becomes a low
+claim that the leading line confirms. A session claim keeps the sequence and
 ingress time of the first packet its line delivered in the new session. A later packet of that session that is
 not the next successor restarts only the successor count and never moves the claim down. A jump claim moves to a
 packet that is not its next successor. Claims, their successor counts and their ingress times are kept per

@@ -349,7 +349,14 @@ with sequence ``S`` and the channel's session is classified against ``E``:
 A jump claim is confirmed when the other feed line presents a packet of the same channel and session that is also
 beyond the window and within 1,024 of the claim. A session claim is confirmed when the other feed line presents a
 packet of the claimed session within 1,024 of the claim, wherever that packet lies against ``E``, so a new session
-that restarts at a low sequence can be confirmed. When the other line is down, the claim is accepted after the
+that restarts at a low sequence can be confirmed. Because the resync point is the lower of the two sequences, both
+kinds of confirmation also need that lower one to come from a line that is level with ``E``: a line is level when
+its highest packet of the current session since the channel's last resync is at least ``E - 1``, or when it has
+delivered none. A packet below the claim confirms only when its own line is level, and a claim that was made while
+its line was not level is confirmed only by a packet below it. A line that lags still delivers the old stream and
+is not level, so a lone forged packet on it cannot pull the resync point down to a range that no line will
+deliver. The claiming line that lost the first packets of the change is still confirmed from below by the other
+line's first packet once that line has caught up. When the other line is down, the claim is accepted after the
 claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at the
 claiming line's first later packet that arrives after the line timeout. Until then the channel counts as having a
 gap open since the claim's ingress time, or, while both lines hold a claim, since the older of the two. A line's

@@ -6,6 +6,7 @@ module aw_feed_arb_claim (
     input wire [31:0] sess_s1,
     input wire [63:0] seq_s1,
     input wire [63:0] time_s1,
+    input wire [63:0] e_s1,
     input wire [4:0] chan_s2,
     input wire line_b_s2,
     input wire other_up_s2,
@@ -46,6 +47,7 @@ module aw_feed_arb_claim (
   reg [AW_TIME_W-1:0] ctime_q[0:1][0:NC-1];
   reg [AW_SEQ_W-1:0] cnext_q[0:1][0:NC-1];
   reg [CW-1:0] ccnt_q[0:1][0:NC-1];
+  reg [NC-1:0] clevel_q[0:1];
 
   // highest current-session sequence each line delivered below E + 1024
   reg [NC-1:0] lv_q[0:1];
@@ -109,6 +111,9 @@ module aw_feed_arb_claim (
   reg [1:0] lv_s2;
   reg [32:0] dlast_lo_s2[0:1];
   reg [32:0] dlast_hi_s2[0:1];
+  reg [32:0] dle_lo_s2[0:1];
+  reg [32:0] dle_hi_s2[0:1];
+  reg [1:0] clevel_s2;
   reg bv_s2;
   reg dlow_borrow_s2;
   wire [32:0] dlow_lo_s1;
@@ -139,6 +144,9 @@ module aw_feed_arb_claim (
       lv_s2[i] <= |(lv_q[i] & sel_s1);
       dlast_lo_s2[i] <= sub_fast(seq_s1[31:0], lseq_s1[i][31:0]);
       dlast_hi_s2[i] <= sub_fast(seq_s1[63:32], lseq_s1[i][63:32]);
+      dle_lo_s2[i] <= sub_fast(lseq_s1[i][31:0], e_s1[31:0]);
+      dle_hi_s2[i] <= sub_fast(lseq_s1[i][63:32], e_s1[63:32]);
+      clevel_s2[i] <= |(clevel_q[i] & sel_s1);
     end
     bv_s2 <= |(bv_q & sel_s1);
     dlow_borrow_s2 <= dlow_lo_s1[32];
@@ -154,6 +162,7 @@ module aw_feed_arb_claim (
   wire [1:0] lower;
   wire [1:0] above_last;
   wire [1:0] earlier;
+  wire [1:0] level;
   genvar line;
   generate
     for (line = 0; line < 2; line = line + 1) begin : g_rule
@@ -174,6 +183,14 @@ module aw_feed_arb_claim (
       assign earlier[line] = dtime_hi_s2[line][32] || ((dtime_hi_s2[line] == 33'd0) && dtime_lo_s2[line][32]);
       assign above_last[line] = !dlast_hi_s2[line][32] && !((dlast_hi_s2[line] == 33'd0) &&
           dlast_lo_s2[line][32]) && !((dlast_hi_s2[line] == 33'd0) && (dlast_lo_s2[line] == 33'd0));
+
+      // the line's highest packet of the current session is at least E - 1,
+      // or it has delivered none since the last resync
+      wire le_below;
+      wire le_minus_one;
+      assign le_below = dle_hi_s2[line][32] || ((dle_hi_s2[line] == 33'd0) && dle_lo_s2[line][32]);
+      assign le_minus_one = (dle_hi_s2[line] == 33'd0) && (dle_lo_s2[line] == {1'b1, 32'hffff_ffff});
+      assign level[line] = !lv_s2[line] || !le_below || le_minus_one;
     end
   endgenerate
 
@@ -187,7 +204,12 @@ module aw_feed_arb_claim (
 
   assign own = line_b_s2;
   assign other = !line_b_s2;
-  assign confirm = cv_s2[other] && sess_eq_s2[other] && near[other];
+  // The resync point may move below a claim only to a packet of a line that
+  // is level with E. A line that lags still delivers the old stream, so a
+  // lone forged packet on it can neither confirm a claim from below nor make
+  // a claim that the leading line confirms from above.
+  assign confirm = cv_s2[other] && sess_eq_s2[other] && near[other] &&
+      (lower[other] ? level[own] : clevel_s2[other]);
   assign succ = cv_s2[own] && sess_eq_s2[own] && next_eq_s2[own];
   assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2;
   assign timed_out = cv_s2[own] && late[own];
@@ -262,6 +284,8 @@ module aw_feed_arb_claim (
       bv_q <= {NC{1'b0}};
       lv_q[0] <= {NC{1'b0}};
       lv_q[1] <= {NC{1'b0}};
+      clevel_q[0] <= {NC{1'b0}};
+      clevel_q[1] <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         cseq_q[0][i] <= {AW_SEQ_W{1'b0}};
         cseq_q[1][i] <= {AW_SEQ_W{1'b0}};
@@ -301,10 +325,11 @@ module aw_feed_arb_claim (
         end else if (keep_first) begin
           ccnt_q[own][chan_s2] <= {CW{1'b0}};
         end else begin
-          cseq_q[own][chan_s2]  <= seq_s2;
-          csess_q[own][chan_s2] <= sess_s2;
-          ctime_q[own][chan_s2] <= time_s2;
-          ccnt_q[own][chan_s2]  <= {CW{1'b0}};
+          cseq_q[own][chan_s2]   <= seq_s2;
+          csess_q[own][chan_s2]  <= sess_s2;
+          clevel_q[own][chan_s2] <= level[own];
+          ctime_q[own][chan_s2]  <= time_s2;
+          ccnt_q[own][chan_s2]   <= {CW{1'b0}};
         end
       end
 

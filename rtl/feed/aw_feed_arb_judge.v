@@ -308,6 +308,7 @@ module aw_feed_arb_judge #(
       .sess_s1(head_sess),
       .seq_s1(s_s1),
       .time_s1(t_s1),
+      .e_s1(e_s1),
       .chan_s2(c_s2),
       .line_b_s2(line_s2 == AW_LINE_B),
       .other_up_s2(other_up_s2),

@@ -193,6 +193,7 @@ module tb_feed_seq;
     longint unsigned t;
     longint unsigned next;
     int cnt;
+    bit level;
   } claim_t;
 
   // sequencing rules of the specification, one descriptor at a time, every
@@ -392,6 +393,12 @@ module tb_feed_seq;
       return -1;
     endfunction
 
+    // a line is level with E when its highest packet of the current session
+    // since the last resync is at least E - 1, or it has delivered none
+    function bit level(chan_ref r, int line);
+      return !r.lv[line] || r.lseq[line] + 1 >= r.e;
+    endfunction
+
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
                               output bit [31:0] csess);
       int own;
@@ -402,7 +409,10 @@ module tb_feed_seq;
       own = p.line;
       oth = 1 - own;
       d = longint'(p.seq - r.cl[oth].seq);
-      confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && d > -1024 && d < 1024;
+      // the resync point moves below a claim only to a packet of a line level
+      // with E, and a claim made off level is confirmed only from below
+      confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && d > -1024 && d < 1024 &&
+          ((p.seq < r.cl[oth].seq) ? level(r, own) : r.cl[oth].level);
       succ = r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
@@ -435,6 +445,7 @@ module tb_feed_seq;
         r.cl[own].cnt  = 0;
       end else begin
         r.cl[own].v = 1'b1;
+        r.cl[own].level = level(r, own);
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
