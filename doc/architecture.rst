@@ -302,7 +302,8 @@ to have been made level, so a lone forged packet on the lagging line neither con
 claim that the leading line confirms. A session claim keeps the sequence and
 ingress time of the first packet its line delivered in the new session. A later packet of that session that is
 not the next successor restarts only the successor count and never moves the claim down. A jump claim moves to a
-packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
+packet that is not its next successor. Ageing accepts a claim only at its line's next successor, which the
+successor compare already gives, so the line timeout costs no compare of its own beyond the time difference. Claims, their successor counts and their ingress times are kept per
 feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
 compares.
 

@@ -358,7 +358,9 @@ is not level, so a lone forged packet on it cannot pull the resync point down to
 deliver. The claiming line that lost the first packets of the change is still confirmed from below by the other
 line's first packet once that line has caught up. When the other line is down, the claim is accepted after the
 claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at the
-claiming line's first later packet that arrives after the line timeout. Until then the channel counts as having a
+claiming line's first later packet that arrives after the line timeout and is the successor of that line's previous
+packet of the claim. A later packet that is no such successor accepts nothing, so that a forged packet far above
+the claim cannot be the accepting one and move ``E`` up to itself. Until then the channel counts as having a
 gap open since the claim's ingress time, or, while both lines hold a claim, since the older of the two. A line's
 claim is contradicted and cleared only by a packet of the current session below ``E + 1024`` that the claiming line
 itself delivers and whose sequence is above every earlier such packet of that line since the channel's last resync.

@@ -212,7 +212,10 @@ module aw_feed_arb_claim (
       (lower[other] ? level[own] : clevel_s2[other]);
   assign succ = cv_s2[own] && sess_eq_s2[own] && next_eq_s2[own];
   assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2;
-  assign timed_out = cv_s2[own] && late[own];
+  // ageing accepts only at the next successor of the claiming line's last
+  // packet of the claim, so that a forged packet far above the claim cannot
+  // be the accepting one and move E up to itself
+  assign timed_out = succ && late[own];
   assign own_accept = succ_last || timed_out;
 
   // an accepted claim resyncs at the accepting packet when that lies below

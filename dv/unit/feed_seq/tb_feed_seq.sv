@@ -420,7 +420,7 @@ module tb_feed_seq;
         cs = r.cl[oth].seq;
         csess = r.cl[oth].sess;
       end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[oth]) ||
-                   (r.cl[own].v && p.time_ns - r.cl[own].t > line_timeout)) begin
+                   (succ && p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
         csess = r.cl[own].sess;
       end else begin
@@ -1263,6 +1263,17 @@ module tb_feed_seq;
         if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 1 ||
             model.resyncs[AW_RSY_GAP_LARGE] != 1)
           tb_fail("expected 3 accepted claims, 1 declaration at once and 1 cause 2 resync");
+      end
+      "claim_aged_forged": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, gap-too-large resyncs %0d, jumps %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs,
+                 model.resyncs[AW_RSY_GAP_LARGE], model.verdicts[AW_VERDICT_JUMP]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 5_000 || all_resyncs != 1 ||
+            model.resyncs[AW_RSY_GAP_LARGE] != 0)
+          tb_fail("expected one claim resync at 5000 and none at the forged sequence");
       end
       "claim_dup": begin
         $display("claims accepted %0d, resyncs below E %0d", model.resyncs[AW_RSY_CLAIM],
@@ -2690,19 +2701,50 @@ module tb_feed_seq;
     end
     t = t + 24 * 100;
     n = 1500;
+    // A moves each channel to a new session at 10,000 and, past the line
+    // timeout, delivers a later packet of it and that packet's successor,
+    // which accepts the claim by ageing
     for (int k = 0; k < n; k++) begin
       put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, t + 4 + 8 * k);
-      if (k < 3) put(AW_LINE_A, 23 + k, 32'h23 + k, first[k], t + 8 * k);
+      if (k < 3) put(AW_LINE_A, 23 + k, 32'h33 + k, first[k], t + 8 * k);
       else if (k >= 1300 && k < 1303)
-        put(AW_LINE_A, 23 + k - 1300, 32'h23 + k - 1300, accept[k-1300], t + 8 * k);
+        put(AW_LINE_A, 23 + k - 1300, 32'h33 + k - 1300, accept[k-1300] - 1, t + 8 * k);
       else if (k >= 1303 && k < 1453)
-        put(AW_LINE_A, 23 + (k % 3), 32'h23 + (k % 3), accept[k%3] + 1 + (k - 1303) / 3, t + 8 * k);
+        put(AW_LINE_A, 23 + (k % 3), 32'h33 + (k % 3), accept[k%3] + (k - 1303) / 3, t + 8 * k);
       else put(AW_LINE_A, 26, 32'h26, 64'd100 + k, t + 8 * k);
     end
   endtask
 
   // a claim on channel 27 ages while A replays old packets below E: the
   // replays clear nothing, and the claim is accepted at the line timeout
+  // an aged claim and a forged packet: A moves channel 0 to a new session at
+  // 5,000, delivers 100 packets of it, one in 64 cycles, and pauses, while B,
+  // up on another channel, never confirms. Past the line timeout a forged
+  // packet of the new session lies 1,000,000 above the claim, and then A
+  // resumes. Only a successor of A's own last packet may accept the claim, so
+  // the channel resyncs at the claim and never at the forged sequence.
+  localparam int AF_OLD = 100;
+  localparam int AF_RUN = 100;
+  localparam int AF_FORGE_AT = 8_600;
+  localparam int AF_RESUME_AT = 9_000;
+  localparam int AF_NEW = 300;
+  task automatic sc_claim_aged_forged();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    for (int k = 0; k < AF_OLD; k++) begin
+      put(AW_LINE_A, 0, 32'h5100, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5100, 64'd100 + k, t + 4 + 16 * k);
+    end
+    t = t + 16 * AF_OLD;
+    for (int k = 0; k < AF_NEW; k++) begin
+      if (k == AF_RUN) put(AW_LINE_A, 0, 32'h5101, 64'd1_005_000, t + AF_FORGE_AT);
+      if (k < AF_RUN) put(AW_LINE_A, 0, 32'h5101, 64'd5_000 + k, t + 64 * k);
+      else put(AW_LINE_A, 0, 32'h5101, 64'd5_000 + k, t + AF_RESUME_AT + 64 * (k - AF_RUN));
+      put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, t + 4 + 64 * k);
+    end
+  endtask
+
   task automatic sc_claim_dup();
     longint unsigned t;
     cfg_line_timeout = 32'd20_000;
@@ -2981,6 +3023,7 @@ module tb_feed_seq;
       "forged_evidence": sc_forged_evidence();
       "below_e": sc_below_e();
       "claim_far": sc_claim_far();
+      "claim_aged_forged": sc_claim_aged_forged();
       "claim_dup": sc_claim_dup();
       "below_records": sc_below_records();
       "top_seq": sc_top_seq();

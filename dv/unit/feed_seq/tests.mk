@@ -82,6 +82,9 @@ feed_seq_chaos_stall_ARGS := +TEST=chaos +READY=20
 # E, a resync below E with hole records, and the last sequence
 $(eval $(call feed_seq_test,claim_far,1 2))
 $(eval $(call feed_seq_test,claim_dup,1 2))
+
+# a forged packet far above an ageing session claim, past the line timeout
+$(eval $(call feed_seq_test,claim_aged_forged,1 2))
 $(eval $(call feed_seq_test,below_records,1 2))
 $(eval $(call feed_seq_test,top_seq,1 2))
 
