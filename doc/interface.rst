@@ -221,7 +221,8 @@ Every message is 32 bytes.
      - instrument id
    * - 4
      - 1
-     - trading status (quote, status and snapshot): 0 trading, 1 halted
+     - trading status (quote, status and snapshot): 0 trading, 1 halted; any other value makes the message
+       malformed
    * - 5
      - 3
      - reserved, ignored
@@ -290,8 +291,8 @@ and counted under the first failing check in this order:
      - the version is not 1, or the UDP payload length is not 16 plus 32 times the message count
    * - 10
      - MSG
-     - a message has a type outside 1 to 4 or a length other than 32, or a status or snapshot carries a trading
-       status above 1
+     - a message has a type outside 1 to 4 or a length other than 32, or a quote, status or snapshot carries a
+       trading status above 1
    * - 11
      - NO_CELL
      - the packet buffer had no free cell for the packet, or the sequencer's intake queue of the line had fewer

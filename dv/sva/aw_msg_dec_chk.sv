@@ -22,6 +22,7 @@ module aw_msg_dec_chk #(
     input logic tbl_op_ready,
     input logic [OP_W-1:0] dec_op_type,
     input logic [INST_ID_W-1:0] dec_op_inst,
+    input logic [7:0] dec_op_status,
     input logic [63:0] dec_op_seq,
     input logic dec_op_last,
     input logic [MQ_COUNT_W-1:0] dec_mq_count_q
@@ -30,6 +31,21 @@ module aw_msg_dec_chk #(
   // message queue and op register
   localparam int MQ_DEPTH = 4;
   localparam int MAX_OPEN_LASTS = MQ_DEPTH + 1;
+
+  // the receiver drops a frame whose quote, status or snapshot carries a
+  // trading status above 1, so every such op is trading or halted
+  logic status_op;
+  assign status_op = (dec_op_type == 3'd1) || (dec_op_type == 3'd2) || (dec_op_type == 3'd3);
+
+  a_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_op_valid && tbl_op_ready && status_op) |-> (dec_op_status[7:1] == 7'd0))
+  else
+    $error(
+        "aw_msg_dec_chk: op type %0d carries trading status %0d",
+        $sampled(dec_op_type),
+        $sampled(dec_op_status)
+    );
 
   logic [CHAN_W-1:0] pops_open[$];
   int unsigned packets_open;

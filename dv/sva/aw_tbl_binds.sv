@@ -50,6 +50,7 @@ bind aw_msg_dec aw_msg_dec_chk u_aw_msg_dec_chk (
     .tbl_op_ready(tbl_op_ready),
     .dec_op_type(dec_op_type),
     .dec_op_inst(dec_op_inst),
+    .dec_op_status(dec_op_status),
     .dec_op_seq(dec_op_seq),
     .dec_op_last(dec_op_last),
     .dec_mq_count_q(dec_mq_count_q)

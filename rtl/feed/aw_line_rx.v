@@ -258,8 +258,8 @@ module aw_line_rx #(
   assign rx_msg_bad_c = rx_al_vld_c && rx_al_idx_c[1:0] == 2'd0 && (
       rx_msg_type_c < AW_MSG_QUOTE || rx_msg_type_c > AW_MSG_HEARTBEAT ||
       rx_msg_len_c != AW_MSG_BYTES[7:0] ||
-      ((rx_msg_type_c == AW_MSG_STATUS || rx_msg_type_c == AW_MSG_SNAPSHOT) &&
-       rx_msg_status_c > AW_STATUS_HALTED));
+      ((rx_msg_type_c == AW_MSG_QUOTE || rx_msg_type_c == AW_MSG_STATUS ||
+        rx_msg_type_c == AW_MSG_SNAPSHOT) && rx_msg_status_c > AW_STATUS_HALTED));
 
   // stage 2: stream registers
   reg              rx_vld_s2;

@@ -43,7 +43,7 @@ module tb_aw_msg_dec;
       msg_type = 8'($urandom_range(4, 1));
       msg[AW_MSG_TYPE_LSB+:8] = msg_type;
       msg[AW_MSG_LEN_LSB+:8] = AW_MSG_BYTES;
-      if ((msg_type == AW_MSG_STATUS) || (msg_type == AW_MSG_SNAPSHOT)) begin
+      if (msg_type != AW_MSG_HEARTBEAT) begin
         msg[AW_MSG_STATUS_LSB+:8] = 8'($urandom_range(1));
       end
       return msg;
