@@ -187,7 +187,7 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
    * - ``aw_feed_arb_hole``
      - up to 32 hole records per channel, their reveal times and the time of the hole at ``E``
    * - ``aw_feed_arb_claim``
-     - one claim per feed line and channel, and the channel's run of packets below ``E``
+     - a jump claim and a session claim per feed line and channel, and the channel's run of packets below ``E``
    * - ``aw_feed_arb_scan``
      - declaration by ``ptp_time``
    * - ``aw_feed_arb_walk``
@@ -307,11 +307,18 @@ successor compare already gives, so the line timeout costs no compare of its own
 feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
 compares.
 
-The watchdog keeps one claim time per channel, so the claim module reports every change of the two lines' claims
-as one claim event at s5. A claim that is made or restarted, or a line's claim that is cleared while the other
-line's stands, sends CLAIM_OPEN with the ingress time of the oldest claim still standing. The time of a new claim
-is compared with the other line's claim time by the subtraction that the line timeout already uses. A cleared
-claim with none left, and a resync that finds a claim, send CLAIM_CLEAR. A successor or a later packet of a
+The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
+picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind costs
+a 2:1 mux at s2 and no logic at s1. An accepted jump (a claim resync that keeps the session) clears the jump
+slots only.
+
+The watchdog keeps one claim time per channel, so the claim module reports every change of the claims as one
+claim event at s5. A claim that is made or restarted, a line's claims that are cleared while another stands, and a
+resync that keeps session claims send CLAIM_OPEN with the ingress time of the oldest claim still standing. Claims
+are judged in ingress-time order, so the oldest is the one made first. Each channel keeps the order in which its
+standing claims were made as a 4 by 4 bit matrix, updated when a claim is made, and s2 picks the slot with no
+older standing slot and muxes its time, which needs no time compare. A cleared claim with none left, and a resync
+that leaves no claim, send CLAIM_CLEAR. A successor or a later packet of a
 session claim changes no claim time and sends nothing.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,

@@ -343,32 +343,34 @@ with sequence ``S`` and the channel's session is classified against ``E``:
    * - ``E < S < E + 1024``
      - held in the reorder window, or dropped as a duplicate when that sequence is already held
    * - ``S >= E + 1024``
-     - forward jump: dropped, counted and recorded as the line's claim
+     - forward jump: dropped, counted and recorded as the line's jump claim
    * - other session
      - session change: dropped, counted and recorded as the line's session claim
 
-A jump claim is confirmed when the other feed line presents a packet of the same channel and session that is also
-beyond the window and within 1,024 of the claim. A session claim is confirmed when the other feed line presents a
-packet of the claimed session within 1,024 of the claim, wherever that packet lies against ``E``, so a new session
-that restarts at a low sequence can be confirmed. Because the resync point is the lower of the two sequences, both
-kinds of confirmation also need that lower one to come from a line that is level with ``E``: a line is level when
-its highest packet of the current session since the channel's last resync is at least ``E - 1``, or when it has
-delivered none. A packet below the claim confirms only when its own line is level, and a claim that was made while
-its line was not level is confirmed only by a packet below it. A line that lags still delivers the old stream and
-is not level, so a lone forged packet on it cannot pull the resync point down to a range that no line will
-deliver. The claiming line that lost the first packets of the change is still confirmed from below by the other
-line's first packet once that line has caught up. When the other line is down, the claim is accepted after the
-claiming line has delivered 16 consecutive successors of it. A claim that nothing contradicts is accepted at the
-claiming line's first later packet that arrives after the line timeout and is the successor of that line's previous
-packet of the claim. A later packet that is no such successor accepts nothing, so that a forged packet far above
-the claim cannot be the accepting one and move ``E`` up to itself. Until then the channel counts as having a
-gap open since the claim's ingress time, or, while both lines hold a claim, since the older of the two. A line's
-claim is contradicted and cleared only by a packet of the current session below ``E + 1024`` that the claiming line
-itself delivers and whose sequence is above every earlier such packet of that line since the channel's last resync.
-Packets of the other line never clear it, so a line that lags by up to the skew keeps delivering the old stream
-without hiding the change. A forged claim on the lagging line is cleared by that line's next genuine packet, even
-though that packet lies below ``E``. A replayed old packet lies below the line's highest sequence and clears
-nothing, so replays cannot keep a claim from ageing.
+Each feed line holds a jump claim and a session claim per channel, kept apart: a forward jump is checked against and
+recorded in the jump claims only, and a session change in the session claims only, so that a forged jump of the old
+session never replaces a line's session claim. A jump claim is confirmed when the other feed line presents a packet
+of the same channel and session that is also beyond the window and within 1,024 of the claim. A session claim is
+confirmed when the other feed line presents a packet of the claimed session within 1,024 of the claim, wherever that
+packet lies against ``E``, so a new session that restarts at a low sequence can be confirmed. Because the resync
+point is the lower of the two sequences, both kinds of confirmation also need that lower one to come from a line
+that is level with ``E``: a line is level when its highest packet of the current session since the channel's last
+resync is at least ``E - 1``, or when it has delivered none. A packet below the claim confirms only when its own
+line is level, and a claim that was made while its line was not level is confirmed only by a packet below it. A line
+that lags still delivers the old stream and is not level, so a lone forged packet on it cannot pull the resync point
+down to a range that no line will deliver. The claiming line that lost the first packets of the change is still
+confirmed from below by the other line's first packet once that line has caught up. When the other line is down, the
+claim is accepted after the claiming line has delivered 16 consecutive successors of it. A claim that nothing
+contradicts is accepted at the claiming line's first later packet that arrives after the line timeout and is the
+successor of that line's previous packet of the claim. A later packet that is no such successor accepts nothing, so
+that a forged packet far above the claim cannot be the accepting one and move ``E`` up to itself. Until then the
+channel counts as having a gap open since the ingress time of the oldest claim still standing, which is the one made
+first. A line's claims are contradicted and cleared, both at once, only by a packet of the current session below
+``E + 1024`` that the claiming line itself delivers and whose sequence is above every earlier such packet of that
+line since the channel's last resync. Packets of the other line never clear it, so a line that lags by up to the
+skew keeps delivering the old stream without hiding the change. A forged claim on the lagging line is cleared by
+that line's next genuine packet, even though that packet lies below ``E``. A replayed old packet lies below the
+line's highest sequence and clears nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel to the claimed sequence, or to the accepting packet's sequence when that is
 lower: the epoch advances, the held packets are dropped, the accepting packet is applied, and the dropped claim
@@ -384,6 +386,10 @@ requested and recovered, like those of an accepted jump. Every hole record of th
 the old session still being recovered is cancelled, and a later retransmission of the old session is dropped and
 counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
 packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
+
+An accepted jump clears the jump claims of both lines and leaves their session claims standing, so that when a
+session claim is accepted later the new-session packets it dropped are still requested and recovered. Every other
+resync clears all four claims of the channel.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.

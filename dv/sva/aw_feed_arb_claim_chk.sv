@@ -1,15 +1,19 @@
 module aw_feed_arb_claim_chk (
     input logic clk,
     input logic rst_n,
-    input logic [31:0] cv_a,
-    input logic [31:0] cv_b,
+    input logic [31:0] cv_jump_a,
+    input logic [31:0] cv_jump_b,
+    input logic [31:0] cv_sess_a,
+    input logic [31:0] cv_sess_b,
     input logic clear,
+    input logic keep_sess,
     input logic contra,
     input logic line_b,
     input logic restart,
     input logic own_clear,
-    input logic other_claim,
-    input logic [63:0] other_time,
+    input logic [3:0] left,
+    input logic [3:0] first,
+    input logic [255:0] claim_time,
     input logic [63:0] pkt_time,
     input logic ev_en,
     input logic [2:0] ev_code,
@@ -18,37 +22,61 @@ module aw_feed_arb_claim_chk (
 
   `include "aw_defs.vh"
 
-  // a line's claim falls only at a resync or at a packet of that line
+  // a line's claims fall only at a resync or at a packet of that line
   a_clear_own_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (|(~cv_a & $past(
-      cv_a
-  ))) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (|((~cv_jump_a & $past(
+      cv_jump_a
+  )) | (~cv_sess_a & $past(
+      cv_sess_a
+  )))) |-> $past(
       clear || (contra && !line_b)
   ));
 
   a_clear_own_b :
-  assert property (@(posedge clk) disable iff (!rst_n) (|(~cv_b & $past(
-      cv_b
-  ))) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (|((~cv_jump_b & $past(
+      cv_jump_b
+  )) | (~cv_sess_b & $past(
+      cv_sess_b
+  )))) |-> $past(
       clear || (contra && line_b)
   ));
 
-  // the watchdog hears a clear only when no claim is left standing
+  // an accepted jump leaves the session claims standing
+  a_keep_sess :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (clear && keep_sess) |=> ((cv_sess_a == $past(cv_sess_a)) && (cv_sess_b == $past(cv_sess_b))));
+
+  // the watchdog hears a clear only when no claim is left standing, and an
+  // open names exactly one claim left as the oldest
   a_clear_none_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_en && (ev_code == AW_HEV_CLAIM_CLEAR)) |-> (clear || (own_clear && !other_claim)));
+      (ev_en && (ev_code == AW_HEV_CLAIM_CLEAR)) |-> (left == 4'd0));
 
-  // an open carries the oldest standing claim's time
+  a_open_one_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ev_en && (ev_code == AW_HEV_CLAIM_OPEN) && (left != 4'd0)) |-> $onehot(first & left));
+
+  // claims are made in ingress-time order, so the one made first is the
+  // oldest unless ptp_time stepped back past a standing claim
+  logic [3:0] not_older;
+  logic [3:0] from_past;
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      not_older[q] = !left[q] || (ev_time <= claim_time[q*64+:64]);
+      from_past[q] = !left[q] || (claim_time[q*64+:64] <= pkt_time);
+    end
+  end
+
   a_open_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_en && (ev_code == AW_HEV_CLAIM_OPEN) && other_claim) |-> (ev_time <= other_time));
+      (ev_en && (ev_code == AW_HEV_CLAIM_OPEN) && (left != 4'd0) && (&from_past)) |-> (&not_older));
 
   a_open_new_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_en && (ev_code == AW_HEV_CLAIM_OPEN) && restart) |-> (ev_time <= pkt_time));
+      (ev_en && restart && (left == 4'd0)) |-> (ev_time == pkt_time));
 
   a_open_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_en && own_clear) |-> ((ev_code == AW_HEV_CLAIM_OPEN) == other_claim));
+      (ev_en && own_clear) |-> ((ev_code == AW_HEV_CLAIM_OPEN) == (left != 4'd0)));
 
 endmodule

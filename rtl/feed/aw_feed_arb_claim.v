@@ -20,6 +20,7 @@ module aw_feed_arb_claim (
     input wire below_pkt_s2,
     input wire above_pkt_s2,
     input wire clear_s2,
+    input wire keep_sess_s2,
     output wire accept_s2,
     output wire [63:0] accept_seq_s2,
     output wire [31:0] accept_sess_s2,
@@ -35,19 +36,29 @@ module aw_feed_arb_claim (
 
   localparam integer NC = AW_N_CHAN;
   localparam integer CW = AW_CLAIM_CNT_W;
+  localparam integer NK = AW_CLAIM_SLOTS;
   localparam integer SUCC_LAST_INT = AW_JUMP_SUCC - 1;
   localparam [CW-1:0] SUCC_LAST = SUCC_LAST_INT[CW-1:0];
 
-  integer i;
+  // claim slots of a channel: index = {kind, line}, kind 0 a jump of the
+  // current session and kind 1 another session, line 0 feed A and 1 feed B
+  localparam [NK-1:0] SLOTS_SESS = 4'b1100;
 
-  // claims per channel, one per feed line (index 0 feed A, 1 feed B)
-  reg [NC-1:0] cv_q[0:1];
-  reg [AW_SEQ_W-1:0] cseq_q[0:1][0:NC-1];
-  reg [AW_FSESS_W-1:0] csess_q[0:1][0:NC-1];
-  reg [AW_TIME_W-1:0] ctime_q[0:1][0:NC-1];
-  reg [AW_SEQ_W-1:0] cnext_q[0:1][0:NC-1];
-  reg [CW-1:0] ccnt_q[0:1][0:NC-1];
-  reg [NC-1:0] clevel_q[0:1];
+  integer i;
+  integer q;
+  integer y;
+
+  reg [NC-1:0] cv_q[0:NK-1];
+  reg [AW_SEQ_W-1:0] cseq_q[0:NK-1][0:NC-1];
+  reg [AW_FSESS_W-1:0] csess_q[0:NK-1][0:NC-1];
+  reg [AW_TIME_W-1:0] ctime_q[0:NK-1][0:NC-1];
+  reg [AW_SEQ_W-1:0] cnext_q[0:NK-1][0:NC-1];
+  reg [CW-1:0] ccnt_q[0:NK-1][0:NC-1];
+  reg [NC-1:0] clevel_q[0:NK-1];
+
+  // order in which the standing claims were made: bit y * NK + x is set when
+  // slot y was made before slot x
+  reg [NK*NK-1:0] older_q[0:NC-1];
 
   // highest current-session sequence each line delivered below E + 1024
   reg [NC-1:0] lv_q[0:1];
@@ -58,62 +69,64 @@ module aw_feed_arb_claim (
   reg [AW_TIME_W-1:0] btime_q[0:NC-1];
   reg [AW_SEQ_W-1:0] blow_q[0:NC-1];
 
-  // s1 select and subtract halves, per line
-  reg [AW_SEQ_W-1:0] cseq_s1[0:1];
-  reg [AW_FSESS_W-1:0] csess_s1[0:1];
-  reg [AW_TIME_W-1:0] ctime_s1[0:1];
-  reg [AW_SEQ_W-1:0] cnext_s1[0:1];
-  reg [CW-1:0] ccnt_s1[0:1];
+  // s1 select and subtract halves, per slot and per line
+  reg [AW_SEQ_W-1:0] cseq_s1[0:NK-1];
+  reg [AW_FSESS_W-1:0] csess_s1[0:NK-1];
+  reg [AW_TIME_W-1:0] ctime_s1[0:NK-1];
+  reg [AW_SEQ_W-1:0] cnext_s1[0:NK-1];
+  reg [CW-1:0] ccnt_s1[0:NK-1];
   reg [AW_SEQ_W-1:0] lseq_s1[0:1];
   reg [AW_TIME_W-1:0] btime_s1;
   reg [AW_SEQ_W-1:0] blow_s1;
+  reg [NK*NK-1:0] older_s1;
 
   always @(*) begin
     btime_s1 = {AW_TIME_W{1'b0}};
     blow_s1  = {AW_SEQ_W{1'b0}};
-    for (i = 0; i < 2; i = i + 1) begin
-      cseq_s1[i]  = {AW_SEQ_W{1'b0}};
-      csess_s1[i] = {AW_FSESS_W{1'b0}};
-      ctime_s1[i] = {AW_TIME_W{1'b0}};
-      cnext_s1[i] = {AW_SEQ_W{1'b0}};
-      ccnt_s1[i]  = {CW{1'b0}};
-      lseq_s1[i]  = {AW_SEQ_W{1'b0}};
+    older_s1 = {NK * NK{1'b0}};
+    for (q = 0; q < NK; q = q + 1) begin
+      cseq_s1[q]  = {AW_SEQ_W{1'b0}};
+      csess_s1[q] = {AW_FSESS_W{1'b0}};
+      ctime_s1[q] = {AW_TIME_W{1'b0}};
+      cnext_s1[q] = {AW_SEQ_W{1'b0}};
+      ccnt_s1[q]  = {CW{1'b0}};
     end
+    lseq_s1[0] = {AW_SEQ_W{1'b0}};
+    lseq_s1[1] = {AW_SEQ_W{1'b0}};
     for (i = 0; i < NC; i = i + 1) begin
-      cseq_s1[0] = cseq_s1[0] | (cseq_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
-      cseq_s1[1] = cseq_s1[1] | (cseq_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
-      csess_s1[0] = csess_s1[0] | (csess_q[0][i] & {AW_FSESS_W{sel_s1[i]}});
-      csess_s1[1] = csess_s1[1] | (csess_q[1][i] & {AW_FSESS_W{sel_s1[i]}});
-      ctime_s1[0] = ctime_s1[0] | (ctime_q[0][i] & {AW_TIME_W{sel_s1[i]}});
-      ctime_s1[1] = ctime_s1[1] | (ctime_q[1][i] & {AW_TIME_W{sel_s1[i]}});
-      cnext_s1[0] = cnext_s1[0] | (cnext_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
-      cnext_s1[1] = cnext_s1[1] | (cnext_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
-      ccnt_s1[0] = ccnt_s1[0] | (ccnt_q[0][i] & {CW{sel_s1[i]}});
-      ccnt_s1[1] = ccnt_s1[1] | (ccnt_q[1][i] & {CW{sel_s1[i]}});
+      for (q = 0; q < NK; q = q + 1) begin
+        cseq_s1[q]  = cseq_s1[q] | (cseq_q[q][i] & {AW_SEQ_W{sel_s1[i]}});
+        csess_s1[q] = csess_s1[q] | (csess_q[q][i] & {AW_FSESS_W{sel_s1[i]}});
+        ctime_s1[q] = ctime_s1[q] | (ctime_q[q][i] & {AW_TIME_W{sel_s1[i]}});
+        cnext_s1[q] = cnext_s1[q] | (cnext_q[q][i] & {AW_SEQ_W{sel_s1[i]}});
+        ccnt_s1[q]  = ccnt_s1[q] | (ccnt_q[q][i] & {CW{sel_s1[i]}});
+      end
       lseq_s1[0] = lseq_s1[0] | (lseq_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
       lseq_s1[1] = lseq_s1[1] | (lseq_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
       btime_s1 = btime_s1 | (btime_q[i] & {AW_TIME_W{sel_s1[i]}});
       blow_s1 = blow_s1 | (blow_q[i] & {AW_SEQ_W{sel_s1[i]}});
+      older_s1 = older_s1 | (older_q[i] & {NK * NK{sel_s1[i]}});
     end
   end
 
-  reg [1:0] cv_s2;
-  reg [1:0] sess_eq_s2;
-  reg [1:0] next_eq_s2;
-  reg [32:0] dseq_lo_s2[0:1];
-  reg [32:0] dseq_hi_s2[0:1];
-  reg [32:0] dtime_lo_s2[0:1];
-  reg [32:0] dtime_hi_s2[0:1];
-  reg [AW_SEQ_W-1:0] cseq_s2[0:1];
-  reg [AW_FSESS_W-1:0] csess_s2[0:1];
-  reg [CW-1:0] ccnt_s2[0:1];
-  reg [AW_TIME_W-1:0] ctime_s2[0:1];
+  reg [NK-1:0] cv_s2;
+  reg [NK-1:0] sess_eq_s2;
+  reg [NK-1:0] next_eq_s2;
+  reg [32:0] dseq_lo_s2[0:NK-1];
+  reg [32:0] dseq_hi_s2[0:NK-1];
+  reg [32:0] dtime_lo_s2[0:NK-1];
+  reg [32:0] dtime_hi_s2[0:NK-1];
+  reg [AW_SEQ_W-1:0] cseq_s2[0:NK-1];
+  reg [AW_FSESS_W-1:0] csess_s2[0:NK-1];
+  reg [CW-1:0] ccnt_s2[0:NK-1];
+  reg [AW_TIME_W-1:0] ctime_s2[0:NK-1];
+  reg [NK-1:0] clevel_s2;
+  reg [NK*NK-1:0] older_s2;
   reg [1:0] lv_s2;
   reg [32:0] dlast_lo_s2[0:1];
   reg [32:0] dlast_hi_s2[0:1];
   reg [32:0] dle_lo_s2[0:1];
   reg [32:0] dle_hi_s2[0:1];
-  reg [1:0] clevel_s2;
   reg bv_s2;
   reg dlow_borrow_s2;
   wire [32:0] dlow_lo_s1;
@@ -129,25 +142,28 @@ module aw_feed_arb_claim (
   assign unused_dlow = &{1'b0, dlow_lo_s1[31:0]};
 
   always @(posedge clk) begin
+    for (q = 0; q < NK; q = q + 1) begin
+      cv_s2[q] <= |(cv_q[q] & sel_s1);
+      sess_eq_s2[q] <= (csess_s1[q] == sess_s1);
+      next_eq_s2[q] <= (cnext_s1[q] == seq_s1);
+      dseq_lo_s2[q] <= sub_fast(seq_s1[31:0], cseq_s1[q][31:0]);
+      dseq_hi_s2[q] <= sub_fast(seq_s1[63:32], cseq_s1[q][63:32]);
+      dtime_lo_s2[q] <= sub_fast(time_s1[31:0], ctime_s1[q][31:0]);
+      dtime_hi_s2[q] <= sub_fast(time_s1[63:32], ctime_s1[q][63:32]);
+      cseq_s2[q] <= cseq_s1[q];
+      csess_s2[q] <= csess_s1[q];
+      ccnt_s2[q] <= ccnt_s1[q];
+      ctime_s2[q] <= ctime_s1[q];
+      clevel_s2[q] <= |(clevel_q[q] & sel_s1);
+    end
     for (i = 0; i < 2; i = i + 1) begin
-      cv_s2[i] <= |(cv_q[i] & sel_s1);
-      sess_eq_s2[i] <= (csess_s1[i] == sess_s1);
-      next_eq_s2[i] <= (cnext_s1[i] == seq_s1);
-      dseq_lo_s2[i] <= sub_fast(seq_s1[31:0], cseq_s1[i][31:0]);
-      dseq_hi_s2[i] <= sub_fast(seq_s1[63:32], cseq_s1[i][63:32]);
-      dtime_lo_s2[i] <= sub_fast(time_s1[31:0], ctime_s1[i][31:0]);
-      dtime_hi_s2[i] <= sub_fast(time_s1[63:32], ctime_s1[i][63:32]);
-      cseq_s2[i] <= cseq_s1[i];
-      csess_s2[i] <= csess_s1[i];
-      ccnt_s2[i] <= ccnt_s1[i];
-      ctime_s2[i] <= ctime_s1[i];
       lv_s2[i] <= |(lv_q[i] & sel_s1);
       dlast_lo_s2[i] <= sub_fast(seq_s1[31:0], lseq_s1[i][31:0]);
       dlast_hi_s2[i] <= sub_fast(seq_s1[63:32], lseq_s1[i][63:32]);
       dle_lo_s2[i] <= sub_fast(lseq_s1[i][31:0], e_s1[31:0]);
       dle_hi_s2[i] <= sub_fast(lseq_s1[i][63:32], e_s1[63:32]);
-      clevel_s2[i] <= |(clevel_q[i] & sel_s1);
     end
+    older_s2 <= older_s1;
     bv_s2 <= |(bv_q & sel_s1);
     dlow_borrow_s2 <= dlow_lo_s1[32];
     dlow_hi_s2 <= sub_fast(seq_s1[63:32], blow_s1[63:32]);
@@ -157,30 +173,32 @@ module aw_feed_arb_claim (
   end
 
   // s2: claim rules for a packet beyond the window or of another session
-  wire [1:0] near;
-  wire [1:0] late;
-  wire [1:0] lower;
+  wire [NK-1:0] near;
+  wire [NK-1:0] late;
+  wire [NK-1:0] lower;
   wire [1:0] above_last;
-  wire [1:0] earlier;
   wire [1:0] level;
+  genvar slot;
   genvar line;
   generate
-    for (line = 0; line < 2; line = line + 1) begin : g_rule
+    for (slot = 0; slot < NK; slot = slot + 1) begin : g_rule
       wire borrow;
       wire hi_zero;
       wire hi_ones;
-      assign borrow = dseq_lo_s2[line][32];
-      assign hi_zero = (dseq_hi_s2[line][31:0] == {31'd0, borrow});
-      assign hi_ones = borrow ? (dseq_hi_s2[line][31:0] == 32'd0) :
-          (dseq_hi_s2[line][31:0] == 32'hffff_ffff);
-      assign near[line] = (hi_zero && (dseq_lo_s2[line][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}})) ||
-          (hi_ones && (dseq_lo_s2[line][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b1}}) &&
-          (dseq_lo_s2[line][AW_WINDOW_W-1:0] != {AW_WINDOW_W{1'b0}}));
-      assign lower[line] = dseq_hi_s2[line][32] || ((dseq_hi_s2[line] == 33'd0) && borrow);
-      assign late[line] = !(((dtime_hi_s2[line] == 33'd0) && !dtime_lo_s2[line][32]) ||
-          ((dtime_hi_s2[line] == 33'd1) && dtime_lo_s2[line][32])) ||
-          (dtime_lo_s2[line][31:0] > cfg_line_timeout);
-      assign earlier[line] = dtime_hi_s2[line][32] || ((dtime_hi_s2[line] == 33'd0) && dtime_lo_s2[line][32]);
+      assign borrow = dseq_lo_s2[slot][32];
+      assign hi_zero = (dseq_hi_s2[slot][31:0] == {31'd0, borrow});
+      assign hi_ones = borrow ? (dseq_hi_s2[slot][31:0] == 32'd0) :
+          (dseq_hi_s2[slot][31:0] == 32'hffff_ffff);
+      assign near[slot] = (hi_zero && (dseq_lo_s2[slot][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}})) ||
+          (hi_ones && (dseq_lo_s2[slot][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b1}}) &&
+          (dseq_lo_s2[slot][AW_WINDOW_W-1:0] != {AW_WINDOW_W{1'b0}}));
+      assign lower[slot] = dseq_hi_s2[slot][32] || ((dseq_hi_s2[slot] == 33'd0) && borrow);
+      assign late[slot] = !(((dtime_hi_s2[slot] == 33'd0) && !dtime_lo_s2[slot][32]) ||
+          ((dtime_hi_s2[slot] == 33'd1) && dtime_lo_s2[slot][32])) ||
+          (dtime_lo_s2[slot][31:0] > cfg_line_timeout);
+    end
+
+    for (line = 0; line < 2; line = line + 1) begin : g_line
       assign above_last[line] = !dlast_hi_s2[line][32] && !((dlast_hi_s2[line] == 33'd0) &&
           dlast_lo_s2[line][32]) && !((dlast_hi_s2[line] == 33'd0) && (dlast_lo_s2[line] == 33'd0));
 
@@ -194,24 +212,29 @@ module aw_feed_arb_claim (
     end
   endgenerate
 
-  wire own;
-  wire other;
+  // the packet's own claim and the other line's claim of the same kind
+  wire own_line;
+  wire [1:0] own;
+  wire [1:0] other;
   wire confirm;
   wire succ;
   wire succ_last;
   wire timed_out;
   wire own_accept;
 
-  assign own = line_b_s2;
-  assign other = !line_b_s2;
+  assign own_line = line_b_s2;
+  assign own = {new_sess_s2, own_line};
+  assign other = {new_sess_s2, !own_line};
+
   // The resync point may move below a claim only to a packet of a line that
   // is level with E. A line that lags still delivers the old stream, so a
   // lone forged packet on it can neither confirm a claim from below nor make
   // a claim that the leading line confirms from above.
   assign confirm = cv_s2[other] && sess_eq_s2[other] && near[other] &&
-      (lower[other] ? level[own] : clevel_s2[other]);
+      (lower[other] ? level[own_line] : clevel_s2[other]);
   assign succ = cv_s2[own] && sess_eq_s2[own] && next_eq_s2[own];
   assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2;
+
   // ageing accepts only at the next successor of the claiming line's last
   // packet of the claim, so that a forged packet far above the claim cannot
   // be the accepting one and move E up to itself
@@ -240,26 +263,60 @@ module aw_feed_arb_claim (
 
   // updates. A session claim keeps its first packet's sequence and time, and
   // never moves down to a lower packet, which could be forged. A jump claim
-  // restarts at any packet that is not its successor.
+  // restarts at any packet that is not its successor. Each kind has its own
+  // claim, so a jump of the old session never replaces a session claim.
   wire claim_upd;
   wire keep_first;
   wire last_upd;
+  wire [NK-1:0] line_slots;
   wire own_clear;
 
   assign claim_upd  = claim_pkt_s2 && !accept_s2;
   assign keep_first = new_sess_s2 && cv_s2[own] && sess_eq_s2[own];
 
-  // a packet of the current session below E + 1024 clears its own line's claim
-  // only when it lies above every earlier one of that line, so replays of old
-  // packets never clear a claim
-  assign last_upd   = contra_s2 && (!lv_s2[own] || above_last[own]);
-  assign own_clear  = last_upd && cv_s2[own];
+  // a packet of the current session below E + 1024 clears both claims of its
+  // own line only when it lies above every earlier one of that line, so
+  // replays of old packets never clear a claim
+  assign last_upd   = contra_s2 && (!lv_s2[own_line] || above_last[own_line]);
+  assign line_slots = own_line ? 4'b1010 : 4'b0101;
+  assign own_clear  = last_upd && ((cv_s2 & line_slots) != {NK{1'b0}});
 
   // claim events for the watchdog. Every change reports the time of the
-  // oldest claim still standing on either line, or a clear when none stands.
+  // oldest claim still standing, the one made first, or a clear when none
+  // stands.
   wire restart;
+  wire [1:0] own_idx;
+  reg [NK-1:0] own_bit;
+  reg [NK-1:0] left;
+  reg [NK-1:0] first;
+  reg [AW_TIME_W-1:0] first_time;
 
   assign restart = claim_upd && !succ && !keep_first;
+  assign own_idx = own;
+
+  always @(*) begin
+    own_bit = {NK{1'b0}};
+    own_bit[own_idx] = 1'b1;
+    if (clear_s2) begin
+      left = keep_sess_s2 ? (cv_s2 & SLOTS_SESS) : {NK{1'b0}};
+    end else if (own_clear) begin
+      left = cv_s2 & ~line_slots;
+    end else begin
+      left = cv_s2 & ~own_bit;
+    end
+    for (q = 0; q < NK; q = q + 1) begin
+      first[q] = left[q];
+      for (y = 0; y < NK; y = y + 1) begin
+        if ((y != q) && left[y] && older_s2[y*NK+q]) begin
+          first[q] = 1'b0;
+        end
+      end
+    end
+    first_time = {AW_TIME_W{1'b0}};
+    for (q = 0; q < NK; q = q + 1) begin
+      first_time = first_time | (ctime_s2[q] & {AW_TIME_W{first[q]}});
+    end
+  end
 
   always @(*) begin
     ev_en_s2   = 1'b0;
@@ -267,56 +324,61 @@ module aw_feed_arb_claim (
     ev_time_s2 = time_s2;
     if (clear_s2) begin
       ev_en_s2   = |cv_s2;
-      ev_code_s2 = AW_HEV_CLAIM_CLEAR;
+      ev_code_s2 = (left != {NK{1'b0}}) ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
+      ev_time_s2 = first_time;
     end else if (own_clear) begin
       ev_en_s2   = 1'b1;
-      ev_code_s2 = cv_s2[other] ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
-      ev_time_s2 = ctime_s2[other];
+      ev_code_s2 = (left != {NK{1'b0}}) ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
+      ev_time_s2 = first_time;
     end else if (restart) begin
       ev_en_s2 = 1'b1;
-      if (cv_s2[other] && !earlier[other]) begin
-        ev_time_s2 = ctime_s2[other];
+      if (left != {NK{1'b0}}) begin
+        ev_time_s2 = first_time;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cv_q[0] <= {NC{1'b0}};
-      cv_q[1] <= {NC{1'b0}};
       bv_q <= {NC{1'b0}};
       lv_q[0] <= {NC{1'b0}};
       lv_q[1] <= {NC{1'b0}};
-      clevel_q[0] <= {NC{1'b0}};
-      clevel_q[1] <= {NC{1'b0}};
+      for (q = 0; q < NK; q = q + 1) begin
+        cv_q[q] <= {NC{1'b0}};
+        clevel_q[q] <= {NC{1'b0}};
+      end
       for (i = 0; i < NC; i = i + 1) begin
-        cseq_q[0][i] <= {AW_SEQ_W{1'b0}};
-        cseq_q[1][i] <= {AW_SEQ_W{1'b0}};
-        csess_q[0][i] <= {AW_FSESS_W{1'b0}};
-        csess_q[1][i] <= {AW_FSESS_W{1'b0}};
-        ctime_q[0][i] <= {AW_TIME_W{1'b0}};
-        ctime_q[1][i] <= {AW_TIME_W{1'b0}};
-        cnext_q[0][i] <= {AW_SEQ_W{1'b0}};
-        cnext_q[1][i] <= {AW_SEQ_W{1'b0}};
-        ccnt_q[0][i] <= {CW{1'b0}};
-        ccnt_q[1][i] <= {CW{1'b0}};
+        for (q = 0; q < NK; q = q + 1) begin
+          cseq_q[q][i]  <= {AW_SEQ_W{1'b0}};
+          csess_q[q][i] <= {AW_FSESS_W{1'b0}};
+          ctime_q[q][i] <= {AW_TIME_W{1'b0}};
+          cnext_q[q][i] <= {AW_SEQ_W{1'b0}};
+          ccnt_q[q][i]  <= {CW{1'b0}};
+        end
+        older_q[i] <= {NK * NK{1'b0}};
         lseq_q[0][i] <= {AW_SEQ_W{1'b0}};
         lseq_q[1][i] <= {AW_SEQ_W{1'b0}};
         btime_q[i] <= {AW_TIME_W{1'b0}};
         blow_q[i] <= {AW_SEQ_W{1'b0}};
       end
     end else begin
-      // only the claiming line's own packets contradict its claim
+      // only the claiming line's own packets contradict its claims. An
+      // accepted jump leaves the session claims standing, so that the
+      // new-session packets they dropped are still recovered.
       if (clear_s2) begin
-        cv_q[0][chan_s2] <= 1'b0;
-        cv_q[1][chan_s2] <= 1'b0;
+        for (q = 0; q < NK; q = q + 1) begin
+          if (!(keep_sess_s2 && SLOTS_SESS[q])) begin
+            cv_q[q][chan_s2] <= 1'b0;
+          end
+        end
         lv_q[0][chan_s2] <= 1'b0;
         lv_q[1][chan_s2] <= 1'b0;
       end else if (contra_s2) begin
         if (last_upd) begin
-          cv_q[own][chan_s2]   <= 1'b0;
-          lv_q[own][chan_s2]   <= 1'b1;
-          lseq_q[own][chan_s2] <= seq_s2;
+          cv_q[{1'b0, own_line}][chan_s2] <= 1'b0;
+          cv_q[{1'b1, own_line}][chan_s2] <= 1'b0;
+          lv_q[own_line][chan_s2] <= 1'b1;
+          lseq_q[own_line][chan_s2] <= seq_s2;
         end
       end else if (claim_upd) begin
         cv_q[own][chan_s2] <= 1'b1;
@@ -330,9 +392,20 @@ module aw_feed_arb_claim (
         end else begin
           cseq_q[own][chan_s2]   <= seq_s2;
           csess_q[own][chan_s2]  <= sess_s2;
-          clevel_q[own][chan_s2] <= level[own];
+          clevel_q[own][chan_s2] <= level[own_line];
           ctime_q[own][chan_s2]  <= time_s2;
           ccnt_q[own][chan_s2]   <= {CW{1'b0}};
+          // the restarted claim is the newest
+          for (y = 0; y < NK; y = y + 1) begin
+            for (q = 0; q < NK; q = q + 1) begin
+              if (own_bit[q] && (y != q)) begin
+                older_q[chan_s2][y*NK+q] <= 1'b1;
+              end
+              if (own_bit[y]) begin
+                older_q[chan_s2][y*NK+q] <= 1'b0;
+              end
+            end
+          end
         end
       end
 

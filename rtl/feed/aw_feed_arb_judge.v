@@ -296,6 +296,7 @@ module aw_feed_arb_judge #(
   wire below_pkt;
   wire above_pkt;
   wire claim_clear;
+  wire keep_sess;
   wire cev_en;
   wire [2:0] cev_code;
   wire [AW_TIME_W-1:0] cev_time;
@@ -322,6 +323,7 @@ module aw_feed_arb_judge #(
       .below_pkt_s2(below_pkt),
       .above_pkt_s2(above_pkt),
       .clear_s2(claim_clear),
+      .keep_sess_s2(keep_sess),
       .accept_s2(c_accept),
       .accept_seq_s2(c_accept_seq),
       .accept_sess_s2(c_accept_sess),
@@ -480,6 +482,9 @@ module aw_feed_arb_judge #(
       .hev_en(hev_en),
       .hev_all(hev_all)
   );
+
+  // an accepted jump keeps the session claims
+  assign keep_sess = accepted_set && sess_eq_s2;
 
   assign decl_made = mark_set || (op1_en && (op1_code == AW_LOP_GAP_DECLARE));
 

@@ -194,6 +194,7 @@ module tb_feed_seq;
     longint unsigned next;
     int cnt;
     bit level;
+    longint unsigned made;
   } claim_t;
 
   // sequencing rules of the specification, one descriptor at a time, every
@@ -205,7 +206,8 @@ module tb_feed_seq;
     longint unsigned hp;
     int held[longint unsigned];
     hole_t holes[$];
-    claim_t cl[2];
+    // claims by slot: kind * 2 + line, kind 0 a jump and 1 a session change
+    claim_t cl[4];
     bit lv[2];
     longint unsigned lseq[2];
     bit bv;
@@ -326,9 +328,23 @@ module tb_feed_seq;
       // a new session or a resync below E clears every watchdog record
       if (sess != r.sess || cause == AW_RSY_BELOW_E) hev(c, AW_HEV_RESYNC, '1, '1, t, 0);
       else hev(c, AW_HEV_RESYNC, s, s, t, 0);
-      if (r.cl[0].v || r.cl[1].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
-      r.cl[0].v = 1'b0;
-      r.cl[1].v = 1'b0;
+      // an accepted jump keeps the session claims, every other resync clears all
+      begin
+        bit any;
+        bit keep;
+        int f;
+        any = r.cl[0].v || r.cl[1].v || r.cl[2].v || r.cl[3].v;
+        keep = (cause == AW_RSY_CLAIM) && (sess == r.sess);
+        r.cl[0].v = 1'b0;
+        r.cl[1].v = 1'b0;
+        if (!keep) begin
+          r.cl[2].v = 1'b0;
+          r.cl[3].v = 1'b0;
+        end
+        f = first_claim(r, -1, -1);
+        if (any && f >= 0) hev(c, AW_HEV_CLAIM_OPEN, 0, 0, r.cl[f].t, 0);
+        else if (any) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      end
       r.lv[0] = 1'b0;
       r.lv[1] = 1'b0;
       r.bv = 1'b0;
@@ -399,6 +415,18 @@ module tb_feed_seq;
       return !r.lv[line] || r.lseq[line] + 1 >= r.e;
     endfunction
 
+    longint unsigned made_count;
+
+    // the standing claim made first, leaving out one slot and one line's slots
+    function int first_claim(chan_ref r, int skip_slot, int skip_line);
+      int f;
+      f = -1;
+      for (int k = 0; k < 4; k++)
+      if (r.cl[k].v && k != skip_slot && (k % 2) != skip_line)
+        if (f < 0 || r.cl[k].made < r.cl[f].made) f = k;
+      return f;
+    endfunction
+
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
                               output bit [31:0] csess);
       int own;
@@ -406,20 +434,20 @@ module tb_feed_seq;
       longint d;
       bit confirm;
       bit succ;
-      own = p.line;
-      oth = 1 - own;
+      own = ((p.sess != r.sess) ? 2 : 0) + p.line;
+      oth = ((p.sess != r.sess) ? 2 : 0) + 1 - p.line;
       d = longint'(p.seq - r.cl[oth].seq);
       // the resync point moves below a claim only to a packet of a line level
       // with E, and a claim made off level is confirmed only from below
       confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && d > -1024 && d < 1024 &&
-          ((p.seq < r.cl[oth].seq) ? level(r, own) : r.cl[oth].level);
+          ((p.seq < r.cl[oth].seq) ? level(r, p.line) : r.cl[oth].level);
       succ = r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
       if (confirm) begin
         cs = r.cl[oth].seq;
         csess = r.cl[oth].sess;
-      end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[oth]) ||
+      end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                    (succ && p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
         csess = r.cl[own].sess;
@@ -435,7 +463,7 @@ module tb_feed_seq;
       chan_ref r;
       int own;
       r   = ch[c];
-      own = p.line;
+      own = ((p.sess != r.sess) ? 2 : 0) + p.line;
       if (r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next) begin
         if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
         r.cl[own].next = p.seq + 1;
@@ -444,17 +472,19 @@ module tb_feed_seq;
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt  = 0;
       end else begin
+        int f;
+        // the watchdog hears the oldest claim still standing, the one made first
+        f = first_claim(r, own, -1);
+        if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[f].t, 0);
+        else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
         r.cl[own].v = 1'b1;
-        r.cl[own].level = level(r, own);
+        r.cl[own].level = level(r, p.line);
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt = 0;
-        // the watchdog hears the oldest claim still standing
-        if (r.cl[1-own].v && r.cl[1-own].t <= p.time_ns)
-          hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[1-own].t, 0);
-        else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
+        r.cl[own].made = made_count++;
       end
     endfunction
 
@@ -464,9 +494,15 @@ module tb_feed_seq;
       chan_ref r;
       r = ch[c];
       if (r.lv[line] && s <= r.lseq[line]) return;
-      if (r.cl[line].v && r.cl[1-line].v) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[1-line].t, 0);
-      else if (r.cl[line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      // both claims of the line fall
+      if (r.cl[line].v || r.cl[2+line].v) begin
+        int f;
+        f = first_claim(r, -1, line);
+        if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[f].t, 0);
+        else hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      end
       r.cl[line].v = 1'b0;
+      r.cl[2+line].v = 1'b0;
       r.lv[line] = 1'b1;
       r.lseq[line] = s;
     endfunction
@@ -1264,6 +1300,17 @@ module tb_feed_seq;
             model.resyncs[AW_RSY_GAP_LARGE] != 1)
           tb_fail("expected 3 accepted claims, 1 declaration at once and 1 cause 2 resync");
       end
+      "claim_kinds": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, fills %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
+                 model.fills, stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 1 || all_resyncs != 1 ||
+            model.fills != CK_LOST || stub.next_apply[0] != 1 + CK_NEW)
+          tb_fail("expected one claim resync at 1 and every new packet applied");
+      end
       "claim_aged_forged": begin
         int all_resyncs;
         all_resyncs = model.gap_resyncs;
@@ -1379,13 +1426,14 @@ module tb_feed_seq;
         foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
         $display("jumps %0d, session changes %0d, resyncs %0d, claim events %0d, B claims standing %b",
                  model.verdicts[AW_VERDICT_JUMP], model.verdicts[AW_VERDICT_SESSION], all_resyncs,
-                 claim_open_seen, {dut.u_arb.u_judge.u_claim.cv_q[1][1],
+                 claim_open_seen, {dut.u_arb.u_judge.u_claim.cv_q[3][1],
                                    dut.u_arb.u_judge.u_claim.cv_q[1][0]});
         if (model.verdicts[AW_VERDICT_JUMP] != 1 || model.verdicts[AW_VERDICT_SESSION] != 1 ||
             all_resyncs != 0 || claim_open_seen != 2)
           tb_fail("expected one jump, one session change, two claims and no resync");
         for (int c = 0; c < 2; c++) begin
-          if (model.ch[c].cl[AW_LINE_B].v || dut.u_arb.u_judge.u_claim.cv_q[1][c])
+          if (model.ch[c].cl[AW_LINE_B].v || model.ch[c].cl[2+AW_LINE_B].v ||
+              dut.u_arb.u_judge.u_claim.cv_q[1][c] || dut.u_arb.u_judge.u_claim.cv_q[3][c])
             tb_fail($sformatf("channel %0d: feed B's claim was never cleared", c));
           if (stub.next_apply[c] != 100 + LC_N)
             tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
@@ -1406,11 +1454,12 @@ module tb_feed_seq;
       "claim_oldest": begin
         $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B standing %0d",
                  claim_open_seen, last_claim_code[0], last_claim_time[0],
-                 model.ch[0].cl[AW_LINE_A].t, model.ch[0].cl[AW_LINE_A].v,
-                 model.ch[0].cl[AW_LINE_B].v);
-        if (!model.ch[0].cl[AW_LINE_A].v || model.ch[0].cl[AW_LINE_B].v || claim_open_seen != 3 ||
+                 model.ch[0].cl[2+AW_LINE_A].t, model.ch[0].cl[2+AW_LINE_A].v,
+                 model.ch[0].cl[AW_LINE_B].v || model.ch[0].cl[2+AW_LINE_B].v);
+        if (!model.ch[0].cl[2+AW_LINE_A].v || model.ch[0].cl[AW_LINE_B].v ||
+            model.ch[0].cl[2+AW_LINE_B].v || claim_open_seen != 3 ||
             last_claim_code[0] != AW_HEV_CLAIM_OPEN ||
-            last_claim_time[0] != model.ch[0].cl[AW_LINE_A].t)
+            last_claim_time[0] != model.ch[0].cl[2+AW_LINE_A].t)
           tb_fail("expected the last claim event to carry the time of A's standing claim");
       end
       "forged_evidence": begin
@@ -2745,6 +2794,39 @@ module tb_feed_seq;
     end
   endtask
 
+  // a jump claim beside a session claim: A leads B by 20 packets and moves
+  // channel 0 to a new session at 1. After A's third new packet a forged
+  // packet of the old session far ahead lands on A, and B lost the new
+  // session's first three packets. A's session claim must stand beside the
+  // forged jump claim, so B's first new packet confirms it at 1 and the three
+  // packets are requested and recovered.
+  localparam int CK_LAG = 20;
+  localparam int CK_OLD = 100;
+  localparam int CK_NEW = 600;
+  localparam int CK_LOST = 3;
+  localparam int CK_REC_AT = 12_000;
+  task automatic sc_claim_kinds();
+    longint unsigned t;
+    longint unsigned b_first_at;
+    t = cycle;
+    for (int k = 0; k < CK_OLD + CK_NEW + CK_LAG; k++) begin
+      int j;
+      j = k;
+      if (j < CK_OLD + CK_NEW)
+        put(AW_LINE_A, 0, (j < CK_OLD) ? 32'h5200 : 32'h5201,
+            (j < CK_OLD) ? 64'd100 + j : 64'd1 + j - CK_OLD, t + 16 * k);
+      if (k == CK_OLD + CK_LOST - 1)
+        put(AW_LINE_A, 0, 32'h5200, 64'd10_000_000, t + 16 * k + 8);
+      j = k - CK_LAG;
+      if (j >= 0 && !(j >= CK_OLD && j < CK_OLD + CK_LOST))
+        put(AW_LINE_B, 0, (j < CK_OLD) ? 32'h5200 : 32'h5201,
+            (j < CK_OLD) ? 64'd100 + j : 64'd1 + j - CK_OLD, t + 4 + 16 * k);
+    end
+    b_first_at = t + 4 + 16 * (CK_OLD + CK_LOST + CK_LAG);
+    for (int k = 0; k < CK_LOST; k++)
+      put(AW_LINE_R, 0, 32'h5201, 64'd1 + k, b_first_at + CK_REC_AT + 16 * k);
+  endtask
+
   task automatic sc_claim_dup();
     longint unsigned t;
     cfg_line_timeout = 32'd20_000;
@@ -3024,6 +3106,7 @@ module tb_feed_seq;
       "below_e": sc_below_e();
       "claim_far": sc_claim_far();
       "claim_aged_forged": sc_claim_aged_forged();
+      "claim_kinds": sc_claim_kinds();
       "claim_dup": sc_claim_dup();
       "below_records": sc_below_records();
       "top_seq": sc_top_seq();

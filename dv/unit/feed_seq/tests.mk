@@ -85,6 +85,9 @@ $(eval $(call feed_seq_test,claim_dup,1 2))
 
 # a forged packet far above an ageing session claim, past the line timeout
 $(eval $(call feed_seq_test,claim_aged_forged,1 2))
+
+# a forged jump of the old session beside the leading line's session claim
+$(eval $(call feed_seq_test,claim_kinds,1 2))
 $(eval $(call feed_seq_test,below_records,1 2))
 $(eval $(call feed_seq_test,top_seq,1 2))
 
