@@ -332,7 +332,8 @@ class aw_feed_chan;
   aw_feed_hole holes[$];
   aw_feed_item order[$];
   aw_feed_gap gaps[$];
-  aw_feed_claim claim[2];
+  // by slot: 2 * session_change + line, so each line keeps a jump claim and a session claim apart
+  aw_feed_claim claim[4];
   // highest current-session sequence below E + 1024 that each feed line delivered
   longint unsigned line_seq[2];
   bit line_seq_valid[2];
@@ -598,10 +599,15 @@ class aw_feed_seq_model;
     st.gaps.delete();
     st.order.delete();
     mark_optional(st.index);
-    // an accepted claim or a resync to a lower E clears both claims, other causes keep them
+    // an accepted claim or a resync to a lower E clears the claims, other causes keep them; an
+    // accepted jump clears only the jump claims
     if (cause == AW_RSY_BELOW_E || cause == AW_RSY_CLAIM) begin
       st.claim[0] = null;
       st.claim[1] = null;
+    end
+    if (cause == AW_RSY_BELOW_E || (cause == AW_RSY_CLAIM && new_session)) begin
+      st.claim[2] = null;
+      st.claim[3] = null;
     end
     if (cause == AW_RSY_BELOW_E || (cause == AW_RSY_CLAIM && new_session)) begin
       st.line_seq_valid[0] = 0;
@@ -796,8 +802,9 @@ class aw_feed_seq_model;
 
   // a forward jump or session change; returns 1 when the packet is dropped
   function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
-    aw_feed_claim mine = st.claim[p.line];
-    aw_feed_claim other = st.claim[1-p.line];
+    int slot = 2 * session_change + p.line;
+    aw_feed_claim mine = st.claim[slot];
+    aw_feed_claim other = st.claim[slot ^ 1];
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW) begin
       accept_claim(st, other, p);
@@ -811,7 +818,7 @@ class aw_feed_seq_model;
       mine.seq = p.seq;
       mine.last = p.seq;
       mine.ingress = p.ingress;
-      st.claim[p.line] = mine;
+      st.claim[slot] = mine;
       return 1;
     end
     if (p.seq == mine.last + 1) mine.successors++;
@@ -1007,6 +1014,7 @@ class aw_feed_seq_model;
   function void own_line(aw_feed_chan st, aw_feed_pkt p);
     if (!st.line_seq_valid[p.line] || p.seq > st.line_seq[p.line]) begin
       st.claim[p.line] = null;
+      st.claim[2 + p.line] = null;
       st.line_seq[p.line] = p.seq;
       st.line_seq_valid[p.line] = 1;
     end

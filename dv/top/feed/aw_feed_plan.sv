@@ -246,7 +246,8 @@ class aw_feed_rec_tests;
         need(env, m.gaps_declared == 1 && m.gaps_completed == 1, "one gap that holds the backlog back");
       end
       "feed_claim_kinds": begin
-        need(env, m.resync_cause[AW_RSY_CLAIM] == 3 && m.resyncs == 3, "one accepted session claim per channel");
+        need(env, m.resync_cause[AW_RSY_CLAIM] == 4 && m.resyncs == 4,
+             "one accepted session claim per channel, and channel 10's jump accepted beside its session claim");
         need(env, m.jumps >= 2 && m.gaps_declared == 1 && m.gaps_completed == 1,
              "a forged jump on each claiming line, and the two new packets lost on feed B recovered");
       end
@@ -360,14 +361,14 @@ class aw_feed_rec_tests;
     plan.lead = 0;
   endfunction
 
-  // Jump and session claims on one line. Each line keeps one claim, so a forged jump of the old
-  // session on the line that holds a session claim displaces it: on channel 8 feed A leads by 5 us
-  // and forges 2 us after the first new packet, and on channel 9 feed B does the same. The leading
-  // line's next new packet claims again, the lagging line's sequence 1 confirms below that claim,
-  // and every new packet is applied. On channel 10 both lines jump 5,000 ahead 5 us before the
-  // session change and feed A leads by 5 us, so feed A's first new packet replaces its jump claim
-  // and feed B's new sequence 3 confirms the session claim. Feed B loses new sequences 1 and 2, so
-  // they are requested and recovered.
+  // Jump and session claims on one line. Each line keeps a jump claim and a session claim apart,
+  // so a forged jump of the old session on the line that holds a session claim leaves it standing:
+  // on channel 8 feed A leads by 5 us and forges 2 us after the first new packet, and on channel 9
+  // feed B does the same. The lagging line's sequence 1 confirms the session claim, and every new
+  // packet is applied. On channel 10 both lines jump 5,000 ahead 5 us before the session change
+  // and feed A leads by 5 us, so feed B's jump confirms feed A's jump claim beside feed A's session
+  // claim, and feed B's new sequence 3 then confirms the session claim. Feed B loses new sequences
+  // 1 and 2, so they are requested and recovered.
   static function void claim_kinds(aw_feed_env env, aw_feed_plan plan);
     for (int i = 0; i < 400; i++) begin
       longint t = us(0.5 * i);
