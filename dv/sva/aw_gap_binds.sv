@@ -31,7 +31,10 @@ bind aw_gap_rec aw_gap_rec_chk u_aw_gap_rec_chk (
     .m_rtx_tready(m_rtx_tready),
     .m_rtx_tlast(m_rtx_tlast),
     .m_rtx_tkeep(m_rtx_tkeep),
-    .seq_rtx_sent(seq_rtx_sent)
+    .seq_rtx_sent(seq_rtx_sent),
+    .rec_gap_free(rec_gap_free),
+    .decl_taken(decl_taken),
+    .rec_decl_taken(rec_decl_taken)
 );
 
 bind aw_gap_rtx aw_axis_chk #(

@@ -31,7 +31,10 @@ module aw_gap_rec_chk (
     input logic m_rtx_tready,
     input logic m_rtx_tlast,
     input logic [7:0] m_rtx_tkeep,
-    input logic seq_rtx_sent
+    input logic seq_rtx_sent,
+    input logic [3:0] rec_gap_free,
+    input logic decl_taken,
+    input logic rec_decl_taken
 );
 
   `include "aw_defs.vh"
@@ -53,6 +56,18 @@ module aw_gap_rec_chk (
   a_lop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (arb_lop_valid && !rec_lop_ready) |=> arb_lop_valid);
+
+  // the free count the arbiter sees lags the slot table by two cycles, so it
+  // never exceeds the slots idle now plus those opened in the last two
+  // cycles, and each declaration taken reaches the arbiter exactly two cycles
+  // later, when its slot has left the count
+  a_free_conservative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_gap_free <= (4'($countones(~slot_valid)) + 4'($countones($past(open_slot))) +
+      4'($countones($past(open_slot, 2))))));
+
+  a_taken_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_decl_taken == $past(decl_taken, 2));
 
   // slot table
   a_one_hit :
