@@ -288,38 +288,37 @@ hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
 
-A line's claim is cleared only by a packet of the current session below ``E + 1024`` that the claiming line
-itself delivers and that lies above the line's last sequence. The other line's packets never clear it, because
-under skew the lagging line still delivers the old stream after the leading line has moved to a new session or
-jumped. The last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept
-per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet
-above the last sequence replaces it, whether or not a claim stands. A resync clears both claims and both last
-sequences, so the first packet of each line after it counts as above. A line is level with ``E`` when it has no
-last sequence or its last sequence is at least ``E - 1``. The difference of the last sequence and ``E`` is formed
-at s1 in two halves for both lines, like the others, and the claim keeps whether its line was level when it was
-made. A confirming packet below the claim needs its own line level, and one at or above the claim needs the claim
-to have been made level, so a lone forged packet on the lagging line neither confirms from below nor becomes a low
-claim that the leading line confirms. A session claim keeps the sequence and
-ingress time of the first packet its line delivered in the new session. A later packet of that session that is
-not the next successor restarts only the successor count and never moves the claim down. A jump claim moves to a
-packet that is not its next successor. Ageing accepts a claim only at its line's next successor, which the
-successor compare already gives, so the line timeout costs no compare of its own beyond the time difference. Claims, their successor counts and their ingress times are kept per
-feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
-compares.
+A line's claim is cleared only by a packet of the current session below ``E + 1024`` that the claiming line itself
+delivers and that lies above the line's last sequence. The other line's packets never clear it, because under skew
+the lagging line still delivers the old stream after the leading line has moved to a new session or jumped. The
+last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept per line and
+channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet above the last
+sequence replaces it, whether or not a claim stands. A resync clears the claims (an accepted jump only the jump claims)
+and both last sequences, so the first packet of each line after it counts as above. A line is level with ``E`` when it has no last sequence or its
+last sequence is at least ``E - 1``. The difference of the last sequence and ``E`` is formed at s1 in two halves
+for both lines, like the others, and the claim keeps whether its line was level when it was made. A confirming
+packet below the claim needs its own line level, and one at or above the claim needs the claim to have been made
+level, so a lone forged packet on the lagging line neither confirms from below nor becomes a low claim that the
+leading line confirms. A session claim keeps the sequence and ingress time of the first packet its line delivered
+in the new session. A later packet of that session that is not the next successor restarts only the successor count
+and never moves the claim down. A jump claim moves to a packet that is not its next successor. Ageing accepts a
+claim only at its line's next successor, a compare that the successor count already makes. Claims, their successor
+counts and their ingress times are kept per slot in flops and compared in two 32-bit halves across s1 and s2,
+as are all 64-bit sequence and time compares.
 
 The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
-picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind costs
-a 2:1 mux at s2 and no logic at s1. An accepted jump (a claim resync that keeps the session) clears the jump
-slots only.
+picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind adds
+only a 2:1 mux at s2. An accepted jump (a claim resync that keeps the session) clears the jump slots only.
 
-The watchdog keeps one claim time per channel, so the claim module reports every change of the claims as one
-claim event at s5. A claim that is made or restarted, a line's claims that are cleared while another stands, and a
-resync that keeps session claims send CLAIM_OPEN with the ingress time of the oldest claim still standing. Claims
-are judged in ingress-time order, so the oldest is the one made first. Each channel keeps the order in which its
-standing claims were made as a 4 by 4 bit matrix, updated when a claim is made, and s2 picks the slot with no
-older standing slot and muxes its time, which needs no time compare. A cleared claim with none left, and a resync
-that leaves no claim, send CLAIM_CLEAR. A successor or a later packet of a
-session claim changes no claim time and sends nothing.
+The watchdog keeps one claim time per channel, so the claim module reports every change of the claims as one claim
+event at s5. A claim that is made or restarted, a line's claims that are cleared while another stands, and a resync
+that keeps session claims send CLAIM_OPEN with the ingress time of the oldest claim still standing. Claims are
+judged in ingress-time order, so the oldest is the one made first. Each channel keeps the order in which its
+standing claims were made as a 4 by 4 bit matrix, updated when a claim is made, and s2 picks the slot with no older
+standing slot and muxes its time, which needs no time compare. After a backward step of ``ptp_time`` the claim made
+first can carry the later time, and the watchdog then keeps that later time. A cleared claim with none left, and a
+resync that leaves no claim, send CLAIM_CLEAR. A successor or a later packet of a session claim changes no claim
+time and sends nothing.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.
