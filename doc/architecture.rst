@@ -191,7 +191,7 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
    * - ``aw_feed_arb_hole``
      - up to 32 hole records per channel, their reveal times and the time of the hole at ``E``
    * - ``aw_feed_arb_claim``
-     - one claim per feed line and channel, and the channel's run of packets below ``E``
+     - a jump claim and a session claim per feed line and channel, and the channel's run of packets below ``E``
    * - ``aw_feed_arb_scan``
      - declaration by ``ptp_time``
    * - ``aw_feed_arb_walk``
@@ -234,6 +234,16 @@ revealed it (``front_line_b``), so the test costs one 11-bit compare. A packet a
 because the revealing line has not passed it, and a single forged packet there could otherwise declare every hole
 of the channel and, with more than eight, exhaust the gap slots and resync it. After the declaration the same
 descriptor looks again, and the next hole at ``E`` is tested the same way.
+
+Evidence declares only while a gap slot is left for it. Gap recovery reports ``rec_gap_free``, the lower of its
+free slots and the packet buffer's idle gap lists less those whose ``AW_LOP_GAP_OPEN`` is still on its way, and
+pulses ``rec_decl_taken`` when it opens a slot for a declaration or resyncs on it. Both go through two registers,
+so a slot taken and the declaration that took it reach the arbiter in the same cycle. The judge counts in
+``decl_pend_q`` the declarations it has made (marks and declarations of an accepted claim's range) and gap
+recovery has not yet taken, and registers one 6-bit compare, ``rec_gap_free > decl_pend_q``, every cycle. A slot
+is two cycles after the one before, so a declaration made at s2 is counted before the next slot reads the flag.
+A declaration in flight is thus counted once, as pending, until the cycle its slot leaves the free count. Freed
+slots reach the count late, which only delays a declaration by evidence to the timer rules.
 
 Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus 1,000
 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time`` reaches it,
@@ -282,25 +292,37 @@ hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
 
-A line's claim is cleared only by a packet of the current session below ``E + 1024`` that the claiming line
-itself delivers and that lies above the line's last sequence. The other line's packets never clear it, because
-under skew the lagging line still delivers the old stream after the leading line has moved to a new session or
-jumped. The last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept
-per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet
-above the last sequence replaces it, whether or not a claim stands. A resync clears both claims and both last
-sequences, so the first packet of each line after it counts as above. A session claim keeps the sequence and
-ingress time of the first packet its line delivered in the new session. A later packet of that session that is
-not the next successor restarts only the successor count and never moves the claim down. A jump claim moves to a
-packet that is not its next successor. Claims, their successor counts and their ingress times are kept per
-feed line in flops and compared in two 32-bit halves across s1 and s2, as are all 64-bit sequence and time
-compares.
+A line's claim is cleared only by a packet of the current session below ``E + 1024`` that the claiming line itself
+delivers and that lies above the line's last sequence. The other line's packets never clear it, because under skew
+the lagging line still delivers the old stream after the leading line has moved to a new session or jumped. The
+last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept per line and
+channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet above the last
+sequence replaces it, whether or not a claim stands. A resync clears the claims (an accepted jump only the jump claims)
+and both last sequences, so the first packet of each line after it counts as above. A line is level with ``E`` when it has no last sequence or its
+last sequence is at least ``E - 1``. The difference of the last sequence and ``E`` is formed at s1 in two halves
+for both lines, like the others, and the claim keeps whether its line was level when it was made. A confirming
+packet below the claim needs its own line level, and one at or above the claim needs the claim to have been made
+level, so a lone forged packet on the lagging line neither confirms from below nor becomes a low claim that the
+leading line confirms. A session claim keeps the sequence and ingress time of the first packet its line delivered
+in the new session. A later packet of that session that is not the next successor restarts only the successor count
+and never moves the claim down. A jump claim moves to a packet that is not its next successor. Ageing accepts a
+claim only at its line's next successor, a compare that the successor count already makes. Claims, their successor
+counts and their ingress times are kept per slot in flops and compared in two 32-bit halves across s1 and s2,
+as are all 64-bit sequence and time compares.
 
-The watchdog keeps one claim time per channel, so the claim module reports every change of the two lines' claims
-as one claim event at s5. A claim that is made or restarted, or a line's claim that is cleared while the other
-line's stands, sends CLAIM_OPEN with the ingress time of the oldest claim still standing. The time of a new claim
-is compared with the other line's claim time by the subtraction that the line timeout already uses. A cleared
-claim with none left, and a resync that finds a claim, send CLAIM_CLEAR. A successor or a later packet of a
-session claim changes no claim time and sends nothing.
+The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
+picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind adds
+only a 2:1 mux at s2. An accepted jump (a claim resync that keeps the session) clears the jump slots only.
+
+The watchdog keeps one claim time per channel, so the claim module reports every change of the claims as one claim
+event at s5. A claim that is made or restarted, a line's claims that are cleared while another stands, and a resync
+that keeps session claims send CLAIM_OPEN with the ingress time of the oldest claim still standing. Claims are
+judged in ingress-time order, so the oldest is the one made first. Each channel keeps the order in which its
+standing claims were made as a 4 by 4 bit matrix, updated when a claim is made, and s2 picks the slot with no older
+standing slot and muxes its time, which needs no time compare. After a backward step of ``ptp_time`` the claim made
+first can carry the later time, and the watchdog then keeps that later time. A cleared claim with none left, and a
+resync that leaves no claim, send CLAIM_CLEAR. A successor or a later packet of a session claim changes no claim
+time and sends nothing.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.

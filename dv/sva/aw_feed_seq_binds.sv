@@ -93,7 +93,12 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .fill_cand_s2(u_act.fill_cand_s2),
     .ring_we(ring_we),
     .ring_gap(ring_gap),
-    .ring_slot(ring_slot)
+    .ring_slot(ring_slot),
+    .evidence_s2(u_act.evidence_s2),
+    .slot_free_s2(slot_free_q),
+    .decl_made(decl_made),
+    .rec_decl_taken(rec_decl_taken),
+    .decl_pend(decl_pend_q)
 );
 
 bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (
@@ -110,15 +115,19 @@ bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (
 bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .cv_a(cv_q[0]),
-    .cv_b(cv_q[1]),
+    .cv_jump_a(cv_q[0]),
+    .cv_jump_b(cv_q[1]),
+    .cv_sess_a(cv_q[2]),
+    .cv_sess_b(cv_q[3]),
     .clear(clear_s2),
+    .keep_sess(keep_sess_s2),
     .contra(contra_s2),
     .line_b(line_b_s2),
     .restart(restart),
     .own_clear(own_clear),
-    .other_claim(cv_s2[other]),
-    .other_time(ctime_s2[other]),
+    .left(left),
+    .first(first),
+    .claim_time({ctime_s2[3], ctime_s2[2], ctime_s2[1], ctime_s2[0]}),
     .pkt_time(time_s2),
     .ev_en(ev_en_s2),
     .ev_code(ev_code_s2),

@@ -34,6 +34,8 @@ module aw_feed_arb_judge #(
     output wire req_take,
     output wire [32:0] thr_scan,
     input wire op_room,
+    input wire [3:0] rec_gap_free,
+    input wire rec_decl_taken,
     input wire [31:0] wk_chan_sel,
     input wire [10:0] wk_r_dec,
     input wire wk_done,
@@ -309,6 +311,7 @@ module aw_feed_arb_judge #(
   wire below_pkt;
   wire above_pkt;
   wire claim_clear;
+  wire keep_sess;
   wire cev_en;
   wire [2:0] cev_code;
   wire [AW_TIME_W-1:0] cev_time;
@@ -321,6 +324,7 @@ module aw_feed_arb_judge #(
       .sess_s1(head_sess),
       .seq_s1(s_s1),
       .time_s1(t_s1),
+      .e_s1(e_s1),
       .chan_s2(c_s2),
       .line_b_s2(line_s2 == AW_LINE_B),
       .other_up_s2(other_up_s2),
@@ -334,6 +338,7 @@ module aw_feed_arb_judge #(
       .below_pkt_s2(below_pkt),
       .above_pkt_s2(above_pkt),
       .clear_s2(claim_clear),
+      .keep_sess_s2(keep_sess),
       .accept_s2(c_accept),
       .accept_seq_s2(c_accept_seq),
       .accept_sess_s2(c_accept_sess),
@@ -344,6 +349,30 @@ module aw_feed_arb_judge #(
       .ev_time_s2(cev_time)
   );
 
+
+  // gap slots left for a declaration by evidence: the free slots less the
+  // declarations made and not yet taken by gap recovery, compared a cycle
+  // ahead of the next slot
+  localparam integer PEND_W = AW_DECL_PEND_W;
+  localparam [PEND_W-1:0] PEND_ONE = {{(PEND_W - 1) {1'b0}}, 1'b1};
+
+  wire decl_made;
+  reg [PEND_W-1:0] decl_pend_q;
+  reg slot_free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decl_pend_q <= {PEND_W{1'b0}};
+      slot_free_q <= 1'b0;
+    end else begin
+      if (decl_made && !rec_decl_taken) begin
+        decl_pend_q <= decl_pend_q + PEND_ONE;
+      end else if (!decl_made && rec_decl_taken) begin
+        decl_pend_q <= decl_pend_q - PEND_ONE;
+      end
+      slot_free_q <= ({{(PEND_W - 4) {1'b0}}, rec_gap_free} > decl_pend_q);
+    end
+  end
 
   // s2: the slot's action and verdict. A descriptor freed for a full store
   // and a declaration for a diverted channel take no action.
@@ -403,6 +432,7 @@ module aw_feed_arb_judge #(
       .walk_s2(walk_s2),
       .owed_s2(owed_s2),
       .accepted_s2(accepted_s2),
+      .slot_free_s2(slot_free_q),
       .r_s2(r_s2),
       .de_lo_s2(de_lo_s2),
       .de_hi_s2(de_hi_s2),
@@ -473,6 +503,11 @@ module aw_feed_arb_judge #(
       .hev_en(hev_en),
       .hev_all(hev_all)
   );
+
+  // an accepted jump keeps the session claims
+  assign keep_sess = accepted_set && sess_eq_s2;
+
+  assign decl_made = mark_set || (op1_en && (op1_code == AW_LOP_GAP_DECLARE));
 
   assign act_v_s2 = v_s2 && !drop_s2 && !(decl_s2 && div_s2);
   assign freed = v_s2 && !decl_s2 && (drop_s2 || (park && park_drop));

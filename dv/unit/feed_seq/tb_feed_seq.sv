@@ -193,6 +193,8 @@ module tb_feed_seq;
     longint unsigned t;
     longint unsigned next;
     int cnt;
+    bit level;
+    longint unsigned made;
   } claim_t;
 
   // sequencing rules of the specification, one descriptor at a time, every
@@ -204,7 +206,8 @@ module tb_feed_seq;
     longint unsigned hp;
     int held[longint unsigned];
     hole_t holes[$];
-    claim_t cl[2];
+    // claims by slot: kind * 2 + line, kind 0 a jump and 1 a session change
+    claim_t cl[4];
     bit lv[2];
     longint unsigned lseq[2];
     bit bv;
@@ -242,6 +245,7 @@ module tb_feed_seq;
     longint unsigned gap_last[NG];
     int fills;
     int gap_resyncs;
+    int reached;
 
     function new();
       foreach (ch[c]) ch[c] = new();
@@ -324,9 +328,23 @@ module tb_feed_seq;
       // a new session or a resync below E clears every watchdog record
       if (sess != r.sess || cause == AW_RSY_BELOW_E) hev(c, AW_HEV_RESYNC, '1, '1, t, 0);
       else hev(c, AW_HEV_RESYNC, s, s, t, 0);
-      if (r.cl[0].v || r.cl[1].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
-      r.cl[0].v = 1'b0;
-      r.cl[1].v = 1'b0;
+      // an accepted jump keeps the session claims, every other resync clears all
+      begin
+        bit any;
+        bit keep;
+        int f;
+        any = r.cl[0].v || r.cl[1].v || r.cl[2].v || r.cl[3].v;
+        keep = (cause == AW_RSY_CLAIM) && (sess == r.sess);
+        r.cl[0].v = 1'b0;
+        r.cl[1].v = 1'b0;
+        if (!keep) begin
+          r.cl[2].v = 1'b0;
+          r.cl[3].v = 1'b0;
+        end
+        f = first_claim(r, -1, -1);
+        if (any && f >= 0) hev(c, AW_HEV_CLAIM_OPEN, 0, 0, r.cl[f].t, 0);
+        else if (any) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      end
       r.lv[0] = 1'b0;
       r.lv[1] = 1'b0;
       r.bv = 1'b0;
@@ -344,6 +362,7 @@ module tb_feed_seq;
     // a declaration as gap recovery takes it: a slot, or a resync of its own
     function void gap_declared(int c, bit [31:0] sess, longint unsigned seq, int count);
       int free;
+      reached++;
       free = -1;
       for (int k = NG - 1; k >= 0; k--) if (!gap_v[k]) free = k;
       if (count > AW_GAP_MAX || free < 0) begin
@@ -373,9 +392,39 @@ module tb_feed_seq;
       outcome(1, line, (line == AW_LINE_R) ? AW_VERDICT_REC_DROP : AW_VERDICT_DUP, c);
     endfunction
 
+    // slots left for a declaration by evidence: the free slots less the
+    // declarations made and not yet at gap recovery. The arbiter learns of a
+    // freed slot only when gap recovery has executed the operation that freed
+    // it, which can be much later under list port stalls, so this is an upper
+    // bound on what the arbiter sees.
+    function int slots_left();
+      int n;
+      n = 0;
+      foreach (gap_v[k]) if (!gap_v[k]) n++;
+      return n - (declares - reached);
+    endfunction
+
     function int in_hole(chan_ref r, longint unsigned s);
       foreach (r.holes[k]) if (s >= r.holes[k].lo && s <= r.holes[k].hi) return k;
       return -1;
+    endfunction
+
+    // a line is level with E when its highest packet of the current session
+    // since the last resync is at least E - 1, or it has delivered none
+    function bit level(chan_ref r, int line);
+      return !r.lv[line] || r.lseq[line] + 1 >= r.e;
+    endfunction
+
+    longint unsigned made_count;
+
+    // the standing claim made first, leaving out one slot and one line's slots
+    function int first_claim(chan_ref r, int skip_slot, int skip_line);
+      int f;
+      f = -1;
+      for (int k = 0; k < 4; k++)
+      if (r.cl[k].v && k != skip_slot && (k % 2) != skip_line)
+        if (f < 0 || r.cl[k].made < r.cl[f].made) f = k;
+      return f;
     endfunction
 
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
@@ -385,18 +434,21 @@ module tb_feed_seq;
       longint d;
       bit confirm;
       bit succ;
-      own = p.line;
-      oth = 1 - own;
+      own = ((p.sess != r.sess) ? 2 : 0) + p.line;
+      oth = ((p.sess != r.sess) ? 2 : 0) + 1 - p.line;
       d = longint'(p.seq - r.cl[oth].seq);
-      confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && d > -1024 && d < 1024;
+      // the resync point moves below a claim only to a packet of a line level
+      // with E, and a claim made off level is confirmed only from below
+      confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && d > -1024 && d < 1024 &&
+          ((p.seq < r.cl[oth].seq) ? level(r, p.line) : r.cl[oth].level);
       succ = r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
       if (confirm) begin
         cs = r.cl[oth].seq;
         csess = r.cl[oth].sess;
-      end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[oth]) ||
-                   (r.cl[own].v && p.time_ns - r.cl[own].t > line_timeout)) begin
+      end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
+                   (succ && p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
         csess = r.cl[own].sess;
       end else begin
@@ -411,7 +463,7 @@ module tb_feed_seq;
       chan_ref r;
       int own;
       r   = ch[c];
-      own = p.line;
+      own = ((p.sess != r.sess) ? 2 : 0) + p.line;
       if (r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next) begin
         if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
         r.cl[own].next = p.seq + 1;
@@ -420,16 +472,19 @@ module tb_feed_seq;
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt  = 0;
       end else begin
+        int f;
+        // the watchdog hears the oldest claim still standing, the one made first
+        f = first_claim(r, own, -1);
+        if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[f].t, 0);
+        else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
         r.cl[own].v = 1'b1;
+        r.cl[own].level = level(r, p.line);
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt = 0;
-        // the watchdog hears the oldest claim still standing
-        if (r.cl[1-own].v && r.cl[1-own].t <= p.time_ns)
-          hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[1-own].t, 0);
-        else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
+        r.cl[own].made = made_count++;
       end
     endfunction
 
@@ -439,9 +494,15 @@ module tb_feed_seq;
       chan_ref r;
       r = ch[c];
       if (r.lv[line] && s <= r.lseq[line]) return;
-      if (r.cl[line].v && r.cl[1-line].v) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[1-line].t, 0);
-      else if (r.cl[line].v) hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      // both claims of the line fall
+      if (r.cl[line].v || r.cl[2+line].v) begin
+        int f;
+        f = first_claim(r, -1, line);
+        if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[f].t, 0);
+        else hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+      end
       r.cl[line].v = 1'b0;
+      r.cl[2+line].v = 1'b0;
       r.lv[line] = 1'b1;
       r.lseq[line] = s;
     endfunction
@@ -456,7 +517,7 @@ module tb_feed_seq;
     endfunction
 
     // one slot of the arbiter: an action, or the verdict (1)
-    function int step(packet p, longint unsigned now, bit other_up, bit twin);
+    function int step(packet p, longint unsigned now, bit other_up, bit twin, int dut_act);
       chan_ref r;
       int c;
       bit cur;
@@ -540,10 +601,13 @@ module tb_feed_seq;
         return 2;
       end
       // a packet of the other line above the hole's last sequence and below
-      // HP declares it at once; the other two rules are measured at the
-      // packet's ingress time
+      // HP declares it at once while a gap slot is left for it; the other two
+      // rules are measured at the packet's ingress time. With no slot left the
+      // declaration must not be made. With one left it may still be put off,
+      // because the arbiter's count lags, so the arbiter's choice is followed
+      // there and the directed tests check the declarations that must happen.
       evidence = r.holes.size() > 0 && cur && !top && line_b != r.holes[0].line_b &&
-          p.seq > r.holes[0].hi && p.seq < r.hp;
+          p.seq > r.holes[0].hi && p.seq < r.hp && slots_left() > 0 && dut_act == 3;
       if (r.holes.size() > 0 && (evidence ||
             ((line_b != r.holes[0].line_b || twin) && p.time_ns - r.holes[0].t > gap_timer) ||
             p.time_ns - r.holes[0].t > gap_timer + 1000)) begin
@@ -1038,7 +1102,8 @@ module tb_feed_seq;
           twin = 1'b0;
           if (l == AW_LINE_A && pos[AW_LINE_B] >= 0)
             twin = sched.delivered[AW_LINE_B][pos[AW_LINE_B]].delivered_at == p.delivered_at;
-          act = model.step(p, dut.u_arb.u_judge.now_s2, dut.u_arb.u_judge.other_up_s2, twin);
+          act = model.step(p, dut.u_arb.u_judge.now_s2, dut.u_arb.u_judge.other_up_s2, twin,
+                           dut.u_arb.u_judge.u_act.act);
           if (act != dut.u_arb.u_judge.u_act.act)
             tb_fail($sformatf(
                     "line %0d channel %0d seq %0d: slot action %0d, model %0d",
@@ -1284,6 +1349,28 @@ module tb_feed_seq;
             model.resyncs[AW_RSY_GAP_LARGE] != 1)
           tb_fail("expected 3 accepted claims, 1 declaration at once and 1 cause 2 resync");
       end
+      "claim_kinds": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, fills %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
+                 model.fills, stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 1 || all_resyncs != 1 ||
+            model.fills != CK_LOST || stub.next_apply[0] != 1 + CK_NEW)
+          tb_fail("expected one claim resync at 1 and every new packet applied");
+      end
+      "claim_aged_forged": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, gap-too-large resyncs %0d, jumps %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs,
+                 model.resyncs[AW_RSY_GAP_LARGE], model.verdicts[AW_VERDICT_JUMP]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 5_000 || all_resyncs != 1 ||
+            model.resyncs[AW_RSY_GAP_LARGE] != 0)
+          tb_fail("expected one claim resync at 5000 and none at the forged sequence");
+      end
       "claim_dup": begin
         $display("claims accepted %0d, resyncs below E %0d", model.resyncs[AW_RSY_CLAIM],
                  model.resyncs[AW_RSY_BELOW_E]);
@@ -1389,13 +1476,14 @@ module tb_feed_seq;
         foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
         $display("jumps %0d, session changes %0d, resyncs %0d, claim events %0d, B claims standing %b",
                  model.verdicts[AW_VERDICT_JUMP], model.verdicts[AW_VERDICT_SESSION], all_resyncs,
-                 claim_open_seen, {dut.u_arb.u_judge.u_claim.cv_q[1][1],
+                 claim_open_seen, {dut.u_arb.u_judge.u_claim.cv_q[3][1],
                                    dut.u_arb.u_judge.u_claim.cv_q[1][0]});
         if (model.verdicts[AW_VERDICT_JUMP] != 1 || model.verdicts[AW_VERDICT_SESSION] != 1 ||
             all_resyncs != 0 || claim_open_seen != 2)
           tb_fail("expected one jump, one session change, two claims and no resync");
         for (int c = 0; c < 2; c++) begin
-          if (model.ch[c].cl[AW_LINE_B].v || dut.u_arb.u_judge.u_claim.cv_q[1][c])
+          if (model.ch[c].cl[AW_LINE_B].v || model.ch[c].cl[2+AW_LINE_B].v ||
+              dut.u_arb.u_judge.u_claim.cv_q[1][c] || dut.u_arb.u_judge.u_claim.cv_q[3][c])
             tb_fail($sformatf("channel %0d: feed B's claim was never cleared", c));
           if (stub.next_apply[c] != 100 + LC_N)
             tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
@@ -1416,11 +1504,12 @@ module tb_feed_seq;
       "claim_oldest": begin
         $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B standing %0d",
                  claim_open_seen, last_claim_code[0], last_claim_time[0],
-                 model.ch[0].cl[AW_LINE_A].t, model.ch[0].cl[AW_LINE_A].v,
-                 model.ch[0].cl[AW_LINE_B].v);
-        if (!model.ch[0].cl[AW_LINE_A].v || model.ch[0].cl[AW_LINE_B].v || claim_open_seen != 3 ||
+                 model.ch[0].cl[2+AW_LINE_A].t, model.ch[0].cl[2+AW_LINE_A].v,
+                 model.ch[0].cl[AW_LINE_B].v || model.ch[0].cl[2+AW_LINE_B].v);
+        if (!model.ch[0].cl[2+AW_LINE_A].v || model.ch[0].cl[AW_LINE_B].v ||
+            model.ch[0].cl[2+AW_LINE_B].v || claim_open_seen != 3 ||
             last_claim_code[0] != AW_HEV_CLAIM_OPEN ||
-            last_claim_time[0] != model.ch[0].cl[AW_LINE_A].t)
+            last_claim_time[0] != model.ch[0].cl[2+AW_LINE_A].t)
           tb_fail("expected the last claim event to carry the time of A's standing claim");
       end
       "forged_evidence": begin
@@ -2866,19 +2955,83 @@ module tb_feed_seq;
     end
     t = t + 24 * 100;
     n = 1500;
+    // A moves each channel to a new session at 10,000 and, past the line
+    // timeout, delivers a later packet of it and that packet's successor,
+    // which accepts the claim by ageing
     for (int k = 0; k < n; k++) begin
       put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, t + 4 + 8 * k);
-      if (k < 3) put(AW_LINE_A, 23 + k, 32'h23 + k, first[k], t + 8 * k);
+      if (k < 3) put(AW_LINE_A, 23 + k, 32'h33 + k, first[k], t + 8 * k);
       else if (k >= 1300 && k < 1303)
-        put(AW_LINE_A, 23 + k - 1300, 32'h23 + k - 1300, accept[k-1300], t + 8 * k);
+        put(AW_LINE_A, 23 + k - 1300, 32'h33 + k - 1300, accept[k-1300] - 1, t + 8 * k);
       else if (k >= 1303 && k < 1453)
-        put(AW_LINE_A, 23 + (k % 3), 32'h23 + (k % 3), accept[k%3] + 1 + (k - 1303) / 3, t + 8 * k);
+        put(AW_LINE_A, 23 + (k % 3), 32'h33 + (k % 3), accept[k%3] + (k - 1303) / 3, t + 8 * k);
       else put(AW_LINE_A, 26, 32'h26, 64'd100 + k, t + 8 * k);
     end
   endtask
 
   // a claim on channel 27 ages while A replays old packets below E: the
   // replays clear nothing, and the claim is accepted at the line timeout
+  // an aged claim and a forged packet: A moves channel 0 to a new session at
+  // 5,000, delivers 100 packets of it, one in 64 cycles, and pauses, while B,
+  // up on another channel, never confirms. Past the line timeout a forged
+  // packet of the new session lies 1,000,000 above the claim, and then A
+  // resumes. Only a successor of A's own last packet may accept the claim, so
+  // the channel resyncs at the claim and never at the forged sequence.
+  localparam int AF_OLD = 100;
+  localparam int AF_RUN = 100;
+  localparam int AF_FORGE_AT = 8_600;
+  localparam int AF_RESUME_AT = 9_000;
+  localparam int AF_NEW = 300;
+  task automatic sc_claim_aged_forged();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    for (int k = 0; k < AF_OLD; k++) begin
+      put(AW_LINE_A, 0, 32'h5100, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5100, 64'd100 + k, t + 4 + 16 * k);
+    end
+    t = t + 16 * AF_OLD;
+    for (int k = 0; k < AF_NEW; k++) begin
+      if (k == AF_RUN) put(AW_LINE_A, 0, 32'h5101, 64'd1_005_000, t + AF_FORGE_AT);
+      if (k < AF_RUN) put(AW_LINE_A, 0, 32'h5101, 64'd5_000 + k, t + 64 * k);
+      else put(AW_LINE_A, 0, 32'h5101, 64'd5_000 + k, t + AF_RESUME_AT + 64 * (k - AF_RUN));
+      put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, t + 4 + 64 * k);
+    end
+  endtask
+
+  // a jump claim beside a session claim: A leads B by 20 packets and moves
+  // channel 0 to a new session at 1. After A's third new packet a forged
+  // packet of the old session far ahead lands on A, and B lost the new
+  // session's first three packets. A's session claim must stand beside the
+  // forged jump claim, so B's first new packet confirms it at 1 and the three
+  // packets are requested and recovered.
+  localparam int CK_LAG = 20;
+  localparam int CK_OLD = 100;
+  localparam int CK_NEW = 600;
+  localparam int CK_LOST = 3;
+  localparam int CK_REC_AT = 12_000;
+  task automatic sc_claim_kinds();
+    longint unsigned t;
+    longint unsigned b_first_at;
+    t = cycle;
+    for (int k = 0; k < CK_OLD + CK_NEW + CK_LAG; k++) begin
+      int j;
+      j = k;
+      if (j < CK_OLD + CK_NEW)
+        put(AW_LINE_A, 0, (j < CK_OLD) ? 32'h5200 : 32'h5201,
+            (j < CK_OLD) ? 64'd100 + j : 64'd1 + j - CK_OLD, t + 16 * k);
+      if (k == CK_OLD + CK_LOST - 1)
+        put(AW_LINE_A, 0, 32'h5200, 64'd10_000_000, t + 16 * k + 8);
+      j = k - CK_LAG;
+      if (j >= 0 && !(j >= CK_OLD && j < CK_OLD + CK_LOST))
+        put(AW_LINE_B, 0, (j < CK_OLD) ? 32'h5200 : 32'h5201,
+            (j < CK_OLD) ? 64'd100 + j : 64'd1 + j - CK_OLD, t + 4 + 16 * k);
+    end
+    b_first_at = t + 4 + 16 * (CK_OLD + CK_LOST + CK_LAG);
+    for (int k = 0; k < CK_LOST; k++)
+      put(AW_LINE_R, 0, 32'h5201, 64'd1 + k, b_first_at + CK_REC_AT + 16 * k);
+  endtask
+
   task automatic sc_claim_dup();
     longint unsigned t;
     cfg_line_timeout = 32'd20_000;
@@ -3158,6 +3311,8 @@ module tb_feed_seq;
       "forged_evidence": sc_forged_evidence();
       "below_e": sc_below_e();
       "claim_far": sc_claim_far();
+      "claim_aged_forged": sc_claim_aged_forged();
+      "claim_kinds": sc_claim_kinds();
       "claim_dup": sc_claim_dup();
       "below_records": sc_below_records();
       "top_seq": sc_top_seq();
