@@ -312,7 +312,8 @@ Deferred intake
 
 No channel's walk, resync or declaration holds up another channel's descriptors. A descriptor that has to wait
 for its own channel is set aside in one shared deferred store, ``aw_feed_arb_park``, and the intake moves on.
-The store is a FIFO of 1,024 entries in ``aw_ram_1r1w``. Each entry holds the channel, the line, the twin flag,
+The store is a FIFO of 1,024 entries in ``aw_ram_1r1w``, or as many as the packet buffer has cells when
+that is fewer (256 at the layout size). Each entry holds the channel, the line, the twin flag,
 the session, the sequence, the cell and the ingress time of one descriptor (180 bits at full size). Per channel
 the module keeps a count of its entries in the store (11 bits) and a blocked flag.
 

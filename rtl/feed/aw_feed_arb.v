@@ -55,6 +55,8 @@ module aw_feed_arb #(
   localparam integer OP_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_SEQ_W + AW_LINE_W + AW_TIME_W +
       AW_FSESS_W + AW_SEQ_W + AW_GAP_COUNT_W + AW_RSY_W;
   localparam integer OP_DEPTH = 16;
+  // the store never needs more entries than the buffer has cells
+  localparam integer PARK_DEPTH = (BUF_CELLS < AW_PARK_DEPTH) ? BUF_CELLS : AW_PARK_DEPTH;
 
   reg init_done_q;
 
@@ -126,7 +128,8 @@ module aw_feed_arb #(
   wire [NC-1:0] hold_mask;
 
   aw_feed_arb_park #(
-      .CELL_W(CELL_W)
+      .CELL_W(CELL_W),
+      .DEPTH (PARK_DEPTH)
   ) u_park (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,5 +1,6 @@
 module aw_feed_arb_park #(
-    parameter integer CELL_W = 12
+    parameter integer CELL_W = 12,
+    parameter integer DEPTH  = 1024
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,7 +38,6 @@ module aw_feed_arb_park #(
   `include "aw_defs.vh"
 
   localparam integer NC = AW_N_CHAN;
-  localparam integer DEPTH = AW_PARK_DEPTH;
   localparam integer AW = $clog2(DEPTH);
   localparam integer FW = AW + 1;
   localparam integer CW = AW_PARK_COUNT_W;

@@ -2309,7 +2309,8 @@ module tb_feed_seq;
   // on the channel, whose resync waits for the walk, and B carries a forged
   // far-future packet of it. No frame may be refused for intake room, the
   // other channels must be applied in full, and the channel must resync
-  // within 2W + 8P + 48 cycles of its walk's first move.
+  // within 2W + 8(Q + A) + 224 cycles of its walk's first move, with Q taken
+  // as every descriptor of the channel delivered meanwhile.
   localparam int STALL_CHAN = 31;
   localparam int STALL_HELD = 1023;
   localparam int STALL_HOLES = 33;
