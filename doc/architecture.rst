@@ -387,9 +387,9 @@ in the order their channels entered the queue. A descriptor that parks is judged
 * ``Q`` counts the entries ahead of it in the store,
 * ``A`` counts the declaration slots and the slots of actions other than a verdict taken meanwhile.
 
-The 224 cycles cover the intake backlog and the first replay after the wait ends. The walking channel of
-``feed_seq_stall_free`` (1,023 positions, then a resync behind about 65 deferred descriptors of its channel)
-is measured against this bound.
+The 224 cycles cover the intake backlog and the first replay after the wait ends. ``feed_seq_stall_free``
+(one walk of 1,023 positions, then a resync) and ``feed_seq_park_worst`` (two such walks back to back) measure
+their walking channels against this bound.
 
 The store holds 1,024 entries, or 2,730 cycles of all three lines at full rate. A channel that carries every
 line stays below it for a walk backlog of up to about 1,300 positions, and two full-window walks of one channel
