@@ -319,8 +319,10 @@ the module keeps a count of its entries in the store (11 bits) and a blocked fla
 
 A slot that meets one of the waits below parks its descriptor and sets its channel's blocked flag. A descriptor
 from the intake is appended to the store and leaves the intake queue. A replayed descriptor stays at the head of
-the store. The walk clears the flag when it issues the channel's last position or the channel's marked
-declaration, whichever comes first. A replay whose wait has not ended parks again.
+the store. Every step that the walk takes for the channel clears the flag, and a replay whose wait has not ended
+parks again and sets it. A parked head therefore looks again about every four cycles while its walk runs, in
+slots that no other descriptor could take, and a packet that waited for the walk to come within a window of it
+is judged as soon as it has, before the walk ends.
 
 .. list-table::
    :header-rows: 1
@@ -399,11 +401,13 @@ Deferred intake and the watchdog
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Hole events carry ingress times, and the watchdog closes a filled hole at the commit of the last packet that its
-advance moves. A descriptor parked behind that walk is judged after the walk ends, so a hole that it reveals
-reaches the watchdog late by the time from the walk's last move to the descriptor's verdict. That is at most
-``2W + 8(Q + A) + 224`` cycles, with ``Q`` and ``A`` as above and ``W`` counting only the walks of other
-channels whose entries stand blocked ahead of it in the store. During that time the channel can show no open hole
-although one exists since the descriptor's ingress time (RV2-5, open). ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
+advance moves. A descriptor that is still deferred at that commit and then reveals a hole reaches the watchdog
+late, and meanwhile the channel can show no open hole although one exists since the descriptor's ingress time
+(RV2-5, open). Because a parked head looks again at every step of its walk, this needs one of two cases: a
+packet within a few positions of a window ahead of ``E``, which waits for the last steps of the walk, or a
+descriptor whose channel's entries stand behind another channel's blocked head. The lateness is at most
+``2W + 8(Q + A) + 224`` cycles after the commit, with ``Q`` and ``A`` as above and ``W`` counting only the walks
+of other channels whose entries stand blocked ahead of it in the store. ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
 that every channel's descriptors leave the store in the order they entered it.
 
 Gap recovery

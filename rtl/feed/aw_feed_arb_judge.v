@@ -158,7 +158,10 @@ module aw_feed_arb_judge #(
   end
 
   assign wk_mark_done = wk_emit && wk_emit_gap && (wk_emit_lo == wk_mark);
-  assign wk_clear = wk_done || wk_mark_done;
+  // every step of a channel's walk lets its parked head look again, so a
+  // packet waiting for the walk to come within a window goes on before the
+  // walk ends
+  assign wk_clear = wk_emit;
 
   reg v_s2;
   reg decl_s2;
