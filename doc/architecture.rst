@@ -338,14 +338,17 @@ Deferred intake
 
 No channel's walk, resync or declaration holds up another channel's descriptors. A descriptor that has to wait
 for its own channel is set aside in one shared deferred store, ``aw_feed_arb_park``, and the intake moves on.
-The store is a FIFO of 1,024 entries in ``aw_ram_1r1w``. Each entry holds the channel, the line, the twin flag,
+The store is a FIFO of 1,024 entries in ``aw_ram_1r1w``, or as many as the packet buffer has cells when
+that is fewer (256 at the layout size). Each entry holds the channel, the line, the twin flag,
 the session, the sequence, the cell and the ingress time of one descriptor (180 bits at full size). Per channel
 the module keeps a count of its entries in the store (11 bits) and a blocked flag.
 
 A slot that meets one of the waits below parks its descriptor and sets its channel's blocked flag. A descriptor
 from the intake is appended to the store and leaves the intake queue. A replayed descriptor stays at the head of
-the store. The walk clears the flag when it issues the channel's last position or the channel's marked
-declaration, whichever comes first. A replay whose wait has not ended parks again.
+the store. Every step that the walk takes for the channel clears the flag, and a replay whose wait has not ended
+parks again and sets it. A parked head therefore looks again about every four cycles while its walk runs, in
+slots that no other descriptor could take, and a packet that waited for the walk to come within a window of it
+is judged as soon as it has, before the walk ends.
 
 .. list-table::
    :header-rows: 1
@@ -412,9 +415,9 @@ in the order their channels entered the queue. A descriptor that parks is judged
 * ``Q`` counts the entries ahead of it in the store,
 * ``A`` counts the declaration slots and the slots of actions other than a verdict taken meanwhile.
 
-The 224 cycles cover the intake backlog and the first replay after the wait ends. The walking channel of
-``feed_seq_stall_free`` (1,023 positions, then a resync behind about 65 deferred descriptors of its channel)
-is measured against this bound.
+The 224 cycles cover the intake backlog and the first replay after the wait ends. ``feed_seq_stall_free``
+(one walk of 1,023 positions, then a resync) and ``feed_seq_park_worst`` (two such walks back to back) measure
+their walking channels against this bound.
 
 The store holds 1,024 entries, or 2,730 cycles of all three lines at full rate. A channel that carries every
 line stays below it for a walk backlog of up to about 1,300 positions, and two full-window walks of one channel
@@ -424,11 +427,13 @@ Deferred intake and the watchdog
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Hole events carry ingress times, and the watchdog closes a filled hole at the commit of the last packet that its
-advance moves. A descriptor parked behind that walk is judged after the walk ends, so a hole that it reveals
-reaches the watchdog late by the time from the walk's last move to the descriptor's verdict. That is at most
-``2W + 8(Q + A) + 224`` cycles, with ``Q`` and ``A`` as above and ``W`` counting only the walks of other
-channels whose entries stand blocked ahead of it in the store. During that time the channel can show no open hole
-although one exists since the descriptor's ingress time (RV2-5, open). ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
+advance moves. A descriptor that is still deferred at that commit and then reveals a hole reaches the watchdog
+late, and meanwhile the channel can show no open hole although one exists since the descriptor's ingress time
+(RV2-5, open). Because a parked head looks again at every step of its walk, this needs one of two cases: a
+packet within a few positions of a window ahead of ``E``, which waits for the last steps of the walk, or a
+descriptor whose channel's entries stand behind another channel's blocked head. The lateness is at most
+``2W + 8(Q + A) + 224`` cycles after the commit, with ``Q`` and ``A`` as above and ``W`` counting only the walks
+of other channels whose entries stand blocked ahead of it in the store. ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
 that every channel's descriptors leave the store in the order they entered it.
 
 Gap recovery
