@@ -93,6 +93,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_no_cell x = new(env);
       t = x;
     end
+    "cov_overflow": begin
+      aw_test_cov_overflow x = new(env);
+      t = x;
+    end
+    "cov_no_slot": begin
+      aw_test_cov_no_slot x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

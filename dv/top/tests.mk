@@ -377,3 +377,18 @@ top_no_cell_TOP := tb_top
 top_no_cell_DUT := aw_ptr_top
 top_no_cell_SEEDS := 1 2
 top_no_cell_ARGS := +test=no_cell +max_cycles=300000 $(TOP_ARGS)
+
+# cover points: a hole beyond the watchdog records, and a hole that finds no gap slot at the gap timer
+TESTS += top_cov_overflow top_cov_no_slot
+
+top_cov_overflow_F := dv/top/top.f
+top_cov_overflow_TOP := tb_top
+top_cov_overflow_DUT := aw_ptr_top
+top_cov_overflow_SEEDS := 1 2
+top_cov_overflow_ARGS := +test=cov_overflow +max_cycles=200000 $(TOP_ARGS)
+
+top_cov_no_slot_F := dv/top/top.f
+top_cov_no_slot_TOP := tb_top
+top_cov_no_slot_DUT := aw_ptr_top
+top_cov_no_slot_SEEDS := 1 2
+top_cov_no_slot_ARGS := +test=cov_no_slot +max_cycles=400000 $(TOP_ARGS)
