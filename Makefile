@@ -247,7 +247,7 @@ VERILATOR_COVERAGE := verilator_coverage
 COV_TESTS ?= feed_session_gap feed_watermark top_stale top_events feed_corrupt feed_forged \
   feed_retry_dead feed_holes33 feed_below_e top_order_gate top_gap_threshold top_apb_regs \
   top_kills top_backpressure top_reset_mid top_credit top_rate top_auto_kill top_pin_busy top_smoke \
-  top_claim_gap_large top_line_outcomes top_no_cell feed_seq_chaos ctrl_wd ctrl_wd_flood ctrl_kill ctrl_apb \
+  top_claim_gap_large top_line_outcomes top_no_cell top_cov_overflow top_cov_no_slot feed_seq_chaos ctrl_wd ctrl_wd_flood ctrl_kill ctrl_apb \
   gap_rec_random inst_tbl_random pkt_buf line_rx_causes line_rx_random msg_dec_random risk_pipe_directed \
   risk_pipe_random common_stream
 
