@@ -244,12 +244,12 @@ VERILATOR_COVERAGE := verilator_coverage
 # top-level runs come first, the longest at the head, so that the top build
 # starts first and the unit builds fill the other cores meanwhile
 # tests listed in dv/known_issues.txt stay out of this set, because a failed run fails the target
-COV_TESTS ?= feed_session_gap feed_watermark top_stale top_events feed_corrupt feed_forged \
-  feed_retry_dead feed_holes33 feed_below_e top_order_gate top_gap_threshold top_apb_regs \
-  top_kills top_backpressure top_reset_mid top_credit top_rate top_auto_kill top_pin_busy top_smoke \
-  top_claim_gap_large top_line_outcomes top_no_cell top_cov_overflow top_cov_no_slot feed_seq_chaos ctrl_wd ctrl_wd_flood ctrl_kill ctrl_apb \
-  gap_rec_random inst_tbl_random pkt_buf line_rx_causes line_rx_random msg_dec_random risk_pipe_directed \
-  risk_pipe_random common_stream
+# every run of the set hits a line, branch or cover point that no other run of it hits
+COV_TESTS ?= feed_retry_dead feed_session_gap feed_corrupt feed_watermark top_gap_threshold top_rate \
+  top_reset_mid top_cov_no_slot top_credit feed_holes33 feed_below_e top_auto_kill top_apb_regs top_no_cell \
+  top_backpressure feed_forged top_events top_cov_overflow top_pin_busy top_line_outcomes top_claim_gap_large \
+  top_kills feed_seq_chaos ctrl_wd_flood ctrl_wd pkt_buf msg_dec_random ctrl_apb ctrl_kill risk_pipe_random \
+  gap_rec_random
 
 cov_seeds = $(or $($(1)_COV_SEEDS),$(firstword $($(1)_SEEDS)))
 cov_corpus = $(foreach pair,$(FEED_CORPUS_TESTS),$(if $(filter $(1),$(firstword $(subst :, ,$(pair)))),\
