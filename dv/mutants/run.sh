@@ -109,11 +109,20 @@ run_one() {
       echo "$id $unit survived $file:$line"
     fi
   else
-    echo "$id $unit killed $file:$line"
-    # keep the end of the first failing run's log, which shows how the fault was caught
-    failed_log=$(sed -n 's/^FAIL .*(\(build\/test\/[^)]*\/log\))$/\1/p' "$copy/test.log" | head -n 1)
-    [ -n "$failed_log" ] && tail -n 20 "$copy/$failed_log" >"$copy/kill.log"
-    rm -rf "$copy/build"
+    # only a failure that the testbench reports kills: a wall-clock time-out or a run
+    # without a failure line of the testbench or its checkers is no kill
+    fail_line=$(grep -m 1 '^FAIL ' "$copy/test.log")
+    failed_log=$(printf '%s\n' "$fail_line" | sed -n 's/^FAIL .*(\(build\/test\/[^)]*\/log\))$/\1/p')
+    if printf '%s\n' "$fail_line" | grep -q 'timed out'; then
+      echo "$id $unit timed-out $file:$line"
+    elif [ -z "$failed_log" ] || ! grep -qE '^(FATAL|ERROR): |TEST FAILED' "$copy/$failed_log"; then
+      echo "$id $unit no-kill $file:$line"
+    else
+      echo "$id $unit killed $file:$line"
+      # keep the end of the first failing run's log, which shows how the fault was caught
+      tail -n 20 "$copy/$failed_log" >"$copy/kill.log"
+      rm -rf "$copy/build"
+    fi
   fi
 }
 
@@ -125,7 +134,7 @@ killed=$(grep -c ' killed ' "$work/summary")
 survived=$(grep -c ' survived ' "$work/summary")
 waived=$(grep -c ' waived ' "$work/summary")
 proved=$(grep -c ' proved-equivalent ' "$work/summary")
-broken=$(grep -cE ' (no-build|line-gone|baseline-fails) ' "$work/summary")
+broken=$(grep -cE ' (no-build|line-gone|baseline-fails|timed-out|no-kill) ' "$work/summary")
 missing=$((${#ids[@]} - $(grep -c . "$work/summary")))
 echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $waived waived," \
   "$((broken + missing)) not run"
