@@ -253,7 +253,7 @@ package line_rx_pkg;
 
       for (int i = 0; i < count; i++) begin
         int m = l2 + 44 + 32 * i;
-        if (b[m] < 1 || b[m] > 4 || b[m+1] != 32 || ((b[m] == 2 || b[m] == 3) && b[m+4] > 1))
+        if (b[m] < 1 || b[m] > 4 || b[m+1] != 32 || (b[m] <= 3 && b[m+4] > 1))
           r.cause = C_MSG;
       end
       if (r.cause != C_NONE) return r;
@@ -291,7 +291,7 @@ package line_rx_pkg;
       for (int i = 0; i < MSG_BYTES; i++) m.push_back(byte'($urandom()));
       m[0] = t;
       m[1] = MSG_BYTES;
-      if (t == 2 || t == 3) m[4] = byte'(rand_int(0, 1));
+      if (t <= 3) m[4] = byte'(rand_int(0, 1));
       return m;
     endfunction
 
@@ -378,7 +378,7 @@ package line_rx_pkg;
       mi = rand_int(0, (messages > 0) ? messages - 1 : 0);
       for (int i = 0; i < messages; i++) begin
         bytes_t m;
-        m = message((k == K_MSG_STATUS && i == mi) ? rand_int(2, 3) : 0);
+        m = message((k == K_MSG_STATUS && i == mi) ? rand_int(1, 3) : 0);
         if (i == mi) begin
           if (k == K_MSG_TYPE) m[0] = byte'((rand_int(0, 1) != 0) ? 0 : rand_int(5, 255));
           if (k == K_MSG_LEN)
