@@ -10,7 +10,11 @@ module aw_feed_arb_chk (
     input logic ring_we,
     input logic wk_ring_re,
     input logic arb_ev_valid,
-    input logic arb_hole_valid
+    input logic arb_hole_valid,
+    input logic [31:0] blocked,
+    input logic [31:0] walk_queued,
+    input logic [31:0] owed,
+    input logic [10:0] walk_left[32]
 );
 
   // the judge pushes ops on odd cycles and the walk on even ones
@@ -37,6 +41,19 @@ module aw_feed_arb_chk (
   // one outcome and one hole event per cycle at most, on alternate cycles
   a_outcome_parity :
   assert property (@(posedge clk) disable iff (!rst_n) arb_ev_valid |-> odd);
+
+  // a blocked channel always has a walk step or a mark still to come, which
+  // clears the flag, and a walk count or a mark always has its walk queued
+  logic [31:0] pending;
+  always_comb begin
+    for (int c = 0; c < 32; c++) pending[c] = (walk_left[c] != 11'd0) || owed[c];
+  end
+
+  a_blocked_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (blocked & ~pending) == 32'd0);
+
+  a_pending_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending & ~walk_queued) == 32'd0);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -43,7 +43,11 @@ bind aw_feed_arb aw_feed_arb_chk u_aw_feed_arb_chk (
     .ring_we(ring_we_q),
     .wk_ring_re(wk_ring_re),
     .arb_ev_valid(arb_ev_valid),
-    .arb_hole_valid(arb_hole_valid)
+    .arb_hole_valid(arb_hole_valid),
+    .blocked(u_park.blocked_q),
+    .walk_queued(u_judge.ch_walk),
+    .owed(u_judge.ch_owed),
+    .walk_left(u_judge.ch_r)
 );
 
 bind aw_feed_arb_in aw_feed_arb_in_chk u_aw_feed_arb_in_chk (

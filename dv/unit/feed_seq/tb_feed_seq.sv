@@ -1439,6 +1439,7 @@ module tb_feed_seq;
                   ));
       end
       "park_worst": park_worst_check();
+      "park_race": park_race_check();
       "walk_ahead": begin
         $display(
             "jumps %0d, slots held back for the ring %0d, channel %0d applied up to %0d of %0d",
@@ -2670,6 +2671,119 @@ module tb_feed_seq;
       ahead_far_stalls++;
   end
 
+  // a wait decided in the cycle of the walk's last step. Each episode gives
+  // one channel a short walk: A loses one packet and holds six above it, and
+  // B fills the hole. Then either A sends a packet exactly a window ahead of
+  // the new E, which waits for the walk's last step, and a later jump on both
+  // lines resyncs the channel, or the jump comes at once, so its accepted
+  // claim resyncs while the walk runs. In the third kind B sends the packet
+  // above the held run, which declares the hole by evidence and marks it,
+  // and the recovery line sends the lost packet as a fill candidate that
+  // waits for the walk to issue the mark. B's own copy follows later, so the
+  // gap is filled whichever copy comes first. The packet's offset is swept
+  // over every cycle of the walk's end or of the mark. The store must drain,
+  // no channel may stay blocked, and every channel must go on.
+  localparam int RACE_HELD = 6;
+  localparam int RACE_SWEEP = 48;
+  localparam longint unsigned RACE_JUMP = 64'd100_000;
+  longint unsigned race_next[NC];
+  int race_episodes = 0;
+  int race_s1_last = 0;
+  int race_park_last = 0;
+  int race_s1_mark = 0;
+  int race_park_mark = 0;
+  int race_marks = 0;
+  task automatic sc_park_race();
+    longint unsigned t;
+    longint unsigned tf;
+    cfg_gap_timer = 32'd600;
+    foreach (race_next[c]) race_next[c] = 64'd500 + 64'd10 * c;
+    t = cycle;
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int d = 0; d < RACE_SWEEP; d++) begin
+        int c;
+        bit [31:0] sess;
+        longint unsigned s0;
+        longint unsigned e;
+        longint unsigned j;
+        c = race_episodes % NC;
+        sess = 32'h7ace_0000 + c;
+        s0 = race_next[c];
+        e = s0 + 2 + RACE_HELD;
+        j = e + RACE_JUMP;
+        put(AW_LINE_A, c, sess, s0, t);
+        put(AW_LINE_B, c, sess, s0, t + 4);
+        for (int k = 1; k <= RACE_HELD; k++) put(AW_LINE_A, c, sess, s0 + 1 + k, t + 8 + 8 * k);
+        if (variant == 2) begin
+          tf = t + 8 * (RACE_HELD + 2) + 260;
+          put(AW_LINE_B, c, sess, e, tf);
+          put(AW_LINE_R, c, sess, s0 + 1, tf - 8 + d);
+          put(AW_LINE_B, c, sess, s0 + 1, tf + 100);
+          race_next[c] = e + 1;
+          race_episodes++;
+          race_marks++;
+          t = tf + 400;
+          continue;
+        end
+        tf = t + 8 * (RACE_HELD + 2) + 4;
+        put(AW_LINE_B, c, sess, s0 + 1, tf);
+        if (variant == 0) begin
+          put(AW_LINE_A, c, sess, e + 1023, tf + 4 + d);
+          put(AW_LINE_A, c, sess, j, tf + 200);
+          put(AW_LINE_B, c, sess, j, tf + 204);
+        end else begin
+          put(AW_LINE_A, c, sess, j, tf + d);
+          put(AW_LINE_B, c, sess, j, tf + 8 + d);
+        end
+        put(AW_LINE_A, c, sess, j + 1, tf + 216);
+        put(AW_LINE_B, c, sess, j + 1, tf + 220);
+        race_next[c] = j + 2;
+        race_episodes++;
+        t = tf + 400;
+      end
+    end
+  endtask
+
+  // a slot whose s1 falls in the cycle of its channel's last walk step or
+  // mark, and a slot that parks just before its channel's last step or mark
+  bit race_park_q = 1'b0;
+  int race_park_chan = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_arb.u_judge.head_issue && dut.u_arb.u_judge.c_s1 == dut.u_arb.wk_chan) begin
+        if (dut.u_arb.wk_done) race_s1_last++;
+        if (dut.u_arb.u_judge.wk_mark_done) race_s1_mark++;
+      end
+      if (race_park_q && dut.u_arb.wk_chan == race_park_chan) begin
+        if (dut.u_arb.wk_done) race_park_last++;
+        if (dut.u_arb.u_judge.wk_mark_done) race_park_mark++;
+      end
+      race_park_q = dut.u_arb.u_judge.v_s2 && !dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.park;
+      race_park_chan = dut.u_arb.u_judge.c_s2;
+    end
+  end
+
+  function automatic void park_race_check();
+    $display(
+        "episodes %0d, claim resyncs %0d, declared %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; store %0d, blocked %h",
+        race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, model.fills, race_s1_last,
+        race_park_last, race_s1_mark, race_park_mark, dut.u_arb.u_park.fill_q,
+        dut.u_arb.u_park.blocked_q);
+    if (race_s1_last == 0 || race_park_last == 0 || race_s1_mark == 0 || race_park_mark == 0)
+      tb_fail("the sweep never met the walk's last step or a mark");
+    if (stub.declared != race_marks || model.fills != race_marks)
+      tb_fail("expected one declaration and one fill per marked episode");
+    if (dut.u_arb.u_park.fill_q != 0 || dut.u_arb.u_park.blocked_q != '0)
+      tb_fail("the store did not drain or a channel stayed blocked");
+    if (model.resyncs[AW_RSY_CLAIM] != race_episodes - race_marks)
+      tb_fail("expected one claim resync per jump episode");
+    for (int c = 0; c < NC; c++)
+    if (stub.next_apply[c] != race_next[c])
+      tb_fail($sformatf(
+              "channel %0d applied up to %0d, sent up to %0d", c, stub.next_apply[c], race_next[c]
+              ));
+  endfunction
+
   // forged evidence (RV2-1): B lags A by 15 us and A loses ten single
   // packets on channels 0 to 2. While their holes are open, one forged B frame
   // of the current session arrives on each: E + 10^9, the last sequence, and
@@ -3303,6 +3417,7 @@ module tb_feed_seq;
       "stall_free": sc_stall_free();
       "park_worst": sc_park_worst();
       "walk_ahead": sc_walk_ahead();
+      "park_race": sc_park_race();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
       "claim_oldest": sc_claim_oldest();

@@ -151,3 +151,7 @@ feed_seq_claim_down_other_ARGS := +TEST=claim_down +FORGE_B=1
 # the watchdog's claim time when one line's claim is cleared and the other's
 # stands
 $(eval $(call feed_seq_test,claim_oldest,1 2))
+
+# a wait decided in the cycle of the walk's last step, for a packet a window
+# ahead and for an accepted jump claim, swept over the walk's end
+$(eval $(call feed_seq_test,park_race,1 2))
