@@ -1441,6 +1441,7 @@ module tb_feed_seq;
       "park_worst": park_worst_check();
       "park_race": park_race_check();
       "walk_ahead": begin
+        $display("walk counts changed by a slot that read them at a walk step: %0d", race_r_folded);
         $display(
             "jumps %0d, slots held back for the ring %0d, channel %0d applied up to %0d of %0d",
             model.verdicts[AW_VERDICT_JUMP], ahead_far_stalls, AHEAD_CHAN,
@@ -2745,8 +2746,13 @@ module tb_feed_seq;
   endtask
 
   // a slot whose s1 falls in the cycle of its channel's last walk step or
-  // mark, and a slot that parks just before its channel's last step or mark
+  // mark, a slot that parks just before its channel's last step or mark, and
+  // a slot that changes its channel's walk count after reading it in the
+  // cycle of a walk step
   bit race_park_q = 1'b0;
+  bit race_step_q = 1'b0;
+  int race_step_chan = 0;
+  int race_r_folded = 0;
   int race_park_chan = 0;
   always @(posedge clk) begin
     if (rst_n) begin
@@ -2758,6 +2764,12 @@ module tb_feed_seq;
         if (dut.u_arb.wk_done) race_park_last++;
         if (dut.u_arb.u_judge.wk_mark_done) race_park_mark++;
       end
+      if (race_step_q && dut.u_arb.u_judge.v_s2 && dut.u_arb.u_judge.upd_r &&
+          dut.u_arb.u_judge.c_s2 == race_step_chan)
+        race_r_folded++;
+      race_step_q = dut.u_arb.u_judge.head_issue && dut.u_arb.wk_emit &&
+          dut.u_arb.u_judge.c_s1 == dut.u_arb.wk_chan;
+      race_step_chan = dut.u_arb.wk_chan;
       race_park_q = dut.u_arb.u_judge.v_s2 && !dut.u_arb.u_judge.decl_s2 && dut.u_arb.u_judge.park;
       race_park_chan = dut.u_arb.u_judge.c_s2;
     end
@@ -2765,12 +2777,13 @@ module tb_feed_seq;
 
   function automatic void park_race_check();
     $display(
-        "episodes %0d, claim resyncs %0d, declared %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; store %0d, blocked %h",
+        "episodes %0d, claim resyncs %0d, declared %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; walk counts changed after a step %0d; store %0d, blocked %h",
         race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, model.fills, race_s1_last,
-        race_park_last, race_s1_mark, race_park_mark, dut.u_arb.u_park.fill_q,
+        race_park_last, race_s1_mark, race_park_mark, race_r_folded, dut.u_arb.u_park.fill_q,
         dut.u_arb.u_park.blocked_q);
-    if (race_s1_last == 0 || race_park_last == 0 || race_s1_mark == 0 || race_park_mark == 0)
-      tb_fail("the sweep never met the walk's last step or a mark");
+    if (race_s1_last == 0 || race_park_last == 0 || race_s1_mark == 0 || race_park_mark == 0 ||
+        race_r_folded == 0)
+      tb_fail("the sweep never met the walk's last step, a mark or a walk count read at a step");
     if (stub.declared != race_marks || model.fills != race_marks)
       tb_fail("expected one declaration and one fill per marked episode");
     if (dut.u_arb.u_park.fill_q != 0 || dut.u_arb.u_park.blocked_q != '0)
