@@ -364,6 +364,15 @@ is judged as soon as it has, before the walk ends.
    * - second declaration while one is marked, or while 1,024 or more positions are left to walk
      - the walk issues the first, or ends
 
+The walk steps only on even cycles, which are the s1 cycles of slots, and s1 registers the channel's walk count,
+walk flag and mark state with the step of that cycle already applied. A wait is therefore decided at s2 against
+the walk as it stands, no step falls between that decision and the flag being set, and a flag set at s2 is always
+cleared by a later step of the channel's walk. For the same reason a walk count raised at s2 never loses the step
+taken at its s1. ``a_blocked_pending`` in ``aw_feed_arb_chk`` checks that a blocked channel has a walk count or a
+mark left, and ``a_pending_queued`` that a walk count or a mark always has its walk queued. ``feed_seq_park_race``
+moves a resync, a packet a window ahead and a fill candidate across the walk's last step and across its mark, and
+checks that the store drains and every channel goes on.
+
 A channel is diverted while it is blocked or has entries in the store. On an even cycle, an intake head of a
 diverted channel is appended to the store without a slot. The slot of that cycle goes to the first of:
 
@@ -394,7 +403,8 @@ it (RV2-11).
 When the store is full, an intake head that must be diverted takes a slot instead, and an intake descriptor that
 must park is not appended. Either is freed at its s2 with ``AW_LOP_FREE_PKT``, gets no outcome, and is reported on
 ``arb_park_drop`` (one bit per line), which the control unit adds to the NO_CELL counter of its line. Its sequence
-is then missing as if its line had lost it, and the hole and gap rules recover it (RV2-13).
+is then missing as if its line had lost it, and the hole and gap rules recover it (RV2-13). A feed A entry keeps
+its twin flag when its feed B twin is freed this way, so its replay still declares by the twin's ingress time.
 
 Deferred intake throughput and bounds
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -421,7 +431,9 @@ their walking channels against this bound.
 
 The store holds 1,024 entries, or 2,730 cycles of all three lines at full rate. A channel that carries every
 line stays below it for a walk backlog of up to about 1,300 positions, and two full-window walks of one channel
-back to back fill it. Beyond that, descriptors of diverted channels are freed and counted as above.
+back to back fill it. Beyond that, descriptors of diverted channels are freed and counted as above. Entries keep
+their cells, so at the layout size of 256 cells a full store holds every cell and crosses the buffer's watermark by
+itself.
 
 Deferred intake and the watchdog
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -321,11 +321,21 @@ The descriptors of one channel are judged in ingress-time order, and two of them
 the order feed A, feed B, recovery. Descriptors of different channels have no judging order between them. A
 channel that waits for its own advance (a resync, a packet that would be held a window or more ahead of the
 advance, or a fill or a second declaration behind a declaration that the advance has not yet issued) has its
-descriptors set aside in a shared store of 1,024 entries, and the other channels are judged meanwhile. Such a
-descriptor is judged within ``2W + 8(Q + A) + 224`` cycles of the wait starting, where ``W`` counts the advance
-positions that end first (its own channel's and those queued ahead of it), ``Q`` the descriptors set aside ahead of
-it and ``A`` the declarations and resyncs made meanwhile. When the store is full, a descriptor that must be set aside
-is dropped and counted under NO_CELL of its line, and its sequence is recovered like a lost packet.
+descriptors set aside in a shared store, which holds 1,024 entries, or one per cell of the packet buffer when
+that is fewer, and is replayed in order. A channel that has no descriptor set aside is judged meanwhile. A channel
+that has one keeps setting its later descriptors aside until the store has replayed it, and this can take longer
+than its own wait when the store's oldest entry belongs to a channel that is still waiting. Such a descriptor is
+judged within ``2W + 8(Q + A) + 224`` cycles of the wait starting, where ``Q`` counts the descriptors set aside
+ahead of it, ``A`` the declarations and resyncs made meanwhile, and ``W`` the advance positions that end first.
+These are the positions of its own channel's advance, of the advances queued ahead of it, and of the advance of
+every waiting channel that has a descriptor set aside ahead of it. A hole of a channel with descriptors set aside
+is not declared by ``ptp_time`` until they have been judged, so its declaration can be late by the same time.
+
+When the store is full, a descriptor that must be set aside is dropped and counted under NO_CELL of its line, and
+its sequence is recovered like a lost packet. A feed B packet dropped this way still declares the hole at ``E`` by
+its ingress time (the second rule of Holes and gaps) when a feed A packet of the same channel and ingress time was
+set aside just before it, because that ingress time shows that line B has passed the hole. The declaration is then
+made at the feed A packet's slot, as it would have been had the feed B packet been kept.
 
 Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packet with sequence 2^64 - 1 is never
 applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at
@@ -496,6 +506,12 @@ buffer reaches seven eighths of 4,096 cells about 73 µs after the gap. The firs
 reveal, so with a round trip of 50 µs only about 117 minimum-size packets can be merged before the watermark
 resyncs the channel, and a retry at 250 µs is reached only on a channel below about a quarter of line rate. Other channels keep
 draining meanwhile.
+
+Descriptors set aside for their channel's advance (see Feed sequencing) keep their cells, and these count toward
+the watermark like every other cell in use. With 4,096 cells the store holds at most a quarter of them. With
+fewer than 1,024 cells it can hold every cell, so a long advance while all three lines carry its channel can by
+itself take the buffer past seven eighths, and the watermark then resyncs the channel with the oldest open gap,
+which need not be the waiting one.
 
 Instrument table
 ----------------
