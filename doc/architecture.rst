@@ -403,8 +403,11 @@ it (RV2-11).
 When the store is full, an intake head that must be diverted takes a slot instead, and an intake descriptor that
 must park is not appended. Either is freed at its s2 with ``AW_LOP_FREE_PKT``, gets no outcome, and is reported on
 ``arb_park_drop`` (one bit per line), which the control unit adds to the NO_CELL counter of its line. Its sequence
-is then missing as if its line had lost it, and the hole and gap rules recover it (RV2-13). A feed A entry keeps
-its twin flag when its feed B twin is freed this way, so its replay still declares by the twin's ingress time.
+is then missing as if its line had lost it, and the hole and gap rules recover it (RV2-13). A feed A intake head
+with its twin flag set counts the store as full when one entry is left, because its replay would declare by the
+twin's ingress time and the twin must not be freed behind it. The even-cycle test clears the twin's channel from
+the divert mask when one entry is left, so it adds no gate after the channel select. ``feed_seq_park_full`` fills
+the store with twins and checks that no feed B twin is freed behind its feed A entry.
 
 Deferred intake throughput and bounds
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

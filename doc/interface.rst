@@ -332,10 +332,10 @@ every waiting channel that has a descriptor set aside ahead of it. A hole of a c
 is not declared by ``ptp_time`` until they have been judged, so its declaration can be late by the same time.
 
 When the store is full, a descriptor that must be set aside is dropped and counted under NO_CELL of its line, and
-its sequence is recovered like a lost packet. A feed B packet dropped this way still declares the hole at ``E`` by
-its ingress time (the second rule of Holes and gaps) when a feed A packet of the same channel and ingress time was
-set aside just before it, because that ingress time shows that line B has passed the hole. The declaration is then
-made at the feed A packet's slot, as it would have been had the feed B packet been kept.
+its sequence is recovered like a lost packet. A feed A packet that is followed by a feed B packet of the same
+channel and ingress time is set aside only while two entries are free, and is dropped in the same way otherwise.
+The pair is therefore never split with the feed B packet dropped, and a declaration by the feed B packet's ingress
+time (the second rule of Holes and gaps) is made only when that packet is kept.
 
 Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packet with sequence 2^64 - 1 is never
 applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at

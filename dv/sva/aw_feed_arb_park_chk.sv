@@ -15,6 +15,7 @@ module aw_feed_arb_park_chk #(
     input logic [31:0] in_chan_sel,
     input logic [31:0] chan_sel_s2,
     input logic in_div,
+    input logic in_twin,
     input logic head_issue,
     input logic use_in,
     input logic use_rep,
@@ -54,6 +55,10 @@ module aw_feed_arb_park_chk #(
   a_replay_unblocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       (head_issue && use_rep) |-> ((head_chan_sel & blocked_q) == 32'd0));
+
+  // a feed A entry with its twin flag always leaves room for the twin
+  a_twin_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (append && in_twin) |-> (fill_q < DEPTH - 1));
 
   a_intake_undiverted :
   assert property (@(posedge clk) disable iff (!rst_n)

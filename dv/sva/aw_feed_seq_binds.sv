@@ -155,6 +155,7 @@ bind aw_feed_arb_park aw_feed_arb_park_chk #(
     .in_chan_sel(in_chan_sel),
     .chan_sel_s2(chan_sel_s2),
     .in_div(in_div),
+    .in_twin(in_twin),
     .head_issue(head_issue),
     .use_in(use_in),
     .use_rep(use_rep),

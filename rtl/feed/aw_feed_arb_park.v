@@ -43,6 +43,7 @@ module aw_feed_arb_park #(
   localparam integer CW = AW_PARK_COUNT_W;
   localparam [FW-1:0] FILL_FULL = DEPTH[FW-1:0];
   localparam [FW-1:0] FILL_ONE = {{(FW - 1) {1'b0}}, 1'b1};
+  localparam [FW-1:0] FILL_LAST = FILL_FULL - FILL_ONE;
   localparam [CW-1:0] CNT_ONE = {{(CW - 1) {1'b0}}, 1'b1};
 
   // entry fields
@@ -75,7 +76,10 @@ module aw_feed_arb_park #(
   reg [AW_N_LINE-1:0] drop_q;
 
   wire full;
+  wire last;
+  wire in_full;
   wire in_div;
+  wire in_room_div;
   wire in_twin;
   wire use_in;
   wire use_rep;
@@ -106,12 +110,21 @@ module aw_feed_arb_park #(
   // the slot falls to the store head unless the store is full
   assign in_div = |(in_chan_sel & div_mask);
   assign in_twin = |(in_twin_sel & in_chan_sel);
+
+  // a feed A head whose feed B twin follows is appended only while two
+  // entries are free, because its twin flag declares by the twin's ingress
+  // time and must never stand without the twin behind it. The even-cycle
+  // test masks the twin's channel out of the divert mask instead, so it
+  // adds no level after the channel select.
+  assign last = (fill_q == FILL_LAST);
+  assign in_full = full || (in_twin && last);
+  assign in_room_div = |(in_chan_sel & div_mask & ~(in_twin_sel &{NC{last}}));
   assign store_chan = head_q[P_CHAN_LSB+:AW_CHAN_W];
   assign store_chan_sel = {{(NC - 1) {1'b0}}, 1'b1} << store_chan;
   assign rep_ready = head_ok_q && !(|(store_chan_sel & blocked_q));
-  assign use_in = in_valid && (!in_div || full);
+  assign use_in = in_valid && (!in_room_div || full);
   assign use_rep = !use_in && rep_ready;
-  assign divert = !odd && in_valid && in_div && !full;
+  assign divert = !odd && in_valid && in_room_div && !full;
 
   assign head_valid = use_in || use_rep;
   assign head_drop = use_in && in_div;
@@ -143,11 +156,11 @@ module aw_feed_arb_park #(
 
   // odd cycles: the intake descriptor of a slot that parks is appended, and
   // freed instead when the store is full
-  assign park_drop = src_in_s2 && full;
-  assign park_append = odd && src_in_s2 && slot_park && !full;
+  assign park_drop = src_in_s2 && in_full;
+  assign park_append = odd && src_in_s2 && slot_park && !in_full;
   assign append = divert || park_append;
   assign pop = odd && src_rep_s2 && slot_take;
-  assign dropped = odd && src_in_s2 && (drop_s2 || (slot_park && full));
+  assign dropped = odd && src_in_s2 && (drop_s2 || (slot_park && in_full));
   assign in_take = divert || (odd && src_in_s2 && (slot_take || slot_park));
 
   // the intake head is steady from its slot's s1 to its s2

@@ -1440,6 +1440,7 @@ module tb_feed_seq;
       end
       "park_worst": park_worst_check();
       "park_race": park_race_check();
+      "park_full": park_full_check();
       "walk_ahead": begin
         $display("walk counts changed by a slot that read them at a walk step: %0d", race_r_folded);
         $display(
@@ -2797,6 +2798,88 @@ module tb_feed_seq;
               ));
   endfunction
 
+  // the deferred store filled past its last entry by one waiting channel.
+  // Channels 31 and 30 each hold 1,023 packets on A above a packet that B
+  // fills, and channel 29 holds eight, so its walk queues behind both. A jump
+  // of channel 29 on A and B then waits for that walk, and the channel's
+  // later packets come on A and B with equal ingress times (twins) and on
+  // the recovery line, until the store is full. Two recovery packets go
+  // first, so that a feed A twin meets the store with one entry free. It
+  // must be freed there rather than its feed B twin, so a twin flag in the
+  // store always has its twin behind it.
+  localparam int FULL_HELD = 1023;
+  localparam int FULL_CHAN = 29;
+  localparam int FULL_TWINS = 343;
+  localparam longint unsigned FULL_BASE = 64'd9000;
+  localparam longint unsigned FULL_JUMP = 64'd500_000;
+  int full_twin_freed = 0;
+  int full_twin_refused = 0;
+  bit full_twin_pending[NC];
+  task automatic sc_park_full();
+    longint unsigned t;
+    longint unsigned t0;
+    longint unsigned j;
+    bit [31:0] sess[3];
+    int walker[2] = '{31, 30};
+    cfg_gap_timer = 32'd400_000;
+    t = cycle;
+    for (int w = 0; w < 3; w++) sess[w] = 32'h0f11_0000 + w;
+    for (int w = 0; w < 2; w++) begin
+      for (int k = 0; k <= FULL_HELD + 1; k++) begin
+        if (k != 1) put(AW_LINE_A, walker[w], sess[w], FULL_BASE + k, t);
+        if (k != 1) t += 8;
+      end
+    end
+    put(AW_LINE_A, FULL_CHAN, sess[2], FULL_BASE, t);
+    t += 8;
+    for (int k = 2; k <= 9; k++) begin
+      put(AW_LINE_A, FULL_CHAN, sess[2], FULL_BASE + k, t);
+      t += 8;
+    end
+    t0 = t + 64;
+    j = FULL_BASE + 10 + FULL_JUMP;
+    put(AW_LINE_B, walker[0], sess[0], FULL_BASE + 1, t0);
+    put(AW_LINE_B, walker[1], sess[1], FULL_BASE + 1, t0 + 8);
+    put(AW_LINE_B, FULL_CHAN, sess[2], FULL_BASE + 1, t0 + 16);
+    put(AW_LINE_A, FULL_CHAN, sess[2], j, t0 + 24);
+    put(AW_LINE_B, FULL_CHAN, sess[2], j, t0 + 32);
+    put(AW_LINE_R, FULL_CHAN, sess[2], j - 1, t0 + 48);
+    put(AW_LINE_R, FULL_CHAN, sess[2], j - 2, t0 + 56);
+    for (int k = 1; k <= FULL_TWINS; k++) begin
+      put(AW_LINE_A, FULL_CHAN, sess[2], j + k, t0 + 96 + 8 * k);
+      put(AW_LINE_B, FULL_CHAN, sess[2], j + k, t0 + 96 + 8 * k);
+      put(AW_LINE_R, FULL_CHAN, sess[2], j + k, t0 + 98 + 8 * k);
+    end
+  endtask
+
+  // a feed A intake head appended with its twin flag, then its feed B twin
+  // appended or freed
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_arb.u_park.append && dut.u_arb.u_park.in_line == AW_LINE_A)
+        full_twin_pending[dut.u_arb.u_park.in_chan] = dut.u_arb.u_park.in_twin;
+      if (dut.u_arb.u_park.append && dut.u_arb.u_park.in_line == AW_LINE_B)
+        full_twin_pending[dut.u_arb.u_park.in_chan] = 1'b0;
+      if (dut.u_arb.u_park.dropped && dut.u_arb.u_park.in_line == AW_LINE_B &&
+          full_twin_pending[dut.u_arb.u_park.in_chan]) begin
+        full_twin_freed++;
+        full_twin_pending[dut.u_arb.u_park.in_chan] = 1'b0;
+      end
+      if (dut.u_arb.u_park.dropped && dut.u_arb.u_park.in_line == AW_LINE_A &&
+          dut.u_arb.u_park.in_twin && !dut.u_arb.u_park.full)
+        full_twin_refused++;
+    end
+  end
+
+  function automatic void park_full_check();
+    $display("store peak %0d; freed A %0d B %0d R %0d; feed A twins refused with one entry free %0d, feed B twins freed behind a stored one %0d; channel %0d applied up to %0d",
+             park_peak, park_freed[0], park_freed[1], park_freed[2], full_twin_refused,
+             full_twin_freed, FULL_CHAN, stub.next_apply[FULL_CHAN]);
+    if (full_twin_freed != 0) tb_fail("a feed B twin was freed behind its stored feed A twin");
+    if (full_twin_refused == 0 || park_freed[1] == 0)
+      tb_fail("the store never met a twin with one entry free, or never filled");
+  endfunction
+
   // forged evidence (RV2-1): B lags A by 15 us and A loses ten single
   // packets on channels 0 to 2. While their holes are open, one forged B frame
   // of the current session arrives on each: E + 10^9, the last sequence, and
@@ -3431,6 +3514,7 @@ module tb_feed_seq;
       "park_worst": sc_park_worst();
       "walk_ahead": sc_walk_ahead();
       "park_race": sc_park_race();
+      "park_full": sc_park_full();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
       "claim_oldest": sc_claim_oldest();

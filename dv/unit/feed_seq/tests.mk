@@ -155,3 +155,7 @@ $(eval $(call feed_seq_test,claim_oldest,1 2))
 # a wait decided in the cycle of the walk's last step, for a packet a window
 # ahead and for an accepted jump claim, swept over the walk's end
 $(eval $(call feed_seq_test,park_race,1 2))
+
+# one waiting channel fills the deferred store with twins on A and B, and a
+# feed A twin meets the store with one entry free
+$(eval $(call feed_seq_test,park_full,1 2))
