@@ -43,7 +43,11 @@ bind aw_feed_arb aw_feed_arb_chk u_aw_feed_arb_chk (
     .ring_we(ring_we_q),
     .wk_ring_re(wk_ring_re),
     .arb_ev_valid(arb_ev_valid),
-    .arb_hole_valid(arb_hole_valid)
+    .arb_hole_valid(arb_hole_valid),
+    .blocked(u_park.blocked_q),
+    .walk_queued(u_judge.ch_walk),
+    .owed(u_judge.ch_owed),
+    .walk_left(u_judge.ch_r)
 );
 
 bind aw_feed_arb_in aw_feed_arb_in_chk u_aw_feed_arb_in_chk (
@@ -151,6 +155,7 @@ bind aw_feed_arb_park aw_feed_arb_park_chk #(
     .in_chan_sel(in_chan_sel),
     .chan_sel_s2(chan_sel_s2),
     .in_div(in_div),
+    .in_twin(in_twin),
     .head_issue(head_issue),
     .use_in(use_in),
     .use_rep(use_rep),
