@@ -25,6 +25,7 @@ dv/sva/aw_risk_pipe_chk.sv
 dv/sva/aw_order_latency_chk.sv
 dv/sva/aw_credit_expo_chk.sv
 dv/sva/aw_credit_limit_chk.sv
+dv/sva/aw_credit_ledger_chk.sv
 dv/sva/aw_exe_parse_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_stale_wd_chk.sv
@@ -38,6 +39,7 @@ dv/sva/aw_gap_slots_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv
 dv/sva/aw_credit_limit_binds.sv
+dv/sva/aw_credit_ledger_binds.sv
 dv/sva/aw_kill_binds.sv
 dv/sva/aw_kill_clear_binds.sv
 dv/sva/aw_kill_gate_binds.sv

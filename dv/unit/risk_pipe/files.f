@@ -23,6 +23,8 @@ dv/sva/aw_exe_parse_chk.sv
 dv/sva/aw_order_binds.sv
 dv/sva/aw_credit_limit_chk.sv
 dv/sva/aw_credit_limit_binds.sv
+dv/sva/aw_credit_ledger_chk.sv
+dv/sva/aw_credit_ledger_binds.sv
 dv/sva/aw_kill_gate_chk.sv
 dv/sva/aw_kill_gate_binds.sv
 dv/unit/risk_pipe/rp_tb_pkg.sv
