@@ -41,6 +41,7 @@ module aw_kill_clear_prop #(
     init_q <= 1'b0;
   end
 
+  wire kc_init_done;
   wire kc_kill_global;
   wire [63:0] kc_kill_client;
   wire [31:0] kc_kill_chan;
@@ -51,7 +52,7 @@ module aw_kill_clear_prop #(
       .clk            (clk),
       .rst_n          (rst_n),
       .sys_ready      (sys_ready),
-      .kc_init_done   (),
+      .kc_init_done   (kc_init_done),
       .ptp_time       (ptp_time),
       .kill_pin       (kill_pin),
       .cfg_pin_scope  (cfg_pin_scope),
@@ -96,13 +97,14 @@ module aw_kill_clear_prop #(
       .kc_pin_room    ()
   );
 
-  // register block's side: a kill or rearm command is one apb write, and
-  // never both
+  // register block's side: a kill or rearm command is one apb write, never
+  // both, and the block is ready only once the map's init pass has ended
   always @(*) begin
     if (rst_n) begin
       assume (!ctl_rearm_valid || ctl_apb_write);
       assume (!ctl_kill_valid || ctl_apb_write);
       assume (!(ctl_kill_valid && ctl_rearm_valid));
+      assume (!sys_ready || kc_init_done);
     end
   end
 
@@ -148,6 +150,55 @@ module aw_kill_clear_prop #(
     end
   end
 
+  // a pin's cause of the rearm being written: the synchronized pin is high
+  // and its map names the scope and target
+  wire [1:0] pin_level = u_dut.pin_level;
+  wire [1:0] pin_cause;
+  reg pair_cause_q;
+
+  genvar p;
+  generate
+    for (p = 0; p < 2; p = p + 1) begin : g_pin
+      assign pin_cause[p] = pin_level[p] &&
+          (cfg_pin_scope[2*p+:2] == ctl_rearm_scope) &&
+          ((ctl_rearm_scope == AW_SCOPE_GLOBAL) || (cfg_pin_target[16*p+:16] == ctl_rearm_target));
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_cause_q <= 1'b0;
+    end else if (rearm_write) begin
+      pair_cause_q <= |pin_cause;
+    end
+  end
+
+  wire pair_clean = pair_second && !pair_cause_q && !(|pin_cause);
+
+  // the unit keeps a pin cause of the first write with the open pair
+  always @(*) begin
+    if (rst_n && pair_open_q && pair_cause_q) begin
+      assert (u_dut.u_rearm.rearm_cause_q);
+    end
+  end
+
+  // an instrument rearm reaches the map only as the second write of a pair
+  // naming it while no pin holds its cause
+  wire map_rearm = u_dut.q_push && (u_dut.q_push_kind == 1'b1);
+
+  always @(*) begin
+    if (rst_n) begin
+      if (map_rearm) begin
+        assert (pair_clean && (ctl_rearm_scope == AW_SCOPE_INST));
+        assert (ctl_rearm_target == {{(16 - $clog2(N_INST)) {1'b0}}, u_dut.q_push_inst});
+      end
+      // the map takes ops only after its init pass
+      if (u_dut.q_push || (|u_dut.pin_map_push) || ready_seen_q) begin
+        assert (u_dut.map_init_done);
+      end
+    end
+  end
+
   // the previous cycle
   reg past_valid_q;
   reg past_pair_q;
@@ -159,7 +210,7 @@ module aw_kill_clear_prop #(
 
   always @(posedge clk) begin
     past_valid_q  <= rst_n;
-    past_pair_q   <= pair_second;
+    past_pair_q   <= pair_clean;
     past_scope_q  <= ctl_rearm_scope;
     past_target_q <= ctl_rearm_target;
     past_global_q <= kc_kill_global;
@@ -168,7 +219,7 @@ module aw_kill_clear_prop #(
   end
 
   // a scalar kill clears only at the edge of the second write of a pair
-  // naming it
+  // naming it, with no pin holding its cause at either write
   integer i;
 
   always @(*) begin
