@@ -12,6 +12,9 @@ bind aw_kill_map aw_kill_inst_chk #(
     .pin_op_valid   (pin_op_valid),
     .pin_op_inst    (pin_op_inst),
     .map_count      (map_count),
+    .q_count        (q_count_q),
+    .q_valid        (q_valid_q),
+    .rmw_busy       (rmw_state_q != RMW_IDLE),
     .rp_kc_rd_valid (rp_kc_rd_valid),
     .rp_kc_rd_inst  (rp_kc_rd_inst),
     .kc_rp_inst_kill(kc_rp_inst_kill)

@@ -12,6 +12,9 @@ module aw_kill_inst_chk #(
     input logic [1:0] pin_op_valid,
     input logic [2*$clog2(N_INST)-1:0] pin_op_inst,
     input logic [Q_CNT_W-1:0] map_count,
+    input logic [Q_CNT_W-1:0] q_count,
+    input logic [Q_DEPTH-1:0] q_valid,
+    input logic rmw_busy,
     input logic rp_kc_rd_valid,
     input logic [$clog2(N_INST)-1:0] rp_kc_rd_inst,
     input logic kc_rp_inst_kill
@@ -72,6 +75,15 @@ module aw_kill_inst_chk #(
   a_inst_kill_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid_q[2] |-> (kc_rp_inst_kill == shadow_q[read_inst_q[2]]));
+
+  // the queue is filled from index 0 up to its count, and a read-modify-write
+  // works on an entry at its head
+  a_queue_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(q_count) <= Q_DEPTH) && (32'(q_valid) == (32'(1) << q_count) - 1));
+
+  a_rmw_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_busy |-> q_valid[0]);
 
   // the callers' side: ops only after the init pass and only into room
   a_map_op_after_init :
