@@ -3,7 +3,7 @@ mode prove
 depth 5
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -I include aw_ram_1r1w.v aw_kill_map.v aw_kill_inst_prop.sv --top aw_kill_inst_prop
