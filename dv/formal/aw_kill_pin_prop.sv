@@ -173,6 +173,7 @@ module aw_kill_pin_prop #(
         if (latch_due[p]) begin
           assert (kill_mapped[p]);
         end
+        cover (latch_due[p]);
       end
     end
   end
