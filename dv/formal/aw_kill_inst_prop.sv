@@ -126,9 +126,21 @@ module aw_kill_inst_prop #(
     end
   end
 
+  // a kill read, then read cleared
+  reg killed_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      killed_seen_q <= 1'b0;
+    end else if (answer_valid && kc_rp_inst_kill) begin
+      killed_seen_q <= 1'b1;
+    end
+  end
+
   always @(*) begin
     if (rst_n && answer_valid) begin
       assert (kc_rp_inst_kill == shadow_d1_q);
+      cover (killed_seen_q && !kc_rp_inst_kill);
     end
   end
 
