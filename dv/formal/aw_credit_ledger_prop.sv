@@ -266,6 +266,9 @@ module aw_credit_ledger_prop (
       if (rp_expo_valid && read_watch_q) begin
         assert (rp_expo_value == read_ledger_q);
       end
+      cover (reserve);
+      cover (release_due && release_fits && (rel_amount_q[0] != 0));
+      cover (release_due && !release_fits);
     end
   end
 
