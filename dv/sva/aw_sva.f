@@ -17,6 +17,9 @@ dv/sva/aw_gap_rec_chk.sv
 dv/sva/aw_inst_tbl_chk.sv
 dv/sva/aw_kill_ctl_chk.sv
 dv/sva/aw_kill_clear_chk.sv
+dv/sva/aw_kill_rearm_chk.sv
+dv/sva/aw_kill_inst_chk.sv
+dv/sva/aw_kill_pin_chk.sv
 dv/sva/aw_kill_gate_chk.sv
 dv/sva/aw_line_rx_chk.sv
 dv/sva/aw_msg_dec_chk.sv
@@ -26,6 +29,7 @@ dv/sva/aw_risk_pipe_chk.sv
 dv/sva/aw_order_latency_chk.sv
 dv/sva/aw_credit_expo_chk.sv
 dv/sva/aw_credit_limit_chk.sv
+dv/sva/aw_credit_ledger_chk.sv
 dv/sva/aw_exe_parse_chk.sv
 dv/sva/aw_skid_chk.sv
 dv/sva/aw_stale_wd_chk.sv
@@ -39,8 +43,12 @@ dv/sva/aw_gap_slots_binds.sv
 dv/sva/aw_line_rx_binds.sv
 dv/sva/aw_order_binds.sv
 dv/sva/aw_credit_limit_binds.sv
+dv/sva/aw_credit_ledger_binds.sv
 dv/sva/aw_kill_binds.sv
 dv/sva/aw_kill_clear_binds.sv
+dv/sva/aw_kill_rearm_binds.sv
+dv/sva/aw_kill_inst_binds.sv
+dv/sva/aw_kill_pin_binds.sv
 dv/sva/aw_kill_gate_binds.sv
 dv/sva/aw_pkt_buf_binds.sv
 dv/sva/aw_stale_wd_binds.sv
