@@ -3,7 +3,8 @@ const
   LEN: 6;
   F1: 6;
   F2: 7;
-  NONE: 8;
+  F3: 8;
+  NONE: 9;
   FSEQ: 8;
   FSUCC: 11;
   NAH: 2;
@@ -31,12 +32,17 @@ const
   REQUEST_DUE: true;
   CLAIM_KINDS: 2;
   JUMP_KEEPS_SESSION: true;
+  -- true: a forged low packet of the new session may also reach the line that confirms a session claim
+  CONFIRM_LOW: false;
+  -- true: every resync clears both lines' claims
+  RESYNC_CLEARS: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   LATE_COPY: false;
 
   -- cut for run time: one channel, one gap slot with two buffer lists, one retry, no late copy on a line,
-  -- one forged claim with one successor and no watermark crossing; line A never dies;
+  -- one forged claim with one successor, one forged low packet of the new session and no watermark
+  -- crossing; line A never dies;
   -- middle splits of a hole, descriptor reuse and message splitting inside a packet are not modeled
 
 type
@@ -123,6 +129,13 @@ type
     sess: sess_t;
   end;
 
+  -- highest current-session sequence below E + W that a line delivered since the last resync; without
+  -- the late copy a line delivers them in increasing order, so it is kept only with LATE_COPY
+  last_t: record
+    valid: boolean;
+    seq: seq_t;
+  end;
+
   watch_t: record
     valid: boolean;
     aged: boolean;
@@ -153,6 +166,7 @@ var
   gen: gen_t;
   ring: array [slot_t] of ring_t;
   claim: array [line_t] of array [kind_t] of claim_t;
+  last: array [line_t] of last_t;
   ah: array [ah_t] of ahole_t;
   watch: watch_t;
 
@@ -173,12 +187,14 @@ var
   cf: seq_t;
   low1: idx_t;
 
--- stream: session 0 carries 1..4, session 1 restarts at 2, and line A may forge two packets
+-- stream: session 0 carries 1..4, session 1 restarts at 2, line A may forge two packets and
+-- either line one packet of session 1 below its true start
 function InStream(i: idx_t): boolean;
 begin
   if i < LEN then return true; endif;
   if i = F1 then return f1_sent; endif;
   if i = F2 then return f2_sent; endif;
+  if i = F3 then return true; endif;
   return false;
 end;
 
@@ -186,6 +202,7 @@ function SessOf(i: idx_t): sess_t;
 begin
   if i < 4 then return 0; endif;
   if i < LEN then return 1; endif;
+  if i = F3 then return 1; endif;
   return fsess;
 end;
 
@@ -194,7 +211,8 @@ begin
   if i < 4 then return i + 1; endif;
   if i < LEN then return i - 2; endif;
   if i = F1 then return FSEQ; endif;
-  return FSUCC;
+  if i = F2 then return FSUCC; endif;
+  return 1;
 end;
 
 function IdxOf(s: sess_t; n: seq_t): idx_t;
@@ -423,6 +441,12 @@ begin
   endfor;
 end;
 
+procedure ClearLast(l: line_t);
+begin
+  last[l].valid := false;
+  undefine last[l].seq;
+end;
+
 -- a line keeps a jump claim and a session claim apart, so neither displaces the other
 function KindOf(ps: sess_t): kind_t;
 begin
@@ -557,6 +581,13 @@ begin
   E := ne;
   cn := ne;
   ClearWatch();
+  ClearLast(0);
+  ClearLast(1);
+
+  if RESYNC_CLEARS then
+    ClearClaim(0);
+    ClearClaim(1);
+  endif;
 
   -- what is still waiting is stale only behind a hole of the new epoch
   for j: 0..NONE-1 do
@@ -615,7 +646,7 @@ begin
   DeclareRange(lo, h);
 end;
 
--- the other line shows it lost the hole at E too
+-- the other line shows it lost the hole at E too, and a slot is free
 procedure Evidence(l: line_t; s: seq_t);
 var more: boolean;
 begin
@@ -623,7 +654,7 @@ begin
   while more do
     more := false;
     for r: ah_t do
-      if !more & ah[r].valid & ah[r].lo = E & ah[r].rl != l & s > ah[r].hi & DeclareReady(r) then
+      if !more & ah[r].valid & ah[r].lo = E & ah[r].rl != l & s > ah[r].hi & !gap.valid & FreeList() then
         Declare(r);
         more := true;
       endif;
@@ -774,6 +805,9 @@ begin
     return;
   endif;
 
+  -- a session claim stays at the first packet its line delivered in the new session
+  if claim[l][k].valid & claim[l][k].sess = ps & ps != sess then return; endif;
+
   claim[l][k].valid := true;
   claim[l][k].aged := false;
   claim[l][k].seq := s;
@@ -829,16 +863,19 @@ begin
   endif;
 
   -- contradiction of claims
-  if ps = sess & s >= E & s < E + W then
-    if FIX_CLAIM & !CLEAR_OWN then
-      ClearClaim(0);
-      ClearClaim(1);
-    else
-      ClearClaim(l);
+  if !CLEAR_OWN then
+    if ps = sess & s >= E & s < E + W then
+      if FIX_CLAIM then ClearClaim(0); ClearClaim(1); else ClearClaim(l); endif;
+    endif;
+  elsif ps = sess & s < E + W & (!last[l].valid | s > last[l].seq) then
+    ClearClaim(l);
+    if LATE_COPY then
+      last[l].valid := true;
+      last[l].seq := s;
     endif;
   endif;
 
-  if EVIDENCE & ps = sess then Evidence(l, s); endif;
+  if EVIDENCE & ps = sess & s < E + W & s <= hi then Evidence(l, s); endif;
 
   if ps = sess & s >= E then ClearWatch(); endif;
 
@@ -947,6 +984,21 @@ begin
   Feed(0, F2);
 end;
 
+-- a packet of session 1 below its true start, sent any number of times while a line's session claim of it
+-- waits; it reaches the line that holds the claim, and with CONFIRM_LOW also the other line
+ruleset l: line_t do
+  rule "line carries a forged low packet of the new session"
+    sess = 0 & Live(l)
+    & exists m: line_t do
+        claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1 & (m = l | CONFIRM_LOW)
+        & !(claim[1 - m][KindOf(1)].valid & claim[1 - m][KindOf(1)].sess = 1)
+      endexists
+  ==>
+  begin
+    Feed(l, F3);
+  end;
+end;
+
 -- live lines bring nothing at or above E for the line timeout
 rule "line timeout of packets below E"
   watch.valid & !watch.aged & AboveStream()
@@ -995,7 +1047,7 @@ rule "recovery delivers"
   rcv.active
 ==>
 begin
-  if gap.valid & rcv.sess = sess & rcv.next = gap.next & rcv.next <= gap.hi & IdxOf(sess, rcv.next) != NONE then
+  if gap.valid & rcv.sess = sess & rcv.next = gap.next & rcv.next <= gap.hi & IdxOf(sess, rcv.next) < LEN then
     GapAppend(rcv.next);
   endif;
   if rcv.next = rcv.hi then
@@ -1108,6 +1160,9 @@ begin
   endfor;
   for r: ah_t do
     ah[r].valid := false;
+  endfor;
+  for l: line_t do
+    last[l].valid := false;
   endfor;
   watch.valid := false;
   watch.aged := false;
