@@ -34,7 +34,8 @@ const
   JUMP_KEEPS_SESSION: true;
   -- true: a forged low packet of the new session may also reach the line that confirms a session claim
   CONFIRM_LOW: false;
-  -- true: every resync clears both lines' claims
+  -- true: every resync of the arbiter's own (hole records full, lines below E, a claim's range too large)
+  -- clears both lines' claims
   RESYNC_CLEARS: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
@@ -584,7 +585,7 @@ begin
   ClearLast(0);
   ClearLast(1);
 
-  if RESYNC_CLEARS then
+  if RESYNC_CLEARS & (c = C_HOLES | c = C_BELOW | c = C_LARGE) then
     ClearClaim(0);
     ClearClaim(1);
   endif;
