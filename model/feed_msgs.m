@@ -37,6 +37,9 @@ const
   -- true: every resync of the arbiter's own (hole records full, lines below E, a claim's range too large)
   -- clears both lines' claims
   RESYNC_CLEARS: false;
+  -- true: a confirming packet below the claim needs its own line level with E, and one at or above the claim
+  -- needs the claim to have been made while its line was level
+  LEVEL_CONFIRM: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   LATE_COPY: false;
@@ -128,6 +131,7 @@ type
     aged: boolean;
     seq: seq_t;
     sess: sess_t;
+    level: boolean;
   end;
 
   -- highest current-session sequence below E + W that a line delivered since the last resync; without
@@ -439,7 +443,15 @@ begin
     claim[l][k].aged := false;
     undefine claim[l][k].seq;
     undefine claim[l][k].sess;
+    undefine claim[l][k].level;
   endfor;
+end;
+
+-- a line is level with E when it delivered no current-session packet since the last resync, or one at E - 1
+-- or above
+function Level(l: line_t): boolean;
+begin
+  return !last[l].valid | last[l].seq + 1 >= E;
 end;
 
 procedure ClearLast(l: line_t);
@@ -747,6 +759,7 @@ begin
       claim[o][0].aged := false;
       undefine claim[o][0].seq;
       undefine claim[o][0].sess;
+      undefine claim[o][0].level;
     endfor;
   else
     ClearClaim(0);
@@ -783,7 +796,7 @@ begin
   -- confirmation by the other line
   if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps & (ps != sess | claim[o][k].seq >= E + W) then
     if claim[o][k].seq > s then d := claim[o][k].seq - s; else d := s - claim[o][k].seq; endif;
-    if d < W then
+    if d < W & (!LEVEL_CONFIRM | (s < claim[o][k].seq & Level(l)) | (s >= claim[o][k].seq & claim[o][k].level)) then
       if claim[o][k].seq < s then Accept(l, ps, s, i, claim[o][k].seq); else Accept(l, ps, s, i, s); endif;
       return;
     endif;
@@ -813,6 +826,7 @@ begin
   claim[l][k].aged := false;
   claim[l][k].seq := s;
   claim[l][k].sess := ps;
+  claim[l][k].level := !LEVEL_CONFIRM | Level(l);
 end;
 
 -- a packet judged after a resync that moved E
@@ -870,7 +884,7 @@ begin
     endif;
   elsif ps = sess & s < E + W & (!last[l].valid | s > last[l].seq) then
     ClearClaim(l);
-    if LATE_COPY then
+    if LATE_COPY | LEVEL_CONFIRM then
       last[l].valid := true;
       last[l].seq := s;
     endif;
