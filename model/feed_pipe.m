@@ -4,16 +4,17 @@
 --   the walk moves one position of one channel on even cycles while the operation queue has room, which
 --   is not modeled, so any even cycle can hold the walk; walks run in the order their channels entered
 --   the walk queue, and a channel is queued when its walk count leaves zero
---   the deferred store is one FIFO shared by the channels; it is read on odd cycles, the entry after the
---   head during the s2 of a replay; an entry appended in the cycle of its read is read again two cycles
---   later, and a replay that is not popped costs the next slot its replay
+--   the deferred store is one FIFO shared by the channels; it is read on even cycles into a head register
+--   loaded on the odd cycle after; the s1 of a replay reads the entry after it, which is loaded only when the
+--   replay is popped, so a replay that is not popped stays in the register; an entry appended in the cycle
+--   of its read is read again at the next even cycle
 -- slot priority on an even cycle: a declaration request of the scan, the intake head when its channel is
 -- not diverted (or the store is full), the store head when read and its channel is not blocked; the intake
 -- head of a diverted channel is appended to the store without a slot when the store is not full
 -- waits, the only stalls: a resync while the walk count is not zero; a ring write a window or more ahead of
 -- the walk; a fill candidate while a declaration is marked; a second declaration while one is marked or
--- while W or more positions are left to walk. A wait parks the descriptor and blocks its channel, and the
--- walk clears the flag when it ends or issues the marked declaration
+-- while W or more positions are left to walk. A wait parks the descriptor and blocks its channel, and every
+-- step of the channel's walk clears the flag
 -- a verdict pops the descriptor; a declaration or a resync leaves it for the next slot to look at again
 -- a late descriptor stands for one whose ingress time is past the deadline of every hole it meets
 const
@@ -97,8 +98,9 @@ var
   -- deferred store
   st: array [0..DEPTH-1] of desc_t;
   stn: 0..DEPTH;
+  headv: boolean;
+  hidx: 0..DEPTH-1;
   rdok: boolean;
-  rdidx: 0..DEPTH-1;
   cnt: array [ch_t] of 0..DEPTH;
   blocked: array [ch_t] of boolean;
 
@@ -355,11 +357,10 @@ begin
     mark[c].valid := false;
     undefine mark[c].lo;
     undefine mark[c].hi;
-    blocked[c] := false;
   endif;
   ClearEntry(ring[c][k]);
+  blocked[c] := false;
   if wc[c] = 0 then
-    blocked[c] := false;
     wbusy := false;
     undefine wch;
   endif;
@@ -384,10 +385,13 @@ begin
   elsif inn > 0 & full then
     slot.kind := S_DROP;
     slot.d := inq[0];
-  elsif rdok & stn > rdidx & !blocked[st[rdidx].ch] then
+  elsif headv & !blocked[st[hidx].ch] then
     slot.kind := S_REP;
-    slot.d := st[rdidx];
+    slot.d := st[hidx];
   endif;
+
+  -- store read: the head, or the entry after a replay's
+  if slot.kind = S_REP then rdok := stn >= 2; else rdok := stn >= 1; endif;
 
   -- diversion without a slot
   if inn > 0 & Diverted(inq[0].ch) & !full then
@@ -402,11 +406,9 @@ end;
 
 procedure Odd();
 var r: look_t;
-var fill: 0..DEPTH;
 var spec: boolean;
 var popped: boolean;
 begin
-  fill := stn;
   spec := slot.kind = S_REP;
   popped := false;
 
@@ -442,20 +444,19 @@ begin
   undefine slot;
   slot.kind := S_NONE;
 
-  -- store read, speculative during a replay's s2
+  -- head register load
   if spec & !popped & ROLLBACK then
-    rdok := false;
+    headv := true;
+    hidx := 0;
   elsif spec & !popped then
-    rdok := fill >= 2;
-    rdidx := 1;
-  elsif spec then
-    rdok := fill >= 2;
-    rdidx := 0;
+    headv := rdok;
+    hidx := 1;
   else
-    rdok := fill >= 1;
-    rdidx := 0;
+    headv := rdok;
+    hidx := 0;
   endif;
-  if !rdok then undefine rdidx; endif;
+  if !headv then undefine hidx; endif;
+  rdok := false;
 end;
 
 procedure Clock(hold: boolean);
@@ -564,6 +565,7 @@ begin
   reqv := false;
   slot.kind := S_NONE;
   stn := 0;
+  headv := false;
   rdok := false;
 end;
 
