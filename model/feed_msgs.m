@@ -40,6 +40,8 @@ const
   -- true: a confirming packet below the claim needs its own line level with E, and one at or above the claim
   -- needs the claim to have been made while its line was level
   LEVEL_CONFIRM: false;
+  -- true: an aged claim is accepted only at the successor of its line's previous packet of the claim
+  AGED_NEXT: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   LATE_COPY: false;
@@ -132,6 +134,7 @@ type
     seq: seq_t;
     sess: sess_t;
     level: boolean;
+    next: seq_t;
   end;
 
   -- highest current-session sequence below E + W that a line delivered since the last resync; without
@@ -444,6 +447,7 @@ begin
     undefine claim[l][k].seq;
     undefine claim[l][k].sess;
     undefine claim[l][k].level;
+    undefine claim[l][k].next;
   endfor;
 end;
 
@@ -760,6 +764,7 @@ begin
       undefine claim[o][0].seq;
       undefine claim[o][0].sess;
       undefine claim[o][0].level;
+      undefine claim[o][0].next;
     endfor;
   else
     ClearClaim(0);
@@ -804,8 +809,8 @@ begin
 
   -- successor on the claiming line
   if claim[l][k].valid & claim[l][k].sess = ps & s > claim[l][k].seq then
-    if FIX_CLAIM & claim[l][k].aged then
-      if i >= LEN then forged_ok := true; endif;
+    if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
+      if i >= LEN & !AGED_NEXT then forged_ok := true; endif;
       Accept(l, ps, s, i, claim[l][k].seq);
       return;
     endif;
@@ -813,9 +818,10 @@ begin
       Accept(l, ps, s, i, claim[l][k].seq);
       return;
     endif;
-    if claim[l][k].aged then
+    if claim[l][k].aged & !AGED_NEXT then
       error "uncontradicted claim renewed after the line timeout";
     endif;
+    if AGED_NEXT & s < 15 then claim[l][k].next := s + 1; endif;
     return;
   endif;
 
@@ -827,6 +833,7 @@ begin
   claim[l][k].seq := s;
   claim[l][k].sess := ps;
   claim[l][k].level := !LEVEL_CONFIRM | Level(l);
+  if AGED_NEXT then claim[l][k].next := s + 1; endif;
 end;
 
 -- a packet judged after a resync that moved E
