@@ -3,7 +3,8 @@ const
   LEN: 6;
   F1: 6;
   F2: 7;
-  NONE: 8;
+  F3: 8;
+  NONE: 9;
   FSEQ: 8;
   FSUCC: 11;
   NAH: 2;
@@ -31,12 +32,23 @@ const
   REQUEST_DUE: true;
   CLAIM_KINDS: 2;
   JUMP_KEEPS_SESSION: true;
+  -- true: a forged low packet of the new session may also reach the line that confirms a session claim
+  CONFIRM_LOW: false;
+  -- true: every resync of the arbiter's own (hole records full, lines below E, a claim's range too large)
+  -- clears both lines' claims
+  RESYNC_CLEARS: false;
+  -- true: a confirming packet below the claim needs its own line level with E, and one at or above the claim
+  -- needs the claim to have been made while its line was level
+  LEVEL_CONFIRM: false;
+  -- true: an aged claim is accepted only at the successor of its line's previous packet of the claim
+  AGED_NEXT: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   LATE_COPY: false;
 
   -- cut for run time: one channel, one gap slot with two buffer lists, one retry, no late copy on a line,
-  -- one forged claim with one successor and no watermark crossing; line A never dies;
+  -- one forged claim with one successor, one forged low packet of the new session and no watermark
+  -- crossing; line A never dies;
   -- middle splits of a hole, descriptor reuse and message splitting inside a packet are not modeled
 
 type
@@ -121,6 +133,15 @@ type
     aged: boolean;
     seq: seq_t;
     sess: sess_t;
+    level: boolean;
+    next: seq_t;
+  end;
+
+  -- highest current-session sequence below E + W that a line delivered since the last resync; without
+  -- the late copy a line delivers them in increasing order, so it is kept only with LATE_COPY
+  last_t: record
+    valid: boolean;
+    seq: seq_t;
   end;
 
   watch_t: record
@@ -153,6 +174,7 @@ var
   gen: gen_t;
   ring: array [slot_t] of ring_t;
   claim: array [line_t] of array [kind_t] of claim_t;
+  last: array [line_t] of last_t;
   ah: array [ah_t] of ahole_t;
   watch: watch_t;
 
@@ -173,12 +195,14 @@ var
   cf: seq_t;
   low1: idx_t;
 
--- stream: session 0 carries 1..4, session 1 restarts at 2, and line A may forge two packets
+-- stream: session 0 carries 1..4, session 1 restarts at 2, line A may forge two packets and
+-- either line one packet of session 1 below its true start
 function InStream(i: idx_t): boolean;
 begin
   if i < LEN then return true; endif;
   if i = F1 then return f1_sent; endif;
   if i = F2 then return f2_sent; endif;
+  if i = F3 then return true; endif;
   return false;
 end;
 
@@ -186,6 +210,7 @@ function SessOf(i: idx_t): sess_t;
 begin
   if i < 4 then return 0; endif;
   if i < LEN then return 1; endif;
+  if i = F3 then return 1; endif;
   return fsess;
 end;
 
@@ -194,7 +219,8 @@ begin
   if i < 4 then return i + 1; endif;
   if i < LEN then return i - 2; endif;
   if i = F1 then return FSEQ; endif;
-  return FSUCC;
+  if i = F2 then return FSUCC; endif;
+  return 1;
 end;
 
 function IdxOf(s: sess_t; n: seq_t): idx_t;
@@ -420,7 +446,22 @@ begin
     claim[l][k].aged := false;
     undefine claim[l][k].seq;
     undefine claim[l][k].sess;
+    undefine claim[l][k].level;
+    undefine claim[l][k].next;
   endfor;
+end;
+
+-- a line is level with E when it delivered no current-session packet since the last resync, or one at E - 1
+-- or above
+function Level(l: line_t): boolean;
+begin
+  return !last[l].valid | last[l].seq + 1 >= E;
+end;
+
+procedure ClearLast(l: line_t);
+begin
+  last[l].valid := false;
+  undefine last[l].seq;
 end;
 
 -- a line keeps a jump claim and a session claim apart, so neither displaces the other
@@ -557,6 +598,13 @@ begin
   E := ne;
   cn := ne;
   ClearWatch();
+  ClearLast(0);
+  ClearLast(1);
+
+  if RESYNC_CLEARS & (c = C_HOLES | c = C_BELOW | c = C_LARGE) then
+    ClearClaim(0);
+    ClearClaim(1);
+  endif;
 
   -- what is still waiting is stale only behind a hole of the new epoch
   for j: 0..NONE-1 do
@@ -615,7 +663,7 @@ begin
   DeclareRange(lo, h);
 end;
 
--- the other line shows it lost the hole at E too
+-- the other line shows it lost the hole at E too, and a slot is free
 procedure Evidence(l: line_t; s: seq_t);
 var more: boolean;
 begin
@@ -623,7 +671,7 @@ begin
   while more do
     more := false;
     for r: ah_t do
-      if !more & ah[r].valid & ah[r].lo = E & ah[r].rl != l & s > ah[r].hi & DeclareReady(r) then
+      if !more & ah[r].valid & ah[r].lo = E & ah[r].rl != l & s > ah[r].hi & !gap.valid & FreeList() then
         Declare(r);
         more := true;
       endif;
@@ -715,6 +763,8 @@ begin
       claim[o][0].aged := false;
       undefine claim[o][0].seq;
       undefine claim[o][0].sess;
+      undefine claim[o][0].level;
+      undefine claim[o][0].next;
     endfor;
   else
     ClearClaim(0);
@@ -751,7 +801,7 @@ begin
   -- confirmation by the other line
   if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps & (ps != sess | claim[o][k].seq >= E + W) then
     if claim[o][k].seq > s then d := claim[o][k].seq - s; else d := s - claim[o][k].seq; endif;
-    if d < W then
+    if d < W & (!LEVEL_CONFIRM | (s < claim[o][k].seq & Level(l)) | (s >= claim[o][k].seq & claim[o][k].level)) then
       if claim[o][k].seq < s then Accept(l, ps, s, i, claim[o][k].seq); else Accept(l, ps, s, i, s); endif;
       return;
     endif;
@@ -759,8 +809,8 @@ begin
 
   -- successor on the claiming line
   if claim[l][k].valid & claim[l][k].sess = ps & s > claim[l][k].seq then
-    if FIX_CLAIM & claim[l][k].aged then
-      if i >= LEN then forged_ok := true; endif;
+    if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
+      if i >= LEN & !AGED_NEXT then forged_ok := true; endif;
       Accept(l, ps, s, i, claim[l][k].seq);
       return;
     endif;
@@ -768,16 +818,22 @@ begin
       Accept(l, ps, s, i, claim[l][k].seq);
       return;
     endif;
-    if claim[l][k].aged then
+    if claim[l][k].aged & !AGED_NEXT then
       error "uncontradicted claim renewed after the line timeout";
     endif;
+    if AGED_NEXT & s < 15 then claim[l][k].next := s + 1; endif;
     return;
   endif;
+
+  -- a session claim stays at the first packet its line delivered in the new session
+  if claim[l][k].valid & claim[l][k].sess = ps & ps != sess then return; endif;
 
   claim[l][k].valid := true;
   claim[l][k].aged := false;
   claim[l][k].seq := s;
   claim[l][k].sess := ps;
+  claim[l][k].level := !LEVEL_CONFIRM | Level(l);
+  if AGED_NEXT then claim[l][k].next := s + 1; endif;
 end;
 
 -- a packet judged after a resync that moved E
@@ -829,16 +885,19 @@ begin
   endif;
 
   -- contradiction of claims
-  if ps = sess & s >= E & s < E + W then
-    if FIX_CLAIM & !CLEAR_OWN then
-      ClearClaim(0);
-      ClearClaim(1);
-    else
-      ClearClaim(l);
+  if !CLEAR_OWN then
+    if ps = sess & s >= E & s < E + W then
+      if FIX_CLAIM then ClearClaim(0); ClearClaim(1); else ClearClaim(l); endif;
+    endif;
+  elsif ps = sess & s < E + W & (!last[l].valid | s > last[l].seq) then
+    ClearClaim(l);
+    if LATE_COPY | LEVEL_CONFIRM then
+      last[l].valid := true;
+      last[l].seq := s;
     endif;
   endif;
 
-  if EVIDENCE & ps = sess then Evidence(l, s); endif;
+  if EVIDENCE & ps = sess & s < E + W & s <= hi then Evidence(l, s); endif;
 
   if ps = sess & s >= E then ClearWatch(); endif;
 
@@ -947,6 +1006,21 @@ begin
   Feed(0, F2);
 end;
 
+-- a packet of session 1 below its true start, sent any number of times while a line's session claim of it
+-- waits; it reaches the line that holds the claim, and with CONFIRM_LOW also the other line
+ruleset l: line_t do
+  rule "line carries a forged low packet of the new session"
+    sess = 0 & Live(l)
+    & exists m: line_t do
+        claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1 & (m = l | CONFIRM_LOW)
+        & !(claim[1 - m][KindOf(1)].valid & claim[1 - m][KindOf(1)].sess = 1)
+      endexists
+  ==>
+  begin
+    Feed(l, F3);
+  end;
+end;
+
 -- live lines bring nothing at or above E for the line timeout
 rule "line timeout of packets below E"
   watch.valid & !watch.aged & AboveStream()
@@ -995,7 +1069,7 @@ rule "recovery delivers"
   rcv.active
 ==>
 begin
-  if gap.valid & rcv.sess = sess & rcv.next = gap.next & rcv.next <= gap.hi & IdxOf(sess, rcv.next) != NONE then
+  if gap.valid & rcv.sess = sess & rcv.next = gap.next & rcv.next <= gap.hi & IdxOf(sess, rcv.next) < LEN then
     GapAppend(rcv.next);
   endif;
   if rcv.next = rcv.hi then
@@ -1108,6 +1182,9 @@ begin
   endfor;
   for r: ah_t do
     ah[r].valid := false;
+  endfor;
+  for l: line_t do
+    last[l].valid := false;
   endfor;
   watch.valid := false;
   watch.aged := false;
