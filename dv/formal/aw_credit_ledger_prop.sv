@@ -230,6 +230,7 @@ module aw_credit_ledger_prop (
   wire [REL_DEPTH:0] held_fill = ({{REL_DEPTH{1'b0}}, 1'b1} << held_count) - 1'b1;
   wire [W-1:0] s1_amount = rel_amount_q[0];
   wire [W/2:0] s1_diff_lo = {1'b0, ledger_q[W/2-1:0]} - {1'b0, s1_amount[W/2-1:0]};
+  wire [W/2:0] s1_diff_hi = {1'b0, ledger_q[W-1:W/2]} - {1'b0, s1_amount[W-1:W/2]};
   integer m;
 
   always @(*) begin
@@ -241,9 +242,9 @@ module aw_credit_ledger_prop (
       assert (rel_valid_q == held_fill[REL_DEPTH-1:0]);
       if (s1_valid) begin
         assert (rel_watch_q[0] == (u_expo.rel_client_s1 == watch));
-        assert (u_expo.rel_amount_hi_s1 == s1_amount[W-1:W/2]);
+        assert (u_expo.rel_hi_plain_s1 - u_expo.rel_hi_borrow_s1 == {{(W / 2) {1'b0}}, 1'b1});
         if (rel_watch_q[0]) begin
-          assert (u_expo.rel_expo_hi_s1 == ledger_q[W-1:W/2]);
+          assert (u_expo.rel_hi_plain_s1 == s1_diff_hi);
           assert ({u_expo.rel_borrow_s1, u_expo.rel_diff_lo_s1} == s1_diff_lo);
         end
       end
