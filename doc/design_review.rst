@@ -38,7 +38,8 @@ Plan review
        completed sweep pass, and a write whose epoch lags its channel's sets the stale flag.
      - Stale flag on lagging writes: ``inst_tbl_random``; the sweeper marks every lagging entry and keeps it
        stale across 16 advances: ``inst_tbl_sweep``, ``inst_tbl_sweep_1k``; the advance limit and the deferred
-       advance with the channel dark: ``gap_rec_resync``. No top-level test runs 16 resyncs of one channel.
+       advance with the channel dark: ``gap_rec_resync``; 17 resyncs of one channel in a row at the top level,
+       advances 16 and 17 owed to the sweep: ``feed_sweep_owed``.
    * - DR-03
      - With feed B down, one forged far-future packet on feed A is accepted, and every real packet is then
        dropped as a duplicate forever.
@@ -125,7 +126,8 @@ Plan review
      - At least 32 hole records per channel with 11-bit offsets, and overflow resyncs the channel.
      - ``feed_seq_holes`` (splits at both edges and inside, a 33rd reveal and a split of the 32nd record),
        ``feed_holes33`` at the top level; the watchdog's own records and overflow mark: ``ctrl_wd``,
-       ``top_recovery``.
+       ``top_recovery``, ``top_cov_overflow`` (40 holes behind a gap declared by time, 9 beyond the 32 records,
+       with ``WD_OVERFLOW`` and event 0x0B against the watchdog model).
 
 Second review
 -------------
@@ -287,7 +289,8 @@ architecture and this specification.
      - high
      - A quote carries the trading status in byte 4 and sets the halted flag as a status or snapshot does (only
        the value 1 halts), so a quote after a resync restores the status with the prices.
-     - ``inst_tbl_random``, ``inst_tbl_1k`` (quotes with status 0, 1 and above 1, against the bench model).
+     - ``inst_tbl_random``, ``inst_tbl_1k`` (quotes with status 0, 1 and above 1, against the bench model),
+       ``top_quote_status`` (a quote, a status and a snapshot with status 2 and 255 are dropped under MSG).
    * - RV-10
      - A session change resyncs to a low sequence, the watchdog removes only the holes below it, and the old
        session's holes block the channel until the new session passes them.
@@ -300,11 +303,14 @@ architecture and this specification.
        drop frames under NO_CELL on every line, and one forged packet during a walk causes joint losses on
        every channel.
      - high
-     - Planned, not built: per-channel parked lists with replay and a tail register that keeps the watchdog's
-       older hole open (``doc/architecture.rst``, Planned intake without stalls), checked in
-       ``model/feed_pipe.m`` with ``PARK`` set. Its review found the faults RV2-5 to RV2-8, RV2-11 and RV2-13,
-       which must be fixed before its RTL. Listed in the README's known issues.
-     - ``feed_seq_stall_free`` and ``feed_walk`` (both fail and are listed as known issues).
+     - A descriptor that waits for its own channel's walk, resync or declaration is set aside in a shared
+       deferred store of 1,024 entries and replayed in order, and the intake moves on (``doc/architecture.rst``,
+       Deferred intake). A full store frees the descriptor and counts it under NO_CELL. Checked in
+       ``model/feed_pipe.m`` (shared deferred store, no counterexample).
+     - ``feed_seq_stall_free`` (no frame refused; resync 2,052 cycles after the walk's first move against a bound
+       of 3,566), ``feed_seq_park_worst``, ``feed_stall_free`` (three lines at full rate over 32 channels, every
+       other channel exact with no request), ``feed_walk``; assertions ``a_park_order``, ``a_park_entry``,
+       ``a_replay_unblocked`` and ``a_intake_undiverted`` in ``aw_feed_arb_park_chk``.
    * - RV-12
      - The specification and the plan disagreed on the NO_CELL rule of the intake credit, on the declaration of
        an accepted claim's hole and on event losses at capture.
@@ -473,16 +479,41 @@ Verification findings
        there, because an accepted claim resyncs at the lower of the claim and the accepting packet, and the range
        below the true start is requested and never answered.
      - medium
-     - None in this release (README known issues).
-     - ``feed_seq_claim_down_other`` (fails, listed).
+     - The resync point moves below a claim only to a packet of a line that is level with ``E``, and a claim made
+       while its line was not level is confirmed only from below. A forged packet on a level line still
+       confirms (MF-5).
+     - ``feed_seq_claim_down_other``, ``feed_claim_low``, ``feed_seq_claim_lower``.
+   * - VF-12
+     - An uncontradicted claim was accepted at any later packet of its line after the line timeout. A forged
+       packet 1,000,000 above an ageing session claim resynced the channel with cause 2 at the forged sequence.
+     - high
+     - Ageing accepts a claim only at the claiming line's next successor. With that rule and confirmation within
+       1,024, no claim range exceeds 4,096, so resync cause 2 is no longer reached.
+     - ``feed_seq_claim_aged_forged`` (fails before the fix), ``feed_seq_claim_far``, ``feed_seq_claim_timeout``.
+       ``top_claim_gap_large`` still expects the old rule and is listed.
+   * - VF-13
+     - With one claim per line, a forged old-session jump on the leading line replaced its session claim, and
+       new-session packets lost only on the other line were skipped (``CLAIM_KINDS``). An accepted jump that
+       cleared every claim lost a waiting session claim's dropped packets (``JUMP_KEEPS_SESSION``).
+     - high
+     - Each line keeps a jump claim and a session claim apart. An accepted jump clears only jump claims, a line's
+       own current-session packet clears both of its claims, and the watchdog gets the time of the claim made
+       first.
+     - ``feed_seq_claim_kinds`` (fails on the one-claim design), ``feed_claim_kinds``, ``feed_seq_claim_oldest``,
+       ``feed_seq_claim_lag``; assertions ``a_keep_sess``, ``a_open_oldest`` and ``a_clear_none_left``.
+   * - VF-14
+     - A quote with a trading status above 1 cleared the halted flag.
+     - medium
+     - Such a quote is malformed and its frame is dropped under MSG, as a status or snapshot is.
+     - ``top_quote_status``, ``line_rx_causes``; assertion ``a_status_known`` in ``aw_msg_dec_chk``.
 
 Review of the intake, declaration and session plan
 --------------------------------------------------
 
 The plan for intake that no channel can stall, declaration by evidence and the session change under skew was
 reviewed, before its RTL was complete, by a reviewer who had no part in it and read only the requirements, the
-plan and the specification. The parked intake was not built in this release, so its findings stand against the
-plan.
+plan and the specification. The intake was then built as one shared deferred store instead of per-channel
+parked lists, so the findings on the parked lists are answered by that design.
 
 .. list-table::
    :header-rows: 1
@@ -500,10 +531,12 @@ plan.
        channel when the ninth finds none.
      - high
      - Only a packet of the current session inside the window and at or below the highest sequence seen counts
-       as evidence, and a declaration by evidence that would find no free slot is not made.
+       as evidence, and a declaration by evidence is made only while gap recovery has a free slot and gap list
+       that no declaration in flight has taken.
      - ``feed_seq_forged_evidence`` (three forged variants, plus a joint loss on a fourth channel that is still
-       declared and recovered). A declaration by evidence is still made without a free gap slot:
-       ``feed_seq_forged_evidence_below``, ``feed_gaps_nine`` and ``top_recovery`` fail and are listed.
+       declared and recovered), ``feed_seq_forged_evidence_below``, ``feed_gaps_nine``, ``top_recovery``,
+       ``top_cov_no_slot``; assertions ``a_evidence_slot`` and ``a_pend_no_underflow`` in
+       ``aw_feed_arb_judge_chk``, ``a_free_conservative`` and ``a_taken_aligned`` in ``aw_gap_rec_chk``.
    * - RV2-2
      - Feed B lags by 10 µs and delivers one forged jump. Every later B packet is below ``E``, so under
        own-line clearing nothing clears B's claim, the channel is stale for a line timeout and the claim is then
@@ -537,30 +570,37 @@ plan.
        so the hole closes while a parked descriptor still waits, and the hole that descriptor reveals is shown
        late.
      - high
-     - Not built. No close sequence of a channel may commit while an earlier-arrived descriptor of the channel
-       is parked (the walk pauses before the close sequence, or the watchdog defers the close while the channel
-       has parked descriptors).
-     - Not tested: the parked intake is not built.
+     - Partly. No tail is kept back, and a set-aside head looks again at every step of its channel's walk, so
+       most descriptors are judged before the walk's last move. A packet within a few positions of a window
+       ahead of ``E``, or a descriptor behind another channel's waiting one, is still judged after its channel's
+       filled hole has closed, up to the deferred store's bound later (RV3-3).
+     - Not tested. Listed in the README's known issues.
    * - RV2-6
      - Scan requests for channels whose declarations cannot be made (a mark not yet issued, or a blocked
        channel) take every slot they ask for, and intake falls to one descriptor per 8 cycles.
      - high
-     - Not built. The scan makes no request for a channel with an unissued mark or a blocked channel.
-     - Not tested: the parked intake is not built.
+     - The scan makes no request for a channel that is diverted or has an unissued mark, and a declaration slot
+       for a channel that is diverted by its s2 does nothing.
+     - ``feed_seq_declare_ptp``, ``feed_seq_chaos`` and ``feed_seq_chaos_stall`` run the scan against diverted
+       channels; no directed test.
    * - RV2-7
      - Replays of one channel in consecutive slots read the list head in the cycle the previous replay's
        outcome is decided, so a popped descriptor is judged twice or the channel drains at half rate.
      - medium
-     - Not built. The successor's entry is prefetched into a second register.
-     - Not tested: the parked intake is not built.
+     - The store's head is a register loaded from the RAM, and the next entry is read at the replay's s1 and
+       loaded only if the replay is popped.
+     - ``feed_seq_chaos_stall`` (replays kept at the head and set aside again); assertions ``a_park_entry``,
+       ``a_park_order``; ``model/feed_pipe.m`` (``ROLLBACK`` variant caught).
    * - RV2-8
      - The stated finish bound and the store's size count only the channel's own walk. A channel whose pass is
        queued again behind other channels' walks waits about 6,050 cycles against a bound of about 2,100, and a
        walk backlog of about 2,000 positions overflows the 1,024-entry store.
      - medium
-     - Not built. A channel with parked descriptors keeps its place in the walk queue, and the store is sized
-       against the walker's worst backlog or stated as a limit of its own.
-     - Not tested: the parked intake is not built.
+     - At most one walk per channel is queued, and the bound counts the walks queued ahead and those of every
+       waiting channel set aside ahead. The store's 1,024 entries are a limit of their own, past which
+       descriptors are freed and counted under NO_CELL.
+     - ``feed_seq_park_worst`` (two 1,023-position walks back to back, each resync within its bound),
+       ``feed_seq_chaos_stall`` (the store fills on all three seeds).
    * - RV2-9
      - Lines in step lose the same packets at t0 and the hole is declared by evidence at about t0, with its first
        request due at t0 + 21 µs. A retry deadline counted from the declaration owes the range again at
@@ -576,16 +616,17 @@ plan.
        so ``E`` starts at a sequence that no line will deliver, and the whole new session queues behind an
        unanswerable gap until the watermark resync.
      - medium
-     - A session claim never moves down to a lone lower packet of its line.
-     - ``feed_seq_claim_down``. A forged low packet on the confirming line still sets ``E``:
-       ``feed_seq_claim_down_other`` fails and is listed.
+     - A session claim never moves down to a lone lower packet of its line, and the resync point moves below a
+       claim only to a packet of a line level with ``E``.
+     - ``feed_seq_claim_down``, ``feed_seq_claim_down_other``, ``feed_seq_claim_lower``.
    * - RV2-11
      - In the planned intake, a parked packet exactly a window ahead of a pending tail position parks again,
        and no pass is queued to move the tail, so the channel hangs.
      - high
-     - Not built. The window test measures from the next unread position, or a tail-only pass is queued
-       whenever the head waits on a walk.
-     - Not tested: the parked intake is not built.
+     - No tail is kept back. A packet a window ahead is set aside and looks again at every step of its channel's
+       walk, which is always queued while positions are left.
+     - ``feed_seq_walk_ahead``, ``feed_seq_park_race``, ``feed_seq_stall_free``, ``feed_seq_park_worst``;
+       ``model/feed_pipe.m`` (cover point and liveness).
    * - RV2-12
      - The Recovery limits text said the window limits a joint loss, while with declaration by evidence the
        buffer watermark sets the limit (about 117 minimum-size packets at full rate).
@@ -595,8 +636,67 @@ plan.
    * - RV2-13
      - The plan did not say how a diverted descriptor is freed and reported when the parked store is full.
      - low
-     - Not built. The diversion then takes a slot.
-     - Not tested: the parked intake is not built.
+     - When the store is full, a diverted head takes a slot and an intake descriptor that must wait is not
+       appended. Either is freed with ``AW_LOP_FREE_PKT``, gets no outcome and is counted under NO_CELL of its
+       line.
+     - ``feed_seq_chaos_stall``, ``feed_seq_park_full``; ``model/feed_pipe.m`` (cover point). The control unit's
+       count of these descriptors is not tested.
+
+Review of the deferred intake
+-----------------------------
+
+The deferred store that replaced the parked lists was reviewed in the same way, by a reviewer who read only the
+requirements, the plan and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV3-1
+     - A slot decides a wait at s2 from values read at s1 while the walk takes the channel's last step or issues
+       its mark in between, so the blocked flag is set after the last clear and the channel and the store stop
+       for good.
+     - high
+     - None needed. The walk steps only on the even s1 cycle, and s1 registers the walk flag, the mark state
+       and the walk count with that cycle's step applied, so the wait is decided against the live walk and a
+       flag set at s2 always meets a later step. The same forwarding keeps a walk count raised at s2 from losing
+       the step of its s1.
+     - ``feed_seq_park_race`` (a packet a window ahead, an accepted jump and a fill candidate swept across the
+       walk's last step and its mark); assertions ``a_blocked_pending`` and ``a_pending_queued`` in
+       ``aw_feed_arb_chk``.
+   * - RV3-2
+     - A channel's descriptor set aside behind another channel's blocked store head waits for that walk too,
+       beyond the interface's bound, and its due declarations wait while it is diverted.
+     - medium
+     - The in-order store is kept. The specification's bound counts the walk of every waiting channel set aside
+       ahead, and states that only channels with nothing set aside are judged meanwhile and that declarations
+       by ``ptp_time`` wait while a channel has entries set aside.
+     - ``feed_seq_park_worst`` (two walking channels, each measured against the bound with both walks).
+   * - RV3-3
+     - While a channel's descriptors are set aside, the watchdog shows no open hole for a hole they reveal, so a
+       stale channel can be reported late by up to the set-aside time, longer than a 1 µs class threshold.
+     - high
+     - Open (widens RV2-5). Proposed: a channel with descriptors set aside counts as having a gap open since the
+       oldest one's ingress time, reported to the watchdog with the claim time.
+     - Not tested. Listed in the README's known issues.
+   * - RV3-4
+     - A feed A entry is stored with its twin flag, the store fills, and its feed B twin is freed under NO_CELL.
+       The replayed feed A entry still declares the hole by the freed twin's ingress time.
+     - low
+     - A feed A head whose feed B twin follows is set aside only while two entries are free, and is freed itself
+       otherwise.
+     - ``feed_seq_park_full``; assertion ``a_twin_room`` in ``aw_feed_arb_park_chk``.
+   * - RV3-5
+     - Cells held by set-aside descriptors count toward the seven-eighths watermark, and at 256 cells the store
+       can hold every cell, so it can resync an unrelated channel.
+     - low
+     - Stated in the specification's Recovery limits. No cap.
+     - Not tested.
 
 Timing review
 -------------
@@ -619,7 +719,7 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
      - Slots are one-hot vectors, every slot's successor two steps on is formed in parallel, so the walk is three
        steps deep. The stage 2 pop walk is one-hot too, and the engine is split into three modules.
      - ``top_stale``, ``top_gap_threshold`` (outcomes unchanged); ``make synth`` (the chain walk is no longer
-       among the 5,000 worst endpoints as written; the stage 2 head slot into stage 3 fails by 252.0 ps).
+       among the 5,000 worst endpoints as written). The stage 2 head slot into stage 3 is TR-7.
    * - TR-2
      - The release read the 64-entry exposure array straight into the low-half subtraction, the estimate's
        worst path (+39.1 ps).
@@ -629,7 +729,7 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
      - ``risk_pipe_credit`` (releases swept across the next order's exposure read), ``risk_pipe_reports``,
        ``risk_pipe_random``; assertions ``a_head_expo_current``, ``a_head_amount_current``,
        ``a_res_expo_current``; ``make synth`` (the release's low half is no longer among the 5,000 worst
-       endpoints as written; the high-half write fails by 116.2 ps).
+       endpoints as written). The high-half write is TR-10.
    * - TR-3
      - ``make elab`` warned (SV-276) that three reads in ``aw_stale_wd_out`` could pass the end of their
        vectors.
@@ -644,4 +744,58 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
      - The record is staged for a cycle before its queue, and free record slots load every cycle, so only the
        owed bits wait on the late push. Decision latency and every latch bound are unchanged.
      - ``ctrl_kill``, ``ctrl_kill_pairs``, ``top_kills``; ``make synth`` (the ``ptp_time`` path is no longer
-       among the 5,000 worst endpoints as written; the tick update fails by 125.1 ps).
+       among the 5,000 worst endpoints as written). The tick update is TR-9.
+   * - TR-5
+     - The pop's channel selected the list head through two cascaded selects and then compared it with the
+       next-link write address to set ``p1_fwd_q`` (-1,313.6 ps as written at full size).
+     - high
+     - The forward is compared against every apply-queue and gap-list head in parallel, and the channel only
+       selects a result. The pop registers load every cycle and are read behind ``p1_valid_q``.
+     - ``pkt_buf``, ``pkt_buf_4k``, ``top_smoke``, ``feed_arb_target``; unit synthesis of ``aw_pkt_buf`` at full
+       size (``make synth TOP=aw_pkt_buf SYNTH_SDC=syn/pnr/constraint.sdc``: ``p1_fwd_q`` is not among the 5,000
+       worst endpoints, which keep more than +81.4 ps). The pop's read-address net still fails as written
+       (README known issues).
+   * - TR-6
+     - The free walker's cell register, which also addresses four link RAMs, went through two 12-bit compares
+       into the segment count and ``wk_more_q`` (-1,240.8 ps at full size).
+     - high
+     - The end tests are registered from the next state, a restart takes tests made on each splice source, and
+       the RAMs are addressed from a copy of the cell register that holds during a wait.
+     - ``pkt_buf``, ``pkt_buf_4k``, ``top_smoke``, ``feed_arb_target``; assertions ``a_walk_ends``,
+       ``a_walk_addr`` and ``a_walk_more``; unit synthesis of ``aw_pkt_buf`` (the walker's worst is -17.3 ps as
+       written, from the receiver splice).
+   * - TR-7
+     - The watchdog's stage 2 walked the head over up to four pops after a decode of the head slot (-252.0 ps at
+       full size).
+     - medium
+     - Stage 1 takes the first two steps on slot numbers and registers them one-hot, and stage 2 takes the last
+       two.
+     - ``ctrl_wd``, ``ctrl_wd_burst``, ``ctrl_wd_long``, ``ctrl_wd_flood``, ``ctrl_wd_resync``, ``top_stale``,
+       ``top_gap_threshold``; unit synthesis of ``aw_stale_wd`` (``base_slot_s3`` is not among the 5,000 worst
+       endpoints, which keep more than +331.6 ps; the stage 1 walk keeps +140.5 ps).
+   * - TR-8
+     - The watchdog's compare stage read the threshold, mark and times behind the refresh pick and the forward
+       hits, then compared 64 bits (-89.5 ps at full size). Stage 3 reached a filled hole's successor through
+       two chained indexed selects.
+     - medium
+     - Sequence compares use the commit's channel. Time compares are made on stored and forwarded values and
+       selected by the hits. The refresh pick is registered, and the successor is reached on one-hot slots.
+     - The tests of TR-7; unit synthesis of ``aw_stale_wd`` (``b_x_mark`` +216.7 ps, stage 3 +269.6 ps). The
+       compare stage's channel select still fails by 36 to 61 ps as written, depending on the run.
+   * - TR-9
+     - The reject-rate judgement wrote level and tick straight into all 64 clients' buckets (-125.1 ps at full
+       size).
+     - medium
+     - The write is registered and lands a cycle later, and reads of that client in between take the
+       registered write.
+     - ``ctrl_kill``, ``ctrl_kill_fixes``, ``ctrl_kill_pairs``, ``ctrl_kill_pin_full``, ``top_rate``,
+       ``top_auto_kill``, ``top_reject_pairs``; unit synthesis of ``aw_kill_ctl`` (the bucket writes are not
+       among the 5,000 worst endpoints, which keep more than +1,520.7 ps).
+   * - TR-10
+     - A release's high-half subtraction and borrow drove the write enable of the exposure array (-116.2 ps at
+       full size).
+     - medium
+     - The high half is subtracted a cycle early with and without the borrow, and the write follows a 2:1 pick.
+     - ``risk_pipe_credit``, ``risk_pipe_reports``, ``risk_pipe_random``, ``top_credit``; unit synthesis of
+       ``aw_credit_expo`` (``expo_q`` worst +995.1 ps); ``make pnr-synth PNR_ONE=u_risk_pipe`` (+294 ps
+       estimated).
