@@ -247,7 +247,7 @@ VERILATOR_COVERAGE := verilator_coverage
 # every run of the set hits a line, branch or cover point that no other run of it hits
 COV_TESTS ?= feed_retry_dead feed_session_gap feed_corrupt feed_watermark top_gap_threshold top_rate \
   top_reset_mid top_cov_no_slot top_credit feed_holes33 feed_below_e top_auto_kill top_apb_regs top_no_cell \
-  top_backpressure feed_forged top_events top_cov_overflow top_pin_busy top_line_outcomes \
+  top_backpressure feed_forged top_events top_cov_overflow top_pin_busy top_line_outcomes top_claim_gap_large \
   top_kills feed_seq_chaos ctrl_wd_flood ctrl_wd pkt_buf msg_dec_random ctrl_apb ctrl_kill risk_pipe_random \
   gap_rec_random
 

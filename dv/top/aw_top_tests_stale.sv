@@ -534,12 +534,12 @@ class aw_test_ptp_step extends aw_test_credit_base;
   endfunction
 endclass
 
-// a jump claim on feed A that ages past the line timeout and is accepted by a packet more than 4,096 beyond it:
-// the claim resync is followed by a second one, cause 2, past the hole
+// a jump claim on feed A followed by more than 4,096 successors, which ages past the line timeout and is accepted
+// at the next successor: the claim resync is followed by a second one, cause 2, past the hole
 class aw_test_claim_gap_large extends aw_test_events;
-  localparam longint unsigned TIMEOUT_NS = 20000;
+  localparam longint unsigned TIMEOUT_NS = 200000;
   localparam longint unsigned JUMP = 2000;
-  localparam longint unsigned HOLE = 5000;
+  localparam longint unsigned HOLE = 4200;
   bit [255:0] none[$];
 
   function new(aw_env env);
@@ -566,14 +566,16 @@ class aw_test_claim_gap_large extends aw_test_events;
     wait_lines_idle();
     cycles(200);
 
-    // claim on feed A only, then silence on the channel for longer than the line timeout
+    // claim on feed A only, followed by its successors within the line timeout, then silence on the
+    // channel until the claim has aged
     claim = env.src.send(ch, none, 1, 0, int'(JUMP));
+    for (int k = 1; k < HOLE; k++) void'(env.src.send(ch, none, 1, 0));
     wait_lines_idle();
     cycles(int'(TIMEOUT_NS * 100 / 256) + 1000);
 
-    // feed A's next packet lies HOLE past the claim and accepts it
+    // ageing accepts only at the claiming line's next successor, which lies HOLE past the claim
     t0 = env.now;
-    accept = env.src.send(ch, none, 1, 0, int'(HOLE - 1));
+    accept = env.src.send(ch, none, 1, 0);
     if (accept != claim + HOLE) aw_report::fail("tb", $sformatf("accepting packet 0x%0h, planned 0x%0h", accept, claim + HOLE));
     env.kill.events.add(8'h04, (5 << 8) | ch, 32'hFF1F, t0, t0 + 2000);
     env.kill.events.add(8'h04, (2 << 8) | ch, 32'hFF1F, t0, t0 + 2000);

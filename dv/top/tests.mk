@@ -373,7 +373,7 @@ top_claim_gap_large_F := dv/top/top.f
 top_claim_gap_large_TOP := tb_top
 top_claim_gap_large_DUT := aw_ptr_top
 top_claim_gap_large_SEEDS := 1 2
-top_claim_gap_large_ARGS := +test=claim_gap_large +max_cycles=200000 $(TOP_ARGS)
+top_claim_gap_large_ARGS := +test=claim_gap_large +max_cycles=400000 $(TOP_ARGS)
 
 TESTS += top_line_outcomes
 
