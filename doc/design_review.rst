@@ -487,10 +487,10 @@ Verification findings
      - An uncontradicted claim was accepted at any later packet of its line after the line timeout. A forged
        packet 1,000,000 above an ageing session claim resynced the channel with cause 2 at the forged sequence.
      - high
-     - Ageing accepts a claim only at the claiming line's next successor. With that rule and confirmation within
-       1,024, no claim range exceeds 4,096, so resync cause 2 is no longer reached.
-     - ``feed_seq_claim_aged_forged`` (fails before the fix), ``feed_seq_claim_far``, ``feed_seq_claim_timeout``.
-       ``top_claim_gap_large`` still expects the old rule and is listed.
+     - Ageing accepts a claim only at the claiming line's next successor, so a range above 4,096 (resync cause
+       2) follows only a claim that its own line has followed with more than 4,096 successors.
+     - ``feed_seq_claim_aged_forged`` (fails before the fix), ``feed_seq_claim_far``, ``feed_seq_claim_timeout``,
+       ``top_claim_gap_large`` (4,200 successors of an aged jump claim, then resyncs with causes 5 and 2).
    * - VF-13
      - With one claim per line, a forged old-session jump on the leading line replaced its session claim, and
        new-session packets lost only on the other line were skipped (``CLAIM_KINDS``). An accepted jump that
