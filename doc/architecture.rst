@@ -297,8 +297,8 @@ delivers and that lies above the line's last sequence. The other line's packets 
 the lagging line still delivers the old stream after the leading line has moved to a new session or jumped. The
 last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept per line and
 channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet above the last
-sequence replaces it, whether or not a claim stands. A resync clears the claims (an accepted jump only the jump claims)
-and both last sequences, so the first packet of each line after it counts as above. A line is level with ``E`` when it has no last sequence or its
+sequence replaces it, whether or not a claim stands. A resync of the arbiter clears the jump claims, the session claims
+only when it accepts a session claim, and both last sequences, so the first packet of each line after it counts as above. A line is level with ``E`` when it has no last sequence or its
 last sequence is at least ``E - 1``. The difference of the last sequence and ``E`` is formed at s1 in two halves
 for both lines, like the others, and the claim keeps whether its line was level when it was made. A confirming
 packet below the claim needs its own line level, and one at or above the claim needs the claim to have been made
@@ -312,7 +312,8 @@ as are all 64-bit sequence and time compares.
 
 The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
 picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind adds
-only a 2:1 mux at s2. An accepted jump (a claim resync that keeps the session) clears the jump slots only.
+only a 2:1 mux at s2. A resync clears the session slots too only when its descriptor is of another session, which
+is only at an accepted session claim.
 
 The watchdog keeps one claim time per channel, so the claim module reports every change of the claims as one claim
 event at s5. A claim that is made or restarted, a line's claims that are cleared while another stands, and a resync

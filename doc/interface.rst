@@ -402,9 +402,11 @@ the old session still being recovered is cancelled, and a later retransmission o
 counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
 packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
 
-An accepted jump clears the jump claims of both lines and leaves their session claims standing, so that when a
-session claim is accepted later the new-session packets it dropped are still requested and recovered. Every other
-resync clears all four claims of the channel.
+Every resync of the arbiter clears the jump claims of both lines. It clears the session claims only when it
+changes the session, which is at an accepted session claim. An accepted jump, a 33rd hole record, a claim range
+above 4,096 packets and lines below ``E`` leave them standing, because the other line may have lost new-session
+packets that only the claiming line delivered, and these are requested and recovered only if that claim is still
+there to be accepted. The resyncs of gap recovery and of the watermark change no claim.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.

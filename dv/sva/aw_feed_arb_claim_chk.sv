@@ -7,6 +7,8 @@ module aw_feed_arb_claim_chk (
     input logic [31:0] cv_sess_b,
     input logic clear,
     input logic keep_sess,
+    input logic accept,
+    input logic new_sess,
     input logic contra,
     input logic line_b,
     input logic restart,
@@ -41,7 +43,12 @@ module aw_feed_arb_claim_chk (
       clear || (contra && line_b)
   ));
 
-  // an accepted jump leaves the session claims standing
+  // a resync clears the session claims only when it accepts one of them
+  a_sess_clear_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> (keep_sess == !(accept && new_sess)));
+
+  // every other resync leaves them standing
   a_keep_sess :
   assert property (@(posedge clk) disable iff (!rst_n)
       (clear && keep_sess) |=> ((cv_sess_a == $past(cv_sess_a)) && (cv_sess_b == $past(cv_sess_b))));

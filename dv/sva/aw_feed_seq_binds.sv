@@ -125,6 +125,8 @@ bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
     .cv_sess_b(cv_q[3]),
     .clear(clear_s2),
     .keep_sess(keep_sess_s2),
+    .accept(accept_s2),
+    .new_sess(new_sess_s2),
     .contra(contra_s2),
     .line_b(line_b_s2),
     .restart(restart),

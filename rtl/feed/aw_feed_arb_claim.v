@@ -362,9 +362,8 @@ module aw_feed_arb_claim (
         blow_q[i] <= {AW_SEQ_W{1'b0}};
       end
     end else begin
-      // only the claiming line's own packets contradict its claims. An
-      // accepted jump leaves the session claims standing, so that the
-      // new-session packets they dropped are still recovered.
+      // only the claiming line's own packets contradict its claims, and only
+      // a change of session clears the session claims at a resync
       if (clear_s2) begin
         for (q = 0; q < NK; q = q + 1) begin
           if (!(keep_sess_s2 && SLOTS_SESS[q])) begin

@@ -507,8 +507,10 @@ module aw_feed_arb_judge #(
       .hev_all(hev_all)
   );
 
-  // an accepted jump keeps the session claims
-  assign keep_sess = accepted_set && sess_eq_s2;
+  // only an accepted session claim clears the session claims. Every other
+  // resync keeps them, so that new-session packets their line dropped are
+  // still recovered when the claim is accepted later.
+  assign keep_sess = !accepted_set || sess_eq_s2;
 
   assign decl_made = mark_set || (op1_en && (op1_code == AW_LOP_GAP_DECLARE));
 

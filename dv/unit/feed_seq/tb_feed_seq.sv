@@ -328,13 +328,14 @@ module tb_feed_seq;
       // a new session or a resync below E clears every watchdog record
       if (sess != r.sess || cause == AW_RSY_BELOW_E) hev(c, AW_HEV_RESYNC, '1, '1, t, 0);
       else hev(c, AW_HEV_RESYNC, s, s, t, 0);
-      // an accepted jump keeps the session claims, every other resync clears all
+      // every resync clears the jump claims, and only a change of session
+      // clears the session claims
       begin
         bit any;
         bit keep;
         int f;
         any = r.cl[0].v || r.cl[1].v || r.cl[2].v || r.cl[3].v;
-        keep = (cause == AW_RSY_CLAIM) && (sess == r.sess);
+        keep = (sess == r.sess);
         r.cl[0].v = 1'b0;
         r.cl[1].v = 1'b0;
         if (!keep) begin
@@ -1492,6 +1493,18 @@ module tb_feed_seq;
             tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
                               stub.next_apply[c], 100 + LC_N));
         end
+      end
+      "claim_resync": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d, cause 2 resyncs %0d, resyncs %0d, last at %0d, fills %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], model.resyncs[AW_RSY_GAP_LARGE], all_resyncs,
+                 stub.resync_seq[0], model.fills, stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 2 || model.resyncs[AW_RSY_GAP_LARGE] != 1 ||
+            all_resyncs != 3 || stub.resync_seq[0] != 2 || model.fills != 1 ||
+            stub.next_apply[0] != 3 + CR_NEW)
+          tb_fail("expected a cause 2 resync, then a session resync at 2 and every new packet applied");
       end
       "claim_down": begin
         int all_resyncs;
@@ -3243,6 +3256,44 @@ module tb_feed_seq;
       put(AW_LINE_R, 0, 32'h5201, 64'd1 + k, b_first_at + CK_REC_AT + 16 * k);
   endtask
 
+  // a resync of the arbiter's own beside a session claim (MF-6): B loses the
+  // last old packets' successors and delivers the new session from 2, so it
+  // holds a session claim. Meanwhile A delivers a run of 4,200 old-session
+  // packets far ahead, and past the line timeout its successor accepts that
+  // jump claim by ageing and then resyncs with cause 2. B's session claim must
+  // survive it, so A's first new packet, 3, confirms it at 2, and 2 is
+  // requested and recovered.
+  localparam int CR_RUN = 4200;
+  localparam int CR_NEW = 300;
+  localparam int CR_REC_AT = 12_000;
+  task automatic sc_claim_resync();
+    longint unsigned t;
+    longint unsigned run_at;
+    longint unsigned new_at;
+    int n;
+    cfg_line_timeout = 32'd100_000;
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      put(AW_LINE_A, 0, 32'h5300, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5300, 64'd100 + k, t + 4 + 16 * k);
+    end
+    run_at = t + 16 * 100;
+    new_at = run_at + 64'd101_000;
+    for (int k = 0; k < CR_RUN; k++) put(AW_LINE_A, 0, 32'h5300, 64'd10_000 + k, run_at + 8 * k);
+    put(AW_LINE_B, 0, 32'h5301, 64'd2, run_at + 100);
+
+    // B stays up on channel 12 throughout
+    n = int'((new_at + 16 * CR_NEW - run_at) / 64);
+    for (int k = 0; k < n; k++) put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, run_at + 6 + 64 * k);
+
+    put(AW_LINE_A, 0, 32'h5300, 64'd10_000 + CR_RUN, new_at - 500);
+    for (int k = 0; k < CR_NEW; k++) begin
+      put(AW_LINE_A, 0, 32'h5301, 64'd3 + k, new_at + 16 * k);
+      put(AW_LINE_B, 0, 32'h5301, 64'd3 + k, new_at + 4 + 16 * k);
+    end
+    put(AW_LINE_R, 0, 32'h5301, 64'd2, new_at + CR_REC_AT);
+  endtask
+
   task automatic sc_claim_dup();
     longint unsigned t;
     cfg_line_timeout = 32'd20_000;
@@ -3527,6 +3578,7 @@ module tb_feed_seq;
       "claim_aged_forged": sc_claim_aged_forged();
       "claim_kinds": sc_claim_kinds();
       "claim_dup": sc_claim_dup();
+      "claim_resync": sc_claim_resync();
       "below_records": sc_below_records();
       "top_seq": sc_top_seq();
       "advance_meet": sc_advance_meet();
