@@ -303,7 +303,10 @@ last sequence is at least ``E - 1``. The difference of the last sequence and ``E
 for both lines, like the others, and the claim keeps whether its line was level when it was made. A confirming
 packet below the claim needs its own line level, and one at or above the claim needs the claim to have been made
 level, so a lone forged packet on the lagging line neither confirms from below nor becomes a low claim that the
-leading line confirms. A session claim keeps the sequence and ingress time of the first packet its line delivered
+leading line confirms. Each slot also keeps a chain bit, set when its claim is made and cleared by a later
+packet of a session claim that is not the next successor. The claims of A and B of each kind are subtracted in two
+halves at s1, and at s2 a confirming packet that is its own slot's next successor with the chain bit set resyncs at
+its own claim when that lies below the other line's. A session claim keeps the sequence and ingress time of the first packet its line delivered
 in the new session. A later packet of that session that is not the next successor restarts only the successor count
 and never moves the claim down. A jump claim moves to a packet that is not its next successor. Ageing accepts a
 claim only at its line's next successor, a compare that the successor count already makes. Claims, their successor

@@ -9,6 +9,12 @@ module aw_feed_arb_claim_chk (
     input logic keep_sess,
     input logic accept,
     input logic new_sess,
+    input logic confirm,
+    input logic chain_low,
+    input logic [63:0] accept_seq,
+    input logic [63:0] pkt_seq,
+    input logic [63:0] other_seq,
+    input logic [63:0] own_seq,
     input logic contra,
     input logic line_b,
     input logic restart,
@@ -52,6 +58,18 @@ module aw_feed_arb_claim_chk (
   a_keep_sess :
   assert property (@(posedge clk) disable iff (!rst_n)
       (clear && keep_sess) |=> ((cv_sess_a == $past(cv_sess_a)) && (cv_sess_b == $past(cv_sess_b))));
+
+  // a confirmation resyncs at or below both the other line's claim and the
+  // accepting packet, and below the other claim only at the packet or at the
+  // own line's chained claim
+  a_confirm_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      confirm |-> ((accept_seq <= other_seq) && (accept_seq <= pkt_seq) &&
+      ((accept_seq == other_seq) || (accept_seq == pkt_seq) || (chain_low && (accept_seq == own_seq)))));
+
+  // a chained claim lies below its next successor
+  a_chain_below :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq < pkt_seq));
 
   // the watchdog hears a clear only when no claim is left standing, and an
   // open names exactly one claim left as the oldest

@@ -56,6 +56,10 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_q[0:NK-1][0:NC-1];
   reg [NC-1:0] clevel_q[0:NK-1];
 
+  // the claiming line has delivered every sequence from the claim up to its
+  // latest packet of the claim
+  reg [NC-1:0] cchain_q[0:NK-1];
+
   // order in which the standing claims were made: bit y * NK + x is set when
   // slot y was made before slot x
   reg [NK*NK-1:0] older_q[0:NC-1];
@@ -121,6 +125,9 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_s2[0:NK-1];
   reg [AW_TIME_W-1:0] ctime_s2[0:NK-1];
   reg [NK-1:0] clevel_s2;
+  reg [NK-1:0] cchain_s2;
+  reg [32:0] dab_lo_s2[0:1];
+  reg [32:0] dab_hi_s2[0:1];
   reg [NK*NK-1:0] older_s2;
   reg [1:0] lv_s2;
   reg [32:0] dlast_lo_s2[0:1];
@@ -155,6 +162,12 @@ module aw_feed_arb_claim (
       ccnt_s2[q] <= ccnt_s1[q];
       ctime_s2[q] <= ctime_s1[q];
       clevel_s2[q] <= |(clevel_q[q] & sel_s1);
+      cchain_s2[q] <= |(cchain_q[q] & sel_s1);
+    end
+    // feed A's claim less feed B's, per kind
+    for (i = 0; i < 2; i = i + 1) begin
+      dab_lo_s2[i] <= sub_fast(cseq_s1[2*i][31:0], cseq_s1[2*i+1][31:0]);
+      dab_hi_s2[i] <= sub_fast(cseq_s1[2*i][63:32], cseq_s1[2*i+1][63:32]);
     end
     for (i = 0; i < 2; i = i + 1) begin
       lv_s2[i] <= |(lv_q[i] & sel_s1);
@@ -178,8 +191,11 @@ module aw_feed_arb_claim (
   wire [NK-1:0] lower;
   wire [1:0] above_last;
   wire [1:0] level;
+  wire [1:0] a_below;
+  wire [1:0] b_below;
   genvar slot;
   genvar line;
+  genvar kind;
   generate
     for (slot = 0; slot < NK; slot = slot + 1) begin : g_rule
       wire borrow;
@@ -209,6 +225,13 @@ module aw_feed_arb_claim (
       assign le_below = dle_hi_s2[line][32] || ((dle_hi_s2[line] == 33'd0) && dle_lo_s2[line][32]);
       assign le_minus_one = (dle_hi_s2[line] == 33'd0) && (dle_lo_s2[line] == {1'b1, 32'hffff_ffff});
       assign level[line] = !lv_s2[line] || !le_below || le_minus_one;
+    end
+
+    for (kind = 0; kind < 2; kind = kind + 1) begin : g_kind
+      wire hi_zero;
+      assign hi_zero = (dab_hi_s2[kind] == 33'd0);
+      assign a_below[kind] = dab_hi_s2[kind][32] || (hi_zero && dab_lo_s2[kind][32]);
+      assign b_below[kind] = !a_below[kind] && !(hi_zero && (dab_lo_s2[kind] == 33'd0));
     end
   endgenerate
 
@@ -244,10 +267,20 @@ module aw_feed_arb_claim (
   // an accepted claim resyncs at the accepting packet when that lies below
   // the claim, so that the packet is applied
   wire accept_lower;
+  wire own_below;
+  wire chain_low;
 
   assign accept_lower = confirm ? lower[other] : lower[own];
   assign accept_s2 = confirm || own_accept;
-  assign accept_seq_s2 = accept_lower ? seq_s2 : (confirm ? cseq_s2[other] : cseq_s2[own]);
+
+  // A confirming packet whose own line made a lower claim of the same kind
+  // and has followed it with successors up to this packet resyncs at that
+  // claim instead. The line lost nothing in between, so the packets that it
+  // alone delivered ahead of the other line's claim are recovered.
+  assign own_below = own_line ? b_below[new_sess_s2] : a_below[new_sess_s2];
+  assign chain_low = confirm && succ && cchain_s2[own] && own_below;
+  assign accept_seq_s2 = chain_low ? cseq_s2[own] :
+      (accept_lower ? seq_s2 : (confirm ? cseq_s2[other] : cseq_s2[own]));
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
 
   // s2: a run of packets below E, and its lowest sequence
@@ -346,6 +379,7 @@ module aw_feed_arb_claim (
       for (q = 0; q < NK; q = q + 1) begin
         cv_q[q] <= {NC{1'b0}};
         clevel_q[q] <= {NC{1'b0}};
+        cchain_q[q] <= {NC{1'b0}};
       end
       for (i = 0; i < NC; i = i + 1) begin
         for (q = 0; q < NK; q = q + 1) begin
@@ -387,11 +421,13 @@ module aw_feed_arb_claim (
             ccnt_q[own][chan_s2] <= ccnt_s2[own] + 1'b1;
           end
         end else if (keep_first) begin
-          ccnt_q[own][chan_s2] <= {CW{1'b0}};
+          ccnt_q[own][chan_s2]   <= {CW{1'b0}};
+          cchain_q[own][chan_s2] <= 1'b0;
         end else begin
           cseq_q[own][chan_s2]   <= seq_s2;
           csess_q[own][chan_s2]  <= sess_s2;
           clevel_q[own][chan_s2] <= level[own_line];
+          cchain_q[own][chan_s2] <= 1'b1;
           ctime_q[own][chan_s2]  <= time_s2;
           ccnt_q[own][chan_s2]   <= {CW{1'b0}};
           // the restarted claim is the newest

@@ -194,6 +194,7 @@ module tb_feed_seq;
     longint unsigned next;
     int cnt;
     bit level;
+    bit chain;
     longint unsigned made;
   } claim_t;
 
@@ -448,6 +449,9 @@ module tb_feed_seq;
       if (confirm) begin
         cs = r.cl[oth].seq;
         csess = r.cl[oth].sess;
+        // a lower claim of the packet's own line that it has followed with
+        // consecutive successors up to the packet sets the resync point
+        if (succ && r.cl[own].chain && r.cl[own].seq < cs) cs = r.cl[own].seq;
       end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                    (succ && p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
@@ -470,8 +474,9 @@ module tb_feed_seq;
         r.cl[own].next = p.seq + 1;
       end else if (r.cl[own].v && r.cl[own].sess == p.sess && p.sess != r.sess) begin
         // a session claim keeps its first sequence and time
-        r.cl[own].next = p.seq + 1;
-        r.cl[own].cnt  = 0;
+        r.cl[own].next  = p.seq + 1;
+        r.cl[own].cnt   = 0;
+        r.cl[own].chain = 1'b0;
       end else begin
         int f;
         // the watchdog hears the oldest claim still standing, the one made first
@@ -480,6 +485,7 @@ module tb_feed_seq;
         else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
+        r.cl[own].chain = 1'b1;
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
@@ -1505,6 +1511,17 @@ module tb_feed_seq;
             all_resyncs != 3 || stub.resync_seq[0] != 2 || model.fills != 1 ||
             stub.next_apply[0] != 3 + CR_NEW)
           tb_fail("expected a cause 2 resync, then a session resync at 2 and every new packet applied");
+      end
+      "claim_level_loss": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, fills %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
+                 model.fills, stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 2 ||
+            model.fills != 3 || stub.next_apply[0] != 3 + LL_NEW)
+          tb_fail("expected one claim resync at 2 and every new packet applied");
       end
       "claim_down": begin
         int all_resyncs;
@@ -3294,6 +3311,39 @@ module tb_feed_seq;
     put(AW_LINE_R, 0, 32'h5301, 64'd2, new_at + CR_REC_AT);
   endtask
 
+  // a loss on both lines around a session change (MF-5): B loses 200 and 201
+  // and delivers 202, and that hole is declared and recovered, so E is 203.
+  // A loses 200 to 202 and delivers the new session from 2, which is a claim
+  // made off level. B lost 2 and makes its own claim at 3, which A's 3 then
+  // confirms. A's claim at 2 with its successor 3 sets the resync point, so 2
+  // is requested and recovered.
+  localparam int LL_NEW = 300;
+  localparam int LL_REC_AT = 12_000;
+  task automatic sc_claim_level_loss();
+    longint unsigned t;
+    longint unsigned hole_at;
+    longint unsigned new_at;
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      put(AW_LINE_A, 0, 32'h5500, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5500, 64'd100 + k, t + 4 + 16 * k);
+    end
+    hole_at = t + 16 * 100;
+    put(AW_LINE_B, 0, 32'h5500, 64'd202, hole_at);
+    put(AW_LINE_R, 0, 32'h5500, 64'd200, hole_at + 21_000 + LL_REC_AT);
+    put(AW_LINE_R, 0, 32'h5500, 64'd201, hole_at + 21_000 + LL_REC_AT + 16);
+
+    new_at = hole_at + 40_000;
+    put(AW_LINE_A, 0, 32'h5501, 64'd2, new_at);
+    put(AW_LINE_B, 0, 32'h5501, 64'd3, new_at + 8);
+    put(AW_LINE_A, 0, 32'h5501, 64'd3, new_at + 16);
+    for (int k = 4; k < 3 + LL_NEW; k++) begin
+      put(AW_LINE_A, 0, 32'h5501, k, new_at + 16 * (k - 2));
+      put(AW_LINE_B, 0, 32'h5501, k, new_at + 8 + 16 * (k - 2));
+    end
+    put(AW_LINE_R, 0, 32'h5501, 64'd2, new_at + LL_REC_AT);
+  endtask
+
   task automatic sc_claim_dup();
     longint unsigned t;
     cfg_line_timeout = 32'd20_000;
@@ -3579,6 +3629,7 @@ module tb_feed_seq;
       "claim_kinds": sc_claim_kinds();
       "claim_dup": sc_claim_dup();
       "claim_resync": sc_claim_resync();
+      "claim_level_loss": sc_claim_level_loss();
       "below_records": sc_below_records();
       "top_seq": sc_top_seq();
       "advance_meet": sc_advance_meet();

@@ -151,6 +151,10 @@ feed_seq_claim_down_other_ARGS := +TEST=claim_down +FORGE_B=1
 # a cause 2 resync while the other line's session claim stands
 $(eval $(call feed_seq_test,claim_resync,1 2))
 
+# a session change next to a loss on both lines, confirmed on the line whose
+# own lower claim sets the resync point
+$(eval $(call feed_seq_test,claim_level_loss,1 2))
+
 # the watchdog's claim time when one line's claim is cleared and the other's
 # stands
 $(eval $(call feed_seq_test,claim_oldest,1 2))
