@@ -151,6 +151,14 @@ feed_seq_claim_down_other_ARGS := +TEST=claim_down +FORGE_B=1
 # a cause 2 resync while the other line's session claim stands
 $(eval $(call feed_seq_test,claim_resync,1 2))
 
+# the same with a resync for lines below E
+TESTS += feed_seq_claim_resync_low
+feed_seq_claim_resync_low_F := $(FEED_SEQ_F)
+feed_seq_claim_resync_low_TOP := tb_feed_seq
+feed_seq_claim_resync_low_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_resync_low_SEEDS := 1 2
+feed_seq_claim_resync_low_ARGS := +TEST=claim_resync +RESYNC_LOW=1
+
 # a session change next to a loss on both lines, confirmed on the line whose
 # own lower claim sets the resync point
 $(eval $(call feed_seq_test,claim_level_loss,1 2))
