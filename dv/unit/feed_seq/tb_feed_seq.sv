@@ -1522,9 +1522,9 @@ module tb_feed_seq;
         $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, fills %0d, next to apply %0d",
                  model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
                  model.fills, stub.next_apply[0]);
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 2 ||
-            model.fills != 3 || stub.next_apply[0] != 3 + LL_NEW)
-          tb_fail("expected one claim resync at 2 and every new packet applied");
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != ll_base() + 2 ||
+            model.fills != 3 || stub.next_apply[0] != ll_base() + 3 + LL_NEW)
+          tb_fail("expected one claim resync at the line's lower claim and every later packet applied");
       end
       "claim_down": begin
         int all_resyncs;
@@ -3327,13 +3327,22 @@ module tb_feed_seq;
   // A loses 200 to 202 and delivers the new session from 2, which is a claim
   // made off level. B lost 2 and makes its own claim at 3, which A's 3 then
   // confirms. A's claim at 2 with its successor 3 sets the resync point, so 2
-  // is requested and recovered.
+  // is requested and recovered. With LEVEL_JUMP, the old session jumps to
+  // 10,000 instead of changing, and the same holds for the jump claims.
   localparam int LL_NEW = 300;
   localparam int LL_REC_AT = 12_000;
+  bit level_jump = 1'b0;
+  function automatic longint unsigned ll_base();
+    return level_jump ? 64'd9_998 : 64'd0;
+  endfunction
   task automatic sc_claim_level_loss();
     longint unsigned t;
     longint unsigned hole_at;
     longint unsigned new_at;
+    bit [31:0] sess;
+    longint unsigned base;
+    sess = level_jump ? 32'h5500 : 32'h5501;
+    base = ll_base();
     t = cycle;
     for (int k = 0; k < 100; k++) begin
       put(AW_LINE_A, 0, 32'h5500, 64'd100 + k, t + 16 * k);
@@ -3345,14 +3354,14 @@ module tb_feed_seq;
     put(AW_LINE_R, 0, 32'h5500, 64'd201, hole_at + 21_000 + LL_REC_AT + 16);
 
     new_at = hole_at + 40_000;
-    put(AW_LINE_A, 0, 32'h5501, 64'd2, new_at);
-    put(AW_LINE_B, 0, 32'h5501, 64'd3, new_at + 8);
-    put(AW_LINE_A, 0, 32'h5501, 64'd3, new_at + 16);
+    put(AW_LINE_A, 0, sess, base + 2, new_at);
+    put(AW_LINE_B, 0, sess, base + 3, new_at + 8);
+    put(AW_LINE_A, 0, sess, base + 3, new_at + 16);
     for (int k = 4; k < 3 + LL_NEW; k++) begin
-      put(AW_LINE_A, 0, 32'h5501, k, new_at + 16 * (k - 2));
-      put(AW_LINE_B, 0, 32'h5501, k, new_at + 8 + 16 * (k - 2));
+      put(AW_LINE_A, 0, sess, base + k, new_at + 16 * (k - 2));
+      put(AW_LINE_B, 0, sess, base + k, new_at + 8 + 16 * (k - 2));
     end
-    put(AW_LINE_R, 0, 32'h5501, 64'd2, new_at + LL_REC_AT);
+    put(AW_LINE_R, 0, sess, base + 2, new_at + LL_REC_AT);
   endtask
 
   task automatic sc_claim_dup();
@@ -3559,6 +3568,7 @@ module tb_feed_seq;
     forged_below = $test$plusargs("BELOW");
     claim_down_b = $test$plusargs("FORGE_B");
     claim_resync_low = $test$plusargs("RESYNC_LOW");
+    level_jump = $test$plusargs("LEVEL_JUMP");
     for (int c = 0; c < BUF_CELLS; c++) init_order.push_back(c);
     init_order.shuffle();
     stub = new();

@@ -163,6 +163,14 @@ feed_seq_claim_resync_low_ARGS := +TEST=claim_resync +RESYNC_LOW=1
 # own lower claim sets the resync point
 $(eval $(call feed_seq_test,claim_level_loss,1 2))
 
+# the same with a jump of the old session in place of the change
+TESTS += feed_seq_claim_level_jump
+feed_seq_claim_level_jump_F := $(FEED_SEQ_F)
+feed_seq_claim_level_jump_TOP := tb_feed_seq
+feed_seq_claim_level_jump_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_level_jump_SEEDS := 1 2
+feed_seq_claim_level_jump_ARGS := +TEST=claim_level_loss +LEVEL_JUMP=1
+
 # the watchdog's claim time when one line's claim is cleared and the other's
 # stands
 $(eval $(call feed_seq_test,claim_oldest,1 2))
