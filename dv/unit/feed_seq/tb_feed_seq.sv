@@ -1504,11 +1504,12 @@ module tb_feed_seq;
         int all_resyncs;
         all_resyncs = model.gap_resyncs;
         foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
-        $display("claims accepted %0d, cause 2 resyncs %0d, below E %0d, resyncs %0d, last at %0d, fills %0d, next to apply %0d",
-                 model.resyncs[AW_RSY_CLAIM], model.resyncs[AW_RSY_GAP_LARGE],
+        $display("claims accepted %0d, cause 2 resyncs %0d, holes %0d, below E %0d, resyncs %0d, last at %0d, fills %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], model.resyncs[AW_RSY_GAP_LARGE], model.resyncs[AW_RSY_HOLES],
                  model.resyncs[AW_RSY_BELOW_E], all_resyncs,
                  stub.resync_seq[0], model.fills, stub.next_apply[0]);
-        if ((claim_resync_low ? (model.resyncs[AW_RSY_CLAIM] != 1 || model.resyncs[AW_RSY_BELOW_E] == 0 ||
+        if ((claim_resync_holes ? (model.resyncs[AW_RSY_CLAIM] != 1 ||
+             model.resyncs[AW_RSY_HOLES] != 1 || all_resyncs != 2) : claim_resync_low ? (model.resyncs[AW_RSY_CLAIM] != 1 || model.resyncs[AW_RSY_BELOW_E] == 0 ||
              all_resyncs != 1 + model.resyncs[AW_RSY_BELOW_E]) : (model.resyncs[AW_RSY_CLAIM] != 2 ||
              model.resyncs[AW_RSY_GAP_LARGE] != 1 || all_resyncs != 3)) ||
             stub.resync_seq[0] != 2 || model.fills != 1 ||
@@ -3283,11 +3284,14 @@ module tb_feed_seq;
   // jump claim by ageing and then resyncs with cause 2. B's session claim must
   // survive it, so A's first new packet, 3, confirms it at 2, and 2 is
   // requested and recovered. With RESYNC_LOW, A replays old packets below E
-  // instead, and the channel resyncs for lines below E, once or more.
+  // instead, and the channel resyncs for lines below E, once or more. With
+  // RESYNC_HOLES, A reveals 33 holes at once, and the new session follows
+  // soon after.
   localparam int CR_RUN = 4200;
   localparam int CR_NEW = 300;
   localparam int CR_REC_AT = 12_000;
   bit claim_resync_low = 1'b0;
+  bit claim_resync_holes = 1'b0;
   task automatic sc_claim_resync();
     longint unsigned t;
     longint unsigned run_at;
@@ -3300,8 +3304,11 @@ module tb_feed_seq;
       put(AW_LINE_B, 0, 32'h5300, 64'd100 + k, t + 4 + 16 * k);
     end
     run_at = t + 16 * 100;
-    new_at = run_at + 64'd101_000;
-    if (claim_resync_low) begin
+    new_at = run_at + (claim_resync_holes ? 64'd5_000 : 64'd101_000);
+    if (claim_resync_holes) begin
+      for (int k = 0; k <= AW_HOLE_PER_CHAN + 1; k++)
+        put(AW_LINE_A, 0, 32'h5300, 64'd200 + 2 * k, run_at + 1000 + 16 * k);
+    end else if (claim_resync_low) begin
       for (int k = 0; k * 64 <= 100_000; k++)
         put(AW_LINE_A, 0, 32'h5300, 64'd151 + (k % 40), run_at + 64 * k);
     end else begin
@@ -3314,7 +3321,7 @@ module tb_feed_seq;
     for (int k = 0; k < n; k++) put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, run_at + 6 + 64 * k);
 
     if (claim_resync_low) put(AW_LINE_A, 0, 32'h5300, 64'd150, new_at - 500);
-    else put(AW_LINE_A, 0, 32'h5300, 64'd10_000 + CR_RUN, new_at - 500);
+    else if (!claim_resync_holes) put(AW_LINE_A, 0, 32'h5300, 64'd10_000 + CR_RUN, new_at - 500);
     for (int k = 0; k < CR_NEW; k++) begin
       put(AW_LINE_A, 0, 32'h5301, 64'd3 + k, new_at + 16 * k);
       put(AW_LINE_B, 0, 32'h5301, 64'd3 + k, new_at + 4 + 16 * k);
@@ -3568,6 +3575,7 @@ module tb_feed_seq;
     forged_below = $test$plusargs("BELOW");
     claim_down_b = $test$plusargs("FORGE_B");
     claim_resync_low = $test$plusargs("RESYNC_LOW");
+    claim_resync_holes = $test$plusargs("RESYNC_HOLES");
     level_jump = $test$plusargs("LEVEL_JUMP");
     for (int c = 0; c < BUF_CELLS; c++) init_order.push_back(c);
     init_order.shuffle();

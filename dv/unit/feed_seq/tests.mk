@@ -159,6 +159,14 @@ feed_seq_claim_resync_low_DUT := $(FEED_SEQ_DUT)
 feed_seq_claim_resync_low_SEEDS := 1 2
 feed_seq_claim_resync_low_ARGS := +TEST=claim_resync +RESYNC_LOW=1
 
+# and with a resync for a 33rd hole record
+TESTS += feed_seq_claim_resync_holes
+feed_seq_claim_resync_holes_F := $(FEED_SEQ_F)
+feed_seq_claim_resync_holes_TOP := tb_feed_seq
+feed_seq_claim_resync_holes_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_resync_holes_SEEDS := 1 2
+feed_seq_claim_resync_holes_ARGS := +TEST=claim_resync +RESYNC_HOLES=1
+
 # a session change next to a loss on both lines, confirmed on the line whose
 # own lower claim sets the resync point
 $(eval $(call feed_seq_test,claim_level_loss,1 2))
