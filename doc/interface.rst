@@ -376,7 +376,7 @@ that lags still delivers the old stream and is not level, so a lone forged packe
 down to a range that no line will deliver. The claiming line that lost the first packets of the change is still
 confirmed from below by the other line's first packet once that line has caught up. When the confirming packet's own line
 holds a lower claim of the same kind and session and has delivered every sequence from that claim up to the
-packet, the resync point is that lower claim. This covers a loss on both lines next to the change, where the
+packet, the resync point is that lower claim. This covers a loss on both lines next to a jump or session change, where the
 confirming line made its claim while it was not level and the other line lost that claim's first packets. A
 lone forged packet sets the point only when it lies exactly one below the line's next genuine packet. When the other line is down, the
 claim is accepted after the claiming line has delivered 16 consecutive successors of it. A claim that nothing
