@@ -1516,6 +1516,13 @@ module tb_feed_seq;
             stub.next_apply[0] != 3 + CR_NEW)
           tb_fail("expected the old session's resync, then a session resync at 2 and every new packet applied");
       end
+      "claim_level_forged": begin
+        $display("claims accepted %0d at %0d, next to apply %0d", model.resyncs[AW_RSY_CLAIM],
+                 stub.resync_seq[0], stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 2 ||
+            stub.next_apply[0] != 2 + LF_NEW)
+          tb_fail("expected one claim resync at 2, with the forged packet at 1 never applied");
+      end
       "claim_level_loss": begin
         int all_resyncs;
         all_resyncs = model.gap_resyncs;
@@ -3371,6 +3378,28 @@ module tb_feed_seq;
     put(AW_LINE_R, 0, sess, base + 2, new_at + LL_REC_AT);
   endtask
 
+  // a forged packet below a session claim on a line that is level (MF-5):
+  // B moves to a new session at 2 while A, in step, has lost nothing. A
+  // forged packet of the new session at 1 on A must not confirm B's claim
+  // below it, so the channel resyncs at 2 and 1 is never applied.
+  localparam int LF_NEW = 300;
+  task automatic sc_claim_level_forged();
+    longint unsigned t;
+    longint unsigned new_at;
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      put(AW_LINE_A, 0, 32'h5600, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5600, 64'd100 + k, t + 4 + 16 * k);
+    end
+    new_at = t + 16 * 100;
+    put(AW_LINE_B, 0, 32'h5601, 64'd2, new_at);
+    put(AW_LINE_A, 0, 32'h5601, 64'd1, new_at + 4);
+    for (int k = 2; k < 2 + LF_NEW; k++) begin
+      put(AW_LINE_A, 0, 32'h5601, k, new_at + 8 + 16 * (k - 2));
+      if (k > 2) put(AW_LINE_B, 0, 32'h5601, k, new_at + 12 + 16 * (k - 2));
+    end
+  endtask
+
   task automatic sc_claim_dup();
     longint unsigned t;
     cfg_line_timeout = 32'd20_000;
@@ -3660,6 +3689,7 @@ module tb_feed_seq;
       "claim_dup": sc_claim_dup();
       "claim_resync": sc_claim_resync();
       "claim_level_loss": sc_claim_level_loss();
+      "claim_level_forged": sc_claim_level_forged();
       "below_records": sc_below_records();
       "top_seq": sc_top_seq();
       "advance_meet": sc_advance_meet();

@@ -179,6 +179,9 @@ feed_seq_claim_level_jump_DUT := $(FEED_SEQ_DUT)
 feed_seq_claim_level_jump_SEEDS := 1 2
 feed_seq_claim_level_jump_ARGS := +TEST=claim_level_loss +LEVEL_JUMP=1
 
+# a forged packet below a session claim on a line that is level with E
+$(eval $(call feed_seq_test,claim_level_forged,1 2))
+
 # the watchdog's claim time when one line's claim is cleared and the other's
 # stands
 $(eval $(call feed_seq_test,claim_oldest,1 2))
