@@ -374,7 +374,11 @@ resync is at least ``E - 1``, or when it has delivered none. A packet below the 
 line is level, and a claim that was made while its line was not level is confirmed only by a packet below it. A line
 that lags still delivers the old stream and is not level, so a lone forged packet on it cannot pull the resync point
 down to a range that no line will deliver. The claiming line that lost the first packets of the change is still
-confirmed from below by the other line's first packet once that line has caught up. When the other line is down, the
+confirmed from below by the other line's first packet once that line has caught up. When the confirming packet's own line
+holds a lower claim of the same kind and session and has delivered every sequence from that claim up to the
+packet, the resync point is that lower claim. This covers a loss on both lines next to a jump or session change, where the
+confirming line made its claim while it was not level and the other line lost that claim's first packets. A
+lone forged packet sets the point only when it lies exactly one below the line's next genuine packet. When the other line is down, the
 claim is accepted after the claiming line has delivered 16 consecutive successors of it. A claim that nothing
 contradicts is accepted at the claiming line's first later packet that arrives after the line timeout and is the
 successor of that line's previous packet of the claim. A later packet that is no such successor accepts nothing, so
@@ -402,9 +406,11 @@ the old session still being recovered is cancelled, and a later retransmission o
 counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
 packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
 
-An accepted jump clears the jump claims of both lines and leaves their session claims standing, so that when a
-session claim is accepted later the new-session packets it dropped are still requested and recovered. Every other
-resync clears all four claims of the channel.
+Every resync of the arbiter clears the jump claims of both lines. It clears the session claims only when it
+changes the session, which is at an accepted session claim. An accepted jump, a 33rd hole record, a claim range
+above 4,096 packets and lines below ``E`` leave them standing, because the other line may have lost new-session
+packets that only the claiming line delivered, and these are requested and recovered only if that claim is still
+there to be accepted. The resyncs of gap recovery and of the watermark change no claim.
 
 A packet from the recovery line is used only as the next awaited sequence of an open gap of its channel. Every
 other recovery packet is dropped and counted.

@@ -194,6 +194,7 @@ module tb_feed_seq;
     longint unsigned next;
     int cnt;
     bit level;
+    bit chain;
     longint unsigned made;
   } claim_t;
 
@@ -328,13 +329,14 @@ module tb_feed_seq;
       // a new session or a resync below E clears every watchdog record
       if (sess != r.sess || cause == AW_RSY_BELOW_E) hev(c, AW_HEV_RESYNC, '1, '1, t, 0);
       else hev(c, AW_HEV_RESYNC, s, s, t, 0);
-      // an accepted jump keeps the session claims, every other resync clears all
+      // every resync clears the jump claims, and only a change of session
+      // clears the session claims
       begin
         bit any;
         bit keep;
         int f;
         any = r.cl[0].v || r.cl[1].v || r.cl[2].v || r.cl[3].v;
-        keep = (cause == AW_RSY_CLAIM) && (sess == r.sess);
+        keep = (sess == r.sess);
         r.cl[0].v = 1'b0;
         r.cl[1].v = 1'b0;
         if (!keep) begin
@@ -447,6 +449,9 @@ module tb_feed_seq;
       if (confirm) begin
         cs = r.cl[oth].seq;
         csess = r.cl[oth].sess;
+        // a lower claim of the packet's own line that it has followed with
+        // consecutive successors up to the packet sets the resync point
+        if (succ && r.cl[own].chain && r.cl[own].seq < cs) cs = r.cl[own].seq;
       end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                    (succ && p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
@@ -469,8 +474,9 @@ module tb_feed_seq;
         r.cl[own].next = p.seq + 1;
       end else if (r.cl[own].v && r.cl[own].sess == p.sess && p.sess != r.sess) begin
         // a session claim keeps its first sequence and time
-        r.cl[own].next = p.seq + 1;
-        r.cl[own].cnt  = 0;
+        r.cl[own].next  = p.seq + 1;
+        r.cl[own].cnt   = 0;
+        r.cl[own].chain = 1'b0;
       end else begin
         int f;
         // the watchdog hears the oldest claim still standing, the one made first
@@ -479,6 +485,7 @@ module tb_feed_seq;
         else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
+        r.cl[own].chain = 1'b1;
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
@@ -1492,6 +1499,40 @@ module tb_feed_seq;
             tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
                               stub.next_apply[c], 100 + LC_N));
         end
+      end
+      "claim_resync": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d, cause 2 resyncs %0d, holes %0d, below E %0d, resyncs %0d, last at %0d, fills %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], model.resyncs[AW_RSY_GAP_LARGE], model.resyncs[AW_RSY_HOLES],
+                 model.resyncs[AW_RSY_BELOW_E], all_resyncs,
+                 stub.resync_seq[0], model.fills, stub.next_apply[0]);
+        if ((claim_resync_holes ? (model.resyncs[AW_RSY_CLAIM] != 1 ||
+             model.resyncs[AW_RSY_HOLES] != 1 || all_resyncs != 2) : claim_resync_low ? (model.resyncs[AW_RSY_CLAIM] != 1 || model.resyncs[AW_RSY_BELOW_E] == 0 ||
+             all_resyncs != 1 + model.resyncs[AW_RSY_BELOW_E]) : (model.resyncs[AW_RSY_CLAIM] != 2 ||
+             model.resyncs[AW_RSY_GAP_LARGE] != 1 || all_resyncs != 3)) ||
+            stub.resync_seq[0] != 2 || model.fills != 1 ||
+            stub.next_apply[0] != 3 + CR_NEW)
+          tb_fail("expected the old session's resync, then a session resync at 2 and every new packet applied");
+      end
+      "claim_level_forged": begin
+        $display("claims accepted %0d at %0d, next to apply %0d", model.resyncs[AW_RSY_CLAIM],
+                 stub.resync_seq[0], stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 2 ||
+            stub.next_apply[0] != 2 + LF_NEW)
+          tb_fail("expected one claim resync at 2, with the forged packet at 1 never applied");
+      end
+      "claim_level_loss": begin
+        int all_resyncs;
+        all_resyncs = model.gap_resyncs;
+        foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+        $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, fills %0d, next to apply %0d",
+                 model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
+                 model.fills, stub.next_apply[0]);
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != ll_base() + 2 ||
+            model.fills != 3 || stub.next_apply[0] != ll_base() + 3 + LL_NEW)
+          tb_fail("expected one claim resync at the line's lower claim and every later packet applied");
       end
       "claim_down": begin
         int all_resyncs;
@@ -3243,6 +3284,122 @@ module tb_feed_seq;
       put(AW_LINE_R, 0, 32'h5201, 64'd1 + k, b_first_at + CK_REC_AT + 16 * k);
   endtask
 
+  // a resync of the arbiter's own beside a session claim (MF-6): B loses the
+  // last old packets' successors and delivers the new session from 2, so it
+  // holds a session claim. Meanwhile A delivers a run of 4,200 old-session
+  // packets far ahead, and past the line timeout its successor accepts that
+  // jump claim by ageing and then resyncs with cause 2. B's session claim must
+  // survive it, so A's first new packet, 3, confirms it at 2, and 2 is
+  // requested and recovered. With RESYNC_LOW, A replays old packets below E
+  // instead, and the channel resyncs for lines below E, once or more. With
+  // RESYNC_HOLES, A reveals 33 holes at once, and the new session follows
+  // soon after.
+  localparam int CR_RUN = 4200;
+  localparam int CR_NEW = 300;
+  localparam int CR_REC_AT = 12_000;
+  bit claim_resync_low = 1'b0;
+  bit claim_resync_holes = 1'b0;
+  task automatic sc_claim_resync();
+    longint unsigned t;
+    longint unsigned run_at;
+    longint unsigned new_at;
+    int n;
+    cfg_line_timeout = 32'd100_000;
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      put(AW_LINE_A, 0, 32'h5300, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5300, 64'd100 + k, t + 4 + 16 * k);
+    end
+    run_at = t + 16 * 100;
+    new_at = run_at + (claim_resync_holes ? 64'd5_000 : 64'd101_000);
+    if (claim_resync_holes) begin
+      for (int k = 0; k <= AW_HOLE_PER_CHAN + 1; k++)
+        put(AW_LINE_A, 0, 32'h5300, 64'd200 + 2 * k, run_at + 1000 + 16 * k);
+    end else if (claim_resync_low) begin
+      for (int k = 0; k * 64 <= 100_000; k++)
+        put(AW_LINE_A, 0, 32'h5300, 64'd151 + (k % 40), run_at + 64 * k);
+    end else begin
+      for (int k = 0; k < CR_RUN; k++) put(AW_LINE_A, 0, 32'h5300, 64'd10_000 + k, run_at + 8 * k);
+    end
+    put(AW_LINE_B, 0, 32'h5301, 64'd2, run_at + 100);
+
+    // B stays up on channel 12 throughout
+    n = int'((new_at + 16 * CR_NEW - run_at) / 64);
+    for (int k = 0; k < n; k++) put(AW_LINE_B, 12, 32'hbc, 64'd100 + k, run_at + 6 + 64 * k);
+
+    if (claim_resync_low) put(AW_LINE_A, 0, 32'h5300, 64'd150, new_at - 500);
+    else if (!claim_resync_holes) put(AW_LINE_A, 0, 32'h5300, 64'd10_000 + CR_RUN, new_at - 500);
+    for (int k = 0; k < CR_NEW; k++) begin
+      put(AW_LINE_A, 0, 32'h5301, 64'd3 + k, new_at + 16 * k);
+      put(AW_LINE_B, 0, 32'h5301, 64'd3 + k, new_at + 4 + 16 * k);
+    end
+    put(AW_LINE_R, 0, 32'h5301, 64'd2, new_at + CR_REC_AT);
+  endtask
+
+  // a loss on both lines around a session change (MF-5): B loses 200 and 201
+  // and delivers 202, and that hole is declared and recovered, so E is 203.
+  // A loses 200 to 202 and delivers the new session from 2, which is a claim
+  // made off level. B lost 2 and makes its own claim at 3, which A's 3 then
+  // confirms. A's claim at 2 with its successor 3 sets the resync point, so 2
+  // is requested and recovered. With LEVEL_JUMP, the old session jumps to
+  // 10,000 instead of changing, and the same holds for the jump claims.
+  localparam int LL_NEW = 300;
+  localparam int LL_REC_AT = 12_000;
+  bit level_jump = 1'b0;
+  function automatic longint unsigned ll_base();
+    return level_jump ? 64'd9_998 : 64'd0;
+  endfunction
+  task automatic sc_claim_level_loss();
+    longint unsigned t;
+    longint unsigned hole_at;
+    longint unsigned new_at;
+    bit [31:0] sess;
+    longint unsigned base;
+    sess = level_jump ? 32'h5500 : 32'h5501;
+    base = ll_base();
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      put(AW_LINE_A, 0, 32'h5500, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5500, 64'd100 + k, t + 4 + 16 * k);
+    end
+    hole_at = t + 16 * 100;
+    put(AW_LINE_B, 0, 32'h5500, 64'd202, hole_at);
+    put(AW_LINE_R, 0, 32'h5500, 64'd200, hole_at + 21_000 + LL_REC_AT);
+    put(AW_LINE_R, 0, 32'h5500, 64'd201, hole_at + 21_000 + LL_REC_AT + 16);
+
+    new_at = hole_at + 40_000;
+    put(AW_LINE_A, 0, sess, base + 2, new_at);
+    put(AW_LINE_B, 0, sess, base + 3, new_at + 8);
+    put(AW_LINE_A, 0, sess, base + 3, new_at + 16);
+    for (int k = 4; k < 3 + LL_NEW; k++) begin
+      put(AW_LINE_A, 0, sess, base + k, new_at + 16 * (k - 2));
+      put(AW_LINE_B, 0, sess, base + k, new_at + 8 + 16 * (k - 2));
+    end
+    put(AW_LINE_R, 0, sess, base + 2, new_at + LL_REC_AT);
+  endtask
+
+  // a forged packet below a session claim on a line that is level (MF-5):
+  // B moves to a new session at 2 while A, in step, has lost nothing. A
+  // forged packet of the new session at 1 on A must not confirm B's claim
+  // below it, so the channel resyncs at 2 and 1 is never applied.
+  localparam int LF_NEW = 300;
+  task automatic sc_claim_level_forged();
+    longint unsigned t;
+    longint unsigned new_at;
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      put(AW_LINE_A, 0, 32'h5600, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h5600, 64'd100 + k, t + 4 + 16 * k);
+    end
+    new_at = t + 16 * 100;
+    put(AW_LINE_B, 0, 32'h5601, 64'd2, new_at);
+    put(AW_LINE_A, 0, 32'h5601, 64'd1, new_at + 4);
+    for (int k = 2; k < 2 + LF_NEW; k++) begin
+      put(AW_LINE_A, 0, 32'h5601, k, new_at + 8 + 16 * (k - 2));
+      if (k > 2) put(AW_LINE_B, 0, 32'h5601, k, new_at + 12 + 16 * (k - 2));
+    end
+  endtask
+
   task automatic sc_claim_dup();
     longint unsigned t;
     cfg_line_timeout = 32'd20_000;
@@ -3446,6 +3603,9 @@ module tb_feed_seq;
     no_request_check = $test$plusargs("NOREQ");
     forged_below = $test$plusargs("BELOW");
     claim_down_b = $test$plusargs("FORGE_B");
+    claim_resync_low = $test$plusargs("RESYNC_LOW");
+    claim_resync_holes = $test$plusargs("RESYNC_HOLES");
+    level_jump = $test$plusargs("LEVEL_JUMP");
     for (int c = 0; c < BUF_CELLS; c++) init_order.push_back(c);
     init_order.shuffle();
     stub = new();
@@ -3527,6 +3687,9 @@ module tb_feed_seq;
       "claim_aged_forged": sc_claim_aged_forged();
       "claim_kinds": sc_claim_kinds();
       "claim_dup": sc_claim_dup();
+      "claim_resync": sc_claim_resync();
+      "claim_level_loss": sc_claim_level_loss();
+      "claim_level_forged": sc_claim_level_forged();
       "below_records": sc_below_records();
       "top_seq": sc_top_seq();
       "advance_meet": sc_advance_meet();

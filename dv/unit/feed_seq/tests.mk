@@ -148,6 +148,40 @@ feed_seq_claim_down_other_DUT := $(FEED_SEQ_DUT)
 feed_seq_claim_down_other_SEEDS := 1
 feed_seq_claim_down_other_ARGS := +TEST=claim_down +FORGE_B=1
 
+# a cause 2 resync while the other line's session claim stands
+$(eval $(call feed_seq_test,claim_resync,1 2))
+
+# the same with a resync for lines below E
+TESTS += feed_seq_claim_resync_low
+feed_seq_claim_resync_low_F := $(FEED_SEQ_F)
+feed_seq_claim_resync_low_TOP := tb_feed_seq
+feed_seq_claim_resync_low_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_resync_low_SEEDS := 1 2
+feed_seq_claim_resync_low_ARGS := +TEST=claim_resync +RESYNC_LOW=1
+
+# and with a resync for a 33rd hole record
+TESTS += feed_seq_claim_resync_holes
+feed_seq_claim_resync_holes_F := $(FEED_SEQ_F)
+feed_seq_claim_resync_holes_TOP := tb_feed_seq
+feed_seq_claim_resync_holes_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_resync_holes_SEEDS := 1 2
+feed_seq_claim_resync_holes_ARGS := +TEST=claim_resync +RESYNC_HOLES=1
+
+# a session change next to a loss on both lines, confirmed on the line whose
+# own lower claim sets the resync point
+$(eval $(call feed_seq_test,claim_level_loss,1 2))
+
+# the same with a jump of the old session in place of the change
+TESTS += feed_seq_claim_level_jump
+feed_seq_claim_level_jump_F := $(FEED_SEQ_F)
+feed_seq_claim_level_jump_TOP := tb_feed_seq
+feed_seq_claim_level_jump_DUT := $(FEED_SEQ_DUT)
+feed_seq_claim_level_jump_SEEDS := 1 2
+feed_seq_claim_level_jump_ARGS := +TEST=claim_level_loss +LEVEL_JUMP=1
+
+# a forged packet below a session claim on a line that is level with E
+$(eval $(call feed_seq_test,claim_level_forged,1 2))
+
 # the watchdog's claim time when one line's claim is cleared and the other's
 # stands
 $(eval $(call feed_seq_test,claim_oldest,1 2))
