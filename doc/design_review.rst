@@ -206,6 +206,36 @@ the top-level test plan (dv/top/README.rst).
        progress is still moving.
      - Such a descriptor waits while its channel's advance is pending or running (``feed_seq_rate`` and
        ``feed_seq_dual_skew`` run this case).
+   * - MF-4
+     - A forged new-session packet below the true start, on the line that confirms a session claim, sets the
+       resync point at its own sequence and is applied (``CONFIRM_LOW``).
+     - The resync point moves below a claim only to a packet of a line level with ``E`` (``feed_seq_claim_down_other``,
+       ``feed_claim_low``).
+   * - MF-5
+     - (a) A forged new-session packet below a session claim, on a line that is level with ``E`` (in step, or
+       with no packet since the last resync), confirms the claim from below, and the channel resyncs at the
+       forged sequence and applies the forged packet. (b) Without forgery, both lines lose packets next to a
+       session change, and the line that made its claim while not level later confirms the other line's higher
+       claim from above, so the first new-session packet is skipped (``LEVEL_CONFIRM``).
+     - (b): a confirming packet whose own line holds a lower claim of the same kind and session, followed without
+       a break up to that packet, resyncs at that lower claim (``feed_seq_claim_level_loss``,
+       ``feed_seq_claim_level_jump``, checkers ``a_confirm_point`` and ``a_chain_below``). (a) is open:
+       ``feed_seq_claim_level_forged`` fails and is listed.
+   * - MF-6
+     - A resync of the arbiter's own (33rd hole record, a claim range above 4,096 packets, lines below ``E``)
+       clears a waiting session claim, so new-session packets that its line delivered and the other line lost
+       are skipped (``RESYNC_CLEARS``).
+     - Only an accepted session claim clears the session claims, and every other resync keeps them
+       (``feed_seq_claim_resync``, ``feed_seq_claim_resync_low``, ``feed_seq_claim_resync_holes``, checker
+       ``a_sess_clear_change``).
+   * - MF-7
+     - With one claim per line, a forged old-session jump replaces a session claim, and new-session packets
+       lost only on the other line are skipped (``CLAIM_KINDS``).
+     - Each line keeps a jump claim and a session claim apart (VF-13).
+   * - MF-8
+     - An accepted jump clears a waiting session claim, and that claim's dropped packets are lost
+       (``JUMP_KEEPS_SESSION``).
+     - An accepted jump leaves the session claims standing (VF-13).
 
 Review of the recovery and credit plan
 --------------------------------------
