@@ -19,14 +19,15 @@ PNR_SYNTH_CMD = gatesyn --run-record $(3)/run.json --top $(1) \
   $(foreach parameter,$(2),-G $(parameter)) -o $(3)/$(1).v -f $(RTL_F) >$(3)/synth.log 2>&1 \
   && { grep -o '\bfake[a-z0-9_]*' $(3)/$(1).v | sort -u >$(3)/macros.txt || true; }
 
-# the stock flow through the router; TMPDIR is kept short for the flow's own abc
+# the stock flow through the router; TMPDIR is kept short for the flow's own abc,
+# and the macro lists go on one line because a unit may place several kinds
 # $(call PNR_FLOW_CMD,unit,module,dir)
 PNR_FLOW_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(3)/flow) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
   PNR_UNIT=$(1) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)/$(2).v) \
-  PNR_MACROS="$$(cat $(3)/macros.txt)" PNR_MACRO_LEFS="$$(cat $(3)/macro_lefs.txt)" \
+  PNR_MACROS="$$(tr '\n' ' ' <$(3)/macros.txt)" PNR_MACRO_LEFS="$$(tr '\n' ' ' <$(3)/macro_lefs.txt)" \
   $(PNR_FLOW_TARGET) >$(3)/flow.log 2>&1
 
 # equivalence of the routed netlist with the RTL; the checker refuses inputs in
