@@ -30,8 +30,9 @@ PNR_FLOW_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   PNR_MACROS="$$(tr '\n' ' ' <$(3)/macros.txt)" PNR_MACRO_LEFS="$$(tr '\n' ' ' <$(3)/macro_lefs.txt)" \
   $(PNR_FLOW_TARGET) >$(3)/flow.log 2>&1
 
-# equivalence of the routed netlist with the RTL; the checker refuses inputs in
-# its working folder, so it runs in eq/ with its inputs in eq/in
+# equivalence of the routed netlist with the RTL, on the layout's threads; the
+# checker refuses inputs in its working folder, so it runs in eq/ with its
+# inputs in eq/in
 # $(call PNR_EQ_CMD,module,parameters,dir)
 PNR_EQ_CMD = rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
   gatesyn ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
@@ -39,7 +40,7 @@ PNR_EQ_CMD = rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
     -o $(3)/eq/in/ref.v -f $(RTL_F) >$(3)/eq/ref.log 2>&1 && \
   cp $(3)/flow/results/asap7/*/base/6_final.v $(3)/eq/in/routed.v && \
   cp -r $(3)/stages $(3)/eq/in/stages && \
-  tools/pnr_eq_job.sh $(1) $(3)/eq/in '$(SYNTH_LIBS)' >$(3)/eq/job.yaml && \
+  EQ_THREADS=$(PNR_CORES) tools/pnr_eq_job.sh $(1) $(3)/eq/in '$(SYNTH_LIBS)' >$(3)/eq/job.yaml && \
   { cd $(3)/eq && eqcheck --config job.yaml >eq.log 2>&1; \
     case $$? in 0) echo equal;; 1) echo different;; 2) echo undecided;; *) echo refused;; esac \
     >$(abspath $(3))/eq/result.txt; }
