@@ -75,6 +75,14 @@ foreach corner {WC BC} {
   report_checks -corner $corner -path_delay min -group_path_count 3 \
     > $out_dir/signoff_hold_$corner.paths.txt
 }
+
+# setup between registers alone, without the port budgets: the port delays
+# count from the ideal clock edge while the registers sit behind the tree
+foreach corner {WC BC} {
+  report_checks -corner $corner -path_delay max -from [all_registers] -to [all_registers] \
+    -group_path_count 5 -format end > $out_dir/signoff_setup_reg_$corner.end.txt
+}
+
 if {[llength $unrouted_names] > 0} {
   set channel [open $out_dir/signoff_unrouted.txt w]
   puts $channel [join $unrouted_names "\n"]
