@@ -19,18 +19,20 @@ PNR_SYNTH_CMD = gatesyn --run-record $(3)/run.json --top $(1) \
   $(foreach parameter,$(2),-G $(parameter)) -o $(3)/$(1).v -f $(RTL_F) >$(3)/synth.log 2>&1 \
   && { grep -o '\bfake[a-z0-9_]*' $(3)/$(1).v | sort -u >$(3)/macros.txt || true; }
 
-# the stock flow through the router; TMPDIR is kept short for the flow's own abc
+# the stock flow through the router; TMPDIR is kept short for the flow's own abc,
+# and the macro lists go on one line because a unit may place several kinds
 # $(call PNR_FLOW_CMD,unit,module,dir)
 PNR_FLOW_CMD = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(3)/flow) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
   PNR_UNIT=$(1) PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)/$(2).v) \
-  PNR_MACROS="$$(cat $(3)/macros.txt)" PNR_MACRO_LEFS="$$(cat $(3)/macro_lefs.txt)" \
+  PNR_MACROS="$$(tr '\n' ' ' <$(3)/macros.txt)" PNR_MACRO_LEFS="$$(tr '\n' ' ' <$(3)/macro_lefs.txt)" \
   $(PNR_FLOW_TARGET) >$(3)/flow.log 2>&1
 
-# equivalence of the routed netlist with the RTL; the checker refuses inputs in
-# its working folder, so it runs in eq/ with its inputs in eq/in
+# equivalence of the routed netlist with the RTL, on the layout's threads; the
+# checker refuses inputs in its working folder, so it runs in eq/ with its
+# inputs in eq/in
 # $(call PNR_EQ_CMD,module,parameters,dir)
 PNR_EQ_CMD = rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
   gatesyn ref --top $(1) $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
@@ -38,7 +40,7 @@ PNR_EQ_CMD = rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
     -o $(3)/eq/in/ref.v -f $(RTL_F) >$(3)/eq/ref.log 2>&1 && \
   cp $(3)/flow/results/asap7/*/base/6_final.v $(3)/eq/in/routed.v && \
   cp -r $(3)/stages $(3)/eq/in/stages && \
-  tools/pnr_eq_job.sh $(1) $(3)/eq/in '$(SYNTH_LIBS)' >$(3)/eq/job.yaml && \
+  EQ_THREADS=$(PNR_CORES) tools/pnr_eq_job.sh $(1) $(3)/eq/in '$(SYNTH_LIBS)' >$(3)/eq/job.yaml && \
   { cd $(3)/eq && eqcheck --config job.yaml >eq.log 2>&1; \
     case $$? in 0) echo equal;; 1) echo different;; 2) echo undecided;; *) echo refused;; esac \
     >$(abspath $(3))/eq/result.txt; }
