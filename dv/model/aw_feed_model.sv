@@ -607,21 +607,16 @@ class aw_feed_seq_model;
     st.gaps.delete();
     st.order.delete();
     mark_optional(st.index);
-    // an accepted claim or a resync to a lower E clears the claims, other causes keep them; an
-    // accepted jump clears only the jump claims
-    if (cause == AW_RSY_BELOW_E || cause == AW_RSY_CLAIM) begin
-      st.claim[0] = null;
-      st.claim[1] = null;
-    end
-    if (cause == AW_RSY_BELOW_E || (cause == AW_RSY_CLAIM && new_session)) begin
+    // Every resync clears the jump claims. The session claims are cleared only by the resync that
+    // changes the session, because the new-session packets they dropped are still owed.
+    st.claim[0] = null;
+    st.claim[1] = null;
+    if (new_session) begin
       st.claim[2] = null;
       st.claim[3] = null;
     end
-    // the resyncs that clear the claims also start the lines' highest sequences afresh
-    if (cause == AW_RSY_BELOW_E || cause == AW_RSY_CLAIM) begin
-      st.line_seq_valid[0] = 0;
-      st.line_seq_valid[1] = 0;
-    end
+    st.line_seq_valid[0] = 0;
+    st.line_seq_valid[1] = 0;
     st.below_since = -1;
     st.expect_seq = new_e;
     if (drop_held) begin
