@@ -607,10 +607,13 @@ class aw_feed_seq_model;
     st.gaps.delete();
     st.order.delete();
     mark_optional(st.index);
-    // Every resync clears the jump claims. The session claims are cleared only by the resync that
-    // changes the session, because the new-session packets they dropped are still owed.
-    st.claim[0] = null;
-    st.claim[1] = null;
+    // The arbiter's own resyncs clear the jump claims, and those of gap recovery and the watermark
+    // change no claim. The session claims are cleared only by the resync that changes the session,
+    // because the new-session packets they dropped are still owed.
+    if (cause == AW_RSY_CLAIM || cause == AW_RSY_HOLES || cause == AW_RSY_GAP_LARGE || cause == AW_RSY_BELOW_E) begin
+      st.claim[0] = null;
+      st.claim[1] = null;
+    end
     if (new_session) begin
       st.claim[2] = null;
       st.claim[3] = null;
