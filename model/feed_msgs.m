@@ -34,14 +34,15 @@ const
   JUMP_KEEPS_SESSION: true;
   -- true: a forged low packet of the new session may also reach the line that confirms a session claim
   CONFIRM_LOW: false;
-  -- true: every resync of the arbiter's own (hole records full, lines below E, a claim's range too large)
-  -- clears both lines' claims
-  RESYNC_CLEARS: false;
-  -- true: a confirming packet below the claim needs its own line level with E, and one at or above the claim
+  -- the arbiter's own resyncs other than an accepted claim (hole records full, lines below E, a claim's
+  -- range too large): 0 keep every claim, 1 clear both kinds, 2 clear the jump claims only; the resyncs of
+  -- gap recovery and the watermark change no claim
+  RESYNC_CLEARS: 2;
+  -- a confirming packet below the claim needs its own line level with E, and one at or above the claim
   -- needs the claim to have been made while its line was level
-  LEVEL_CONFIRM: false;
-  -- true: an aged claim is accepted only at the successor of its line's previous packet of the claim
-  AGED_NEXT: false;
+  LEVEL_CONFIRM: true;
+  -- an aged claim is accepted only at the successor of its line's previous packet of the claim
+  AGED_NEXT: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   LATE_COPY: false;
@@ -451,6 +452,18 @@ begin
   endfor;
 end;
 
+procedure ClearJump();
+begin
+  for o: line_t do
+    claim[o][0].valid := false;
+    claim[o][0].aged := false;
+    undefine claim[o][0].seq;
+    undefine claim[o][0].sess;
+    undefine claim[o][0].level;
+    undefine claim[o][0].next;
+  endfor;
+end;
+
 -- a line is level with E when it delivered no current-session packet since the last resync, or one at E - 1
 -- or above
 function Level(l: line_t): boolean;
@@ -601,9 +614,11 @@ begin
   ClearLast(0);
   ClearLast(1);
 
-  if RESYNC_CLEARS & (c = C_HOLES | c = C_BELOW | c = C_LARGE) then
+  if RESYNC_CLEARS = 1 & (c = C_HOLES | c = C_BELOW | c = C_LARGE) then
     ClearClaim(0);
     ClearClaim(1);
+  elsif RESYNC_CLEARS = 2 & (c = C_HOLES | c = C_BELOW | c = C_LARGE) & CLAIM_KINDS = 2 then
+    ClearJump();
   endif;
 
   -- what is still waiting is stale only behind a hole of the new epoch
@@ -758,14 +773,7 @@ begin
 
   -- an accepted jump leaves the session claims standing, so their packets are still recovered
   if CLAIM_KINDS = 2 & JUMP_KEEPS_SESSION & ps = sess then
-    for o: line_t do
-      claim[o][0].valid := false;
-      claim[o][0].aged := false;
-      undefine claim[o][0].seq;
-      undefine claim[o][0].sess;
-      undefine claim[o][0].level;
-      undefine claim[o][0].next;
-    endfor;
+    ClearJump();
   else
     ClearClaim(0);
     ClearClaim(1);
