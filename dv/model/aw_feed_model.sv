@@ -244,6 +244,10 @@ class aw_feed_claim;
   longint ingress;
   // the claiming line was level with E when the claim was made
   bit level;
+  // the line has delivered every sequence from the claim up to run; a lower packet of a session
+  // claim does not break that
+  bit chain;
+  longint unsigned run;
 endclass
 
 // missing sequences lo to hi above E
@@ -796,11 +800,15 @@ class aw_feed_seq_model;
   // E goes back to the claim, and the accepting packet, judged again, reveals the claim's sequences
   // below it as an ordinary hole. Only an accepting packet beyond the claim's own window declares
   // that hole at once, so that it can be applied.
-  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p);
+  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, aw_feed_claim own = null);
     longint unsigned start = c.seq;
     claims_accepted++;
     // an accepting packet below the claim restarts the channel at its own sequence, so that it is applied
     if (p.seq < start) start = p.seq;
+    // the confirming line's own lower claim, followed without a break up to this packet
+    if (own != null && own.session == p.session && own.session_change == c.session_change && own.chain &&
+        p.seq == own.run + 1 && own.seq < start)
+      start = own.seq;
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
     if (p.seq >= window_end(start)) begin
@@ -829,7 +837,8 @@ class aw_feed_seq_model;
   // A forward jump or session change; returns 1 when the packet is dropped. The resync point is the
   // lower of the claim and the confirming packet, so that lower one must come from a line level with E:
   // a packet below the claim confirms only while its own line is level, and one at or above it only
-  // a claim made while its line was level.
+  // a claim made while its line was level. A confirming packet that continues its own line's lower
+  // claim without a break resyncs at that claim instead.
   function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
@@ -837,7 +846,7 @@ class aw_feed_seq_model;
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW &&
         (p.seq < other.seq ? level(st, p.line) : other.level)) begin
-      accept_claim(st, other, p);
+      accept_claim(st, other, p, mine);
       return 0;
     end
     if (other != null && other.session_change == session_change && other.session == p.session &&
@@ -852,11 +861,15 @@ class aw_feed_seq_model;
       mine.last = p.seq;
       mine.ingress = p.ingress;
       mine.level = level(st, p.line);
+      mine.chain = 1;
+      mine.run = p.seq;
       st.claim[slot] = mine;
       return 1;
     end
     // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
     // packet far above the claim never moves E up to itself
+    if (p.seq == mine.run + 1) mine.run = p.seq;
+    else if (p.seq > mine.run + 1) mine.chain = 0;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
