@@ -43,6 +43,12 @@ const
   LEVEL_CONFIRM: true;
   -- an aged claim is accepted only at the successor of its line's previous packet of the claim
   AGED_NEXT: true;
+  -- true: a confirming packet whose own line holds a lower claim of the same kind and session, and has
+  -- delivered every sequence from it up to the packet, resyncs at that lower claim
+  OWN_LOWER: true;
+  -- true: a lower packet of a session claim on its own line breaks that line's chain and becomes its previous
+  -- packet of the claim, as the chain bit of the built arbiter does
+  LOW_BREAKS: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   LATE_COPY: false;
@@ -136,6 +142,7 @@ type
     sess: sess_t;
     level: boolean;
     next: seq_t;
+    chain: boolean;
   end;
 
   -- highest current-session sequence below E + W that a line delivered since the last resync; without
@@ -449,6 +456,7 @@ begin
     undefine claim[l][k].sess;
     undefine claim[l][k].level;
     undefine claim[l][k].next;
+    undefine claim[l][k].chain;
   endfor;
 end;
 
@@ -461,6 +469,7 @@ begin
     undefine claim[o][0].sess;
     undefine claim[o][0].level;
     undefine claim[o][0].next;
+    undefine claim[o][0].chain;
   endfor;
 end;
 
@@ -802,6 +811,7 @@ procedure Claim(l: line_t; ps: sess_t; s: seq_t; i: idx_t);
 var o: line_t;
 var d: seq_t;
 var k: kind_t;
+var ne: seq_t;
 begin
   o := 1 - l;
   k := KindOf(ps);
@@ -810,7 +820,14 @@ begin
   if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps & (ps != sess | claim[o][k].seq >= E + W) then
     if claim[o][k].seq > s then d := claim[o][k].seq - s; else d := s - claim[o][k].seq; endif;
     if d < W & (!LEVEL_CONFIRM | (s < claim[o][k].seq & Level(l)) | (s >= claim[o][k].seq & claim[o][k].level)) then
-      if claim[o][k].seq < s then Accept(l, ps, s, i, claim[o][k].seq); else Accept(l, ps, s, i, s); endif;
+      if claim[o][k].seq < s then ne := claim[o][k].seq; else ne := s; endif;
+
+      -- the confirming line's own lower claim, followed without a break up to this packet
+      if OWN_LOWER & claim[l][k].valid & claim[l][k].sess = ps & claim[l][k].chain & s = claim[l][k].next &
+         claim[l][k].seq < ne then
+        ne := claim[l][k].seq;
+      endif;
+      Accept(l, ps, s, i, ne);
       return;
     endif;
   endif;
@@ -829,19 +846,27 @@ begin
     if claim[l][k].aged & !AGED_NEXT then
       error "uncontradicted claim renewed after the line timeout";
     endif;
-    if AGED_NEXT & s < 15 then claim[l][k].next := s + 1; endif;
+    if OWN_LOWER & s != claim[l][k].next then claim[l][k].chain := false; endif;
+    if (AGED_NEXT | OWN_LOWER) & s < 15 then claim[l][k].next := s + 1; endif;
     return;
   endif;
 
   -- a session claim stays at the first packet its line delivered in the new session
-  if claim[l][k].valid & claim[l][k].sess = ps & ps != sess then return; endif;
+  if claim[l][k].valid & claim[l][k].sess = ps & ps != sess then
+    if LOW_BREAKS then
+      claim[l][k].chain := false;
+      claim[l][k].next := s + 1;
+    endif;
+    return;
+  endif;
 
   claim[l][k].valid := true;
   claim[l][k].aged := false;
   claim[l][k].seq := s;
   claim[l][k].sess := ps;
   claim[l][k].level := !LEVEL_CONFIRM | Level(l);
-  if AGED_NEXT then claim[l][k].next := s + 1; endif;
+  if AGED_NEXT | OWN_LOWER then claim[l][k].next := s + 1; endif;
+  if OWN_LOWER then claim[l][k].chain := true; endif;
 end;
 
 -- a packet judged after a resync that moved E
