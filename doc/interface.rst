@@ -562,10 +562,10 @@ prices, the quote-valid flag and the band, sets the entry's epoch to the packet'
 the packet's epoch differs from its channel's current epoch (clearing it otherwise). The band is computed from
 the midpoint ``mid = (bid + ask) >> 1`` and the class's band fraction ``f`` (``CLASS_BAND``, in units of
 1/65,536): ``band = (mid * f) >> 16``, ``low = max(mid - band, 0)``, ``high = min(mid + band, 2^32 - 1)``.
-A quote, status or snapshot sets the halted flag when its trading status is 1 and clears it otherwise, so a quote
-after a resync restores the status and the prices together. The receiver drops a status or snapshot whose trading
-status is above 1 (MSG), but it does not check a quote's, and a quote with a value above 1 clears the flag. A
-heartbeat keeps the channel alive and writes nothing.
+A quote, status or snapshot sets the halted flag when its trading status is 1 and clears it when it is 0, so a
+quote after a resync restores the status and the prices together. A message with any other trading status never
+reaches the table, because the receiver drops its whole frame as malformed (MSG). A heartbeat keeps the channel
+alive and writes nothing.
 
 Feed commit interface
 ~~~~~~~~~~~~~~~~~~~~~
