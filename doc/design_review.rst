@@ -182,8 +182,8 @@ Second review
 Protocol model findings
 -----------------------
 
-The Murphi models in ``model/`` settled these rules, now in the specification. Each counterexample is listed in
-the top-level test plan (dv/top/README.rst).
+The Murphi models in ``model/`` settled these rules, now in the specification. The table names the test that
+runs each case.
 
 .. list-table::
    :header-rows: 1
@@ -196,11 +196,12 @@ the top-level test plan (dv/top/README.rst).
      - The decoder drains a gap list while an earlier queued packet of the channel is still waiting, and the
        applied stream leaves sequence order.
      - A gap's packets are applied only when no queued packet of the channel lies before the gap's first
-       sequence.
+       sequence (``pkt_buf``, whose model holds every gap behind the apply packets queued ahead of it and counts
+       gaps opened with packets queued before and after them).
    * - MF-2
      - A late copy of a gap's last sequence passes the fill check a second time.
      - A fill counts only when its sequence equals the gap's next awaited sequence and is not beyond the gap's
-       last sequence.
+       last sequence (``gap_rec_fill``, with candidates beyond the last sequence after the gap has closed).
    * - MF-3
      - In the arbiter pipeline, a descriptor beyond the window is judged against an ``E`` that an advance in
        progress is still moving.
