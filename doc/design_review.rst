@@ -536,6 +536,18 @@ Verification findings
      - medium
      - Such a quote is malformed and its frame is dropped under MSG, as a status or snapshot is.
      - ``top_quote_status``, ``line_rx_causes``; assertion ``a_status_known`` in ``aw_msg_dec_chk``.
+   * - VF-15
+     - A ``REJECT_RATE`` write that landed after a slow reject was counted (one a cycle behind another of its
+       client) but before that reject reread its bucket emptied the bucket first. The reject was judged on
+       the emptied level, so a kill it owed was missed. A write that landed with a registered bucket write also
+       stored that write's tick.
+     - medium
+     - A slow reject carries the level its predecessor was judged with and no longer rereads the bucket. A write
+       that lands with a registered bucket write leaves the tick alone.
+     - ``ctrl_kill_rejwr`` (fails before the fix: a write landing at each cycle from two before to ten after a
+       client's reject, alone, with a second reject a cycle later and eight cycles later), ``ctrl_kill``,
+       ``ctrl_kill_fixes``, ``ctrl_kill_pairs``, ``ctrl_kill_pin_full``, ``top_kills``, ``top_rate``,
+       ``top_auto_kill``, ``risk_pipe_*``; assertion ``a_rej_slow_carry``.
 
 Review of the intake, declaration and session plan
 --------------------------------------------------

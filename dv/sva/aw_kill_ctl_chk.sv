@@ -36,6 +36,9 @@ module aw_kill_ctl_chk #(
     input logic rej_dec_q_ready,
     input logic [6:1] rej_stage_q,
     input logic [6:1] rej_slow_q,
+    input logic [5:0] rej_slow_client,
+    input logic rej_judge_hit,
+    input logic [5:0] rej_judge_client,
     input logic rej_pend_full,
     input logic rej_answer_wait,
     input logic [N_SLOT-1:0] slot_push,
@@ -113,6 +116,17 @@ module aw_kill_ctl_chk #(
   a_rej_one_judge :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(rej_stage_q[5] && !rej_slow_q[5] && rej_stage_q[6] && rej_slow_q[6]));
+
+  // a slow reject reaches stage 5 only after a reject of its client was
+  // judged while it was at stages 0 to 4, whose level it carries
+  a_rej_slow_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rej_stage_q[5] && rej_slow_q[5]) |->
+      (($past(rej_judge_hit, 1) && ($past(rej_judge_client, 1) == rej_slow_client)) ||
+       ($past(rej_judge_hit, 2) && ($past(rej_judge_client, 2) == rej_slow_client)) ||
+       ($past(rej_judge_hit, 3) && ($past(rej_judge_client, 3) == rej_slow_client)) ||
+       ($past(rej_judge_hit, 4) && ($past(rej_judge_client, 4) == rej_slow_client)) ||
+       ($past(rej_judge_hit, 5) && ($past(rej_judge_client, 5) == rej_slow_client))));
 
   a_pin_record_room :
   assert property (@(posedge clk) disable iff (!rst_n) (pin_rec_push & ~pin_rec_in_ready) == '0);

@@ -131,9 +131,10 @@ module aw_kill_rej (
   reg     [     PRODUCT_W-1:0] product_s6;
   reg     [       PRODUCT_W:0] product_next_s6;
 
-  // a reject that follows one of its own client still in flight rereads
-  // the level at stage 5 and is judged at stage 6
-  wire    [       LEVEL_W-1:0] slow_level;
+  // a reject that follows one of its own client still in flight takes that
+  // op's result at stage 5 and is judged at stage 6
+  reg     [       LEVEL_W-1:0] carry_q           [            1:5];
+  reg     [               4:1] carry_take;
   reg     [         LEVEL_W:0] slow_over_s6;
   reg     [         LEVEL_W:0] slow_one_s6;
 
@@ -170,7 +171,6 @@ module aw_kill_rej (
   reg     [       LEVEL_W-1:0] wb_level_q;
   reg     [        TICK_W-1:0] wb_tick_q;
   wire                         wb_issue_hit;
-  wire                         wb_slow_hit;
 
   // every reject of an enabled session counts, except a kill reject
   assign dec_counts = rp_dec_valid && !rp_dec_accept && rp_dec_sess_en &&
@@ -418,14 +418,28 @@ module aw_kill_rej (
     product_s5 <= {{PART_W{1'b0}}, part_lo_s4} + {part_hi_s4, {PART_W{1'b0}}};
   end
 
-  // slow ops: the level their fast predecessor has written by now
-  assign wb_slow_hit = wb_valid_q && (wb_client_q == client_q[5]);
-  assign slow_level  = wb_slow_hit ? wb_level_q : level_q[client_q[5]];
+  // Slow ops carry the level their fast predecessor was judged with and do
+  // not reread the bucket, which a REJECT_RATE write landing after the slow
+  // op was counted has emptied. Stage 1 takes every judged level, and a
+  // predecessor judged later overwrites it.
+  always @(*) begin
+    for (i = 1; i <= 4; i = i + 1) begin
+      carry_take[i] = rej_q[i] && slow_q[i] && judge_valid && !judge_stale &&
+          (judge_client == client_q[i]);
+    end
+  end
+
+  always @(posedge clk) begin
+    carry_q[1] <= level_next;
+    for (i = 2; i <= 5; i = i + 1) begin
+      carry_q[i] <= carry_take[i-1] ? level_next : carry_q[i-1];
+    end
+  end
 
   always @(posedge clk) begin
     product_s6   <= product_s5;
-    slow_one_s6  <= {1'b0, slow_level} + {{LEVEL_W{1'b0}}, 1'b1};
-    slow_over_s6 <= {1'b0, slow_level} - {2'b00, size_q[5]};
+    slow_one_s6  <= {1'b0, carry_q[5]} + {{LEVEL_W{1'b0}}, 1'b1};
+    slow_over_s6 <= {1'b0, carry_q[5]} - {2'b00, size_q[5]};
   end
 
   // the judged op
@@ -487,7 +501,7 @@ module aw_kill_rej (
           level_q[i] <= wb_level_q;
           tick_set_q[i] <= 1'b1;
         end
-        if (wb_valid_q && (wb_client_q == i[AW_CLIENT_W-1:0])) begin
+        if (wb_valid_q && (wb_client_q == i[AW_CLIENT_W-1:0]) && !cfg_rej_wr[i]) begin
           tick_q[i] <= wb_tick_q;
         end
       end

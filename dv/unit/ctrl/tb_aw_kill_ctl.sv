@@ -129,6 +129,8 @@ module tb_aw_kill_ctl;
   } dec_t;
 
   bit [63:0] rej_wr_req = '0;
+  // REJECT_RATE write pulses in step with dec_q, one entry per cycle
+  bit [63:0] rej_wr_lane[$];
   longint unsigned ptp_jump = 0;
 
   dec_t dec_q[$];
@@ -306,6 +308,9 @@ module tb_aw_kill_ctl;
     rp_dec_client <= 6'($urandom);
     rp_dec_sess_en <= 1'($urandom);
     rp_dec_time <= {$urandom, $urandom};
+    if (rst_n && ready_seen && (rej_wr_lane.size() != 0)) begin
+      rej_wr_req = rej_wr_req | rej_wr_lane.pop_front();
+    end
     cfg_rej_wr <= rej_wr_req;
     rej_wr_req = '0;
     if (ptp_jump != 0) begin
@@ -350,6 +355,7 @@ module tb_aw_kill_ctl;
     if (!rst_n) begin
       apb_q.delete();
       dec_q.delete();
+      rej_wr_lane.delete();
       apb_sched.delete();
       rp_sched.delete();
       kq_wait = 0;
@@ -1243,6 +1249,45 @@ module tb_aw_kill_ctl;
     quiet(10);
   endtask
 
+  // directed: a REJECT_RATE write of client 12 that lands from two cycles
+  // before its first reject to ten cycles after it, with that reject alone,
+  // followed by a second one a cycle later (slow, rereading the bucket), or
+  // followed by one 8 cycles later. The write can meet the first reject's
+  // registered bucket write and the second reject's read in one cycle. The
+  // bucket holds 2 of size 3 before, so the second reject kills when it is
+  // counted ahead of the write, and three later rejects show the level the
+  // write left.
+  task automatic test_rej_write_corner();
+    localparam int LEAD = 4;
+    localparam int CLIENT = 12;
+    int spacing[3] = '{0, 1, 8};
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int offset = -2; offset <= 10; offset++) begin
+        set_rej(CLIENT, 3, 0);
+        repeat (2) push_dec(6'(CLIENT), 1);
+        drain_decs();
+
+        // dec_q and the write lane are empty here, so their entries pair up
+        for (int step = 0; step < LEAD + 24; step++) begin
+          dec_q.push_back('{1'b0, 6'd0, 1'b0, 64'd0});
+          rej_wr_lane.push_back('0);
+        end
+        dec_q[LEAD] = '{1'b1, 6'(CLIENT), 1'b1, 64'd0};
+        if (mode != 0) dec_q[LEAD+spacing[mode]] = '{1'b1, 6'(CLIENT), 1'b1, 64'd0};
+        rej_wr_lane[LEAD+offset][CLIENT] = 1'b1;
+        drain_decs();
+
+        push_rearm(SCOPE_CLIENT, 16'(CLIENT));
+        quiet(4);
+        repeat (3) push_dec(6'(CLIENT), 1);
+        drain_decs();
+        set_rej(CLIENT, 0, 0);
+        push_rearm(SCOPE_CLIENT, 16'(CLIENT));
+        quiet(4);
+      end
+    end
+  endtask
+
   // directed: the all-lines-down kill, refused and accepted rearms
   task automatic test_lines_down();
     push_rearm(SCOPE_GLOBAL, 0);
@@ -1626,6 +1671,17 @@ module tb_aw_kill_ctl;
       test_pin_backlog();
       finish_checks();
       $display("tb_aw_kill_ctl: %0d mass-cancels, %0d reads checked", checked_mcs, checked_reads);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("rejwr")) begin
+      test_rej_write_corner();
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d reject-rate kills, %0d rearm results checked", rej_kills,
+               checked_results);
       if (errors != 0) begin
         $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
       end

@@ -95,3 +95,12 @@ ctrl_kill_pin_full_TOP := tb_aw_kill_ctl
 ctrl_kill_pin_full_DUT := $(ctrl_kill_DUT)
 ctrl_kill_pin_full_SEEDS := 1 2 3
 ctrl_kill_pin_full_ARGS := +pinfull
+
+# kill controller: a REJECT_RATE write landing at every cycle around a
+# client's rejects, in the cycle of a registered bucket write among them
+TESTS += ctrl_kill_rejwr
+ctrl_kill_rejwr_F := dv/unit/ctrl/kill.f
+ctrl_kill_rejwr_TOP := tb_aw_kill_ctl
+ctrl_kill_rejwr_DUT := $(ctrl_kill_DUT)
+ctrl_kill_rejwr_SEEDS := 1 2
+ctrl_kill_rejwr_ARGS := +rejwr
