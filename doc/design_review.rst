@@ -681,8 +681,8 @@ parked lists, so the findings on the parked lists are answered by that design.
      - When the store is full, a diverted head takes a slot and an intake descriptor that must wait is not
        appended. Either is freed with ``AW_LOP_FREE_PKT``, gets no outcome and is counted under NO_CELL of its
        line.
-     - ``feed_seq_chaos_stall``, ``feed_seq_park_full``; ``model/feed_pipe.m`` (cover point). The control unit's
-       count of these descriptors is not tested.
+     - ``feed_seq_chaos_stall``, ``feed_seq_park_full``; ``model/feed_pipe.m`` (cover point); ``ctrl_no_cell``
+       (the control unit's count, on each line alone and with the receivers' drops of the same cycle).
 
 Review of the deferred intake
 -----------------------------

@@ -6,6 +6,7 @@ module aw_ctrl_cnt (
     output reg [31:0] reg_rdata,
     output reg reg_hit,
     input wire [2:0] rx_frame,
+    input wire [2:0] seq_park_drop,
     input wire [2:0] rx_drop_valid,
     input wire [11:0] rx_drop_cause,
     input wire [1:0] seq_ev_valid,
@@ -27,7 +28,8 @@ module aw_ctrl_cnt (
   `include "aw_defs.vh"
   `include "aw_regs.vh"
 
-  // the lost-event count of one cycle reaches ten, every other counter three
+  // the lost-event count of one cycle reaches ten, NO_CELL six, every other
+  // counter three
   localparam integer INC_W = 4;
   localparam integer N_OUTCOME_PORT = 2;
   localparam [AW_CNT_IDX_W-1:0] RX_DROP_BASE = AW_CNT_RX_DROP_MAC - {2'b00, AW_RXERR_MAC};
@@ -81,6 +83,13 @@ module aw_ctrl_cnt (
           begin
             inc = inc + 1'b1;
           end
+        end
+      end
+
+      // descriptors freed for a full deferred store
+      if (idx == AW_CNT_RX_DROP_NO_CELL) begin
+        for (line = 0; line < AW_N_LINE; line = line + 1) begin
+          inc = inc + {{(INC_W - 1) {1'b0}}, seq_park_drop[line]};
         end
       end
 

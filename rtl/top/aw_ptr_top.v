@@ -852,34 +852,6 @@ module aw_ptr_top #(
       .kc_pin_room     (kc_pin_room)
   );
 
-  // descriptors freed by a full deferred store count as NO_CELL drops of
-  // their line. One that meets a receiver drop waits a cycle, since receiver
-  // drops of a line are at least 8 cycles apart.
-  reg  [                    NL-1:0]  park_drop_pend_q;
-  wire [                    NL-1:0]  park_drop_want;
-  wire [                    NL-1:0]  cnt_drop_valid;
-  wire [         NL*AW_RXERR_W-1:0]  cnt_drop_cause;
-
-  assign park_drop_want = seq_park_drop | park_drop_pend_q;
-
-  genvar drop_line;
-  generate
-    for (drop_line = 0; drop_line < NL; drop_line = drop_line + 1) begin : g_park_drop
-      assign cnt_drop_valid[drop_line] = rx_drop_valid[drop_line] || park_drop_want[drop_line];
-      assign cnt_drop_cause[drop_line*AW_RXERR_W+:AW_RXERR_W] = rx_drop_valid[drop_line] ?
-          rx_drop_cause[drop_line*AW_RXERR_W+:AW_RXERR_W] : AW_RXERR_NO_CELL;
-
-      always @(posedge clk or negedge rst_sync_n) begin
-        if (!rst_sync_n) begin
-          park_drop_pend_q[drop_line] <= 1'b0;
-        end else begin
-          park_drop_pend_q[drop_line] <= rx_drop_valid[drop_line] ? park_drop_want[drop_line] :
-              (seq_park_drop[drop_line] && park_drop_pend_q[drop_line]);
-        end
-      end
-    end
-  endgenerate
-
   // control, registers and interrupt
   aw_ctrl #(
       .N_INST   (N_INST),
@@ -959,9 +931,10 @@ module aw_ptr_top #(
       .kc_pin_room      (kc_pin_room),
       .seq_line_up      (seq_line_up),
       .pb_used_cells    (pb_used_cells),
-      .rx_drop_valid    (cnt_drop_valid),
-      .rx_drop_cause    (cnt_drop_cause),
+      .rx_drop_valid    (rx_drop_valid),
+      .rx_drop_cause    (rx_drop_cause),
       .rx_frame         (rx_frame),
+      .seq_park_drop    (seq_park_drop),
       .seq_ev_valid     (seq_ev_valid),
       .seq_ev_code      (seq_ev_code),
       .seq_ev_line      (seq_ev_line),

@@ -178,7 +178,7 @@ package aw_ctrl_tb_pkg;
     endfunction
 
     function void take(bit [2:0] rx_frame, bit [2:0] rx_drop_valid, bit [11:0] rx_drop_cause,
-                       bit [1:0] seq_ev_valid, bit [5:0] seq_ev_code, bit [3:0] seq_ev_line,
+                       bit [2:0] park_drop, bit [1:0] seq_ev_valid, bit [5:0] seq_ev_code, bit [3:0] seq_ev_line,
                        bit tbl_cm_valid, bit tbl_cm_unknown, bit [2:0] tbl_cm_op, bit tbl_cm_last,
                        bit rp_dec_valid, bit rp_dec_accept, bit [7:0] rp_dec_reason,
                        bit [8:0] evt_valid, bit [7:0] line_code, bit rtx_sent);
@@ -188,6 +188,7 @@ package aw_ctrl_tb_pkg;
         if (rx_frame[line]) add(line, 1);
         cause = rx_drop_cause[line*4+:4];
         if (rx_drop_valid[line] && (cause >= 1) && (cause <= 11)) add(2 + cause, 1);
+        if (park_drop[line]) add(13, 1);
       end
       written_op = (tbl_cm_op >= 1) && (tbl_cm_op <= 3);
       if (tbl_cm_valid && written_op && !tbl_cm_unknown) add(14, 1);

@@ -92,6 +92,9 @@ module tb_aw_ctrl;
   logic [CELL_W:0] pb_used_cells = '0;
   logic [2:0] rx_drop_valid = '0;
   logic [11:0] rx_drop_cause = '0;
+  logic [2:0] seq_park_drop = '0;
+  // drops driven by a directed test, left alone by the noise process
+  bit drops_direct = 0;
   logic [2:0] rx_frame = '0;
   logic [1:0] seq_ev_valid = '0;
   logic [5:0] seq_ev_code = '0;
@@ -272,6 +275,7 @@ module tb_aw_ctrl;
       .pb_used_cells    (pb_used_cells),
       .rx_drop_valid    (rx_drop_valid),
       .rx_drop_cause    (rx_drop_cause),
+      .seq_park_drop    (seq_park_drop),
       .rx_frame         (rx_frame),
       .seq_ev_valid     (seq_ev_valid),
       .seq_ev_code      (seq_ev_code),
@@ -592,7 +596,8 @@ module tb_aw_ctrl;
       // counters, interrupt status and the event log take this edge's events;
       // losses reach the counter one edge later than the other increments
       counters.add(63, lost_pending);
-      counters.take(rx_frame, rx_drop_valid, rx_drop_cause, seq_ev_valid, seq_ev_code, seq_ev_line,
+      counters.take(rx_frame, rx_drop_valid, rx_drop_cause, seq_park_drop, seq_ev_valid, seq_ev_code,
+                    seq_ev_line,
                     tbl_cm_valid, tbl_cm_unknown, tbl_cm_op, tbl_cm_last, rp_dec_valid,
                     rp_dec_accept, rp_dec_reason, evt_valid, evt_code[EVP_LINE*8+:8], seq_rtx_sent);
       lost_pending = events.step(evt_valid, evt_code, evt_data, ptp_time, pop_request);
@@ -822,6 +827,7 @@ module tb_aw_ctrl;
       rx_frame <= 3'($urandom());
       rx_drop_valid <= 3'($urandom());
       rx_drop_cause <= ($urandom_range(3) == 0) ? {3{4'($urandom_range(15))}} : 12'($urandom());
+      seq_park_drop <= 3'($urandom());
       seq_ev_valid <= 2'($urandom());
       seq_ev_code <= ($urandom_range(3) == 0) ? {2{3'($urandom())}} : 6'($urandom());
       seq_ev_line <= ($urandom_range(3) == 0) ? {2{2'($urandom())}} : 4'($urandom());
@@ -835,7 +841,10 @@ module tb_aw_ctrl;
       rp_dec_reason <= 8'($urandom_range(15));
     end else begin
       rx_frame <= '0;
-      rx_drop_valid <= '0;
+      if (!drops_direct) begin
+        rx_drop_valid <= '0;
+        seq_park_drop <= '0;
+      end
       seq_ev_valid <= '0;
       seq_rtx_sent <= 1'b0;
       tbl_cm_valid <= 1'b0;
@@ -1407,6 +1416,7 @@ module tb_aw_ctrl;
       rx_frame <= 3'b111;
       rx_drop_valid <= 3'b111;
       rx_drop_cause <= {3{4'($urandom_range(11, 1))}};
+      seq_park_drop <= 3'b111;
       seq_ev_valid <= 2'b11;
       seq_ev_code <= {2{3'($urandom())}};
       seq_ev_line <= {2{2'($urandom_range(2))}};
@@ -1422,12 +1432,68 @@ module tb_aw_ctrl;
     end
     rx_frame <= '0;
     rx_drop_valid <= '0;
+    seq_park_drop <= '0;
     seq_ev_valid <= '0;
     seq_rtx_sent <= 1'b0;
     tbl_cm_valid <= 1'b0;
     rp_dec_valid <= 1'b0;
     repeat (6) @(negedge clk);
     for (int index = 0; index < 64; index++) rd(16'(16'h0100 + 4 * index));
+  endtask
+
+  // NO_CELL (counter 13): a descriptor freed for a full deferred store on
+  // each line, alone, with a receiver NO_CELL drop of its line or of the
+  // others in the same cycle, with a receiver drop of another cause, and on
+  // every line at once with every receiver dropping NO_CELL
+  task automatic drive_drops(bit [2:0] park, bit [2:0] drop, bit [11:0] cause);
+    @(negedge clk);
+    seq_park_drop <= park;
+    rx_drop_valid <= drop;
+    rx_drop_cause <= cause;
+    @(negedge clk);
+    seq_park_drop <= '0;
+    rx_drop_valid <= '0;
+    rx_drop_cause <= '0;
+    repeat ($urandom_range(3)) @(negedge clk);
+  endtask
+
+  task automatic test_no_cell();
+    localparam bit [3:0] NO_CELL = 4'd11;
+    localparam bit [3:0] MSG = 4'd10;
+    wr(16'h0200, 0);
+    drops_direct = 1;
+    for (int line = 0; line < 3; line++) begin
+      bit [2:0] one = 3'b001 << line;
+      drive_drops(one, '0, '0);
+      drive_drops(one, one, {3{NO_CELL}});
+      drive_drops(one, ~one, {3{NO_CELL}});
+      drive_drops(one, 3'b111, {3{NO_CELL}});
+      drive_drops(one, one, {3{MSG}});
+      repeat (6) @(negedge clk);
+      rd(16'h0100 + 4 * 13);
+      rd(16'h0100 + 4 * 12);
+    end
+    drive_drops(3'b111, 3'b111, {3{NO_CELL}});
+    drive_drops(3'b111, '0, '0);
+    repeat (6) @(negedge clk);
+    rd(16'h0100 + 4 * 13);
+    // each line: 5 freed descriptors and 6 receiver drops; then 6 and 3
+    if (counters.count[13] != 3 * 11 + 9) begin
+      fail($sformatf("NO_CELL model count %0d after the directed drops, expected %0d",
+                     counters.count[13], 3 * 11 + 9));
+    end
+    for (int step = 0; step < 40; step++) begin
+      @(negedge clk);
+      seq_park_drop <= 3'($urandom());
+      rx_drop_valid <= 3'($urandom());
+      rx_drop_cause <= {NO_CELL, 4'($urandom_range(11, 10)), NO_CELL};
+    end
+    @(negedge clk);
+    seq_park_drop <= '0;
+    rx_drop_valid <= '0;
+    repeat (6) @(negedge clk);
+    for (int index = 3; index <= 13; index++) rd(16'(16'h0100 + 4 * index));
+    drops_direct = 0;
   endtask
 
   task automatic test_random(int count);
@@ -1746,6 +1812,10 @@ module tb_aw_ctrl;
         test_exposure();
         test_counter_pileup();
         test_random(plusarg_or("transfers", 600));
+      end
+      "nocell": begin
+        bring_up();
+        test_no_cell();
       end
       "events": begin
         bring_up();

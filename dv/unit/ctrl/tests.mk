@@ -104,3 +104,12 @@ ctrl_kill_rejwr_TOP := tb_aw_kill_ctl
 ctrl_kill_rejwr_DUT := $(ctrl_kill_DUT)
 ctrl_kill_rejwr_SEEDS := 1 2
 ctrl_kill_rejwr_ARGS := +rejwr
+
+# control unit: NO_CELL counts every descriptor freed for a full deferred
+# store, alone and with the receivers' drops of the same cycle
+TESTS += ctrl_no_cell
+ctrl_no_cell_F := dv/unit/ctrl/ctrl.f
+ctrl_no_cell_TOP := tb_aw_ctrl
+ctrl_no_cell_DUT := $(CTRL_DUT)
+ctrl_no_cell_SEEDS := 1 2
+ctrl_no_cell_ARGS := +test=nocell
