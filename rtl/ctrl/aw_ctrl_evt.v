@@ -33,6 +33,10 @@ module aw_ctrl_evt (
   localparam integer COUNT_W = AW_EVT_IDX_W + 1;
   localparam [COUNT_W-1:0] RING_FULL = AW_EVT_DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ONE = {{AW_EVT_IDX_W{1'b0}}, 1'b1};
+  localparam integer POP_IN_W = N_PORT;
+  localparam integer POP_OUT_W = 4;
+
+  `include "aw_popcount.vh"
 
   integer p;
 
@@ -260,16 +264,5 @@ module aw_ctrl_evt (
 
   // losses of this cycle, at most one per port and one at the ring
   assign evt_lost = {3'd0, drop_q} + popcount(lost_capture_q);
-
-  function [3:0] popcount;
-    input [N_PORT-1:0] bits;
-    integer b;
-    begin
-      popcount = 4'd0;
-      for (b = 0; b < N_PORT; b = b + 1) begin
-        popcount = popcount + {3'd0, bits[b]};
-      end
-    end
-  endfunction
 
 endmodule

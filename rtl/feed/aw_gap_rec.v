@@ -78,6 +78,10 @@ module aw_gap_rec #(
   localparam integer OP_W = AW_LOP_W + CELL_W + AW_CHAN_W + AW_SEQ_W + AW_LINE_W + AW_TIME_W +
       AW_FSESS_W + AW_SEQ_W + CNT_W + AW_RSY_W;
   localparam [CNT_W-1:0] GAP_MAX = AW_GAP_MAX[CNT_W-1:0];
+  localparam integer POP_IN_W = NG;
+  localparam integer POP_OUT_W = 4;
+
+  `include "aw_popcount.vh"
 
   integer k;
 
@@ -495,18 +499,13 @@ module aw_gap_rec #(
   // free slots for the arbiter, counted two cycles after a slot or list is
   // taken. The taken declarations are delayed by as much, so that a
   // declaration is never counted both as pending and as holding no slot.
-  reg [3:0] slots_idle_q;
-  reg [4:0] lists_idle_q;
-  reg [3:0] gap_free_q;
-  reg [1:0] decl_taken_q;
-  reg [3:0] slots_idle;
+  reg  [3:0] slots_idle_q;
+  reg  [4:0] lists_idle_q;
+  reg  [3:0] gap_free_q;
+  reg  [1:0] decl_taken_q;
+  wire [3:0] slots_idle;
 
-  always @(*) begin
-    slots_idle = 4'd0;
-    for (k = 0; k < NG; k = k + 1) begin
-      slots_idle = slots_idle + {3'd0, !slot_valid[k]};
-    end
-  end
+  assign slots_idle = popcount(~slot_valid);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
