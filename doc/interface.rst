@@ -310,6 +310,45 @@ its last beat. All three receivers have the same fixed latency (a frame's result
 last beat), so packets reach the arbiter in ingress-time
 order.
 
+Line state
+~~~~~~~~~~
+
+Each line (0 feed A, 1 feed B, 2 recovery) is up or down, and every line is down after reset. A line is up
+while its latest accepted frame is younger than ``LINE_TIMEOUT``. A frame is accepted when it passes every
+receiver check, whatever the sequencer does with it afterwards, so a descriptor dropped because the set-aside
+store is full still keeps its line up.
+
+The lines are decided in turn, one per edge. Edges are counted from reset release: edge 1 is the first rising
+edge of ``clk`` at which ``rst_n`` is sampled high, and ``ptp(n)`` is ``ptp_time`` at edge ``n``. Line ``L``
+is decided at every edge ``k`` of 3 or more with ``k mod 3 = L``, and its state changes only at those edges.
+At such an edge the line is up when it has accepted a frame whose last beat was taken at edge ``k - 10`` or
+earlier (its receiver result registered at edge ``k - 4`` or earlier), and the last such frame, with ingress
+time ``T``, has ``ptp(k - 3) - T`` below ``LINE_TIMEOUT``. The difference is taken as an unsigned 64-bit
+number, so a step of ``ptp_time`` to before ``T`` makes the line down. The last frame is the one accepted last,
+even when a backward step of ``ptp_time`` gave it an earlier ingress time than the frame before it. A write to
+``LINE_TIMEOUT`` that completes at APB edge ``P`` is used by the decisions at edge ``P + 2`` and later.
+
+A change of line ``L`` at edge ``k`` is seen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Observation
+     - Timing
+   * - ``STATUS[4 + L]``
+     - takes the new state at edge ``k``
+   * - event 0x06 (up) or 0x05 (down), data ``L``
+     - reported at edge ``k + 2``, stamped ``ptp(k + 3)``
+   * - counter 60, on a down change
+     - incremented at edge ``k + 4``
+   * - ``IRQ_STATUS.LINE_DOWN``, on a down change
+     - set at edge ``k + 3``, and ``irq`` rises at edge ``k + 4`` when the bit is enabled
+
+A read of ``STATUS``, ``IRQ_STATUS`` or a counter that completes at APB edge ``P`` returns the value held after
+edge ``P - 3``. A down change at edge ``k`` is therefore included in a read of counter 60 that completes at
+edge ``k + 7`` or later. Counter 60 and the interrupt count every down change, also one whose event is lost
+from the event log.
+
 Feed sequencing
 ---------------
 
@@ -439,13 +478,31 @@ A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 n
 rule. A gap slot is left for a declaration by the first rule when the free gap slots, each counted only while the
 packet buffer also has an idle gap list for it, outnumber the declarations already made and not yet taken by gap
 recovery. Otherwise the declaration is not made and the hole waits for the other rules, so that a forged packet
-below the highest sequence seen cannot resync the channel for want of a slot. The count reaches the arbiter some
-cycles after gap recovery frees a slot, so it can be lower than the slots free at that moment, never higher. After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap
-slots and asks for its missing packets on ``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the
-packets behind it wait for the gap to be filled before
-they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
-beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the channel lies before
-the gap's first sequence, so the applied stream stays in order.
+below the highest sequence seen cannot resync the channel for want of a slot. After a declaration the next hole
+at ``E`` is tested by the same rules. A declared gap takes one of 8 gap slots and asks for its missing packets on
+``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the packets behind it wait for the gap
+to be filled before they are applied. A packet joins a gap only when its sequence equals the gap's next awaited
+sequence and is not beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the
+channel lies before the gap's first sequence, so the applied stream stays in order.
+
+The arbiter sees the slots of gap recovery with a delay, so its count can be lower than the slots free at that
+moment, never higher. With edges counted as under Line state, the arbiter issues descriptors at odd edges only, at
+most one every two edges. For the descriptor issued at edge ``J`` it counts the slots that were free after edge
+``J - 3``, less every declaration it has made that gap recovery had not taken by edge ``J - 3``. Its own
+declarations therefore count at once. A declaration that opens a gap is taken at the edge at which its event 0x07
+is reported, stamped at the edge after. The descriptor of a frame whose last beat was taken at edge ``B`` is
+issued at the first odd edge at or after ``B + 8`` when nothing of its channel is set aside, nothing waits ahead
+of it in the arbiter's intake, no declaration by the timer rules takes that edge and the arbiter's output to gap
+recovery has room.
+
+A slot is freed at the edge ``X`` at which gap recovery completes or cancels its gap. A completion is reported as
+event 0x08 at edge ``X`` itself and stamped ``ptp(X + 1)``, so its slot counts for the descriptors issued at edge
+``X + 3`` or later, the second edge after the stamp. A resync frees the slots of its channel one per edge and is
+itself made at a later edge ``R``, where it reports event 0x04, stamped ``ptp(R + 1)``. Its ``n`` slots are freed
+at edges ``R - n`` to ``R - 1`` when neither the packet buffer nor the watchdog holds gap recovery back, and by
+edge ``R - 1`` in every case. A slot is also counted only while an idle gap list of the packet buffer is left for
+it, and the buffer reports its idle lists later than gap recovery frees the slots. The lists limit the count only
+while more than eight of the sixteen gap lists are busy with gaps that no longer hold a slot.
 
 Resync
 ~~~~~~
@@ -854,10 +911,15 @@ while ``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software 
 line is up. The reject-rate cause of a client is present while its reject level, leaked to ``ptp_time`` at the
 write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
 
-The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up, while
-``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down, or of the
-write that sets ``KILL_AUTO[0]`` while both lines are already down in that way. The recovery line takes no part
-in it.
+The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up since
+reset, while ``KILL_AUTO[0]`` is set. The recovery line takes no part in it. With edges counted as under Line
+state, it latches at edge ``k + 2``, where ``k`` is the edge at which the second of the two lines goes down, or
+the APB edge at which a write that sets ``KILL_AUTO[0]`` completes while both lines are already down in that
+way. ``STATUS[1]`` then reads 1 and every order with a decision point at ``k + 3`` or later is killed. When the
+global kill was not latched before, the kill time in the mass-cancel is ``ptp(k + 2)``, and event 0x01 is
+reported at edge ``k + 3`` and stamped ``ptp(k + 4)``, one cycle later for each other kill event waiting to be
+logged ahead of it. While the event or mass-cancel of an earlier all-lines-down kill is still waiting, the
+latch is held back until both have left.
 
 Staleness watchdog
 ------------------
