@@ -331,6 +331,13 @@ These are the positions of its own channel's advance, of the advances queued ahe
 every waiting channel that has a descriptor set aside ahead of it. A hole of a channel with descriptors set aside
 is not declared by ``ptp_time`` until they have been judged, so its declaration can be late by the same time.
 
+A descriptor that is set aside reveals its holes only when it is judged. A channel with descriptors set aside
+therefore counts as having a gap open (see Staleness watchdog) from the ingress time of the first descriptor it
+set aside since it last had none set aside, which is its oldest one. It stops counting after its last set-aside
+descriptor has left the store, and never before the hole events of the descriptors judged ahead of that moment
+have reached the watchdog. A descriptor that is dropped because the store is full is not set aside. The exact
+edges are those of the set-aside records (see Set-aside records).
+
 When the store is full, a descriptor that must be set aside is dropped and counted under NO_CELL of its line, and
 its sequence is recovered like a lost packet. A feed A packet that is followed by a feed B packet of the same
 channel and ingress time is set aside only while two entries are free, and is dropped in the same way otherwise.
@@ -872,7 +879,9 @@ committed the sequence just before the channel's next open hole, or the highest 
 none, as that was when the hole was filled. A resync removes only the holes below the ``E`` from which the new
 epoch continues. A claim that is waiting for the line timeout counts as a hole opened at the claim's ingress time
 until it is accepted or cleared. While both feed lines hold a claim the older one counts, and when one of them is
-cleared the other one's time takes its place.
+cleared the other one's time takes its place. A channel that has descriptors set aside counts in the same way
+from the ingress time of the first of them (see Feed sequencing). The open time of a channel is the oldest of its
+oldest open hole, its claim and its set-aside time.
 
 The watchdog keeps 32 hole records per channel. A hole that finds every record of its channel in use is not
 recorded. Instead the channel's overflow mark takes that hole's reveal time, unless it is already set, and the
@@ -890,12 +899,51 @@ fill also moves the mark's sequence up to the fill's highest sequence seen. A me
 applied as its last resync. Each merged entry adds one to ``WD_OVERFLOW`` and logs event 0x0B. Every hole, merged
 or not, is shown in ``wd_open`` and ``wd_since`` within 1,000 ns of its event.
 
-An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its channel's oldest
-open hole is at least the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
+An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its channel is at least
+the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
 
 Every age is an unsigned difference of ``ptp_time`` values. A step of ``ptp_time`` backward, or forward by more
 than ``LINE_TIMEOUT``, therefore makes the lines look silent and the channels dark until packets arrive again, so
 the block errs toward blocking, and with ``KILL_AUTO[0]`` set toward the all-lines-down kill.
+
+Set-aside records
+~~~~~~~~~~~~~~~~~
+
+Which descriptors the sequencer sets aside depends on its internal timing, so the set-aside state of each channel
+is observed at the watchdog's hole event input. These are the nets ``seq_hole_valid``, ``seq_hole_code``,
+``seq_hole_chan`` and ``seq_hole_time`` of ``aw_ptr_top`` that enter the instance ``u_stale_wd``. A record is
+presented in every cycle in which ``seq_hole_valid`` is high, and two codes are set-aside records:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Record
+     - Fields
+   * - 6
+     - open: the channel set a descriptor aside while it had none set aside
+     - ``seq_hole_chan``; ``seq_hole_time`` is that descriptor's ingress time
+   * - 7
+     - clear: the channel's last set-aside descriptor has left the store
+     - ``seq_hole_chan``; ``seq_hole_time`` carries no meaning
+
+Codes 1 to 5 on the same nets are the hole, resync and claim events of the watchdog's own records. The records of
+one channel alternate, starting with an open. When a channel sets a descriptor aside again before its clear record
+has been presented, the sequencer presents neither record, so the channel keeps its earlier time.
+
+For a record presented in the cycle ending at edge ``R``:
+
+- An open record makes its channel count as set aside, from the record's time, for every order whose sample point
+  is at edge ``R - 2`` or later. If the channel already counts because its clear has not yet taken effect, the
+  record voids that clear and the channel keeps its earlier time.
+- A clear record ends the count for every order whose sample point is at edge ``R + 256`` or later, unless an
+  open record of the channel is presented in a cycle ending at edge ``R + 258`` or earlier, which voids the
+  clear. The delay lets the hole events of the descriptors judged before the clear take effect first, however
+  long they wait in the watchdog's event queue.
+
+The sequencer presents an open record less than 800 ns after the descriptor's ingress time while the packet
+buffer takes list operations, so an open record is never a threshold old before it counts. Set-aside records
+never enter the watchdog's event queue, are never merged and add nothing to ``WD_OVERFLOW``.
 
 Contention
 ----------
