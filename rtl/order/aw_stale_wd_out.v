@@ -326,15 +326,12 @@ module aw_stale_wd_out (
         (upd_mark_loss || (!mark_set_q[a_chan] && upd_mark_unrec));
     claim_fwd = a_cl_hit && cl_open;
 
-    if (a_eng_hit && mark_fwd) begin
+    if (mark_fwd) begin
       after_mark = time_order(ap_after_time[0], upd_mark_time);
       cur_mark_order = time_order(ap_cur_time, upd_mark_time);
     end else if (a_eng_hit) begin
       after_mark = time_order(ap_after_time[0], stored_mark_time);
       cur_mark_order = time_order(ap_cur_time, stored_mark_time);
-    end else if (mark_fwd) begin
-      after_mark = time_order(stored_after_time, upd_mark_time);
-      cur_mark_order = time_order(stored_cur_time, upd_mark_time);
     end else begin
       after_mark = time_order(stored_after_time, stored_mark_time);
       cur_mark_order = time_order(stored_cur_time, stored_mark_time);
