@@ -128,6 +128,13 @@ module aw_feed_arb #(
   wire wk_clear;
   wire [NC-1:0] div_mask;
   wire [NC-1:0] hold_mask;
+  wire judge_hole_valid;
+  wire [AW_HEV_W-1:0] judge_hole_code;
+  wire [AW_CHAN_W-1:0] judge_hole_chan;
+  wire [AW_SEQ_W-1:0] judge_hole_lo;
+  wire [AW_SEQ_W-1:0] judge_hole_hi;
+  wire [AW_TIME_W-1:0] judge_hole_time;
+  wire [AW_SEQ_W-1:0] judge_hole_high;
 
   aw_feed_arb_park #(
       .CELL_W(CELL_W),
@@ -163,7 +170,21 @@ module aw_feed_arb #(
       .wk_chan_sel(wk_chan_sel),
       .wk_clear(wk_clear),
       .div_mask(div_mask),
-      .arb_park_drop(arb_park_drop)
+      .arb_park_drop(arb_park_drop),
+      .judge_hole_valid(judge_hole_valid),
+      .judge_hole_code(judge_hole_code),
+      .judge_hole_chan(judge_hole_chan),
+      .judge_hole_lo(judge_hole_lo),
+      .judge_hole_hi(judge_hole_hi),
+      .judge_hole_time(judge_hole_time),
+      .judge_hole_high(judge_hole_high),
+      .hole_valid(arb_hole_valid),
+      .hole_code(arb_hole_code),
+      .hole_chan(arb_hole_chan),
+      .hole_lo(arb_hole_lo),
+      .hole_hi(arb_hole_hi),
+      .hole_time(arb_hole_time),
+      .hole_high(arb_hole_high)
   );
 
   // line silence
@@ -273,13 +294,13 @@ module aw_feed_arb #(
       .ev_code(arb_ev_code),
       .ev_line(arb_ev_line),
       .ev_chan(arb_ev_chan),
-      .hole_valid(arb_hole_valid),
-      .hole_code(arb_hole_code),
-      .hole_chan(arb_hole_chan),
-      .hole_lo(arb_hole_lo),
-      .hole_hi(arb_hole_hi),
-      .hole_time(arb_hole_time),
-      .hole_high(arb_hole_high)
+      .hole_valid(judge_hole_valid),
+      .hole_code(judge_hole_code),
+      .hole_chan(judge_hole_chan),
+      .hole_lo(judge_hole_lo),
+      .hole_hi(judge_hole_hi),
+      .hole_time(judge_hole_time),
+      .hole_high(judge_hole_high)
   );
 
   // holes past their time by ptp_time

@@ -32,7 +32,21 @@ module aw_feed_arb_park #(
     input wire [31:0] wk_chan_sel,
     input wire wk_clear,
     output wire [31:0] div_mask,
-    output wire [2:0] arb_park_drop
+    output wire [2:0] arb_park_drop,
+    input wire judge_hole_valid,
+    input wire [2:0] judge_hole_code,
+    input wire [4:0] judge_hole_chan,
+    input wire [63:0] judge_hole_lo,
+    input wire [63:0] judge_hole_hi,
+    input wire [63:0] judge_hole_time,
+    input wire [63:0] judge_hole_high,
+    output wire hole_valid,
+    output wire [2:0] hole_code,
+    output wire [4:0] hole_chan,
+    output wire [63:0] hole_lo,
+    output wire [63:0] hole_hi,
+    output wire [63:0] hole_time,
+    output wire [63:0] hole_high
 );
 
   `include "aw_defs.vh"
@@ -266,5 +280,139 @@ module aw_feed_arb_park #(
   end
 
   assign arb_park_drop = drop_q;
+
+  // set-aside records for the watchdog
+  localparam integer REC_W = AW_CHAN_W + AW_TIME_W;
+  localparam integer REC_COUNT_W = $clog2(NC + 1);
+
+  reg [NC-1:0] count_one;
+  reg [NC-1:0] shown_q;
+  reg [NC-1:0] clear_s3_q;
+  reg [NC-1:0] clear_pend_q;
+  reg [NC-1:0] clear_free;
+  reg clear_any;
+  reg [AW_CHAN_W-1:0] clear_chan;
+  reg rec_valid_q;
+  reg rec_open_q;
+  reg [AW_CHAN_W-1:0] rec_chan_q;
+  reg [AW_TIME_W-1:0] rec_time_q;
+
+  wire open_first;
+  wire [NC-1:0] shown;
+  wire [NC-1:0] reopen;
+  wire open_push;
+  wire [NC-1:0] clear_last;
+  wire rec_take;
+  wire rec_load;
+  wire [NC-1:0] rec_chan_sel;
+  wire opq_ready;
+  wire opq_valid;
+  wire opq_pop;
+  wire [REC_W-1:0] opq_data;
+  wire [REC_COUNT_W-1:0] opq_count;
+
+  always @(*) begin
+    for (i = 0; i < NC; i = i + 1) begin
+      count_one[i] = (count_q[i] == CNT_ONE);
+    end
+  end
+
+  // A channel's first entry opens its record, and its last pop closes it.
+  // A channel that sets a descriptor aside again before its clear has left
+  // drops that clear instead, so the watchdog keeps the earlier time. A clear
+  // that leaves in the same cycle no longer counts as pending.
+  assign rec_take = rec_valid_q && !judge_hole_valid;
+  assign rec_chan_sel = {{(NC - 1) {1'b0}}, 1'b1} << rec_chan_q;
+  assign shown = shown_q & ~(rec_chan_sel & {NC{rec_take && !rec_open_q}});
+  assign open_first = append && !(|(in_chan_sel & busy));
+  assign reopen = in_chan_sel & shown & {NC{open_first}};
+  assign open_push = open_first && !(|(in_chan_sel & shown));
+  assign clear_last = chan_sel_s2 & count_one & {NC{pop}};
+
+  // opens wait in order, at most one per channel
+  aw_fifo #(
+      .DEPTH(NC),
+      .WIDTH(REC_W)
+  ) u_open_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(open_push),
+      .in_ready(opq_ready),
+      .in_data({in_chan, in_time}),
+      .out_valid(opq_valid),
+      .out_ready(opq_pop),
+      .out_data(opq_data),
+      .count(opq_count)
+  );
+
+  // a clear waits one cycle more than the hole event of the slot that
+  // popped the entry, and leaves only behind every queued open
+  always @(*) begin
+    clear_free = clear_pend_q & ~reopen;
+    clear_any  = 1'b0;
+    clear_chan = {AW_CHAN_W{1'b0}};
+    for (i = NC - 1; i >= 0; i = i - 1) begin
+      if (clear_free[i]) begin
+        clear_any  = 1'b1;
+        clear_chan = i[AW_CHAN_W-1:0];
+      end
+    end
+  end
+
+  assign rec_load = !rec_valid_q || rec_take;
+  assign opq_pop = rec_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q <= {NC{1'b0}};
+      clear_s3_q <= {NC{1'b0}};
+      clear_pend_q <= {NC{1'b0}};
+      rec_valid_q <= 1'b0;
+      rec_open_q <= 1'b0;
+      rec_chan_q <= {AW_CHAN_W{1'b0}};
+      rec_time_q <= {AW_TIME_W{1'b0}};
+    end else begin
+      clear_s3_q <= clear_last;
+      clear_pend_q <= (clear_pend_q | clear_s3_q) & ~reopen;
+
+      if (rec_load) begin
+        if (opq_valid) begin
+          rec_valid_q <= 1'b1;
+          rec_open_q <= 1'b1;
+          {rec_chan_q, rec_time_q} <= opq_data;
+        end else if (clear_any) begin
+          rec_valid_q <= 1'b1;
+          rec_open_q <= 1'b0;
+          rec_chan_q <= clear_chan;
+          rec_time_q <= {AW_TIME_W{1'b0}};
+          clear_pend_q[clear_chan] <= 1'b0;
+        end else begin
+          rec_valid_q <= 1'b0;
+        end
+      end else if (!rec_open_q && |(rec_chan_sel & reopen)) begin
+        rec_valid_q <= 1'b0;
+      end
+
+      if (rec_take && !rec_open_q) begin
+        shown_q[rec_chan_q] <= 1'b0;
+      end
+      if (open_push) begin
+        shown_q <= (shown_q & ~(rec_chan_sel & {NC{rec_take && !rec_open_q}})) | in_chan_sel;
+      end
+    end
+  end
+
+  // the judge's events have no ready, so the records take the cycles it leaves
+  assign hole_valid = judge_hole_valid || rec_valid_q;
+  assign hole_code = judge_hole_valid ? judge_hole_code :
+      (rec_open_q ? AW_HEV_PARK_OPEN : AW_HEV_PARK_CLEAR);
+  assign hole_chan = judge_hole_valid ? judge_hole_chan : rec_chan_q;
+  assign hole_time = judge_hole_valid ? judge_hole_time : rec_time_q;
+  assign hole_lo = judge_hole_lo & {AW_SEQ_W{judge_hole_valid}};
+  assign hole_hi = judge_hole_hi & {AW_SEQ_W{judge_hole_valid}};
+  assign hole_high = judge_hole_high & {AW_SEQ_W{judge_hole_valid}};
+
+  wire unused_rec;
+  assign unused_rec = &{1'b0, opq_ready, opq_count};
 
 endmodule

@@ -187,6 +187,11 @@ localparam [2:0] AW_HEV_FILL = 3'd2;
 localparam [2:0] AW_HEV_RESYNC = 3'd3;
 localparam [2:0] AW_HEV_CLAIM_OPEN = 3'd4;
 localparam [2:0] AW_HEV_CLAIM_CLEAR = 3'd5;
+localparam [2:0] AW_HEV_PARK_OPEN = 3'd6;
+localparam [2:0] AW_HEV_PARK_CLEAR = 3'd7;
+// edges from a park clear's landing in the watchdog to its effect, longer
+// than any hole event waits in the watchdog's queue
+localparam integer AW_WD_PARK_HOLD = 258;
 
 // orders
 localparam integer AW_ORD_BEATS = 8;
