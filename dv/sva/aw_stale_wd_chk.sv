@@ -11,6 +11,13 @@ module aw_stale_wd_chk #(
     input logic [9:0] rx_desc_chan,
     input logic [127:0] rx_desc_time,
     input logic [N_CHAN-1:0] seq_rsy_pend,
+    input logic seq_hole_valid,
+    input logic [2:0] seq_hole_code,
+    input logic [4:0] seq_hole_chan,
+    input logic [63:0] seq_hole_time,
+    input logic [N_CHAN-1:0] park_set,
+    input logic [63:0] park_time[N_CHAN],
+    input logic [N_CHAN-1:0] open_q,
     input logic hev_push,
     input logic hev_room,
     input logic hev_hole,
@@ -133,6 +140,77 @@ module aw_stale_wd_chk #(
 
   a_event_code :
   assert property (@(posedge clk) disable iff (!rst_n) wd_evt_valid |-> (wd_evt_code == 8'h0b));
+
+  // set-aside records as the specification states them, in edges: a record
+  // is presented in the cycle ending at edge R. An open counts from the
+  // watchdog state loaded at edge R + 1 (sample point R - 2) with the time of
+  // the first open since the channel last counted. A clear ends the count at
+  // edge R + 259 (sample point R + 256), unless an open lands at that edge or
+  // earlier.
+  localparam int PARK_CLEAR_EDGES = 259;
+  longint edge_n;
+  logic [N_CHAN-1:0] shadow_open_pend;
+  logic [63:0] shadow_open_time[N_CHAN];
+  logic [N_CHAN-1:0] shadow_park;
+  logic [63:0] shadow_park_time[N_CHAN];
+  longint shadow_clear_at[N_CHAN];
+  logic park_records_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_n <= 0;
+      shadow_open_pend <= '0;
+      shadow_park <= '0;
+      for (int chan = 0; chan < N_CHAN; chan++) shadow_clear_at[chan] <= 0;
+      park_records_ok <= 1'b1;
+    end else begin
+      edge_n <= edge_n + 1;
+      park_records_ok <= 1'b1;
+      for (int chan = 0; chan < N_CHAN; chan++) begin
+        if (shadow_open_pend[chan]) begin
+          shadow_park[chan] <= 1'b1;
+          if (!shadow_park[chan]) shadow_park_time[chan] <= shadow_open_time[chan];
+          shadow_clear_at[chan] <= 0;
+        end else if (shadow_clear_at[chan] == edge_n) begin
+          shadow_park[chan] <= 1'b0;
+          shadow_clear_at[chan] <= 0;
+        end
+      end
+      shadow_open_pend <= '0;
+      if (seq_hole_valid && seq_hole_code == 3'd6) begin
+        shadow_open_pend[seq_hole_chan] <= 1'b1;
+        shadow_open_time[seq_hole_chan] <= seq_hole_time;
+      end
+      if (seq_hole_valid && seq_hole_code == 3'd7) begin
+        if (!(shadow_park[seq_hole_chan] || shadow_open_pend[seq_hole_chan]) ||
+            (shadow_clear_at[seq_hole_chan] != 0 && !shadow_open_pend[seq_hole_chan]))
+          park_records_ok <= 1'b0;
+        shadow_clear_at[seq_hole_chan] <= edge_n + PARK_CLEAR_EDGES;
+      end
+    end
+  end
+
+  // records of one channel alternate, starting with an open
+  a_park_records :
+  assert property (@(posedge clk) disable iff (!rst_n) park_records_ok);
+
+  for (genvar chan = 0; chan < N_CHAN; chan++) begin : g_park
+    a_park_state :
+    assert property (@(posedge clk) disable iff (!rst_n) park_set[chan] == shadow_park[chan]);
+
+    a_park_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        park_set[chan] |-> (park_time[chan] == shadow_park_time[chan]));
+
+    // the outputs show the set-aside time when it is the oldest, and never
+    // a younger one in place of an older
+    a_park_open :
+    assert property (@(posedge clk) disable iff (!rst_n) park_set[chan] |-> wd_open[chan]);
+
+    a_park_since :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (park_set[chan] && !open_q[chan]) |-> (wd_since[chan*64+:64] == park_time[chan]));
+  end
 
   for (genvar chan = 0; chan < N_CHAN; chan++) begin : g_closed
     a_closed_since :

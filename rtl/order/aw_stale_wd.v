@@ -47,7 +47,8 @@ module aw_stale_wd (
   reg [AW_N_CHAN-1:0] rsy_pend_s2;
   reg [AW_N_CHAN-1:0] rsy_pend_s3;
 
-  // hole events; code 7 is the merged entry of a channel, known to the engine
+  // hole events. Code 7 in the queue is the merged entry of a channel, known
+  // to the engine; on the input it is a set-aside clear, which never enters.
   localparam integer HEV_DEPTH = 16;
   localparam integer HEV_BACKLOG = 8;
   localparam integer HEV_COUNT_W = $clog2(HEV_DEPTH + 1);
@@ -102,9 +103,11 @@ module aw_stale_wd (
   reg [AW_TIME_W-1:0] out_time;
   reg [AW_SEQ_W-1:0] out_seq;
 
-  // claims bypass the queue
+  // claims and set-aside records bypass the queue
   wire cl_valid;
   wire cl_open;
+  wire pk_valid;
+  wire pk_open;
 
   // commits
   reg cm_valid_s1;
@@ -325,12 +328,16 @@ module aw_stale_wd (
     hev_high_s1 <= seq_hole_high;
   end
 
-  // route: claims to the output side, a channel with a merged entry
-  // pending keeps merging, the rest to the queue while it has room
+  // route: claims and set-aside records to the output side, a channel with
+  // a merged entry pending keeps merging, the rest to the queue while it has
+  // room
   assign cl_valid = hev_valid_s1 &&
       ((hev_code_s1 == AW_HEV_CLAIM_OPEN) || (hev_code_s1 == AW_HEV_CLAIM_CLEAR));
   assign cl_open = (hev_code_s1 == AW_HEV_CLAIM_OPEN);
-  assign hev_hole_s1 = hev_valid_s1 && !cl_valid;
+  assign pk_valid = hev_valid_s1 &&
+      ((hev_code_s1 == AW_HEV_PARK_OPEN) || (hev_code_s1 == AW_HEV_PARK_CLEAR));
+  assign pk_open = (hev_code_s1 == AW_HEV_PARK_OPEN);
+  assign hev_hole_s1 = hev_valid_s1 && !cl_valid && !pk_valid;
   assign hev_merge = hev_hole_s1 && mg_pend_q[hev_chan_s1];
   assign hev_direct = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && hev_in_ready && !mg_any;
   assign hev_start = hev_hole_s1 && !mg_pend_q[hev_chan_s1] && !(hev_in_ready && !mg_any);
@@ -558,6 +565,10 @@ module aw_stale_wd (
       .cl_open          (cl_open),
       .cl_chan          (hev_chan_s1),
       .cl_time          (hev_time_s1),
+      .pk_valid         (pk_valid),
+      .pk_open          (pk_open),
+      .pk_chan          (hev_chan_s1),
+      .pk_time          (hev_time_s1),
       .adv_req          (adv_req),
       .adv_take         (adv_take),
       .adv_take_chan    (adv_take_chan),

@@ -36,6 +36,12 @@ module aw_stale_wd_out (
     input wire [4:0] cl_chan,
     input wire [63:0] cl_time,
 
+    // set-aside records, straight from the sequencer
+    input wire pk_valid,
+    input wire pk_open,
+    input wire [4:0] pk_chan,
+    input wire [63:0] pk_time,
+
     // head advance requests
     output wire [31:0] adv_req,
     input wire adv_take,
@@ -65,6 +71,10 @@ module aw_stale_wd_out (
   localparam integer N_ENTRY = 4;
   localparam integer MAX_POPS = 4;
 
+  localparam integer HOLD_W = $clog2(AW_WD_PARK_HOLD + 1);
+  localparam [HOLD_W-1:0] HOLD_LOAD = AW_WD_PARK_HOLD[HOLD_W-1:0];
+  localparam [HOLD_W-1:0] HOLD_LAST = {{(HOLD_W - 1) {1'b0}}, 1'b1};
+
   integer chan;
   integer entry;
 
@@ -87,6 +97,10 @@ module aw_stale_wd_out (
   reg [63:0] mark_time_q[0:AW_N_CHAN-1];
   reg [AW_N_CHAN-1:0] claim_set_q;
   reg [63:0] claim_time_q[0:AW_N_CHAN-1];
+  reg [AW_N_CHAN-1:0] park_set_q;
+  reg [AW_N_CHAN-1:0] park_older_q;
+  reg [63:0] park_time_q[0:AW_N_CHAN-1];
+  reg [HOLD_W-1:0] park_hold_q[0:AW_N_CHAN-1];
   reg [AW_N_CHAN-1:0] adv_req_q;
   reg [AW_N_CHAN-1:0] refresh_req_q;
   reg [AW_N_CHAN-1:0] open_q;
@@ -112,6 +126,11 @@ module aw_stale_wd_out (
   reg [63:0] stored_after_time;
   reg [63:0] stored_mark_time;
   reg [63:0] stored_claim_time;
+  reg [63:0] stored_park_time;
+  reg [2:0] park_after;
+  reg [2:0] park_cur;
+  reg [2:0] park_mark;
+  reg [2:0] park_claim;
   reg mark_fwd;
   reg claim_fwd;
   reg [2:0] after_mark;
@@ -147,6 +166,11 @@ module aw_stale_wd_out (
   reg [2:0] b_cur_mark;
   reg [2:0] b_cur_claim;
   reg [2:0] b_mark_claim;
+  reg b_park_set;
+  reg [2:0] b_park_after;
+  reg [2:0] b_park_cur;
+  reg [2:0] b_park_mark;
+  reg [2:0] b_park_claim;
 
   // previous decision, forwarded to the next one of the same channel
   reg prev_valid;
@@ -157,6 +181,7 @@ module aw_stale_wd_out (
   reg [63:0] prev_after_time;
   reg prev_after_mark;
   reg prev_after_claim;
+  reg prev_park_after;
 
   // engine update, shifted by the pops made since the engine read the channel
   reg [1:0] upd_lag;
@@ -202,6 +227,10 @@ module aw_stale_wd_out (
   reg mark_claim;
   reg open_next;
   reg [63:0] since_next;
+  reg park_cur_first;
+  reg park_chain_first;
+  reg park_first;
+  reg park_older_next;
 
   // a commit takes the slot; a refresh waits for a free one
   // The refresh pick is registered from the next request vector, so that
@@ -216,6 +245,9 @@ module aw_stale_wd_out (
     end
     if (cl_valid) begin
       refresh_req_n[cl_chan] = 1'b1;
+    end
+    if (pk_valid && pk_open) begin
+      refresh_req_n[pk_chan] = 1'b1;
     end
     if (b_valid && stale) begin
       refresh_req_n[b_chan] = 1'b1;
@@ -360,6 +392,27 @@ module aw_stale_wd_out (
     end else begin
       mark_claim_order = time_order(stored_mark_time, stored_claim_time);
     end
+
+    // the set-aside time against each of them, from the stored value only.
+    // A new set-aside time asks for a refresh, which compares it.
+    stored_park_time = park_time_q[a_chan];
+    if (a_eng_hit) begin
+      park_after = time_order(stored_park_time, ap_after_time[0]);
+      park_cur   = time_order(stored_park_time, ap_cur_time);
+    end else begin
+      park_after = time_order(stored_park_time, stored_after_time);
+      park_cur   = time_order(stored_park_time, stored_cur_time);
+    end
+    if (mark_fwd) begin
+      park_mark = time_order(stored_park_time, upd_mark_time);
+    end else begin
+      park_mark = time_order(stored_park_time, stored_mark_time);
+    end
+    if (claim_fwd) begin
+      park_claim = time_order(stored_park_time, cl_time);
+    end else begin
+      park_claim = time_order(stored_park_time, stored_claim_time);
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -389,6 +442,11 @@ module aw_stale_wd_out (
     b_cur_mark <= cur_mark_order;
     b_cur_claim <= cur_claim_order;
     b_mark_claim <= mark_claim_order;
+    b_park_set <= park_set_q[a_chan];
+    b_park_after <= park_after;
+    b_park_cur <= park_cur;
+    b_park_mark <= park_mark;
+    b_park_claim <= park_claim;
     b_x_thr <= {
       cm_seq[63:WORD_W] > cm_thr[63:WORD_W],
       cm_seq[63:WORD_W] == cm_thr[63:WORD_W],
@@ -469,6 +527,7 @@ module aw_stale_wd_out (
     cur_time = b_cur_time;
     cur_mark = b_cur_mark[2] || (b_cur_mark[1] && b_cur_mark[0]);
     cur_claim = b_cur_claim[2] || (b_cur_claim[1] && b_cur_claim[0]);
+    park_cur_first = b_park_cur[2] || (b_park_cur[1] && b_park_cur[0]);
     mark_set = b_mark_set;
     if (same_prev && prev_pop) begin
       f0_ok = 1'b0;
@@ -476,6 +535,7 @@ module aw_stale_wd_out (
       cur_time = prev_after_time;
       cur_mark = prev_after_mark;
       cur_claim = prev_after_claim;
+      park_cur_first = prev_park_after;
     end
     if (same_prev && prev_mark_clear) begin
       mark_set = 1'b0;
@@ -491,11 +551,13 @@ module aw_stale_wd_out (
       chain_time  = b_after_time;
       chain_mark  = b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
       chain_claim = b_after_claim[2] || (b_after_claim[1] && b_after_claim[0]);
+      park_chain_first = b_park_after[2] || (b_park_after[1] && b_park_after[0]);
     end else begin
       chain_valid = cur_valid;
       chain_time  = cur_time;
       chain_mark  = cur_mark;
       chain_claim = cur_claim;
+      park_chain_first = park_cur_first;
     end
     mark_live  = mark_set && !mark_clear;
     mark_claim = b_mark_claim[2] || (b_mark_claim[1] && b_mark_claim[0]);
@@ -503,13 +565,18 @@ module aw_stale_wd_out (
     // oldest of the head chain, the overflow mark and the claim
     open_next  = chain_valid || mark_live || b_claim_set;
     since_next = {AW_TIME_W{1'b0}};
+    park_first = 1'b1;
     if (chain_valid && (!mark_live || chain_mark) && (!b_claim_set || chain_claim)) begin
       since_next = chain_time;
+      park_first = park_chain_first;
     end else if (mark_live && (!b_claim_set || mark_claim)) begin
       since_next = b_mark_time;
+      park_first = b_park_mark[2] || (b_park_mark[1] && b_park_mark[0]);
     end else if (b_claim_set) begin
       since_next = b_claim_time;
+      park_first = b_park_claim[2] || (b_park_claim[1] && b_park_claim[0]);
     end
+    park_older_next = b_park_set && park_first;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -530,6 +597,7 @@ module aw_stale_wd_out (
     prev_after_time <= b_after_time;
     prev_after_mark <= b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
     prev_after_claim <= b_after_claim[2] || (b_after_claim[1] && b_after_claim[0]);
+    prev_park_after <= b_park_after[2] || (b_park_after[1] && b_park_after[0]);
   end
 
   // control state
@@ -540,6 +608,8 @@ module aw_stale_wd_out (
       mark_set_q <= {AW_N_CHAN{1'b0}};
       mark_loss_q <= {AW_N_CHAN{1'b0}};
       claim_set_q <= {AW_N_CHAN{1'b0}};
+      park_set_q <= {AW_N_CHAN{1'b0}};
+      park_older_q <= {AW_N_CHAN{1'b0}};
       adv_req_q <= {AW_N_CHAN{1'b0}};
       open_q <= {AW_N_CHAN{1'b0}};
       for (chan = 0; chan < AW_N_CHAN * N_FRONT; chan = chan + 1) begin
@@ -558,6 +628,8 @@ module aw_stale_wd_out (
         mark_seq_q[chan] <= {AW_SEQ_W{1'b0}};
         mark_time_q[chan] <= {AW_TIME_W{1'b0}};
         claim_time_q[chan] <= {AW_TIME_W{1'b0}};
+        park_time_q[chan] <= {AW_TIME_W{1'b0}};
+        park_hold_q[chan] <= {HOLD_W{1'b0}};
         since_q[chan] <= {AW_TIME_W{1'b0}};
       end
     end else begin
@@ -620,8 +692,9 @@ module aw_stale_wd_out (
           end
         end
         if (!stale) begin
-          open_q[b_chan]  <= open_next;
+          open_q[b_chan] <= open_next;
           since_q[b_chan] <= since_next;
+          park_older_q[b_chan] <= park_older_next;
         end
         // the next head entry moves up; the engine refills the one after it
         if (pop) begin
@@ -642,6 +715,30 @@ module aw_stale_wd_out (
           mark_loss_q[b_chan] <= 1'b0;
         end
       end
+
+      // set-aside state: a clear takes effect once its hold has run out, and
+      // an open voids a clear still holding. A new set-aside time counts as
+      // the later one until a refresh has compared it, which errs only while
+      // that time is younger than any threshold.
+      for (chan = 0; chan < AW_N_CHAN; chan = chan + 1) begin
+        if (park_hold_q[chan] == HOLD_LAST) begin
+          park_set_q[chan]  <= 1'b0;
+          park_hold_q[chan] <= {HOLD_W{1'b0}};
+        end else if (park_hold_q[chan] != {HOLD_W{1'b0}}) begin
+          park_hold_q[chan] <= park_hold_q[chan] - HOLD_LAST;
+        end
+      end
+      if (pk_valid && pk_open) begin
+        park_set_q[pk_chan]  <= 1'b1;
+        park_hold_q[pk_chan] <= {HOLD_W{1'b0}};
+        if (!park_set_q[pk_chan]) begin
+          park_time_q[pk_chan]  <= pk_time;
+          park_older_q[pk_chan] <= 1'b0;
+        end
+      end
+      if (pk_valid && !pk_open) begin
+        park_hold_q[pk_chan] <= HOLD_LOAD;
+      end
     end
   end
 
@@ -654,7 +751,8 @@ module aw_stale_wd_out (
       assign st_pops[index*3+:3] = pops_q[index];
       assign st_mark_seq[index*64+:64] = mark_seq_q[index];
       assign st_mark_time[index*64+:64] = mark_time_q[index];
-      assign wd_since[index*64+:64] = since_q[index];
+      assign wd_since[index*64+:64] = (park_set_q[index] && (park_older_q[index] || !open_q[index])) ?
+          park_time_q[index] : since_q[index];
     end
   endgenerate
 
@@ -662,6 +760,6 @@ module aw_stale_wd_out (
   assign st_mark_set = mark_set_q;
   assign st_mark_loss = mark_loss_q;
   assign adv_req = adv_req_q;
-  assign wd_open = open_q;
+  assign wd_open = open_q | park_set_q;
 
 endmodule
