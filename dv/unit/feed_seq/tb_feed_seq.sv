@@ -1186,7 +1186,7 @@ module tb_feed_seq;
           end
         end
       end
-      if (dut.arb_hole_valid) begin
+      if (dut.arb_hole_valid && dut.arb_hole_code < AW_HEV_PARK_OPEN) begin
         chan_ref  r;
         exp_hev_t h;
         r = model.ch[dut.arb_hole_chan];
@@ -3593,6 +3593,8 @@ module tb_feed_seq;
     end
   endtask
 
+  `include "tb_feed_seq_park.svh"
+
   initial begin
     int seed;
     int skew;
@@ -3675,6 +3677,7 @@ module tb_feed_seq;
       "walk_ahead": sc_walk_ahead();
       "park_race": sc_park_race();
       "park_full": sc_park_full();
+      "park_records": sc_park_records();
       "claim_timeout": sc_claim_timeout();
       "forged": sc_forged();
       "claim_oldest": sc_claim_oldest();
@@ -3741,6 +3744,9 @@ module tb_feed_seq;
     check_done();
     report_counts();
     check_rules();
+    park_records_final();
+    if (test_name == "park_records") park_records_check();
+    if (pk_errors != 0) $fatal(1, "%0d set-aside record errors", pk_errors);
     if (test_name == "dual_skew" || test_name == "dual_random") begin
       if (stub.applied != dual_unique)
         tb_fail($sformatf("%0d sequences sent, %0d applied", dual_unique, stub.applied));

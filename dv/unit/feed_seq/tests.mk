@@ -193,3 +193,7 @@ $(eval $(call feed_seq_test,park_race,1 2))
 # one waiting channel fills the deferred store with twins on A and B, and a
 # feed A twin meets the store with one entry free
 $(eval $(call feed_seq_test,park_full,1 2))
+
+# set-aside records for the watchdog: a channel set aside behind its own walk,
+# one behind another channel's walk, and the hole events of their replays
+$(eval $(call feed_seq_test,park_records,1 2))
