@@ -228,6 +228,8 @@ module tb_aw_stale_wd;
   bit trace = 1'b0;
   bit [31:0] hot_chans = '1;
 
+  `include "tb_aw_stale_wd_park.svh"
+
   always #(HALF_PERIOD) clk = ~clk;
 
   aw_stale_wd u_dut (
@@ -289,6 +291,7 @@ module tb_aw_stale_wd;
       expect_dark.delete();
       expect_open.delete();
       expect_since.delete();
+      park_reset();
       foreach (settle_until[chan]) settle_until[chan] = edge_count + HOLE_SETTLE;
       last_reset_edge = edge_count;
     end else begin
@@ -359,15 +362,18 @@ module tb_aw_stale_wd;
             gaps.claim_time[seq_hole_chan] = seq_hole_time;
           end
           HEV_CLAIM_CLEAR: gaps.claim_set[seq_hole_chan] = 0;
+          HEV_PARK_OPEN, HEV_PARK_CLEAR: park_record(seq_hole_code, seq_hole_chan, seq_hole_time);
           default: ;
         endcase
         settle_until[seq_hole_chan] = edge_count + HOLE_SETTLE;
       end
       if (tbl_cm_valid && tbl_cm_last) gaps.commit(tbl_cm_chan, tbl_cm_seq);
+      park_tick();
       for (int chan = 0; chan < N_CHAN; chan++) begin
         bit open;
         longint unsigned since;
         gaps.state(chan, open, since);
+        park_fold(chan, open, since);
         expect_open[edge_count][chan]  = open;
         expect_since[edge_count][chan] = since;
       end
@@ -933,6 +939,15 @@ module tb_aw_stale_wd;
         $error("tb_aw_stale_wd: %0d events, model %0d holes not recorded", wd_events,
                gaps.not_recorded);
       end
+      if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("park")) begin
+      run_park(64'h0000_0000_ffff_fff0);
+      phase(10);
+      $display("tb_aw_stale_wd: %0d channel-edges of gap state checked, %0d changes, %0d clears voided",
+               gap_checked, gap_changes, park_voided);
       if (errors != 0) $fatal(1, "tb_aw_stale_wd: %0d errors", errors);
       $display("TEST PASSED");
       $finish;

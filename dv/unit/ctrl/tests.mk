@@ -95,3 +95,13 @@ ctrl_kill_pin_full_TOP := tb_aw_kill_ctl
 ctrl_kill_pin_full_DUT := $(ctrl_kill_DUT)
 ctrl_kill_pin_full_SEEDS := 1 2 3
 ctrl_kill_pin_full_ARGS := +pinfull
+
+# watchdog: set-aside records alone, beside an older and a younger hole and a
+# claim, a clear voided by an open on its last cycle and kept on the next,
+# and records among hole events that fill the queue
+TESTS += ctrl_wd_park
+ctrl_wd_park_F := dv/unit/ctrl/wd.f
+ctrl_wd_park_TOP := tb_aw_stale_wd
+ctrl_wd_park_DUT := $(ctrl_wd_DUT)
+ctrl_wd_park_SEEDS := 1 2
+ctrl_wd_park_ARGS := +park

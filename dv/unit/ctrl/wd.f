@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/ctrl
 rtl/common/aw_fifo.v
 rtl/common/aw_ram_1r1w.v
 -f rtl/aw_ptr_models.f
