@@ -1,7 +1,8 @@
 module aw_stale_wd_chk #(
     parameter int N_CHAN = 32,
     parameter int LATENCY = 3,
-    parameter int MERGE_WAIT = 3 * N_CHAN + 4
+    parameter int MERGE_WAIT = 3 * N_CHAN + 4,
+    parameter int PARK_COMPARE_WAIT = 128
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,9 @@ module aw_stale_wd_chk #(
     input logic [N_CHAN-1:0] park_set,
     input logic [63:0] park_time[N_CHAN],
     input logic [N_CHAN-1:0] open_q,
+    input logic decide_valid,
+    input logic decide_stale,
+    input logic [4:0] decide_chan,
     input logic hev_push,
     input logic hev_room,
     input logic hev_hole,
@@ -206,6 +210,13 @@ module aw_stale_wd_chk #(
     // a younger one in place of an older
     a_park_open :
     assert property (@(posedge clk) disable iff (!rst_n) park_set[chan] |-> wd_open[chan]);
+
+    // a new set-aside time is compared with the channel's other times by a
+    // refresh well before it can be a threshold old
+    a_park_compared :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        park_set[chan]
+    ) |-> ##[1:PARK_COMPARE_WAIT] (decide_valid && !decide_stale && decide_chan == chan));
 
     a_park_since :
     assert property (@(posedge clk) disable iff (!rst_n)
