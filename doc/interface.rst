@@ -941,9 +941,12 @@ For a record presented in the cycle ending at edge ``R``:
   clear. The delay lets the hole events of the descriptors judged before the clear take effect first, however
   long they wait in the watchdog's event queue.
 
-The sequencer presents an open record less than 800 ns after the descriptor's ingress time while the packet
-buffer takes list operations, so an open record is never a threshold old before it counts. Set-aside records
-never enter the watchdog's event queue, are never merged and add nothing to ``WD_OVERFLOW``.
+The sequencer presents an open record within 64 cycles of setting its descriptor aside, and a descriptor is set
+aside once it reaches the head of the intake. An open record is therefore less than a threshold old when it
+counts, unless the packet buffer has held the list port back, which delays the records in the same way as the
+hole events of every descriptor waiting in the intake. No decision then depends on the exact edge at which an
+open takes effect, so a model may count it from the record on. Set-aside records never enter the watchdog's event queue,
+are never merged and add nothing to ``WD_OVERFLOW``.
 
 Contention
 ----------
