@@ -201,7 +201,8 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
    * - ``aw_feed_arb_line``
      - line timers and their per-line pulses
    * - ``aw_feed_arb_park``
-     - the deferred store of 1,024 descriptors, per channel its entry count and blocked flag
+     - the deferred store of 1,024 descriptors, per channel its entry count and blocked flag, and the set-aside
+       records for the watchdog
 
 Intake issues a slot on even cycles and the walk reads the ring on odd ones, so the ring and every channel field
 have one writer in any cycle. A slot reads its channel's fields at s1 and decides at s2. It carries out exactly one
@@ -445,15 +446,68 @@ itself.
 Deferred intake and the watchdog
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Hole events carry ingress times, and the watchdog closes a filled hole at the commit of the last packet that its
-advance moves. A descriptor that is still deferred at that commit and then reveals a hole reaches the watchdog
-late, and meanwhile the channel can show no open hole although one exists since the descriptor's ingress time
-(RV2-5, open). Because a parked head looks again at every step of its walk, this needs one of two cases: a
-packet within a few positions of a window ahead of ``E``, which waits for the last steps of the walk, or a
-descriptor whose channel's entries stand behind another channel's blocked head. The lateness is at most
-``2W + 8(Q + A) + 224`` cycles after the commit, with ``Q`` and ``A`` as above and ``W`` counting only the walks
-of other channels whose entries stand blocked ahead of it in the store. ``a_park_order`` in ``aw_feed_arb_park_chk`` checks
-that every channel's descriptors leave the store in the order they entered it.
+A descriptor that is set aside reveals its holes only when it is replayed, which can be up to the store's bound
+after its ingress time, while the watchdog closes a filled hole at the commit of the last packet that its advance
+moves. Without more, a channel could show no open hole for that long although one exists since the descriptor's
+ingress time (RV2-5, RV3-3). The store therefore tells the watchdog which channels have entries, and the watchdog
+counts such a channel as gapped from the ingress time of its oldest entry. Because a channel's descriptors are
+judged in ingress-time order, its oldest entry is the first one it set aside since it last had none, so the time
+never has to be found again while the channel keeps entries.
+
+``aw_feed_arb_park`` sends two records on the arbiter's hole stream, ahead of gap recovery's fills:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Sent when
+     - Time
+   * - ``AW_HEV_PARK_OPEN`` (6)
+     - an entry is appended for a channel whose count is zero, by a divert or by a slot that parks
+     - the appended descriptor's ingress time
+   * - ``AW_HEV_PARK_CLEAR`` (7)
+     - a replay pops the channel's last entry
+     - none
+
+The judge's hole and claim events have no ready and leave at s4 and s5, so the records take the cycles they leave
+free. Opens wait in a queue of 32, which is enough because a channel has at most one open waiting, and a record
+register in front of the output holds the next one. Clears are kept as one pending bit per channel and leave only
+while no open waits, lowest channel first, so no clear overtakes its own open. The pop that empties a channel is
+made at the replay's s2, whose hole event leaves at s4. The pending bit is set at s4 and the clear leaves at s5 at
+the earliest, so it always follows the hole event of the slot that popped the last entry. When a channel sets a descriptor aside
+again before its clear has left, the clear is dropped and no open is sent, so the watchdog keeps the earlier time.
+A clear that leaves in the cycle of the new append counts as sent, and the append then sends an open.
+``a_open_wait`` in ``aw_feed_arb_park_chk`` allows an open 64 cycles in the record register, and the unit tests
+saw at most 2 cycles from the append to the record.
+
+The watchdog takes the records from its input registers past the event queue, as it does claims, so they are
+never merged and never lost. The output side keeps, per channel, a set-aside flag, its time, a 9-bit hold counter
+and a flag that says whether the set-aside time is older than the channel's other open time. An open sets the
+flag and the time at the edge after its record (or, while a clear holds, only cancels the hold), and asks for a
+refresh, whose compare stage orders the set-aside time against the head chain, the overflow mark and the claim
+like the other times. A clear loads the hold counter with 258, and the flag drops when it runs out, 259 edges after
+the record. The hole events of the descriptors replayed before the clear wait at most 240 cycles in the event
+queue and the engine (see Full queue), so they reach the outputs first and the channel is never shown closed
+between the two. ``wd_open`` and ``wd_since`` are formed after the output registers as the OR of the open flags
+and, when the set-aside flag stands and the channel has no other open time or the set-aside time is older, the
+set-aside time. A clear therefore takes effect at an exact edge, without waiting for a refresh slot.
+
+Until the refresh has made its compare, a new set-aside time counts as the younger one. This errs only while that
+time is less than a threshold old, so no decision changes: the open record leaves at most a few cycles after the
+descriptor is set aside, and ``a_park_compared`` in ``aw_stale_wd_chk`` allows 128 cycles for the compare. The
+descriptor is set aside when it reaches the head of the intake. From the ingress time to the open record the
+sequencer tests saw at most 64 ns, except ``feed_seq_chaos_stall``, whose list port is ready one cycle in five,
+with 600 ns. While the packet buffer holds the list port back, the intake stops and the record is late by as long,
+as are the hole events of every descriptor waiting in the intake.
+
+``a_park_order`` in ``aw_feed_arb_park_chk`` checks that every channel's descriptors leave the store in the order
+they entered it, and ``a_park_reason`` that a slot parks only for a wait that the specification lists.
+``a_park_state`` and ``a_park_time`` in ``aw_stale_wd_chk`` check the watchdog's set-aside flag and time against
+the edges that the specification gives. ``feed_seq_park_records`` sets aside one channel behind its own walk and
+one behind another channel's walk, and checks that each gets one open with its first entry's ingress time and one
+clear after the hole events of its replays, and every sequencer test checks the records against the store's
+counts. ``ctrl_wd_park`` drives the records into the watchdog against older and younger holes and a claim, a clear
+voided on its last cycle and kept on the next, and records among hole events that fill the event queue.
 
 Gap recovery
 ~~~~~~~~~~~~
@@ -767,8 +821,8 @@ Hole engine
 Hole events are registered into a 16-entry queue. An entry holds ``lo``, the time, and ``hi`` or, for a fill,
 ``high``, because no operation uses both. The engine takes one operation per cycle, either a queued event
 or an advance request from the output side. An advance goes first unless the queue holds 8 or more events or the
-head event has waited four cycles. Claim events do not enter the queue. A claim does not depend on the records, so
-the output side applies it directly and refreshes the channel's outputs.
+head event has waited four cycles. Claim events and set-aside records do not enter the queue. They do not depend on
+the records, so the output side applies them directly and refreshes the channel's outputs.
 
 .. list-table::
    :header-rows: 1
@@ -921,6 +975,8 @@ Cost
      - 19,296 flops
    * - Output side, 926 bits per channel
      - 29,632 flops
+   * - Set-aside state, 75 bits per channel
+     - 2,400 flops
    * - Event queue
      - 3,200 flops
    * - Merged entries, 132 bits per channel
