@@ -600,11 +600,11 @@ parked lists, so the findings on the parked lists are answered by that design.
        so the hole closes while a parked descriptor still waits, and the hole that descriptor reveals is shown
        late.
      - high
-     - Partly. No tail is kept back, and a set-aside head looks again at every step of its channel's walk, so
-       most descriptors are judged before the walk's last move. A packet within a few positions of a window
-       ahead of ``E``, or a descriptor behind another channel's waiting one, is still judged after its channel's
-       filled hole has closed, up to the deferred store's bound later (RV3-3).
-     - Not tested. Listed in the README's known issues.
+     - No tail is kept back, and a set-aside head looks again at every step of its channel's walk, so most
+       descriptors are judged before the walk's last move. A packet within a few positions of a window ahead of
+       ``E``, or a descriptor behind another channel's waiting one, is still judged after its channel's filled hole
+       has closed, and the channel is covered by the set-aside rule of RV3-3 meanwhile.
+     - ``feed_seq_park_records``, ``ctrl_wd_park`` (see RV3-3).
    * - RV2-6
      - Scan requests for channels whose declarations cannot be made (a mark not yet issued, or a blocked
        channel) take every slot they ask for, and intake falls to one descriptor per 8 cycles.
@@ -711,9 +711,17 @@ requirements, the plan and the specification.
      - While a channel's descriptors are set aside, the watchdog shows no open hole for a hole they reveal, so a
        stale channel can be reported late by up to the set-aside time, longer than a 1 µs class threshold.
      - high
-     - Open (widens RV2-5). Proposed: a channel with descriptors set aside counts as having a gap open since the
-       oldest one's ingress time, reported to the watchdog with the claim time.
-     - Not tested. Listed in the README's known issues.
+     - A channel with descriptors set aside counts as having a gap open since the ingress time of the first one
+       it set aside since it last had none. The deferred store sends an open record with that time and a clear
+       record after the hole events of its last replay on the hole stream. The watchdog takes both past its
+       event queue, counts the oldest of the set-aside time, the claim and the holes, and ends the count 259
+       edges after the clear, once every earlier hole event has shown.
+     - ``feed_seq_park_records`` (a channel set aside behind its own walk and one behind another channel's walk:
+       the open's time, the clear after the replays' hole events), the record checks of every sequencer test,
+       ``ctrl_wd_park`` (the watchdog's open time and the clear's edge against holes, a claim, a voided clear and
+       a full event queue); assertions ``a_park_reason``, ``a_open_wait``, ``a_park_state``, ``a_park_time`` and
+       ``a_park_compared``. The top-level test ``top_park_stale`` is written from the specification by
+       verification and was not run here.
    * - RV3-4
      - A feed A entry is stored with its twin flag, the store fills, and its feed B twin is freed under NO_CELL.
        The replayed feed A entry still declares the hole by the freed twin's ingress time.
