@@ -927,7 +927,7 @@ presented in every cycle in which ``seq_hole_valid`` is high, and two codes are 
      - clear: the channel's last set-aside descriptor has left the store
      - ``seq_hole_chan``; ``seq_hole_time`` carries no meaning
 
-Codes 1 to 5 on the same nets are the hole, resync and claim events of the watchdog's own records. The records of
+Codes 1 to 5 on the same nets are the hole, resync and claim events from which the watchdog keeps its records. The records of
 one channel alternate, starting with an open. When a channel sets a descriptor aside again before its clear record
 has been presented, the sequencer presents neither record, so the channel keeps its earlier time.
 
@@ -945,8 +945,8 @@ The sequencer presents an open record within 64 cycles of setting its descriptor
 aside once it reaches the head of the intake. An open record is therefore less than a threshold old when it
 counts, unless the packet buffer has held the list port back, which delays the records in the same way as the
 hole events of every descriptor waiting in the intake. No decision then depends on the exact edge at which an
-open takes effect, so a model may count it from the record on. Set-aside records never enter the watchdog's event queue,
-are never merged and add nothing to ``WD_OVERFLOW``.
+open takes effect, so a model may count it from the record on. Set-aside records never enter the watchdog's event
+queue, are never merged and add nothing to ``WD_OVERFLOW``.
 
 Contention
 ----------
