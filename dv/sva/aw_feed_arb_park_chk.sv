@@ -183,8 +183,9 @@ module aw_feed_arb_park_chk #(
       judge_hole_valid |-> (judge_hole_code < AW_HEV_PARK_OPEN));
 
   a_open_wait :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(rec_valid_q && rec_open_q) |-> ##[0:OPEN_WAIT] rec_take);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rec_valid_q && rec_open_q
+  ) |-> ##[0:OPEN_WAIT] rec_take);
 
   wire unused_chk;
   assign unused_chk = &{1'b0, AW};

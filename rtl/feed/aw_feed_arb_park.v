@@ -323,7 +323,7 @@ module aw_feed_arb_park #(
   // that leaves in the same cycle no longer counts as pending.
   assign rec_take = rec_valid_q && !judge_hole_valid;
   assign rec_chan_sel = {{(NC - 1) {1'b0}}, 1'b1} << rec_chan_q;
-  assign shown = shown_q & ~(rec_chan_sel & {NC{rec_take && !rec_open_q}});
+  assign shown = shown_q & ~(rec_chan_sel &{NC{rec_take && !rec_open_q}});
   assign open_first = append && !(|(in_chan_sel & busy));
   assign reopen = in_chan_sel & shown & {NC{open_first}};
   assign open_push = open_first && !(|(in_chan_sel & shown));
@@ -360,7 +360,7 @@ module aw_feed_arb_park #(
   end
 
   assign rec_load = !rec_valid_q || rec_take;
-  assign opq_pop = rec_load;
+  assign opq_pop  = rec_load;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,7 +372,7 @@ module aw_feed_arb_park #(
       rec_chan_q <= {AW_CHAN_W{1'b0}};
       rec_time_q <= {AW_TIME_W{1'b0}};
     end else begin
-      clear_s3_q <= clear_last;
+      clear_s3_q   <= clear_last;
       clear_pend_q <= (clear_pend_q | clear_s3_q) & ~reopen;
 
       if (rec_load) begin
@@ -397,7 +397,7 @@ module aw_feed_arb_park #(
         shown_q[rec_chan_q] <= 1'b0;
       end
       if (open_push) begin
-        shown_q <= (shown_q & ~(rec_chan_sel & {NC{rec_take && !rec_open_q}})) | in_chan_sel;
+        shown_q <= (shown_q & ~(rec_chan_sel &{NC{rec_take && !rec_open_q}})) | in_chan_sel;
       end
     end
   end

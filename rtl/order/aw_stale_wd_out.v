@@ -548,14 +548,14 @@ module aw_stale_wd_out (
 
     if (pop) begin
       chain_valid = b_after_valid;
-      chain_time  = b_after_time;
-      chain_mark  = b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
+      chain_time = b_after_time;
+      chain_mark = b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
       chain_claim = b_after_claim[2] || (b_after_claim[1] && b_after_claim[0]);
       park_chain_first = b_park_after[2] || (b_park_after[1] && b_park_after[0]);
     end else begin
       chain_valid = cur_valid;
-      chain_time  = cur_time;
-      chain_mark  = cur_mark;
+      chain_time = cur_time;
+      chain_mark = cur_mark;
       chain_claim = cur_claim;
       park_chain_first = park_cur_first;
     end
