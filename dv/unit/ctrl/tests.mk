@@ -113,3 +113,13 @@ ctrl_no_cell_TOP := tb_aw_ctrl
 ctrl_no_cell_DUT := $(CTRL_DUT)
 ctrl_no_cell_SEEDS := 1 2
 ctrl_no_cell_ARGS := +test=nocell
+
+# watchdog: set-aside records alone, beside an older and a younger hole and a
+# claim, a clear voided by an open on its last cycle and kept on the next,
+# and records among hole events that fill the queue
+TESTS += ctrl_wd_park
+ctrl_wd_park_F := dv/unit/ctrl/wd.f
+ctrl_wd_park_TOP := tb_aw_stale_wd
+ctrl_wd_park_DUT := $(ctrl_wd_DUT)
+ctrl_wd_park_SEEDS := 1 2
+ctrl_wd_park_ARGS := +park
