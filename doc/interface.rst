@@ -503,7 +503,10 @@ of it in the arbiter's intake, no declaration by the timer rules takes that edge
 recovery has room.
 
 A slot is freed at the edge ``X`` at which gap recovery completes or cancels its gap. A completion is reported as
-event 0x08 at edge ``X`` itself and stamped ``ptp(X + 1)``, so its slot counts for the descriptors issued at edge
+event 0x08 at edge ``X`` itself and stamped ``ptp(X + 1)``. The sequencer's events are observed on the nets
+``seq_evt_valid``, ``seq_evt_code`` and ``seq_evt_data`` of ``aw_ptr_top`` (bit 2 and its fields carry the gap
+events 0x07 and 0x08), and an event reported at edge ``X`` is presented there in the cycle after edge ``X``. The
+completion's slot therefore counts for the descriptors issued at edge
 ``X + 3`` or later, the second edge after the stamp. A resync frees the slots of its channel one per edge and is
 itself made at a later edge ``R``, where it reports event 0x04, stamped ``ptp(R + 1)``. Its ``n`` slots are freed
 at edges ``R - n`` to ``R - 1`` when neither the packet buffer nor the watchdog holds gap recovery back, and by
