@@ -310,6 +310,45 @@ its last beat. All three receivers have the same fixed latency (a frame's result
 last beat), so packets reach the arbiter in ingress-time
 order.
 
+Line state
+~~~~~~~~~~
+
+Each line (0 feed A, 1 feed B, 2 recovery) is up or down, and every line is down after reset. A line is up
+while its latest accepted frame is younger than ``LINE_TIMEOUT``. A frame is accepted when it passes every
+receiver check, whatever the sequencer does with it afterwards, so a descriptor dropped because the set-aside
+store is full still keeps its line up.
+
+The lines are decided in turn, one per edge. Edges are counted from reset release: edge 1 is the first rising
+edge of ``clk`` at which ``rst_n`` is sampled high, and ``ptp(n)`` is ``ptp_time`` at edge ``n``. Line ``L``
+is decided at every edge ``k`` of 3 or more with ``k mod 3 = L``, and its state changes only at those edges.
+At such an edge the line is up when it has accepted a frame whose last beat was taken at edge ``k - 10`` or
+earlier (its receiver result registered at edge ``k - 4`` or earlier), and the last such frame, with ingress
+time ``T``, has ``ptp(k - 3) - T`` below ``LINE_TIMEOUT``. The difference is taken as an unsigned 64-bit
+number, so a step of ``ptp_time`` to before ``T`` makes the line down. The last frame is the one accepted last,
+even when a backward step of ``ptp_time`` gave it an earlier ingress time than the frame before it. A write to
+``LINE_TIMEOUT`` that completes at APB edge ``P`` is used by the decisions at edge ``P + 2`` and later.
+
+A change of line ``L`` at edge ``k`` is seen as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Observation
+     - Timing
+   * - ``STATUS[4 + L]``
+     - takes the new state at edge ``k``
+   * - event 0x06 (up) or 0x05 (down), data ``L``
+     - reported at edge ``k + 2``, stamped ``ptp(k + 3)``
+   * - counter 60, on a down change
+     - incremented at edge ``k + 4``
+   * - ``IRQ_STATUS.LINE_DOWN``, on a down change
+     - set at edge ``k + 3``, and ``irq`` rises at edge ``k + 4`` when the bit is enabled
+
+A read of ``STATUS``, ``IRQ_STATUS`` or a counter that completes at APB edge ``P`` returns the value held after
+edge ``P - 3``. A down change at edge ``k`` is therefore included in a read of counter 60 that completes at
+edge ``k + 7`` or later. Counter 60 and the interrupt count every down change, also one whose event is lost
+from the event log.
+
 Feed sequencing
 ---------------
 
@@ -854,10 +893,15 @@ while ``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software 
 line is up. The reject-rate cause of a client is present while its reject level, leaked to ``ptp_time`` at the
 write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
 
-The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up, while
-``KILL_AUTO[0]`` is set. It latches within 4 edges of the edge at which the second line goes down, or of the
-write that sets ``KILL_AUTO[0]`` while both lines are already down in that way. The recovery line takes no part
-in it.
+The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up since
+reset, while ``KILL_AUTO[0]`` is set. The recovery line takes no part in it. With edges counted as under Line
+state, it latches at edge ``k + 2``, where ``k`` is the edge at which the second of the two lines goes down, or
+the APB edge at which a write that sets ``KILL_AUTO[0]`` completes while both lines are already down in that
+way. ``STATUS[1]`` then reads 1 and every order with a decision point at ``k + 3`` or later is killed. When the
+global kill was not latched before, the kill time in the mass-cancel is ``ptp(k + 2)``, and event 0x01 is
+reported at edge ``k + 3`` and stamped ``ptp(k + 4)``, one cycle later for each other kill event waiting to be
+logged ahead of it. While the event or mass-cancel of an earlier all-lines-down kill is still waiting, the
+latch is held back until both have left.
 
 Staleness watchdog
 ------------------
