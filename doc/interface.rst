@@ -478,13 +478,30 @@ A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 n
 rule. A gap slot is left for a declaration by the first rule when the free gap slots, each counted only while the
 packet buffer also has an idle gap list for it, outnumber the declarations already made and not yet taken by gap
 recovery. Otherwise the declaration is not made and the hole waits for the other rules, so that a forged packet
-below the highest sequence seen cannot resync the channel for want of a slot. The count reaches the arbiter some
-cycles after gap recovery frees a slot, so it can be lower than the slots free at that moment, never higher. After a declaration the next hole at ``E`` is tested by the same rules. A declared gap takes one of 8 gap
-slots and asks for its missing packets on ``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the
-packets behind it wait for the gap to be filled before
-they are applied. A packet joins a gap only when its sequence equals the gap's next awaited sequence and is not
-beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the channel lies before
-the gap's first sequence, so the applied stream stays in order.
+below the highest sequence seen cannot resync the channel for want of a slot. After a declaration the next hole
+at ``E`` is tested by the same rules. A declared gap takes one of 8 gap slots and asks for its missing packets on
+``m_rtx`` (see Retransmission requests). ``E`` then moves past the gap, and the packets behind it wait for the gap
+to be filled before they are applied. A packet joins a gap only when its sequence equals the gap's next awaited
+sequence and is not beyond the gap's last sequence. A gap's packets are applied only when no queued packet of the
+channel lies before the gap's first sequence, so the applied stream stays in order.
+
+The arbiter sees the slots of gap recovery with a delay, so its count can be lower than the slots free at that
+moment, never higher. With edges counted as under Line state, the arbiter issues descriptors at odd edges only,
+at most one every two edges. For the descriptor issued at edge ``J`` it counts the slots that were free after
+edge ``J - 3`` and the declarations that gap recovery had taken by that edge, while every declaration the arbiter
+made after that counts against the slots at once. The descriptor of a frame whose last beat was taken at edge
+``B`` is issued at the first odd edge at or after ``B + 8`` when nothing of its channel is set aside, nothing
+waits ahead of it in the arbiter's intake, no declaration by the timer rules takes that edge and the arbiter's
+output to gap recovery has room.
+
+A slot is freed at the edge ``X`` at which gap recovery completes or cancels its gap. A completion is reported as
+event 0x08 at edge ``X`` itself and stamped ``ptp(X + 1)``, so its slot counts for the descriptors issued at edge
+``X + 3`` or later, the second edge after the stamp. A resync frees the slots of its channel one per edge and is
+itself made at a later edge ``R``, where it reports event 0x04, stamped ``ptp(R + 1)``. Its ``n`` slots are freed
+at edges ``R - n`` to ``R - 1`` when neither the packet buffer nor the watchdog holds gap recovery back, and by
+edge ``R - 1`` in every case. A slot is also counted only while an idle gap list of the packet buffer is left for
+it, and the buffer reports its idle lists later than gap recovery frees the slots. The lists limit the count only
+while more than eight of the sixteen gap lists are busy with gaps that no longer hold a slot.
 
 Resync
 ~~~~~~
