@@ -202,6 +202,99 @@ class aw_feed_rx_model;
   endfunction
 endclass
 
+// Line up and down decisions. Edges are numbered from the reset release (edge 1), and line l is
+// decided at every edge k >= 3 with k mod 3 = l, from the frames whose last beat is at k - 10 or
+// earlier and ptp_time at k - 3.
+class aw_line_turns;
+  localparam int TIME_KEEP = 8;
+  longint first_edge;
+  longint frame_edge[3][$];
+  longint unsigned frame_time[3][$];
+  bit has_frame[3];
+  longint unsigned last_time[3];
+  longint timeout_from[$];
+  longint unsigned timeout_ns[$];
+  longint time_edge[TIME_KEEP];
+  longint unsigned time_value[TIME_KEEP];
+  bit up[3];
+  bit was_up[3];
+
+  function new(longint unsigned timeout);
+    reset(timeout);
+  endfunction
+
+  function void reset(longint unsigned timeout);
+    first_edge = -1;
+    for (int l = 0; l < 3; l++) begin
+      frame_edge[l].delete();
+      frame_time[l].delete();
+      has_frame[l] = 0;
+      up[l] = 0;
+      was_up[l] = 0;
+    end
+    timeout_from = '{-1};
+    timeout_ns = '{timeout};
+    foreach (time_edge[i]) time_edge[i] = -1;
+  endfunction
+
+  function void release_at(longint e);
+    first_edge = e;
+  endfunction
+
+  function longint turn(longint e);
+    return e - first_edge + 1;
+  endfunction
+
+  function void frame(int l, longint e, longint unsigned ingress);
+    frame_edge[l].push_back(e);
+    frame_time[l].push_back(ingress);
+  endfunction
+
+  // a write completing at APB edge p is used from edge p + 2
+  function void timeout_write(longint unsigned value, longint p);
+    timeout_from.push_back(p + 2);
+    timeout_ns.push_back(value);
+  endfunction
+
+  function void time_at(longint e, longint unsigned t);
+    time_edge[e%TIME_KEEP]  = e;
+    time_value[e%TIME_KEEP] = t;
+  endfunction
+
+  function longint unsigned time_of(longint e);
+    if (e < 0 || time_edge[e%TIME_KEEP] != e) $fatal(1, "line model: no ptp_time kept for edge %0d", e);
+    return time_value[e%TIME_KEEP];
+  endfunction
+
+  function longint unsigned timeout_for(longint e);
+    while (timeout_from.size() > 1 && timeout_from[1] <= e) begin
+      void'(timeout_from.pop_front());
+      void'(timeout_ns.pop_front());
+    end
+    return timeout_ns[0];
+  endfunction
+
+  // the line decided at edge e when its state changes there, or -1
+  function int decide(longint e);
+    longint k = turn(e);
+    int l;
+    bit v;
+    if (first_edge < 0 || k < 3) return -1;
+    l = int'(k % 3);
+    while (frame_edge[l].size() != 0 && frame_edge[l][0] <= e - 10) begin
+      void'(frame_edge[l].pop_front());
+      last_time[l] = frame_time[l].pop_front();
+      has_frame[l] = 1;
+    end
+    // the age is an unsigned difference, so a step of ptp_time to before the frame ends the line
+    v = has_frame[l] && time_of(e - 3) - last_time[l] < timeout_for(e);
+    if (v == up[l]) return -1;
+    up[l] = v;
+    if (v) was_up[l] = 1;
+    return l;
+  endfunction
+endclass
+
 // sequencer constants of the specification
 localparam int AW_FEED_GAP_SLOTS = 8;
 localparam int AW_FEED_GAP_LISTS = 16;
@@ -376,9 +469,10 @@ class aw_feed_seq_model;
   // channel within one pass, because the model does not know where passes start.
   bit epoch_budget = 0;
 
-  // line state
-  longint line_last[3];
+  // line state, decided at the edges the testbench reports
+  aw_line_turns turns;
   bit line_up[3];
+  longint line_down_edge[$];
 
   int slots_used;
   // ptp times at which slots were freed; the arbiter learns of a freed slot some cycles late
@@ -464,10 +558,9 @@ class aw_feed_seq_model;
       ch[c].index = c;
       expected[c].delete();
     end
-    for (int l = 0; l < 3; l++) begin
-      line_last[l] = -1;
-      line_up[l] = 0;
-    end
+    turns = new(line_timeout_ns);
+    foreach (line_up[l]) line_up[l] = 0;
+    line_down_edge.delete();
     slots_used = 0;
     slot_freed_at.delete();
     requests.delete();
@@ -887,12 +980,6 @@ class aw_feed_seq_model;
   // timer rules up to ptp time 'now'
   function void tick(longint now);
     now_ns = now;
-    for (int l = 0; l < 3; l++)
-      if (line_up[l] && now > line_last[l] + line_timeout_ns) begin
-        line_up[l] = 0;
-        line_downs++;
-        log_event(AW_EVT_LINE_DOWN, 32'(l), now);
-      end
     foreach (ch[c]) begin
       aw_feed_chan st = ch[c];
       if (!st.synced) continue;
@@ -935,12 +1022,41 @@ class aw_feed_seq_model;
     if (near) undecided[p.line]++;
   endfunction
 
-  function void line_seen(int line, longint now);
-    if (!line_up[line]) begin
-      line_up[line] = 1;
-      log_event(AW_EVT_LINE_UP, 32'(line), now);
+  // the first edge at which the block samples rst_n high
+  function void line_release(longint e);
+    turns.reset(line_timeout_ns);
+    turns.release_at(e);
+    foreach (line_up[l]) line_up[l] = 0;
+  endfunction
+
+  // a frame that passed its receiver, with the edge of its last beat
+  function void line_frame(int line, longint e, longint ingress);
+    turns.frame(line, e, longint'(ingress));
+  endfunction
+
+  // Line decisions at edge e. The claim rule reads the other line's state as decided up to the
+  // edge of a packet's last beat, because the specification gives no edge at which the arbiter
+  // samples it.
+  function void line_edge(longint e, longint unsigned t);
+    int l;
+    turns.time_at(e, t);
+    l = turns.decide(e);
+    if (l < 0) return;
+    line_up[l] = turns.up[l];
+    if (line_up[l]) begin
+      log_event(AW_EVT_LINE_UP, 32'(l), longint'(t));
+      return;
     end
-    line_last[line] = now;
+    line_downs++;
+    line_down_edge.push_back(e);
+    log_event(AW_EVT_LINE_DOWN, 32'(l), longint'(t));
+  endfunction
+
+  // down changes made at edge e or before
+  function int line_downs_by(longint e);
+    int n = 0;
+    foreach (line_down_edge[i]) if (line_down_edge[i] <= e) n++;
+    return n;
   endfunction
 
   // a packet from the recovery line: a gap fill or nothing
@@ -963,7 +1079,6 @@ class aw_feed_seq_model;
   function void packet(aw_feed_pkt p);
     aw_feed_chan st = ch[p.chan];
     now_ns = p.ingress;
-    line_seen(p.line, p.ingress);
     if (p.line == 2) begin
       recovery(p);
       return;

@@ -24,151 +24,170 @@ class aw_kill_span;
   int cause;
 endclass
 
-// line up and down state from the frames that passed their receiver, with the timeout's slack
+// line up and down state, its observations and the all-lines-down kill
 class aw_line_model;
-  // a frame passes its receiver within UP_MAX cycles of its last beat; ptp_time rounding may end the
-  // timeout up to EARLY cycles before its length in cycles
-  static int UP_MAX = 64;
-  static int EARLY = 2;
-  static int DOWN_LAG = 4;
+  localparam longint unsigned TIMEOUT_RESET = 1000000;
   aw_cfg_model cfg;
   aw_evt_sink events;
   aw_kill_model kill;
-  longint frames[3][$];
+  aw_feed_pkg::aw_line_turns turns;
   int state[3];
-  bit was_up[3];
-  longint pend_lo[3];
+  // edges of every change, for reads that see the state a few edges back
+  longint change_edge[3][$];
+  bit change_to[3][$];
+  longint down_edge[$];
+  longint counter_cleared;
   int down_events;
   int up_events;
+  // irq LINE_DOWN as the irq output shows it, with the sample edges of the sets still to come
   bit irq_line_down;
+  longint irq_set_edge[$];
+  bit irq_unknown;
   longint irq_unsure_until;
-  bit down_armed;
-  longint down_hi;
+  longint auto_write_edge;
+  int auto_holds;
 
   function new(aw_cfg_model cfg, aw_evt_sink events);
     this.cfg = cfg;
     this.events = events;
+    turns = new(TIMEOUT_RESET);
     reset();
   endfunction
 
   function void reset();
+    turns.reset(TIMEOUT_RESET);
     for (int l = 0; l < 3; l++) begin
-      frames[l].delete();
-      state[l]   = 0;
-      was_up[l]  = 0;
-      pend_lo[l] = -1;
+      state[l] = 0;
+      change_edge[l].delete();
+      change_to[l].delete();
     end
+    down_edge.delete();
+    counter_cleared = -1;
     irq_line_down = 0;
+    irq_set_edge.delete();
+    irq_unknown = 0;
     irq_unsure_until = 0;
-    down_armed = 0;
+    auto_write_edge = -100;
+  endfunction
+
+  function void release_at(longint e);
+    turns.release_at(e);
   endfunction
 
   function void frame(int l, longint e);
-    // a frame is superseded once a later one is old enough to count on its own
-    frames[l].push_back(e);
-    while (frames[l].size() > 2 && frames[l][1] <= e - UP_MAX) void'(frames[l].pop_front());
+    turns.frame(l, e, aw_time::ptp(e));
   endfunction
 
-  function longint timeout_cycles();
-    return (longint'(cfg.line_timeout) * 1000 + 2559) / 2560;
+  function void timeout_write(bit [31:0] value, longint p);
+    turns.timeout_write(value, p);
   endfunction
 
-  // Age in cycles at edge e of a frame whose last beat was at edge f. A step of ptp_time between them makes
-  // the age the unsigned difference of the two times, so a backward step ages the frame past any timeout.
-  static function longint age(longint e, longint f);
-    longint unsigned now = aw_time::ptp(e);
-    longint unsigned then = aw_time::ptp(f);
-    if (!aw_time::stepped(f, e)) return e - f;
-    if (now < then) return AW_NEVER;
-    return longint'((now - then) * 1000 / 2560);
+  function bit both_down_after_up();
+    return !turns.up[0] && !turns.up[1] && (turns.was_up[0] || turns.was_up[1]);
   endfunction
 
-  // 0 down, 1 up, 2 undecided
-  function int level(int l, longint e);
-    longint t = timeout_cycles();
-    bit sure_up = 0;
-    bit maybe_up = 0;
-    foreach (frames[l][i]) begin
-      longint f = frames[l][i];
-      if (f <= e - UP_MAX && age(e, f) < t - EARLY) sure_up = 1;
-      if (f <= e && (e - UP_MAX - DOWN_LAG <= f || age(e - UP_MAX - DOWN_LAG, f) < t)) maybe_up = 1;
-    end
-    return sure_up ? 1 : (maybe_up ? 2 : 0);
-  endfunction
-
-  // both feed lines down: the lines-down cause of the global scope
+  // Cause of a lines kill for a rearm written at edge e: 0 absent, 1 present, 2 undecided. The
+  // specification gives no edge at which a rearm samples the lines, so a change of feed line A or B
+  // within 3 edges of the write leaves the cause undecided.
   function int both_down(longint e);
-    int a = level(0, e);
-    int b = level(1, e);
-    if (a == 1 || b == 1) return 0;
-    if (a == 0 && b == 0) return 1;
-    return 2;
+    for (int l = 0; l < 2; l++)
+      foreach (change_edge[l][i]) if (change_edge[l][i] >= e - 3 && change_edge[l][i] <= e + 3) return 2;
+    return both_down_after_up();
   endfunction
 
-  function bit pending();
-    foreach (pend_lo[l]) if (pend_lo[l] >= 0) return 1;
-    return 0;
+  // STATUS[6:4] of a read completing at APB edge p
+  function bit [2:0] status_bits(longint p);
+    bit [2:0] v = 0;
+    for (int l = 0; l < 3; l++)
+      foreach (change_edge[l][i]) if (change_edge[l][i] <= p - 3) v[l] = change_to[l][i];
+    return v;
+  endfunction
+
+  // counter 60 of a read completing at APB edge p
+  function int down_count(longint p);
+    int n = 0;
+    foreach (down_edge[i]) if (down_edge[i] + 4 > counter_cleared && down_edge[i] + 4 <= p - 3) n++;
+    return n;
+  endfunction
+
+  function void counter_clear(longint p);
+    foreach (down_edge[i])
+      if (down_edge[i] + 4 >= p - 1 && down_edge[i] + 4 <= p + 1)
+        aw_report::fail("model", $sformatf("COUNTER_CLEAR at edge %0d meets a line-down count", p));
+    counter_cleared = p;
+  endfunction
+
+  // IRQ_STATUS.LINE_DOWN cleared by a write at edge p, which the specification does not time
+  // against a set in the same few edges
+  function void irq_clear(longint p);
+    longint keep[$];
+    irq_unknown = 0;
+    foreach (irq_set_edge[i]) begin
+      longint set_at = irq_set_edge[i] - 2;
+      if (set_at > p + 1) keep.push_back(irq_set_edge[i]);
+      else if (set_at >= p - 1) irq_unknown = 1;
+    end
+    irq_set_edge = keep;
+    irq_line_down = 0;
+    if (p + 3 > irq_unsure_until) irq_unsure_until = p + 3;
+  endfunction
+
+  function bit irq_known();
+    return !irq_unknown;
   endfunction
 
   function void step(longint e);
-    for (int l = 0; l < 3; l++) begin
-      int v = level(l, e);
-      if (v == state[l]) begin
-        pend_lo[l] = -1;
-        continue;
-      end
-      if (pend_lo[l] < 0) pend_lo[l] = e;
-      if (v == 2) continue;
-      state[l] = v;
-      if (v == 1) begin
-        was_up[l] = 1;
-        up_events++;
-        events.add(8'h06, l, 32'h3, pend_lo[l], e + 4);
-      end else begin
-        down_events++;
-        events.add(8'h05, l, 32'h3, pend_lo[l], e + 4);
-        irq_line_down = 1;
-        if (e + 8 > irq_unsure_until) irq_unsure_until = e + 8;
-      end
-      pend_lo[l] = -1;
+    int l;
+    turns.time_at(e, aw_time::ptp(e));
+    while (irq_set_edge.size() != 0 && irq_set_edge[0] <= e) begin
+      void'(irq_set_edge.pop_front());
+      irq_line_down = 1;
     end
-    auto_kill_step(e);
-  endfunction
-
-  // first edge at which line l is surely down, with no further frame
-  function longint up_until(int l);
-    longint f;
-    longint lo;
-    longint hi;
-    if (frames[l].size() == 0) return -1;
-    f  = frames[l][$];
-    lo = f;
-    hi = f + timeout_cycles();
-    // first edge at which the last frame has aged out; the age never falls while a test runs
-    while (lo < hi) begin
-      longint mid = lo + (hi - lo) / 2;
-      if (age(mid, f) >= timeout_cycles()) hi = mid;
-      else lo = mid + 1;
-    end
-    return lo + UP_MAX + DOWN_LAG;
-  endfunction
-
-  // The block may latch as soon as neither feed line is surely up, so the expectation is added then rather
-  // than once both are surely down, when the mass-cancel may already have been sent.
-  function void auto_kill_step(longint e);
-    longint hi;
-    if (both_down(e) == 0) begin
-      if (down_armed && e <= down_hi)
-        aw_report::fail("model", $sformatf("feed line up again at edge %0d inside the lines-down window", e));
-      down_armed = 0;
+    l = turns.decide(e);
+    if (l < 0) return;
+    state[l] = turns.up[l];
+    change_edge[l].push_back(e);
+    change_to[l].push_back(turns.up[l]);
+    if (turns.up[l]) begin
+      up_events++;
+      events.add(8'h06, l, 32'h3, e + 3, e + 3);
       return;
     end
-    if (down_armed || kill == null || !cfg.kill_auto[0] || !(was_up[0] || was_up[1])) return;
-    hi = (up_until(0) > up_until(1)) ? up_until(0) : up_until(1);
-    if (hi < e) hi = e;
-    down_armed = 1;
-    down_hi = hi;
-    void'(kill.latch(0, 0, AW_CAUSE_LINES, e, hi + 6, e, hi + 4));
+    down_events++;
+    down_edge.push_back(e);
+    events.add(8'h05, l, 32'h3, e + 3, e + 3);
+    // IRQ_STATUS is set at e + 3 and the registered irq rises at e + 4, seen from the next sample
+    irq_set_edge.push_back(e + 5);
+    if (l < 2) auto_kill(e);
+  endfunction
+
+  function void kill_auto_write(bit [31:0] value, longint p);
+    auto_write_edge = p;
+    if (value[0] && both_down_after_up()) latch_lines(p);
+  endfunction
+
+  // the second feed line down at edge k, with KILL_AUTO[0] set
+  function void auto_kill(longint k);
+    if (kill == null || !both_down_after_up()) return;
+    if (k - auto_write_edge <= 2)
+      aw_report::fail("model", $sformatf("KILL_AUTO written at edge %0d, as feed lines A and B go down at %0d",
+                                         auto_write_edge, k));
+    if (cfg.kill_auto[0]) latch_lines(k);
+  endfunction
+
+  // The kill latches at k + 2 and covers decision points from k + 3. Its event is stamped ptp(k + 4),
+  // one edge later for each kill event logged ahead of it, which the model bounds by the kill
+  // events expected in the 16 edges before.
+  function void latch_lines(longint k);
+    int ahead = 0;
+    if (kill.global_latched()) return;
+    foreach (kill.mc_q[i])
+      if (kill.mc_q[i].cause == AW_CAUSE_LINES && !kill.mc_q[i].seen)
+        aw_report::fail("model", $sformatf("all-lines-down kill at edge %0d while an earlier one is still waiting",
+                                           k + 2));
+    foreach (events.q[i])
+      if (events.q[i].code inside {8'h01, 8'h02, 8'h03, 8'h0A} && events.q[i].time_hi >= aw_time::ptp(k - 16)) ahead++;
+    void'(kill.latch(0, 0, AW_CAUSE_LINES, k + 3, k + 3, k + 2, k + 2, k + 4, k + 4 + ahead));
   endfunction
 endclass
 
@@ -243,7 +262,8 @@ class aw_kill_model;
   endfunction
 
   function aw_mc_exp latch(bit [1:0] scope, bit [15:0] target, int cause, longint start_lo, longint start_hi,
-                           longint time_lo_edge, longint time_hi_edge);
+                           longint time_lo_edge, longint time_hi_edge, longint event_lo_edge = -1,
+                           longint event_hi_edge = -1);
     int unsigned key = aw_kill_key(scope, target);
     aw_kill_span s;
     aw_mc_exp m;
@@ -264,8 +284,12 @@ class aw_kill_model;
     m.before_edge = start_lo;
     m.latch_edge = start_lo;
     mc_q.push_back(m);
-    events.add(8'h01, {8'(cause), 6'd0, scope, target}, (scope == 0) ? 32'hFF03_0000 : 32'hFF03_FFFF, time_lo_edge,
-               time_hi_edge + 4);
+    if (event_lo_edge < 0) begin
+      event_lo_edge = time_lo_edge;
+      event_hi_edge = time_hi_edge + 4;
+    end
+    events.add(8'h01, {8'(cause), 6'd0, scope, target}, (scope == 0) ? 32'hFF03_0000 : 32'hFF03_FFFF, event_lo_edge,
+               event_hi_edge);
     mc_count++;
     irq_kill   = 1;
     last_latch = start_lo;

@@ -216,6 +216,7 @@ class aw_env;
     if (in_reset) begin
       in_reset = 0;
       release_edge = now;
+      lines.release_at(now);
     end
     if (!init_done) begin
       if (fa.tready || fb.tready || rr.tready || exe.tready) begin
@@ -262,7 +263,7 @@ class aw_env;
       if (now - kill.last_latch > irq_delay_max) irq_delay_max = now - kill.last_latch;
     end
     irq_prev = ctl.irq;
-    if (init_done && now > kill.irq_unsure_until && now > lines.irq_unsure_until && !lines.pending() &&
+    if (init_done && now > kill.irq_unsure_until && now > lines.irq_unsure_until && lines.irq_known() &&
         cfg.irq_enable[1] == 0) begin
       bit expect_irq = (kill.irq_kill & cfg.irq_enable[0]) | (lines.irq_line_down & cfg.irq_enable[2]);
       irq_checks++;
@@ -332,10 +333,10 @@ class aw_env;
     cfg.write(a, d);
     credit.apb_write(a, d);
     kill.apb_write(a, d, now);
-    if (a == 16'h0010 && d[2]) begin
-      lines.irq_line_down = 0;
-      if (now + 3 > lines.irq_unsure_until) lines.irq_unsure_until = now + 3;
-    end
+    if (a == 16'h0010 && d[2]) lines.irq_clear(now);
+    if (a == 16'h0020) lines.timeout_write(d, now);
+    if (a == 16'h006C) lines.kill_auto_write(d, now);
+    if (a == 16'h0200) lines.counter_clear(now);
     if (a == 16'h009C) begin
       case (d[1:0])
         2'd1: inst_read_expect = tbl.get(cfg.inst_addr).bits();

@@ -143,6 +143,14 @@ class aw_test_events extends aw_test_credit_base;
     aw_report::measure("counter_reads_under_traffic", checks);
   endtask
 
+  task line_down_count();
+    bit [31:0] v;
+    env.apb.read(16'h0100 + 4 * 60, v);
+    if (v != env.lines.down_count(env.apb.last_edge))
+      aw_report::fail("counter", $sformatf("counter 60 (line-down events) %0d, expected %0d", v,
+                                           env.lines.down_count(env.apb.last_edge)));
+  endtask
+
   task irq_causes();
     bit [255:0] none[$];
     // KILL: raised, masked, cleared
@@ -175,7 +183,7 @@ class aw_test_events extends aw_test_credit_base;
     keepalive_on = 1;
     cycles(1500);
     env.apb.write(16'h0020, 1000000);
-    env.apb.check(16'h0100 + 4 * 60, env.lines.down_events, '1, "counter 60 (line-down events)");
+    line_down_count();
 
     // RESYNC: a session change on both feed lines is an accepted claim
     env.apb.write(16'h0014, 2);

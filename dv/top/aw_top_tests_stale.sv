@@ -465,10 +465,9 @@ class aw_test_ptp_step extends aw_test_credit_base;
     orders_for(300);
     wait_idle();
     env.apb.read(16'h0008, v);
-    if (v[5:4] != {env.lines.state[1] == 1, env.lines.state[0] == 1})
-      aw_report::fail("line", $sformatf(
-                      "%s: STATUS line bits %b, model A %0d B %0d", name, v[5:4], env.lines.state[0], env.lines.state[1]
-                      ));
+    if (v[6:4] != env.lines.status_bits(env.apb.last_edge))
+      aw_report::fail("line", $sformatf("%s: STATUS line bits %b, model %b", name, v[6:4],
+                                        env.lines.status_bits(env.apb.last_edge)));
     check_kill_regs();
 
     // packets again on every channel
@@ -522,9 +521,9 @@ class aw_test_ptp_step extends aw_test_credit_base;
   task line_down_count();
     bit [31:0] v;
     env.apb.read(16'h0100 + 4 * 60, v);
-    if (v != env.lines.down_events)
-      aw_report::fail("counter", $sformatf("counter 60 (line-down events) %0d, expected %0d", v, env.lines.down_events
-                      ));
+    if (v != env.lines.down_count(env.apb.last_edge))
+      aw_report::fail("counter", $sformatf("counter 60 (line-down events) %0d, expected %0d", v,
+                                           env.lines.down_count(env.apb.last_edge)));
   endtask
 
   function int lines_kills();

@@ -392,6 +392,8 @@ package aw_feed_pkg;
 
     longint cycle;
     longint edge_ptp;
+    // edge at which the last APB access completed
+    longint apb_edge;
     longint phase_start;
     bit in_reset;
     bit started;
@@ -499,10 +501,6 @@ package aw_feed_pkg;
       value[AW_CNT_REARMS_REFUSED] = 0;
       value[AW_CNT_RESYNCS] = seq.resyncs;
       value[AW_CNT_LINE_DOWN] = seq.line_downs;
-      // a line whose timeout ends while the counters are read may be counted either way
-      for (int l = 0; l < 3; l++)
-        if (seq.line_up[l] && seq.line_last[l] + seq.line_timeout_ns < edge_ptp + 20000)
-          slack[AW_CNT_LINE_DOWN] = slack.exists(AW_CNT_LINE_DOWN) ? slack[AW_CNT_LINE_DOWN] + 1 : 1;
       value[AW_CNT_EXE_REFUSED] = 0;
       value[AW_CNT_RTX] = seq.request_frames;
       slack[AW_CNT_RTX] = seq.optional_requests;
@@ -546,6 +544,7 @@ package aw_feed_pkg;
           continue;
         end
         passed[a.line]++;
+        seq.line_frame(a.line, a.cycle, a.ingress);
         p.ingress = a.ingress;
         passing.push_back(p);
         if (mark_line >= 0 && p.chan == mark_chan) begin
@@ -717,10 +716,21 @@ package aw_feed_pkg;
 
     // ptp_time as the block samples it at each rising edge
     task sample_ptp();
+      bit held = 1;
       forever begin
         @(posedge vif[0].clk);
         if (ctl != null) edge_ptp = longint'(ctl.ptp_time);
         else edge_ptp = longint'(cycle * 2.56);
+        if (apb_vif != null && apb_vif.psel && apb_vif.penable && apb_vif.pready) apb_edge = cycle;
+        if (ctl == null) continue;
+        // line decisions count their edges from the release of rst_n
+        if (ctl.rst_n !== 1'b1) begin
+          held = 1;
+          continue;
+        end
+        if (held) seq.line_release(cycle);
+        held = 0;
+        seq.line_edge(cycle, edge_ptp);
       end
     endtask
 
@@ -1196,7 +1206,12 @@ package aw_feed_pkg;
       bit [31:0] seen[int];
       int wrong = 0;
       env.expected_counters(value, slack);
-      foreach (value[k]) apb.read(AW_FEED_COUNTER + 16'(4 * k), seen[k]);
+      // counter 60 counts a down change at edge k from edge k + 4, and a read returns the value
+      // held three edges before it completes
+      foreach (value[k]) begin
+        apb.read(AW_FEED_COUNTER + 16'(4 * k), seen[k]);
+        if (k == AW_CNT_LINE_DOWN) value[k] = env.seq.line_downs_by(env.apb_edge - 7);
+      end
       foreach (value[k]) begin
         longint diff = longint'(seen[k]) - longint'(32'(value[k]));
         longint allowed = slack.exists(k) ? longint'(slack[k]) : 0;
@@ -1322,8 +1337,9 @@ package aw_feed_pkg;
       $display("MEASURE %s_events_read %0d", name, popped);
       begin
         bit [31:0] irq_status;
-        bit [2:0] want_irq = {env.seq.line_downs != 0, env.seq.resyncs != 0, 1'b1};
+        bit [2:0] want_irq;
         apb.read(AW_FEED_IRQ_STATUS, irq_status);
+        want_irq = {env.seq.line_downs_by(env.apb_edge - 6) != 0, env.seq.resyncs != 0, 1'b1};
         if (irq_status[2:0] != want_irq)
           env.fail($sformatf("IRQ_STATUS reads 0x%0h, model KILL 1, RESYNC %0d, LINE_DOWN %0d", irq_status[2:0],
                              want_irq[1], want_irq[2]));
