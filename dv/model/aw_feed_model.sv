@@ -302,6 +302,7 @@ localparam int AW_FEED_GAP_MAX = 4096;
 localparam int AW_FEED_HOLE_RECORDS = 32;
 localparam int AW_FEED_RETRY_MAX = 3;
 localparam int AW_FEED_CLAIM_SUCCESSORS = 16;
+localparam longint unsigned AW_FEED_RUN_MAX = 2047;
 // advances allowed since the start of the last completed sweep pass
 localparam int AW_FEED_EPOCH_BUDGET = 15;
 localparam longint AW_FEED_PTP_GRACE_NS = 1000;
@@ -337,9 +338,7 @@ class aw_feed_claim;
   longint ingress;
   // the claiming line was level with E when the claim was made
   bit level;
-  // the line has delivered every sequence from the claim up to run; a lower packet of a session
-  // claim does not break that
-  bit chain;
+  // the line has delivered every sequence from the claim up to run
   longint unsigned run;
 endclass
 
@@ -514,8 +513,8 @@ class aw_feed_seq_model;
   int unsigned watermark_dropped;
   int unsigned gap_lists_max;
   int unsigned last_seq_drops;
-  // confirmations refused because the lower packet's line was not level with E
-  int unsigned unlevel_confirms;
+  // packets of the other line's claim kind within 1,024 of it that did not confirm it
+  int unsigned refused_confirms;
 
   function new();
     reset();
@@ -547,7 +546,7 @@ class aw_feed_seq_model;
     watermark_dropped = 0;
     gap_lists_max = 0;
     last_seq_drops = 0;
-    unlevel_confirms = 0;
+    refused_confirms = 0;
     now_ns = 0;
     halted.delete();
     foreach (outcome[l, o]) outcome[l][o] = 0;
@@ -890,18 +889,11 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  // E goes back to the claim, and the accepting packet, judged again, reveals the claim's sequences
-  // below it as an ordinary hole. Only an accepting packet beyond the claim's own window declares
+  // E goes back to the resync point, and the accepting packet, judged again, reveals the sequences
+  // from there as an ordinary hole. Only an accepting packet beyond the point's own window declares
   // that hole at once, so that it can be applied.
-  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, aw_feed_claim own = null);
-    longint unsigned start = c.seq;
+  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start);
     claims_accepted++;
-    // an accepting packet below the claim restarts the channel at its own sequence, so that it is applied
-    if (p.seq < start) start = p.seq;
-    // the confirming line's own lower claim, followed without a break up to this packet
-    if (own != null && own.session == p.session && own.session_change == c.session_change && own.chain &&
-        p.seq == own.run + 1 && own.seq < start)
-      start = own.seq;
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
     if (p.seq >= window_end(start)) begin
@@ -927,24 +919,41 @@ class aw_feed_seq_model;
     return !st.line_seq_valid[line] || st.line_seq[line] + 1 >= st.expect_seq;
   endfunction
 
-  // A forward jump or session change; returns 1 when the packet is dropped. The resync point is the
-  // lower of the claim and the confirming packet, so that lower one must come from a line level with E:
-  // a packet below the claim confirms only while its own line is level, and one at or above it only
-  // a claim made while its line was level. A confirming packet that continues its own line's lower
-  // claim without a break resyncs at that claim instead.
+  // end of a claim's run, counted as at most 2,047 sequences
+  static function longint unsigned run_end(aw_feed_claim c);
+    return (c.run - c.seq >= AW_FEED_RUN_MAX) ? c.seq + AW_FEED_RUN_MAX - 1 : c.run;
+  endfunction
+
+  // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
+  // above the claim and within 1,024 of it. The confirming line's own lower claim, made while that
+  // line was not level and run up to c, sets the point below c; that case is tested first, so it
+  // wins over a packet that also carries the claimed sequence.
+  function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
+    bit own_same;
+    if (c == null || c.session_change != session_change || c.session != p.session) return -1;
+    if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
+    own_same = own != null && own.session_change == session_change && own.session == p.session;
+    if (own_same && own.seq < c.seq && !own.level && run_end(own) >= c.seq) return longint'(own.seq);
+    if (p.seq == c.seq) return longint'(c.seq);
+    if (c.level && !(own_same && own.seq > c.seq)) return longint'(c.seq);
+    return -1;
+  endfunction
+
+  // A forward jump or session change; returns 1 when the packet is dropped. A packet that does not
+  // confirm the other line's claim makes or extends its own line's claim, which may then be
+  // accepted without the other line, always at the claim itself.
   function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
     aw_feed_claim other = st.claim[slot ^ 1];
-    if (other != null && other.session_change == session_change && other.session == p.session &&
-        (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW &&
-        (p.seq < other.seq ? level(st, p.line) : other.level)) begin
-      accept_claim(st, other, p, mine);
+    longint point = confirm_point(other, mine, p, session_change);
+    if (point >= 0) begin
+      accept_claim(st, other, p, longint'(point));
       return 0;
     end
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
-      unlevel_confirms++;
+      refused_confirms++;
     if (mine == null || mine.session != p.session || mine.session_change != session_change) begin
       mine = new();
       mine.line = p.line;
@@ -954,24 +963,23 @@ class aw_feed_seq_model;
       mine.last = p.seq;
       mine.ingress = p.ingress;
       mine.level = level(st, p.line);
-      mine.chain = 1;
       mine.run = p.seq;
       st.claim[slot] = mine;
       return 1;
     end
-    // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
-    // packet far above the claim never moves E up to itself
     if (p.seq == mine.run + 1) mine.run = p.seq;
-    else if (p.seq > mine.run + 1) mine.chain = 0;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
+    if (p.seq < mine.seq) return 1;
+    // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
+    // packet far above the claim never moves E up to itself
     if (mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) begin
-      accept_claim(st, mine, p);
+      accept_claim(st, mine, p, mine.seq);
       return 0;
     end
     if (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS) begin
-      accept_claim(st, mine, p);
+      accept_claim(st, mine, p, mine.seq);
       return 0;
     end
     return 1;

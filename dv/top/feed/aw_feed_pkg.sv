@@ -1381,7 +1381,7 @@ package aw_feed_pkg;
       $display("MEASURE %s_watermark_packets_dropped %0d", name, env.seq.watermark_dropped);
       $display("MEASURE %s_gap_lists_max %0d", name, env.seq.gap_lists_max);
       $display("MEASURE %s_last_sequence_drops %0d", name, env.seq.last_seq_drops);
-      $display("MEASURE %s_confirmations_not_level %0d", name, env.seq.unlevel_confirms);
+      $display("MEASURE %s_confirmations_refused %0d", name, env.seq.refused_confirms);
       $display("MEASURE %s_records_cut_by_resync %0d", name, env.optional_dropped);
     endfunction
 

@@ -217,7 +217,11 @@ class aw_feed_rec_tests;
     finish(env);
     $display("MEASURE %s_joint_losses %0d", name, plan.joint_lost);
     reached(name, env);
-    if (name == "feed_session_gap") new_session_whole(env, name, '{2, 3, 4, 6});
+    if (name == "feed_session_gap") begin
+      new_session_whole(env, name, '{2, 3, 6});
+      // feed B lost new sequence 1 and claimed at 2, so feed A's sequence 1 is a claim packet
+      new_session_whole(env, name, '{4}, 2, 199);
+    end
     if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9, 10});
     if (name == "feed_claim_low") new_session_whole(env, name, '{12, 13}, 100);
     if (name == "feed_walk") walk_time(env, plan);
@@ -320,7 +324,7 @@ class aw_feed_rec_tests;
       end
       "feed_claim_low": begin
         need(env, m.resync_cause[AW_RSY_CLAIM] == 2 && m.resyncs == 2, "one accepted session claim per channel");
-        need(env, m.unlevel_confirms >= 1 && m.request_frames == 0,
+        need(env, m.refused_confirms >= 1 && m.request_frames == 0,
              "a forged low packet on the lagging line that confirms nothing, and no request");
       end
       "feed_claim_lagging": begin
@@ -486,7 +490,8 @@ class aw_feed_rec_tests;
   endfunction
 
   // every packet of the new session, from sequence 1, committed once and in order in the last epoch
-  static function void new_session_whole(aw_feed_env env, string name, int chans[$], longint unsigned first = 1);
+  static function void new_session_whole(aw_feed_env env, string name, int chans[$], longint unsigned first = 1,
+                                         int count = 200);
     foreach (chans[k]) begin
       int c = chans[k];
       int n = env.committed_seq[c].size();
@@ -507,8 +512,8 @@ class aw_feed_rec_tests;
         want++;
       end
       $display("MEASURE %s_chan%0d_new_session_packets %0d", name, c, want - first);
-      if (want - first != 200)
-        env.fail($sformatf("channel %0d: %0d of 200 new-session packets committed", c, want - first));
+      if (want - first != count)
+        env.fail($sformatf("channel %0d: %0d of %0d new-session packets committed", c, want - first, count));
     end
   endfunction
 
