@@ -523,13 +523,14 @@ sequence and is not beyond the gap's last sequence. A gap's packets are applied 
 channel lies before the gap's first sequence, so the applied stream stays in order.
 
 The arbiter sees the slots of gap recovery with a delay, so its count can be lower than the slots free at that
-moment, never higher. With edges counted as under Line state, the arbiter issues descriptors at odd edges only,
-at most one every two edges. For the descriptor issued at edge ``J`` it counts the slots that were free after
-edge ``J - 3`` and the declarations that gap recovery had taken by that edge, while every declaration the arbiter
-made after that counts against the slots at once. The descriptor of a frame whose last beat was taken at edge
-``B`` is issued at the first odd edge at or after ``B + 8`` when nothing of its channel is set aside, nothing
-waits ahead of it in the arbiter's intake, no declaration by the timer rules takes that edge and the arbiter's
-output to gap recovery has room.
+moment, never higher. With edges counted as under Line state, the arbiter issues descriptors at odd edges only, at
+most one every two edges. For the descriptor issued at edge ``J`` it counts the slots that were free after edge
+``J - 3``, less every declaration it has made that gap recovery had not taken by edge ``J - 3``. Its own
+declarations therefore count at once. A declaration that opens a gap is taken at the edge at which its event 0x07
+is reported, stamped at the edge after. The descriptor of a frame whose last beat was taken at edge ``B`` is
+issued at the first odd edge at or after ``B + 8`` when nothing of its channel is set aside, nothing waits ahead
+of it in the arbiter's intake, no declaration by the timer rules takes that edge and the arbiter's output to gap
+recovery has room.
 
 A slot is freed at the edge ``X`` at which gap recovery completes or cancels its gap. A completion is reported as
 event 0x08 at edge ``X`` itself and stamped ``ptp(X + 1)``, so its slot counts for the descriptors issued at edge
