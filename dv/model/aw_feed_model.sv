@@ -889,9 +889,9 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  // E goes back to the resync point, and the accepting packet, judged again, reveals the sequences
-  // from there as an ordinary hole. Only an accepting packet beyond the point's own window declares
-  // that hole at once, so that it can be applied.
+  // E goes back to the resync point, and the sequences from there up to the accepting packet form an
+  // ordinary hole. Only an accepting packet beyond the point's own window declares that hole at once,
+  // so that the packet can be judged at the new E.
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start);
     claims_accepted++;
     if (c.session_change) st.session = c.session;
@@ -939,17 +939,25 @@ class aw_feed_seq_model;
     return -1;
   endfunction
 
-  // A forward jump or session change; returns 1 when the packet is dropped. A packet that does not
-  // confirm the other line's claim makes or extends its own line's claim, which may then be
-  // accepted without the other line, always at the claim itself.
-  function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
+  // Outcomes of a forward jump or session change: judged again in the new epoch after it confirmed the
+  // other line's claim, dropped as a claim packet, or dropped as a duplicate after it accepted its
+  // own line's claim
+  localparam int AW_CLAIM_CONFIRMED = 0;
+  localparam int AW_CLAIM_DROPPED = 1;
+  localparam int AW_CLAIM_ACCEPTED = 2;
+
+  // A packet that does not confirm the other line's claim makes or extends its own line's claim,
+  // which may then be accepted without the other line, always at the claim itself. Only that line
+  // delivered the accepting packet, so it is dropped and left below the highest sequence seen, and
+  // the line's next packet reveals it with the claim's sequences.
+  function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
     aw_feed_claim other = st.claim[slot ^ 1];
     longint point = confirm_point(other, mine, p, session_change);
     if (point >= 0) begin
       accept_claim(st, other, p, longint'(point));
-      return 0;
+      return AW_CLAIM_CONFIRMED;
     end
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
@@ -965,24 +973,21 @@ class aw_feed_seq_model;
       mine.level = level(st, p.line);
       mine.run = p.seq;
       st.claim[slot] = mine;
-      return 1;
+      return AW_CLAIM_DROPPED;
     end
     if (p.seq == mine.run + 1) mine.run = p.seq;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
-    if (p.seq < mine.seq) return 1;
+    if (p.seq < mine.seq) return AW_CLAIM_DROPPED;
     // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
     // packet far above the claim never moves E up to itself
-    if (mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) begin
+    if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
+        (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS)) begin
       accept_claim(st, mine, p, mine.seq);
-      return 0;
+      return AW_CLAIM_ACCEPTED;
     end
-    if (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS) begin
-      accept_claim(st, mine, p, mine.seq);
-      return 0;
-    end
-    return 1;
+    return AW_CLAIM_DROPPED;
   endfunction
 
   // timer rules up to ptp time 'now'
@@ -1161,29 +1166,35 @@ class aw_feed_seq_model;
       declare(st, p.ingress, 0);
   endfunction
 
-  // an accepted claim resyncs the channel, and the accepting packet is judged again in the new epoch
+  // a confirmed claim resyncs the channel, and the confirming packet is judged again in the new epoch
   function void classify(aw_feed_chan st, aw_feed_pkt p);
+    int kind;
     if (p.session != st.session) begin
-      if (claim(st, p, 1)) begin
+      kind = claim(st, p, 1);
+      if (kind == AW_CLAIM_DROPPED) begin
         session_claims++;
         outcome[p.line][AW_SEQ_SESSION]++;
-        return;
-      end
-      classify(st, p);
+      end else if (kind == AW_CLAIM_ACCEPTED) accepting_drop(p);
+      else classify(st, p);
       return;
     end
     if (p.seq >= window_end(st.expect_seq)) begin
       st.below_since = -1;
-      if (claim(st, p, 0)) begin
+      kind = claim(st, p, 0);
+      if (kind == AW_CLAIM_DROPPED) begin
         jumps++;
         outcome[p.line][AW_SEQ_JUMP]++;
-        return;
-      end
-      classify(st, p);
+      end else if (kind == AW_CLAIM_ACCEPTED) accepting_drop(p);
+      else classify(st, p);
       return;
     end
     own_line(st, p);
     judge_in_session(st, p);
+  endfunction
+
+  function void accepting_drop(aw_feed_pkt p);
+    duplicates++;
+    outcome[p.line][AW_SEQ_DUPLICATE]++;
   endfunction
 
   // A current-session packet below E + 1024 clears its own line's claim when it lies above the
