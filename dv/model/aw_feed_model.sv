@@ -202,6 +202,99 @@ class aw_feed_rx_model;
   endfunction
 endclass
 
+// Line up and down decisions. Edges are numbered from the reset release (edge 1), and line l is
+// decided at every edge k >= 3 with k mod 3 = l, from the frames whose last beat is at k - 10 or
+// earlier and ptp_time at k - 3.
+class aw_line_turns;
+  localparam int TIME_KEEP = 8;
+  longint first_edge;
+  longint frame_edge[3][$];
+  longint unsigned frame_time[3][$];
+  bit has_frame[3];
+  longint unsigned last_time[3];
+  longint timeout_from[$];
+  longint unsigned timeout_ns[$];
+  longint time_edge[TIME_KEEP];
+  longint unsigned time_value[TIME_KEEP];
+  bit up[3];
+  bit was_up[3];
+
+  function new(longint unsigned timeout);
+    reset(timeout);
+  endfunction
+
+  function void reset(longint unsigned timeout);
+    first_edge = -1;
+    for (int l = 0; l < 3; l++) begin
+      frame_edge[l].delete();
+      frame_time[l].delete();
+      has_frame[l] = 0;
+      up[l] = 0;
+      was_up[l] = 0;
+    end
+    timeout_from = '{-1};
+    timeout_ns = '{timeout};
+    foreach (time_edge[i]) time_edge[i] = -1;
+  endfunction
+
+  function void release_at(longint e);
+    first_edge = e;
+  endfunction
+
+  function longint turn(longint e);
+    return e - first_edge + 1;
+  endfunction
+
+  function void frame(int l, longint e, longint unsigned ingress);
+    frame_edge[l].push_back(e);
+    frame_time[l].push_back(ingress);
+  endfunction
+
+  // a write completing at APB edge p is used from edge p + 2
+  function void timeout_write(longint unsigned value, longint p);
+    timeout_from.push_back(p + 2);
+    timeout_ns.push_back(value);
+  endfunction
+
+  function void time_at(longint e, longint unsigned t);
+    time_edge[e%TIME_KEEP]  = e;
+    time_value[e%TIME_KEEP] = t;
+  endfunction
+
+  function longint unsigned time_of(longint e);
+    if (e < 0 || time_edge[e%TIME_KEEP] != e) $fatal(1, "line model: no ptp_time kept for edge %0d", e);
+    return time_value[e%TIME_KEEP];
+  endfunction
+
+  function longint unsigned timeout_for(longint e);
+    while (timeout_from.size() > 1 && timeout_from[1] <= e) begin
+      void'(timeout_from.pop_front());
+      void'(timeout_ns.pop_front());
+    end
+    return timeout_ns[0];
+  endfunction
+
+  // the line decided at edge e when its state changes there, or -1
+  function int decide(longint e);
+    longint k = turn(e);
+    int l;
+    bit v;
+    if (first_edge < 0 || k < 3) return -1;
+    l = int'(k % 3);
+    while (frame_edge[l].size() != 0 && frame_edge[l][0] <= e - 10) begin
+      void'(frame_edge[l].pop_front());
+      last_time[l] = frame_time[l].pop_front();
+      has_frame[l] = 1;
+    end
+    // the age is an unsigned difference, so a step of ptp_time to before the frame ends the line
+    v = has_frame[l] && time_of(e - 3) - last_time[l] < timeout_for(e);
+    if (v == up[l]) return -1;
+    up[l] = v;
+    if (v) was_up[l] = 1;
+    return l;
+  endfunction
+endclass
+
 // sequencer constants of the specification
 localparam int AW_FEED_GAP_SLOTS = 8;
 localparam int AW_FEED_GAP_LISTS = 16;
@@ -209,6 +302,7 @@ localparam int AW_FEED_GAP_MAX = 4096;
 localparam int AW_FEED_HOLE_RECORDS = 32;
 localparam int AW_FEED_RETRY_MAX = 3;
 localparam int AW_FEED_CLAIM_SUCCESSORS = 16;
+localparam longint unsigned AW_FEED_RUN_MAX = 2047;
 // advances allowed since the start of the last completed sweep pass
 localparam int AW_FEED_EPOCH_BUDGET = 15;
 localparam longint AW_FEED_PTP_GRACE_NS = 1000;
@@ -244,9 +338,7 @@ class aw_feed_claim;
   longint ingress;
   // the claiming line was level with E when the claim was made
   bit level;
-  // the line has delivered every sequence from the claim up to run; a lower packet of a session
-  // claim does not break that
-  bit chain;
+  // the line has delivered every sequence from the claim up to run
   longint unsigned run;
 endclass
 
@@ -376,9 +468,10 @@ class aw_feed_seq_model;
   // channel within one pass, because the model does not know where passes start.
   bit epoch_budget = 0;
 
-  // line state
-  longint line_last[3];
+  // line state, decided at the edges the testbench reports
+  aw_line_turns turns;
   bit line_up[3];
+  longint line_down_edge[$];
 
   int slots_used;
   // ptp times at which slots were freed; the arbiter learns of a freed slot some cycles late
@@ -420,8 +513,8 @@ class aw_feed_seq_model;
   int unsigned watermark_dropped;
   int unsigned gap_lists_max;
   int unsigned last_seq_drops;
-  // confirmations refused because the lower packet's line was not level with E
-  int unsigned unlevel_confirms;
+  // packets of the other line's claim kind within 1,024 of it that did not confirm it
+  int unsigned refused_confirms;
 
   function new();
     reset();
@@ -453,7 +546,7 @@ class aw_feed_seq_model;
     watermark_dropped = 0;
     gap_lists_max = 0;
     last_seq_drops = 0;
-    unlevel_confirms = 0;
+    refused_confirms = 0;
     now_ns = 0;
     halted.delete();
     foreach (outcome[l, o]) outcome[l][o] = 0;
@@ -464,10 +557,9 @@ class aw_feed_seq_model;
       ch[c].index = c;
       expected[c].delete();
     end
-    for (int l = 0; l < 3; l++) begin
-      line_last[l] = -1;
-      line_up[l] = 0;
-    end
+    turns = new(line_timeout_ns);
+    foreach (line_up[l]) line_up[l] = 0;
+    line_down_edge.delete();
     slots_used = 0;
     slot_freed_at.delete();
     requests.delete();
@@ -797,18 +889,11 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  // E goes back to the claim, and the accepting packet, judged again, reveals the claim's sequences
-  // below it as an ordinary hole. Only an accepting packet beyond the claim's own window declares
-  // that hole at once, so that it can be applied.
-  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, aw_feed_claim own = null);
-    longint unsigned start = c.seq;
+  // E goes back to the resync point, and the sequences from there up to the accepting packet form an
+  // ordinary hole. Only an accepting packet beyond the point's own window declares that hole at once,
+  // so that the packet can be judged at the new E.
+  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start);
     claims_accepted++;
-    // an accepting packet below the claim restarts the channel at its own sequence, so that it is applied
-    if (p.seq < start) start = p.seq;
-    // the confirming line's own lower claim, followed without a break up to this packet
-    if (own != null && own.session == p.session && own.session_change == c.session_change && own.chain &&
-        p.seq == own.run + 1 && own.seq < start)
-      start = own.seq;
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
     if (p.seq >= window_end(start)) begin
@@ -834,24 +919,49 @@ class aw_feed_seq_model;
     return !st.line_seq_valid[line] || st.line_seq[line] + 1 >= st.expect_seq;
   endfunction
 
-  // A forward jump or session change; returns 1 when the packet is dropped. The resync point is the
-  // lower of the claim and the confirming packet, so that lower one must come from a line level with E:
-  // a packet below the claim confirms only while its own line is level, and one at or above it only
-  // a claim made while its line was level. A confirming packet that continues its own line's lower
-  // claim without a break resyncs at that claim instead.
-  function bit claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
+  // end of a claim's run, counted as at most 2,047 sequences
+  static function longint unsigned run_end(aw_feed_claim c);
+    return (c.run - c.seq >= AW_FEED_RUN_MAX) ? c.seq + AW_FEED_RUN_MAX - 1 : c.run;
+  endfunction
+
+  // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
+  // above the claim and within 1,024 of it. The confirming line's own lower claim, made while that
+  // line was not level and run up to c, sets the point below c; that case is tested first, so it
+  // wins over a packet that also carries the claimed sequence.
+  function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
+    bit own_same;
+    if (c == null || c.session_change != session_change || c.session != p.session) return -1;
+    if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
+    own_same = own != null && own.session_change == session_change && own.session == p.session;
+    if (own_same && own.seq < c.seq && !own.level && run_end(own) >= c.seq) return longint'(own.seq);
+    if (p.seq == c.seq) return longint'(c.seq);
+    if (c.level && !(own_same && own.seq > c.seq)) return longint'(c.seq);
+    return -1;
+  endfunction
+
+  // Outcomes of a forward jump or session change: judged again in the new epoch after it confirmed the
+  // other line's claim, dropped as a claim packet, or dropped as a duplicate after it accepted its
+  // own line's claim
+  localparam int AW_CLAIM_CONFIRMED = 0;
+  localparam int AW_CLAIM_DROPPED = 1;
+  localparam int AW_CLAIM_ACCEPTED = 2;
+
+  // A packet that does not confirm the other line's claim makes or extends its own line's claim,
+  // which may then be accepted without the other line, always at the claim itself. Only that line
+  // delivered the accepting packet, so it is dropped and left below the highest sequence seen, and
+  // the line's next packet reveals it with the claim's sequences.
+  function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
     aw_feed_claim other = st.claim[slot ^ 1];
-    if (other != null && other.session_change == session_change && other.session == p.session &&
-        (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW &&
-        (p.seq < other.seq ? level(st, p.line) : other.level)) begin
-      accept_claim(st, other, p, mine);
-      return 0;
+    longint point = confirm_point(other, mine, p, session_change);
+    if (point >= 0) begin
+      accept_claim(st, other, p, longint'(point));
+      return AW_CLAIM_CONFIRMED;
     end
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
-      unlevel_confirms++;
+      refused_confirms++;
     if (mine == null || mine.session != p.session || mine.session_change != session_change) begin
       mine = new();
       mine.line = p.line;
@@ -861,38 +971,28 @@ class aw_feed_seq_model;
       mine.last = p.seq;
       mine.ingress = p.ingress;
       mine.level = level(st, p.line);
-      mine.chain = 1;
       mine.run = p.seq;
       st.claim[slot] = mine;
-      return 1;
+      return AW_CLAIM_DROPPED;
     end
-    // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
-    // packet far above the claim never moves E up to itself
     if (p.seq == mine.run + 1) mine.run = p.seq;
-    else if (p.seq > mine.run + 1) mine.chain = 0;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
-    if (mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) begin
-      accept_claim(st, mine, p);
-      return 0;
+    if (p.seq < mine.seq) return AW_CLAIM_DROPPED;
+    // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
+    // packet far above the claim never moves E up to itself
+    if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
+        (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS)) begin
+      accept_claim(st, mine, p, mine.seq);
+      return AW_CLAIM_ACCEPTED;
     end
-    if (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS) begin
-      accept_claim(st, mine, p);
-      return 0;
-    end
-    return 1;
+    return AW_CLAIM_DROPPED;
   endfunction
 
   // timer rules up to ptp time 'now'
   function void tick(longint now);
     now_ns = now;
-    for (int l = 0; l < 3; l++)
-      if (line_up[l] && now > line_last[l] + line_timeout_ns) begin
-        line_up[l] = 0;
-        line_downs++;
-        log_event(AW_EVT_LINE_DOWN, 32'(l), now);
-      end
     foreach (ch[c]) begin
       aw_feed_chan st = ch[c];
       if (!st.synced) continue;
@@ -935,12 +1035,41 @@ class aw_feed_seq_model;
     if (near) undecided[p.line]++;
   endfunction
 
-  function void line_seen(int line, longint now);
-    if (!line_up[line]) begin
-      line_up[line] = 1;
-      log_event(AW_EVT_LINE_UP, 32'(line), now);
+  // the first edge at which the block samples rst_n high
+  function void line_release(longint e);
+    turns.reset(line_timeout_ns);
+    turns.release_at(e);
+    foreach (line_up[l]) line_up[l] = 0;
+  endfunction
+
+  // a frame that passed its receiver, with the edge of its last beat
+  function void line_frame(int line, longint e, longint ingress);
+    turns.frame(line, e, longint'(ingress));
+  endfunction
+
+  // Line decisions at edge e. The claim rule reads the other line's state as decided up to the
+  // edge of a packet's last beat, because the specification gives no edge at which the arbiter
+  // samples it.
+  function void line_edge(longint e, longint unsigned t);
+    int l;
+    turns.time_at(e, t);
+    l = turns.decide(e);
+    if (l < 0) return;
+    line_up[l] = turns.up[l];
+    if (line_up[l]) begin
+      log_event(AW_EVT_LINE_UP, 32'(l), longint'(t));
+      return;
     end
-    line_last[line] = now;
+    line_downs++;
+    line_down_edge.push_back(e);
+    log_event(AW_EVT_LINE_DOWN, 32'(l), longint'(t));
+  endfunction
+
+  // down changes made at edge e or before
+  function int line_downs_by(longint e);
+    int n = 0;
+    foreach (line_down_edge[i]) if (line_down_edge[i] <= e) n++;
+    return n;
   endfunction
 
   // a packet from the recovery line: a gap fill or nothing
@@ -963,7 +1092,6 @@ class aw_feed_seq_model;
   function void packet(aw_feed_pkt p);
     aw_feed_chan st = ch[p.chan];
     now_ns = p.ingress;
-    line_seen(p.line, p.ingress);
     if (p.line == 2) begin
       recovery(p);
       return;
@@ -1038,29 +1166,35 @@ class aw_feed_seq_model;
       declare(st, p.ingress, 0);
   endfunction
 
-  // an accepted claim resyncs the channel, and the accepting packet is judged again in the new epoch
+  // a confirmed claim resyncs the channel, and the confirming packet is judged again in the new epoch
   function void classify(aw_feed_chan st, aw_feed_pkt p);
+    int kind;
     if (p.session != st.session) begin
-      if (claim(st, p, 1)) begin
+      kind = claim(st, p, 1);
+      if (kind == AW_CLAIM_DROPPED) begin
         session_claims++;
         outcome[p.line][AW_SEQ_SESSION]++;
-        return;
-      end
-      classify(st, p);
+      end else if (kind == AW_CLAIM_ACCEPTED) accepting_drop(p);
+      else classify(st, p);
       return;
     end
     if (p.seq >= window_end(st.expect_seq)) begin
       st.below_since = -1;
-      if (claim(st, p, 0)) begin
+      kind = claim(st, p, 0);
+      if (kind == AW_CLAIM_DROPPED) begin
         jumps++;
         outcome[p.line][AW_SEQ_JUMP]++;
-        return;
-      end
-      classify(st, p);
+      end else if (kind == AW_CLAIM_ACCEPTED) accepting_drop(p);
+      else classify(st, p);
       return;
     end
     own_line(st, p);
     judge_in_session(st, p);
+  endfunction
+
+  function void accepting_drop(aw_feed_pkt p);
+    duplicates++;
+    outcome[p.line][AW_SEQ_DUPLICATE]++;
   endfunction
 
   // A current-session packet below E + 1024 clears its own line's claim when it lies above the
