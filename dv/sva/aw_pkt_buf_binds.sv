@@ -69,5 +69,7 @@ bind aw_pkt_buf aw_pkt_buf_chk #(
     .wk_chain_last_q (u_free.wk_chain_last_q),
     .wk_chain_end_q  (u_free.wk_chain_end_q),
     .wk_seg_end_q    (u_free.wk_seg_end_q),
-    .fl_tail_q       (u_free.fl_tail_q)
+    .fl_tail_q       (u_free.fl_tail_q),
+    .wk_emit         (u_free.emit),
+    .pf_count        (u_free.pf_count)
 );

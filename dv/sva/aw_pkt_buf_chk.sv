@@ -82,7 +82,9 @@ module aw_pkt_buf_chk #(
     input logic [CELL_W-1:0] wk_chain_last_q,
     input logic wk_chain_end_q,
     input logic wk_seg_end_q,
-    input logic [CELL_W-1:0] fl_tail_q
+    input logic [CELL_W-1:0] fl_tail_q,
+    input logic wk_emit,
+    input logic [2:0] pf_count
 );
 
   localparam logic [3:0] LOP_FREE_PKT = 4'd0;
@@ -135,6 +137,14 @@ module aw_pkt_buf_chk #(
   int stream_pos;
   int last_write[3];
   int first_write[3][2];
+
+  // free list hand-out: cells the walker has passed to the prefetch queue or
+  // the offers and no receiver has taken yet, and cells still on the list
+  logic [BUF_CELLS-1:0] emitted_v;
+  int emitted_count;
+  int listed_count;
+  logic [2:0] take_v;
+  int take_count;
 
   function automatic int cells_of(int mcnt);
     return (mcnt == 0) ? 1 : (mcnt + 1) / 2;
@@ -251,6 +261,17 @@ module aw_pkt_buf_chk #(
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
+
+      // the walker hands out a cell of the free list, never one in use
+      if (wk_emit) begin
+        a_emit_free :
+        assert (place[int'(wk_cur_q)] == P_FREE)
+        else begin
+          errors++;
+          $error("aw_pkt_buf_chk: walker hands out cell %0d in place %s", wk_cur_q,
+                 place[int'(wk_cur_q)].name());
+        end
+      end
 
       // occupancy before this edge
       a_used_matches :
@@ -597,6 +618,56 @@ module aw_pkt_buf_chk #(
       end
     end
   end
+
+  // hand-out shadow, kept apart from the place shadow so that the concurrent
+  // assertions below sample it before the edge
+  always_comb begin
+    take_v = 3'b000;
+    take_count = 0;
+    for (int i = 0; i < 3; i++) begin
+      if (pb_rx_free_valid[i] && rx_free_take[i]) begin
+        take_v[i] = 1'b1;
+        take_count++;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emitted_v <= '0;
+      emitted_count <= 0;
+      listed_count <= BUF_CELLS;
+    end else begin
+      logic [BUF_CELLS-1:0] next_v;
+      next_v = emitted_v;
+      if (wk_emit) next_v[wk_cur_q] = 1'b1;
+      for (int i = 0; i < 3; i++) begin
+        if (take_v[i]) next_v[pb_rx_free_cell[i*CELL_W+:CELL_W]] = 1'b0;
+      end
+      emitted_v <= next_v;
+      emitted_count <= emitted_count + int'(wk_emit) - take_count;
+      listed_count <= listed_count - int'(wk_emit) + (spl_fire ? int'(spl_cells) : 0);
+    end
+  end
+
+  // no cell is handed out twice, every offer is a handed out cell, and no
+  // cell is lost between the walker and the offers
+  a_emit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_emit |-> !emitted_v[wk_cur_q]);
+
+  for (genvar g = 0; g < 3; g++) begin : g_offer
+    a_offer_emitted :
+    assert property (@(posedge clk) disable iff (!rst_n) pb_rx_free_valid[g] |->
+        emitted_v[pb_rx_free_cell[g*CELL_W+:CELL_W]]);
+  end
+
+  a_emitted_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emitted_count == int'(pf_count) + $countones(pb_rx_free_valid));
+
+  // an empty list holds no cell
+  a_list_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !wk_valid_q |-> listed_count == 0);
 
   // stream handshake
   a_cell_held :
