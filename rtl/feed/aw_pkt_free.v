@@ -100,6 +100,14 @@ module aw_pkt_free (
 
   integer i;
 
+  // The stream count is padded before it is cut to the list count, so that
+  // a buffer of fewer than 32 cells elaborates.
+  localparam integer ST_PAD_W = CELL_W + 1 + CNT_W;
+
+  wire [ST_PAD_W-1:0] st_cells_pad = {{(CELL_W + 1) {1'b0}}, st_spl_cells};
+  wire unused_st_cells;
+  assign unused_st_cells = &{1'b0, st_cells_pad[ST_PAD_W-1:CELL_W+1]};
+
   // splice arbitration: stream, then receivers a, b, r, then ops
   reg spl_fire;
   reg [1:0] spl_kind;
@@ -118,7 +126,7 @@ module aw_pkt_free (
     spl_head_first = st_spl_first;
     spl_head_last = st_spl_last;
     spl_tail_last = st_spl_last;
-    spl_cells = {{(CELL_W + 1 - CNT_W) {1'b0}}, st_spl_cells};
+    spl_cells = st_cells_pad[CELL_W:0];
     spl_chain_end = (st_spl_first == st_spl_last);
     spl_seg_end = spl_chain_end;
     rd_grant = {AW_N_LINE{1'b0}};
