@@ -792,8 +792,9 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
      - The end tests are registered from the next state, a restart takes tests made on each splice source, and
        the RAMs are addressed from a copy of the cell register that holds during a wait.
      - ``pkt_buf``, ``pkt_buf_4k``, ``top_smoke``, ``feed_arb_target``; assertions ``a_walk_ends``,
-       ``a_walk_addr`` and ``a_walk_more``; unit synthesis of ``aw_pkt_buf`` (the walker's worst is -17.3 ps as
-       written, from the receiver splice).
+       ``a_walk_addr`` and ``a_walk_more``; the bounded proof ``pkt_free`` of ``make formal`` (8 cells, depth
+       15: the walker hands out only listed cells, each once, and leaves none behind); unit synthesis of
+       ``aw_pkt_buf`` (the walker's worst is -17.3 ps as written, from the receiver splice).
    * - TR-7
      - The watchdog's stage 2 walked the head over up to four pops after a decode of the head slot (-252.0 ps at
        full size).
