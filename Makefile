@@ -21,7 +21,10 @@ MODEL_TIMEOUT ?= 300
 FORMAL_DIR ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 4
-FORMAL_PROOFS ?= $(wildcard dv/formal/*.sby)
+# the longest proofs start first, so that the short ones fill the other jobs
+FORMAL_FIRST := $(addprefix dv/formal/,pkt_free.sby credit_ledger.sby kill_pin.sby credit_limit.sby \
+  order_latency.sby)
+FORMAL_PROOFS ?= $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(wildcard dv/formal/*.sby))
 
 # synthesis: full size at the top's default parameters unless SYNTH_PARAMS
 # gives others, such as "N_INST=1024 BUF_CELLS=256"
@@ -90,13 +93,23 @@ run_command = $(if $(filter verilator,$(TEST_SIM)),\
 .PHONY: lint test test-verilator test-runs elab synth pnr pnr-unit pnr-synth pnr-layout pnr-eq \
   pnr-table gls gls-netlist gls-sim model formal mutants clean FORCE
 
+# the Verilator and slang passes run side by side, each to its own log,
+# which is printed once both have ended
+LINT_DIR := $(BUILD)/lint
+
 lint:
-	@status=0; \
-	echo "lint: Verilator -Wall on $(RTL_F), top $(TOP)"; \
+	@mkdir -p $(LINT_DIR); \
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt \
-	  -f $(RTL_F) -f $(MODELS_F) || status=1; \
+	  -f $(RTL_F) -f $(MODELS_F) >$(LINT_DIR)/verilator.log 2>&1 & verilator_pid=$$!; \
+	slang -q --top $(TOP) -f lint/slang.args -f $(RTL_F) -f $(MODELS_F) \
+	  >$(LINT_DIR)/slang.log 2>&1 & slang_pid=$$!; \
+	status=0; \
+	wait $$verilator_pid || status=1; \
+	echo "lint: Verilator -Wall on $(RTL_F), top $(TOP)"; \
+	cat $(LINT_DIR)/verilator.log; \
+	wait $$slang_pid || status=1; \
 	echo "lint: slang on $(RTL_F), top $(TOP)"; \
-	slang -q --top $(TOP) -f lint/slang.args -f $(RTL_F) -f $(MODELS_F) || status=1; \
+	cat $(LINT_DIR)/slang.log; \
 	if [ $$status -eq 0 ]; then echo "lint: passed"; else echo "lint: failed"; fi; \
 	exit $$status
 

@@ -24,6 +24,30 @@ for id in "${ids[@]}"; do
   grep -qP "^$id\t" "$table" || { echo "mutants: no row $id"; exit 1; }
 done
 
+# The equivalence proofs are the longest jobs of the step and run on one core
+# each, so they all start now, beside the baseline and the other rows. A row
+# that survives its tests waits for its own proof, and the proof of a row that
+# was decided otherwise is stopped once every row is done.
+proof_pids=()
+for id in "${ids[@]}"; do
+  if [ -f "$root/dv/mutants/proofs/$id.sby" ]; then
+    rm -rf "$work/proof_$id" "$work/proof_$id".{log,rc,pid}
+    (
+      cd "$root/dv/mutants/proofs" || exit 1
+      timeout 2400 sby -f "$id.sby" -d "$work/proof_$id" >"$work/proof_$id.log" 2>&1 &
+      echo $! >"$work/proof_$id.pid"
+      wait $!
+      echo $? >"$work/proof_$id.rc"
+    ) &
+    proof_pids+=("$!")
+  fi
+done
+
+# rows with a proof go last, so that their wait for the proof holds no job
+# slot while other rows are still queued
+mapfile -t ids < <(for id in "${ids[@]}"; do [ -f "$root/dv/mutants/proofs/$id.sby" ] || echo "$id"; done
+  for id in "${ids[@]}"; do [ -f "$root/dv/mutants/proofs/$id.sby" ] && echo "$id"; done)
+
 # compare lines with leading space dropped and runs of spaces collapsed, so
 # that reformatting does not lose a row
 squeeze() { printf '%s' "$1" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]\+/ /g'; }
@@ -63,7 +87,6 @@ run_one() {
     fi
   done
   copy=$work/$id
-  rm -rf "$work/proof_$id"
   copy_tree "$copy"
   current=$(sed -n "${line}p" "$copy/$file")
   if [ "$(squeeze "$current")" != "$(squeeze "$old")" ]; then
@@ -99,8 +122,13 @@ run_one() {
   done
   if [ "$status" = survived ]; then
     # a survivor keeps its run folders for the search for a test
-    if [ -f "$root/dv/mutants/proofs/$id.sby" ] && (cd "$root/dv/mutants/proofs" && \
-        timeout 2400 sby -f "$id.sby" -d "$work/proof_$id") >"$copy/proof.log" 2>&1 && \
+    if [ -f "$root/dv/mutants/proofs/$id.sby" ]; then
+      while [ ! -f "$work/proof_$id.rc" ]; do
+        sleep 5
+      done
+      cp "$work/proof_$id.log" "$copy/proof.log"
+    fi
+    if [ -f "$copy/proof.log" ] && [ "$(cat "$work/proof_$id.rc")" = 0 ] && \
         grep -q 'DONE (PASS, rc=0)' "$copy/proof.log"; then
       echo "$id $unit proved-equivalent $file:$line"
     elif grep -qP "^$id\t" "$waivers" 2>/dev/null; then
@@ -129,6 +157,14 @@ run_one() {
 export -f run_one squeeze copy_tree
 export table waivers work root
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort | tee "$work/summary"
+
+# proofs that no row waited for
+for id in "${ids[@]}"; do
+  if [ -f "$work/proof_$id.pid" ] && [ ! -f "$work/proof_$id.rc" ]; then
+    kill "$(cat "$work/proof_$id.pid")" 2>/dev/null
+  fi
+done
+wait "${proof_pids[@]}" 2>/dev/null
 
 killed=$(grep -c ' killed ' "$work/summary")
 survived=$(grep -c ' survived ' "$work/summary")
