@@ -6,7 +6,8 @@ Usage: gls_wrapper.py RTL_TOP NETLIST_MODULE N_INST BUF_CELLS > wrapper.v
 The wrapper takes the name, parameters and ports of the RTL top and passes
 every port to the netlist by name. The netlist is built for one size only, so
 the wrapper stops the run when it is given another. It also holds a u_inst_tbl
-scope with the commit interface of the table, which the testbench watches.
+scope with the commit interface of the table and the hole event nets of the
+watchdog, which the testbench watches.
 """
 
 import re
@@ -14,6 +15,7 @@ import sys
 
 PORT = re.compile(r"^\s*(input|output)\s+wire\s*(\[[^\]]*\])?\s*(\w+)\s*,?\s*(//.*)?$")
 COMMIT = ("valid", "chan", "seq", "epoch", "inst", "op", "unknown", "last")
+HOLE = ("valid", "code", "chan", "time")
 
 
 def main(argv):
@@ -55,7 +57,9 @@ def main(argv):
     ]
     out += [f"      .{port}({port}){',' if i < len(ports) - 1 else ''}"
             for i, port in enumerate(ports)]
-    out += ["  );", "", f"  {module}_commit_tap u_inst_tbl ();", "endmodule", ""]
+    out += ["  );", ""]
+    out += [f"  wire [63:0] seq_hole_{field} = u_gates.u_stale_wd.seq_hole_{field};" for field in HOLE]
+    out += ["", f"  {module}_commit_tap u_inst_tbl ();", "endmodule", ""]
 
     # commit interface of the table, wide enough for every field
     out += [f"module {module}_commit_tap;"]

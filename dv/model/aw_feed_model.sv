@@ -1214,3 +1214,119 @@ class aw_feed_seq_model;
     return 1;
   endfunction
 endclass
+
+// set-aside records on the watchdog's hole event input (codes 6 and 7 of seq_hole_code)
+localparam bit [2:0] AW_HEV_ASIDE_OPEN = 3'd6;
+localparam bit [2:0] AW_HEV_ASIDE_CLEAR = 3'd7;
+// An open record presented at edge R counts from sample point R - AW_ASIDE_OPEN_LEAD, and a clear
+// record ends the count at sample point R + AW_ASIDE_CLEAR_DELAY. An open record up to
+// R + AW_ASIDE_CLEAR_DELAY + AW_ASIDE_OPEN_LEAD voids that clear.
+localparam int AW_ASIDE_OPEN_LEAD = 2;
+localparam int AW_ASIDE_CLEAR_DELAY = 256;
+
+class aw_aside_rec;
+  longint at;
+  bit open;
+  int chan;
+  longint unsigned since;
+endclass
+
+// one stretch in which a channel counts as set aside
+class aw_aside_span;
+  longint open_at;
+  longint clear_at = -1;
+  longint unsigned since;
+endclass
+
+// Set-aside time of every channel as the watchdog counts it, taken from the records. A sample point
+// depends on records presented up to AW_ASIDE_OPEN_LEAD edges after it, so the queries must come
+// at least that late and in increasing sample order.
+class aw_aside_watch;
+  aw_aside_rec pending[$];
+  aw_aside_span spans[AW_FEED_CHANNELS][$];
+  aw_aside_rec log[$];
+  bit logging;
+  bit last_open[AW_FEED_CHANNELS];
+  int opens[AW_FEED_CHANNELS];
+  int clears[AW_FEED_CHANNELS];
+  int voided[AW_FEED_CHANNELS];
+  // sample points that counted a channel as set aside
+  int counted[AW_FEED_CHANNELS];
+  longint applied_to = -1;
+  string faults[$];
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    pending.delete();
+    log.delete();
+    faults.delete();
+    applied_to = -1;
+    foreach (spans[c]) begin
+      spans[c].delete();
+      last_open[c] = 0;
+      opens[c] = 0;
+      clears[c] = 0;
+      voided[c] = 0;
+      counted[c] = 0;
+    end
+  endfunction
+
+  // a record presented in the cycle ending at edge 'at'; other codes are left to the hole model
+  function void record(longint at, bit [2:0] code, int chan, longint unsigned since);
+    aw_aside_rec r;
+    if (code != AW_HEV_ASIDE_OPEN && code != AW_HEV_ASIDE_CLEAR) return;
+    r = new();
+    r.at = at;
+    r.open = code == AW_HEV_ASIDE_OPEN;
+    r.chan = chan;
+    r.since = since;
+    if (r.open == last_open[chan])
+      faults.push_back($sformatf("channel %0d: %s record at edge %0d follows another one", chan,
+                                 r.open ? "open" : "clear", at));
+    else if (at - AW_ASIDE_OPEN_LEAD <= applied_to)
+      faults.push_back($sformatf("channel %0d: record at edge %0d after sample point %0d was decided", chan, at,
+                                 applied_to));
+    last_open[chan] = r.open;
+    if (r.open) opens[chan]++;
+    else clears[chan]++;
+    pending.push_back(r);
+    if (logging) log.push_back(r);
+  endfunction
+
+  function void apply(aw_aside_rec r);
+    aw_aside_span last;
+    if (spans[r.chan].size() != 0) last = spans[r.chan][$];
+    if (r.open) begin
+      if (last != null && last.clear_at < 0) return;
+      if (last != null && r.at <= last.clear_at + AW_ASIDE_CLEAR_DELAY + AW_ASIDE_OPEN_LEAD) begin
+        last.clear_at = -1;
+        voided[r.chan]++;
+        return;
+      end
+      last = new();
+      last.open_at = r.at;
+      last.since = r.since;
+      spans[r.chan].push_back(last);
+      if (spans[r.chan].size() > 4) void'(spans[r.chan].pop_front());
+    end else if (last != null && last.clear_at < 0) begin
+      last.clear_at = r.at;
+    end
+  endfunction
+
+  // 1 when channel ch counts as set aside at sample point s, with its time in since
+  function bit counts(int ch, longint s, output longint unsigned since);
+    aw_aside_span last;
+    since = 0;
+    while (pending.size() != 0 && pending[0].at <= s + AW_ASIDE_OPEN_LEAD) apply(pending.pop_front());
+    if (s > applied_to) applied_to = s;
+    if (spans[ch].size() == 0) return 0;
+    last = spans[ch][$];
+    if (last.clear_at >= 0 && s >= last.clear_at + AW_ASIDE_CLEAR_DELAY) return 0;
+    since = last.since;
+    counted[ch]++;
+    return 1;
+  endfunction
+endclass

@@ -269,6 +269,9 @@ class aw_order_rec;
   int gap_stale;
   longint gap_age;
   longint gap_thresh;
+  // open time of the channel's holes and overflow mark at the sample point
+  bit hole_any;
+  longint unsigned hole_time;
   int killed;
   bit [5:0] client;
   bit sess_en;
@@ -725,8 +728,6 @@ class aw_order_model;
 
   // table and watchdog view at the sample point, taken after the records of the cycle ending at edge 5
   function void sample (aw_order_rec o);
-    longint unsigned open_time;
-    longint unsigned thresh;
     o.ent = tbl.get(o.malformed ? 0 : o.inst);
     o.chan_epoch = tbl.chan_epoch[o.ent.chan];
     o.dark = 0;
@@ -734,9 +735,19 @@ class aw_order_model;
     o.gap_age = -1;
     if (o.malformed || o.kind == 2 || !o.ent.configured) return;
     o.dark = tbl.watch.dark(o.ent.chan, o.e0 + 4, cfg.line_timeout);
+    o.hole_any = tbl.watch.gap_open(o.ent.chan, o.hole_time);
+  endfunction
+
+  // A set-aside record counts from two edges before it is presented, so the gap part of the STALE
+  // check is completed at the decision, once those records are in.
+  function void gap_check(aw_order_rec o);
+    longint unsigned open_time;
+    longint unsigned thresh;
+    if (o.malformed || o.kind == 2 || !o.ent.configured) return;
     thresh = cfg.class_thresh[o.ent.cls];
     if (thresh < 1000) thresh = 1000;
-    if (tbl.watch.gap_open(o.ent.chan, open_time) && o.t4 >= open_time) begin
+    if (tbl.watch.open_with_aside(o.ent.chan, o.e0 + 4, o.hole_any, o.hole_time, open_time) &&
+        o.t4 >= open_time) begin
       o.gap_age = o.t4 - open_time;
       o.gap_thresh = thresh;
       if (o.t4 - open_time >= thresh) o.gap_stale = 1;
@@ -751,6 +762,7 @@ class aw_order_model;
     aw_entry e = o.ent;
     bit stop = 0;
     foreach (checks[i]) checks[i] = 0;
+    gap_check(o);
     o.client   = client;
     o.sess_en  = sess[31];
     o.notional = (o.kind == 2) ? 64'd0 : 64'(o.price) * 64'(o.qty);

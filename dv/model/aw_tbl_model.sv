@@ -151,8 +151,11 @@ class aw_chan_watch;
   int overflows;
   int resyncs;
   aw_evt_sink events;
+  // set-aside time of each channel, from the records at the watchdog's hole event input
+  aw_feed_pkg::aw_aside_watch aside;
 
   function new();
+    aside = new();
     reset();
   endfunction
 
@@ -184,6 +187,7 @@ class aw_chan_watch;
     end
     overflows = 0;
     resyncs   = 0;
+    aside.reset();
   endfunction
 
   // reveal time of the hole holding seq, zero when there is none
@@ -386,6 +390,17 @@ class aw_chan_watch;
       if (closing[ch][i].reveal < t) t = closing[ch][i].reveal;
     end
     return any;
+  endfunction
+
+  // open time of channel ch at sample point s, with the set-aside time added to the holes' time
+  // taken at the sample point; called once the records up to s + AW_ASIDE_OPEN_LEAD are in
+  function bit open_with_aside(int ch, longint s, bit hole_any, longint unsigned hole_time,
+                               output longint unsigned t);
+    longint unsigned since;
+    t = hole_time;
+    if (!aside.counts(ch, s, since)) return hole_any;
+    if (!hole_any || since < t) t = since;
+    return 1;
   endfunction
 endclass
 

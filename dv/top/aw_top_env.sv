@@ -10,6 +10,7 @@ class aw_env;
   virtual aw_apb_if apb_vif;
   virtual aw_commit_if cm;
   virtual aw_ctl_if ctl;
+  virtual aw_hole_if hole;
   aw_feed_pkg::aw_feed_env feed_env;
   int unsigned n_inst;
   int unsigned buf_cells;
@@ -237,6 +238,7 @@ class aw_env;
     feed_step();
     lines.step(now);
     commit();
+    hole_step();
     apb_step();
     exe_step();
     order_step();
@@ -315,6 +317,12 @@ class aw_env;
       write_edges[r.inst].push_back(now);
       if (write_edges[r.inst].size() > 8) void'(write_edges[r.inst].pop_front());
     end
+  endfunction
+
+  function void hole_step();
+    if (hole == null || hole.valid !== 1'b1) return;
+    tbl.watch.aside.record(now, hole.code, hole.chan, hole.stamp);
+    while (tbl.watch.aside.faults.size() != 0) aw_report::fail("set-aside", tbl.watch.aside.faults.pop_front());
   endfunction
 
   function void apb_step();

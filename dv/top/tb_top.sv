@@ -31,6 +31,7 @@ module tb_top;
   aw_axis_if #(.USER_W(1)) rtx_if (.clk(clk));
   aw_apb_if apb_if (.clk(clk));
   aw_commit_if cm_if (.clk(clk));
+  aw_hole_if hole_if (.clk(clk));
 
   // time of day: 2.56 ns per cycle, kept in picoseconds, with any steps a test schedules
   initial begin
@@ -130,6 +131,12 @@ module tb_top;
   assign cm_if.unknown = dut.u_inst_tbl.tbl_cm_unknown;
   assign cm_if.last = dut.u_inst_tbl.tbl_cm_last;
 
+  // hole event input of the watchdog, for its set-aside records
+  assign hole_if.valid = dut.seq_hole_valid;
+  assign hole_if.code = dut.seq_hole_code;
+  assign hole_if.chan = dut.seq_hole_chan;
+  assign hole_if.stamp = dut.seq_hole_time;
+
   aw_top_cov cov (.*);
 
   always @(posedge clk) if (cycle > max_cycles) $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);
@@ -147,6 +154,7 @@ module tb_top;
     feed.n_inst = N_INST;
     env = new(fa_if, fb_if, rr_if, ord_if, exe_if, me_if, ses_if, rtx_if, apb_if, cm_if, ctl, N_INST, BUF_CELLS);
     env.feed_env = feed;
+    env.hole = hole_if;
 
     // feed tests run the feed environment alone, with the other inputs idle
     if (name.len() > 5 && name.substr(0, 4) == "feed_") aw_feed_pkg::aw_feed_tests::run(name, feed);

@@ -8,6 +8,7 @@
 dv/top/aw_axis_if.sv
 dv/top/aw_apb_if.sv
 dv/top/aw_commit_if.sv
+dv/top/aw_hole_if.sv
 dv/top/aw_ctl_if.sv
 dv/top/feed/aw_feed_pkg.sv
 dv/top/aw_top_pkg.sv

@@ -1,0 +1,8 @@
+interface aw_hole_if (
+    input logic clk
+);
+  logic valid;
+  logic [2:0] code;
+  logic [4:0] chan;
+  logic [63:0] stamp;
+endinterface
