@@ -1,0 +1,318 @@
+// an order placed at a threshold crossing, with the outcome that its side of the crossing implies
+class aw_park_probe;
+  int inst;
+  longint sample;
+  bit [7:0] expected;
+  string what;
+  // an older hole of the channel may still hide the crossing until this edge
+  longint hidden_until = -1;
+endclass
+
+// Orders at the gap thresholds of a channel whose descriptors are set aside. Channel Y (21) has one
+// instrument of class 0 (1 us) and one of class 7 (8 us). In the first case Y's packet a window
+// ahead of its queued walk is set aside behind X's (22) entry, which waits for the last steps of
+// X's walk, queued behind Y's and Z's (20); a packet of Y that reveals a hole and feed B's fill of
+// it follow into the store. In the second case Y's own packet a window ahead of E waits for the last
+// step of Y's walk. Each case runs three times, with the orders one cycle before, at and after each
+// crossing.
+class aw_test_park_stale extends aw_test_credit_base;
+  localparam longint unsigned FAST_NS = 1000;
+  localparam longint unsigned SLOW_NS = 8000;
+  localparam int HELD = 1023;
+  int chan_z = 20;
+  int chan_y = 21;
+  int chan_x = 22;
+  bit [255:0] none[$];
+  aw_park_probe probes[$];
+  int hits[string];
+  int not_reached;
+  // rises of the set-aside time that an older hole hid
+  int hidden;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  function int fast_inst();
+    return chan_y;
+  endfunction
+
+  function int slow_inst();
+    return chan_y + 32 * 7;
+  endfunction
+
+  // first sample point from edge 'from' at which ptp_time minus t reaches ns
+  static function longint crossing(longint unsigned t, longint unsigned ns, longint from);
+    longint s = from;
+    while (aw_time::ptp(s) - t < ns) s++;
+    return s;
+  endfunction
+
+  // One order sampled 'offset' edges from crossing c. Before a rise the order passes and from it on it
+  // is STALE, and the other way round at a fall.
+  task probe(int inst, longint c, int offset, bit rise, string what, output aw_park_probe p);
+    p = new();
+    p.inst = inst;
+    p.sample = c + offset;
+    p.expected = (rise ^ (offset < 0)) ? AW_STALE : AW_ACCEPT;
+    p.what = $sformatf("%s_cycle_%s", what, (offset < 0) ? "before" : (offset == 0) ? "at" : "after");
+    probes.push_back(p);
+    fork
+      order_sampled_at(p.inst, p.sample);
+    join_none
+  endtask
+
+  // the first record of channel ch and kind 'open' in the log from index 'from', waiting up to 'limit' cycles
+  task wait_record(int ch, bit open, int from, longint limit, output int index);
+    longint stop = env.now + limit;
+    index = -1;
+    while (env.now < stop) begin
+      for (int i = from; i < env.tbl.watch.aside.log.size(); i++)
+      if (env.tbl.watch.aside.log[i].chan == ch && env.tbl.watch.aside.log[i].open == open) begin
+        index = i;
+        return;
+      end
+      @(posedge ctl.clk);
+    end
+  endtask
+
+  // A wait behind the walks of 'positions' positions, by the bound of Feed sequencing, with room for
+  // the few entries and actions of these cases.
+  static function longint wait_bound(int positions);
+    return 2 * positions + 8 * (16 + 8) + 224;
+  endfunction
+
+  function void missed(string what);
+    not_reached++;
+    aw_report::fail("coverage", what);
+  endfunction
+
+  // one packet lost on both lines, Y's first held packet alone on feed A, and the rises of both
+  // classes at the hole's age
+  task hole_rises(int offset, output bit [63:0] lost);
+    longint reveal;
+    aw_park_probe p;
+    lost = env.src.send(chan_y, none, 0, 0);
+    void'(env.src.send(chan_y, none, 1, 0));
+    wait_lines();
+    reveal = env.tbl.watch.reveal_edge_in(chan_y, lost, lost);
+    if (reveal < 0) begin
+      missed("no hole recorded for Y's lost packet");
+      return;
+    end
+    probe(fast_inst(), crossing(aw_time::ptp(reveal), FAST_NS, reveal), offset, 1, "hole_fast", p);
+    probe(slow_inst(), crossing(aw_time::ptp(reveal), SLOW_NS, reveal), offset, 1, "hole_slow", p);
+  endtask
+
+  // edges, from the first late copy, at which the filled holes of Z, Y and X close; Y's hides the
+  // crossing of the probe until then
+  task close_edges(longint b0, aw_park_probe rise);
+    int chans[3] = '{chan_z, chan_y, chan_x};
+    string names[3] = '{"z", "y", "x"};
+    bit done[3];
+    longint stop = b0 + 20000;
+    while (env.now < stop && !(done[0] && done[1] && done[2])) begin
+      @(posedge ctl.clk);
+      foreach (chans[k])
+      if (!done[k] && env.tbl.watch.closing[chans[k]].size() == 0) begin
+        done[k] = 1;
+        aw_report::measure($sformatf("walk_close_%s_cycles", names[k]), env.now - b0);
+        if (k == 1 && rise != null) rise.hidden_until = env.now + 1;
+      end
+    end
+  endtask
+
+  task behind_other_walk(int offset, bit slow_clear);
+    aw_park_probe p;
+    aw_park_probe rise;
+    bit [63:0] lost_z;
+    bit [63:0] lost_y;
+    bit [63:0] lost_x;
+    longint b0;
+    longint y0_edge;
+    int mark = env.tbl.watch.aside.log.size();
+    int open_index;
+    int clear_index;
+    int x_clear;
+
+    hole_rises(offset, lost_y);
+    lost_z = env.src.send(chan_z, none, 0, 0);
+    lost_x = env.src.send(chan_x, none, 0, 0);
+    for (int k = 0; k < HELD; k++) begin
+      void'(env.src.send(chan_z, none, 1, 0));
+      if (k != 0) void'(env.src.send(chan_y, none, 1, 0));
+      void'(env.src.send(chan_x, none, 1, 0));
+    end
+    wait_lines();
+    cycles(40);
+
+    // late copies on feed B: Z's walk starts, and Y's and X's queue behind it
+    env.src.resend(chan_z, lost_z, none, 0, 1);
+    wait_lines();
+    b0 = env.line_b.last_edge;
+    env.src.resend(chan_y, lost_y, none, 0, 1);
+    env.src.resend(chan_x, lost_x, none, 0, 1);
+    wait_lines();
+
+    // X's packet a window ahead of its queued walk waits for that walk's last steps
+    cycles(16);
+    env.src.seq[chan_x] = lost_x + 2040;
+    void'(env.src.send(chan_x, none, 1, 0));
+
+    // Y's next packet waits for Y's walk behind X's entry, with no hole, while Z still walks
+    while (env.now < b0 + 1500) @(posedge ctl.clk);
+    void'(env.src.send(chan_y, none, 1, 0));
+    wait_lines();
+    y0_edge = env.line_a.last_edge;
+    probe(slow_inst(), crossing(aw_time::ptp(y0_edge), SLOW_NS, y0_edge), offset, 1, "aside_slow", rise);
+    rise.hidden_until = rise.sample + 1000000;
+    fork
+      close_edges(b0, rise);
+    join_none
+
+    // a hole of one sequence and feed B's fill of it join Y's entries
+    void'(env.src.send(chan_y, none, 1, 0));
+    void'(env.src.send(chan_y, none, 1, 0, 1));
+    wait_lines();
+    cycles(8);
+    env.src.resend(chan_y, lost_y + HELD + 3, none, 0, 1);
+
+    wait_record(chan_y, 1, mark, 2000, open_index);
+    if (open_index < 0) begin
+      missed("round behind X's walk: no open record of Y");
+    end else begin
+      aw_feed_pkg::aw_aside_rec r = env.tbl.watch.aside.log[open_index];
+      aw_report::measure("aside_open_after_ingress_cycles", r.at - y0_edge);
+      if (r.since != aw_time::ptp(y0_edge))
+        aw_report::fail("set-aside", $sformatf(
+                        "Y's open record at edge %0d carries %0d ns, the packet set aside came in at %0d ns",
+                        r.at,
+                        r.since,
+                        aw_time::ptp(
+                            y0_edge
+                        )
+                        ));
+      wait_record(chan_y, 0, open_index, wait_bound(3 * HELD), clear_index);
+      if (clear_index < 0) begin
+        missed("round behind X's walk: no clear record of Y within the bound");
+      end else begin
+        longint at = env.tbl.watch.aside.log[clear_index].at;
+        aw_report::measure("aside_walk_wait_cycles", at - y0_edge);
+        if (slow_clear) probe(slow_inst(), at + aw_feed_pkg::AW_ASIDE_CLEAR_DELAY, offset, 0, "clear_slow", p);
+        else probe(fast_inst(), at + aw_feed_pkg::AW_ASIDE_CLEAR_DELAY, offset, 0, "clear_fast", p);
+      end
+    end
+
+    // X's hole above its walk is filled once X has nothing set aside
+    wait_record(chan_x, 0, mark, wait_bound(3 * HELD), x_clear);
+    if (x_clear < 0) missed("round behind X's walk: no clear record of X");
+    for (int k = 0; k < 1016; k++) env.src.resend(chan_x, lost_x + HELD + 1 + k, none, 0, 1);
+    wait_lines();
+    cycles(1000);
+  endtask
+
+  task behind_own_walk(int offset);
+    aw_park_probe p;
+    bit [63:0] lost;
+    longint yh_edge;
+    longint c;
+    int mark = env.tbl.watch.aside.log.size();
+    int open_index;
+    int clear_index;
+
+    hole_rises(offset, lost);
+    for (int k = 1; k < HELD; k++) void'(env.src.send(chan_y, none, 1, 0));
+    wait_lines();
+    cycles(40);
+    env.src.resend(chan_y, lost, none, 0, 1);
+    wait_lines();
+
+    // the last sequence of the window above E waits for the last step of the walk
+    cycles(16);
+    env.src.seq[chan_y] = lost + 2 * HELD + 1;
+    void'(env.src.send(chan_y, none, 1, 0));
+    wait_lines();
+    yh_edge = env.line_a.last_edge;
+    c = crossing(aw_time::ptp(yh_edge), SLOW_NS, yh_edge);
+    probe(slow_inst(), c, offset, 1, "own_slow", p);
+
+    wait_record(chan_y, 1, mark, 2000, open_index);
+    if (open_index < 0) begin
+      missed("round behind Y's walk: no open record of Y");
+    end else begin
+      aw_feed_pkg::aw_aside_rec r = env.tbl.watch.aside.log[open_index];
+      if (r.since != aw_time::ptp(yh_edge))
+        aw_report::fail("set-aside", $sformatf(
+                        "Y's open record at edge %0d carries %0d ns, the packet set aside came in at %0d ns",
+                        r.at,
+                        r.since,
+                        aw_time::ptp(
+                            yh_edge
+                        )
+                        ));
+      wait_record(chan_y, 0, open_index, wait_bound(HELD), clear_index);
+      if (clear_index < 0) missed("round behind Y's walk: no clear record of Y within the bound");
+      else aw_report::measure("aside_own_wait_cycles", env.tbl.watch.aside.log[clear_index].at - yh_edge);
+    end
+
+    // feed B fills the hole below the waiting packet after the 8 us crossing
+    while (env.now < c + 40) @(posedge ctl.clk);
+    for (int k = 0; k < HELD; k++) env.src.resend(chan_y, lost + HELD + 1 + k, none, 0, 1);
+    wait_lines();
+    cycles(1000);
+  endtask
+
+  task check_probes();
+    foreach (probes[i]) begin
+      aw_park_probe p = probes[i];
+      bit [7:0] got;
+      while (env.now < p.sample + 10) @(posedge ctl.clk);
+      got = outcome_at(p.sample + 8);
+      if (got == 8'hFF) begin
+        missed($sformatf("%s: no single-outcome order sampled at edge %0d", p.what, p.sample));
+        continue;
+      end
+      if (p.sample <= p.hidden_until) begin
+        hidden++;
+        continue;
+      end
+      if (got != p.expected)
+        aw_report::fail("park", $sformatf(
+                        "%s: order on instrument %0d sampled at edge %0d took reason %0d, %0d by its crossing",
+                        p.what,
+                        p.inst,
+                        p.sample,
+                        got,
+                        p.expected
+                        ));
+      if (!hits.exists(p.what)) hits[p.what] = 0;
+      hits[p.what] += 1;
+    end
+  endtask
+
+  virtual task body();
+    bring_up();
+    quote_all();
+    env.apb.write(16'h0024, 200000);
+    env.apb.write(16'h0408, FAST_NS);
+    env.apb.write(16'h0408 + 16 * 7, SLOW_NS);
+    env.tbl.watch.aside.logging = 1;
+    cycles(200);
+
+    for (int r = 0; r < 6; r++) behind_other_walk(r % 3 - 1, r >= 3);
+    for (int r = 0; r < 3; r++) behind_own_walk(r - 1);
+    check_probes();
+
+    foreach (hits[w]) aw_report::measure(w, hits[w]);
+    aw_report::measure("aside_opens_y", env.tbl.watch.aside.opens[chan_y]);
+    aw_report::measure("aside_clears_y", env.tbl.watch.aside.clears[chan_y]);
+    aw_report::measure("aside_voided_y", env.tbl.watch.aside.voided[chan_y]);
+    aw_report::measure("aside_counted_orders_y", env.tbl.watch.aside.counted[chan_y]);
+    aw_report::measure("aside_opens_all", env.tbl.watch.aside.opens.sum());
+    aw_report::measure("park_not_reached", not_reached);
+    aw_report::measure("aside_rises_hidden", hidden);
+    if (env.tbl.watch.aside.opens[chan_y] < 6)
+      aw_report::fail("coverage", $sformatf("%0d open records of Y, at least one per round expected",
+                                            env.tbl.watch.aside.opens[chan_y]));
+  endtask
+endclass
