@@ -9,16 +9,17 @@ class aw_park_probe;
 endclass
 
 // Orders at the gap thresholds of a channel whose descriptors are set aside. Channel Y (21) has one
-// instrument of class 0 (1 us) and one of class 7 (8 us). In the first case Y's packet a window
-// ahead of its queued walk is set aside behind X's (22) entry, which waits for the last steps of
-// X's walk, queued behind Y's and Z's (20); a packet of Y that reveals a hole and feed B's fill of
-// it follow into the store. In the second case Y's own packet a window ahead of E waits for the last
-// step of Y's walk. Each case runs three times, with the orders one cycle before, at and after each
-// crossing.
+// instrument of class 0 (1 us) and one of class 7 (8 us). In the first case Y's packets a window
+// ahead of its queued walk are set aside behind X's (22) entry, which waits for the last steps of
+// X's walk, queued behind Y's and Z's (20); a packet of Y that reveals a hole and feed B's fill of it
+// follow into the store, and both classes turn from STALE to accepted where Y's clear record takes
+// effect. In the second case Y's packet at the top of the window waits for the last step of Y's own
+// walk. The cases run with the orders one cycle before, at and after each crossing.
 class aw_test_park_stale extends aw_test_credit_base;
   localparam longint unsigned FAST_NS = 1000;
   localparam longint unsigned SLOW_NS = 8000;
   localparam int HELD = 1023;
+  localparam int Z_HELD = 64;
   int chan_z = 20;
   int chan_y = 21;
   int chan_x = 22;
@@ -104,20 +105,16 @@ class aw_test_park_stale extends aw_test_credit_base;
     probe(slow_inst(), crossing(aw_time::ptp(reveal), SLOW_NS, reveal), offset, 1, "hole_slow", p);
   endtask
 
-  // edges, from the first late copy, at which the filled holes of Z, Y and X close; Y's hides the
-  // crossing of the probe until then
+  // Y's filled hole closes at the commit of the last packet its walk moves, and hides the probe's
+  // crossing until then
   task close_edges(longint b0, aw_park_probe rise);
-    int chans[3] = '{chan_z, chan_y, chan_x};
-    string names[3] = '{"z", "y", "x"};
-    bit done[3];
     longint stop = b0 + 20000;
-    while (env.now < stop && !(done[0] && done[1] && done[2])) begin
+    while (env.now < stop) begin
       @(posedge ctl.clk);
-      foreach (chans[k])
-      if (!done[k] && env.tbl.watch.closing[chans[k]].size() == 0) begin
-        done[k] = 1;
-        aw_report::measure($sformatf("walk_close_%s_cycles", names[k]), env.now - b0);
-        if (k == 1 && rise != null) rise.hidden_until = env.now + 1;
+      if (env.tbl.watch.closing[chan_y].size() == 0) begin
+        aw_report::measure("walk_close_y_cycles", env.now - b0);
+        rise.hidden_until = env.now + 1;
+        return;
       end
     end
   endtask
@@ -130,6 +127,7 @@ class aw_test_park_stale extends aw_test_credit_base;
     bit [63:0] lost_x;
     longint b0;
     longint y0_edge;
+    longint y1_edge;
     int mark = env.tbl.watch.aside.log.size();
     int open_index;
     int clear_index;
@@ -139,65 +137,69 @@ class aw_test_park_stale extends aw_test_credit_base;
     lost_z = env.src.send(chan_z, none, 0, 0);
     lost_x = env.src.send(chan_x, none, 0, 0);
     for (int k = 0; k < HELD; k++) begin
-      void'(env.src.send(chan_z, none, 1, 0));
+      if (k < Z_HELD) void'(env.src.send(chan_z, none, 1, 0));
       if (k != 0) void'(env.src.send(chan_y, none, 1, 0));
       void'(env.src.send(chan_x, none, 1, 0));
     end
     wait_lines();
     cycles(40);
 
-    // late copies on feed B: Z's walk starts, and Y's and X's queue behind it
+    // late copies on feed B: Z's short walk starts, and Y's and X's queue behind it
     env.src.resend(chan_z, lost_z, none, 0, 1);
-    wait_lines();
-    b0 = env.line_b.last_edge;
     env.src.resend(chan_y, lost_y, none, 0, 1);
     env.src.resend(chan_x, lost_x, none, 0, 1);
-    wait_lines();
 
-    // X's packet a window ahead of its queued walk waits for that walk's last steps
-    cycles(16);
+    // X's packet a window ahead of its queued walk waits for that walk's last steps. Y's packet at E
+    // waits only while the late copy holds its ring slot, and the next one waits for Y's walk behind
+    // X's entry, with no hole.
+    cycles(17);
     env.src.seq[chan_x] = lost_x + 2040;
     void'(env.src.send(chan_x, none, 1, 0));
-
-    // Y's next packet waits for Y's walk behind X's entry, with no hole, while Z still walks
-    while (env.now < b0 + 1500) @(posedge ctl.clk);
     void'(env.src.send(chan_y, none, 1, 0));
     wait_lines();
+    b0 = env.line_b.last_edge - 16;
     y0_edge = env.line_a.last_edge;
-    probe(slow_inst(), crossing(aw_time::ptp(y0_edge), SLOW_NS, y0_edge), offset, 1, "aside_slow", rise);
-    rise.hidden_until = rise.sample + 1000000;
-    fork
-      close_edges(b0, rise);
-    join_none
+    void'(env.src.send(chan_y, none, 1, 0));
+    wait_lines();
+    y1_edge = env.line_a.last_edge;
 
     // a hole of one sequence and feed B's fill of it join Y's entries
     void'(env.src.send(chan_y, none, 1, 0));
     void'(env.src.send(chan_y, none, 1, 0, 1));
     wait_lines();
     cycles(8);
-    env.src.resend(chan_y, lost_y + HELD + 3, none, 0, 1);
+    env.src.resend(chan_y, lost_y + HELD + 4, none, 0, 1);
 
     wait_record(chan_y, 1, mark, 2000, open_index);
     if (open_index < 0) begin
       missed("round behind X's walk: no open record of Y");
     end else begin
       aw_feed_pkg::aw_aside_rec r = env.tbl.watch.aside.log[open_index];
-      aw_report::measure("aside_open_after_ingress_cycles", r.at - y0_edge);
-      if (r.since != aw_time::ptp(y0_edge))
+      longint first = (r.since == aw_time::ptp(y0_edge)) ? y0_edge : y1_edge;
+      aw_report::measure("aside_open_after_ingress_cycles", r.at - first);
+      if (r.since != aw_time::ptp(first))
         aw_report::fail("set-aside", $sformatf(
-                        "Y's open record at edge %0d carries %0d ns, the packet set aside came in at %0d ns",
+                        "Y's open record at edge %0d carries %0d ns, its packets at E and E + 1 came in at %0d and %0d ns",
                         r.at,
                         r.since,
                         aw_time::ptp(
                             y0_edge
+                        ),
+                        aw_time::ptp(
+                            y1_edge
                         )
                         ));
+      probe(slow_inst(), crossing(r.since, SLOW_NS, first), offset, 1, "aside_slow", rise);
+      rise.hidden_until = rise.sample + 1000000;
+      fork
+        close_edges(b0, rise);
+      join_none
       wait_record(chan_y, 0, open_index, wait_bound(3 * HELD), clear_index);
       if (clear_index < 0) begin
         missed("round behind X's walk: no clear record of Y within the bound");
       end else begin
         longint at = env.tbl.watch.aside.log[clear_index].at;
-        aw_report::measure("aside_walk_wait_cycles", at - y0_edge);
+        aw_report::measure("aside_walk_wait_cycles", at - first);
         if (slow_clear) probe(slow_inst(), at + aw_feed_pkg::AW_ASIDE_CLEAR_DELAY, offset, 0, "clear_slow", p);
         else probe(fast_inst(), at + aw_feed_pkg::AW_ASIDE_CLEAR_DELAY, offset, 0, "clear_fast", p);
       end
