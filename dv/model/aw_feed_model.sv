@@ -1255,6 +1255,17 @@ class aw_aside_watch;
   longint applied_to = -1;
   string faults[$];
 
+  // The store's limit is not followed. Frames that pass a receiver while their channel counts as set
+  // aside bound its entries from above, and a run whose bound passes the store's size is outside the
+  // model unless the test expects it.
+  int store_entries;
+  bit full_expected;
+  int full_hits;
+  int bound_max;
+  int entries_bound[AW_FEED_CHANNELS];
+  bit aside_now[AW_FEED_CHANNELS];
+  longint unsigned recent[AW_FEED_CHANNELS][$];
+
   function new();
     reset();
   endfunction
@@ -1271,7 +1282,28 @@ class aw_aside_watch;
       clears[c] = 0;
       voided[c] = 0;
       counted[c] = 0;
+      entries_bound[c] = 0;
+      aside_now[c] = 0;
+      recent[c].delete();
     end
+    full_hits = 0;
+    bound_max = 0;
+  endfunction
+
+  // a frame of channel ch with the given ingress time passed a receiver
+  function void frame(int ch, longint unsigned ingress);
+    int total = 0;
+    recent[ch].push_back(ingress);
+    if (recent[ch].size() > 16) void'(recent[ch].pop_front());
+    if (!aside_now[ch]) return;
+    entries_bound[ch]++;
+    foreach (entries_bound[c]) total += entries_bound[c];
+    if (total > bound_max) bound_max = total;
+    if (store_entries == 0 || total <= store_entries) return;
+    full_hits++;
+    if (!full_expected)
+      faults.push_back($sformatf("channel %0d: %0d descriptors may stand in the set-aside store of %0d entries", ch,
+                                 total, store_entries));
   endfunction
 
   // a record presented in the cycle ending at edge 'at'; other codes are left to the hole model
@@ -1290,6 +1322,9 @@ class aw_aside_watch;
       faults.push_back($sformatf("channel %0d: record at edge %0d after sample point %0d was decided", chan, at,
                                  applied_to));
     last_open[chan] = r.open;
+    aside_now[chan] = r.open;
+    entries_bound[chan] = 0;
+    if (r.open) foreach (recent[chan][i]) if (recent[chan][i] >= since) entries_bound[chan]++;
     if (r.open) opens[chan]++;
     else clears[chan]++;
     pending.push_back(r);

@@ -111,6 +111,8 @@ class aw_env;
     kill = new(cfg);
     tbl.watch.trace = trace;
     tbl.watch.events = kill.events;
+    // at 1,024 cells or fewer the store holds every cell, so its limit cannot bind
+    tbl.watch.aside.store_entries = (buf_cells > 1024) ? 1024 : 0;
     model = new(cfg, tbl, kill);
     credit = model.credit;
     lines = new(cfg, kill.events);
@@ -289,6 +291,7 @@ class aw_env;
     for (int l = 0; l < 3; l++) begin
       if (!feed_mon[l].sample(cfg, chan, seq, session, msgs)) continue;
       lines.frame(l, now);
+      tbl.watch.aside.frame(chan, aw_time::ptp(now));
       if (l < 2) tbl.watch.line_pass(chan, now);
       if (own_lines) begin
         if (l == 2) tbl.watch.fill_in(chan, seq, session, now);
