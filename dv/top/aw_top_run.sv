@@ -109,6 +109,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_park_stale x = new(env);
       t = x;
     end
+    "park_full": begin
+      aw_test_park_full x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

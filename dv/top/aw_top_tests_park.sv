@@ -8,6 +8,27 @@ class aw_park_probe;
   longint hidden_until = -1;
 endclass
 
+// set-aside records seen at the watchdog's hole event input
+class aw_test_park_base extends aw_test_credit_base;
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  // the first record of channel ch and kind 'open' in the log from index 'from', waiting up to 'limit' cycles
+  task wait_record(int ch, bit open, int from, longint limit, output int index);
+    longint stop = env.now + limit;
+    index = -1;
+    while (env.now < stop) begin
+      for (int i = from; i < env.tbl.watch.aside.log.size(); i++)
+      if (env.tbl.watch.aside.log[i].chan == ch && env.tbl.watch.aside.log[i].open == open) begin
+        index = i;
+        return;
+      end
+      @(posedge ctl.clk);
+    end
+  endtask
+endclass
+
 // Orders at the gap thresholds of a channel whose descriptors are set aside. Channel Y (21) has one
 // instrument of class 0 (1 us) and one of class 7 (8 us). In the first case Y's packets a window
 // ahead of its queued walk are set aside behind X's (22) entry, which waits for the last steps of
@@ -15,7 +36,7 @@ endclass
 // follow into the store, and both classes turn from STALE to accepted where Y's clear record takes
 // effect. In the second case Y's packet at the top of the window waits for the last step of Y's own
 // walk. The cases run with the orders one cycle before, at and after each crossing.
-class aw_test_park_stale extends aw_test_credit_base;
+class aw_test_park_stale extends aw_test_park_base;
   localparam longint unsigned FAST_NS = 1000;
   localparam longint unsigned SLOW_NS = 8000;
   localparam int HELD = 1023;
@@ -61,20 +82,6 @@ class aw_test_park_stale extends aw_test_credit_base;
     fork
       order_sampled_at(p.inst, p.sample);
     join_none
-  endtask
-
-  // the first record of channel ch and kind 'open' in the log from index 'from', waiting up to 'limit' cycles
-  task wait_record(int ch, bit open, int from, longint limit, output int index);
-    longint stop = env.now + limit;
-    index = -1;
-    while (env.now < stop) begin
-      for (int i = from; i < env.tbl.watch.aside.log.size(); i++)
-      if (env.tbl.watch.aside.log[i].chan == ch && env.tbl.watch.aside.log[i].open == open) begin
-        index = i;
-        return;
-      end
-      @(posedge ctl.clk);
-    end
   endtask
 
   // A wait behind the walks of 'positions' positions, by the bound of Feed sequencing, with room for
@@ -316,5 +323,137 @@ class aw_test_park_stale extends aw_test_credit_base;
     if (env.tbl.watch.aside.opens[chan_y] < 6)
       aw_report::fail("coverage", $sformatf("%0d open records of Y, at least one per round expected",
                                             env.tbl.watch.aside.opens[chan_y]));
+  endtask
+endclass
+
+// The set-aside store filled behind a blocked head. Channel X's (18) walk is queued behind Z's (16)
+// and Y's (17), and X's packet a window ahead of it waits for the walk's last steps at the head of
+// the store. Nothing leaves the store meanwhile, so X's next 1,023 packets, alternating between feed A
+// and feed B four cycles apart, fill it, and the packet after them is freed and counted under
+// NO_CELL of its line. The other line's copy of that packet is sent once X's clear record is seen.
+class aw_test_park_full extends aw_test_park_base;
+  localparam int HELD = 1023;
+  localparam int STORE = 1024;
+  int chan_z = 16;
+  int chan_y = 17;
+  int chan_x = 18;
+  bit [255:0] none[$];
+  bit [63:0] applied[$];
+  bit watching;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  task watch_commits();
+    while (watching) begin
+      @(posedge ctl.clk);
+      if (env.cm.valid === 1'b1 && env.cm.chan == chan_x && env.cm.last === 1'b1) applied.push_back(env.cm.seq);
+    end
+  endtask
+
+  virtual task body();
+    bit [63:0] lost[3];
+    int chans[3] = '{chan_z, chan_y, chan_x};
+    bit [63:0] fill[$];
+    bit [63:0] freed;
+    int freed_line;
+    int mark;
+    int open_index;
+    int clear_index;
+    longint last_in;
+    bit [31:0] values[64];
+    int judged[2];
+
+    if (env.buf_cells <= STORE) begin
+      aw_report::fail("tb", $sformatf("the set-aside store holds every one of the %0d cells, so it cannot fill",
+                                      env.buf_cells));
+      return;
+    end
+    bring_up();
+    env.apb.write(16'h0024, 200000);
+    env.tbl.watch.aside.logging = 1;
+    env.tbl.watch.aside.full_expected = 1;
+    foreach (chans[k]) void'(env.src.send(chans[k], none));
+    cycles(200);
+
+    // one packet lost on both lines per channel, then the held runs on feed A
+    foreach (chans[k]) lost[k] = env.src.send(chans[k], none, 0, 0);
+    for (int i = 0; i < HELD; i++) foreach (chans[k]) void'(env.src.send(chans[k], none, 1, 0));
+    wait_lines();
+    cycles(40);
+    watching = 1;
+    fork
+      watch_commits();
+    join_none
+
+    // late copies: Z walks, and Y's and X's walks queue behind it
+    mark = env.tbl.watch.aside.log.size();
+    foreach (chans[k]) env.src.resend(chans[k], lost[k], none, 0, 1);
+    cycles(17);
+    env.src.seq[chan_x] = lost[2] + 2040;
+    void'(env.src.send(chan_x, none, 1, 0));
+    wait_lines();
+
+    // 1,024 more packets of X, the last of which finds the store full
+    for (int i = HELD + 1; i <= 2 * HELD + 2; i++) if (i != 2040) fill.push_back(lost[2] + i);
+    foreach (fill[i]) env.src.resend(chan_x, fill[i], none, i % 2 == 0, i % 2 == 1);
+    env.line_b.q[0].idle = 4;
+    freed = fill[$];
+    freed_line = (fill.size() - 1) % 2;
+    env.src.seq[chan_x] = freed + 1;
+    wait_lines();
+    last_in = env.now;
+
+    wait_record(chan_x, 1, mark, 100, open_index);
+    if (open_index < 0) begin
+      aw_report::fail("coverage", "no open record of X");
+    end else begin
+      wait_record(chan_x, 0, open_index, 4 * (2 * 3 * HELD + 8 * STORE + 224), clear_index);
+      if (clear_index < 0) aw_report::fail("coverage", "no clear record of X within the bound");
+      else if (env.tbl.watch.aside.log[clear_index].at < last_in)
+        aw_report::fail("coverage", $sformatf(
+                        "X's clear record at edge %0d came before its last packet at edge %0d, so the store never filled",
+                        env.tbl.watch.aside.log[clear_index].at,
+                        last_in
+                        ));
+    end
+
+    // the freed packet comes again on the other line and is applied in its place
+    cycles(500);
+    env.src.resend(chan_x, freed, none, freed_line == 1, freed_line == 0);
+    wait_lines();
+    cycles(3000);
+    watching = 0;
+
+    // the applied stream of X holds every sequence once and in order
+    for (int i = 0; i < applied.size(); i++)
+    if (applied[i] != lost[2] + i) begin
+      aw_report::fail("stream", $sformatf("X's record %0d is sequence 0x%0h, 0x%0h expected", i, applied[i],
+                                          lost[2] + i));
+      break;
+    end
+    if (applied.size() != 2 * HELD + 3)
+      aw_report::fail("stream", $sformatf("%0d packets of X applied, %0d expected", applied.size(), 2 * HELD + 3));
+
+    // NO_CELL counts the freed packet on its own line only
+    for (int k = 0; k < 64; k++) env.apb.read(16'h0100 + 4 * k, values[k]);
+    for (int l = 0; l < 2; l++) begin
+      judged[l] = 0;
+      for (int o = 0; o < 8; o++) judged[l] += values[32+8*l+o];
+      aw_report::measure($sformatf("line%0d_received_less_judged", l), values[l] - judged[l]);
+      if (values[l] - judged[l] != (l == freed_line))
+        aw_report::fail("counter", $sformatf("line %0d: %0d frames received, %0d judged, %0d freed expected", l,
+                                             values[l], judged[l], l == freed_line));
+    end
+    aw_report::measure("no_cell_frames", values[13]);
+    if (values[13] != 1) aw_report::fail("counter", $sformatf("counter 13 (NO_CELL) %0d, 1 expected", values[13]));
+    for (int k = 3; k < 13; k++)
+      if (values[k] != 0) aw_report::fail("counter", $sformatf("counter %0d %0d, no receiver drop expected", k, values[k]));
+    aw_report::measure("store_bound_max", env.tbl.watch.aside.bound_max);
+    aw_report::measure("store_full_hits", env.tbl.watch.aside.full_hits);
+    if (env.tbl.watch.aside.full_hits != 1)
+      aw_report::fail("model", $sformatf("the model's store bound passed %0d entries %0d times, once expected", STORE,
+                                         env.tbl.watch.aside.full_hits));
   endtask
 endclass

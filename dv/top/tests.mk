@@ -415,7 +415,7 @@ top_cov_no_slot_SEEDS := 1 2
 top_cov_no_slot_ARGS := +test=cov_no_slot +max_cycles=400000 $(TOP_ARGS)
 
 # watchdog counting of set-aside descriptors, and the full set-aside store
-TESTS += top_park_stale
+TESTS += top_park_stale top_park_full
 
 top_park_stale_F := dv/top/top.f
 top_park_stale_TOP := tb_top
@@ -423,3 +423,9 @@ top_park_stale_DUT := aw_ptr_top
 top_park_stale_SEEDS := 1 2
 top_park_stale_ARGS := +test=park_stale +max_cycles=600000 $(TOP_ARGS)
 top_park_stale_TIMEOUT := 900
+
+top_park_full_F := dv/top/top.f
+top_park_full_TOP := tb_top
+top_park_full_DUT := aw_ptr_top
+top_park_full_SEEDS := 1 2
+top_park_full_ARGS := +test=park_full +max_cycles=300000 $(TOP_ARGS)
