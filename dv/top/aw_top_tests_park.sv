@@ -14,7 +14,8 @@ class aw_test_park_base extends aw_test_credit_base;
     super.new(env);
   endfunction
 
-  // the first record of channel ch and kind 'open' in the log from index 'from', waiting up to 'limit' cycles
+  // index of the first open or clear record of channel ch in the log from index 'from', -1 when none comes
+  // within 'limit' cycles
   task wait_record(int ch, bit open, int from, longint limit, output int index);
     longint stop = env.now + limit;
     index = -1;
@@ -41,6 +42,8 @@ class aw_test_park_stale extends aw_test_park_base;
   localparam longint unsigned SLOW_NS = 8000;
   localparam int HELD = 1023;
   localparam int Z_HELD = 64;
+  // X's packet that waits at the head of the store, above X's lost one
+  localparam int X_AHEAD = 2040;
   int chan_z = 20;
   int chan_y = 21;
   int chan_x = 22;
@@ -114,11 +117,11 @@ class aw_test_park_stale extends aw_test_park_base;
 
   // Y's filled hole closes at the commit of the last packet its walk moves, and hides the probe's
   // crossing until then
-  task close_edges(longint b0, aw_park_probe rise);
+  task hole_close(longint b0, bit [63:0] lost, aw_park_probe rise);
     longint stop = b0 + 20000;
     while (env.now < stop) begin
       @(posedge ctl.clk);
-      if (env.tbl.watch.closing[chan_y].size() == 0) begin
+      if (env.tbl.watch.reveal_of(chan_y, lost) == 0) begin
         aw_report::measure("walk_close_y_cycles", env.now - b0);
         rise.hidden_until = env.now + 1;
         return;
@@ -160,7 +163,7 @@ class aw_test_park_stale extends aw_test_park_base;
     // waits only while the late copy holds its ring slot, and the next one waits for Y's walk behind
     // X's entry, with no hole.
     cycles(17);
-    env.src.seq[chan_x] = lost_x + 2040;
+    env.src.seq[chan_x] = lost_x + X_AHEAD;
     void'(env.src.send(chan_x, none, 1, 0));
     void'(env.src.send(chan_y, none, 1, 0));
     wait_lines();
@@ -199,7 +202,7 @@ class aw_test_park_stale extends aw_test_park_base;
       probe(slow_inst(), crossing(r.since, SLOW_NS, first), offset, 1, "aside_slow", rise);
       rise.hidden_until = rise.sample + 1000000;
       fork
-        close_edges(b0, rise);
+        hole_close(b0, lost_y, rise);
       join_none
       wait_record(chan_y, 0, open_index, wait_bound(3 * HELD), clear_index);
       if (clear_index < 0) begin
@@ -215,7 +218,7 @@ class aw_test_park_stale extends aw_test_park_base;
     // X's hole above its walk is filled once X has nothing set aside
     wait_record(chan_x, 0, mark, wait_bound(3 * HELD), x_clear);
     if (x_clear < 0) missed("round behind X's walk: no clear record of X");
-    for (int k = 0; k < 1016; k++) env.src.resend(chan_x, lost_x + HELD + 1 + k, none, 0, 1);
+    for (int k = HELD + 1; k < X_AHEAD; k++) env.src.resend(chan_x, lost_x + k, none, 0, 1);
     wait_lines();
     cycles(1000);
   endtask
