@@ -117,13 +117,13 @@ class aw_test_park_stale extends aw_test_park_base;
 
   // Y's filled hole closes at the commit of the last packet its walk moves, and hides the probe's
   // crossing until then
-  task hole_close(longint b0, bit [63:0] lost, aw_park_probe rise);
+  task hole_close(longint b0, bit [63:0] lost, string name, aw_park_probe rise = null);
     longint stop = b0 + 20000;
     while (env.now < stop) begin
       @(posedge ctl.clk);
       if (env.tbl.watch.reveal_of(chan_y, lost) == 0) begin
-        aw_report::measure("walk_close_y_cycles", env.now - b0);
-        rise.hidden_until = env.now + 1;
+        aw_report::measure(name, env.now - b0);
+        if (rise != null) rise.hidden_until = env.now + 1;
         return;
       end
     end
@@ -202,7 +202,7 @@ class aw_test_park_stale extends aw_test_park_base;
       probe(slow_inst(), crossing(r.since, SLOW_NS, first), offset, 1, "aside_slow", rise);
       rise.hidden_until = rise.sample + 1000000;
       fork
-        hole_close(b0, lost_y, rise);
+        hole_close(b0, lost_y, "walk_close_y_cycles", rise);
       join_none
       wait_record(chan_y, 0, open_index, wait_bound(3 * HELD), clear_index);
       if (clear_index < 0) begin
@@ -238,6 +238,9 @@ class aw_test_park_stale extends aw_test_park_base;
     cycles(40);
     env.src.resend(chan_y, lost, none, 0, 1);
     wait_lines();
+    fork
+      hole_close(env.line_b.last_edge, lost, "own_walk_close_cycles");
+    join_none
 
     // the last sequence of the window above E waits for the last step of the walk
     cycles(16);
