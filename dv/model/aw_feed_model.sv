@@ -1226,6 +1226,7 @@ localparam int AW_ASIDE_CLEAR_DELAY = 256;
 
 class aw_aside_rec;
   longint at;
+  bit [2:0] code;
   bit open;
   int chan;
   longint unsigned since;
@@ -1245,6 +1246,10 @@ class aw_aside_watch;
   aw_aside_rec pending[$];
   aw_aside_span spans[AW_FEED_CHANNELS][$];
   aw_aside_rec log[$];
+  // hole, resync and claim events of the same nets, and the set-aside time that each sample point
+  // counted, kept while logging
+  aw_aside_rec others[$];
+  longint unsigned counted_since[AW_FEED_CHANNELS][longint];
   bit logging;
   bit last_open[AW_FEED_CHANNELS];
   int opens[AW_FEED_CHANNELS];
@@ -1273,6 +1278,7 @@ class aw_aside_watch;
   function void reset();
     pending.delete();
     log.delete();
+    others.delete();
     faults.delete();
     applied_to = -1;
     foreach (spans[c]) begin
@@ -1282,6 +1288,7 @@ class aw_aside_watch;
       clears[c] = 0;
       voided[c] = 0;
       counted[c] = 0;
+      counted_since[c].delete();
       entries_bound[c] = 0;
       aside_now[c] = 0;
       recent[c].delete();
@@ -1306,12 +1313,19 @@ class aw_aside_watch;
                                  total, store_entries));
   endfunction
 
-  // a record presented in the cycle ending at edge 'at'; other codes are left to the hole model
+  // a record presented in the cycle ending at edge 'at'; other codes are only logged, and are left to
+  // the hole model
   function void record(longint at, bit [2:0] code, int chan, longint unsigned since);
     aw_aside_rec r;
-    if (code != AW_HEV_ASIDE_OPEN && code != AW_HEV_ASIDE_CLEAR) return;
     r = new();
     r.at = at;
+    r.code = code;
+    if (code != AW_HEV_ASIDE_OPEN && code != AW_HEV_ASIDE_CLEAR) begin
+      r.chan = chan;
+      r.since = since;
+      if (logging) others.push_back(r);
+      return;
+    end
     r.open = code == AW_HEV_ASIDE_OPEN;
     r.chan = chan;
     r.since = since;
@@ -1351,6 +1365,12 @@ class aw_aside_watch;
     end
   endfunction
 
+  // edge of the first logged hole, resync or claim event of channel ch that carries time t, -1 when none
+  function longint event_with_time(int ch, longint unsigned t);
+    foreach (others[i]) if (others[i].chan == ch && others[i].since == t) return others[i].at;
+    return -1;
+  endfunction
+
   // 1 when channel ch counts as set aside at sample point s, with its time in since
   function bit counts(int ch, longint s, output longint unsigned since);
     aw_aside_span last;
@@ -1362,6 +1382,7 @@ class aw_aside_watch;
     if (last.clear_at >= 0 && s >= last.clear_at + AW_ASIDE_CLEAR_DELAY) return 0;
     since = last.since;
     counted[ch]++;
+    if (logging) counted_since[ch][s] = since;
     return 1;
   endfunction
 endclass

@@ -6,6 +6,9 @@ class aw_park_probe;
   string what;
   // an older hole of the channel may still hide the crossing until this edge
   longint hidden_until = -1;
+  // the set-aside time alone must decide the order, and this is that time
+  bit by_aside;
+  longint unsigned since;
 endclass
 
 // set-aside records seen at the watchdog's hole event input
@@ -42,17 +45,25 @@ class aw_test_park_stale extends aw_test_park_base;
   localparam longint unsigned SLOW_NS = 8000;
   localparam int HELD = 1023;
   localparam int Z_HELD = 64;
+  // Y's walk in the rounds that the set-aside time decides
+  localparam int Y_SHORT = 8;
   // X's packet that waits at the head of the store, above X's lost one
   localparam int X_AHEAD = 2040;
+  // Y's packet that the test sends once Y's clear record is seen, above Y's walked hole
+  localparam int Y_VOID_AHEAD = 1624;
   int chan_z = 20;
   int chan_y = 21;
   int chan_x = 22;
+  int chan_v = 23;
   bit [255:0] none[$];
   aw_park_probe probes[$];
   int hits[string];
   int not_reached;
   // rises of the set-aside time that an older hole hid
   int hidden;
+  // orders that the set-aside time decided, per class
+  int by_aside_fast;
+  int by_aside_slow;
 
   function new(aw_env env);
     super.new(env);
@@ -117,13 +128,14 @@ class aw_test_park_stale extends aw_test_park_base;
 
   // Y's filled hole closes at the commit of the last packet its walk moves, and hides the probe's
   // crossing until then
-  task hole_close(longint b0, bit [63:0] lost, string name, aw_park_probe rise = null);
+  task hole_close(longint b0, bit [63:0] lost, string name, aw_park_probe rise = null, aw_park_probe other = null);
     longint stop = b0 + 20000;
     while (env.now < stop) begin
       @(posedge ctl.clk);
       if (env.tbl.watch.reveal_of(chan_y, lost) == 0) begin
         aw_report::measure(name, env.now - b0);
         if (rise != null) rise.hidden_until = env.now + 1;
+        if (other != null) other.hidden_until = env.now + 1;
         return;
       end
     end
@@ -277,6 +289,195 @@ class aw_test_park_stale extends aw_test_park_base;
     cycles(1000);
   endtask
 
+  // Y walks Y_SHORT positions behind Z's short walk, and V's and X's walks of 1,023 positions queue
+  // behind Y's. Y's packet at the top of its window is set aside before Y's walk starts and waits behind
+  // X's entry. The hole it reveals reaches the watchdog only when it is judged, so once Y's walked hole has
+  // closed the set-aside time alone decides the orders of both classes.
+  task behind_walks_decided(int offset);
+    aw_park_probe fast;
+    aw_park_probe slow;
+    bit [63:0] lost_z;
+    bit [63:0] lost_y;
+    bit [63:0] lost_v;
+    bit [63:0] lost_x;
+    bit [63:0] top;
+    longint b0;
+    longint top_edge;
+    longint unsigned since;
+    int mark = env.tbl.watch.aside.log.size();
+    int open_index;
+    int clear_index;
+    int x_clear;
+
+    lost_z = env.src.send(chan_z, none, 0, 0);
+    lost_y = env.src.send(chan_y, none, 0, 0);
+    lost_v = env.src.send(chan_v, none, 0, 0);
+    lost_x = env.src.send(chan_x, none, 0, 0);
+    for (int k = 0; k < HELD; k++) begin
+      if (k < Z_HELD) void'(env.src.send(chan_z, none, 1, 0));
+      if (k < Y_SHORT) void'(env.src.send(chan_y, none, 1, 0));
+      void'(env.src.send(chan_v, none, 1, 0));
+      void'(env.src.send(chan_x, none, 1, 0));
+    end
+    wait_lines();
+    cycles(40);
+
+    // late copies on feed B queue Y's, V's and X's walks behind Z's
+    b0 = env.now;
+    env.src.resend(chan_z, lost_z, none, 0, 1);
+    env.src.resend(chan_y, lost_y, none, 0, 1);
+    env.src.resend(chan_v, lost_v, none, 0, 1);
+    env.src.resend(chan_x, lost_x, none, 0, 1);
+    wait_lines();
+
+    // X's packet a window ahead takes the head of the store, and Y's packet at the top of its window
+    // follows it while Z still walks
+    env.src.seq[chan_x] = lost_x + X_AHEAD;
+    void'(env.src.send(chan_x, none, 1, 0));
+    env.src.seq[chan_y] = lost_y + 1024 + Y_SHORT;
+    top = env.src.send(chan_y, none, 1, 0);
+    wait_lines();
+    // the line's last frame may be a keepalive, so the edge comes from the hole that the packet reveals
+    top_edge = env.tbl.watch.reveal_edge_in(chan_y, lost_y + Y_SHORT + 1, top - 1);
+    if (top_edge < 0) begin
+      missed("round behind V's and X's walks: no hole recorded below Y's packet at the top of the window");
+      top_edge = env.line_a.last_edge;
+    end
+    since = aw_time::ptp(top_edge);
+
+    probe(fast_inst(), crossing(since, FAST_NS, top_edge), offset, 1, "decided_fast", fast);
+    probe(slow_inst(), crossing(since, SLOW_NS, top_edge), offset, 1, "decided_slow", slow);
+    fast.by_aside = 1;
+    fast.since = since;
+    slow.by_aside = 1;
+    slow.since = since;
+    fork
+      hole_close(b0, lost_y, "short_walk_close_y_cycles", fast, slow);
+    join_none
+
+    wait_record(chan_y, 1, mark, 2000, open_index);
+    if (open_index < 0) begin
+      missed("round behind V's and X's walks: no open record of Y");
+    end else begin
+      aw_feed_pkg::aw_aside_rec r = env.tbl.watch.aside.log[open_index];
+      aw_report::measure("aside_open_after_ingress_cycles", r.at - top_edge);
+      if (r.since != since)
+        aw_report::fail("set-aside", $sformatf(
+                        "Y's open record at edge %0d carries %0d ns, its packet at the top of the window came in at %0d ns",
+                        r.at,
+                        r.since,
+                        since
+                        ));
+      wait_record(chan_y, 0, open_index, wait_bound(Z_HELD + Y_SHORT + 2 * HELD), clear_index);
+      if (clear_index < 0) missed("round behind V's and X's walks: no clear record of Y within the bound");
+      else aw_report::measure("aside_decided_wait_cycles", env.tbl.watch.aside.log[clear_index].at - top_edge);
+    end
+
+    // X's and Y's holes above their walks are filled once neither has anything set aside
+    wait_record(chan_x, 0, mark, wait_bound(Z_HELD + Y_SHORT + 2 * HELD), x_clear);
+    if (x_clear < 0) missed("round behind V's and X's walks: no clear record of X");
+    for (int k = HELD + 1; k < X_AHEAD; k++) env.src.resend(chan_x, lost_x + k, none, 0, 1);
+    for (bit [63:0] q = lost_y + Y_SHORT + 1; q < top; q++) env.src.resend(chan_y, q, none, 1, 0);
+    wait_lines();
+    cycles(1000);
+  endtask
+
+  // X walks first and Y's walk queues behind it, so Y's packets at E and E + 1 wait for Y's own walk to
+  // start. Once Y's clear record is seen, Y's next packet, a window ahead of the walk, is set aside again
+  // before the clear takes effect. Y's walked hole stays open meanwhile, so the orders at the clear's
+  // edge are STALE with or without the void.
+  task void_round();
+    aw_park_probe p;
+    bit [63:0] lost_x;
+    bit [63:0] lost_y;
+    bit [63:0] ahead = 0;
+    longint at;
+    int mark = env.tbl.watch.aside.log.size();
+    int open_index;
+    int clear_index;
+    int reopen_index = -1;
+    int last_clear;
+
+    lost_x = env.src.send(chan_x, none, 0, 0);
+    lost_y = env.src.send(chan_y, none, 0, 0);
+    for (int k = 0; k < HELD; k++) begin
+      void'(env.src.send(chan_x, none, 1, 0));
+      void'(env.src.send(chan_y, none, 1, 0));
+    end
+    wait_lines();
+    cycles(40);
+    env.src.resend(chan_x, lost_x, none, 0, 1);
+    env.src.resend(chan_y, lost_y, none, 0, 1);
+    wait_lines();
+    void'(env.src.send(chan_y, none, 1, 0));
+    void'(env.src.send(chan_y, none, 1, 0));
+    wait_lines();
+
+    wait_record(chan_y, 1, mark, 2000, open_index);
+    if (open_index < 0) begin
+      missed("void round: no open record of Y");
+    end else begin
+      wait_record(chan_y, 0, open_index, wait_bound(2 * HELD), clear_index);
+      if (clear_index < 0) begin
+        missed("void round: no clear record of Y within the bound");
+      end else begin
+        at = env.tbl.watch.aside.log[clear_index].at;
+        env.src.seq[chan_y] = lost_y + Y_VOID_AHEAD;
+        ahead = env.src.send(chan_y, none, 1, 0);
+        p = new();
+        p.inst = fast_inst();
+        p.sample = at + aw_feed_pkg::AW_ASIDE_CLEAR_DELAY;
+        p.expected = AW_STALE;
+        p.what = "void_fast_cycle_at";
+        probes.push_back(p);
+        fork
+          order_sampled_at(p.inst, p.sample);
+        join_none
+        wait_record(chan_y, 1, clear_index, 300, reopen_index);
+        if (reopen_index < 0) begin
+          missed("void round: Y set nothing aside within 300 cycles of its clear record");
+        end else begin
+          longint after = env.tbl.watch.aside.log[reopen_index].at - at;
+          aw_report::measure("void_open_after_clear_cycles", after);
+          if (after > aw_feed_pkg::AW_ASIDE_CLEAR_DELAY + aw_feed_pkg::AW_ASIDE_OPEN_LEAD)
+            missed($sformatf("void round: Y's open record came %0d cycles after its clear, too late to void it",
+                             after));
+          wait_record(chan_y, 0, reopen_index, wait_bound(2 * HELD), last_clear);
+          if (last_clear < 0) missed("void round: no clear record of Y after the void");
+        end
+      end
+    end
+
+    // feed B fills the hole below Y's packet above its walk
+    if (ahead != 0)
+      for (bit [63:0] q = lost_y + HELD + 3; q < ahead; q++) env.src.resend(chan_y, q, none, 0, 1);
+    wait_lines();
+    cycles(1000);
+  endtask
+
+  // the decided order with decision point d, null when there is none
+  function aw_order_rec order_at(longint d);
+    for (int k = env.decided.size() - 1; k >= 0; k--) if (env.decided[k].e0 + 12 == d) return env.decided[k];
+    return null;
+  endfunction
+
+  // Empty when the set-aside time decided the order sampled at p.sample: the model counted Y as set aside
+  // with p.since, took that as the open time, and held no older hole, while the hole that Y's set-aside
+  // packet reveals reached the watchdog only after the sample point.
+  function string aside_decided(aw_park_probe p);
+    aw_order_rec o = order_at(p.sample + 8);
+    longint seen = env.tbl.watch.aside.event_with_time(chan_y, p.since);
+    if (o == null) return "no order record";
+    if (!env.tbl.watch.aside.counted_since[chan_y].exists(p.sample)) return "the model did not count Y as set aside";
+    if (env.tbl.watch.aside.counted_since[chan_y][p.sample] != p.since)
+      return $sformatf("the model counted Y as set aside from %0d ns", env.tbl.watch.aside.counted_since[chan_y][p.sample]);
+    if (o.gap_age < 0 || o.t4 - o.gap_age != p.since) return "the model's open time is not the set-aside time";
+    if (o.hole_any && o.hole_time < p.since) return $sformatf("the model held a hole of Y from %0d ns", o.hole_time);
+    if (seen < 0) return "no hole event of Y carries the set-aside time";
+    if (seen <= p.sample) return $sformatf("the hole event with the set-aside time came at edge %0d", seen);
+    return "";
+  endfunction
+
   task check_probes();
     foreach (probes[i]) begin
       aw_park_probe p = probes[i];
@@ -287,7 +488,15 @@ class aw_test_park_stale extends aw_test_park_base;
         missed($sformatf("%s: no single-outcome order sampled at edge %0d", p.what, p.sample));
         continue;
       end
-      if (p.sample <= p.hidden_until) begin
+      if (p.by_aside) begin
+        string why = aside_decided(p);
+        if (p.sample <= p.hidden_until)
+          aw_report::fail("park", $sformatf("%s: Y's walked hole was open until edge %0d, after the sample point %0d",
+                                            p.what, p.hidden_until, p.sample));
+        else if (why != "") aw_report::fail("park", $sformatf("%s: not decided by the set-aside time, %s", p.what, why));
+        else if (p.inst == fast_inst()) by_aside_fast++;
+        else by_aside_slow++;
+      end else if (p.sample <= p.hidden_until) begin
         hidden++;
         continue;
       end
@@ -316,6 +525,8 @@ class aw_test_park_stale extends aw_test_park_base;
 
     for (int r = 0; r < 6; r++) behind_other_walk(r % 3 - 1, r >= 3);
     for (int r = 0; r < 3; r++) behind_own_walk(r - 1);
+    for (int r = 0; r < 3; r++) behind_walks_decided(r - 1);
+    void_round();
     check_probes();
 
     foreach (hits[w]) aw_report::measure(w, hits[w]);
@@ -326,9 +537,16 @@ class aw_test_park_stale extends aw_test_park_base;
     aw_report::measure("aside_opens_all", env.tbl.watch.aside.opens.sum());
     aw_report::measure("park_not_reached", not_reached);
     aw_report::measure("aside_rises_hidden", hidden);
-    if (env.tbl.watch.aside.opens[chan_y] < 6)
+    aw_report::measure("aside_decided_fast", by_aside_fast);
+    aw_report::measure("aside_decided_slow", by_aside_slow);
+    aw_report::measure("park_stale_cycles", env.now);
+    if (env.tbl.watch.aside.opens[chan_y] < 13)
       aw_report::fail("coverage", $sformatf("%0d open records of Y, at least one per round expected",
                                             env.tbl.watch.aside.opens[chan_y]));
+    if (by_aside_fast < 3 || by_aside_slow < 3)
+      aw_report::fail("coverage", $sformatf("%0d orders of class 0 and %0d of class 7 decided by the set-aside time, 3 of each expected",
+                                            by_aside_fast, by_aside_slow));
+    if (env.tbl.watch.aside.voided[chan_y] < 1) aw_report::fail("coverage", "no clear record of Y was voided");
   endtask
 endclass
 
@@ -463,3 +681,4 @@ class aw_test_park_full extends aw_test_park_base;
                                          env.tbl.watch.aside.full_hits));
   endtask
 endclass
+
