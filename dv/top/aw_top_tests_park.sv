@@ -363,7 +363,7 @@ class aw_test_park_stale extends aw_test_park_base;
       aw_report::measure("aside_open_after_ingress_cycles", r.at - top_edge);
       if (r.since != since)
         aw_report::fail("set-aside", $sformatf(
-                        "Y's open record at edge %0d carries %0d ns, its packet at the top of the window came in at %0d ns",
+                        "Y's open record at edge %0d carries %0d ns, its packet at the window's top came in at %0d ns",
                         r.at,
                         r.since,
                         since
@@ -470,7 +470,8 @@ class aw_test_park_stale extends aw_test_park_base;
     if (o == null) return "no order record";
     if (!env.tbl.watch.aside.counted_since[chan_y].exists(p.sample)) return "the model did not count Y as set aside";
     if (env.tbl.watch.aside.counted_since[chan_y][p.sample] != p.since)
-      return $sformatf("the model counted Y as set aside from %0d ns", env.tbl.watch.aside.counted_since[chan_y][p.sample]);
+      return $sformatf("the model counted Y as set aside from %0d ns",
+                       env.tbl.watch.aside.counted_since[chan_y][p.sample]);
     if (o.gap_age < 0 || o.t4 - o.gap_age != p.since) return "the model's open time is not the set-aside time";
     if (o.hole_any && o.hole_time < p.since) return $sformatf("the model held a hole of Y from %0d ns", o.hole_time);
     if (seen < 0) return "no hole event of Y carries the set-aside time";
@@ -493,7 +494,8 @@ class aw_test_park_stale extends aw_test_park_base;
         if (p.sample <= p.hidden_until)
           aw_report::fail("park", $sformatf("%s: Y's walked hole was open until edge %0d, after the sample point %0d",
                                             p.what, p.hidden_until, p.sample));
-        else if (why != "") aw_report::fail("park", $sformatf("%s: not decided by the set-aside time, %s", p.what, why));
+        else if (why != "")
+          aw_report::fail("park", $sformatf("%s: not decided by the set-aside time, %s", p.what, why));
         else if (p.inst == fast_inst()) by_aside_fast++;
         else by_aside_slow++;
       end else if (p.sample <= p.hidden_until) begin
@@ -544,8 +546,11 @@ class aw_test_park_stale extends aw_test_park_base;
       aw_report::fail("coverage", $sformatf("%0d open records of Y, at least one per round expected",
                                             env.tbl.watch.aside.opens[chan_y]));
     if (by_aside_fast < 3 || by_aside_slow < 3)
-      aw_report::fail("coverage", $sformatf("%0d orders of class 0 and %0d of class 7 decided by the set-aside time, 3 of each expected",
-                                            by_aside_fast, by_aside_slow));
+      aw_report::fail("coverage", $sformatf(
+                      "%0d orders of class 0 and %0d of class 7 decided by the set-aside time, 3 of each expected",
+                      by_aside_fast,
+                      by_aside_slow
+                      ));
     if (env.tbl.watch.aside.voided[chan_y] < 1) aw_report::fail("coverage", "no clear record of Y was voided");
   endtask
 endclass
