@@ -1348,3 +1348,175 @@ class aw_feed_seq_model;
     return 1;
   endfunction
 endclass
+
+// set-aside records on the watchdog's hole event input (codes 6 and 7 of seq_hole_code)
+localparam bit [2:0] AW_HEV_ASIDE_OPEN = 3'd6;
+localparam bit [2:0] AW_HEV_ASIDE_CLEAR = 3'd7;
+// An open record presented at edge R counts from sample point R - AW_ASIDE_OPEN_LEAD, and a clear
+// record ends the count at sample point R + AW_ASIDE_CLEAR_DELAY. An open record up to
+// R + AW_ASIDE_CLEAR_DELAY + AW_ASIDE_OPEN_LEAD voids that clear.
+localparam int AW_ASIDE_OPEN_LEAD = 2;
+localparam int AW_ASIDE_CLEAR_DELAY = 256;
+
+class aw_aside_rec;
+  longint at;
+  bit [2:0] code;
+  bit open;
+  int chan;
+  longint unsigned since;
+endclass
+
+// one stretch in which a channel counts as set aside
+class aw_aside_span;
+  longint open_at;
+  longint clear_at = -1;
+  longint unsigned since;
+endclass
+
+// Set-aside time of every channel as the watchdog counts it, taken from the records. A sample point
+// depends on records presented up to AW_ASIDE_OPEN_LEAD edges after it, so the queries must come
+// at least that late and in increasing sample order.
+class aw_aside_watch;
+  aw_aside_rec pending[$];
+  aw_aside_span spans[AW_FEED_CHANNELS][$];
+  aw_aside_rec log[$];
+  // hole, resync and claim events of the same nets, and the set-aside time that each sample point
+  // counted, kept while logging
+  aw_aside_rec others[$];
+  longint unsigned counted_since[AW_FEED_CHANNELS][longint];
+  bit logging;
+  bit last_open[AW_FEED_CHANNELS];
+  int opens[AW_FEED_CHANNELS];
+  int clears[AW_FEED_CHANNELS];
+  int voided[AW_FEED_CHANNELS];
+  // sample points that counted a channel as set aside
+  int counted[AW_FEED_CHANNELS];
+  longint applied_to = -1;
+  string faults[$];
+
+  // The store's limit is not followed. Frames that pass a receiver while their channel counts as set
+  // aside bound its entries from above, and a run whose bound passes the store's size is outside the
+  // model unless the test expects it.
+  int store_entries;
+  bit full_expected;
+  int full_hits;
+  int bound_max;
+  int entries_bound[AW_FEED_CHANNELS];
+  bit aside_now[AW_FEED_CHANNELS];
+  longint unsigned recent[AW_FEED_CHANNELS][$];
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    pending.delete();
+    log.delete();
+    others.delete();
+    faults.delete();
+    applied_to = -1;
+    foreach (spans[c]) begin
+      spans[c].delete();
+      last_open[c] = 0;
+      opens[c] = 0;
+      clears[c] = 0;
+      voided[c] = 0;
+      counted[c] = 0;
+      counted_since[c].delete();
+      entries_bound[c] = 0;
+      aside_now[c] = 0;
+      recent[c].delete();
+    end
+    full_hits = 0;
+    bound_max = 0;
+  endfunction
+
+  // a frame of channel ch with the given ingress time passed a receiver
+  function void frame(int ch, longint unsigned ingress);
+    int total = 0;
+    recent[ch].push_back(ingress);
+    if (recent[ch].size() > 16) void'(recent[ch].pop_front());
+    if (!aside_now[ch]) return;
+    entries_bound[ch]++;
+    foreach (entries_bound[c]) total += entries_bound[c];
+    if (total > bound_max) bound_max = total;
+    if (store_entries == 0 || total <= store_entries) return;
+    full_hits++;
+    if (!full_expected)
+      faults.push_back($sformatf("channel %0d: %0d descriptors may stand in the set-aside store of %0d entries", ch,
+                                 total, store_entries));
+  endfunction
+
+  // a record presented in the cycle ending at edge 'at'; other codes are only logged, and are left to
+  // the hole model
+  function void record(longint at, bit [2:0] code, int chan, longint unsigned since);
+    aw_aside_rec r;
+    r = new();
+    r.at = at;
+    r.code = code;
+    if (code != AW_HEV_ASIDE_OPEN && code != AW_HEV_ASIDE_CLEAR) begin
+      r.chan = chan;
+      r.since = since;
+      if (logging) others.push_back(r);
+      return;
+    end
+    r.open = code == AW_HEV_ASIDE_OPEN;
+    r.chan = chan;
+    r.since = since;
+    if (r.open == last_open[chan])
+      faults.push_back($sformatf("channel %0d: %s record at edge %0d follows another one", chan,
+                                 r.open ? "open" : "clear", at));
+    else if (at - AW_ASIDE_OPEN_LEAD <= applied_to)
+      faults.push_back($sformatf("channel %0d: record at edge %0d after sample point %0d was decided", chan, at,
+                                 applied_to));
+    last_open[chan] = r.open;
+    aside_now[chan] = r.open;
+    entries_bound[chan] = 0;
+    if (r.open) foreach (recent[chan][i]) if (recent[chan][i] >= since) entries_bound[chan]++;
+    if (r.open) opens[chan]++;
+    else clears[chan]++;
+    pending.push_back(r);
+    if (logging) log.push_back(r);
+  endfunction
+
+  function void apply(aw_aside_rec r);
+    aw_aside_span last;
+    if (spans[r.chan].size() != 0) last = spans[r.chan][$];
+    if (r.open) begin
+      if (last != null && last.clear_at < 0) return;
+      if (last != null && r.at <= last.clear_at + AW_ASIDE_CLEAR_DELAY + AW_ASIDE_OPEN_LEAD) begin
+        last.clear_at = -1;
+        voided[r.chan]++;
+        return;
+      end
+      last = new();
+      last.open_at = r.at;
+      last.since = r.since;
+      spans[r.chan].push_back(last);
+      if (spans[r.chan].size() > 4) void'(spans[r.chan].pop_front());
+    end else if (last != null && last.clear_at < 0) begin
+      last.clear_at = r.at;
+    end
+  endfunction
+
+  // edge of the first logged hole, resync or claim event of channel ch that carries time t, -1 when none
+  function longint event_with_time(int ch, longint unsigned t);
+    foreach (others[i]) if (others[i].chan == ch && others[i].since == t) return others[i].at;
+    return -1;
+  endfunction
+
+  // 1 when channel ch counts as set aside at sample point s, with its time in since
+  function bit counts(int ch, longint s, output longint unsigned since);
+    aw_aside_span last;
+    since = 0;
+    while (pending.size() != 0 && pending[0].at <= s + AW_ASIDE_OPEN_LEAD) apply(pending.pop_front());
+    if (s > applied_to) applied_to = s;
+    if (spans[ch].size() == 0) return 0;
+    last = spans[ch][$];
+    if (last.clear_at >= 0 && s >= last.clear_at + AW_ASIDE_CLEAR_DELAY) return 0;
+    since = last.since;
+    counted[ch]++;
+    if (logging) counted_since[ch][s] = since;
+    return 1;
+  endfunction
+endclass

@@ -10,6 +10,7 @@ class aw_env;
   virtual aw_apb_if apb_vif;
   virtual aw_commit_if cm;
   virtual aw_ctl_if ctl;
+  virtual aw_hole_if hole;
   aw_feed_pkg::aw_feed_env feed_env;
   int unsigned n_inst;
   int unsigned buf_cells;
@@ -110,6 +111,8 @@ class aw_env;
     kill = new(cfg);
     tbl.watch.trace = trace;
     tbl.watch.events = kill.events;
+    // at 1,024 cells or fewer the store holds every cell, so its limit cannot bind
+    tbl.watch.aside.store_entries = (buf_cells > 1024) ? 1024 : 0;
     model = new(cfg, tbl, kill);
     credit = model.credit;
     lines = new(cfg, kill.events);
@@ -238,6 +241,7 @@ class aw_env;
     feed_step();
     lines.step(now);
     commit();
+    hole_step();
     apb_step();
     exe_step();
     order_step();
@@ -288,6 +292,7 @@ class aw_env;
     for (int l = 0; l < 3; l++) begin
       if (!feed_mon[l].sample(cfg, chan, seq, session, msgs)) continue;
       lines.frame(l, now);
+      tbl.watch.aside.frame(chan, aw_time::ptp(now));
       if (l < 2) tbl.watch.line_pass(chan, now);
       if (own_lines) begin
         if (l == 2) tbl.watch.fill_in(chan, seq, session, now);
@@ -316,6 +321,12 @@ class aw_env;
       write_edges[r.inst].push_back(now);
       if (write_edges[r.inst].size() > 8) void'(write_edges[r.inst].pop_front());
     end
+  endfunction
+
+  function void hole_step();
+    if (hole == null || hole.valid !== 1'b1) return;
+    tbl.watch.aside.record(now, hole.code, hole.chan, hole.stamp);
+    while (tbl.watch.aside.faults.size() != 0) aw_report::fail("set-aside", tbl.watch.aside.faults.pop_front());
   endfunction
 
   function void apb_step();
