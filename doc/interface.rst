@@ -362,49 +362,81 @@ with sequence ``S`` and the channel's session is classified against ``E``:
    * - other session
      - session change: dropped, counted and recorded as the line's session claim
 
-Each feed line holds a jump claim and a session claim per channel, kept apart: a forward jump is checked against and
-recorded in the jump claims only, and a session change in the session claims only, so that a forged jump of the old
-session never replaces a line's session claim. A jump claim is confirmed when the other feed line presents a packet
-of the same channel and session that is also beyond the window and within 1,024 of the claim. A session claim is
-confirmed when the other feed line presents a packet of the claimed session within 1,024 of the claim, wherever that
-packet lies against ``E``, so a new session that restarts at a low sequence can be confirmed. Because the resync
-point is the lower of the two sequences, both kinds of confirmation also need that lower one to come from a line
-that is level with ``E``: a line is level when its highest packet of the current session since the channel's last
-resync is at least ``E - 1``, or when it has delivered none. A packet below the claim confirms only when its own
-line is level, and a claim that was made while its line was not level is confirmed only by a packet below it. A line
-that lags still delivers the old stream and is not level, so a lone forged packet on it cannot pull the resync point
-down to a range that no line will deliver. The claiming line that lost the first packets of the change is still
-confirmed from below by the other line's first packet once that line has caught up. When the confirming packet's own line
-holds a lower claim of the same kind and session and has delivered every sequence from that claim up to the
-packet, the resync point is that lower claim. This covers a loss on both lines next to a jump or session change, where the
-confirming line made its claim while it was not level and the other line lost that claim's first packets. A
-lone forged packet sets the point only when it lies exactly one below the line's next genuine packet. When the other line is down, the
-claim is accepted after the claiming line has delivered 16 consecutive successors of it. A claim that nothing
-contradicts is accepted at the claiming line's first later packet that arrives after the line timeout and is the
-successor of that line's previous packet of the claim. A later packet that is no such successor accepts nothing, so
-that a forged packet far above the claim cannot be the accepting one and move ``E`` up to itself. Until then the
-channel counts as having a gap open since the ingress time of the oldest claim still standing, which is the one made
-first. A line's claims are contradicted and cleared, both at once, only by a packet of the current session below
+Each feed line holds a jump claim and a session claim per channel. A forward jump is checked against and recorded
+in the jump claims only, and a session change in the session claims only, so a forged jump of the old session
+never replaces a line's session claim. A claim is made by the first such packet of its line and keeps that
+packet's sequence and ingress time. Later packets of the same kind and session on that line never move it, up or
+down. A packet of another session replaces it.
+
+With each claim the arbiter records whether its line was level with ``E`` when the claim was made, and the claim's
+run. A line is level when its highest packet of the current session since the channel's last resync is at least
+``E - 1``, or when it has delivered none since then. The run is the range of sequences from the claim upward that
+the claiming line has delivered without a gap. It grows only by the sequence just above it, so a lower packet or
+one beyond a gap leaves it unchanged. A run longer than 2,047 sequences counts as 2,047, so a confirmation through
+a run never makes a hole larger than 4,096 packets.
+
+A packet of the other feed line confirms the claim when it is of the same kind (a forward jump for a jump claim,
+a packet of the claimed session for a session claim), lies at or above the claimed sequence and less than 1,024
+above it, and one of the following holds:
+
+- it carries the claimed sequence itself;
+- the claim was made while its line was level, and the confirming line holds no claim of the same kind and
+  session above the claimed sequence;
+- the confirming line holds a claim of the same kind and session below the claimed sequence, made while that line
+  was not level, whose run reaches the claimed sequence.
+
+The channel then resyncs at the claimed sequence, or in the third case at the confirming line's own lower claim.
+A packet below the other line's claim never confirms it. It is dropped and counted, and it makes or extends its
+own line's claim. A lone packet of one line therefore never sets the resync point below a claim of the other line.
+The point goes below such a claim only to a sequence that both lines delivered, or to the start of a claim whose
+run reaches it. The third case covers a loss on both lines next to a jump or session change, in which the
+confirming line lost the last packets of the old stream, so its claim was made while it was not level, and the
+other line lost the first packets of the new one. A claim that no packet can confirm under these rules is accepted
+by ageing (see below).
+
+This rule has two costs, and both are accepted:
+
+- When a line lost the first packets of a new session or of a jump and has claimed above them, and the other line
+  delivers them afterwards while level, those packets are dropped as claim packets and the channel resyncs at the
+  first line's claim. They are neither applied nor requested. The instruments that only they updated stay stale after the
+  resync until a quote or snapshot restores them.
+- A claim whose first packet was forged below the true start sets the resync point at a sequence that no line
+  will deliver. This happens when the forged packet is on a level line and the other line confirms it from above,
+  or when it lies exactly one below the first genuine packet of a line that is not level, so that the run reaches
+  the other line's claim. The forged packet itself is never applied. Its sequence is requested and never
+  answered, and the channel resyncs when the gap's retries run out, within ``GAP_TIMER + 1 µs + 4 x
+  RETRY_TIMER`` of the hole's reveal (1.021 ms at the defaults) while ``m_rtx`` takes requests. The packets
+  queued behind that gap are dropped by the resync, and their instruments stay stale as above.
+
+A claim is also accepted without the other line. When the other line is down, the claim is accepted at the
+claiming line's 16th consecutive successor, where a successor lies one above that line's previous packet of the
+claim. A claim that nothing contradicts is accepted at the claiming line's first successor that arrives after
+the line timeout, counted from the claim's ingress time. In both cases the accepting packet must not lie below
+the claim, and the channel resyncs at the claim. A forged packet far above the claim breaks the succession for
+one packet and cannot be the accepting one, and a forged pair below the claim accepts nothing. Note that a forged
+packet that lies exactly at the claiming line's next sequence can still accept an aged claim, and it is then
+applied like a packet of a line that carries the channel alone. Until a claim is accepted or cleared the channel
+counts as having a gap open since the ingress time of the oldest claim still standing, which is the one made
+first.
+
+A line's claims are contradicted and cleared, both at once, only by a packet of the current session below
 ``E + 1024`` that the claiming line itself delivers and whose sequence is above every earlier such packet of that
 line since the channel's last resync. Packets of the other line never clear it, so a line that lags by up to the
 skew keeps delivering the old stream without hiding the change. A forged claim on the lagging line is cleared by
 that line's next genuine packet, even though that packet lies below ``E``. A replayed old packet lies below the
 line's highest sequence and clears nothing, so replays cannot keep a claim from ageing.
 
-An accepted jump resyncs the channel to the claimed sequence, or to the accepting packet's sequence when that is
-lower: the epoch advances, the held packets are dropped, the accepting packet is applied, and the dropped claim
-packets are recovered like any other missing packets. The sequences from the claim up to the accepting packet then
-form a hole revealed at the accepting packet's ingress time, which is filled or declared by the rules of Holes and
-gaps. Only when the accepting packet lies at or beyond the claimed sequence plus 1024 is that hole declared at
-once, so that the accepting packet can be applied (or the channel resyncs again, cause 2, when the hole exceeds
-4,096 packets). An accepted session claim resyncs the channel to the new session with ``E`` at the claim's
-sequence, which is that of the first packet the claiming line delivered in the new session, or at the accepting
-packet's when that is lower. A later, lower packet of the claiming line does not move the claim down. The claim
-packets that were dropped and every other new-session packet that either line delivered are then applied, or
-requested and recovered, like those of an accepted jump. Every hole record of the old session is removed, a gap of
-the old session still being recovered is cancelled, and a later retransmission of the old session is dropped and
-counted. A single forged packet therefore changes nothing but a counter. If every live feed line delivers only
-packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
+An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and the
+accepting packet is judged again in the new epoch. The claim packets that were dropped are recovered like any other
+missing packets. The sequences from the resync point up to the accepting packet form a hole revealed at the
+accepting packet's ingress time, which is filled or declared by the rules of Holes and gaps. Only when the
+accepting packet lies at or beyond the resync point plus 1024 is that hole declared at once, so that the accepting
+packet can be applied (or the channel resyncs again, cause 2, when the hole exceeds 4,096 packets). An accepted
+session claim resyncs the channel to the new session in the same way. The claim packets that were dropped and
+every other new-session packet that either line delivered at or above the resync point are then applied, or
+requested and recovered. Every hole record of the old session is removed, a gap of the old session still being
+recovered is cancelled, and a later retransmission of the old session is dropped and counted. If every live feed
+line delivers only packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
 
 Every resync of the arbiter clears the jump claims of both lines. It clears the session claims only when it
 changes the session, which is at an accepted session claim. An accepted jump, a 33rd hole record, a claim range
@@ -474,7 +506,7 @@ Later packets carry the new epoch. What happens to ``E`` and the held packets de
      - the revealing packet's sequence
      - dropped
    * - accepted jump or session claim
-     - the claimed sequence, or the accepting packet's when that is lower
+     - the resync point of the claim (see Feed sequencing)
      - dropped
    * - lines below ``E``
      - the lowest sequence delivered below ``E``
