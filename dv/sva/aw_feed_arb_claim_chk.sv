@@ -59,17 +59,23 @@ module aw_feed_arb_claim_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (clear && keep_sess) |=> ((cv_sess_a == $past(cv_sess_a)) && (cv_sess_b == $past(cv_sess_b))));
 
-  // a confirmation resyncs at or below both the other line's claim and the
-  // accepting packet, and below the other claim only at the packet or at the
-  // own line's chained claim
+  // a confirming packet lies at or above the other line's claim, and the
+  // channel resyncs at that claim or at the own line's lower claim
+  a_confirm_from_above :
+  assert property (@(posedge clk) disable iff (!rst_n) confirm |-> (pkt_seq >= other_seq));
+
   a_confirm_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-      confirm |-> ((accept_seq <= other_seq) && (accept_seq <= pkt_seq) &&
-      ((accept_seq == other_seq) || (accept_seq == pkt_seq) || (chain_low && (accept_seq == own_seq)))));
+      confirm |-> ((accept_seq == other_seq) || (chain_low && (accept_seq == own_seq))));
 
-  // a chained claim lies below its next successor
+  // a chained claim lies below the other line's claim
   a_chain_below :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq < pkt_seq));
+  assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq < other_seq));
+
+  // no acceptance resyncs above its accepting packet, so that packet is
+  // never dropped as a duplicate
+  a_accept_not_above :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> (accept_seq <= pkt_seq));
 
   // the watchdog hears a clear only when no claim is left standing, and an
   // open names exactly one claim left as the oldest

@@ -26,8 +26,25 @@ module aw_feed_arb_judge_chk (
     input logic slot_free_s2,
     input logic decl_made,
     input logic rec_decl_taken,
-    input logic [5:0] decl_pend
+    input logic [5:0] decl_pend,
+    input logic aged_s2,
+    input logic op1_en,
+    input logic [3:0] op1_code,
+    input logic upd_hp
 );
+
+  `include "aw_defs.vh"
+
+  // the packet that accepted its own line's claim is never applied or held,
+  // and leaves HP below it so that the next packet reveals it
+  a_aged_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (v_s2 && !decl_s2 && aged_s2 && op1_en) |->
+      ((op1_code != AW_LOP_APPLY) && (op1_code != AW_LOP_HOLD)));
+
+  a_aged_hp_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (v_s2 && !decl_s2 && aged_s2 && head_take) |-> !upd_hp);
 
   // slots are judged on odd cycles
   a_take_parity :

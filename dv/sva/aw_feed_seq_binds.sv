@@ -102,7 +102,11 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .slot_free_s2(slot_free_q),
     .decl_made(decl_made),
     .rec_decl_taken(rec_decl_taken),
-    .decl_pend(decl_pend_q)
+    .decl_pend(decl_pend_q),
+    .aged_s2(aged_s2),
+    .op1_en(op1_en),
+    .op1_code(op1_code),
+    .upd_hp(upd_hp)
 );
 
 bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (

@@ -18,6 +18,7 @@ module aw_feed_arb_act #(
     input wire walk_s2,
     input wire owed_s2,
     input wire accepted_s2,
+    input wire aged_s2,
     input wire slot_free_s2,
     input wire [10:0] r_s2,
     input wire [32:0] de_lo_s2,
@@ -40,6 +41,7 @@ module aw_feed_arb_act #(
     input wire h_split,
     input wire h_full,
     input wire c_accept,
+    input wire c_accept_own,
     input wire [63:0] c_accept_seq,
     input wire [31:0] c_accept_sess,
     input wire c_below_fire,
@@ -49,6 +51,7 @@ module aw_feed_arb_act #(
     output wire park,
     output wire acted,
     output wire accepted_set,
+    output wire aged_next,
     output reg [2:0] verdict,
     output reg ev_en,
     output reg [3:0] op1_code,
@@ -407,7 +410,12 @@ module aw_feed_arb_act #(
         end else begin
           contra = 1'b1;
           above_pkt = 1'b1;
-          if (eq_e_s2) begin
+          if (aged_s2) begin
+            // the packet that accepted a claim of its own line is dropped, and
+            // the next packet reveals its sequence with the claim's, so it is
+            // recovered rather than taken from a line that carries it alone
+            verdict = AW_VERDICT_DUP;
+          end else if (eq_e_s2) begin
             verdict = AW_VERDICT_APPLY;
             upd_e   = 1'b1;
             upd_r   = 1'b1;
@@ -464,5 +472,10 @@ module aw_feed_arb_act #(
   assign park = stall && !(v_s2 && h_loading && synced_s2);
   assign acted = (act != ACT_NONE);
   assign accepted_set = (act == ACT_RESYNC) && (rsy_cause == AW_RSY_CLAIM);
+
+  // a claim accepted by its own line marks its accepting packet for dropping,
+  // and the mark rides over the declaration or resync of a far packet
+  assign aged_next = (accepted_set && c_accept_own) ||
+      (aged_s2 && ((act == ACT_DECLARE) || ((act == ACT_RESYNC) && (rsy_cause == AW_RSY_GAP_LARGE))));
 
 endmodule

@@ -22,6 +22,7 @@ module aw_feed_arb_claim (
     input wire clear_s2,
     input wire keep_sess_s2,
     output wire accept_s2,
+    output wire accept_own_s2,
     output wire [63:0] accept_seq_s2,
     output wire [31:0] accept_sess_s2,
     output wire below_fire_s2,
@@ -36,6 +37,9 @@ module aw_feed_arb_claim (
 
   localparam integer NC = AW_N_CHAN;
   localparam integer CW = AW_CLAIM_CNT_W;
+  localparam integer RUNW = AW_CLAIM_RUN_W;
+  localparam [RUNW-1:0] RUN_ONE = {{(RUNW - 1) {1'b0}}, 1'b1};
+  localparam [RUNW-1:0] RUN_MAX = {RUNW{1'b1}};
   localparam integer NK = AW_CLAIM_SLOTS;
   localparam integer SUCC_LAST_INT = AW_JUMP_SUCC - 1;
   localparam [CW-1:0] SUCC_LAST = SUCC_LAST_INT[CW-1:0];
@@ -56,9 +60,9 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_q[0:NK-1][0:NC-1];
   reg [NC-1:0] clevel_q[0:NK-1];
 
-  // the claiming line has delivered every sequence from the claim up to its
-  // latest packet of the claim
-  reg [NC-1:0] cchain_q[0:NK-1];
+  // length of the run from the claim that the claiming line has delivered
+  // without a gap, so the run ends one below claim + length
+  reg [RUNW-1:0] crun_q[0:NK-1][0:NC-1];
 
   // order in which the standing claims were made: bit y * NK + x is set when
   // slot y was made before slot x
@@ -79,6 +83,7 @@ module aw_feed_arb_claim (
   reg [AW_TIME_W-1:0] ctime_s1[0:NK-1];
   reg [AW_SEQ_W-1:0] cnext_s1[0:NK-1];
   reg [CW-1:0] ccnt_s1[0:NK-1];
+  reg [RUNW-1:0] crun_s1[0:NK-1];
   reg [AW_SEQ_W-1:0] lseq_s1[0:1];
   reg [AW_TIME_W-1:0] btime_s1;
   reg [AW_SEQ_W-1:0] blow_s1;
@@ -94,6 +99,7 @@ module aw_feed_arb_claim (
       ctime_s1[q] = {AW_TIME_W{1'b0}};
       cnext_s1[q] = {AW_SEQ_W{1'b0}};
       ccnt_s1[q]  = {CW{1'b0}};
+      crun_s1[q]  = {RUNW{1'b0}};
     end
     lseq_s1[0] = {AW_SEQ_W{1'b0}};
     lseq_s1[1] = {AW_SEQ_W{1'b0}};
@@ -104,6 +110,7 @@ module aw_feed_arb_claim (
         ctime_s1[q] = ctime_s1[q] | (ctime_q[q][i] & {AW_TIME_W{sel_s1[i]}});
         cnext_s1[q] = cnext_s1[q] | (cnext_q[q][i] & {AW_SEQ_W{sel_s1[i]}});
         ccnt_s1[q]  = ccnt_s1[q] | (ccnt_q[q][i] & {CW{sel_s1[i]}});
+        crun_s1[q]  = crun_s1[q] | (crun_q[q][i] & {RUNW{sel_s1[i]}});
       end
       lseq_s1[0] = lseq_s1[0] | (lseq_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
       lseq_s1[1] = lseq_s1[1] | (lseq_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
@@ -125,9 +132,11 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_s2[0:NK-1];
   reg [AW_TIME_W-1:0] ctime_s2[0:NK-1];
   reg [NK-1:0] clevel_s2;
-  reg [NK-1:0] cchain_s2;
+  reg [RUNW-1:0] crun_s2[0:NK-1];
   reg [32:0] dab_lo_s2[0:1];
   reg [32:0] dab_hi_s2[0:1];
+  reg [32:0] dba_lo_s2[0:1];
+  reg [32:0] dba_hi_s2[0:1];
   reg [NK*NK-1:0] older_s2;
   reg [1:0] lv_s2;
   reg [32:0] dlast_lo_s2[0:1];
@@ -162,12 +171,14 @@ module aw_feed_arb_claim (
       ccnt_s2[q] <= ccnt_s1[q];
       ctime_s2[q] <= ctime_s1[q];
       clevel_s2[q] <= |(clevel_q[q] & sel_s1);
-      cchain_s2[q] <= |(cchain_q[q] & sel_s1);
+      crun_s2[q] <= crun_s1[q];
     end
-    // feed A's claim less feed B's, per kind
+    // feed A's claim less feed B's and the reverse, per kind
     for (i = 0; i < 2; i = i + 1) begin
       dab_lo_s2[i] <= sub_fast(cseq_s1[2*i][31:0], cseq_s1[2*i+1][31:0]);
       dab_hi_s2[i] <= sub_fast(cseq_s1[2*i][63:32], cseq_s1[2*i+1][63:32]);
+      dba_lo_s2[i] <= sub_fast(cseq_s1[2*i+1][31:0], cseq_s1[2*i][31:0]);
+      dba_hi_s2[i] <= sub_fast(cseq_s1[2*i+1][63:32], cseq_s1[2*i][63:32]);
     end
     for (i = 0; i < 2; i = i + 1) begin
       lv_s2[i] <= |(lv_q[i] & sel_s1);
@@ -189,10 +200,14 @@ module aw_feed_arb_claim (
   wire [NK-1:0] near;
   wire [NK-1:0] late;
   wire [NK-1:0] lower;
+  wire [NK-1:0] same;
+  wire [NK-1:0] extend;
   wire [1:0] above_last;
   wire [1:0] level;
   wire [1:0] a_below;
   wire [1:0] b_below;
+  wire [1:0] a_reach;
+  wire [1:0] b_reach;
   genvar slot;
   genvar line;
   genvar kind;
@@ -209,6 +224,12 @@ module aw_feed_arb_claim (
           (hi_ones && (dseq_lo_s2[slot][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b1}}) &&
           (dseq_lo_s2[slot][AW_WINDOW_W-1:0] != {AW_WINDOW_W{1'b0}}));
       assign lower[slot] = dseq_hi_s2[slot][32] || ((dseq_hi_s2[slot] == 33'd0) && borrow);
+      assign same[slot] = (dseq_hi_s2[slot] == 33'd0) && (dseq_lo_s2[slot] == 33'd0);
+
+      // the packet is the sequence just above the claim's run
+      assign extend[slot] = (dseq_hi_s2[slot] == {32'd0, borrow}) &&
+          (dseq_lo_s2[slot][31:0] == {{(32 - RUNW) {1'b0}}, crun_s2[slot]}) &&
+          (crun_s2[slot] != RUN_MAX);
       assign late[slot] = !(((dtime_hi_s2[slot] == 33'd0) && !dtime_lo_s2[slot][32]) ||
           ((dtime_hi_s2[slot] == 33'd1) && dtime_lo_s2[slot][32])) ||
           (dtime_lo_s2[slot][31:0] > cfg_line_timeout);
@@ -232,6 +253,12 @@ module aw_feed_arb_claim (
       assign hi_zero = (dab_hi_s2[kind] == 33'd0);
       assign a_below[kind] = dab_hi_s2[kind][32] || (hi_zero && dab_lo_s2[kind][32]);
       assign b_below[kind] = !a_below[kind] && !(hi_zero && (dab_lo_s2[kind] == 33'd0));
+
+      // a line's run reaches the other line's higher claim
+      assign a_reach[kind] = (dba_hi_s2[kind] == {32'd0, dba_lo_s2[kind][32]}) &&
+          (dba_lo_s2[kind][31:0] <= {{(32 - RUNW) {1'b0}}, crun_s2[2*kind]});
+      assign b_reach[kind] = (dab_hi_s2[kind] == {32'd0, dab_lo_s2[kind][32]}) &&
+          (dab_lo_s2[kind][31:0] <= {{(32 - RUNW) {1'b0}}, crun_s2[2*kind+1]});
     end
   endgenerate
 
@@ -239,7 +266,13 @@ module aw_feed_arb_claim (
   wire own_line;
   wire [1:0] own;
   wire [1:0] other;
+  wire own_claim;
+  wire own_below;
+  wire own_above;
+  wire own_reach;
+  wire run_low;
   wire confirm;
+  wire chain_low;
   wire succ;
   wire succ_last;
   wire timed_out;
@@ -248,39 +281,31 @@ module aw_feed_arb_claim (
   assign own_line = line_b_s2;
   assign own = {new_sess_s2, own_line};
   assign other = {new_sess_s2, !own_line};
-
-  // The resync point may move below a claim only to a packet of a line that
-  // is level with E. A line that lags still delivers the old stream, so a
-  // lone forged packet on it can neither confirm a claim from below nor make
-  // a claim that the leading line confirms from above.
-  assign confirm = cv_s2[other] && sess_eq_s2[other] && near[other] &&
-      (lower[other] ? level[own_line] : clevel_s2[other]);
-  assign succ = cv_s2[own] && sess_eq_s2[own] && next_eq_s2[own];
-  assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2;
-
-  // ageing accepts only at the next successor of the claiming line's last
-  // packet of the claim, so that a forged packet far above the claim cannot
-  // be the accepting one and move E up to itself
-  assign timed_out = succ && late[own];
-  assign own_accept = succ_last || timed_out;
-
-  // an accepted claim resyncs at the accepting packet when that lies below
-  // the claim, so that the packet is applied
-  wire accept_lower;
-  wire own_below;
-  wire chain_low;
-
-  assign accept_lower = confirm ? lower[other] : lower[own];
-  assign accept_s2 = confirm || own_accept;
-
-  // A confirming packet whose own line made a lower claim of the same kind
-  // and has followed it with successors up to this packet resyncs at that
-  // claim instead. The line lost nothing in between, so the packets that it
-  // alone delivered ahead of the other line's claim are recovered.
+  assign own_claim = cv_s2[own] && sess_eq_s2[own];
   assign own_below = own_line ? b_below[new_sess_s2] : a_below[new_sess_s2];
-  assign chain_low = confirm && succ && cchain_s2[own] && own_below;
-  assign accept_seq_s2 = chain_low ? cseq_s2[own] :
-      (accept_lower ? seq_s2 : (confirm ? cseq_s2[other] : cseq_s2[own]));
+  assign own_above = own_line ? a_below[new_sess_s2] : b_below[new_sess_s2];
+  assign own_reach = own_line ? b_reach[new_sess_s2] : a_reach[new_sess_s2];
+
+  // A packet below the other line's claim never confirms it, so a lone
+  // packet of one line cannot set the resync point below a standing claim.
+  // The point goes below the claim only to the start of the packet's own
+  // claim, when that was made off level and its run reaches the other claim.
+  assign run_low = own_claim && !clevel_s2[own] && own_below && own_reach;
+  assign confirm = cv_s2[other] && sess_eq_s2[other] && near[other] && !lower[other] &&
+      (same[other] || (clevel_s2[other] && !(own_claim && own_above)) || run_low);
+  assign chain_low = confirm && run_low;
+
+  // ageing and the successor count accept only at the next successor of the
+  // claiming line's previous packet of the claim, and never below the claim,
+  // so that a forged packet far above or below it is never the accepting one
+  assign succ = own_claim && next_eq_s2[own];
+  assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2;
+  assign timed_out = succ && late[own];
+  assign own_accept = (succ_last || timed_out) && !lower[own];
+
+  assign accept_s2 = confirm || own_accept;
+  assign accept_own_s2 = own_accept && !confirm;
+  assign accept_seq_s2 = (chain_low || !confirm) ? cseq_s2[own] : cseq_s2[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
 
   // s2: a run of packets below E, and its lowest sequence
@@ -294,10 +319,10 @@ module aw_feed_arb_claim (
   assign below_fire_s2 = bv_s2 && below_late;
   assign below_low_s2 = (bv_s2 && !below_low) ? blow_s2 : seq_s2;
 
-  // updates. A session claim keeps its first packet's sequence and time, and
-  // never moves down to a lower packet, which could be forged. A jump claim
-  // restarts at any packet that is not its successor. Each kind has its own
-  // claim, so a jump of the old session never replaces a session claim.
+  // updates. A claim keeps its first packet's sequence and time, and a later
+  // packet of its kind and session only counts successors and grows the run.
+  // Each kind has its own claim, so a jump of the old session never replaces
+  // a session claim.
   wire claim_upd;
   wire keep_first;
   wire last_upd;
@@ -305,7 +330,7 @@ module aw_feed_arb_claim (
   wire own_clear;
 
   assign claim_upd  = claim_pkt_s2 && !accept_s2;
-  assign keep_first = new_sess_s2 && cv_s2[own] && sess_eq_s2[own];
+  assign keep_first = own_claim;
 
   // a packet of the current session below E + 1024 clears both claims of its
   // own line only when it lies above every earlier one of that line, so
@@ -324,7 +349,7 @@ module aw_feed_arb_claim (
   reg [NK-1:0] first;
   reg [AW_TIME_W-1:0] first_time;
 
-  assign restart = claim_upd && !succ && !keep_first;
+  assign restart = claim_upd && !keep_first;
   assign own_idx = own;
 
   always @(*) begin
@@ -379,7 +404,6 @@ module aw_feed_arb_claim (
       for (q = 0; q < NK; q = q + 1) begin
         cv_q[q] <= {NC{1'b0}};
         clevel_q[q] <= {NC{1'b0}};
-        cchain_q[q] <= {NC{1'b0}};
       end
       for (i = 0; i < NC; i = i + 1) begin
         for (q = 0; q < NK; q = q + 1) begin
@@ -388,6 +412,7 @@ module aw_feed_arb_claim (
           ctime_q[q][i] <= {AW_TIME_W{1'b0}};
           cnext_q[q][i] <= {AW_SEQ_W{1'b0}};
           ccnt_q[q][i]  <= {CW{1'b0}};
+          crun_q[q][i]  <= {RUNW{1'b0}};
         end
         older_q[i] <= {NK * NK{1'b0}};
         lseq_q[0][i] <= {AW_SEQ_W{1'b0}};
@@ -416,18 +441,20 @@ module aw_feed_arb_claim (
       end else if (claim_upd) begin
         cv_q[own][chan_s2] <= 1'b1;
         cnext_q[own][chan_s2] <= seq_next_s2;
-        if (succ) begin
-          if (ccnt_s2[own] != SUCC_LAST) begin
+        if (keep_first) begin
+          if (!succ) begin
+            ccnt_q[own][chan_s2] <= {CW{1'b0}};
+          end else if (ccnt_s2[own] != SUCC_LAST) begin
             ccnt_q[own][chan_s2] <= ccnt_s2[own] + 1'b1;
           end
-        end else if (keep_first) begin
-          ccnt_q[own][chan_s2]   <= {CW{1'b0}};
-          cchain_q[own][chan_s2] <= 1'b0;
+          if (extend[own]) begin
+            crun_q[own][chan_s2] <= crun_s2[own] + RUN_ONE;
+          end
         end else begin
           cseq_q[own][chan_s2]   <= seq_s2;
           csess_q[own][chan_s2]  <= sess_s2;
           clevel_q[own][chan_s2] <= level[own_line];
-          cchain_q[own][chan_s2] <= 1'b1;
+          crun_q[own][chan_s2]   <= RUN_ONE;
           ctime_q[own][chan_s2]  <= time_s2;
           ccnt_q[own][chan_s2]   <= {CW{1'b0}};
           // the restarted claim is the newest

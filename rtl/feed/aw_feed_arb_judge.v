@@ -88,6 +88,7 @@ module aw_feed_arb_judge #(
   reg [NC-1:0] ch_walk;
   reg [NC-1:0] ch_owed;
   reg [NC-1:0] ch_accepted;
+  reg [NC-1:0] ch_aged;
   reg [OW-1:0] ch_mark[0:NC-1];
   reg [AW_FSESS_W-1:0] ch_sess[0:NC-1];
   reg [AW_SEQ_W-1:0] ch_e[0:NC-1];
@@ -186,6 +187,7 @@ module aw_feed_arb_judge #(
   reg walk_s2;
   reg owed_s2;
   reg accepted_s2;
+  reg aged_s2;
   reg other_up_s2;
   reg [RW-1:0] r_s2;
   reg [32:0] de_lo_s2;
@@ -225,6 +227,7 @@ module aw_feed_arb_judge #(
     walk_s2 <= |(ch_walk & sel_s1 & ~(wk_chan_sel &{NC{wk_done}}));
     owed_s2 <= |(ch_owed & sel_s1 & ~(wk_chan_sel &{NC{wk_mark_done}}));
     accepted_s2 <= |(ch_accepted & sel_s1);
+    aged_s2 <= |(ch_aged & sel_s1);
     other_up_s2 <= (head_line == AW_LINE_A) ? line_up[AW_LINE_B] : line_up[AW_LINE_A];
     r_s2 <= r_c_s1 - ((|(wk_chan_sel & sel_s1)) ? wk_r_dec : {RW{1'b0}});
     de_lo_s2 <= sub_fast(s_s1[31:0], e_s1[31:0]);
@@ -305,6 +308,7 @@ module aw_feed_arb_judge #(
 
   // claims and runs below E
   wire c_accept;
+  wire c_accept_own;
   wire [AW_SEQ_W-1:0] c_accept_seq;
   wire [AW_FSESS_W-1:0] c_accept_sess;
   wire c_below_fire;
@@ -343,6 +347,7 @@ module aw_feed_arb_judge #(
       .clear_s2(claim_clear),
       .keep_sess_s2(keep_sess),
       .accept_s2(c_accept),
+      .accept_own_s2(c_accept_own),
       .accept_seq_s2(c_accept_seq),
       .accept_sess_s2(c_accept_sess),
       .below_fire_s2(c_below_fire),
@@ -385,6 +390,7 @@ module aw_feed_arb_judge #(
   wire freed;
   wire acted;
   wire accepted_set;
+  wire aged_next;
   wire [2:0] verdict;
   wire ev_en;
   wire [AW_LOP_W-1:0] op1_code;
@@ -435,6 +441,7 @@ module aw_feed_arb_judge #(
       .walk_s2(walk_s2),
       .owed_s2(owed_s2),
       .accepted_s2(accepted_s2),
+      .aged_s2(aged_s2),
       .slot_free_s2(slot_free_q),
       .r_s2(r_s2),
       .de_lo_s2(de_lo_s2),
@@ -457,6 +464,7 @@ module aw_feed_arb_judge #(
       .h_split(h_split),
       .h_full(h_full),
       .c_accept(c_accept),
+      .c_accept_own(c_accept_own),
       .c_accept_seq(c_accept_seq),
       .c_accept_sess(c_accept_sess),
       .c_below_fire(c_below_fire),
@@ -466,6 +474,7 @@ module aw_feed_arb_judge #(
       .park(park),
       .acted(acted),
       .accepted_set(accepted_set),
+      .aged_next(aged_next),
       .verdict(verdict),
       .ev_en(ev_en),
       .op1_code(op1_code),
@@ -534,6 +543,7 @@ module aw_feed_arb_judge #(
       ch_walk <= {NC{1'b0}};
       ch_owed <= {NC{1'b0}};
       ch_accepted <= {NC{1'b0}};
+      ch_aged <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         ch_mark[i] <= {OW{1'b0}};
         ch_sess[i] <= {AW_FSESS_W{1'b0}};
@@ -563,6 +573,7 @@ module aw_feed_arb_judge #(
       end
       if (acted) begin
         ch_accepted[c_s2] <= accepted_set;
+        ch_aged[c_s2] <= aged_next;
       end
       if (mark_set) begin
         ch_owed[c_s2] <= 1'b1;

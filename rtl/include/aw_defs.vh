@@ -333,6 +333,7 @@ localparam [12:0] AW_GAP_COUNT_OVER = 13'd4097;
 localparam [31:0] AW_DECLARE_SLACK_NS = 32'd1_000;
 localparam [31:0] AW_SCAN_MARGIN_NS = 32'd40;
 localparam integer AW_CLAIM_CNT_W = 4;
+localparam integer AW_CLAIM_RUN_W = 11;
 localparam integer AW_CLAIM_SLOTS = 4;
 localparam integer AW_ARB_IN_DEPTH = 8;
 localparam integer AW_PARK_DEPTH = 1024;

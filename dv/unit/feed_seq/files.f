@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/feed_seq
 rtl/common/aw_fifo.v
 rtl/common/aw_skid.v
 rtl/common/aw_ram_1rw.v

@@ -14,6 +14,7 @@ module tb_feed_seq;
   // the declaration
   localparam int DECLARE_LATENCY = 96;
   localparam int NG = AW_N_GAP;
+  localparam int unsigned CLAIM_RUN_MAX = (1 << AW_CLAIM_RUN_W) - 1;
 
   // clock, reset and time
   logic clk = 1'b0;
@@ -194,7 +195,7 @@ module tb_feed_seq;
     longint unsigned next;
     int cnt;
     bit level;
-    bit chain;
+    int unsigned run;
     longint unsigned made;
   } claim_t;
 
@@ -213,6 +214,7 @@ module tb_feed_seq;
     longint unsigned lseq[2];
     bit bv;
     bit accepted;
+    bit aged;
     longint unsigned btime;
     longint unsigned blow;
     exp_op_t ops[$];
@@ -430,37 +432,40 @@ module tb_feed_seq;
     endfunction
 
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
-                              output bit [31:0] csess);
+                              output bit [31:0] csess, output bit own_line);
       int own;
       int oth;
-      longint d;
+      bit own_claim;
+      bit near;
+      bit run_low;
       bit confirm;
       bit succ;
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
       oth = ((p.sess != r.sess) ? 2 : 0) + 1 - p.line;
-      d = longint'(p.seq - r.cl[oth].seq);
-      // the resync point moves below a claim only to a packet of a line level
-      // with E, and a claim made off level is confirmed only from below
-      confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && d > -1024 && d < 1024 &&
-          ((p.seq < r.cl[oth].seq) ? level(r, p.line) : r.cl[oth].level);
-      succ = r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next;
+      own_claim = r.cl[own].v && r.cl[own].sess == p.sess;
+      // only a packet at or above the other line's claim confirms it
+      near = p.seq >= r.cl[oth].seq && p.seq - r.cl[oth].seq < 1024;
+      // an own claim made off level whose run reaches the other claim
+      run_low = own_claim && !r.cl[own].level && r.cl[own].seq < r.cl[oth].seq &&
+          r.cl[oth].seq - r.cl[own].seq <= r.cl[own].run;
+      confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && near &&
+          (p.seq == r.cl[oth].seq ||
+           (r.cl[oth].level && !(own_claim && r.cl[own].seq > r.cl[oth].seq)) || run_low);
+      succ = own_claim && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
+      own_line = !confirm;
       if (confirm) begin
-        cs = r.cl[oth].seq;
+        cs = run_low ? r.cl[own].seq : r.cl[oth].seq;
         csess = r.cl[oth].sess;
-        // a lower claim of the packet's own line that it has followed with
-        // consecutive successors up to the packet sets the resync point
-        if (succ && r.cl[own].chain && r.cl[own].seq < cs) cs = r.cl[own].seq;
-      end else if ((succ && r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
-                   (succ && p.time_ns - r.cl[own].t > line_timeout)) begin
+      end else if (succ && p.seq >= r.cl[own].seq &&
+                   ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
+                    p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
         csess = r.cl[own].sess;
       end else begin
         return 1'b0;
       end
-      // the accepting packet is applied even when it lies below the claim
-      if (p.seq < cs) cs = p.seq;
       return 1'b1;
     endfunction
 
@@ -469,14 +474,13 @@ module tb_feed_seq;
       int own;
       r   = ch[c];
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
-      if (r.cl[own].v && r.cl[own].sess == p.sess && p.seq == r.cl[own].next) begin
-        if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
+      if (r.cl[own].v && r.cl[own].sess == p.sess) begin
+        // a claim keeps its first sequence and time
+        if (p.seq != r.cl[own].next) r.cl[own].cnt = 0;
+        else if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
+        if (p.seq == r.cl[own].seq + r.cl[own].run && r.cl[own].run != CLAIM_RUN_MAX)
+          r.cl[own].run++;
         r.cl[own].next = p.seq + 1;
-      end else if (r.cl[own].v && r.cl[own].sess == p.sess && p.sess != r.sess) begin
-        // a session claim keeps its first sequence and time
-        r.cl[own].next  = p.seq + 1;
-        r.cl[own].cnt   = 0;
-        r.cl[own].chain = 1'b0;
       end else begin
         int f;
         // the watchdog hears the oldest claim still standing, the one made first
@@ -485,7 +489,7 @@ module tb_feed_seq;
         else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
-        r.cl[own].chain = 1'b1;
+        r.cl[own].run = 1;
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
@@ -534,6 +538,8 @@ module tb_feed_seq;
       bit line_b;
       bit top;
       bit accepted;
+      bit aged;
+      bit own_line;
       bit evidence;
       longint unsigned cs;
       bit [31:0] csess;
@@ -587,11 +593,14 @@ module tb_feed_seq;
       end
       accepted   = r.accepted;
       r.accepted = 1'b0;
+      aged       = r.aged;
+      r.aged     = 1'b0;
       // the packet that accepted a claim lies beyond the claim's window: the
       // hole up to it is declared at once, or resyncs when too large
       if (accepted && cur && !below && !inwin && !top) begin
         if (p.seq - r.e > AW_GAP_MAX) begin
           resync(c, AW_RSY_GAP_LARGE, p.seq, r.sess, p.time_ns);
+          r.aged = aged;
           return 2;
         end
         push_op(c, AW_LOP_GAP_DECLARE, 0, r.e, int'(p.seq - r.e), 0, r.sess);
@@ -601,10 +610,12 @@ module tb_feed_seq;
         hev(c, AW_HEV_OPEN, r.hp, p.seq - 1, p.time_ns, r.hp - 1);
         r.e  = p.seq;
         r.hp = p.seq;
+        r.aged = aged;
         return 4;
       end
-      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess)) begin
+      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line)) begin
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
+        r.aged = own_line;
         return 2;
       end
       // a packet of the other line above the hole's last sequence and below
@@ -665,6 +676,14 @@ module tb_feed_seq;
         exp_free[p.pcell] = 1'b1;
         outcome(0, p.line, AW_VERDICT_JUMP, c);
         claim_update(c, p);
+        return 1;
+      end
+      if (aged) begin
+        // the packet that accepted its own line's claim is dropped, and the
+        // next packet reveals it with the claim's sequences
+        exp_free[p.pcell] = 1'b1;
+        outcome(0, p.line, AW_VERDICT_DUP, c);
+        contra(c, p.line, p.seq, p.time_ns);
         return 1;
       end
       verdict_inwin(c, p);
@@ -1473,11 +1492,13 @@ module tb_feed_seq;
         if (model.resyncs[AW_RSY_CLAIM] != 4 || all_resyncs != 4 || stub.declared != 0)
           tb_fail("expected one claim resync per channel and no declaration");
         for (int c = 0; c < 4; c++) begin
-          longint unsigned first;
-          first = (c < 2) ? 64'd100_000 : 64'd1;
-          if (stub.resync_seq[c] != first || stub.next_apply[c] != first + CL_NEW)
+          longint unsigned claim;
+          longint unsigned last;
+          claim = ((c < 2) ? 64'd100_000 : 64'd1) + ((c % 2) ? 3 : 1);
+          last = ((c < 2) ? 64'd100_000 : 64'd1) + CL_NEW;
+          if (stub.resync_seq[c] != claim || stub.next_apply[c] != last)
             tb_fail($sformatf("channel %0d resynced at %0d and applied up to %0d, expected %0d and %0d",
-                              c, stub.resync_seq[c], stub.next_apply[c], first, first + CL_NEW));
+                              c, stub.resync_seq[c], stub.next_apply[c], claim, last));
         end
       end
       "claim_lag": begin
@@ -1556,6 +1577,7 @@ module tb_feed_seq;
             last_claim_time[0] != model.ch[0].cl[2+AW_LINE_A].t)
           tb_fail("expected the last claim event to carry the time of A's standing claim");
       end
+      "claim_run_low", "claim_run_start", "claim_jump_keep", "claim_aged_next": claim_check();
       "forged_evidence": begin
         int all_resyncs;
         all_resyncs = model.gap_resyncs;
@@ -2967,11 +2989,13 @@ module tb_feed_seq;
     end
   endtask
 
-  // an accepting packet below the claim (RV2-4): the venue jumps from 5,000
-  // to 100,000 (channels 0 and 1) or starts a new session at 1 (channels 2
-  // and 3). A loses the first one or the first three packets after the change,
-  // so its claim lies above them, and B, 20 packets behind, confirms it with
-  // the first one. Every packet B delivers must be applied in order.
+  // packets below a level claim (RV2-4): the venue jumps from 5,000 to
+  // 100,000 (channels 0 and 1) or starts a new session at 1 (channels 2 and
+  // 3). A loses the first one or the first three packets after the change, so
+  // its claim lies above them. B, 20 packets behind and level, delivers them
+  // after A's claim, alone, so they must not move the resync point below the
+  // claim. B's copy of the claim confirms it there, and every later packet
+  // must be applied in order.
   localparam int CL_LAG = 20;
   localparam int CL_OLD = 100;
   localparam int CL_NEW = 200;
@@ -3593,6 +3617,8 @@ module tb_feed_seq;
     end
   endtask
 
+  `include "tb_feed_seq_claim.svh"
+
   initial begin
     int seed;
     int skew;
@@ -3728,7 +3754,11 @@ module tb_feed_seq;
         sched.gap[0] = 8;
         sc_reorder(3000, 60, 3, 8);
       end
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit found;
+        claim_scenario(test_name, found);
+        if (!found) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
 
     drain(200);

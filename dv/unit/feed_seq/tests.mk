@@ -186,6 +186,18 @@ $(eval $(call feed_seq_test,claim_level_forged,1 2))
 # stands
 $(eval $(call feed_seq_test,claim_oldest,1 2))
 
+# a forged packet below a claim inside the confirming line's run
+$(eval $(call feed_seq_test,claim_run_low,1 2))
+
+# a forged packet one below the confirming line's first genuine packet
+$(eval $(call feed_seq_test,claim_run_start,1 2))
+
+# a jump claim beside a later forged jump of its line
+$(eval $(call feed_seq_test,claim_jump_keep,1 2))
+
+# a forged packet at the claiming line's next sequence past the line timeout
+$(eval $(call feed_seq_test,claim_aged_next,1 2))
+
 # a wait decided in the cycle of the walk's last step, for a packet a window
 # ahead and for an accepted jump claim, swept over the walk's end
 $(eval $(call feed_seq_test,park_race,1 2))
