@@ -413,9 +413,13 @@ claiming line's 16th consecutive successor, where a successor lies one above tha
 claim. A claim that nothing contradicts is accepted at the claiming line's first successor that arrives after
 the line timeout, counted from the claim's ingress time. In both cases the accepting packet must not lie below
 the claim, and the channel resyncs at the claim. A forged packet far above the claim breaks the succession for
-one packet and cannot be the accepting one, and a forged pair below the claim accepts nothing. Note that a forged
-packet that lies exactly at the claiming line's next sequence can still accept an aged claim, and it is then
-applied like a packet of a line that carries the channel alone. Until a claim is accepted or cleared the channel
+one packet and cannot be the accepting one, and a forged pair below the claim accepts nothing. The accepting packet
+is dropped and counted as a duplicate, because only its own line delivered it. It leaves the highest sequence seen
+where the resync put it, so the line's next packet reveals the accepting packet's sequence with the claim's and it
+is recovered like them. A forged packet at the claiming line's next sequence can therefore trigger the acceptance
+but is never applied. When the accepting packet lies at or beyond the claim plus 1024, the hole up to it is
+declared at once (or the channel resyncs, cause 2), and the packet is then dropped in the same way at the new
+``E``. Until a claim is accepted or cleared the channel
 counts as having a gap open since the ingress time of the oldest claim still standing, which is the one made
 first.
 
@@ -426,12 +430,13 @@ skew keeps delivering the old stream without hiding the change. A forged claim o
 that line's next genuine packet, even though that packet lies below ``E``. A replayed old packet lies below the
 line's highest sequence and clears nothing, so replays cannot keep a claim from ageing.
 
-An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and the
-accepting packet is judged again in the new epoch. The claim packets that were dropped are recovered like any other
+An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
+confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any other
 missing packets. The sequences from the resync point up to the accepting packet form a hole revealed at the
 accepting packet's ingress time, which is filled or declared by the rules of Holes and gaps. Only when the
 accepting packet lies at or beyond the resync point plus 1024 is that hole declared at once, so that the accepting
-packet can be applied (or the channel resyncs again, cause 2, when the hole exceeds 4,096 packets). An accepted
+packet can be judged at the new ``E`` (or the channel resyncs again, cause 2, when the hole exceeds 4,096
+packets). An accepted
 session claim resyncs the channel to the new session in the same way. The claim packets that were dropped and
 every other new-session packet that either line delivered at or above the resync point are then applied, or
 requested and recovered. Every hole record of the old session is removed, a gap of the old session still being
