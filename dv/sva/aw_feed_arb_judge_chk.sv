@@ -30,7 +30,9 @@ module aw_feed_arb_judge_chk (
     input logic aged_s2,
     input logic op1_en,
     input logic [3:0] op1_code,
-    input logic upd_hp
+    input logic upd_hp,
+    input logic freed,
+    input logic [3:0] op1_code_out
 );
 
   `include "aw_defs.vh"
@@ -45,6 +47,10 @@ module aw_feed_arb_judge_chk (
   a_aged_hp_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       (v_s2 && !decl_s2 && aged_s2 && head_take) |-> !upd_hp);
+
+  // a descriptor freed for a full store leaves with the free code
+  a_freed_code :
+  assert property (@(posedge clk) disable iff (!rst_n) freed |-> (op1_code_out == AW_LOP_FREE_PKT));
 
   // slots are judged on odd cycles
   a_take_parity :

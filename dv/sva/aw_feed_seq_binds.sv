@@ -106,7 +106,9 @@ bind aw_feed_arb_judge aw_feed_arb_judge_chk u_aw_feed_arb_judge_chk (
     .aged_s2(aged_s2),
     .op1_en(op1_en),
     .op1_code(op1_code),
-    .upd_hp(upd_hp)
+    .upd_hp(upd_hp),
+    .freed(freed),
+    .op1_code_out(op1_code_out)
 );
 
 bind aw_feed_arb_walk aw_feed_arb_walk_chk u_aw_feed_arb_walk_chk (

@@ -526,6 +526,10 @@ module aw_feed_arb_judge #(
   assign act_v_s2 = v_s2 && !drop_s2 && !(decl_s2 && div_s2);
   assign freed = v_s2 && !decl_s2 && (drop_s2 || (park && park_drop));
   assign head_take = verdict_take || freed;
+
+  // a freed descriptor leaves with the free code, whatever the slot's action
+  wire [AW_LOP_W-1:0] op1_code_out;
+  assign op1_code_out = freed ? AW_LOP_FREE_PKT : op1_code;
   assign head_park = park;
 
   // channels whose declaration cannot be made now
@@ -645,7 +649,7 @@ module aw_feed_arb_judge #(
       .ev_en_s2(ev_en),
       .verdict_s2(verdict),
       .op1_en_s2(op1_en || freed),
-      .op1_code_s2(op1_code),
+      .op1_code_s2(op1_code_out),
       .op2_en_s2(op2_en),
       .op2_code_s2(op2_code),
       .line_s2(line_s2),
