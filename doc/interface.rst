@@ -406,7 +406,9 @@ This rule has two costs, and both are accepted:
   the other line's claim. The forged packet itself is never applied. Its sequence is requested and never
   answered, and the channel resyncs when the gap's retries run out, within ``GAP_TIMER + 1 µs + 4 x
   RETRY_TIMER`` of the hole's reveal (1.021 ms at the defaults) while ``m_rtx`` takes requests. The packets
-  queued behind that gap are dropped by the resync, and their instruments stay stale as above.
+  queued behind that gap are dropped by the resync, and their instruments stay stale as above. When the forged
+  packet made its line's claim while that line was level, the claim's run does not count, and the genuine
+  packets that the line delivers below the other line's claim are given up as in the first case.
 
 A claim is also accepted without the other line. When the other line is down, the claim is accepted at the
 claiming line's 16th consecutive successor, where a successor lies one above that line's previous packet of the
