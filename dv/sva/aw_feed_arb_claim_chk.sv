@@ -72,6 +72,12 @@ module aw_feed_arb_claim_chk (
   a_chain_below :
   assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq < other_seq));
 
+  // a claim accepted by its own line resyncs at that claim, and only at a
+  // packet at or above it
+  a_own_accept_at_claim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (accept && !confirm) |-> ((accept_seq == own_seq) && (pkt_seq >= own_seq)));
+
   // no acceptance resyncs above its accepting packet, so that packet is
   // never dropped as a duplicate
   a_accept_not_above :

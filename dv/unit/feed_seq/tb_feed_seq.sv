@@ -1577,7 +1577,8 @@ module tb_feed_seq;
             last_claim_time[0] != model.ch[0].cl[2+AW_LINE_A].t)
           tb_fail("expected the last claim event to carry the time of A's standing claim");
       end
-      "claim_run_low", "claim_run_start", "claim_jump_keep", "claim_aged_next": claim_check();
+      "claim_run_low", "claim_run_start", "claim_forged_level", "claim_jump_keep", "claim_aged_next":
+      claim_check();
       "forged_evidence": begin
         int all_resyncs;
         all_resyncs = model.gap_resyncs;

@@ -76,6 +76,31 @@
     for (int k = 3; k < 4 + CRS_NEW; k++) put(AW_LINE_B, 0, 32'h5801, k, new_at + 8 + 16 * (k - 3));
   endtask
 
+  // a claim made level by a forged packet (found by the message model): both
+  // lines lose 200, A delivers 201, 202 and claims the new session at 3. B,
+  // still level while the hole waits, carries a forged 1 of the new session.
+  // The hole is declared by the timer, B loses 201 and 202, and its genuine 2
+  // arrives off level but only grows the forged claim's run. A claim made
+  // level never lends its run, so B's 3 confirms A's claim at 3, and 2 is
+  // given up.
+  localparam int CFL_NEW = 300;
+  localparam int CFL_WAIT = 10_000;
+  task automatic sc_claim_forged_level();
+    longint unsigned t;
+    longint unsigned new_at;
+    t = cycle;
+    cr_old(0, 32'h5b00, t);
+    t = t + 16 * 100;
+    put(AW_LINE_A, 0, 32'h5b00, 64'd201, t);
+    put(AW_LINE_A, 0, 32'h5b00, 64'd202, t + 16);
+    put(AW_LINE_A, 0, 32'h5b01, 64'd3, t + 32);
+    put_forged(AW_LINE_B, 0, 32'h5b01, 64'd1, t + 40);
+    new_at = t + CFL_WAIT;
+    put(AW_LINE_B, 0, 32'h5b01, 64'd2, new_at);
+    for (int k = 4; k < 3 + CFL_NEW; k++) put(AW_LINE_A, 0, 32'h5b01, k, new_at + 16 * (k - 3));
+    for (int k = 3; k < 3 + CFL_NEW; k++) put(AW_LINE_B, 0, 32'h5b01, k, new_at + 12 + 16 * (k - 3));
+  endtask
+
   // a jump claim keeps its first packet. Channel 0: A jumps to 100,000 and B,
   // 20 packets behind, follows, while a forged far jump lands on A after its
   // tenth jump packet. A's claim must stay at 100,000, so B's copy of it
@@ -109,11 +134,12 @@
     end
   endtask
 
-  // an aged claim and a forged next successor: A moves channel 0 to a new
-  // session at 5,000 and delivers 100 packets while B carries only channel
-  // 12. Past the line timeout a forged packet lies exactly at A's next
-  // sequence, ahead of A's own copy. The claim may be accepted, but the forged
-  // packet must not be applied.
+  // an aged claim and forged successors: A moves channels 0 and 1 to a new
+  // session at 5,000 and delivers 100 packets of each while B carries only
+  // channel 12. Past the line timeout, a forged packet on channel 0 lies
+  // exactly at A's next sequence, ahead of A's own copy, and a forged pair on
+  // channel 1 lies far below the claim. Both claims may be accepted, at
+  // 5,000, but no forged packet may be applied.
   localparam int CA_RUN = 100;
   localparam int CA_FORGE_AT = 8_600;
   localparam int CA_RESUME_AT = 9_000;
@@ -123,11 +149,22 @@
     cfg_line_timeout = 32'd20_000;
     t = cycle;
     cr_old(0, 32'h5a00, t);
+    cr_old(1, 32'h5a10, t + 8);
     t = t + 16 * 100;
     for (int k = 0; k < CA_NEW; k++) begin
-      if (k == CA_RUN) put_forged(AW_LINE_A, 0, 32'h5a01, 64'd5_000 + k, t + 64 * CA_RUN + CA_FORGE_AT);
-      if (k < CA_RUN) put(AW_LINE_A, 0, 32'h5a01, 64'd5_000 + k, t + 64 * k);
-      else put(AW_LINE_A, 0, 32'h5a01, 64'd5_000 + k, t + 64 * CA_RUN + CA_RESUME_AT + 64 * (k - CA_RUN));
+      if (k == CA_RUN) begin
+        put_forged(AW_LINE_A, 0, 32'h5a01, 64'd5_000 + k, t + 64 * CA_RUN + CA_FORGE_AT);
+        put_forged(AW_LINE_A, 1, 32'h5a11, 64'd10, t + 64 * CA_RUN + CA_FORGE_AT + 16);
+        put_forged(AW_LINE_A, 1, 32'h5a11, 64'd11, t + 64 * CA_RUN + CA_FORGE_AT + 32);
+      end
+      if (k < CA_RUN) begin
+        put(AW_LINE_A, 0, 32'h5a01, 64'd5_000 + k, t + 64 * k);
+        put(AW_LINE_A, 1, 32'h5a11, 64'd5_000 + k, t + 32 + 64 * k);
+      end else begin
+        put(AW_LINE_A, 0, 32'h5a01, 64'd5_000 + k, t + 64 * CA_RUN + CA_RESUME_AT + 64 * (k - CA_RUN));
+        put(AW_LINE_A, 1, 32'h5a11, 64'd5_000 + k,
+            t + 64 * CA_RUN + CA_RESUME_AT + 32 + 64 * (k - CA_RUN));
+      end
       put(AW_LINE_B, 12, 32'h5ac0, 64'd100 + k, t + 4 + 64 * k);
     end
   endtask
@@ -138,6 +175,7 @@
     case (name)
       "claim_run_low": sc_claim_run_low();
       "claim_run_start": sc_claim_run_start();
+      "claim_forged_level": sc_claim_forged_level();
       "claim_jump_keep": sc_claim_jump_keep();
       "claim_aged_next": sc_claim_aged_next();
       default: found = 1'b0;
@@ -174,6 +212,12 @@
             stub.next_apply[0] != 4 + CRS_NEW)
           tb_fail("expected one claim resync at the forged 2, its gap declared and never filled");
       end
+      "claim_forged_level": begin
+        claim_report();
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || claim_all_resyncs() != 1 ||
+            stub.resync_seq[0] != 3 || stub.declared != 1 || stub.next_apply[0] != 3 + CFL_NEW)
+          tb_fail("expected one claim resync at 3, with 2 given up and every later packet applied");
+      end
       "claim_jump_keep": begin
         claim_report();
         if (model.resyncs[AW_RSY_CLAIM] != 2 || stub.resync_seq[0] != 100_000 ||
@@ -182,8 +226,9 @@
       end
       "claim_aged_next": begin
         claim_report();
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 5_000)
-          tb_fail("expected one claim resync at 5000");
+        if (model.resyncs[AW_RSY_CLAIM] != 2 || stub.resync_seq[0] != 5_000 ||
+            stub.resync_seq[1] != 5_000)
+          tb_fail("expected one claim resync at 5000 on each channel");
       end
       default: ;
     endcase

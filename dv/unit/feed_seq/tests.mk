@@ -192,10 +192,13 @@ $(eval $(call feed_seq_test,claim_run_low,1 2))
 # a forged packet one below the confirming line's first genuine packet
 $(eval $(call feed_seq_test,claim_run_start,1 2))
 
+# a forged packet that makes a level claim ahead of its line's genuine packets
+$(eval $(call feed_seq_test,claim_forged_level,1 2))
+
 # a jump claim beside a later forged jump of its line
 $(eval $(call feed_seq_test,claim_jump_keep,1 2))
 
-# a forged packet at the claiming line's next sequence past the line timeout
+# forged successors of aged claims: at the next sequence and a pair far below
 $(eval $(call feed_seq_test,claim_aged_next,1 2))
 
 # a wait decided in the cycle of the walk's last step, for a packet a window
