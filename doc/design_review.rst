@@ -219,8 +219,7 @@ the top-level test plan (dv/top/README.rst).
        claim from above, so the first new-session packet is skipped (``LEVEL_CONFIRM``).
      - (b): a confirming packet whose own line holds a lower claim of the same kind and session, followed without
        a break up to that packet, resyncs at that lower claim (``feed_seq_claim_level_loss``,
-       ``feed_seq_claim_level_jump``, checkers ``a_confirm_point`` and ``a_chain_below``). (a) is open:
-       ``feed_seq_claim_level_forged`` fails and is listed.
+       ``feed_seq_claim_level_jump``, checkers ``a_confirm_point`` and ``a_chain_below``). (a) is fixed by CR-1.
    * - MF-6
      - A resync of the arbiter's own (33rd hole record, a claim range above 4,096 packets, lines below ``E``)
        clears a waiting session claim, so new-session packets that its line delivered and the other line lost
@@ -591,9 +590,11 @@ parked lists, so the findings on the parked lists are answered by that design.
        as a duplicate.
      - high
      - An accepted claim sets ``E`` and the highest sequence seen to the lower of the claim's sequence and the
-       accepting packet's.
+       accepting packet's. Replaced by CR-1: a packet below the other line's claim no longer confirms it, so
+       when the confirming line is level these packets are given up and the channel resyncs at the claim.
      - ``feed_seq_claim_lower`` (a jump from 5,000 to 100,000 and a session restart at 1, with the claiming
-       line losing its first one or first three packets), ``feed_session_gap``.
+       line losing its first one or first three packets, now checked to resync at the claim),
+       ``feed_session_gap``.
    * - RV2-5
      - In the planned intake, the tail register holds the last packet of a walk pass, but a filled hole closes at
        the highest sequence seen when it was filled. Packets at ``E`` during the walk extend the pass beyond it,
@@ -727,6 +728,82 @@ requirements, the plan and the specification.
      - low
      - Stated in the specification's Recovery limits. No cap.
      - Not tested.
+
+Claim rule findings
+-------------------
+
+These cases were found by reading the claim rules of the arbiter against the specification and the message
+model, after MF-5 (a) was left open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - A forged new-session packet on a line that is level with ``E``, below the other line's session claim,
+       confirms that claim from below. The channel resyncs at the forged sequence and applies the forged packet
+       (MF-5 (a)).
+     - high
+     - Only a packet at or above the other line's claim confirms it: at the claimed sequence, above a claim
+       made while level, or continuing its own claim made off level whose gap-free run reaches the claim. The
+       packets that a level line delivers below a standing claim are given up, and their instruments stay
+       stale until a quote or snapshot restores them.
+     - ``feed_seq_claim_level_forged`` (fails before the fix), ``feed_seq_claim_lower``,
+       ``feed_seq_claim_level_loss``, ``feed_seq_claim_level_jump``; assertions ``a_confirm_from_above`` and
+       ``a_confirm_point``; ``model/feed_msgs.m`` (``CONFIRM_ABOVE``, ``CONFIRM_LOW``).
+   * - CR-2
+     - A lower packet inside the confirming line's run broke the run, so one forged packet made the claim at
+       the other line's higher sequence win and the first new-session packet was skipped (``LOW_BREAKS``).
+     - high
+     - The run grows only by the sequence just above it, and any other packet leaves it as it is.
+     - ``feed_seq_claim_run_low`` (fails before the fix); ``model/feed_msgs.m`` (``LOW_BREAKS``).
+   * - CR-3
+     - A forged packet exactly one below the first genuine packet of a line that is not level starts a run
+       that reaches the other line's claim, so the channel resyncs at a sequence that never existed and
+       requests it until its retries run out.
+     - low
+     - None. The forged packet is never applied, and the specification bounds the stale time at
+       ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` from the hole's reveal.
+     - ``feed_seq_claim_run_start`` (the resync at the forged sequence and its unfilled gap).
+   * - CR-4
+     - The arbiter moved a jump claim to a later jump packet of its line that was not its next successor,
+       which the specification did not state and neither model did.
+     - medium
+     - Every claim keeps its first packet. Later packets of its kind and session only count successors and
+       grow the run.
+     - ``feed_seq_claim_jump_keep`` channel 0 (a forged far jump on the claiming line, fails before the fix).
+   * - CR-5
+     - A forged far jump restarted a jump claim with a new time, so its acceptance by ageing waited another
+       line timeout.
+     - medium
+     - As CR-4.
+     - ``feed_seq_claim_jump_keep`` channel 1 (fails before the fix).
+   * - CR-6
+     - A forged packet at the claiming line's next sequence accepted an aged claim and was applied.
+     - medium
+     - The packet that accepts a claim of its own line is dropped, and the line's next packet reveals its
+       sequence with the claim's, so it is recovered.
+     - ``feed_seq_claim_aged_next`` (fails before the fix), ``feed_seq_claim_far``,
+       ``feed_seq_claim_timeout``; assertions ``a_aged_not_taken`` and ``a_aged_hp_kept`` in
+       ``aw_feed_arb_judge_chk``; ``model/feed_msgs.m`` (``AGED_DROP``).
+   * - CR-7
+     - Found while fixing CR-4: with the jump claim kept, a forged pair below an aged claim could accept it
+       at the lower pair and move ``E`` down to a forged sequence.
+     - medium
+     - Ageing and the successor count accept only at a packet at or above the claim, and resync at the claim.
+     - ``feed_seq_claim_aged_next`` channel 1 (a forged pair far below an aged claim); assertion
+       ``a_own_accept_at_claim``.
+   * - CR-8
+     - A descriptor freed for a full store left its slot with ``AW_LOP_FREE_PKT`` only because that is the
+       default op code when no action is taken.
+     - low
+     - The judge sends the free code explicitly for a freed descriptor.
+     - ``feed_seq_park_full``, ``feed_seq_chaos_stall``; assertion ``a_freed_code``.
 
 Timing review
 -------------
