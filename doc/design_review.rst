@@ -432,8 +432,10 @@ Verification findings
        line's claim, so the first packets of the new session are dropped as duplicates and never requested.
      - medium
      - A claim is cleared only by the claiming line's own packets. A session claim keeps its first time and its
-       lowest sequence, and its resync starts at the lower of that sequence and the accepting packet's.
-     - ``feed_seq_session_skew``, ``feed_seq_claim_confirm``, ``feed_session_gap`` (skews of 0, 5 and
+       lowest sequence, and its resync starts at the lower of that sequence and the accepting packet's. Since
+       CR-1 the resync starts at the claim when the packets below it come only from a level line, which gives
+       up the first packet that the leading line lost.
+     - ``feed_seq_session_skew`` (now checked to resync at the leading line's claim), ``feed_seq_claim_confirm``, ``feed_session_gap`` (skews of 0, 5 and
        19.999 µs, and an old-session gap still waiting at the change).
    * - VF-3
      - A packet of feed A and the declaring packet of feed B have the same ingress time, and the two orders of
@@ -754,6 +756,7 @@ model, after MF-5 (a) was left open.
        packets that a level line delivers below a standing claim are given up, and their instruments stay
        stale until a quote or snapshot restores them.
      - ``feed_seq_claim_level_forged`` (fails before the fix), ``feed_seq_claim_lower``,
+       ``feed_seq_session_skew``,
        ``feed_seq_claim_level_loss``, ``feed_seq_claim_level_jump``; assertions ``a_confirm_from_above`` and
        ``a_confirm_point``; ``model/feed_msgs.m`` (``CONFIRM_ABOVE``, ``CONFIRM_LOW``).
    * - CR-2
@@ -769,7 +772,9 @@ model, after MF-5 (a) was left open.
      - low
      - None. The forged packet is never applied, and the specification bounds the stale time at
        ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` from the hole's reveal.
-     - ``feed_seq_claim_run_start`` (the resync at the forged sequence and its unfilled gap).
+     - ``feed_seq_claim_run_start`` (the resync at the forged sequence and its unfilled gap),
+       ``feed_seq_claim_forged_level`` (a forged packet that makes a level claim gives up its line's genuine
+       packet below the other claim, found by the message model).
    * - CR-4
      - The arbiter moved a jump claim to a later jump packet of its line that was not its next successor,
        which the specification did not state and neither model did.

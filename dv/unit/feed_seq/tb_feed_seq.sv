@@ -1415,11 +1415,11 @@ module tb_feed_seq;
             "claims accepted %0d at %0d, next to apply %0d, declared %0d, old retransmissions dropped %0d",
             model.resyncs[AW_RSY_CLAIM], stub.resync_seq[SKEW_CHAN], stub.next_apply[SKEW_CHAN],
             stub.declared, model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP]);
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[SKEW_CHAN] != SKEW_NEW_FIRST ||
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[SKEW_CHAN] != SKEW_NEW_FIRST + 1 ||
             stub.next_apply[SKEW_CHAN] != SKEW_NEW_FIRST + SKEW_NEW || stub.declared != 1 ||
             model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP] != 1)
           tb_fail(
-              "expected one claim resync at the first new sequence, every new sequence applied once, and the old gap cancelled");
+              "expected one claim resync at A's claim, every later new sequence applied once, and the old gap cancelled");
         foreach (model.gap_v[k])
         if (model.gap_v[k]) tb_fail($sformatf("gap slot %0d still open", k));
       end
@@ -2406,8 +2406,10 @@ module tb_feed_seq;
   // a session change under skew (VF-2): A moves to the new session 300 packets
   // ahead of B. A loses the last old-session packets and the first new one, so
   // B delivers old packets at E while A's claim ages, and B's first new packet
-  // is below A's claim. Both lines lose three old packets early, and their gap
-  // is still open at the change.
+  // is below A's claim. B is level then, so that packet alone cannot move the
+  // resync point below A's claim, and B's copy of the claim confirms it there.
+  // Both lines lose three old packets early, and their gap is still open at the
+  // change.
   localparam int SKEW_CHAN = 20;
   localparam int SKEW_LAG = 300;
   localparam int SKEW_OLD = 1500;
