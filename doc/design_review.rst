@@ -435,8 +435,8 @@ Verification findings
        lowest sequence, and its resync starts at the lower of that sequence and the accepting packet's. Since
        CR-1 the resync starts at the claim when the packets below it come only from a level line, which gives
        up the first packet that the leading line lost.
-     - ``feed_seq_session_skew`` (now checked to resync at the leading line's claim), ``feed_seq_claim_confirm``, ``feed_session_gap`` (skews of 0, 5 and
-       19.999 µs, and an old-session gap still waiting at the change).
+     - ``feed_seq_session_skew`` (now checked to resync at the leading line's claim), ``feed_seq_claim_confirm``,
+       ``feed_session_gap`` (skews of 0, 5 and 19.999 µs, and an old-session gap still waiting at the change).
    * - VF-3
      - A packet of feed A and the declaring packet of feed B have the same ingress time, and the two orders of
        judgement give different outcome counters.

@@ -398,8 +398,8 @@ This rule has two costs, and both are accepted:
 
 - When a line lost the first packets of a new session or of a jump and has claimed above them, and the other line
   delivers them afterwards while level, those packets are dropped as claim packets and the channel resyncs at the
-  first line's claim. They are neither applied nor requested. The instruments that only they updated stay stale after the
-  resync until a quote or snapshot restores them.
+  first line's claim. They are neither applied nor requested. The instruments that only they updated stay stale
+  after the resync until a quote or snapshot restores them.
 - A claim whose first packet was forged below the true start sets the resync point at a sequence that no line
   will deliver. This happens when the forged packet is on a level line and the other line confirms it from above,
   or when it lies exactly one below the first genuine packet of a line that is not level, so that the run reaches
