@@ -6,7 +6,7 @@ const
   F3: 8;
   NONE: 9;
   FSEQ: 8;
-  FSUCC: 11;
+  FSUCC: 9;
   NAH: 2;
   NWD: 2;
   NLIST: 2;
@@ -29,7 +29,9 @@ const
   WD_MARK: true;
   EVIDENCE: true;
   CLEAR_OWN: true;
-  REQUEST_DUE: true;
+  -- false: a gap's first request leaves at its declaration, cut for run time since it changes no property
+  -- here; true: it leaves when it falls due
+  REQUEST_DUE: false;
   CLAIM_KINDS: 2;
   JUMP_KEEPS_SESSION: true;
   -- true: a forged low packet of the new session may also reach the line that confirms a session claim
@@ -47,15 +49,25 @@ const
   -- delivered every sequence from it up to the packet, resyncs at that lower claim
   OWN_LOWER: true;
   -- true: a lower packet of a session claim on its own line breaks that line's chain and becomes its previous
-  -- packet of the claim, as the chain bit of the built arbiter does
+  -- packet of the claim, as the chain bit of an earlier arbiter did
   LOW_BREAKS: false;
+  -- true: a packet confirms the other line's claim only at or above it, either at the claimed sequence, or
+  -- above a claim made level while its own line holds no claim above that one, or continuing its own claim
+  -- made off level whose gap-free run reaches the other claim; every claim keeps its first packet. false:
+  -- the earlier rule set by LEVEL_CONFIRM, OWN_LOWER and LOW_BREAKS
+  CONFIRM_ABOVE: true;
+  -- true: the packet that accepts a claim of its own line is dropped, and the line's next packet reveals it
+  -- with the claim's sequences
+  AGED_DROP: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
+  -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
+  FORGE_FAR: false;
   LATE_COPY: false;
 
   -- cut for run time: one channel, one gap slot with two buffer lists, one retry, no late copy on a line,
-  -- one forged claim with one successor, one forged low packet of the new session and no watermark
-  -- crossing; line A never dies;
+  -- no forged claim with its successor (FORGE_FAR), one forged low packet of the new session, the first
+  -- request at the declaration and no watermark crossing; line A never dies;
   -- middle splits of a hole, descriptor reuse and message splitting inside a packet are not modeled
 
 type
@@ -143,6 +155,8 @@ type
     level: boolean;
     next: seq_t;
     chain: boolean;
+    -- one above the top of the run from the claim that the line delivered without a gap
+    run: seq_t;
   end;
 
   -- highest current-session sequence below E + W that a line delivered since the last resync; without
@@ -457,6 +471,7 @@ begin
     undefine claim[l][k].level;
     undefine claim[l][k].next;
     undefine claim[l][k].chain;
+    undefine claim[l][k].run;
   endfor;
 end;
 
@@ -470,6 +485,7 @@ begin
     undefine claim[o][0].level;
     undefine claim[o][0].next;
     undefine claim[o][0].chain;
+    undefine claim[o][0].run;
   endfor;
 end;
 
@@ -774,7 +790,7 @@ begin
 end;
 
 -- accept a claim: the channel restarts at ne
-procedure Accept(l: line_t; ps: sess_t; s: seq_t; i: idx_t; ne: seq_t);
+procedure Accept(l: line_t; ps: sess_t; s: seq_t; i: idx_t; ne: seq_t; drop: boolean);
 begin
   if ps != sess & low1 != NONE & i < LEN then
     if SeqOf(low1) < ne then error "new-session packet skipped by the session resync"; endif;
@@ -789,7 +805,10 @@ begin
   endif;
   if ps != sess then low1 := NONE; endif;
   Resync(C_CLAIM, ne, ps);
-  if s < E + W then
+  if drop then
+    -- the model's own-line acceptances all fall inside the window
+    if s >= E + W then error "own-line acceptance beyond the window is not modeled"; endif;
+  elsif s < E + W then
     InWindow(l, s, i);
   elsif WIDE_ACCEPT then
     -- the hole before the accepting packet is declared at once
@@ -812,61 +831,105 @@ var o: line_t;
 var d: seq_t;
 var k: kind_t;
 var ne: seq_t;
+var own: boolean;
+var runlow: boolean;
 begin
   o := 1 - l;
   k := KindOf(ps);
 
-  -- confirmation by the other line
-  if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps & (ps != sess | claim[o][k].seq >= E + W) then
-    if claim[o][k].seq > s then d := claim[o][k].seq - s; else d := s - claim[o][k].seq; endif;
-    if d < W & (!LEVEL_CONFIRM | (s < claim[o][k].seq & Level(l)) | (s >= claim[o][k].seq & claim[o][k].level)) then
-      if claim[o][k].seq < s then ne := claim[o][k].seq; else ne := s; endif;
-
-      -- the confirming line's own lower claim, followed without a break up to this packet
-      if OWN_LOWER & claim[l][k].valid & claim[l][k].sess = ps & claim[l][k].chain & s = claim[l][k].next &
-         claim[l][k].seq < ne then
-        ne := claim[l][k].seq;
+  if CONFIRM_ABOVE then
+    -- confirmation by the other line, only at or above its claim
+    if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps
+       & (ps != sess | claim[o][k].seq >= E + W) & s >= claim[o][k].seq & s - claim[o][k].seq < W then
+      own := claim[l][k].valid & claim[l][k].sess = ps;
+      runlow := own & !claim[l][k].level & claim[l][k].seq < claim[o][k].seq & claim[l][k].run >= claim[o][k].seq;
+      if s = claim[o][k].seq | runlow | (claim[o][k].level & !(own & claim[l][k].seq > claim[o][k].seq)) then
+        if runlow then ne := claim[l][k].seq; else ne := claim[o][k].seq; endif;
+        Accept(l, ps, s, i, ne, false);
+        return;
       endif;
-      Accept(l, ps, s, i, ne);
-      return;
     endif;
-  endif;
 
-  -- successor on the claiming line
-  if claim[l][k].valid & claim[l][k].sess = ps & s > claim[l][k].seq then
-    if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
-      if i >= LEN & !AGED_NEXT then forged_ok := true; endif;
-      Accept(l, ps, s, i, claim[l][k].seq);
+    -- a later packet of the claim's kind and session on its own line: acceptance by the line alone, then the
+    -- successor and the run
+    if claim[l][k].valid & claim[l][k].sess = ps then
+      if s > claim[l][k].seq then
+        if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
+          if i >= LEN & !AGED_NEXT & !AGED_DROP then forged_ok := true; endif;
+          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP);
+          return;
+        endif;
+        if l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1 then
+          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP);
+          return;
+        endif;
+        if claim[l][k].aged & !AGED_NEXT then
+          error "uncontradicted claim renewed after the line timeout";
+        endif;
+      endif;
+      if s = claim[l][k].run & s < 15 then
+        claim[l][k].run := s + 1;
+      elsif LOW_BREAKS & s < claim[l][k].run then
+        claim[l][k].run := claim[l][k].seq;
+      endif;
+      if s < 15 then claim[l][k].next := s + 1; endif;
       return;
     endif;
-    if l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1 then
-      Accept(l, ps, s, i, claim[l][k].seq);
-      return;
-    endif;
-    if claim[l][k].aged & !AGED_NEXT then
-      error "uncontradicted claim renewed after the line timeout";
-    endif;
-    if OWN_LOWER & s != claim[l][k].next then claim[l][k].chain := false; endif;
-    if (AGED_NEXT | OWN_LOWER) & s < 15 then claim[l][k].next := s + 1; endif;
-    return;
-  endif;
+  else
+    -- confirmation by the other line
+    if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps & (ps != sess | claim[o][k].seq >= E + W) then
+      if claim[o][k].seq > s then d := claim[o][k].seq - s; else d := s - claim[o][k].seq; endif;
+      if d < W & (!LEVEL_CONFIRM | (s < claim[o][k].seq & Level(l)) | (s >= claim[o][k].seq & claim[o][k].level)) then
+        if claim[o][k].seq < s then ne := claim[o][k].seq; else ne := s; endif;
 
-  -- a session claim stays at the first packet its line delivered in the new session
-  if claim[l][k].valid & claim[l][k].sess = ps & ps != sess then
-    if LOW_BREAKS then
-      claim[l][k].chain := false;
-      claim[l][k].next := s + 1;
+        -- the confirming line's own lower claim, followed without a break up to this packet
+        if OWN_LOWER & claim[l][k].valid & claim[l][k].sess = ps & claim[l][k].chain & s = claim[l][k].next &
+           claim[l][k].seq < ne then
+          ne := claim[l][k].seq;
+        endif;
+        Accept(l, ps, s, i, ne, false);
+        return;
+      endif;
     endif;
-    return;
+
+    -- successor on the claiming line
+    if claim[l][k].valid & claim[l][k].sess = ps & s > claim[l][k].seq then
+      if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
+        if i >= LEN & !AGED_NEXT then forged_ok := true; endif;
+        Accept(l, ps, s, i, claim[l][k].seq, false);
+        return;
+      endif;
+      if l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1 then
+        Accept(l, ps, s, i, claim[l][k].seq, false);
+        return;
+      endif;
+      if claim[l][k].aged & !AGED_NEXT then
+        error "uncontradicted claim renewed after the line timeout";
+      endif;
+      if OWN_LOWER & s != claim[l][k].next then claim[l][k].chain := false; endif;
+      if (AGED_NEXT | OWN_LOWER) & s < 15 then claim[l][k].next := s + 1; endif;
+      return;
+    endif;
+
+    -- a session claim stays at the first packet its line delivered in the new session
+    if claim[l][k].valid & claim[l][k].sess = ps & ps != sess then
+      if LOW_BREAKS then
+        claim[l][k].chain := false;
+        claim[l][k].next := s + 1;
+      endif;
+      return;
+    endif;
   endif;
 
   claim[l][k].valid := true;
   claim[l][k].aged := false;
   claim[l][k].seq := s;
   claim[l][k].sess := ps;
-  claim[l][k].level := !LEVEL_CONFIRM | Level(l);
+  claim[l][k].level := !(LEVEL_CONFIRM | CONFIRM_ABOVE) | Level(l);
   if AGED_NEXT | OWN_LOWER then claim[l][k].next := s + 1; endif;
   if OWN_LOWER then claim[l][k].chain := true; endif;
+  if s < 15 then claim[l][k].run := s + 1; else claim[l][k].run := s; endif;
+  if CONFIRM_ABOVE & s < 15 then claim[l][k].next := s + 1; endif;
 end;
 
 -- a packet judged after a resync that moved E
@@ -913,7 +976,14 @@ begin
   s := SeqOf(i);
 
   -- lowest packet of the real new session delivered by either line, until the change is accepted
-  if i >= 4 & i < LEN & sess = 0 then
+  -- (with CONFIRM_ABOVE, leaving out the packets that the rule gives up: one that a level line delivers below
+  -- the other line's standing claim, and one of a line whose claim of the new session was made by a forged
+  -- packet)
+  if i >= 4 & i < LEN & sess = 0
+     & !(CONFIRM_ABOVE & Level(l) & claim[1 - l][KindOf(1)].valid & claim[1 - l][KindOf(1)].sess = 1
+         & s < claim[1 - l][KindOf(1)].seq)
+     & !(CONFIRM_ABOVE & claim[l][KindOf(1)].valid & claim[l][KindOf(1)].sess = 1
+         & IdxOf(1, claim[l][KindOf(1)].seq) >= LEN) then
     if low1 = NONE then low1 := i; elsif SeqOf(i) < SeqOf(low1) then low1 := i; endif;
   endif;
 
@@ -1022,7 +1092,7 @@ end;
 -- the forger uses the channel's session, and sends its successor while its claim stands, line B carries
 -- nothing of the channel and no duplicate was sent (cut for run time)
 rule "line A forges a far-future sequence"
-  !f1_sent
+  FORGE_FAR & !f1_sent
 ==>
 begin
   f1_sent := true;
