@@ -758,7 +758,8 @@ model, after MF-5 (a) was left open.
      - ``feed_seq_claim_level_forged`` (fails before the fix), ``feed_seq_claim_lower``,
        ``feed_seq_session_skew``,
        ``feed_seq_claim_level_loss``, ``feed_seq_claim_level_jump``; assertions ``a_confirm_from_above`` and
-       ``a_confirm_point``; ``model/feed_msgs.m`` (``CONFIRM_ABOVE``, ``CONFIRM_LOW``).
+       ``a_confirm_point``; ``model/feed_msgs.m`` (passes with ``CONFIRM_LOW`` true, run outside ``make
+       model``).
    * - CR-2
      - A lower packet inside the confirming line's run broke the run, so one forged packet made the claim at
        the other line's higher sequence win and the first new-session packet was skipped (``LOW_BREAKS``).
