@@ -55,7 +55,12 @@ def main(argv):
     ]
     out += [f"      .{port}({port}){',' if i < len(ports) - 1 else ''}"
             for i, port in enumerate(ports)]
-    out += ["  );", "", f"  {module}_commit_tap u_inst_tbl ();", "endmodule", ""]
+    out += ["  );", "", f"  {module}_commit_tap u_inst_tbl ();", ""]
+    # the netlist keeps no sequencer event nets, so the testbench sees them as unknown
+    out += ["  wire [2:0] seq_evt_valid = 3'bxxx;",
+            "  wire [23:0] seq_evt_code = 24'h0;",
+            "  wire [95:0] seq_evt_data = 96'h0;",
+            "endmodule", ""]
 
     # commit interface of the table, wide enough for every field
     out += [f"module {module}_commit_tap;"]

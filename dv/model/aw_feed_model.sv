@@ -86,6 +86,10 @@ class aw_feed_pkt;
   bit [7:0] status_q[$];
   // ptp_time at the edge that took the last beat, ns
   longint ingress;
+  // testbench cycle of that edge, and the first edge at which the arbiter may issue its descriptor
+  longint beat_edge = -1;
+  longint issue_edge = -1;
+  longint issue_latest = -1;
 endclass
 
 class aw_feed_rx_model;
@@ -374,6 +378,33 @@ class aw_feed_gap;
   // list bookkeeping: records not yet committed, and when the list left the apply order
   int pending;
   longint left_at = -1;
+  // slot bookkeeping: declaration order, the slot reported by event 0x07, and the edge that freed it
+  int order;
+  int slot = -1;
+  bit freed;
+  int free_kind;
+  longint free_from = -1;
+  longint free_edge = -1;
+  int resync_index = -1;
+endclass
+
+// a declaration by evidence that waits for the edges its slot count depends on
+class aw_feed_park;
+  aw_feed_pkt pkts[$];
+  longint issue_edge;
+  int order;
+  int declared;
+  bit fired;
+endclass
+
+// one declaration by evidence as the arbiter counts it
+class aw_feed_slot_decision;
+  int chan;
+  longint issue_edge;
+  int count;
+  bit declared;
+  // the free nearest to the count's edge, and the edges of its observation
+  longint nearest_free = -1;
 endclass
 
 // a request frame the block owes on m_rtx
@@ -439,6 +470,9 @@ class aw_feed_chan;
   longint unsigned below_lowest;
   longint last_fill_ns = -1;
   longint timer_resync_ns = -1;
+  aw_feed_park park;
+  // last edge at which the model declared a gap or resynced the channel
+  longint advance_edge = -1;
 endclass
 
 // Sequencing and gap recovery of the packets that passed the receivers, judged in ingress
@@ -474,9 +508,27 @@ class aw_feed_seq_model;
   longint line_down_edge[$];
 
   int slots_used;
-  // ptp times at which slots were freed; the arbiter learns of a freed slot some cycles late
-  longint slot_freed_at[$];
   int next_gap_id;
+  int next_order;
+  // edges whose sequencer events have been observed, and the latest edge seen
+  longint observed_edge = -1;
+  longint now_edge = -1;
+  aw_feed_park parks[$];
+  aw_feed_slot_decision decisions[$];
+  // descriptors per edge of their last beat, and the latest issue edge given out
+  int intake_count[longint];
+  longint intake_last = -1;
+  longint timer_declared_ns = -1000000;
+  // gap events observed per channel: slots of 0x07 not yet paired with a model gap, and the edges
+  aw_feed_gap unpaired_gaps[AW_FEED_CHANNELS][$];
+  int unpaired_slots[AW_FEED_CHANNELS][$];
+  longint declared_seen[AW_FEED_CHANNELS][$];
+  longint closed_seen[AW_FEED_CHANNELS][$];
+  longint resync_seen[AW_FEED_CHANNELS][$];
+  int model_resyncs[AW_FEED_CHANNELS];
+  int unsigned unpaired_closes;
+  int unsigned parked;
+  bit events_unknown;
   // ptp time of the rule or packet being judged
   longint now_ns;
   aw_feed_request requests[$];
@@ -561,7 +613,7 @@ class aw_feed_seq_model;
     foreach (line_up[l]) line_up[l] = 0;
     line_down_edge.delete();
     slots_used = 0;
-    slot_freed_at.delete();
+    slot_reset();
     requests.delete();
     events.delete();
     all_gaps.delete();
@@ -594,6 +646,10 @@ class aw_feed_seq_model;
     e.data = data;
     e.at = now;
     events.push_back(e);
+    if (code == AW_EVT_RESYNC) begin
+      model_resyncs[data[4:0]]++;
+      ch[data[4:0]].advance_edge = now_edge;
+    end
   endfunction
 
   // records of one packet, in the epoch it was queued with
@@ -697,7 +753,7 @@ class aw_feed_seq_model;
       if (!st.gaps[i].complete && !st.gaps[i].cancelled) begin
         withdraw_first(st.gaps[i], now);
         st.gaps[i].cancelled = 1;
-        free_slot(now);
+        free_slot(st.gaps[i], 1);
       end
     foreach (st.order[i]) if (st.order[i].gap != null) st.order[i].gap.left_at = now;
     st.gaps.delete();
@@ -764,17 +820,244 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  function void free_slot(longint now);
-    slots_used--;
-    slot_freed_at.push_back(now);
-    while (slot_freed_at.size() > AW_FEED_GAP_SLOTS) void'(slot_freed_at.pop_front());
+  // arbiter's count of free gap slots
+  localparam longint AW_SLOT_EDGE_LAST = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam int AW_SLOT_COMPLETE = 0;
+  localparam int AW_SLOT_RESYNC = 1;
+  localparam int AW_SLOT_WATERMARK = 2;
+  // The spec bounds the wait of a set-aside descriptor by 2W + 8(Q + A) + 224 cycles and no tighter, so a
+  // channel that advanced this recently may have its descriptor issued late.
+  localparam longint AW_SLOT_ASIDE_EDGES = 512;
+
+  function void slot_reset();
+    next_order = 0;
+    observed_edge = -1;
+    now_edge = -1;
+    parks.delete();
+    decisions.delete();
+    intake_count.delete();
+    intake_last = -1;
+    timer_declared_ns = -1000000;
+    foreach (unpaired_gaps[c]) begin
+      unpaired_gaps[c].delete();
+      unpaired_slots[c].delete();
+      declared_seen[c].delete();
+      closed_seen[c].delete();
+      resync_seen[c].delete();
+      model_resyncs[c] = 0;
+    end
+    unpaired_closes = 0;
+    parked = 0;
+    events_unknown = 0;
   endfunction
 
-  // slots freed so recently that the arbiter may not count them yet
-  function int slots_freed_since(longint t);
-    int n = 0;
-    foreach (slot_freed_at[i]) if (slot_freed_at[i] > t) n++;
-    return n;
+  function void free_slot(aw_feed_gap g, int kind);
+    slots_used--;
+    g.freed = 1;
+    g.free_kind = kind;
+    g.free_from = now_edge;
+    if (kind == AW_SLOT_RESYNC) g.resync_index = model_resyncs[g.chan] - 1;
+    if (kind == AW_SLOT_WATERMARK) g.resync_index = model_resyncs[g.chan];
+  endfunction
+
+  static function longint odd_from(longint e);
+    return e % 2 == 1 ? e : e + 1;
+  endfunction
+
+  // The arbiter issues at odd edges only, one descriptor every two edges at most. The model takes the frames
+  // of one edge in line order, but the intake may take them in another order, so the latest issue edge
+  // allows for every frame of the same edge.
+  function void intake(aw_feed_pkt p);
+    longint b;
+    longint first;
+    longint old;
+    if (p.issue_edge >= 0) return;
+    if (p.beat_edge < 0) $fatal(1, "feed model: channel %0d sequence 0x%0h judged without its edge", p.chan, p.seq);
+    b = turns.turn(p.beat_edge);
+    first = odd_from(b + 8);
+    p.issue_edge = first;
+    if (intake_last + 2 > first) first = intake_last + 2;
+    intake_last = first;
+    p.issue_latest = first + 2 * (intake_count.exists(b) ? intake_count[b] - 1 : 0);
+    while (intake_count.first(old) && old < b - 64) intake_count.delete(old);
+  endfunction
+
+  // 1 when gap g's slot counts for a descriptor issued at edge j, 0 when it does not, -1 while undecided
+  function int slot_counted(aw_feed_gap g, longint j);
+    longint bound;
+    if (!g.freed) return 0;
+    if (g.free_edge >= 0) return g.free_edge + 3 <= j;
+    if (j == AW_SLOT_EDGE_LAST) return 1;
+    if (g.free_kind == AW_SLOT_COMPLETE) begin
+      if (j - 3 < g.free_from || (!events_unknown && observed_edge >= j - 3)) return 0;
+      return -1;
+    end
+    // a resync frees its slots by R - 1, and the model learns of a watermark resync only after it
+    bound = -1;
+    if (g.resync_index >= 0 && g.resync_index < resync_seen[g.chan].size()) bound = resync_seen[g.chan][g.resync_index] - 1;
+    if (bound >= 0 && bound + 3 <= j) return 1;
+    if (g.free_kind == AW_SLOT_RESYNC && j - 3 < g.free_from) return 0;
+    return -1;
+  endfunction
+
+  // free slots less the declarations not yet taken, for a descriptor issued at edge j after the
+  // declarations ordered before 'order'; lowest and highest while some frees are undecided
+  function void slot_count(longint j, int order, output int lowest, output int highest, output longint nearest);
+    lowest = AW_FEED_GAP_SLOTS;
+    highest = AW_FEED_GAP_SLOTS;
+    nearest = -1;
+    foreach (all_gaps[i]) begin
+      aw_feed_gap g = all_gaps[i];
+      int counted;
+      if (g.order >= order) continue;
+      counted = slot_counted(g, j);
+      if (counted == 0) begin
+        lowest--;
+        highest--;
+      end else if (counted < 0) lowest--;
+      if (g.free_edge >= 0 && j != AW_SLOT_EDGE_LAST &&
+          (nearest < 0 || (g.free_edge + 3 - j) * (g.free_edge + 3 - j) < (nearest + 3 - j) * (nearest + 3 - j)))
+        nearest = g.free_edge;
+    end
+  endfunction
+
+  // Verdict on a declaration by evidence: 1 declare, 0 leave the hole to the timer rules, -1 wait until
+  // the events of the edges the count depends on have been observed.
+  function int slot_verdict(aw_feed_chan st, aw_feed_pkt p, aw_feed_park resumed);
+    int order = resumed != null ? resumed.order + resumed.declared : next_order;
+    int lowest;
+    int highest;
+    int late_lowest;
+    int late_highest;
+    longint nearest;
+    longint ignored;
+    bit verdict;
+    bit unbounded = 0;
+    aw_feed_slot_decision d;
+    if (resumed == null && parks.size() != 0) return -1;
+    slot_count(p.issue_latest, order, late_lowest, late_highest, ignored);
+    slot_count(p.issue_edge, order, lowest, highest, nearest);
+    if ((lowest <= 0 && highest > 0) || (late_lowest <= 0 && late_highest > 0)) begin
+      if (resumed == null) return -1;
+      outside_model($sformatf("channel %0d: a declaration by evidence at edge %0d counts a slot freed at an edge not observed",
+                              st.index, p.issue_edge));
+    end
+    verdict = lowest > 0;
+    if ((late_lowest > 0) != verdict)
+      outside_model($sformatf("channel %0d: a declaration by evidence at edge %0d or, behind a frame of the same edge, at %0d finds a slot only at the later edge",
+                              st.index, p.issue_edge, p.issue_latest));
+
+    // a set-aside descriptor or a timer declaration at its edge can delay the descriptor without a stated bound
+    if (st.advance_edge >= 0 && st.advance_edge < turns.turn(p.beat_edge) &&
+        turns.turn(p.beat_edge) - st.advance_edge < AW_SLOT_ASIDE_EDGES)
+      unbounded = 1;
+    if (p.ingress - timer_declared_ns <= timer_slack_ns) unbounded = 1;
+    if (unbounded) begin
+      slot_count(AW_SLOT_EDGE_LAST, order, late_lowest, late_highest, ignored);
+      if ((late_lowest > 0) != verdict)
+        outside_model($sformatf("channel %0d: a declaration by evidence whose descriptor may be issued after edge %0d finds a slot only then",
+                                st.index, p.issue_edge));
+    end
+
+    d = new();
+    d.chan = st.index;
+    d.issue_edge = p.issue_edge;
+    d.count = lowest;
+    d.declared = verdict;
+    d.nearest_free = nearest;
+    decisions.push_back(d);
+    return verdict;
+  endfunction
+
+  // the channel's judging waits until the slot count of its descriptor is known
+  function void park(aw_feed_chan st, aw_feed_pkt p, bit fired);
+    aw_feed_park k = new();
+    k.pkts.push_back(p);
+    k.issue_edge = p.issue_latest;
+    k.order = next_order;
+    k.fired = fired;
+    next_order += 64;
+    st.park = k;
+    parks.push_back(k);
+    parked++;
+  endfunction
+
+  // Parks are released in order once the events up to three edges before their descriptor's issue edge
+  // have been observed. The packets of the channel that came meanwhile are judged after the first.
+  function void release_parks();
+    while (parks.size() != 0 && observed_edge >= parks[0].issue_edge - 3) begin
+      aw_feed_park k = parks.pop_front();
+      aw_feed_pkt p = k.pkts.pop_front();
+      aw_feed_chan st = ch[p.chan];
+      longint saved = now_ns;
+      st.park = null;
+      now_ns = p.ingress;
+      void'(declare_by_evidence(st, p, k));
+      classify(st, p);
+      for (int i = 0; i < k.pkts.size();) begin
+        int same = i;
+        while (same < k.pkts.size() && k.pkts[same].ingress == k.pkts[i].ingress) same++;
+        for (int n = i; n < same; n++) declare_by_other(k.pkts[n]);
+        for (int n = i; n < same; n++) packet(k.pkts[n]);
+        i = same;
+      end
+      now_ns = saved;
+    end
+  endfunction
+
+  // A timer declaration shortly after a slot frees may find no slot in the block. The spec gives no edge
+  // for it, so the case is reported when the count depends on it.
+  function void timer_slot_check(aw_feed_chan st, longint now);
+    int lowest;
+    int highest;
+    longint nearest;
+    timer_declared_ns = now;
+    if (slots_used >= AW_FEED_GAP_SLOTS) return;
+    slot_count(now_edge + 1, next_order, lowest, highest, nearest);
+    if (lowest <= 0)
+      outside_model($sformatf("channel %0d: a declaration by time at edge %0d shortly after a gap slot was freed",
+                              st.index, now_edge));
+  endfunction
+
+  // sequencer events as presented on the observation nets in the cycle after edge e - 1
+  function void observe(longint e, logic [2:0] valid, logic [23:0] code, logic [95:0] data);
+    longint x = turns.turn(e) - 1;
+    observed_edge = x;
+    // a netlist without the nets: no free is ever known
+    if ($isunknown(valid)) begin
+      events_unknown = 1;
+      return;
+    end
+    for (int b = 0; b < 3; b++) begin
+      bit [7:0] c = code[8*b+:8];
+      bit [31:0] v = data[32*b+:32];
+      int chan = int'(v[4:0]);
+      if (!valid[b]) continue;
+      if (c == AW_EVT_RESYNC) resync_seen[chan].push_back(x);
+      if (b != 2) continue;
+      if (c == AW_EVT_GAP_DECLARED) begin
+        declared_seen[chan].push_back(x);
+        unpaired_slots[chan].push_back(int'(v[10:8]));
+        pair_slots(chan);
+      end else if (c == AW_EVT_GAP_CLOSED) begin
+        bit found = 0;
+        closed_seen[chan].push_back(x);
+        // the latest gap of that slot, because a cancelled gap may leave no event
+        for (int i = all_gaps.size() - 1; i >= 0 && !found; i--)
+          if (all_gaps[i].chan == chan && all_gaps[i].slot == int'(v[10:8])) begin
+            if (all_gaps[i].free_edge < 0) all_gaps[i].free_edge = x;
+            found = 1;
+          end
+        if (!found) unpaired_closes++;
+      end
+    end
+  endfunction
+
+  function void pair_slots(int chan);
+    while (unpaired_gaps[chan].size() != 0 && unpaired_slots[chan].size() != 0) begin
+      aw_feed_gap g = unpaired_gaps[chan].pop_front();
+      g.slot = unpaired_slots[chan].pop_front();
+    end
   endfunction
 
   // the hole at E becomes a gap, or the channel resyncs past it
@@ -797,6 +1080,10 @@ class aw_feed_seq_model;
       g.declared = now;
       g.reveal = h.reveal;
       g.by_time = by_time;
+      g.order = next_order++;
+      unpaired_gaps[st.index].push_back(g);
+      pair_slots(st.index);
+      st.advance_edge = now_edge;
       slots_used++;
       gaps_declared++;
       st.gaps.push_back(g);
@@ -859,7 +1146,7 @@ class aw_feed_seq_model;
         end
       withdraw_first(g, now);
       g.complete = 1;
-      free_slot(now);
+      free_slot(g, 0);
       gaps_completed++;
       log_event(AW_EVT_GAP_CLOSED, {27'd0, 5'(st.index)}, now);
     end
@@ -992,13 +1279,16 @@ class aw_feed_seq_model;
 
   // timer rules up to ptp time 'now'
   function void tick(longint now);
+    release_parks();
     now_ns = now;
     foreach (ch[c]) begin
       aw_feed_chan st = ch[c];
-      if (!st.synced) continue;
+      if (!st.synced || st.park != null) continue;
       while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq &&
-             now > st.holes[0].reveal + gap_timer_ns + AW_FEED_PTP_GRACE_NS)
+             now > st.holes[0].reveal + gap_timer_ns + AW_FEED_PTP_GRACE_NS) begin
+        timer_slot_check(st, now);
         declare(st, now, 1);
+      end
       for (int i = 0; i < st.gaps.size(); i++) begin
         aw_feed_gap g = st.gaps[i];
         if (g.complete || g.cancelled || g.departed < 0 || now < g.departed + retry_timer_ns) continue;
@@ -1045,6 +1335,7 @@ class aw_feed_seq_model;
   // a frame that passed its receiver, with the edge of its last beat
   function void line_frame(int line, longint e, longint ingress);
     turns.frame(line, e, longint'(ingress));
+    intake_count[turns.turn(e)]++;
   endfunction
 
   // Line decisions at edge e. The claim rule reads the other line's state as decided up to the
@@ -1053,6 +1344,7 @@ class aw_feed_seq_model;
   function void line_edge(longint e, longint unsigned t);
     int l;
     turns.time_at(e, t);
+    now_edge = turns.turn(e);
     l = turns.decide(e);
     if (l < 0) return;
     line_up[l] = turns.up[l];
@@ -1092,6 +1384,11 @@ class aw_feed_seq_model;
   function void packet(aw_feed_pkt p);
     aw_feed_chan st = ch[p.chan];
     now_ns = p.ingress;
+    intake(p);
+    if (st.park != null) begin
+      st.park.pkts.push_back(p);
+      return;
+    end
     if (p.line == 2) begin
       recovery(p);
       return;
@@ -1118,33 +1415,42 @@ class aw_feed_seq_model;
     end
     check_undecided(st, p);
     declare_by_other(p);
-    declare_by_evidence(st, p);
+    if (declare_by_evidence(st, p)) return;
     classify(st, p);
   endfunction
 
   // A current-session packet on the other feed line above the last sequence of the hole at E, inside
   // the window and at or below the highest sequence seen, shows that line lost the hole too, so the
-  // hole is declared before the packet is judged. A declaration that would find no free slot or
-  // idle gap list is not made, and the hole waits for the timer rules. The block may judge the
-  // packet on either side of the declaration, which changes only whether it counts as applied or held.
-  function void declare_by_evidence(aw_feed_chan st, aw_feed_pkt p);
-    bit fired = 0;
-    if (p.line == 2 || !st.synced || p.session != st.session) return;
+  // hole is declared before the packet is judged, when the arbiter's count at the descriptor's issue edge
+  // leaves a slot and an idle gap list is left. Otherwise the hole waits for the timer rules. The block
+  // may judge the packet on either side of the declaration, which changes only whether it counts as
+  // applied or held. Returns 1 when the channel waits for its slot count.
+  function bit declare_by_evidence(aw_feed_chan st, aw_feed_pkt p, aw_feed_park resumed = null);
+    bit fired = resumed != null && resumed.fired;
+    if (p.line == 2 || !st.synced || p.session != st.session) return 0;
     while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
            p.seq > st.holes[0].hi && p.seq < window_end(st.expect_seq) && p.seq <= st.highest) begin
-      if (st.holes[0].hi - st.holes[0].lo + 1 <= AW_FEED_GAP_MAX &&
-          (slots_used >= AW_FEED_GAP_SLOTS || !gap_list_idle(st, p.ingress)))
-        break;
-      // a slot freed just before may not be counted yet, and the hole would wait for the timer rules
-      if (st.holes[0].hi - st.holes[0].lo + 1 <= AW_FEED_GAP_MAX &&
-          slots_used + slots_freed_since(p.ingress - judge_slack_ns) >= AW_FEED_GAP_SLOTS)
-        outside_model($sformatf("channel %0d: a declaration by evidence %0d ns after a gap slot was freed", st.index,
-                                judge_slack_ns));
+      if (st.holes[0].hi - st.holes[0].lo + 1 <= AW_FEED_GAP_MAX) begin
+        int verdict = slot_verdict(st, p, resumed);
+        if (verdict < 0) begin
+          park(st, p, fired);
+          return 1;
+        end
+        if (verdict == 0 || !gap_list_idle(st, p.ingress)) break;
+      end
       evidence_declarations++;
       fired = 1;
-      declare(st, p.ingress, 0);
+      begin
+        int gaps_before = all_gaps.size();
+        declare(st, p.ingress, 0);
+        if (resumed != null && all_gaps.size() > gaps_before) begin
+          all_gaps[$].order = resumed.order + resumed.declared;
+          resumed.declared++;
+        end
+      end
     end
     if (fired) undecided[p.line]++;
+    return 0;
   endfunction
 
   // The last sequence is never applied or held and records no claim. It neither confirms nor
@@ -1160,7 +1466,7 @@ class aw_feed_seq_model;
   // judged, so the caller offers every packet of one edge here before it judges the first of them.
   function void declare_by_other(aw_feed_pkt p);
     aw_feed_chan st = ch[p.chan];
-    if (p.line == 2 || !st.synced) return;
+    if (p.line == 2 || !st.synced || st.park != null) return;
     while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
            p.ingress > st.holes[0].reveal + gap_timer_ns)
       declare(st, p.ingress, 0);
@@ -1325,7 +1631,7 @@ class aw_feed_seq_model;
         if (!stays && !st.gaps[i].complete && !st.gaps[i].cancelled) begin
           withdraw_first(st.gaps[i], now);
           st.gaps[i].cancelled = 1;
-          free_slot(now);
+          free_slot(st.gaps[i], 2);
           foreach (st.gaps[i].fills[k]) undecided[st.gaps[i].fills[k].line]++;
         end
       end

@@ -130,6 +130,10 @@ module tb_top;
   assign cm_if.unknown = dut.u_inst_tbl.tbl_cm_unknown;
   assign cm_if.last = dut.u_inst_tbl.tbl_cm_last;
 
+  assign ctl.seq_evt_valid = dut.seq_evt_valid;
+  assign ctl.seq_evt_code = dut.seq_evt_code;
+  assign ctl.seq_evt_data = dut.seq_evt_data;
+
   aw_top_cov cov (.*);
 
   always @(posedge clk) if (cycle > max_cycles) $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);

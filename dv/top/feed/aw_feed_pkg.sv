@@ -546,6 +546,7 @@ package aw_feed_pkg;
         passed[a.line]++;
         seq.line_frame(a.line, a.cycle, a.ingress);
         p.ingress = a.ingress;
+        p.beat_edge = a.cycle;
         passing.push_back(p);
         if (mark_line >= 0 && p.chan == mark_chan) begin
           if (mark_cycle < 0 && p.line == mark_line && p.session == mark_session && p.seq == mark_seq) begin
@@ -731,6 +732,7 @@ package aw_feed_pkg;
         if (held) seq.line_release(cycle);
         held = 0;
         seq.line_edge(cycle, edge_ptp);
+        seq.observe(cycle, ctl.seq_evt_valid, ctl.seq_evt_code, ctl.seq_evt_data);
       end
     endtask
 
