@@ -15,5 +15,6 @@ package aw_top_pkg;
   `include "aw_top_tests_ctl.sv"
   `include "aw_top_tests_stale.sv"
   `include "aw_top_tests_cov.sv"
+  `include "aw_top_tests_slot.sv"
   `include "aw_top_run.sv"
 endpackage

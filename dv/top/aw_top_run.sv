@@ -105,6 +105,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_cov_no_slot x = new(env);
       t = x;
     end
+    "slot_free": begin
+      aw_test_slot_free x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

@@ -413,3 +413,12 @@ top_cov_no_slot_TOP := tb_top
 top_cov_no_slot_DUT := aw_ptr_top
 top_cov_no_slot_SEEDS := 1 2
 top_cov_no_slot_ARGS := +test=cov_no_slot +max_cycles=400000 $(TOP_ARGS)
+
+# a declaration by evidence just before and just after a freed gap slot counts
+TESTS += top_slot_free
+
+top_slot_free_F := dv/top/top.f
+top_slot_free_TOP := tb_top
+top_slot_free_DUT := aw_ptr_top
+top_slot_free_SEEDS := 1 2
+top_slot_free_ARGS := +test=slot_free +max_cycles=400000 $(TOP_ARGS)
