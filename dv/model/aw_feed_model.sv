@@ -315,6 +315,15 @@ localparam longint AW_FEED_DECLARE_SLACK_NS = 1000;
 // how long a gap list may stay in use after its last record is committed or its gap is dropped
 localparam longint AW_FEED_LIST_DRAIN_NS = 2000;
 
+// how a gap left its slot, and an issue edge later than any other
+localparam int AW_SLOT_COMPLETE = 0;
+localparam int AW_SLOT_RESYNC = 1;
+localparam int AW_SLOT_WATERMARK = 2;
+localparam longint AW_SLOT_EDGE_LAST = 64'h7FFF_FFFF_FFFF_FFFF;
+// A set-aside descriptor may wait up to 2W + 8(Q + A) + 224 cycles, so the descriptor of a channel that
+// declared or resynced this recently may be issued late.
+localparam longint AW_SLOT_ASIDE_EDGES = 512;
+
 // resync causes as logged in event 0x04
 localparam int AW_RSY_RETRIES = 1;
 localparam int AW_RSY_GAP_LARGE = 2;
@@ -403,7 +412,7 @@ class aw_feed_slot_decision;
   longint issue_edge;
   int count;
   bit declared;
-  // the free nearest to the count's edge, and the edges of its observation
+  // the observed free nearest to the edge from which it would count
   longint nearest_free = -1;
 endclass
 
@@ -519,7 +528,7 @@ class aw_feed_seq_model;
   int intake_count[longint];
   longint intake_last = -1;
   longint timer_declared_ns = -1000000;
-  // gap events observed per channel: slots of 0x07 not yet paired with a model gap, and the edges
+  // gap events observed per channel: gaps and slots not yet paired, and the edges of each kind
   aw_feed_gap unpaired_gaps[AW_FEED_CHANNELS][$];
   int unpaired_slots[AW_FEED_CHANNELS][$];
   longint declared_seen[AW_FEED_CHANNELS][$];
@@ -753,7 +762,7 @@ class aw_feed_seq_model;
       if (!st.gaps[i].complete && !st.gaps[i].cancelled) begin
         withdraw_first(st.gaps[i], now);
         st.gaps[i].cancelled = 1;
-        free_slot(st.gaps[i], 1);
+        free_slot(st.gaps[i], AW_SLOT_RESYNC);
       end
     foreach (st.order[i]) if (st.order[i].gap != null) st.order[i].gap.left_at = now;
     st.gaps.delete();
@@ -821,14 +830,6 @@ class aw_feed_seq_model;
   endfunction
 
   // arbiter's count of free gap slots
-  localparam longint AW_SLOT_EDGE_LAST = 64'h7FFF_FFFF_FFFF_FFFF;
-  localparam int AW_SLOT_COMPLETE = 0;
-  localparam int AW_SLOT_RESYNC = 1;
-  localparam int AW_SLOT_WATERMARK = 2;
-  // The spec bounds the wait of a set-aside descriptor by 2W + 8(Q + A) + 224 cycles and no tighter, so a
-  // channel that advanced this recently may have its descriptor issued late.
-  localparam longint AW_SLOT_ASIDE_EDGES = 512;
-
   function void slot_reset();
     next_order = 0;
     observed_edge = -1;
@@ -1146,7 +1147,7 @@ class aw_feed_seq_model;
         end
       withdraw_first(g, now);
       g.complete = 1;
-      free_slot(g, 0);
+      free_slot(g, AW_SLOT_COMPLETE);
       gaps_completed++;
       log_event(AW_EVT_GAP_CLOSED, {27'd0, 5'(st.index)}, now);
     end
@@ -1631,7 +1632,7 @@ class aw_feed_seq_model;
         if (!stays && !st.gaps[i].complete && !st.gaps[i].cancelled) begin
           withdraw_first(st.gaps[i], now);
           st.gaps[i].cancelled = 1;
-          free_slot(st.gaps[i], 2);
+          free_slot(st.gaps[i], AW_SLOT_WATERMARK);
           foreach (st.gaps[i].fills[k]) undecided[st.gaps[i].fills[k].line]++;
         end
       end
