@@ -113,6 +113,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_park_full x = new(env);
       t = x;
     end
+    "slot_free": begin
+      aw_test_slot_free x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

@@ -137,6 +137,10 @@ module tb_top;
   assign hole_if.chan = dut.seq_hole_chan;
   assign hole_if.stamp = dut.seq_hole_time;
 
+  assign ctl.seq_evt_valid = dut.seq_evt_valid;
+  assign ctl.seq_evt_code = dut.seq_evt_code;
+  assign ctl.seq_evt_data = dut.seq_evt_data;
+
   aw_top_cov cov (.*);
 
   always @(posedge clk) if (cycle > max_cycles) $fatal(1, "watchdog: test still running after %0d cycles", max_cycles);

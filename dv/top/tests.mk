@@ -429,3 +429,12 @@ top_park_full_TOP := tb_top
 top_park_full_DUT := aw_ptr_top
 top_park_full_SEEDS := 1 2
 top_park_full_ARGS := +test=park_full +max_cycles=300000 $(TOP_ARGS)
+
+# a declaration by evidence just before and just after a freed gap slot counts
+TESTS += top_slot_free
+
+top_slot_free_F := dv/top/top.f
+top_slot_free_TOP := tb_top
+top_slot_free_DUT := aw_ptr_top
+top_slot_free_SEEDS := 1 2
+top_slot_free_ARGS := +test=slot_free +max_cycles=400000 $(TOP_ARGS)
