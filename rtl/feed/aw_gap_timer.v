@@ -14,18 +14,26 @@ module aw_gap_timer (
 
   localparam integer NG = AW_N_GAP;
 
-  // ptp_time plus the retry timer, two cycles late
-  reg [32:0] now_lo_s1;
-  reg [31:0] now_hi_s1;
-  reg [63:0] now_s2;
+  // ptp_time is registered before any logic, because a compare straight from
+  // the port missed setup in layout behind the hold buffers of its input path.
+  reg [63:0] time_s1;
 
   always @(posedge clk) begin
-    now_lo_s1 <= {1'b0, ptp_time[31:0]} + {1'b0, cfg_retry_timer};
-    now_hi_s1 <= ptp_time[63:32];
-    now_s2 <= {now_hi_s1 + {31'd0, now_lo_s1[32]}, now_lo_s1[31:0]};
+    time_s1 <= ptp_time;
   end
 
-  assign deadline_now = now_s2;
+  // time plus the retry timer, three cycles late
+  reg [32:0] now_lo_s2;
+  reg [31:0] now_hi_s2;
+  reg [63:0] now_s3;
+
+  always @(posedge clk) begin
+    now_lo_s2 <= {1'b0, time_s1[31:0]} + {1'b0, cfg_retry_timer};
+    now_hi_s2 <= time_s1[63:32];
+    now_s3 <= {now_hi_s2 + {31'd0, now_lo_s2[32]}, now_lo_s2[31:0]};
+  end
+
+  assign deadline_now = now_s3;
 
   // per slot: halves compared, then combined; a write to the slot discards both
   genvar slot;
@@ -49,9 +57,9 @@ module aw_gap_timer (
           expired_s2 <= 1'b0;
         end else begin
           fresh_s1 <= !slot_write[slot];
-          hi_gt_s1 <= (ptp_time[63:32] > deadline[63:32]);
-          hi_eq_s1 <= (ptp_time[63:32] == deadline[63:32]);
-          lo_ge_s1 <= (ptp_time[31:0] >= deadline[31:0]);
+          hi_gt_s1 <= (time_s1[63:32] > deadline[63:32]);
+          hi_eq_s1 <= (time_s1[63:32] == deadline[63:32]);
+          lo_ge_s1 <= (time_s1[31:0] >= deadline[31:0]);
           expired_s2 <= fresh_s1 && !slot_write[slot] && slot_armed[slot] &&
               (hi_gt_s1 || (hi_eq_s1 && lo_ge_s1));
         end
