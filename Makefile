@@ -122,8 +122,13 @@ $(TEST_DIR)/%/result: FORCE
 elab:
 	$(call ELAB_CMD,$(TOP),$(RTL_F),$(MODEL_FILES))
 
+# the unit table counts each logic cell with the unit of the register or macro
+# it feeds, and lists the largest register groups of each unit
 synth:
 	@$(call SYNTH_CMD,$(TOP),$(RTL_F),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_PARAMS))
+	@scripts/netlist_units.py $(SYNTH_DIR)/$(TOP).v 8 >$(SYNTH_DIR)/units.txt \
+	  || { echo "synth: the unit table could not be written"; exit 1; }
+	@sed -n '1,/^total /p' $(SYNTH_DIR)/units.txt
 
 # pnr runs every unit in turn, and fails if any step of any unit fails or
 # the table finds a missing or unreadable report; PNR_ONE=unit runs one unit
