@@ -267,7 +267,7 @@ COV_TESTS ?= feed_retry_dead feed_session_gap feed_corrupt feed_watermark top_ga
   top_reset_mid top_cov_no_slot top_credit feed_holes33 feed_below_e top_auto_kill top_apb_regs top_no_cell \
   top_backpressure feed_forged top_events top_cov_overflow top_pin_busy top_line_outcomes top_claim_gap_large \
   top_kills feed_seq_chaos ctrl_wd_flood ctrl_wd pkt_buf msg_dec_random ctrl_apb ctrl_kill risk_pipe_random \
-  gap_rec_random
+  gap_rec_random ctrl_wd_park ctrl_kill_rejwr
 
 cov_seeds = $(or $($(1)_COV_SEEDS),$(firstword $($(1)_SEEDS)))
 cov_corpus = $(foreach pair,$(FEED_CORPUS_TESTS),$(if $(filter $(1),$(firstword $(subst :, ,$(pair)))),\
