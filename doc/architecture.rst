@@ -533,8 +533,8 @@ the buffer is ready.
      - the eight slots (channel, session, next awaited sequence, packets left, retry count, the deadline of the
        first request or of the next retry, the range of the request owed), their age order and the fill compares
    * - ``aw_gap_timer``
-     - ``ptp_time`` plus ``RETRY_TIMER`` and the per-slot deadline compares, each split into 32-bit halves over two
-       stages
+     - a register of ``ptp_time``, then ``ptp_time`` plus ``RETRY_TIMER`` and the per-slot deadline compares, each
+       split into 32-bit halves over two stages
    * - ``aw_gap_rtx``
      - the header checksum pipeline and the 8-beat frame on ``m_rtx``
    * - ``aw_gap_epoch``
