@@ -1577,7 +1577,10 @@ module tb_feed_seq;
             last_claim_time[0] != model.ch[0].cl[2+AW_LINE_A].t)
           tb_fail("expected the last claim event to carry the time of A's standing claim");
       end
-      "claim_run_low", "claim_run_start", "claim_forged_level", "claim_jump_keep", "claim_aged_next":
+      "claim_run_low", "claim_run_start", "claim_forged_level", "claim_jump_keep", "claim_aged_next",
+          "claim_rv4_reorder", "claim_rv4_forged_high", "claim_rv4_third_sess", "claim_rv4_late_old",
+          "claim_rv4_first_copy", "claim_rv4_aged_pair", "claim_rv4_lead_lost", "claim_rv4_run_cap",
+          "claim_rv4_silent":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;

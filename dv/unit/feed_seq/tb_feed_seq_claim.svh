@@ -169,6 +169,251 @@
     end
   endtask
 
+
+  // applied and declared sequences of the new session, per channel, from the
+  // channel's first resync to that session
+  bit [31:0] rv_sess[NC];
+  bit rv_on[NC];
+  bit rv_applied[NC][longint unsigned];
+  longint unsigned rv_decl_lo[NC][$];
+  longint unsigned rv_decl_hi[NC][$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.arb_lop_valid && dut.rec_lop_ready) begin
+      int c;
+      c = dut.arb_lop_chan;
+      if (dut.arb_lop_code == AW_LOP_RESYNC && dut.arb_lop_sess == rv_sess[c]) rv_on[c] = 1'b1;
+      if (rv_on[c] && (dut.arb_lop_code == AW_LOP_APPLY || dut.arb_lop_code == AW_LOP_MOVE_HELD))
+        rv_applied[c][dut.arb_lop_seq] = 1'b1;
+      if (rv_on[c] && dut.arb_lop_code == AW_LOP_GAP_DECLARE) begin
+        rv_decl_lo[c].push_back(dut.arb_lop_seq);
+        rv_decl_hi[c].push_back(dut.arb_lop_seq + dut.arb_lop_count - 1);
+      end
+    end
+  end
+
+  // every genuine sequence from lo to hi of the new session was applied or
+  // requested, so none was skipped
+  function automatic void rv_check_kept(int c, longint unsigned lo, longint unsigned hi);
+    int skipped;
+    longint unsigned first;
+    skipped = 0;
+    first = 0;
+    for (longint unsigned s = lo; s <= hi; s++) begin
+      bit kept;
+      kept = rv_applied[c].exists(s);
+      foreach (rv_decl_lo[c][k]) if (s >= rv_decl_lo[c][k] && s <= rv_decl_hi[c][k]) kept = 1'b1;
+      if (!kept) begin
+        if (skipped == 0) first = s;
+        skipped++;
+      end
+    end
+    $display("channel %0d: %0d of sequences %0d to %0d skipped, first %0d, forged applied %0d", c,
+             skipped, lo, hi, first, forged_applied);
+    if (skipped != 0)
+      tb_fail($sformatf("channel %0d: %0d genuine packets neither applied nor requested", c,
+                        skipped));
+    if (forged_applied != 0) tb_fail("a forged packet was applied");
+  endfunction
+
+  // each line sends its packets in time order, ties kept in call order
+  function automatic void rv_sort();
+    foreach (sched.q[l]) begin
+      for (int j = 1; j < sched.q[l].size(); j++) begin
+        packet p;
+        int k;
+        p = sched.q[l][j];
+        k = j - 1;
+        while (k >= 0 && sched.q[l][k].at > p.at) begin
+          sched.q[l][k+1] = sched.q[l][k];
+          k--;
+        end
+        sched.q[l][k+1] = p;
+      end
+    end
+  endfunction
+
+  // old session 100 to 199 on both lines, feed B four cycles behind, with
+  // the listed sequences left out of one line
+  task automatic rv_old(int chan, bit [31:0] sess, longint unsigned t, longint unsigned lose_a,
+                        longint unsigned lose_b);
+    for (int k = 0; k < 100; k++) begin
+      if (100 + k != lose_a) put(AW_LINE_A, chan, sess, 64'd100 + k, t + 16 * k);
+      if (100 + k != lose_b) put(AW_LINE_B, chan, sess, 64'd100 + k, t + 4 + 16 * k);
+    end
+  endtask
+
+  // RV4-1a: reordering alone. A delivers 2 before 1, B delivers 1 and 2 two
+  // packets later. Both lines delivered 1, so it must not be skipped.
+  localparam int RV_NEW = 300;
+  task automatic sc_rv4_reorder();
+    longint unsigned t;
+    rv_sess[0] = 32'h6101;
+    t = cycle;
+    rv_old(0, 32'h6100, t, 0, 0);
+    t = t + 16 * 100 + 200;
+    put(AW_LINE_A, 0, 32'h6101, 64'd2, t);
+    put(AW_LINE_A, 0, 32'h6101, 64'd1, t + 16);
+    for (int k = 3; k <= RV_NEW; k++) put(AW_LINE_A, 0, 32'h6101, k, t + 16 * (k - 1));
+    for (int k = 1; k <= RV_NEW; k++) put(AW_LINE_B, 0, 32'h6101, k, t + 36 + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV4-1b: a forged 300 of the new session on A ahead of its 1, B one
+  // packet behind A
+  task automatic sc_rv4_forged_high();
+    longint unsigned t;
+    rv_sess[0] = 32'h6201;
+    t = cycle;
+    rv_old(0, 32'h6200, t, 0, 0);
+    t = t + 16 * 100 + 200;
+    put_forged(AW_LINE_A, 0, 32'h6201, 64'd300, t);
+    for (int k = 1; k <= RV_NEW + 50; k++) put(AW_LINE_A, 0, 32'h6201, k, t + 16 * k);
+    for (int k = 1; k <= RV_NEW + 50; k++) put(AW_LINE_B, 0, 32'h6201, k, t + 24 + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV4-2: a forged packet of a third session between A's 1 and 2 moves A's
+  // claim up, and B lost 1
+  task automatic sc_rv4_third_sess();
+    longint unsigned t;
+    rv_sess[0] = 32'h6301;
+    t = cycle;
+    rv_old(0, 32'h6300, t, 0, 0);
+    t = t + 16 * 100 + 200;
+    put(AW_LINE_A, 0, 32'h6301, 64'd1, t);
+    put_forged(AW_LINE_A, 0, 32'h63ff, 64'd7, t + 8);
+    for (int k = 2; k <= RV_NEW; k++) put(AW_LINE_A, 0, 32'h6301, k, t + 16 * k);
+    for (int k = 2; k <= RV_NEW; k++) put(AW_LINE_B, 0, 32'h6301, k, t + 40 + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV4-3: a late old packet clears its line's claim. B lost 1 and claims at
+  // 2. A lost 199 at first, delivers 1, then its reordered 199, then 2.
+  task automatic sc_rv4_late_old();
+    longint unsigned t;
+    rv_sess[0] = 32'h6401;
+    t = cycle;
+    rv_old(0, 32'h6400, t, 199, 0);
+    t = t + 16 * 100 + 200;
+    for (int k = 2; k <= RV_NEW; k++) put(AW_LINE_B, 0, 32'h6401, k, t + 16 * k);
+    put(AW_LINE_A, 0, 32'h6401, 64'd1, t + 60);
+    put(AW_LINE_A, 0, 32'h6400, 64'd199, t + 76);
+    for (int k = 2; k <= RV_NEW; k++) put(AW_LINE_A, 0, 32'h6401, k, t + 76 + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV4-4: the first copy does not win. B leads with 1, 2 and so on. On
+  // channel 0 A lags and carries a forged 1 in place of its own, and on
+  // channel 1 a forged 5 ahead of its own 1.
+  task automatic sc_rv4_first_copy();
+    longint unsigned t;
+    rv_sess[0] = 32'h6501;
+    rv_sess[1] = 32'h6511;
+    t = cycle;
+    rv_old(0, 32'h6500, t, 0, 0);
+    rv_old(1, 32'h6510, t + 8, 0, 0);
+    t = t + 16 * 100 + 200;
+    for (int k = 1; k <= RV_NEW; k++) begin
+      put(AW_LINE_B, 0, 32'h6501, k, t + 16 * k);
+      put(AW_LINE_B, 1, 32'h6511, k, t + 8 + 16 * k);
+    end
+    put_forged(AW_LINE_A, 0, 32'h6501, 64'd1, t + 100);
+    for (int k = 2; k <= RV_NEW; k++) put(AW_LINE_A, 0, 32'h6501, k, t + 100 + 16 * k);
+    put_forged(AW_LINE_A, 1, 32'h6511, 64'd5, t + 108);
+    for (int k = 1; k <= RV_NEW; k++) put(AW_LINE_A, 1, 32'h6511, k, t + 124 + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV4-5: a forged pair far above an aged claim. A moves to a new session
+  // at 1 and delivers 100 packets while B carries only channel 12. Past the
+  // line timeout a forged pair at 1,000,000 arrives, then A's own packets.
+  task automatic sc_rv4_aged_pair();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    rv_sess[0] = 32'h6601;
+    t = cycle;
+    cr_old(0, 32'h6600, t);
+    t = t + 16 * 100;
+    for (int k = 0; k < RV_NEW; k++) begin
+      if (k == CA_RUN) begin
+        put_forged(AW_LINE_A, 0, 32'h6601, 64'd1_000_000, t + 64 * CA_RUN + CA_FORGE_AT);
+        put_forged(AW_LINE_A, 0, 32'h6601, 64'd1_000_001, t + 64 * CA_RUN + CA_FORGE_AT + 16);
+      end
+      if (k < CA_RUN) put(AW_LINE_A, 0, 32'h6601, 64'd1 + k, t + 64 * k);
+      else put(AW_LINE_A, 0, 32'h6601, 64'd1 + k, t + 64 * CA_RUN + CA_RESUME_AT + 64 * (k - CA_RUN));
+      put(AW_LINE_B, 12, 32'h66c0, 64'd100 + k, t + 4 + 64 * k);
+    end
+    rv_sort();
+  endtask
+
+  // RV4-6: the stated given-up packets. A leads and lost 1, B delivers 1
+  // one packet later while level.
+  task automatic sc_rv4_lead_lost();
+    longint unsigned t;
+    rv_sess[0] = 32'h6701;
+    t = cycle;
+    rv_old(0, 32'h6700, t, 0, 0);
+    t = t + 16 * 100 + 200;
+    for (int k = 2; k <= RV_NEW; k++) put(AW_LINE_A, 0, 32'h6701, k, t + 16 * k);
+    for (int k = 1; k <= RV_NEW; k++) put(AW_LINE_B, 0, 32'h6701, k, t + 24 + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV4-7: B lost 199, so its claim at 1 is made off level, and A lost 1 to
+  // 2,100 and claims at 2,101 while leading B by 100 packets. B's run of
+  // 2,100 must reach A's claim.
+  localparam int RV_RUN_LOST = 2_100;
+  localparam int RV_RUN_NEW = 2_300;
+  task automatic sc_rv4_run_cap();
+    longint unsigned t;
+    rv_sess[0] = 32'h6801;
+    t = cycle;
+    rv_old(0, 32'h6800, t, 0, 199);
+    t = t + 16 * 100 + 200;
+    for (int k = RV_RUN_LOST + 1; k <= RV_RUN_NEW; k++) put(AW_LINE_A, 0, 32'h6801, k, t + 16 * k - 1600);
+    for (int k = 1; k <= RV_RUN_NEW; k++) put(AW_LINE_B, 0, 32'h6801, k, t + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV4-8: a claim on a line that stops carrying the channel. On channel 0 A
+  // carries a forged far jump of the old session, on channel 1 a forged
+  // packet of another session, and then A carries only channel 12 while B
+  // goes on. The claims must not stand for more than the line timeout past
+  // A's last packet of the channel.
+  localparam int RV_SILENT_N = 1_500;
+  task automatic sc_rv4_silent();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    cr_old(0, 32'h6900, t);
+    cr_old(1, 32'h6910, t + 8);
+    t = t + 16 * 100;
+    put_forged(AW_LINE_A, 0, 32'h6900, 64'd1_000_000, t);
+    put_forged(AW_LINE_A, 1, 32'h69ff, 64'd50, t + 8);
+    for (int k = 0; k < RV_SILENT_N; k++) begin
+      put(AW_LINE_B, 0, 32'h6900, 64'd200 + k, t + 20 + 16 * k);
+      if (k % 2 == 0) put(AW_LINE_B, 1, 32'h6910, 64'd200 + k / 2, t + 28 + 16 * k);
+      if (k % 4 == 0) put(AW_LINE_A, 12, 32'h69c0, 64'd100 + k / 4, t + 24 + 16 * k);
+    end
+    rv_sort();
+  endtask
+
+  function automatic void rv_check_silent();
+    bit standing;
+    standing = 1'b0;
+    for (int c = 0; c < 2; c++)
+    for (int q = 0; q < 4; q++) if (dut.u_arb.u_judge.u_claim.cv_q[q][c]) standing = 1'b1;
+    $display("claims standing %0b, last claim codes %0d %0d, applied up to %0d %0d", standing,
+             last_claim_code[0], last_claim_code[1], stub.next_apply[0], stub.next_apply[1]);
+    if (standing || last_claim_code[0] != AW_HEV_CLAIM_CLEAR ||
+        last_claim_code[1] != AW_HEV_CLAIM_CLEAR)
+      tb_fail("a claim of a line that stopped carrying its channel still stands");
+    if (stub.next_apply[0] != 200 + RV_SILENT_N || stub.next_apply[1] != 200 + RV_SILENT_N / 2)
+      tb_fail("expected every packet of feed B applied");
+    if (forged_applied != 0) tb_fail("a forged packet was applied");
+  endfunction
+
   // claim scenarios of this file, by test name
   task automatic claim_scenario(string name, output bit found);
     found = 1'b1;
@@ -178,6 +423,15 @@
       "claim_forged_level": sc_claim_forged_level();
       "claim_jump_keep": sc_claim_jump_keep();
       "claim_aged_next": sc_claim_aged_next();
+      "claim_rv4_reorder": sc_rv4_reorder();
+      "claim_rv4_forged_high": sc_rv4_forged_high();
+      "claim_rv4_third_sess": sc_rv4_third_sess();
+      "claim_rv4_late_old": sc_rv4_late_old();
+      "claim_rv4_first_copy": sc_rv4_first_copy();
+      "claim_rv4_aged_pair": sc_rv4_aged_pair();
+      "claim_rv4_lead_lost": sc_rv4_lead_lost();
+      "claim_rv4_run_cap": sc_rv4_run_cap();
+      "claim_rv4_silent": sc_rv4_silent();
       default: found = 1'b0;
     endcase
   endtask
@@ -229,6 +483,31 @@
         if (model.resyncs[AW_RSY_CLAIM] != 2 || stub.resync_seq[0] != 5_000 ||
             stub.resync_seq[1] != 5_000)
           tb_fail("expected one claim resync at 5000 on each channel");
+      end
+      "claim_rv4_reorder", "claim_rv4_third_sess", "claim_rv4_late_old", "claim_rv4_lead_lost": begin
+        claim_report();
+        rv_check_kept(0, 1, RV_NEW);
+      end
+      "claim_rv4_forged_high": begin
+        claim_report();
+        rv_check_kept(0, 1, RV_NEW + 50);
+      end
+      "claim_rv4_first_copy": begin
+        claim_report();
+        rv_check_kept(0, 1, RV_NEW);
+        rv_check_kept(1, 1, RV_NEW);
+      end
+      "claim_rv4_aged_pair": begin
+        claim_report();
+        rv_check_kept(0, 1, RV_NEW);
+      end
+      "claim_rv4_run_cap": begin
+        claim_report();
+        rv_check_kept(0, 1, RV_RUN_NEW);
+      end
+      "claim_rv4_silent": begin
+        claim_report();
+        rv_check_silent();
       end
       default: ;
     endcase

@@ -208,3 +208,17 @@ $(eval $(call feed_seq_test,park_race,1 2))
 # one waiting channel fills the deferred store with twins on A and B, and a
 # feed A twin meets the store with one entry free
 $(eval $(call feed_seq_test,park_full,1 2))
+
+# review cases of the claim rules: reordering, a forged high claim, a third
+# session, a late old packet, a forged first copy, a forged pair above an aged
+# claim, a lost first packet on the leading line, a run longer than the old
+# cap, and a claim on a line that stops carrying its channel
+$(eval $(call feed_seq_test,claim_rv4_reorder,1 2))
+$(eval $(call feed_seq_test,claim_rv4_forged_high,1 2))
+$(eval $(call feed_seq_test,claim_rv4_third_sess,1 2))
+$(eval $(call feed_seq_test,claim_rv4_late_old,1 2))
+$(eval $(call feed_seq_test,claim_rv4_first_copy,1 2))
+$(eval $(call feed_seq_test,claim_rv4_aged_pair,1 2))
+$(eval $(call feed_seq_test,claim_rv4_lead_lost,1 2))
+$(eval $(call feed_seq_test,claim_rv4_run_cap,1 2))
+$(eval $(call feed_seq_test,claim_rv4_silent,1 2))
