@@ -19,6 +19,8 @@ module aw_feed_arb_claim_chk (
     input logic line_b,
     input logic restart,
     input logic own_clear,
+    input logic quiet_other,
+    input logic feed_pkt,
     input logic [3:0] left,
     input logic [3:0] first,
     input logic [255:0] claim_time,
@@ -48,6 +50,10 @@ module aw_feed_arb_claim_chk (
   )))) |-> $past(
       clear || (contra && line_b)
   ));
+
+  // a silent line's claims are quieted only by a judged feed packet
+  a_stale_on_feed :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_other |-> (feed_pkt && !clear));
 
   // a resync clears the session claims only when it accepts one of them
   a_sess_clear_change :
@@ -114,6 +120,7 @@ module aw_feed_arb_claim_chk (
 
   a_open_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_en && own_clear) |-> ((ev_code == AW_HEV_CLAIM_OPEN) == (left != 4'd0)));
+      (ev_en && (own_clear || quiet_other) && !restart) |->
+      ((ev_code == AW_HEV_CLAIM_OPEN) == (left != 4'd0)));
 
 endmodule

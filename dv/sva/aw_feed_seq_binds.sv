@@ -143,6 +143,8 @@ bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
     .line_b(line_b_s2),
     .restart(restart),
     .own_clear(own_clear),
+    .quiet_other(quiet_other),
+    .feed_pkt(feed_pkt_s2),
     .left(left),
     .first(first),
     .claim_time({ctime_s2[3], ctime_s2[2], ctime_s2[1], ctime_s2[0]}),

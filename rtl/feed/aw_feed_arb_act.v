@@ -41,7 +41,7 @@ module aw_feed_arb_act #(
     input wire h_split,
     input wire h_full,
     input wire c_accept,
-    input wire c_accept_own,
+    input wire c_accept_drop,
     input wire [63:0] c_accept_seq,
     input wire [31:0] c_accept_sess,
     input wire c_below_fire,
@@ -411,9 +411,10 @@ module aw_feed_arb_act #(
           contra = 1'b1;
           above_pkt = 1'b1;
           if (aged_s2) begin
-            // the packet that accepted a claim of its own line is dropped, and
-            // the next packet reveals its sequence with the claim's, so it is
-            // recovered rather than taken from a line that carries it alone
+            // the packet that accepted a claim alone, or confirmed it inside
+            // the claiming line's run, is dropped, and the next packet reveals
+            // its sequence with the claim's, so it is recovered rather than
+            // taken from a line that carries it alone
             verdict = AW_VERDICT_DUP;
           end else if (eq_e_s2) begin
             verdict = AW_VERDICT_APPLY;
@@ -473,9 +474,9 @@ module aw_feed_arb_act #(
   assign acted = (act != ACT_NONE);
   assign accepted_set = (act == ACT_RESYNC) && (rsy_cause == AW_RSY_CLAIM);
 
-  // a claim accepted by its own line marks its accepting packet for dropping,
-  // and the mark rides over the declaration or resync of a far packet
-  assign aged_next = (accepted_set && c_accept_own) ||
+  // an accepted claim can mark its accepting packet for dropping, and the
+  // mark rides over the declaration or resync of a far packet
+  assign aged_next = (accepted_set && c_accept_drop) ||
       (aged_s2 && ((act == ACT_DECLARE) || ((act == ACT_RESYNC) && (rsy_cause == AW_RSY_GAP_LARGE))));
 
 endmodule

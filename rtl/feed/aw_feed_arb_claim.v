@@ -21,8 +21,9 @@ module aw_feed_arb_claim (
     input wire above_pkt_s2,
     input wire clear_s2,
     input wire keep_sess_s2,
+    input wire feed_pkt_s2,
     output wire accept_s2,
-    output wire accept_own_s2,
+    output wire accept_drop_s2,
     output wire [63:0] accept_seq_s2,
     output wire [31:0] accept_sess_s2,
     output wire below_fire_s2,
@@ -39,7 +40,7 @@ module aw_feed_arb_claim (
   localparam integer CW = AW_CLAIM_CNT_W;
   localparam integer RUNW = AW_CLAIM_RUN_W;
   localparam [RUNW-1:0] RUN_ONE = {{(RUNW - 1) {1'b0}}, 1'b1};
-  localparam [RUNW-1:0] RUN_MAX = {RUNW{1'b1}};
+  localparam [RUNW-1:0] RUN_MAX = AW_CLAIM_RUN_MAX[RUNW-1:0];
   localparam integer NK = AW_CLAIM_SLOTS;
   localparam integer SUCC_LAST_INT = AW_JUMP_SUCC - 1;
   localparam [CW-1:0] SUCC_LAST = SUCC_LAST_INT[CW-1:0];
@@ -60,6 +61,10 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_q[0:NK-1][0:NC-1];
   reg [NC-1:0] clevel_q[0:NK-1];
 
+  // claims of a line that went silent on the channel; they still stand but
+  // no longer count as a gap for the watchdog
+  reg [NC-1:0] cq_q[0:NK-1];
+
   // length of the run from the claim that the claiming line has delivered
   // without a gap, so the run ends one below claim + length
   reg [RUNW-1:0] crun_q[0:NK-1][0:NC-1];
@@ -71,6 +76,9 @@ module aw_feed_arb_claim (
   // highest current-session sequence each line delivered below E + 1024
   reg [NC-1:0] lv_q[0:1];
   reg [AW_SEQ_W-1:0] lseq_q[0:1][0:NC-1];
+
+  // time of each line's last packet of the channel
+  reg [AW_TIME_W-1:0] ltime_q[0:1][0:NC-1];
 
   // runs of packets below E
   reg [NC-1:0] bv_q;
@@ -85,6 +93,7 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_s1[0:NK-1];
   reg [RUNW-1:0] crun_s1[0:NK-1];
   reg [AW_SEQ_W-1:0] lseq_s1[0:1];
+  reg [AW_TIME_W-1:0] ltime_s1[0:1];
   reg [AW_TIME_W-1:0] btime_s1;
   reg [AW_SEQ_W-1:0] blow_s1;
   reg [NK*NK-1:0] older_s1;
@@ -103,6 +112,8 @@ module aw_feed_arb_claim (
     end
     lseq_s1[0] = {AW_SEQ_W{1'b0}};
     lseq_s1[1] = {AW_SEQ_W{1'b0}};
+    ltime_s1[0] = {AW_TIME_W{1'b0}};
+    ltime_s1[1] = {AW_TIME_W{1'b0}};
     for (i = 0; i < NC; i = i + 1) begin
       for (q = 0; q < NK; q = q + 1) begin
         cseq_s1[q]  = cseq_s1[q] | (cseq_q[q][i] & {AW_SEQ_W{sel_s1[i]}});
@@ -114,6 +125,8 @@ module aw_feed_arb_claim (
       end
       lseq_s1[0] = lseq_s1[0] | (lseq_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
       lseq_s1[1] = lseq_s1[1] | (lseq_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
+      ltime_s1[0] = ltime_s1[0] | (ltime_q[0][i] & {AW_TIME_W{sel_s1[i]}});
+      ltime_s1[1] = ltime_s1[1] | (ltime_q[1][i] & {AW_TIME_W{sel_s1[i]}});
       btime_s1 = btime_s1 | (btime_q[i] & {AW_TIME_W{sel_s1[i]}});
       blow_s1 = blow_s1 | (blow_q[i] & {AW_SEQ_W{sel_s1[i]}});
       older_s1 = older_s1 | (older_q[i] & {NK * NK{sel_s1[i]}});
@@ -132,6 +145,7 @@ module aw_feed_arb_claim (
   reg [CW-1:0] ccnt_s2[0:NK-1];
   reg [AW_TIME_W-1:0] ctime_s2[0:NK-1];
   reg [NK-1:0] clevel_s2;
+  reg [NK-1:0] cq_s2;
   reg [RUNW-1:0] crun_s2[0:NK-1];
   reg [32:0] dab_lo_s2[0:1];
   reg [32:0] dab_hi_s2[0:1];
@@ -143,6 +157,8 @@ module aw_feed_arb_claim (
   reg [32:0] dlast_hi_s2[0:1];
   reg [32:0] dle_lo_s2[0:1];
   reg [32:0] dle_hi_s2[0:1];
+  reg [32:0] dlt_lo_s2[0:1];
+  reg [32:0] dlt_hi_s2[0:1];
   reg bv_s2;
   reg dlow_borrow_s2;
   wire [32:0] dlow_lo_s1;
@@ -171,6 +187,7 @@ module aw_feed_arb_claim (
       ccnt_s2[q] <= ccnt_s1[q];
       ctime_s2[q] <= ctime_s1[q];
       clevel_s2[q] <= |(clevel_q[q] & sel_s1);
+      cq_s2[q] <= |(cq_q[q] & sel_s1);
       crun_s2[q] <= crun_s1[q];
     end
     // feed A's claim less feed B's and the reverse, per kind
@@ -186,6 +203,8 @@ module aw_feed_arb_claim (
       dlast_hi_s2[i] <= sub_fast(seq_s1[63:32], lseq_s1[i][63:32]);
       dle_lo_s2[i] <= sub_fast(lseq_s1[i][31:0], e_s1[31:0]);
       dle_hi_s2[i] <= sub_fast(lseq_s1[i][63:32], e_s1[63:32]);
+      dlt_lo_s2[i] <= sub_fast(time_s1[31:0], ltime_s1[i][31:0]);
+      dlt_hi_s2[i] <= sub_fast(time_s1[63:32], ltime_s1[i][63:32]);
     end
     older_s2 <= older_s1;
     bv_s2 <= |(bv_q & sel_s1);
@@ -202,8 +221,10 @@ module aw_feed_arb_claim (
   wire [NK-1:0] lower;
   wire [NK-1:0] same;
   wire [NK-1:0] extend;
+  wire [NK-1:0] in_run;
   wire [1:0] above_last;
   wire [1:0] level;
+  wire [1:0] silent;
   wire [1:0] a_below;
   wire [1:0] b_below;
   wire [1:0] a_reach;
@@ -230,6 +251,10 @@ module aw_feed_arb_claim (
       assign extend[slot] = (dseq_hi_s2[slot] == {32'd0, borrow}) &&
           (dseq_lo_s2[slot][31:0] == {{(32 - RUNW) {1'b0}}, crun_s2[slot]}) &&
           (crun_s2[slot] != RUN_MAX);
+      // the packet lies inside the claim's run, so the claiming line has
+      // already delivered its sequence
+      assign in_run[slot] = (dseq_hi_s2[slot] == {32'd0, borrow}) &&
+          (dseq_lo_s2[slot][31:0] < {{(32 - RUNW) {1'b0}}, crun_s2[slot]});
       assign late[slot] = !(((dtime_hi_s2[slot] == 33'd0) && !dtime_lo_s2[slot][32]) ||
           ((dtime_hi_s2[slot] == 33'd1) && dtime_lo_s2[slot][32])) ||
           (dtime_lo_s2[slot][31:0] > cfg_line_timeout);
@@ -246,6 +271,13 @@ module aw_feed_arb_claim (
       assign le_below = dle_hi_s2[line][32] || ((dle_hi_s2[line] == 33'd0) && dle_lo_s2[line][32]);
       assign le_minus_one = (dle_hi_s2[line] == 33'd0) && (dle_lo_s2[line] == {1'b1, 32'hffff_ffff});
       assign level[line] = !lv_s2[line] || !le_below || le_minus_one;
+
+      // the line has carried no packet of the channel for the line timeout
+      wire lt_ahead;
+      assign lt_ahead = dlt_hi_s2[line][32] || ((dlt_hi_s2[line] == 33'd0) && dlt_lo_s2[line][32]);
+      assign silent[line] = !lt_ahead && (!(((dlt_hi_s2[line] == 33'd0) && !dlt_lo_s2[line][32]) ||
+          ((dlt_hi_s2[line] == 33'd1) && dlt_lo_s2[line][32])) ||
+          (dlt_lo_s2[line][31:0] > cfg_line_timeout));
     end
 
     for (kind = 0; kind < 2; kind = kind + 1) begin : g_kind
@@ -303,8 +335,13 @@ module aw_feed_arb_claim (
   assign timed_out = succ && late[own];
   assign own_accept = (succ_last || timed_out) && !lower[own];
 
+  // The accepting packet is dropped when only its own line delivered it, or
+  // when it confirms from above a sequence that the claiming line already
+  // delivered inside its run. The first copy of that sequence was dropped as
+  // a claim packet, so a forged copy on the lagging line must not stand in
+  // for it.
   assign accept_s2 = confirm || own_accept;
-  assign accept_own_s2 = own_accept && !confirm;
+  assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
   assign accept_seq_s2 = (chain_low || !confirm) ? cseq_s2[own] : cseq_s2[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
 
@@ -328,6 +365,9 @@ module aw_feed_arb_claim (
   wire last_upd;
   wire [NK-1:0] line_slots;
   wire own_clear;
+  wire [NK-1:0] other_slots;
+  wire [NK-1:0] live;
+  wire quiet_other;
 
   assign claim_upd  = claim_pkt_s2 && !accept_s2;
   assign keep_first = own_claim;
@@ -339,12 +379,22 @@ module aw_feed_arb_claim (
   assign line_slots = own_line ? 4'b1010 : 4'b0101;
   assign own_clear  = last_upd && ((cv_s2 & line_slots) != {NK{1'b0}});
 
+  // A packet of one line quiets the other line's claims once that line has
+  // carried nothing of the channel for the line timeout. They stay for
+  // confirmation and ageing, so no packet they stand for is given up, but
+  // they stop holding the channel as gapped.
+  assign other_slots = ~line_slots;
+  assign live = cv_s2 & ~cq_s2;
+  assign quiet_other = feed_pkt_s2 && !clear_s2 && silent[!own_line] &&
+      ((live & other_slots) != {NK{1'b0}});
+
   // claim events for the watchdog. Every change reports the time of the
   // oldest claim still standing, the one made first, or a clear when none
   // stands.
   wire restart;
   wire [1:0] own_idx;
   reg [NK-1:0] own_bit;
+  reg [NK-1:0] gone;
   reg [NK-1:0] left;
   reg [NK-1:0] first;
   reg [AW_TIME_W-1:0] first_time;
@@ -355,12 +405,14 @@ module aw_feed_arb_claim (
   always @(*) begin
     own_bit = {NK{1'b0}};
     own_bit[own_idx] = 1'b1;
+    gone = own_clear ? line_slots : (restart ? own_bit : {NK{1'b0}});
+    if (quiet_other) begin
+      gone = gone | other_slots;
+    end
     if (clear_s2) begin
-      left = keep_sess_s2 ? (cv_s2 & SLOTS_SESS) : {NK{1'b0}};
-    end else if (own_clear) begin
-      left = cv_s2 & ~line_slots;
+      left = keep_sess_s2 ? (live & SLOTS_SESS) : {NK{1'b0}};
     end else begin
-      left = cv_s2 & ~own_bit;
+      left = live & ~gone;
     end
     for (q = 0; q < NK; q = q + 1) begin
       first[q] = left[q];
@@ -381,11 +433,7 @@ module aw_feed_arb_claim (
     ev_code_s2 = AW_HEV_CLAIM_OPEN;
     ev_time_s2 = time_s2;
     if (clear_s2) begin
-      ev_en_s2   = |cv_s2;
-      ev_code_s2 = (left != {NK{1'b0}}) ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
-      ev_time_s2 = first_time;
-    end else if (own_clear) begin
-      ev_en_s2   = 1'b1;
+      ev_en_s2   = |live;
       ev_code_s2 = (left != {NK{1'b0}}) ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
       ev_time_s2 = first_time;
     end else if (restart) begin
@@ -393,6 +441,10 @@ module aw_feed_arb_claim (
       if (left != {NK{1'b0}}) begin
         ev_time_s2 = first_time;
       end
+    end else if (own_clear || quiet_other) begin
+      ev_en_s2   = 1'b1;
+      ev_code_s2 = (left != {NK{1'b0}}) ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
+      ev_time_s2 = first_time;
     end
   end
 
@@ -404,6 +456,7 @@ module aw_feed_arb_claim (
       for (q = 0; q < NK; q = q + 1) begin
         cv_q[q] <= {NC{1'b0}};
         clevel_q[q] <= {NC{1'b0}};
+        cq_q[q] <= {NC{1'b0}};
       end
       for (i = 0; i < NC; i = i + 1) begin
         for (q = 0; q < NK; q = q + 1) begin
@@ -417,6 +470,8 @@ module aw_feed_arb_claim (
         older_q[i] <= {NK * NK{1'b0}};
         lseq_q[0][i] <= {AW_SEQ_W{1'b0}};
         lseq_q[1][i] <= {AW_SEQ_W{1'b0}};
+        ltime_q[0][i] <= {AW_TIME_W{1'b0}};
+        ltime_q[1][i] <= {AW_TIME_W{1'b0}};
         btime_q[i] <= {AW_TIME_W{1'b0}};
         blow_q[i] <= {AW_SEQ_W{1'b0}};
       end
@@ -454,6 +509,7 @@ module aw_feed_arb_claim (
           cseq_q[own][chan_s2]   <= seq_s2;
           csess_q[own][chan_s2]  <= sess_s2;
           clevel_q[own][chan_s2] <= level[own_line];
+          cq_q[own][chan_s2]     <= 1'b0;
           crun_q[own][chan_s2]   <= RUN_ONE;
           ctime_q[own][chan_s2]  <= time_s2;
           ccnt_q[own][chan_s2]   <= {CW{1'b0}};
@@ -469,6 +525,14 @@ module aw_feed_arb_claim (
             end
           end
         end
+      end
+
+      if (feed_pkt_s2) begin
+        ltime_q[own_line][chan_s2] <= time_s2;
+      end
+      if (quiet_other) begin
+        cq_q[{1'b0, !own_line}][chan_s2] <= 1'b1;
+        cq_q[{1'b1, !own_line}][chan_s2] <= 1'b1;
       end
 
       if (clear_s2 || above_pkt_s2) begin

@@ -308,7 +308,8 @@ module aw_feed_arb_judge #(
 
   // claims and runs below E
   wire c_accept;
-  wire c_accept_own;
+  wire c_accept_drop;
+  wire feed_take;
   wire [AW_SEQ_W-1:0] c_accept_seq;
   wire [AW_FSESS_W-1:0] c_accept_sess;
   wire c_below_fire;
@@ -346,8 +347,9 @@ module aw_feed_arb_judge #(
       .above_pkt_s2(above_pkt),
       .clear_s2(claim_clear),
       .keep_sess_s2(keep_sess),
+      .feed_pkt_s2(feed_take),
       .accept_s2(c_accept),
-      .accept_own_s2(c_accept_own),
+      .accept_drop_s2(c_accept_drop),
       .accept_seq_s2(c_accept_seq),
       .accept_sess_s2(c_accept_sess),
       .below_fire_s2(c_below_fire),
@@ -464,7 +466,7 @@ module aw_feed_arb_judge #(
       .h_split(h_split),
       .h_full(h_full),
       .c_accept(c_accept),
-      .c_accept_own(c_accept_own),
+      .c_accept_drop(c_accept_drop),
       .c_accept_seq(c_accept_seq),
       .c_accept_sess(c_accept_sess),
       .c_below_fire(c_below_fire),
@@ -526,6 +528,7 @@ module aw_feed_arb_judge #(
   assign act_v_s2 = v_s2 && !drop_s2 && !(decl_s2 && div_s2);
   assign freed = v_s2 && !decl_s2 && (drop_s2 || (park && park_drop));
   assign head_take = verdict_take || freed;
+  assign feed_take = verdict_take && (line_s2 != AW_LINE_R);
 
   // a freed descriptor leaves with the free code, whatever the slot's action
   wire [AW_LOP_W-1:0] op1_code_out;

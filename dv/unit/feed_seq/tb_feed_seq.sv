@@ -14,7 +14,7 @@ module tb_feed_seq;
   // the declaration
   localparam int DECLARE_LATENCY = 96;
   localparam int NG = AW_N_GAP;
-  localparam int unsigned CLAIM_RUN_MAX = (1 << AW_CLAIM_RUN_W) - 1;
+  localparam int unsigned CLAIM_RUN_MAX = AW_CLAIM_RUN_MAX;
 
   // clock, reset and time
   logic clk = 1'b0;
@@ -197,6 +197,7 @@ module tb_feed_seq;
     bit level;
     int unsigned run;
     longint unsigned made;
+    bit quiet;
   } claim_t;
 
   // sequencing rules of the specification, one descriptor at a time, every
@@ -215,6 +216,10 @@ module tb_feed_seq;
     bit bv;
     bit accepted;
     bit aged;
+    // each line's last packet of the channel, and a clear of a silent line's
+    // claims whose event is still owed in this slot
+    longint unsigned ltime[2];
+    bit stale_ev;
     longint unsigned btime;
     longint unsigned blow;
     exp_op_t ops[$];
@@ -337,7 +342,8 @@ module tb_feed_seq;
         bit any;
         bit keep;
         int f;
-        any = r.cl[0].v || r.cl[1].v || r.cl[2].v || r.cl[3].v;
+        any = 1'b0;
+        foreach (r.cl[k]) if (r.cl[k].v && !r.cl[k].quiet) any = 1'b1;
         keep = (sess == r.sess);
         r.cl[0].v = 1'b0;
         r.cl[1].v = 1'b0;
@@ -426,7 +432,7 @@ module tb_feed_seq;
       int f;
       f = -1;
       for (int k = 0; k < 4; k++)
-      if (r.cl[k].v && k != skip_slot && (k % 2) != skip_line)
+      if (r.cl[k].v && !r.cl[k].quiet && k != skip_slot && (k % 2) != skip_line)
         if (f < 0 || r.cl[k].made < r.cl[f].made) f = k;
       return f;
     endfunction
@@ -454,7 +460,9 @@ module tb_feed_seq;
       succ = own_claim && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
-      own_line = !confirm;
+      // the accepting packet is dropped when its own line accepts alone, or
+      // when it confirms from inside the claiming line's run above the claim
+      own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
       if (confirm) begin
         cs = run_low ? r.cl[own].seq : r.cl[oth].seq;
         csess = r.cl[oth].sess;
@@ -487,6 +495,7 @@ module tb_feed_seq;
         f = first_claim(r, own, -1);
         if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[f].t, 0);
         else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
+        r.stale_ev = 1'b0;
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
         r.cl[own].run = 1;
@@ -496,6 +505,7 @@ module tb_feed_seq;
         r.cl[own].next = p.seq + 1;
         r.cl[own].cnt = 0;
         r.cl[own].made = made_count++;
+        r.cl[own].quiet = 1'b0;
       end
     endfunction
 
@@ -511,6 +521,7 @@ module tb_feed_seq;
         f = first_claim(r, -1, line);
         if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[f].t, 0);
         else hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
+        r.stale_ev = 1'b0;
       end
       r.cl[line].v = 1'b0;
       r.cl[2+line].v = 1'b0;
@@ -519,6 +530,36 @@ module tb_feed_seq;
     endfunction
 
     bit debug;
+
+    // a feed packet judged in a verdict slot quiets the other line's claims
+    // once that line has carried nothing of the channel for the line timeout:
+    // they stand, but no longer count for the watchdog
+    function void stale_check(int c, packet p);
+      chan_ref r;
+      int other;
+      r = ch[c];
+      other = 1 - p.line;
+      r.stale_ev = 1'b0;
+      if (((r.cl[other].v && !r.cl[other].quiet) || (r.cl[2+other].v && !r.cl[2+other].quiet)) &&
+          p.time_ns >= r.ltime[other] && p.time_ns - r.ltime[other] > line_timeout) begin
+        r.cl[other].quiet = 1'b1;
+        r.cl[2+other].quiet = 1'b1;
+        r.stale_ev = 1'b1;
+      end
+      r.ltime[p.line] = p.time_ns;
+    endfunction
+
+    // the slot's one claim event, when nothing else in it sent one
+    function void stale_flush(int c, packet p);
+      chan_ref r;
+      int f;
+      r = ch[c];
+      if (!r.stale_ev) return;
+      r.stale_ev = 1'b0;
+      f = first_claim(r, -1, -1);
+      if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[f].t, 0);
+      else hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, p.time_ns, 0);
+    endfunction
 
     function void decl_slot(int c, longint unsigned now);
       chan_ref r;
@@ -574,12 +615,14 @@ module tb_feed_seq;
         top = 1'b1;
       end
       if (!r.synced && !top) begin
+        stale_check(c, p);
         r.synced = 1'b1;
         r.sess = p.sess;
         r.e = p.seq + 1;
         r.hp = p.seq + 1;
         push_op(c, AW_LOP_APPLY, p.pcell, p.seq, 0, 0, p.sess);
         outcome(0, p.line, AW_VERDICT_START, c);
+        stale_flush(c, p);
         return 1;
       end
       cur = (p.sess == r.sess);
@@ -587,8 +630,10 @@ module tb_feed_seq;
       inwin = !below && (p.seq - r.e < AW_WINDOW);
       eq = (p.seq == r.e);
       if (!r.synced) begin
+        stale_check(c, p);
         exp_free[p.pcell] = 1'b1;
         outcome(0, p.line, AW_VERDICT_JUMP, c);
+        stale_flush(c, p);
         return 1;
       end
       accepted   = r.accepted;
@@ -638,9 +683,11 @@ module tb_feed_seq;
         return 2;
       end
       if (top) begin
+        stale_check(c, p);
         if (cur) r.bv = 1'b0;
         exp_free[p.pcell] = 1'b1;
         outcome(0, p.line, AW_VERDICT_JUMP, c);
+        stale_flush(c, p);
         return 1;
       end
       if (cur && inwin && !eq && r.holes.size() == AW_HOLE_PER_CHAN) begin
@@ -653,10 +700,12 @@ module tb_feed_seq;
       end
 
       // verdict
+      stale_check(c, p);
       if (!cur) begin
         exp_free[p.pcell] = 1'b1;
         outcome(0, p.line, AW_VERDICT_SESSION, c);
         claim_update(c, p);
+        stale_flush(c, p);
         return 1;
       end
       if (below) begin
@@ -669,6 +718,7 @@ module tb_feed_seq;
           r.blow = p.seq;
         end
         contra(c, p.line, p.seq, p.time_ns);
+        stale_flush(c, p);
         return 1;
       end
       r.bv = 1'b0;
@@ -676,19 +726,23 @@ module tb_feed_seq;
         exp_free[p.pcell] = 1'b1;
         outcome(0, p.line, AW_VERDICT_JUMP, c);
         claim_update(c, p);
+        stale_flush(c, p);
         return 1;
       end
       if (aged) begin
-        // the packet that accepted its own line's claim is dropped, and the
-        // next packet reveals it with the claim's sequences
+        // the packet that accepted its own line's claim, or confirmed one
+        // inside the claiming line's run, is dropped, and the next packet
+        // reveals it with the claim's sequences
         exp_free[p.pcell] = 1'b1;
         outcome(0, p.line, AW_VERDICT_DUP, c);
         contra(c, p.line, p.seq, p.time_ns);
+        stale_flush(c, p);
         return 1;
       end
       verdict_inwin(c, p);
       // a slot's claim event follows its hole event
       contra(c, p.line, p.seq, p.time_ns);
+      stale_flush(c, p);
       return 1;
     endfunction
 
