@@ -1634,7 +1634,7 @@ module tb_feed_seq;
       "claim_run_low", "claim_run_start", "claim_forged_level", "claim_jump_keep", "claim_aged_next",
           "claim_rv4_reorder", "claim_rv4_forged_high", "claim_rv4_third_sess", "claim_rv4_late_old",
           "claim_rv4_first_copy", "claim_rv4_aged_pair", "claim_rv4_lead_lost", "claim_rv4_run_cap",
-          "claim_rv4_silent":
+          "claim_rv4_silent", "claim_rv4_due":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;

@@ -409,6 +409,55 @@
     if (forged_applied != 0) tb_fail("a forged packet was applied");
   endfunction
 
+  // RV4-9: the first request of a gap declared by ptp_time on each of 8
+  // channels at once. Only A carries them, and it loses 150 on every one, so
+  // every hole is due at its reveal plus GAP_TIMER plus 1 us.
+  localparam int RV_DUE_CHANS = 8;
+  longint unsigned rv_due[RV_DUE_CHANS];
+  bit rv_due_seen[RV_DUE_CHANS];
+  longint unsigned rv_rtx_end[$];
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "claim_rv4_due" && model != null) begin
+      for (int c = 0; c < RV_DUE_CHANS; c++) begin
+        if (!rv_due_seen[c] && model.ch[c].holes.size() > 0) begin
+          rv_due_seen[c] = 1'b1;
+          rv_due[c] = model.ch[c].holes[0].t + cfg_gap_timer + 64'd1_000;
+        end
+      end
+      if (m_rtx_tvalid && m_rtx_tlast) rv_rtx_end.push_back(ptp_time);
+    end
+  end
+
+  task automatic sc_rv4_due();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < 100; k++) begin
+      for (int c = 0; c < RV_DUE_CHANS; c++) begin
+        if (100 + k != 150) put(AW_LINE_A, c, 32'h6a00 + c, 64'd100 + k, t + 96 * k + 12 * c);
+      end
+      put(AW_LINE_B, 12, 32'h6ac0, 64'd100 + k, t + 4 + 96 * k);
+    end
+    for (int k = 100; k < 200; k++) put(AW_LINE_B, 12, 32'h6ac0, 64'd100 + k, t + 4 + 96 * k);
+    rv_sort();
+  endtask
+
+  function automatic void rv_check_due();
+    longint unsigned due;
+    longint unsigned late;
+    due = 0;
+    foreach (rv_due[c]) if (rv_due[c] > due) due = rv_due[c];
+    $display("holes seen %0d, request frames %0d, declared %0d", $countones(rv_due_seen),
+             rv_rtx_end.size(), stub.declared);
+    if (rv_rtx_end.size() < RV_DUE_CHANS || stub.declared != RV_DUE_CHANS) begin
+      tb_fail("expected a declaration and a first request for each of the 8 holes");
+      return;
+    end
+    late = (rv_rtx_end[RV_DUE_CHANS-1] > due) ? rv_rtx_end[RV_DUE_CHANS-1] - due : 0;
+    $display("last first request ends %0d ns after the latest due time", late);
+    if (late != 0) tb_fail("a first request left after its gap was due");
+  endfunction
+
   // claim scenarios of this file, by test name
   task automatic claim_scenario(string name, output bit found);
     found = 1'b1;
@@ -427,6 +476,7 @@
       "claim_rv4_lead_lost": sc_rv4_lead_lost();
       "claim_rv4_run_cap": sc_rv4_run_cap();
       "claim_rv4_silent": sc_rv4_silent();
+      "claim_rv4_due": sc_rv4_due();
       default: found = 1'b0;
     endcase
   endtask
@@ -504,6 +554,7 @@
         claim_report();
         rv_check_silent();
       end
+      "claim_rv4_due": rv_check_due();
       default: ;
     endcase
   endfunction

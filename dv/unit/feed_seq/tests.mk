@@ -212,7 +212,8 @@ $(eval $(call feed_seq_test,park_full,1 2))
 # review cases of the claim rules: reordering, a forged high claim, a third
 # session, a late old packet, a forged first copy, a forged pair above an aged
 # claim, a lost first packet on the leading line, a run longer than the old
-# cap, and a claim on a line that stops carrying its channel
+# cap, a claim on a line that stops carrying its channel, and the first
+# requests of gaps due on 8 channels at once
 $(eval $(call feed_seq_test,claim_rv4_reorder,1 2))
 $(eval $(call feed_seq_test,claim_rv4_forged_high,1 2))
 $(eval $(call feed_seq_test,claim_rv4_third_sess,1 2))
@@ -222,3 +223,4 @@ $(eval $(call feed_seq_test,claim_rv4_aged_pair,1 2))
 $(eval $(call feed_seq_test,claim_rv4_lead_lost,1 2))
 $(eval $(call feed_seq_test,claim_rv4_run_cap,1 2))
 $(eval $(call feed_seq_test,claim_rv4_silent,1 2))
+$(eval $(call feed_seq_test,claim_rv4_due,1 2))
