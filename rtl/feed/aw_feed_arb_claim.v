@@ -362,6 +362,7 @@ module aw_feed_arb_claim (
   // a session claim.
   wire claim_upd;
   wire keep_first;
+  wire young_other;
   wire last_upd;
   wire [NK-1:0] line_slots;
   wire own_clear;
@@ -369,7 +370,11 @@ module aw_feed_arb_claim (
   wire [NK-1:0] live;
   wire quiet_other;
 
-  assign claim_upd  = claim_pkt_s2 && !accept_s2;
+  // A packet of another session replaces a claim only once the claim is older
+  // than the line timeout. A forged packet of a third session therefore
+  // cannot move a young claim up past the packets it stands for.
+  assign young_other = cv_s2[own] && !sess_eq_s2[own] && !late[own];
+  assign claim_upd  = claim_pkt_s2 && !accept_s2 && !young_other;
   assign keep_first = own_claim;
 
   // a packet of the current session below E + 1024 clears both claims of its

@@ -482,6 +482,8 @@ module tb_feed_seq;
       int own;
       r   = ch[c];
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
+      // a claim younger than the line timeout keeps its session
+      if (r.cl[own].v && r.cl[own].sess != p.sess && p.time_ns - r.cl[own].t <= line_timeout) return;
       if (r.cl[own].v && r.cl[own].sess == p.sess) begin
         // a claim keeps its first sequence and time
         if (p.seq != r.cl[own].next) r.cl[own].cnt = 0;
