@@ -810,6 +810,97 @@ model, after MF-5 (a) was left open.
      - The judge sends the free code explicitly for a freed descriptor.
      - ``feed_seq_park_full``, ``feed_seq_chaos_stall``; assertion ``a_freed_code``.
 
+Review of the claim rules
+-------------------------
+
+The claim rules of CR-1 to CR-8 were reviewed by a reviewer who read only the requirements and the
+specification. In the cases below, o5 is the last packet of the old session and n1 the first of the new one. A
+test listed as failing is in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV4-1
+     - A lower packet never moves its own line's claim. When A delivers n2 before n1, or a forged n300 ahead of
+       n1, and B delivers the new session a little later, B's copy of A's claim confirms it and every sequence
+       below the claim is given up, although both lines delivered it.
+     - high
+     - None. Moving a claim down to a lower packet lets a forged lower packet set the resync point at a sequence
+       that no line delivers (CR-3). Stated in the specification as a case that gives up packets.
+     - ``feed_seq_claim_rv4_reorder``, ``feed_seq_claim_rv4_forged_high`` (both fail).
+   * - RV4-2
+     - A packet of another session replaced a line's session claim, so a forged packet of a third session
+       between A's n1 and n2 moved A's claim to n2, and B's n2 confirmed it with n1 given up.
+     - high
+     - A packet of another session replaces a claim only once the claim is older than the line timeout. A
+       second session change within that time waits for the first claim.
+     - ``feed_seq_claim_rv4_third_sess`` (fails before the fix).
+   * - RV4-3
+     - A reordered o5 that A delivers after its n1 lies above A's highest sequence and clears A's claim, so B's
+       higher claim is confirmed and n1 is given up.
+     - high
+     - None. The same packet clears a forged claim on a lagging line (``feed_seq_claim_lag``), and the two cases
+       look alike to the arbiter. Stated in the specification.
+     - ``feed_seq_claim_rv4_late_old`` (fails).
+   * - RV4-4
+     - A forged copy on the lagging line confirms a claim and is applied while the leading line's genuine first
+       copy was dropped as a claim packet.
+     - high
+     - A confirming packet above the claimed sequence and inside the claiming line's run is dropped after the
+       resync and recovered. A forged copy of the claimed sequence itself is still applied, because the claiming
+       line's copy is freed and not kept. Keeping it needs a cell held per claim.
+     - ``feed_seq_claim_rv4_first_copy`` (channel 1 passes after the fix, channel 0 fails).
+   * - RV4-5
+     - A forged pair far above a claim that has aged accepts it beyond 4,096 packets. The cause 2 resync and the
+       later resync for lines below ``E`` give up the claim packets, and the channel is blocked meanwhile.
+     - high
+     - None. The acceptance beyond the window is a stated rule (``feed_seq_claim_far``), and limiting it would
+       change that rule.
+     - ``feed_seq_claim_rv4_aged_pair`` (fails).
+   * - RV4-6
+     - The leading line loses n1 and the level lagging line delivers it afterwards, so n1 is given up. The
+       never-answered gap of CR-3 drops the packets queued behind it at the retry resync.
+     - high
+     - None. A level claim lends no run because of ``feed_seq_claim_forged_level``. Both cases are stated in the
+       specification.
+     - ``feed_seq_claim_rv4_lead_lost`` (fails), ``feed_seq_claim_run_start``.
+   * - RV4-7
+     - The run cap of 2,047 was tighter than the 4,096-packet gap needs. A run of 2,100 from B's off-level
+       claim did not reach A's claim at 2,101, and B's n2101 confirmed there with 2,100 packets given up.
+     - high
+     - The run counts up to 3,072 sequences. With the 1,023 above the claim that a confirming packet may lie,
+       the hole stays within 4,096 packets.
+     - ``feed_seq_claim_rv4_run_cap`` (fails before the fix).
+   * - RV4-8
+     - A claim on a line that stops carrying the channel, such as a forged far jump or a forged session claim,
+       held the channel gapped without bound, and its orders were rejected STALE.
+     - medium
+     - The next judged packet of the other line quiets the claims of a line that has carried no packet of the
+       channel for the line timeout. They still stand for confirmation and ageing but no longer hold the
+       channel gapped.
+     - ``feed_seq_claim_rv4_silent`` (fails before the fix), ``feed_seq_claim_resync`` (a quiet claim still
+       accepted later); assertion ``a_stale_on_feed``.
+   * - RV4-9
+     - The 1.021 ms bound for a never-answered gap leaves out the request pipeline, the queue behind other gaps
+       on ``m_rtx`` and the wait for descriptors set aside.
+     - medium
+     - The specification names these delays. It gives no figure for them yet.
+     - ``feed_seq_claim_rv4_due`` (fails: the last of eight first requests ends about 1.9 µs after its due
+       time).
+
+The reviewer also listed ambiguities, now settled in the specification. Forward jumps and packets of another
+session never make a line level. When the third case of confirmation holds, the channel resyncs at the
+confirming line's own lower claim even if another case also holds. The confirming packet counts neither as its
+line's claim nor as part of that claim's run. Any packet of the claim's kind and session that is not the next
+successor restarts the successor count, replays included. A session change during an old-session gap still
+drops the old packets queued behind it, which needs a decision by the customer.
+
 Timing review
 -------------
 
