@@ -10,6 +10,7 @@ module aw_feed_arb_claim_chk (
     input logic accept,
     input logic new_sess,
     input logic confirm,
+    input logic accept_drop,
     input logic chain_low,
     input logic [63:0] accept_seq,
     input logic [63:0] pkt_seq,
@@ -77,6 +78,12 @@ module aw_feed_arb_claim_chk (
   // a chained claim lies below the other line's claim
   a_chain_below :
   assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq < other_seq));
+
+  // a confirming packet is dropped only when it lies above the claimed
+  // sequence, so the copy at the claim itself is still applied
+  a_confirm_drop_above :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (confirm && accept_drop) |-> (pkt_seq > other_seq));
 
   // a claim accepted by its own line resyncs at that claim, and only at a
   // packet at or above it

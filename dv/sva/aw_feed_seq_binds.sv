@@ -134,6 +134,7 @@ bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
     .accept(accept_s2),
     .new_sess(new_sess_s2),
     .confirm(confirm),
+    .accept_drop(accept_drop_s2),
     .chain_low(chain_low),
     .accept_seq(accept_seq_s2),
     .pkt_seq(seq_s2),
