@@ -855,7 +855,8 @@ test listed as failing is in ``dv/known_issues.txt``.
      - A confirming packet above the claimed sequence and inside the claiming line's run is dropped after the
        resync and recovered. A forged copy of the claimed sequence itself is still applied, because the claiming
        line's copy is freed and not kept. Keeping it needs a cell held per claim.
-     - ``feed_seq_claim_rv4_first_copy`` (channel 1 passes after the fix, channel 0 fails).
+     - ``feed_seq_claim_rv4_first_copy`` (channel 1 passes after the fix, channel 0 fails); assertion
+       ``a_confirm_drop_above``.
    * - RV4-5
      - A forged pair far above a claim that has aged accepts it beyond 4,096 packets. The cause 2 resync and the
        later resync for lines below ``E`` give up the claim packets, and the channel is blocked meanwhile.
