@@ -10,6 +10,7 @@ module aw_feed_arb_claim_chk (
     input logic accept,
     input logic new_sess,
     input logic confirm,
+    input logic accept_drop,
     input logic chain_low,
     input logic [63:0] accept_seq,
     input logic [63:0] pkt_seq,
@@ -19,6 +20,8 @@ module aw_feed_arb_claim_chk (
     input logic line_b,
     input logic restart,
     input logic own_clear,
+    input logic quiet_other,
+    input logic feed_pkt,
     input logic [3:0] left,
     input logic [3:0] first,
     input logic [255:0] claim_time,
@@ -49,6 +52,10 @@ module aw_feed_arb_claim_chk (
       clear || (contra && line_b)
   ));
 
+  // a silent line's claims are quieted only by a judged feed packet
+  a_stale_on_feed :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_other |-> (feed_pkt && !clear));
+
   // a resync clears the session claims only when it accepts one of them
   a_sess_clear_change :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,6 +78,12 @@ module aw_feed_arb_claim_chk (
   // a chained claim lies below the other line's claim
   a_chain_below :
   assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq < other_seq));
+
+  // a confirming packet is dropped only when it lies above the claimed
+  // sequence, so the copy at the claim itself is still applied
+  a_confirm_drop_above :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (confirm && accept_drop) |-> (pkt_seq > other_seq));
 
   // a claim accepted by its own line resyncs at that claim, and only at a
   // packet at or above it
@@ -114,6 +127,7 @@ module aw_feed_arb_claim_chk (
 
   a_open_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_en && own_clear) |-> ((ev_code == AW_HEV_CLAIM_OPEN) == (left != 4'd0)));
+      (ev_en && (own_clear || quiet_other) && !restart) |->
+      ((ev_code == AW_HEV_CLAIM_OPEN) == (left != 4'd0)));
 
 endmodule
