@@ -750,7 +750,9 @@ requirements, the plan and the specification.
        can hold every cell, so it can resync an unrelated channel.
      - low
      - Stated in the specification's Recovery limits. No cap.
-     - Not tested.
+     - No test, because the behaviour is the watermark's own rule applied to cells that the store holds:
+       ``feed_watermark`` and ``gap_rec_watermark`` test the watermark resync, and ``top_park_full`` fills the
+       store at 4,096 cells, where it holds at most a quarter of them. No test fills the store at 256 cells.
 
 Claim rule findings
 -------------------
