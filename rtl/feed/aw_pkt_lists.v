@@ -224,7 +224,13 @@ module aw_pkt_lists (
   wire c_gap_append = c_valid_q && (c_code_q == AW_LOP_GAP_APPEND);
   wire c_gap_open = c_valid_q && (c_code_q == AW_LOP_GAP_OPEN);
   wire c_gap_done = c_valid_q && (c_code_q == AW_LOP_GAP_DONE);
-  wire [LC_W-1:0] c_cells_ext = {{(LC_W - CNT_W) {1'b0}}, c_cells_q};
+
+  // The packet count is padded before it is cut to the list count, so that a
+  // buffer of fewer than 32 cells elaborates.
+  wire [LC_W+CNT_W-1:0] c_cells_pad = {{LC_W{1'b0}}, c_cells_q};
+  wire [LC_W-1:0] c_cells_ext = c_cells_pad[LC_W-1:0];
+  wire unused_cells_pad;
+  assign unused_cells_pad = &{1'b0, c_cells_pad[LC_W+CNT_W-1:LC_W]};
 
   // held lists
   wire hd_valid;

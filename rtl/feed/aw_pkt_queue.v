@@ -105,6 +105,13 @@ module aw_pkt_queue (
 
   integer k;
 
+  // The packet counts are padded before they are cut to the list count, so
+  // that a buffer of fewer than 32 cells elaborates.
+  wire [LC_W+CNT_W-1:0] pop_cells_pad = {{LC_W{1'b0}}, head_cells_q[pop_idx*CNT_W+:CNT_W]};
+  wire [LC_W+CNT_W-1:0] app_cells_pad = {{LC_W{1'b0}}, app_cells};
+  wire unused_cells_pad;
+  assign unused_cells_pad = &{1'b0, pop_cells_pad[LC_W+CNT_W-1:LC_W], app_cells_pad[LC_W+CNT_W-1:LC_W]};
+
   // one cycle's changes in the order pop, next head, free, append
   always @(*) begin
     valid_n = valid_q;
@@ -125,9 +132,8 @@ module aw_pkt_queue (
       end else begin
         pend_n[pop_idx] = 1'b1;
       end
-      cells_n[pop_idx*LC_W+:LC_W] = cells_q[pop_idx*LC_W+:LC_W] -
-          {{(LC_W - CNT_W) {1'b0}}, head_cells_q[pop_idx*CNT_W+:CNT_W]};
-      npkt_n[pop_idx*LC_W+:LC_W] = npkt_q[pop_idx*LC_W+:LC_W] - LC_ONE;
+      cells_n[pop_idx*LC_W+:LC_W] = cells_q[pop_idx*LC_W+:LC_W] - pop_cells_pad[LC_W-1:0];
+      npkt_n[pop_idx*LC_W+:LC_W]  = npkt_q[pop_idx*LC_W+:LC_W] - LC_ONE;
     end
 
     if (next_en) begin
@@ -155,8 +161,7 @@ module aw_pkt_queue (
       valid_n[app_idx] = 1'b1;
       tail_first_n[app_idx*CELL_W+:CELL_W] = app_first;
       tail_last_n[app_idx*CELL_W+:CELL_W] = app_last;
-      cells_n[app_idx*LC_W+:LC_W] = cells_n[app_idx*LC_W+:LC_W] +
-          {{(LC_W - CNT_W) {1'b0}}, app_cells};
+      cells_n[app_idx*LC_W+:LC_W] = cells_n[app_idx*LC_W+:LC_W] + app_cells_pad[LC_W-1:0];
       npkt_n[app_idx*LC_W+:LC_W] = npkt_n[app_idx*LC_W+:LC_W] + LC_ONE;
     end
 
