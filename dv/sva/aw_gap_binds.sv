@@ -71,3 +71,25 @@ bind aw_gap_epoch aw_gap_epoch_chk u_aw_gap_epoch_chk (
     .seq_chan_epoch(seq_chan_epoch),
     .seq_rsy_pend(seq_rsy_pend)
 );
+
+bind aw_gap_rec aw_gap_request_chk u_aw_gap_request_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ptp_time(ptp_time),
+    .arb_lop_valid(arb_lop_valid),
+    .rec_lop_ready(rec_lop_ready),
+    .arb_hole_valid(arb_hole_valid),
+    .pb_lop_ready(pb_lop_ready),
+    .slot_valid(slot_valid),
+    .slot_armed(slot_armed),
+    .slot_retry_max(slot_retry_max),
+    .slot_deadline(slot_deadline),
+    .fill_slot(fill_slot),
+    .owed_oldest(owed_oldest),
+    .frame_slot(frame_slot_q),
+    .req_take(req_take),
+    .frame_busy(u_rtx.frame_busy_q),
+    .frame_head(u_rtx.thead_q),
+    .m_rtx_tvalid(m_rtx_tvalid),
+    .m_rtx_tready(m_rtx_tready)
+);

@@ -14,12 +14,14 @@ dv/sva/aw_gap_evt_chk.sv
 dv/sva/aw_gap_epoch_chk.sv
 dv/sva/aw_gap_slots_chk.sv
 dv/sva/aw_gap_rec_chk.sv
+dv/sva/aw_gap_request_chk.sv
 dv/sva/aw_inst_tbl_chk.sv
 dv/sva/aw_kill_ctl_chk.sv
 dv/sva/aw_kill_clear_chk.sv
 dv/sva/aw_kill_rearm_chk.sv
 dv/sva/aw_kill_inst_chk.sv
 dv/sva/aw_kill_pin_chk.sv
+dv/sva/aw_kill_mc_chk.sv
 dv/sva/aw_kill_gate_chk.sv
 dv/sva/aw_line_rx_chk.sv
 dv/sva/aw_msg_dec_chk.sv
@@ -49,6 +51,7 @@ dv/sva/aw_kill_clear_binds.sv
 dv/sva/aw_kill_rearm_binds.sv
 dv/sva/aw_kill_inst_binds.sv
 dv/sva/aw_kill_pin_binds.sv
+dv/sva/aw_kill_mc_binds.sv
 dv/sva/aw_kill_gate_binds.sv
 dv/sva/aw_pkt_buf_binds.sv
 dv/sva/aw_stale_wd_binds.sv

@@ -39,6 +39,7 @@ dv/sva/aw_feed_seq_chk.sv
 dv/sva/aw_feed_seq_binds.sv
 dv/sva/aw_axis_chk.sv
 dv/sva/aw_gap_rec_chk.sv
+dv/sva/aw_gap_request_chk.sv
 dv/sva/aw_gap_evt_chk.sv
 dv/sva/aw_gap_epoch_chk.sv
 dv/sva/aw_gap_binds.sv

@@ -13,6 +13,7 @@ dv/sva/aw_skid_chk.sv
 dv/sva/aw_axis_chk.sv
 dv/sva/aw_common_binds.sv
 dv/sva/aw_gap_rec_chk.sv
+dv/sva/aw_gap_request_chk.sv
 dv/sva/aw_gap_evt_chk.sv
 dv/sva/aw_gap_epoch_chk.sv
 dv/sva/aw_gap_binds.sv
