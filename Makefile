@@ -233,7 +233,7 @@ model:
 	@scripts/run_models.sh $(BUILD)/model $(MODEL_TIMEOUT) $(wildcard model/*.m)
 
 formal:
-	@scripts/formal.sh $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_PROOFS)
+	@KNOWN_ISSUES=$(KNOWN_ISSUES) scripts/formal.sh $(FORMAL_DIR) $(FORMAL_TIMEOUT) $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 mutants:
 	@if [ -f dv/mutants/run.sh ]; then \

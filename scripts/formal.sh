@@ -51,8 +51,14 @@ for sby_file in "$@"; do
 done
 wait
 
+# a proof named in the known-issues list must end in FAIL: it is then
+# reported as known, and a pass or a run that did not decide fails the target
+known_list=${KNOWN_ISSUES:-/dev/null}
+is_known() { [ -f "$known_list" ] && awk '{print $1}' "$known_list" | grep -qxF "$1"; }
+
 passed=0
 failed=0
+known=0
 for sby_file in "$@"; do
   name=$(basename "$sby_file" .sby)
   result=$work_dir/$name.result
@@ -62,13 +68,21 @@ for sby_file in "$@"; do
     status=ERROR
     seconds=0
   fi
-  if [ "$status" = PASS ]; then
+  if is_known "$name"; then
+    if [ "$status" = FAIL ]; then
+      known=$((known + 1))
+      status="FAIL(known)"
+    else
+      failed=$((failed + 1))
+      status="$status(listed)"
+    fi
+  elif [ "$status" = PASS ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
-  printf 'formal: %-24s %-8s %5s s  (%s)\n' "$name" "$status" "$seconds" "$work_dir/$name.log"
+  printf 'formal: %-24s %-12s %5s s  (%s)\n' "$name" "$status" "$seconds" "$work_dir/$name.log"
 done
 
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed passed, $failed failed, $known known"
 [ $failed -eq 0 ]
