@@ -515,6 +515,9 @@ class aw_feed_seq_model;
   int unsigned last_seq_drops;
   // packets of the other line's claim kind within 1,024 of it that did not confirm it
   int unsigned refused_confirms;
+  // resync point of each accepted claim, by channel, and the line of the packet that accepted it
+  longint unsigned claim_points[AW_FEED_CHANNELS][$];
+  int claim_lines[AW_FEED_CHANNELS][$];
 
   function new();
     reset();
@@ -547,6 +550,8 @@ class aw_feed_seq_model;
     gap_lists_max = 0;
     last_seq_drops = 0;
     refused_confirms = 0;
+    foreach (claim_points[c]) claim_points[c].delete();
+    foreach (claim_lines[c]) claim_lines[c].delete();
     now_ns = 0;
     halted.delete();
     foreach (outcome[l, o]) outcome[l][o] = 0;
@@ -894,6 +899,8 @@ class aw_feed_seq_model;
   // so that the packet can be judged at the new E.
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start);
     claims_accepted++;
+    claim_points[st.index].push_back(start);
+    claim_lines[st.index].push_back(p.line);
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
     if (p.seq >= window_end(start)) begin
