@@ -16,5 +16,6 @@ package aw_top_pkg;
   `include "aw_top_tests_stale.sv"
   `include "aw_top_tests_cov.sv"
   `include "aw_top_tests_park.sv"
+  `include "aw_top_tests_claim.sv"
   `include "aw_top_run.sv"
 endpackage

@@ -89,6 +89,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_gap_large x = new(env);
       t = x;
     end
+    "claim_review": begin
+      aw_test_claim_review x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;

@@ -375,6 +375,14 @@ top_claim_gap_large_DUT := aw_ptr_top
 top_claim_gap_large_SEEDS := 1 2
 top_claim_gap_large_ARGS := +test=claim_gap_large +max_cycles=400000 $(TOP_ARGS)
 
+TESTS += top_claim_review
+
+top_claim_review_F := dv/top/top.f
+top_claim_review_TOP := tb_top
+top_claim_review_DUT := aw_ptr_top
+top_claim_review_SEEDS := 1 2
+top_claim_review_ARGS := +test=claim_review +max_cycles=400000 $(TOP_ARGS)
+
 TESTS += top_line_outcomes
 
 top_line_outcomes_F := dv/top/top.f
