@@ -416,10 +416,11 @@ down. A packet of another session replaces it.
 
 With each claim the arbiter records whether its line was level with ``E`` when the claim was made, and the claim's
 run. A line is level when its highest packet of the current session since the channel's last resync is at least
-``E - 1``, or when it has delivered none since then. The run is the range of sequences from the claim upward that
-the claiming line has delivered without a gap. It grows only by the sequence just above it, so a lower packet or
-one beyond a gap leaves it unchanged. A run longer than 2,047 sequences counts as 2,047, so a confirmation through
-a run never makes a hole larger than 4,096 packets.
+``E - 1``, or when it has delivered none since then. Only packets of the current session below ``E + 1024`` count
+toward that highest packet, so forward jumps and packets of another session never make a line level. The run is
+the range of sequences from the claim upward that the claiming line has delivered without a gap. It grows only by
+the sequence just above it, so a lower packet or one beyond a gap leaves it unchanged. A run longer than 3,072
+sequences counts as 3,072, so a confirmation through a run never makes a hole larger than 4,096 packets.
 
 A packet of the other feed line confirms the claim when it is of the same kind (a forward jump for a jump claim,
 a packet of the claimed session for a session claim), lies at or above the claimed sequence and less than 1,024
@@ -431,7 +432,19 @@ above it, and one of the following holds:
 - the confirming line holds a claim of the same kind and session below the claimed sequence, made while that line
   was not level, whose run reaches the claimed sequence.
 
-The channel then resyncs at the claimed sequence, or in the third case at the confirming line's own lower claim.
+Every condition is tested against the claims as they stood before the confirming packet, so that packet never
+counts as its own line's claim or as part of that claim's run. A run reaches the claimed sequence when it covers
+every sequence from its own claim up to one below the claimed sequence. The channel then resyncs at the claimed
+sequence, or at the confirming line's own lower claim whenever the third case holds, even when the first or second
+also holds.
+
+A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
+as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
+claim packet, so the later copy on the other line is not applied in its place. The packet's sequence is revealed
+with the claim's by the next packet and recovered like them, or delivered again by the confirming line when it
+lags. A confirming packet at the claimed sequence itself is judged again at the new ``E`` and applied, and the
+claiming line's dropped copy of that sequence is not compared with it.
+
 A packet below the other line's claim never confirms it. It is dropped and counted, and it makes or extends its
 own line's claim. A lone packet of one line therefore never sets the resync point below a claim of the other line.
 The point goes below such a claim only to a sequence that both lines delivered, or to the start of a claim whose
@@ -440,26 +453,39 @@ confirming line lost the last packets of the old stream, so its claim was made w
 other line lost the first packets of the new one. A claim that no packet can confirm under these rules is accepted
 by ageing (see below).
 
-This rule has two costs, and both are accepted:
+The rule gives up genuine packets, or applies a packet that only one line delivered, in the following cases.
+The packets given up are neither applied nor requested, and the instruments that only they updated stay stale
+after the resync until a quote or snapshot restores them.
 
-- When a line lost the first packets of a new session or of a jump and has claimed above them, and the other line
-  delivers them afterwards while level, those packets are dropped as claim packets and the channel resyncs at the
-  first line's claim. They are neither applied nor requested. The instruments that only they updated stay stale
-  after the resync until a quote or snapshot restores them.
+- A line that lost the first packets of a new session or of a jump claims above them. When the other line
+  delivers them afterwards while level, they are dropped as claim packets, and the channel resyncs at the first
+  line's claim.
+- A lower packet never moves its own line's claim. A line that delivers the new stream out of order, or a forged
+  packet above the true start followed by the genuine ones, keeps its claim at its first packet, and a
+  confirmation there gives up every sequence below it.
+- A packet of another session replaces a line's session claim, so a forged packet of a third session moves the
+  claim up to the line's next genuine packet, and the packets between the true start and that packet are given up.
+- A reordered old packet above its line's highest sequence clears that line's claims, and a lower claim of the
+  other line then gives up the packets below it.
+- A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
+  follows gives up the claim packets.
+- A forged copy of the claimed sequence on the other line confirms the claim by the first case and is applied.
 - A claim whose first packet was forged below the true start sets the resync point at a sequence that no line
   will deliver. This happens when the forged packet is on a level line and the other line confirms it from above,
   or when it lies exactly one below the first genuine packet of a line that is not level, so that the run reaches
   the other line's claim. The forged packet itself is never applied. Its sequence is requested and never
-  answered, and the channel resyncs when the gap's retries run out, within ``GAP_TIMER + 1 µs + 4 x
-  RETRY_TIMER`` of the hole's reveal (1.021 ms at the defaults) while ``m_rtx`` takes requests. The packets
-  queued behind that gap are dropped by the resync, and their instruments stay stale as above. When the forged
-  packet made its line's claim while that line was level, the claim's run does not count, and the genuine
-  packets that the line delivers below the other line's claim are given up as in the first case.
+  answered, and the channel resyncs when the gap's retries run out. This happens ``GAP_TIMER + 1 µs + 4 x
+  RETRY_TIMER`` after the hole's reveal (1.021 ms at the defaults), later by the time its declaration waits for
+  descriptors set aside and the time its requests wait on ``m_rtx`` behind those of other gaps. The packets
+  queued behind that gap are dropped by the resync. When the forged packet made its line's claim while that line
+  was level, the claim's run does not count, and the genuine packets that the line delivers below the other
+  line's claim are given up as in the first case.
 
 A claim is also accepted without the other line. When the other line is down, the claim is accepted at the
 claiming line's 16th consecutive successor, where a successor lies one above that line's previous packet of the
-claim. A claim that nothing contradicts is accepted at the claiming line's first successor that arrives after
-the line timeout, counted from the claim's ingress time. In both cases the accepting packet must not lie below
+claim. Any other packet of the claim's kind and session on that line, a lower one or a replay included, restarts
+the count and becomes the previous packet. A claim that nothing contradicts is accepted at the claiming line's
+first successor that arrives after the line timeout, counted from the claim's ingress time. In both cases the accepting packet must not lie below
 the claim, and the channel resyncs at the claim. A forged packet far above the claim breaks the succession for
 one packet and cannot be the accepting one, and a forged pair below the claim accepts nothing. The accepting packet
 is dropped and counted as a duplicate, because only its own line delivered it. It leaves the highest sequence seen
@@ -467,9 +493,15 @@ where the resync put it, so the line's next packet reveals the accepting packet'
 is recovered like them. A forged packet at the claiming line's next sequence can therefore trigger the acceptance
 but is never applied. When the accepting packet lies at or beyond the claim plus 1024, the hole up to it is
 declared at once (or the channel resyncs, cause 2), and the packet is then dropped in the same way at the new
-``E``. Until a claim is accepted or cleared the channel
-counts as having a gap open since the ingress time of the oldest claim still standing, which is the one made
-first.
+``E``.
+
+Until a claim is accepted or cleared the channel counts as having a gap open since the ingress time of the oldest
+claim still standing, which is the one made first. Claims of a line that has carried no packet of the channel for
+the line timeout stop counting. The next packet of the other feed line that the arbiter judges on the channel
+quiets them. They still stand and can be confirmed, accepted or cleared as before, but the gap is then measured
+from the oldest claim that is not quiet, or closed when none is left. A claim made again in a quiet claim's place
+counts again. A forged claim on a line that stops carrying the channel therefore holds it as gapped for no longer
+than the line timeout and the wait for the other line's next packet of the channel.
 
 A line's claims are contradicted and cleared, both at once, only by a packet of the current session below
 ``E + 1024`` that the claiming line itself delivers and whose sequence is above every earlier such packet of that
