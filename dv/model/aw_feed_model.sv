@@ -302,7 +302,7 @@ localparam int AW_FEED_GAP_MAX = 4096;
 localparam int AW_FEED_HOLE_RECORDS = 32;
 localparam int AW_FEED_RETRY_MAX = 3;
 localparam int AW_FEED_CLAIM_SUCCESSORS = 16;
-localparam longint unsigned AW_FEED_RUN_MAX = 2047;
+localparam longint unsigned AW_FEED_RUN_MAX = 3072;
 // advances allowed since the start of the last completed sweep pass
 localparam int AW_FEED_EPOCH_BUDGET = 15;
 localparam longint AW_FEED_PTP_GRACE_NS = 1000;
@@ -515,6 +515,8 @@ class aw_feed_seq_model;
   int unsigned last_seq_drops;
   // packets of the other line's claim kind within 1,024 of it that did not confirm it
   int unsigned refused_confirms;
+  // confirming packets dropped because they lay inside the claiming line's run
+  int unsigned inside_run_drops;
   // resync point of each accepted claim, by channel, and the line of the packet that accepted it
   longint unsigned claim_points[AW_FEED_CHANNELS][$];
   int claim_lines[AW_FEED_CHANNELS][$];
@@ -550,6 +552,7 @@ class aw_feed_seq_model;
     gap_lists_max = 0;
     last_seq_drops = 0;
     refused_confirms = 0;
+    inside_run_drops = 0;
     foreach (claim_points[c]) claim_points[c].delete();
     foreach (claim_lines[c]) claim_lines[c].delete();
     now_ns = 0;
@@ -926,21 +929,21 @@ class aw_feed_seq_model;
     return !st.line_seq_valid[line] || st.line_seq[line] + 1 >= st.expect_seq;
   endfunction
 
-  // end of a claim's run, counted as at most 2,047 sequences
+  // end of a claim's run, counted as at most 3,072 sequences
   static function longint unsigned run_end(aw_feed_claim c);
     return (c.run - c.seq >= AW_FEED_RUN_MAX) ? c.seq + AW_FEED_RUN_MAX - 1 : c.run;
   endfunction
 
   // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
   // above the claim and within 1,024 of it. The confirming line's own lower claim, made while that
-  // line was not level and run up to c, sets the point below c; that case is tested first, so it
-  // wins over a packet that also carries the claimed sequence.
+  // line was not level and run up to one below c, sets the point below c; that case is tested first,
+  // so it wins over the other two. The claims are taken as they stood before p.
   function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
     bit own_same;
     if (c == null || c.session_change != session_change || c.session != p.session) return -1;
     if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
     own_same = own != null && own.session_change == session_change && own.session == p.session;
-    if (own_same && own.seq < c.seq && !own.level && run_end(own) >= c.seq) return longint'(own.seq);
+    if (own_same && own.seq < c.seq && !own.level && run_end(own) + 1 >= c.seq) return longint'(own.seq);
     if (p.seq == c.seq) return longint'(c.seq);
     if (c.level && !(own_same && own.seq > c.seq)) return longint'(c.seq);
     return -1;
@@ -948,7 +951,7 @@ class aw_feed_seq_model;
 
   // Outcomes of a forward jump or session change: judged again in the new epoch after it confirmed the
   // other line's claim, dropped as a claim packet, or dropped as a duplicate after it accepted its
-  // own line's claim
+  // own line's claim or confirmed the other line's claim inside that line's run
   localparam int AW_CLAIM_CONFIRMED = 0;
   localparam int AW_CLAIM_DROPPED = 1;
   localparam int AW_CLAIM_ACCEPTED = 2;
@@ -963,8 +966,11 @@ class aw_feed_seq_model;
     aw_feed_claim other = st.claim[slot ^ 1];
     longint point = confirm_point(other, mine, p, session_change);
     if (point >= 0) begin
+      // the claiming line delivered this sequence first, so the later copy is not applied in its place
+      bit inside = p.seq > other.seq && p.seq <= other.run;
       accept_claim(st, other, p, longint'(point));
-      return AW_CLAIM_CONFIRMED;
+      if (inside) inside_run_drops++;
+      return inside ? AW_CLAIM_ACCEPTED : AW_CLAIM_CONFIRMED;
     end
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
