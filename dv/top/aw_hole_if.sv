@@ -5,4 +5,7 @@ interface aw_hole_if (
   logic [2:0] code;
   logic [4:0] chan;
   logic [63:0] stamp;
+  // watchdog open state per channel
+  logic [31:0] open;
+  logic [2047:0] since;
 endinterface

@@ -8,11 +8,14 @@ class aw_test_claim_review extends aw_test;
   localparam int KEEPALIVE = 24;
   localparam int REORDER_NEW = 25;
   localparam int REORDER_OLD = 26;
+  localparam int FORGED_BEYOND = 27;
+  localparam int LOST_BOTH = 28;
   localparam longint unsigned FAR = 1_000_000;
 
   aw_feed_pkg::aw_feed_env feed;
   aw_feed_pkg::aw_feed_plan plan;
   bit silent_claims[2];
+  bit quiet_checked[2];
 
   function new(aw_env env);
     super.new(env);
@@ -44,16 +47,18 @@ class aw_test_claim_review extends aw_test;
   endfunction
 
   // Feed B leads by 3 us into a new session from sequence 1. Feed A, the lagging line, delivers a
-  // forged copy of sequence 1 (channel 20) or of sequence 6 (channel 21) 0.75 us after feed B's
-  // first new packet and ahead of its own genuine copies.
+  // forged copy 0.75 us after feed B's first new packet and ahead of its own genuine copies: of
+  // sequence 1 (channel 20), of sequence 2, inside feed B's run (channel 21), or of sequence 6,
+  // beyond it (channel 27).
   function void forged_copy();
-    int chans[2] = '{FORGED_AT, FORGED_ABOVE};
-    longint unsigned forged[2] = '{1, 6};
+    int chans[3] = '{FORGED_AT, FORGED_ABOVE, FORGED_BEYOND};
+    longint unsigned forged[3] = '{1, 2, 6};
+    int offset[3] = '{0, 24, 192};
     foreach (chans[k]) begin
       int chan = chans[k];
-      longint t0 = us(22) + 24 * k;
+      longint t0 = us(22) + offset[k];
       bit [31:0] renewed = 32'h5E55_A000 + chan;
-      for (int i = 0; i < 40; i++) void'(pair(chan, us(2 + 0.5 * i) + 24 * k, 1, us(3)));
+      for (int i = 0; i < 40; i++) void'(pair(chan, us(2 + 0.5 * i) + offset[k], 1, us(3)));
       new_session(chan, renewed, 1);
       for (int i = 0; i < 120; i++) void'(pair(chan, t0 + us(0.5 * i), 1, us(3)));
       forge(0, chan, renewed, forged[k], t0 + us(0.75));
@@ -78,6 +83,7 @@ class aw_test_claim_review extends aw_test;
   // Reordering on one line next to a session change. Channel 25: feed A delivers new sequences
   // 2, 1, 3 and on, and feed B, two packets behind, delivers them in order. Channel 26: feed B leads
   // by 2 us and loses new sequence 1, and feed A delivers the last old packet after its new sequence 1.
+  // Channel 28 is channel 26 without the reordering: feed A loses the last old packet instead.
   function void reorder();
     longint t0 = us(22) + 96;
     longint unsigned before_last;
@@ -104,6 +110,18 @@ class aw_test_claim_review extends aw_test;
     plan.put_one(0, REORDER_OLD, last_old, plan.session[REORDER_OLD], t0 + us(2.1));
     new_session(REORDER_OLD, renewed, 2);
     for (int i = 0; i < 120; i++) void'(pair(REORDER_OLD, t0 + us(0.5 + 0.5 * i), 1, us(2)));
+
+    t0 = us(22) + 216;
+    for (int i = 0; i < 38; i++) void'(pair(LOST_BOTH, us(2 + 0.5 * i) + 216, 1, us(2)));
+    before_last = plan.next[LOST_BOTH]++;
+    last_old = plan.next[LOST_BOTH]++;
+    plan.put_one(1, LOST_BOTH, before_last, plan.session[LOST_BOTH], t0 - us(1));
+    plan.put_one(1, LOST_BOTH, last_old, plan.session[LOST_BOTH], t0 - us(0.5));
+    plan.put_one(0, LOST_BOTH, before_last, plan.session[LOST_BOTH], t0 + us(1));
+    renewed = 32'h5E55_C000 + LOST_BOTH;
+    plan.put_one(0, LOST_BOTH, 1, renewed, t0 + us(2));
+    new_session(LOST_BOTH, renewed, 2);
+    for (int i = 0; i < 120; i++) void'(pair(LOST_BOTH, t0 + us(0.5 + 0.5 * i), 1, us(2)));
   endfunction
 
   function void keepalive();
@@ -121,22 +139,38 @@ class aw_test_claim_review extends aw_test;
     aw_feed_pkg::aw_feed_rec_tests::need(feed, ok, what);
   endfunction
 
-  // the silent line's forged packet has been judged by 30 us
-  task sample_silent();
+  // A forged claim on a line that stops carrying the channel counts as an open gap from its ingress
+  // time until the line timeout has passed and feed B's next packet of the channel is judged. Feed B
+  // delivers one every 0.5 us, and the watchdog shows the change within 1 us.
+  task watch_quiet(int k, int chan, int slot);
     aw_feed_pkg::aw_feed_seq_model m = feed.seq;
-    while (feed.cycle < feed.phase_start + us(30)) @(negedge feed.vif[0].clk);
-    silent_claims[0] = m.ch[SILENT_JUMP].claim[0] != null;
-    silent_claims[1] = m.ch[SILENT_SESSION].claim[2] != null;
+    longint claimed;
+    while (m.ch[chan].claim[slot] == null && feed.cycle < feed.phase_start + us(30)) @(negedge feed.vif[0].clk);
+    if (m.ch[chan].claim[slot] == null) return;
+    silent_claims[k] = 1;
+    claimed = m.ch[chan].claim[slot].ingress;
+    while (feed.edge_ptp < claimed + feed.line_timeout_ns - 5000) @(negedge feed.vif[0].clk);
+    if (env.hole.open[chan] !== 1'b1 || env.hole.since[64*chan+:64] !== 64'(claimed))
+      feed.fail($sformatf("channel %0d: watchdog open %b since %0d %0d ns after the claim, expected open since %0d",
+                          chan, env.hole.open[chan], env.hole.since[64*chan+:64], feed.edge_ptp - claimed, claimed));
+    while (feed.edge_ptp < claimed + feed.line_timeout_ns + 3000) @(negedge feed.vif[0].clk);
+    if (env.hole.open[chan] !== 1'b0)
+      feed.fail($sformatf("channel %0d: watchdog still open since %0d, %0d ns after the silent line's claim", chan,
+                          env.hole.since[64*chan+:64], feed.edge_ptp - claimed));
+    quiet_checked[k] = 1;
   endtask
 
   function void reached();
     aw_feed_pkg::aw_feed_seq_model m = feed.seq;
-    int chans[6] = '{FORGED_AT, FORGED_ABOVE, SILENT_JUMP, SILENT_SESSION, REORDER_NEW, REORDER_OLD};
-    need(m.claim_points[FORGED_AT].size() == 1 && m.claim_points[FORGED_ABOVE].size() == 1,
-         "one accepted session claim on each channel of the forged copy");
-    need(m.claim_points[REORDER_NEW].size() == 1 && m.claim_points[REORDER_OLD].size() == 1,
-         "one accepted session claim on each reordered channel");
+    int chans[8] = '{FORGED_AT, FORGED_ABOVE, FORGED_BEYOND, SILENT_JUMP, SILENT_SESSION, REORDER_NEW, REORDER_OLD,
+                     LOST_BOTH};
+    need(m.claim_points[FORGED_AT].size() == 1 && m.claim_points[FORGED_ABOVE].size() == 1 &&
+         m.claim_points[FORGED_BEYOND].size() == 1 && m.inside_run_drops == 1,
+         "one accepted session claim on each channel of the forged copy, one of them inside feed B's run");
+    need(m.claim_points[REORDER_NEW].size() == 1 && m.claim_points[REORDER_OLD].size() == 1 &&
+         m.claim_points[LOST_BOTH].size() == 1, "one accepted session claim on each reordered channel");
     need(silent_claims[0] && silent_claims[1], "feed A's forged jump and forged session change each make a claim");
+    need(quiet_checked[0] && quiet_checked[1], "the watchdog read before and after each silent claim went quiet");
     need(m.ch[SILENT_JUMP].session == plan.session[SILENT_JUMP] &&
          m.ch[SILENT_SESSION].session == plan.session[SILENT_SESSION],
          "feed B's stream keeps the session on the silent line's channels");
@@ -164,7 +198,8 @@ class aw_test_claim_review extends aw_test;
     plan = new(feed);
     traffic();
     fork
-      sample_silent();
+      watch_quiet(0, SILENT_JUMP, 0);
+      watch_quiet(1, SILENT_SESSION, 2);
     join_none
     aw_feed_pkg::aw_feed_rec_tests::finish(feed);
     reached();

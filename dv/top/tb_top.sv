@@ -136,6 +136,8 @@ module tb_top;
   assign hole_if.code = dut.seq_hole_code;
   assign hole_if.chan = dut.seq_hole_chan;
   assign hole_if.stamp = dut.seq_hole_time;
+  assign hole_if.open = dut.wd_open;
+  assign hole_if.since = dut.wd_since;
 
   aw_top_cov cov (.*);
 
