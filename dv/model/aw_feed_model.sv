@@ -967,10 +967,10 @@ class aw_feed_seq_model;
     longint point = confirm_point(other, mine, p, session_change);
     if (point >= 0) begin
       // the claiming line delivered this sequence first, so the later copy is not applied in its place
-      bit inside = p.seq > other.seq && p.seq <= other.run;
+      bit in_run = p.seq > other.seq && p.seq <= other.run;
       accept_claim(st, other, p, longint'(point));
-      if (inside) inside_run_drops++;
-      return inside ? AW_CLAIM_ACCEPTED : AW_CLAIM_CONFIRMED;
+      if (in_run) inside_run_drops++;
+      return in_run ? AW_CLAIM_ACCEPTED : AW_CLAIM_CONFIRMED;
     end
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
