@@ -412,7 +412,9 @@ Each feed line holds a jump claim and a session claim per channel. A forward jum
 in the jump claims only, and a session change in the session claims only, so a forged jump of the old session
 never replaces a line's session claim. A claim is made by the first such packet of its line and keeps that
 packet's sequence and ingress time. Later packets of the same kind and session on that line never move it, up or
-down. A packet of another session replaces it.
+down. A packet of another session replaces it only when the claim was made more than the line timeout before that
+packet. Otherwise the packet is dropped and counted and leaves the claim as it is, so a second session change on a
+line within the line timeout of its first waits until that claim is accepted, cleared or old enough.
 
 With each claim the arbiter records whether its line was level with ``E`` when the claim was made, and the claim's
 run. A line is level when its highest packet of the current session since the channel's last resync is at least
@@ -463,8 +465,6 @@ after the resync until a quote or snapshot restores them.
 - A lower packet never moves its own line's claim. A line that delivers the new stream out of order, or a forged
   packet above the true start followed by the genuine ones, keeps its claim at its first packet, and a
   confirmation there gives up every sequence below it.
-- A packet of another session replaces a line's session claim, so a forged packet of a third session moves the
-  claim up to the line's next genuine packet, and the packets between the true start and that packet are given up.
 - A reordered old packet above its line's highest sequence clears that line's claims, and a lower claim of the
   other line then gives up the packets below it.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
