@@ -975,6 +975,9 @@ class aw_feed_seq_model;
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
       refused_confirms++;
+    // a claim of another session younger than the line timeout stands, and the packet only counts
+    if (mine != null && mine.session != p.session && p.ingress - mine.ingress <= line_timeout_ns)
+      return AW_CLAIM_DROPPED;
     if (mine == null || mine.session != p.session || mine.session_change != session_change) begin
       mine = new();
       mine.line = p.line;
