@@ -10,6 +10,7 @@ class aw_test_claim_review extends aw_test;
   localparam int REORDER_OLD = 26;
   localparam int FORGED_BEYOND = 27;
   localparam int LOST_BOTH = 28;
+  localparam int THIRD_SESSION = 29;
   localparam longint unsigned FAR = 1_000_000;
 
   aw_feed_pkg::aw_feed_env feed;
@@ -63,6 +64,19 @@ class aw_test_claim_review extends aw_test;
       for (int i = 0; i < 120; i++) void'(pair(chan, t0 + us(0.5 * i), 1, us(3)));
       forge(0, chan, renewed, forged[k], t0 + us(0.75));
     end
+  endfunction
+
+  // Feed A leads by 1 us into a new session and delivers a forged packet of a third session between
+  // new sequences 1 and 2. Feed B loses new sequence 1. The younger claim keeps its session, so feed
+  // B's sequence 2 confirms feed A's claim at 1 (channel 29).
+  function void third_session();
+    longint t0 = us(22) + 240;
+    bit [31:0] renewed = 32'h5E55_D000 + THIRD_SESSION;
+    for (int i = 0; i < 40; i++) void'(pair(THIRD_SESSION, us(2 + 0.5 * i) + 240, 0, us(1)));
+    new_session(THIRD_SESSION, renewed, 1);
+    void'(pair(THIRD_SESSION, t0, 0, us(1), 0, 1));
+    plan.put_one(0, THIRD_SESSION, 7, 32'h5E55_E000 + THIRD_SESSION, t0 + us(0.25));
+    for (int i = 1; i < 120; i++) void'(pair(THIRD_SESSION, t0 + us(0.5 * i), 0, us(1)));
   endfunction
 
   // Both lines in step, feed A 0.5 us ahead. Feed A delivers one forged packet, a jump of a million
@@ -130,6 +144,7 @@ class aw_test_claim_review extends aw_test;
 
   function void traffic();
     forged_copy();
+    third_session();
     silent_line();
     reorder();
     keepalive();
@@ -162,11 +177,12 @@ class aw_test_claim_review extends aw_test;
 
   function void reached();
     aw_feed_pkg::aw_feed_seq_model m = feed.seq;
-    int chans[8] = '{FORGED_AT, FORGED_ABOVE, FORGED_BEYOND, SILENT_JUMP, SILENT_SESSION, REORDER_NEW, REORDER_OLD,
-                     LOST_BOTH};
+    int chans[9] = '{FORGED_AT, FORGED_ABOVE, FORGED_BEYOND, THIRD_SESSION, SILENT_JUMP, SILENT_SESSION, REORDER_NEW,
+                     REORDER_OLD, LOST_BOTH};
     need(m.claim_points[FORGED_AT].size() == 1 && m.claim_points[FORGED_ABOVE].size() == 1 &&
          m.claim_points[FORGED_BEYOND].size() == 1 && m.inside_run_drops == 1,
          "one accepted session claim on each channel of the forged copy, one of them inside feed B's run");
+    need(m.claim_points[THIRD_SESSION].size() == 1, "one accepted session claim beside a forged third session");
     need(m.claim_points[REORDER_NEW].size() == 1 && m.claim_points[REORDER_OLD].size() == 1 &&
          m.claim_points[LOST_BOTH].size() == 1, "one accepted session claim on each reordered channel");
     need(silent_claims[0] && silent_claims[1], "feed A's forged jump and forged session change each make a claim");
