@@ -180,9 +180,10 @@ class aw_test_claim_review extends aw_test;
     int chans[9] = '{FORGED_AT, FORGED_ABOVE, FORGED_BEYOND, THIRD_SESSION, SILENT_JUMP, SILENT_SESSION, REORDER_NEW,
                      REORDER_OLD, LOST_BOTH};
     need(m.claim_points[FORGED_AT].size() == 1 && m.claim_points[FORGED_ABOVE].size() == 1 &&
-         m.claim_points[FORGED_BEYOND].size() == 1 && m.inside_run_drops == 1,
-         "one accepted session claim on each channel of the forged copy, one of them inside feed B's run");
+         m.claim_points[FORGED_BEYOND].size() == 1,
+         "one accepted session claim on each channel of the forged copy");
     need(m.claim_points[THIRD_SESSION].size() == 1, "one accepted session claim beside a forged third session");
+    need(m.inside_run_drops == 2, "confirming packets inside the other line's run on channels 21 and 29");
     need(m.claim_points[REORDER_NEW].size() == 1 && m.claim_points[REORDER_OLD].size() == 1 &&
          m.claim_points[LOST_BOTH].size() == 1, "one accepted session claim on each reordered channel");
     need(silent_claims[0] && silent_claims[1], "feed A's forged jump and forged session change each make a claim");
