@@ -465,8 +465,8 @@ after the resync until a quote or snapshot restores them.
 - A lower packet never moves its own line's claim. A line that delivers the new stream out of order, or a forged
   packet above the true start followed by the genuine ones, keeps its claim at its first packet, and a
   confirmation there gives up every sequence below it.
-- A reordered old packet above its line's highest sequence clears that line's claims, and a lower claim of the
-  other line then gives up the packets below it.
+- A reordered old packet above its line's highest sequence clears that line's claims, so the other line's higher
+  claim is then confirmed and the packets below it are given up.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
   follows gives up the claim packets.
 - A forged copy of the claimed sequence on the other line confirms the claim by the first case and is applied.
