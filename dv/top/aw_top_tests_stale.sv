@@ -534,7 +534,8 @@ class aw_test_ptp_step extends aw_test_credit_base;
 endclass
 
 // a jump claim on feed A followed by more than 4,096 successors, which ages past the line timeout and is accepted
-// at the next successor: the claim resync is followed by a second one, cause 2, past the hole
+// at the next successor: the claim resync is followed by a second one, cause 2, past the hole, and the dropped
+// accepting packet is declared by feed B's copy of its successor and requested
 class aw_test_claim_gap_large extends aw_test_events;
   localparam longint unsigned TIMEOUT_NS = 200000;
   localparam longint unsigned JUMP = 2000;
@@ -543,6 +544,7 @@ class aw_test_claim_gap_large extends aw_test_events;
 
   function new(aw_env env);
     super.new(env);
+    expect_no_rtx = 0;
   endfunction
 
   task wait_lines_idle();
@@ -582,14 +584,22 @@ class aw_test_claim_gap_large extends aw_test_events;
     cycles(300);
     env.tbl.watch.resync_at(ch, claim);
     env.tbl.watch.resync_at(ch, accept);
+    // the dropped accepting packet leaves the highest sequence seen one below it
+    env.tbl.watch.highest[ch] = accept - 1;
 
-    // the channel goes on from the accepting packet on both lines
+    // the channel goes on from the accepting packet on both lines, and the accepting packet's own sequence is
+    // requested once the gap timer has run out
     for (int k = 0; k < 8; k++) void'(env.src.send(ch, none));
     wait_lines_idle();
-    cycles(500);
+    cycles(int'(25000 * 100 / 256));
     drain_ring();
+    begin
+      bit asked = 0;
+      foreach (env.rtx_log[i]) if (env.rtx_log[i].chan == ch && env.rtx_log[i].first == accept) asked = 1;
+      if (!asked) aw_report::fail("rtx", $sformatf("channel %0d: no request for the accepting packet 0x%0h", ch, accept));
+    end
     env.apb.check(16'h0100 + 4 * 59, env.tbl.watch.resyncs, '1, "counter 59 (resyncs)");
-    env.apb.check(16'h0100 + 4 * 62, 0, '1, "counter 62 (requests)");
+    env.apb.check(16'h0100 + 4 * 62, env.rtx_log.size(), '1, "counter 62 (requests)");
   endtask
 endclass
 
