@@ -42,5 +42,12 @@ endif
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 0
 
+# Some input paths of the control unit lose up to 37 ps of hold between the
+# last repair, on global routes, and the detailed routes, so its hold repair
+# keeps 50 ps in hand.
+ifeq ($(DESIGN_NICKNAME),u_ctrl)
+export HOLD_SLACK_MARGIN = 50
+endif
+
 # per-corner figures after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)signoff.tcl
