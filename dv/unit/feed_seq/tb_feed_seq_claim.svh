@@ -414,7 +414,7 @@
   // every hole is due at its reveal plus GAP_TIMER plus 1 us.
   localparam int RV_DUE_CHANS = 8;
   longint unsigned rv_due[RV_DUE_CHANS];
-  bit rv_due_seen[RV_DUE_CHANS];
+  bit [RV_DUE_CHANS-1:0] rv_due_seen;
   longint unsigned rv_rtx_end[$];
 
   always @(posedge clk) begin
