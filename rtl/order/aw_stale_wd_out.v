@@ -349,6 +349,15 @@ module aw_stale_wd_out (
     end
   endfunction
 
+  // a compare in halves holds when the high half decides it, or the high
+  // halves are equal and the low half holds
+  function halves_hold;
+    input [2:0] halves;
+    begin
+      halves_hold = halves[2] || (halves[1] && halves[0]);
+    end
+  endfunction
+
   always @(*) begin
     stored_cur_time = cur_time_q[a_chan];
     stored_after_time = fr_after_time_q[a_chan*N_FRONT];
@@ -525,9 +534,9 @@ module aw_stale_wd_out (
     f0_ok = b_f0_ok;
     cur_valid = b_cur_valid;
     cur_time = b_cur_time;
-    cur_mark = b_cur_mark[2] || (b_cur_mark[1] && b_cur_mark[0]);
-    cur_claim = b_cur_claim[2] || (b_cur_claim[1] && b_cur_claim[0]);
-    park_cur_first = b_park_cur[2] || (b_park_cur[1] && b_park_cur[0]);
+    cur_mark = halves_hold(b_cur_mark);
+    cur_claim = halves_hold(b_cur_claim);
+    park_cur_first = halves_hold(b_park_cur);
     mark_set = b_mark_set;
     if (same_prev && prev_pop) begin
       f0_ok = 1'b0;
@@ -541,17 +550,17 @@ module aw_stale_wd_out (
       mark_set = 1'b0;
     end
 
-    reach_thr = b_x_thr[2] || (b_x_thr[1] && b_x_thr[0]);
-    reach_mark = b_x_mark[2] || (b_x_mark[1] && b_x_mark[0]);
+    reach_thr = halves_hold(b_x_thr);
+    reach_mark = halves_hold(b_x_mark);
     pop = b_valid && b_commit && f0_ok && reach_thr && !stale && pop_room;
     mark_clear = b_valid && b_commit && mark_set && reach_mark && !stale;
 
     if (pop) begin
       chain_valid = b_after_valid;
       chain_time = b_after_time;
-      chain_mark = b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
-      chain_claim = b_after_claim[2] || (b_after_claim[1] && b_after_claim[0]);
-      park_chain_first = b_park_after[2] || (b_park_after[1] && b_park_after[0]);
+      chain_mark = halves_hold(b_after_mark);
+      chain_claim = halves_hold(b_after_claim);
+      park_chain_first = halves_hold(b_park_after);
     end else begin
       chain_valid = cur_valid;
       chain_time = cur_time;
@@ -560,7 +569,7 @@ module aw_stale_wd_out (
       park_chain_first = park_cur_first;
     end
     mark_live  = mark_set && !mark_clear;
-    mark_claim = b_mark_claim[2] || (b_mark_claim[1] && b_mark_claim[0]);
+    mark_claim = halves_hold(b_mark_claim);
 
     // oldest of the head chain, the overflow mark and the claim
     open_next  = chain_valid || mark_live || b_claim_set;
@@ -571,10 +580,10 @@ module aw_stale_wd_out (
       park_first = park_chain_first;
     end else if (mark_live && (!b_claim_set || mark_claim)) begin
       since_next = b_mark_time;
-      park_first = b_park_mark[2] || (b_park_mark[1] && b_park_mark[0]);
+      park_first = halves_hold(b_park_mark);
     end else if (b_claim_set) begin
       since_next = b_claim_time;
-      park_first = b_park_claim[2] || (b_park_claim[1] && b_park_claim[0]);
+      park_first = halves_hold(b_park_claim);
     end
     park_older_next = b_park_set && park_first;
   end
@@ -595,9 +604,9 @@ module aw_stale_wd_out (
     prev_chan <= b_chan;
     prev_after_valid <= b_after_valid;
     prev_after_time <= b_after_time;
-    prev_after_mark <= b_after_mark[2] || (b_after_mark[1] && b_after_mark[0]);
-    prev_after_claim <= b_after_claim[2] || (b_after_claim[1] && b_after_claim[0]);
-    prev_park_after <= b_park_after[2] || (b_park_after[1] && b_park_after[0]);
+    prev_after_mark <= halves_hold(b_after_mark);
+    prev_after_claim <= halves_hold(b_after_claim);
+    prev_park_after <= halves_hold(b_park_after);
   end
 
   // control state
