@@ -72,6 +72,9 @@ message short on either output, a receiver of ``m_me`` or ``m_ses`` must discard
 legal message length (8 beats on ``m_me``, 4 beats on ``m_ses``). The abort frame is illegal on its own and
 makes any partial frame before it illegal too. Software reloads the limits and rearms the global kill.
 
+A reset can also end a request on ``m_rtx`` without ``tlast``. The MAC client must be reset with the block or
+discard such a frame, and the gap's retry asks again.
+
 Ports
 -----
 
@@ -590,11 +593,13 @@ Resync
 
 A channel resyncs when its retries are exhausted, a gap is larger than 4,096 packets or finds no free slot (a slot
 counts as free only while the packet buffer also has an idle gap list for it, and only a declaration by the timer
-rules or by an accepted claim can find none), it
-needs a 33rd hole record, a claim is accepted, or the packet buffer crosses seven eighths of its cells (the
-channel with the oldest open gap, one channel at a time). Every resync cancels the channel's gaps, drops its
-queued and gap packets, advances its epoch by one (modulo 16), raises ``IRQ_STATUS.RESYNC`` and logs an event.
-Later packets carry the new epoch. What happens to ``E`` and the held packets depends on the cause:
+rules or by an accepted claim can find none), it needs a 33rd hole record, a claim is accepted, or the packet
+buffer's watermark stands. The watermark stands while at least seven eighths of the cells are in use (224 of 256,
+3,584 of 4,096). While it stands, the channel with the oldest declared gap resyncs, one resync at a time, the next
+once the cells freed by the last have been returned, and a gap declared while it stands is resynced in turn. Every
+resync cancels the channel's gaps, drops its queued and gap packets, advances its epoch by one (modulo 16), raises
+``IRQ_STATUS.RESYNC`` and logs an event. Later packets carry the new epoch. What happens to ``E`` and the held
+packets depends on the cause:
 
 .. list-table::
    :header-rows: 1
@@ -879,7 +884,7 @@ An accepted order on ``m_me`` is 8 beats.
      - client order id
    * - 16
      - 8
-     - original client order id
+     - original client order id, copied from the order for every type
    * - 24
      - 4
      - limit price
@@ -911,8 +916,9 @@ decision point before its kill latched. Its place relative to orders decided at 
 A reject on ``m_ses`` is 4 beats, with ``tuser`` set to the order's session on every beat (zero on the abort
 frame): byte 0 type 0x20,
 byte 1 length 32, byte 2 reason code, byte 3 the order's type byte as received, bytes 4 to 7 the instrument id
-as received, bytes 8 to 15 the client order id as received (zero where not received), bytes 16 to 23 the
-decision time, and zero to the end.
+as received, bytes 8 to 15 the client order id as received, bytes 16 to 23 the decision time, and zero to the
+end. Bytes as received are copied from ``tdata`` whatever their ``tkeep`` bit, and are zero where no beat was
+received.
 
 Every output message has ``tkeep`` = 0xFF on every beat and ``tlast`` on its last beat.
 
@@ -964,7 +970,9 @@ Sources are:
 - an APB write to ``KILL_CMD`` naming a scope and target;
 - ``kill_pin[i]`` high, mapped by ``PIN_MAP[i]`` to a scope and target (global by default). The pin latches
   the kill its map names when it rises, when initialization ends with the pin high, and when a write to
-  ``PIN_MAP[i]`` names another kill while the pin stays high;
+  ``PIN_MAP[i]`` names another kill while the pin stays high. A pin must stay high for at least two ``clk``
+  periods to be sure to latch. A shorter pulse may latch nothing, and so may a pin that rises and falls again
+  during reset or initialization, a time that the reset kill covers;
 - both feed lines down (global, cause 4) while ``KILL_AUTO[0]`` is set, and a client's reject rate over its
   threshold (client scope, cause 5), described under Credit and rate;
 - leaving initialization (global, cause ``RESET``).
@@ -981,16 +989,18 @@ being applied, and they end once these drain. A pin never waits to latch, whatev
 hold.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
-same scope and target. A write refused for its ``pstrb`` does not count as a write between them. The second write clears the kill when the kill is latched and its cause was absent at
-both writes. Otherwise the rearm is refused, counted and logged, so a rearm of a kill that is not latched is
-refused too. A rearm accepted at APB edge ``P`` clears the kill for decision points at
-``P + 2`` or later. A pin's kill latches within 3 to 7 edges of the pin rising, because the pin is asynchronous
-and passes a two-flop synchronizer, and within 4 edges of the end of initialization or of the ``PIN_MAP`` write
-completing at APB edge ``P`` (by ``P + 4``) in the other two cases. A pin's cause is present while the synchronized pin is high and its
-``PIN_MAP`` names the scope and target being rearmed. The all-lines-down cause of the global scope is present
-while ``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software enables the trigger once a feed
-line is up. The reject-rate cause of a client is present while its reject level, leaked to ``ptp_time`` at the
-write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
+same scope and target. A write refused for its ``pstrb`` does not count as a write between them. The second write
+clears the kill when the kill is latched and its cause was absent at both writes. Otherwise the rearm is refused,
+counted and logged, so a rearm of a kill that is not latched is refused too. A write to ``REARM`` that does not
+complete a pair starts a new pair and is neither counted nor logged. After a pair, the next write starts a new
+one. A rearm accepted at APB edge ``P`` clears the kill for decision points at ``P + 2`` or later. A pin's kill
+latches within 3 to 7 edges of the pin rising, because the pin is asynchronous and passes a two-flop synchronizer,
+and within 4 edges of the end of initialization or of the ``PIN_MAP`` write completing at APB edge ``P`` (by
+``P + 4``) in the other two cases. A pin's cause is present while the synchronized pin is high and its ``PIN_MAP``
+names the scope and target being rearmed. The all-lines-down cause of the global scope is present while
+``KILL_AUTO[0]`` is set and feed lines A and B are both down, so software enables the trigger once a feed line is
+up. The reject-rate cause of a client is present while ``REJECT_RATE[c]`` is not zero and its reject level, leaked
+to ``ptp_time`` at the write's edge, is above its bucket size. An APB or reset kill has no lasting cause.
 
 The all-lines-down kill latches when feed lines A and B are both down after at least one of them was up since
 reset, while ``KILL_AUTO[0]`` is set. The recovery line takes no part in it. With edges counted as under Line
@@ -1113,7 +1123,7 @@ Registers
 The APB4 interface is 32-bit with a 16-bit byte address. A write whose ``pstrb`` is not 0xF completes with
 ``pslverr`` high and changes nothing, whatever the address. Reads ignore ``pstrb``. An access to an unmapped
 address completes with ``pslverr`` high and reads zero. A write to a read-only register is ignored without
-error.
+error. A read of a write-only register returns zero without error.
 
 .. list-table::
    :header-rows: 1
@@ -1147,7 +1157,8 @@ error.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] KILL, [1] RESYNC, [2] LINE_DOWN
+     - [0] KILL, [1] RESYNC, [2] LINE_DOWN. A bit that an event sets in the cycle of a write that clears it
+       stays set.
    * - 0x0014
      - IRQ_ENABLE
      - RW
@@ -1248,7 +1259,9 @@ error.
      - INST_CMD
      - WO
      -
-     - 1 read, 2 configure, 3 remove; the write waits in ``pready`` until the command is done
+     - 1 read, 2 configure, 3 remove; the write waits in ``pready`` until the command is done. A configure or
+       remove command is seen by every order whose sample point is at or after the edge at which its write
+       completes.
    * - 0x0100 + 4k
      - COUNTER[k]
      - RO
@@ -1283,12 +1296,13 @@ error.
      - RTX_DST_MAC_LO, RTX_DST_MAC_HI
      - RW
      - 0
-     - destination MAC of request frames, bits 31:0 and 47:32
+     - destination MAC of request frames, bits 31:0 and 47:32, first octet in bits 47:40
+       (``RTX_DST_MAC_HI[15:8]``)
    * - 0x0908, 0x090C
      - RTX_SRC_MAC_LO, RTX_SRC_MAC_HI
      - RW
      - 0
-     - source MAC of request frames
+     - source MAC of request frames, bits 31:0 and 47:32, first octet in bits 47:40 (``RTX_SRC_MAC_HI[15:8]``)
    * - 0x0910, 0x0914
      - RTX_SRC_IP, RTX_DST_IP
      - RW
@@ -1363,8 +1377,9 @@ error.
 ``INST_ADDR`` and ``KILL_INST_SEL`` hold log2 ``N_INST`` bits. ``INST_CMD`` values other than 1 to 3 complete
 without effect. ``CLASS_THRESH`` reads back as written.
 
-A configure command sets the entry's configured flag, channel and class, clears the quote, halted and stale
-flags, and sets its epoch to its channel's current epoch. A remove command clears the entry.
+A configure command sets the entry's configured flag, channel and class, clears the prices, the band and the
+quote, halted and stale flags, and sets its epoch to its channel's current epoch. A remove command clears the
+entry.
 
 Counters
 --------
@@ -1398,7 +1413,8 @@ may not include later ones.
    * - 32 + 8 line + outcome
      - packets judged by the sequencer, by line (0 A, 1 B, 2 recovery) and outcome: 0 applied, 1 held,
        2 duplicate, 3 forward jump, 4 session change, 5 recovery packet dropped, 6 gap fill, 7 first packet of the
-       channel
+       channel. A confirming packet that is judged again after its resync is counted once, under its outcome at
+       the new ``E``.
    * - 56
      - kills latched
    * - 57, 58
@@ -1460,7 +1476,8 @@ counted when its port already has four events waiting for the ring, or sixteen c
      - execution report refused
      - [15:8] reason (1 malformed, 2 exposure below zero), [5:0] client
    * - 0x0A
-     - mass-cancel sent
+     - mass-cancel sent, reported when the mass-cancel enters the ``m_me`` output queue, which can be before
+       ``m_me`` takes it
      - [17:16] scope, [15:0] target
    * - 0x0B
      - hole not recorded by the watchdog
