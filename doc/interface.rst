@@ -552,7 +552,9 @@ The hole at ``E`` is declared a gap in any of these cases:
 - the other feed line delivers a packet whose ingress time is later than the reveal time plus ``GAP_TIMER``
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
-  the loss when the other line has stopped but is not yet down;
+  the loss when the other line has stopped but is not yet down. The holes are scanned one channel per cycle.
+  When nothing of the channel is set aside and the sequencer is otherwise idle, gap recovery accepts the
+  declaration within 48 cycles after ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1,040 ns;
 - a claim is accepted beyond the window (see above).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
@@ -1035,15 +1037,21 @@ highest sequence seen, and every later hole while the mark is set moves the mark
 channel then counts as having a gap open since the mark's time until the table commits the mark's sequence or a
 resync removes it. Each hole that is not recorded adds one to ``WD_OVERFLOW`` and logs event 0x0B.
 
-Hole events have no back-pressure, and none is dropped. While the watchdog's event queue is full or a merged
-entry waits for it, the hole events of a channel are merged into one entry, and the channel's later events join
-that entry until it has entered the queue. Applying a merged entry drops every hole record of its channel and sets the overflow mark. The
-mark's time is the reveal time of the channel's lowest hole, or when no hole is recorded the reveal time of the
-first merged hole (or the first merged event's time), unless the mark is already set with an older time. The
-mark's sequence is the highest sequence seen by the last merged open or fill. While a mark set this way stands, every
-fill also moves the mark's sequence up to the fill's highest sequence seen. A merged run of resyncs alone is
-applied as its last resync. Each merged entry adds one to ``WD_OVERFLOW`` and logs event 0x0B. Every hole, merged
-or not, is shown in ``wd_open`` and ``wd_since`` within 1,000 ns of its event.
+Hole events have no back-pressure, and none is dropped. While the watchdog's event queue is full or a merged entry
+waits for it, the hole events of a channel are merged into one entry, and the channel's later events join that
+entry until it has entered the queue. The queue holds 16 events. The watchdog takes at most one event of a channel
+every three cycles, and while the queue holds eight or more it takes at least one every three cycles, whatever
+their channels. Hole events (codes 1 to 3 at the watchdog's hole event input) that arrive at least three cycles
+apart are therefore never merged. The events of a channel that come faster than one every three cycles for long
+enough fill the queue and are merged, as they are on one channel at the arbiter's full rate (one descriptor every
+two cycles) when every packet reveals or fills a hole. Applying a merged entry drops every hole record of its
+channel and sets the overflow mark. The mark's time is the reveal time of the channel's lowest hole, or when no
+hole is recorded the reveal time of the first merged hole (or the first merged event's time), unless the mark is
+already set with an older time. The mark's sequence is the highest sequence seen by the last merged open or fill.
+While a mark set this way stands, every fill also moves the mark's sequence up to the fill's highest sequence
+seen. A merged run of resyncs alone is applied as its last resync. Each merged entry adds one to ``WD_OVERFLOW``
+and logs event 0x0B. Every hole, merged or not, is shown in ``wd_open`` and ``wd_since`` within 1,000 ns of its
+event.
 
 An order is rejected STALE when, at its sample point, ``ptp_time`` minus the open time of its channel is at least
 the class threshold. Thresholds below 1,000 ns act as 1,000 ns.
