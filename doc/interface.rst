@@ -661,7 +661,7 @@ draining meanwhile.
 Descriptors set aside for their channel's advance (see Feed sequencing) keep their cells, and these count toward
 the watermark like every other cell in use. With 4,096 cells the store holds at most a quarter of them. With
 fewer than 1,024 cells it can hold every cell, so a long advance while all three lines carry its channel can by
-itself take the buffer past seven eighths, and the watermark then resyncs the channel with the oldest open gap,
+itself take the buffer past seven eighths, and the watermark then resyncs the channel with the oldest declared gap,
 which need not be the waiting one.
 
 Instrument table
