@@ -550,6 +550,18 @@ Verification findings
        client's reject, alone, with a second reject a cycle later and eight cycles later), ``ctrl_kill``,
        ``ctrl_kill_fixes``, ``ctrl_kill_pairs``, ``ctrl_kill_pin_full``, ``top_kills``, ``top_rate``,
        ``top_auto_kill``, ``risk_pipe_*``; assertion ``a_rej_slow_carry``.
+   * - VF-16
+     - A header-only packet whose padded 60-byte frame had a tag added by a bridge or by the sender arrives as a
+       64-byte tagged frame with its two bytes of padding. The receiver allowed padding only to 60 bytes, so
+       the frame was dropped under LENGTH.
+     - medium
+     - A frame longer than its Ethernet header plus the IPv4 total length is taken when it is exactly 60 bytes,
+       or exactly 64 bytes when tagged. The 64-byte length is picked by the registered tag flag, so the stage
+       still compares against constants. The 60-byte minimum stays for tagged frames, and the maximum and the
+       truncation rule already counted the tag.
+     - ``line_rx_padding`` (fails before the fix: untagged and tagged header-only packets at the minimum, a
+       byte under and a byte over it, and a short tagged datagram padded to 60 and to 64), ``line_rx_lengths``,
+       ``line_rx_priority``, ``line_rx_causes``.
 
 Review of the intake, declaration and session plan
 --------------------------------------------------

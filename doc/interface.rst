@@ -268,8 +268,9 @@ and counted under the first failing check in this order:
      - LENGTH
      - the frame is shorter than 60 bytes or longer than 1,514 bytes (1,518 tagged); the IPv4 total length is
        below 28 or the frame is shorter than the Ethernet header plus the total length (truncation); the frame is
-       longer than that and is not exactly 60 bytes (only minimum-size padding is allowed); the UDP length is
-       not the total length minus 20
+       longer than that and is neither exactly 60 bytes nor, when tagged, exactly 64 bytes (only minimum-size
+       padding is allowed, and a tag added to a padded frame keeps its padding); the UDP length is not the total
+       length minus 20
    * - 4
      - PROTO
      - the ethertype is not IPv4 after at most one 802.1Q tag; the IP version is not 4; IHL is not 5; the MF

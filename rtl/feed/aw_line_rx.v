@@ -77,12 +77,14 @@ module aw_line_rx #(
   localparam integer OFS_SEQ = OFS_PKT + AW_PKT_HDR_SEQ_OFS;
 
   localparam integer L2_TAGGED_I = AW_L2_HDR_BYTES + AW_VLAN_TAG_BYTES;
+  localparam integer FRAME_PAD_TAGGED_I = AW_FRAME_MIN_BYTES + AW_VLAN_TAG_BYTES;
   localparam integer TOTLEN_MIN_I = AW_IP_HDR_BYTES + AW_UDP_HDR_BYTES;
   localparam integer ULEN_LOW_I = AW_UDP_HDR_BYTES + AW_PKT_HDR_BYTES;
 
   localparam [END_W-1:0] L2_UNTAGGED = AW_L2_HDR_BYTES[END_W-1:0];
   localparam [END_W-1:0] L2_TAGGED = L2_TAGGED_I[END_W-1:0];
   localparam [LEN_W-1:0] FRAME_MIN = AW_FRAME_MIN_BYTES[LEN_W-1:0];
+  localparam [LEN_W-1:0] FRAME_PAD_TAGGED = FRAME_PAD_TAGGED_I[LEN_W-1:0];
   localparam [LEN_W-1:0] FRAME_MAX = AW_FRAME_MAX_BYTES[LEN_W-1:0];
   localparam [LEN_W-1:0] FRAME_MAX_TAGGED = AW_FRAME_MAX_VLAN_BYTES[LEN_W-1:0];
   localparam [15:0] TOTLEN_MIN = TOTLEN_MIN_I[15:0];
@@ -471,11 +473,14 @@ module aw_line_rx #(
   always @(posedge clk) begin
     rx_mac_e2 <= rx_mac_e1;
     rx_keep_bad_e2 <= rx_keep_bad_e1;
+
+    // a tag added to a padded frame keeps its padding, so tagged frames may also end at 64 bytes
     rx_len_bad_e2 <= rx_len_e1 < FRAME_MIN ||
         rx_len_e1 > (rx_tag_e1 ? FRAME_MAX_TAGGED : FRAME_MAX) ||
         rx_totlen_e1 < TOTLEN_MIN ||
         {{(END_W - LEN_W) {1'b0}}, rx_len_e1} < rx_end_e1 ||
-        ({{(END_W - LEN_W) {1'b0}}, rx_len_e1} > rx_end_e1 && rx_len_e1 != FRAME_MIN) ||
+        ({{(END_W - LEN_W) {1'b0}}, rx_len_e1} > rx_end_e1 && rx_len_e1 != FRAME_MIN &&
+         rx_len_e1 != (rx_tag_e1 ? FRAME_PAD_TAGGED : FRAME_MIN)) ||
         rx_ulen_ip_e1 != {1'b0, rx_totlen_e1};
     rx_proto_bad_e2 <= rx_etype_e1 != AW_ETYPE_IPV4 || rx_ipb0_e1[7:4] != IP_VERSION ||
         rx_ipb0_e1[3:0] != IP_IHL || rx_frag_e1[13] || rx_frag_e1[12:0] != 13'd0 ||

@@ -211,7 +211,7 @@ package line_rx_pkg;
       totlen = {b[l2+2], b[l2+3]};
       ulen = {b[l2+24], b[l2+25]};
       if (len > (vlan ? 1518 : 1514) || totlen < 28 || len < l2 + totlen ||
-          (len > l2 + totlen && len != 60) || ulen != totlen - 20) begin
+          (len > l2 + totlen && len != 60 && !(vlan && len == 64)) || ulen != totlen - 20) begin
         r.cause = C_LENGTH;
         return r;
       end
@@ -472,7 +472,7 @@ package line_rx_pkg;
         end
         K_PAD: begin
           int n = rand_int(1, 9);
-          if (f.size() + n == 60) n++;
+          if (f.size() + n == 60 || (vlan && f.size() + n == 64)) n++;
           for (int i = 0; i < n; i++) f.push_back(byte'($urandom()));
         end
         default: ;

@@ -86,6 +86,7 @@ module tb_line_rx;
     case (k)
       K_PAD: begin
         int n = 1 + $urandom_range(6, 0);
+        if (l2 == 18 && b.size() + n == 64) n++;
         for (int i = 0; i < n; i++) b.push_back(8'h5a);
       end
       K_TRUNC: void'(b.pop_back());
@@ -179,6 +180,66 @@ module tb_line_rx;
         w.from_bytes(b);
         void'(env.add(w, K_NONE, 0));
       end
+    end
+  endtask
+
+  // a header-only datagram cut to a total length, with both checksums made again
+  function automatic bytes_t datagram(bit tag, int totlen);
+    rx_wire w = env.gen.build(K_NONE, tag, 0, 0, 0, 0);
+    bytes_t b;
+    int l2 = tag ? 18 : 14;
+    int ulen = totlen - 20;
+    bit [31:0] seed;
+    bit [15:0] csum;
+    for (int i = 0; i < l2 + totlen; i++) b.push_back(w.data[i/8][8*(i%8)+:8]);
+    b[l2+2] = 8'(totlen >> 8);
+    b[l2+3] = 8'(totlen);
+    b[l2+10] = 8'h00;
+    b[l2+11] = 8'h00;
+    csum = ~ones_sum(b, l2, 20, 0);
+    b[l2+10] = csum[15:8];
+    b[l2+11] = csum[7:0];
+    b[l2+24] = 8'(ulen >> 8);
+    b[l2+25] = 8'(ulen);
+    b[l2+26] = 8'h00;
+    b[l2+27] = 8'h00;
+    seed = 32'(ones_sum(b, l2 + 12, 8, 0)) + 17 + ulen;
+    csum = ~ones_sum(b, l2 + 20, ulen, seed);
+    if (csum == 16'h0000) csum = 16'hffff;
+    b[l2+26] = csum[15:8];
+    b[l2+27] = csum[7:0];
+    return b;
+  endfunction
+
+  // pad a datagram to a frame length; the cause is the specification's
+  function automatic void pad_case(bytes_t b, int len, bit zeros, int cause);
+    rx_wire w = new();
+    rx_item it;
+    while (b.size() < len) b.push_back(zeros ? 8'h00 : 8'($urandom()));
+    w.from_bytes(b);
+    it = env.add(w, K_NONE, 0);
+    if (it.exp.cause != cause) begin
+      env.fail($sformatf("%0d-byte frame has model cause %0d, not %0d", len, it.exp.cause, cause));
+    end
+  endfunction
+
+  // minimum-size padding, untagged and tagged, with a byte less and a byte more
+  task automatic t_padding();
+    for (int rep = 0; rep < 24; rep++) begin
+      bit zeros = rep[0];
+      for (int tag = 0; tag < 2; tag++) begin
+        int padded = tag ? 64 : 60;
+        for (int len = padded - 1; len <= padded + 1; len++) begin
+          pad_case(datagram(tag[0], 44), len, zeros, (len == padded) ? C_NONE : C_LENGTH);
+        end
+      end
+      pad_case(datagram(1'b0, 44), 64, zeros, C_LENGTH);
+
+      // a short tagged datagram padded to 60 passes the length check and fails the feed header
+      for (int len = 59; len <= 61; len++) begin
+        pad_case(datagram(1'b1, 40), len, zeros, (len == 60) ? C_HEADER : C_LENGTH);
+      end
+      pad_case(datagram(1'b1, 40), 64, zeros, C_HEADER);
     end
   endtask
 
@@ -283,6 +344,7 @@ module tb_line_rx;
       "causes": t_causes();
       "priority": t_priority();
       "lengths": t_lengths();
+      "padding": t_padding();
       "b2b": t_b2b(100_000);
       "nocell": t_nocell();
       "reset": t_random(1500, 1);

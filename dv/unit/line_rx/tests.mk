@@ -1,4 +1,4 @@
-LINE_RX_TESTS := causes priority lengths b2b nocell reset random
+LINE_RX_TESTS := causes priority lengths padding b2b nocell reset random
 TESTS += $(addprefix line_rx_,$(LINE_RX_TESTS))
 
 $(foreach test,$(LINE_RX_TESTS),\
