@@ -150,6 +150,31 @@ module tb_aw_kill_ctl;
   bit lines_pend = 0;
   int lines_kills = 0;
 
+  // output stage ahead of m_me while m_me is held: it takes a mass-cancel
+  // only every out_gap cycles and only out_room in all
+  bit out_hold = 0;
+  int out_room = 0;
+  int out_gap = 0;
+  int out_wait = 0;
+
+  // kill latches seen on the kill state and their kill events
+  typedef struct {
+    bit [1:0] scope;
+    bit [15:0] target;
+    longint unsigned latch_edge;
+    bit late;
+  } latch_t;
+
+  bit late_watch = 0;
+  longint unsigned late_edge = 0;
+  latch_t late_latches[$];
+  longint unsigned late_evt_edges[$];
+  int unsigned late_latch_count = 0;
+  int late_worst = 0;
+  bit late_global_q = 0;
+  bit [63:0] late_client_q = '0;
+  bit [31:0] late_chan_q = '0;
+
   // event ports
   bit mc_evt_due = 0;
   bit [31:0] mc_evt_data;
@@ -300,6 +325,7 @@ module tb_aw_kill_ctl;
     ptp_time        <= ptp_time + 64'($urandom_range(3, 2));
     mc_gate.percent = mc_percent;
     rp_mc_ready <= mc_gate.next();
+    if (out_hold) rp_mc_ready <= (out_room != 0) && (out_wait == 0);
     cmd_gap++;
     rp_gap++;
     rp_dec_valid <= 1'b0;
@@ -482,9 +508,72 @@ module tb_aw_kill_ctl;
       lines_pend = 0;
       mc_evt_due = 0;
     end else begin
+      if (out_hold && (kc_mc_valid === 1'b1) && (rp_mc_ready === 1'b1)) begin
+        out_room--;
+        out_wait = out_gap;
+      end else if (out_wait != 0) begin
+        out_wait--;
+      end
       check_outputs();
       take_inputs();
     end
+  end
+
+  // every new latch on the kill state is reported by its kill event within
+  // four edges of the edge that shows it, whatever m_me holds
+  always @(posedge clk) begin
+    late_edge++;
+    if (rst_n && late_watch) begin
+      if (kc_kill_global && !late_global_q) begin
+        late_latches.push_back('{SCOPE_GLOBAL, 16'd0, late_edge, 0});
+        late_latch_count++;
+      end
+      for (int target = 0; target < 64; target++) begin
+        if (kc_kill_client[target] && !late_client_q[target]) begin
+          late_latches.push_back('{SCOPE_CLIENT, 16'(target), late_edge, 0});
+          late_latch_count++;
+        end
+      end
+      for (int target = 0; target < 32; target++) begin
+        if (kc_kill_chan[target] && !late_chan_q[target]) begin
+          late_latches.push_back('{SCOPE_CHANNEL, 16'(target), late_edge, 0});
+          late_latch_count++;
+        end
+      end
+      if (kc_evt_valid[0] === 1'b1) begin
+        int found;
+        found = -1;
+        late_evt_edges.push_back(late_edge);
+        foreach (late_latches[index]) begin
+          if ((found < 0) && (late_latches[index].scope == kc_evt_data[17:16]) &&
+              (late_latches[index].target == kc_evt_data[15:0])) begin
+            found = index;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("kill event %h with no latch seen", kc_evt_data[31:0]));
+        end else begin
+          if (int'(late_edge - late_latches[found].latch_edge) > late_worst) begin
+            late_worst = int'(late_edge - late_latches[found].latch_edge);
+          end
+          late_latches.delete(found);
+        end
+      end
+      foreach (late_latches[index]) begin
+        if (!late_latches[index].late && (late_edge > late_latches[index].latch_edge + 4)) begin
+          late_latches[index].late = 1;
+          fail($sformatf(
+               "kill scope %0d target %0d latched at edge %0d has no kill event within 4 edges",
+               late_latches[index].scope,
+               late_latches[index].target,
+               late_latches[index].latch_edge
+               ));
+        end
+      end
+    end
+    late_global_q = (kc_kill_global === 1'b1);
+    late_client_q = kc_kill_client;
+    late_chan_q   = kc_kill_chan;
   end
 
   task automatic check_outputs();
@@ -1645,6 +1734,104 @@ module tb_aw_kill_ctl;
     set_pin_map(1, SCOPE_GLOBAL, 0);
   endtask
 
+  // an apb kill write held in pready until kc_kill_room was high the cycle
+  // before; returns once it has completed
+  task automatic apb_kill_write(bit [1:0] scope, bit [15:0] target);
+    @(negedge clk);
+    while (!kc_kill_room || (cmd_gap < cmd_gap_min)) @(negedge clk);
+    apb_sched[edge_count+2] = '{CMD_KILL, scope, target};
+    wait_edges(2);
+  endtask
+
+  // directed: pin 0 latches client kills behind a queue of apb mass-cancels
+  // while m_me takes nothing. The output stage takes six mass-cancels at one
+  // every 100 cycles, so the last apb kills wait in pready and the pin's
+  // later records wait for room. Counter 56 counts kill events, so a read
+  // completing at edge P must find every latch made by P - 8 reported.
+  task automatic test_pin_late();
+    longint unsigned map_edge[5];
+    longint unsigned read_edge;
+    longint unsigned wait_start;
+    int reported;
+    int expected;
+    int kill_waits;
+    int map_waits;
+
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(10);
+    set_pin_map(0, SCOPE_CLIENT, 40);
+    wait_edges(4);
+    late_latches.delete();
+    late_evt_edges.delete();
+    late_latch_count = 0;
+    late_worst = 0;
+    late_watch = 1;
+    out_room = 6;
+    out_gap = 100;
+    out_wait = 0;
+    out_hold = 1;
+
+    kill_waits = 0;
+    for (int client = 0; client < 16; client++) begin
+      wait_start = edge_count;
+      apb_kill_write(SCOPE_CLIENT, 16'(client));
+      if (edge_count - wait_start > 2 + CMD_GAP) kill_waits++;
+    end
+    $display("tb_aw_kill_ctl: %0d of 16 kill writes waited in pready", kill_waits);
+
+    wait_edges(400);
+    set_pin(0, 1'b1);
+    wait_edges(100);
+    map_waits = 0;
+    for (int step = 0; step < 5; step++) begin
+      wait_start = edge_count;
+      set_pin_map(0, SCOPE_CLIENT, 16'(41 + step));
+      map_edge[step] = edge_count + 1;
+      if (map_edge[step] - wait_start > 2) map_waits++;
+      wait_edges(3);
+      // a pin map write made while the pin stays high latches by P + 4
+      if (!kc_kill_client[41+step]) begin
+        fail($sformatf("client %0d not latched by P + 4 of its pin map write", 41 + step));
+      end
+      wait_edges(1);
+    end
+    $display("tb_aw_kill_ctl: %0d of 5 pin map writes waited in pready", map_waits);
+
+    wait_edges(30 - 4);
+    read_edge = edge_count;
+    if (kc_kill_client[15:0] != 16'hffff) fail("clients 0 to 15 not all latched");
+    if (kc_kill_client[45:40] != 6'h3f) fail("clients 40 to 45 not all latched");
+    // every latch of this test was made at least 20 edges before P - 8
+    expected = 16 + 1 + 5;
+    reported = 0;
+    foreach (late_evt_edges[index]) if (late_evt_edges[index] <= read_edge - 8) reported++;
+    if (reported != expected) begin
+      fail($sformatf(
+           "counter 56 read at edge %0d counts %0d kills, %0d latched by P - 8",
+           read_edge,
+           reported,
+           expected
+           ));
+    end
+    if (late_latch_count != expected) begin
+      fail($sformatf("%0d latches seen on the kill state, %0d made", late_latch_count, expected));
+    end
+
+    wait_edges(270);
+    out_hold   = 0;
+    mc_percent = 100;
+    set_pin(0, 1'b0);
+    quiet(40);
+    late_watch = 0;
+    $display("tb_aw_kill_ctl: %0d kill events, latest %0d edges after its latch",
+             late_evt_edges.size(), late_worst);
+    push_rearm(SCOPE_CLIENT, 40);
+    for (int step = 0; step < 5; step++) push_rearm(SCOPE_CLIENT, 16'(41 + step));
+    for (int client = 0; client < 16; client++) push_rearm(SCOPE_CLIENT, 16'(client));
+    quiet(10);
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+  endtask
+
   // cycle watchdog
   initial begin
     int unsigned limit;
@@ -1671,6 +1858,17 @@ module tb_aw_kill_ctl;
       test_pin_backlog();
       finish_checks();
       $display("tb_aw_kill_ctl: %0d mass-cancels, %0d reads checked", checked_mcs, checked_reads);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("pinlate")) begin
+      test_pin_late();
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
+               checked_events);
       if (errors != 0) begin
         $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
       end

@@ -123,3 +123,13 @@ ctrl_wd_park_TOP := tb_aw_stale_wd
 ctrl_wd_park_DUT := $(ctrl_wd_DUT)
 ctrl_wd_park_SEEDS := 1 2
 ctrl_wd_park_ARGS := +park
+
+# kill controller: pin 0 latches client kills behind a full mass-cancel
+# queue while m_me takes nothing, and every kill event follows its latch
+# within four cycles
+TESTS += ctrl_kill_pin_late
+ctrl_kill_pin_late_F := dv/unit/ctrl/kill.f
+ctrl_kill_pin_late_TOP := tb_aw_kill_ctl
+ctrl_kill_pin_late_DUT := $(ctrl_kill_DUT)
+ctrl_kill_pin_late_SEEDS := 1 2
+ctrl_kill_pin_late_ARGS := +pinlate
