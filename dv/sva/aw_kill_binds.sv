@@ -53,5 +53,13 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .pin_arm         (u_pin.pin_arm),
     .kc_pin_room     (kc_pin_room),
     .lines_down_q    (lines_down_q),
-    .lines_fire      (lines_fire)
+    .lines_fire      (lines_fire),
+    .pin_new         (pin_new),
+    .kill_evt_data   (kc_evt_data[31:0]),
+    .evt_push        (u_rec.evt_push),
+    .evt_held        (u_rec.evt_held_q),
+    .evt_in_pick     (u_rec.evt_in_pick),
+    .rej_evt_set     (u_rec.rej_stage_q),
+    .rej_evt_held    (u_rec.rej_evt_q),
+    .rej_evt_pick    (u_rec.evt_rej_pick)
 );

@@ -53,8 +53,20 @@ module aw_kill_ctl_chk #(
     input logic [1:0] pin_arm,
     input logic kc_pin_room,
     input logic lines_down_q,
-    input logic lines_fire
+    input logic lines_fire,
+    input logic [1:0] pin_new,
+    input logic [31:0] kill_evt_data,
+    input logic [1:0] evt_push,
+    input logic [1:0] evt_held,
+    input logic [1:0] evt_in_pick,
+    input logic rej_evt_set,
+    input logic rej_evt_held,
+    input logic rej_evt_pick
 );
+
+  localparam logic [1:0] SCOPE_INST = 2'd3;
+  localparam logic [7:0] CAUSE_PIN0 = 8'd2;
+  localparam logic [7:0] CAUSE_PIN1 = 8'd3;
 
   // a query is outstanding from its request to its answer
   logic query_open;
@@ -171,6 +183,28 @@ module aw_kill_ctl_chk #(
 
   a_pin1_take :
   assert property (@(posedge clk) disable iff (!rst_n) pin_arm[1] |=> pin_take[1]);
+
+  // a new scalar latch of a pin is reported by its kill event within four
+  // cycles, whatever m_me and the record queues hold
+  a_pin0_evt_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pin_take[0] && pin_new[0]) |-> ##[1:4] (kc_evt_valid[0] &&
+      (kill_evt_data[31:24] == CAUSE_PIN0) && (kill_evt_data[17:16] != SCOPE_INST)));
+
+  a_pin1_evt_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pin_take[1] && pin_new[1]) |-> ##[1:4] (kc_evt_valid[0] &&
+      (kill_evt_data[31:24] == CAUSE_PIN1) && (kill_evt_data[17:16] != SCOPE_INST)));
+
+  // a pending kill event is never overwritten by the next one of its source
+  a_pin_evt_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_push & evt_held & ~evt_in_pick) == '0);
+
+  a_rej_evt_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rej_evt_set |-> !rej_evt_held || rej_evt_pick);
+
+  c_pin_evt_held :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_held != '0);
 
   // a pin map write passes only with room for what the pin may latch
   c_pin_room_low :

@@ -81,6 +81,10 @@ module aw_kill_ctl #(
   localparam integer SLOT_PIN1 = 5;
   localparam integer SLOT_PIN1_INST = 6;
   localparam integer SLOT_LINES = 7;
+  // the pins report their kill events from their staged records, ahead of
+  // their record queues, and their slots hold only mass-cancels
+  localparam [N_SLOT-1:0] SLOT_ONE = {{(N_SLOT - 1) {1'b0}}, 1'b1};
+  localparam [N_SLOT-1:0] SLOT_EVT = ~((SLOT_ONE << SLOT_PIN0) | (SLOT_ONE << SLOT_PIN1));
 
   // an apb kill waits in pready while the mass-cancel fifo is nearly full
   localparam integer MC_ROOM = 12;
@@ -100,6 +104,8 @@ module aw_kill_ctl #(
   wire [2*REC_W-1:0] pin_rec_data;
   wire [1:0] pin_map_push;
   wire pin_rec_busy;
+  wire [1:0] pin_evt_push;
+  wire [2*REC_W-1:0] pin_evt_data;
 
   // reset and apb
   reg ready_seen_q;
@@ -199,7 +205,9 @@ module aw_kill_ctl #(
       .pin_scope_all (pin_scope_all),
       .pin_target_all(pin_target_all),
       .pin_rec_valid (pin_rec_valid),
-      .pin_rec_data  (pin_rec_data)
+      .pin_rec_data  (pin_rec_data),
+      .pin_evt_push  (pin_evt_push),
+      .pin_evt_data  (pin_evt_data)
   );
 
   assign pin_kill_scope[0] = pin_scope_all[0+:AW_SCOPE_W];
@@ -499,15 +507,19 @@ module aw_kill_ctl #(
   end
 
   aw_kill_rec #(
-      .N_SLOT (N_SLOT),
-      .N_FIRST(N_FIRST),
-      .REC_W  (REC_W)
+      .N_SLOT  (N_SLOT),
+      .N_FIRST (N_FIRST),
+      .N_EVT   (2),
+      .REC_W   (REC_W),
+      .SLOT_EVT(SLOT_EVT)
   ) u_rec (
       .clk(clk),
       .rst_n(rst_n),
       .slot_push(slot_push),
       .slot_data(slot_data),
       .slot_free(slot_free),
+      .evt_push(pin_evt_push),
+      .evt_push_data(pin_evt_data),
       .rej_push(rej_new),
       .rej_data({
         AW_SCOPE_CLIENT,

@@ -21,7 +21,9 @@ module aw_kill_pin #(
     output wire [        3:0] pin_scope_all,
     output wire [       31:0] pin_target_all,
     output wire [        1:0] pin_rec_valid,
-    output wire [2*REC_W-1:0] pin_rec_data
+    output wire [2*REC_W-1:0] pin_rec_data,
+    output wire [        1:0] pin_evt_push,
+    output wire [2*REC_W-1:0] pin_evt_data
 );
 
   `include "aw_defs.vh"
@@ -140,7 +142,8 @@ module aw_kill_pin #(
 
   // each pin queues the records of its scalar kills ahead of its slot. A
   // record is staged for a cycle first, because whether a latch is new is
-  // known only late in the cycle.
+  // known only late in the cycle. The staged record also reports the kill
+  // event, so the event never waits behind mass-cancels.
   assign pin_rec_push = pin_take & pin_new;
 
   always @(posedge clk or negedge rst_n) begin
@@ -199,6 +202,8 @@ module aw_kill_pin #(
   assign unused_room = &{1'b0, pin_rec_in_ready};
 
   // outputs
+  assign pin_evt_push = rec_stage_q;
+  assign pin_evt_data = {rec_stage_data_q[1], rec_stage_data_q[0]};
   assign pin_scope_all = {pin_scope_q[1], pin_scope_q[0]};
   assign pin_target_all = {pin_target_q[1], pin_target_q[0]};
 

@@ -1,13 +1,17 @@
 module aw_kill_rec #(
-    parameter integer N_SLOT  = 8,
-    parameter integer N_FIRST = 2,
-    parameter integer REC_W   = 90
+    parameter integer              N_SLOT   = 8,
+    parameter integer              N_FIRST  = 2,
+    parameter integer              N_EVT    = 2,
+    parameter integer              REC_W    = 90,
+    parameter         [N_SLOT-1:0] SLOT_EVT = {N_SLOT{1'b1}}
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire [      N_SLOT-1:0] slot_push,
     input  wire [N_SLOT*REC_W-1:0] slot_data,
     output wire [      N_SLOT-1:0] slot_free,
+    input  wire [       N_EVT-1:0] evt_push,
+    input  wire [ N_EVT*REC_W-1:0] evt_push_data,
     input  wire                    rej_push,
     input  wire [       REC_W-1:0] rej_data,
     output wire [             4:0] mc_count,
@@ -40,6 +44,9 @@ module aw_kill_rec #(
   localparam integer REJ_DEPTH = 8;
   localparam integer REJ_CNT_W = 4;
 
+  // kill events hold scope, target and cause
+  localparam integer EVT_W = REC_W - AW_TIME_W;
+
   integer                 i;
 
   // record slots
@@ -58,6 +65,14 @@ module aw_kill_rec #(
   wire    [    REC_W-1:0] rej_q_data;
   wire    [REJ_CNT_W-1:0] rej_q_count;
 
+  // kill events reported apart from their slots, pending from the cycle
+  // of their push
+  reg     [    N_EVT-1:0] evt_held_q;
+  reg     [    EVT_W-1:0] evt_held_data_q  [ 0:N_EVT-1];
+  reg     [    N_EVT-1:0] evt_in_owed;
+  reg     [    EVT_W-1:0] evt_in_data      [ 0:N_EVT-1];
+  reg     [    N_EVT-1:0] evt_in_pick;
+
   // picks of this cycle
   reg     [   N_SLOT-1:0] evt_pick;
   reg                     evt_rej_pick;
@@ -71,17 +86,51 @@ module aw_kill_rec #(
   wire    [    REC_W-1:0] mc_out_data;
   wire                    mc_take;
 
-  // kill events: reset and apb first, then a reject-rate kill, then the
-  // other slots in order
+  always @(*) begin
+    for (i = 0; i < N_EVT; i = i + 1) begin
+      evt_in_owed[i] = evt_push[i] || evt_held_q[i];
+      evt_in_data[i] = evt_held_q[i] ? evt_held_data_q[i] : evt_push_data[i*REC_W+AW_TIME_W+:EVT_W];
+    end
+  end
+
+  // kill events: reset and apb first, then the events reported apart, then
+  // a reject-rate kill, then the other slots in order. Each level below
+  // overrides the ones above it.
   always @(*) begin
     evt_pick = {N_SLOT{1'b0}};
-    evt_rej_pick = rej_evt_q;
-    evt_data = rej_evt_data_q;
-    for (i = N_SLOT - 1; i >= 0; i = i - 1) begin
-      if (evt_owed_q[i] && ((i < N_FIRST) || !rej_evt_q)) begin
+    evt_in_pick = {N_EVT{1'b0}};
+    evt_rej_pick = 1'b0;
+    evt_data = {REC_W{1'b0}};
+    for (i = N_SLOT - 1; i >= N_FIRST; i = i - 1) begin
+      if (evt_owed_q[i]) begin
         evt_pick = {N_SLOT{1'b0}};
         evt_pick[i] = 1'b1;
+        evt_data = data_q[i];
+      end
+    end
+
+    if (rej_evt_q) begin
+      evt_pick = {N_SLOT{1'b0}};
+      evt_rej_pick = 1'b1;
+      evt_data = rej_evt_data_q;
+    end
+
+    for (i = N_EVT - 1; i >= 0; i = i - 1) begin
+      if (evt_in_owed[i]) begin
+        evt_pick = {N_SLOT{1'b0}};
         evt_rej_pick = 1'b0;
+        evt_in_pick = {N_EVT{1'b0}};
+        evt_in_pick[i] = 1'b1;
+        evt_data = {evt_in_data[i], {AW_TIME_W{1'b0}}};
+      end
+    end
+
+    for (i = N_FIRST - 1; i >= 0; i = i - 1) begin
+      if (evt_owed_q[i]) begin
+        evt_pick = {N_SLOT{1'b0}};
+        evt_rej_pick = 1'b0;
+        evt_in_pick = {N_EVT{1'b0}};
+        evt_pick[i] = 1'b1;
         evt_data = data_q[i];
       end
     end
@@ -129,7 +178,7 @@ module aw_kill_rec #(
     end else begin
       for (i = 0; i < N_SLOT; i = i + 1) begin
         if (slot_push[i]) begin
-          evt_owed_q[i] <= 1'b1;
+          evt_owed_q[i] <= SLOT_EVT[i];
           mc_owed_q[i]  <= 1'b1;
         end else begin
           if (evt_pick[i]) begin
@@ -144,6 +193,31 @@ module aw_kill_rec #(
         rej_evt_q <= 1'b1;
       end else if (evt_rej_pick) begin
         rej_evt_q <= 1'b0;
+      end
+    end
+  end
+
+  // an event reported apart waits here only while an earlier one is picked
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_held_q <= {N_EVT{1'b0}};
+    end else begin
+      for (i = 0; i < N_EVT; i = i + 1) begin
+        if (evt_held_q[i]) begin
+          if (evt_in_pick[i]) begin
+            evt_held_q[i] <= evt_push[i];
+          end
+        end else begin
+          evt_held_q[i] <= evt_push[i] && !evt_in_pick[i];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < N_EVT; i = i + 1) begin
+      if (!evt_held_q[i] || evt_in_pick[i]) begin
+        evt_held_data_q[i] <= evt_push_data[i*REC_W+AW_TIME_W+:EVT_W];
       end
     end
   end
@@ -211,8 +285,9 @@ module aw_kill_rec #(
       mc_evt_valid   <= 1'b0;
       mc_evt_data    <= {AW_EVT_DATA_W{1'b0}};
     end else begin
-      kill_evt_valid <= (evt_pick != {N_SLOT{1'b0}}) || evt_rej_pick;
-      if ((evt_pick != {N_SLOT{1'b0}}) || evt_rej_pick) begin
+      kill_evt_valid <= (evt_pick != {N_SLOT{1'b0}}) || evt_rej_pick ||
+          (evt_in_pick != {N_EVT{1'b0}});
+      if ((evt_pick != {N_SLOT{1'b0}}) || evt_rej_pick || (evt_in_pick != {N_EVT{1'b0}})) begin
         kill_evt_data <= {
           evt_data[CAUSE_LSB+:AW_CAUSE_W],
           6'd0,
