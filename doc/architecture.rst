@@ -1011,19 +1011,29 @@ state bit in the cycle it fires, or pushes its instrument op into the map queue,
 already override the map for reads. The first source of a cycle to latch a target owns its record, in the
 order reset or APB, pin 0, pin 1, all lines down, reject rate.
 
-Each new latch owes one mass-cancel and one kill event, kept in a record slot per source (reset, APB, APB
-instrument result, each pin's scalar and instrument kill, lines down) and a queue for reject-rate kills. Kill
-events leave one per cycle, reset and APB first. Mass-cancels enter a 17-entry FIFO towards the risk pipeline.
-Reset and APB records go in the cycle after their latch into room kept for them, the others while the FIFO has more
-than that room. Reject-rate and pin records are staged for one cycle before they are queued, because whether a
-latch is new is known only late in its cycle, behind the rearm judgement.
+Each new latch owes one mass-cancel and one kill event. The mass-cancels are kept in a record slot per source
+(reset, APB, APB instrument result, each pin's scalar and instrument kill, lines down) and a queue for
+reject-rate kills, and enter a 17-entry FIFO towards the risk pipeline. Reset and APB records go in the cycle
+after their latch into room kept for them, the others while the FIFO has more than that room. Reject-rate and
+pin records are staged for one cycle before they are queued, because whether a latch is new is known only late
+in its cycle, behind the rearm judgement.
+
+Kill events leave one per cycle and never wait for room in the FIFO, because the kill count and the event
+stamps follow them. They are taken in the order reset or APB, pin 0, pin 1, reject rate, then the other slots.
+A pin's scalar kill reports its event from its staged record, apart from its mass-cancel, which may still wait
+in the pin's record queue. The event is held in a register of its own only while a higher one is taken, so it
+leaves within four cycles of the latch, as an assertion checks. A reject-rate kill keeps its event in a
+register of its own as well. The other slots report their event from the slot as soon as the record enters
+it, and free the slot once both the event and the mass-cancel have left. Their latch waits for the slot: the
+all-lines-down trigger holds back, and the map queue head starts its read-modify-write only when its result
+slot is free.
 
 A pin never waits to latch. It arms while its synchronized level is high: once per assertion, again whenever
 ``PIN_MAP`` names another kill, and at the end of initialization, because no pin arms before ``sys_ready``. It
 latches at the next edge. A pin held high through reset therefore latches its kill shortly after the reset kill,
 and a remap while the pin is high latches the new target within four edges of the write, while the old target
 keeps no pin cause. A kill that is already latched owes no second mass-cancel. Each pin queues the records of its
-scalar kills, four deep, ahead of its slot. A pin latches a new kill only after an APB write (a rearm of its
+scalar kills, four deep, ahead of its slot, for their mass-cancels only. A pin latches a new kill only after an APB write (a rearm of its
 target or a new map), and writes to ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` wait while a pin's queue holds two
 records (three of its mass-cancels owed, counting the one in its slot). Two writes can pass before the count shows the latch of the first, and the pin may also latch the kill
 it was mapped to before them, so the queue always has room.
