@@ -550,6 +550,22 @@ Verification findings
        client's reject, alone, with a second reject a cycle later and eight cycles later), ``ctrl_kill``,
        ``ctrl_kill_fixes``, ``ctrl_kill_pairs``, ``ctrl_kill_pin_full``, ``top_kills``, ``top_rate``,
        ``top_auto_kill``, ``risk_pipe_*``; assertion ``a_rej_slow_carry``.
+   * - VF-16
+     - A pin's scalar kill reported its kill event only when its record entered the pin's slot, and the slot was
+       freed only when its mass-cancel had entered the mass-cancel FIFO. While ``m_me`` held that FIFO full, a
+       pin remapped while high latched kills whose records waited in its record queue with no event, so
+       counter 56 missed them and event 0x01 was stamped when ``m_me`` was released.
+     - high
+     - The pin reports the kill event from its staged record, ahead of its record queue and apart from the
+       mass-cancel, and the pin events are taken right after reset and APB. The other slots report their event
+       as the record enters the slot, and the reject-rate event has a register of its own, so neither waits
+       for the FIFO.
+     - ``ctrl_kill_pin_late`` (fails before the fix: the client 45 kill was reported 303 edges after its latch
+       and a read 30 cycles after the last map write counted 21 of 22 latches), ``ctrl_kill``,
+       ``ctrl_kill_fixes``, ``ctrl_kill_pairs``, ``ctrl_kill_pin_full``, ``ctrl_kill_rejwr``, ``top_kills``,
+       ``top_auto_kill``, ``top_pin_states``, ``top_reset_mid``, ``top_reset_access``, ``risk_pipe_*``; the
+       proofs ``kill_clear``, ``kill_mc``, ``kill_pin`` and ``kill_inst``; assertions ``a_pin0_evt_prompt``,
+       ``a_pin1_evt_prompt``, ``a_pin_evt_kept`` and ``a_rej_evt_kept``.
 
 Review of the intake, declaration and session plan
 --------------------------------------------------
