@@ -11,6 +11,10 @@ class aw_mc_exp;
   // accepted orders with a decision point below this edge come first
   longint before_edge;
   longint latch_edge;
+  // edges at which the kill may latch, and its kill event
+  longint time_lo_edge;
+  longint time_hi_edge;
+  aw_evt_exp evt;
   bit seen;
   longint unsigned seen_time;
 endclass
@@ -199,6 +203,10 @@ class aw_kill_model;
   aw_kill_span spans[int unsigned][$];
   aw_mc_exp mc_q[$];
   int unsigned mc_count;
+  // edges at which each kill since the last reset may latch, for counter 56
+  longint count_lo_edge[$];
+  longint count_hi_edge[$];
+  longint count_cleared;
 
   bit pin_level[2];
   longint pin_change[2];
@@ -233,6 +241,9 @@ class aw_kill_model;
     irq_kill = 0;
     irq_unsure_until = 0;
     events.q.delete();
+    count_lo_edge.delete();
+    count_hi_edge.delete();
+    count_cleared = -1;
     for (int i = 0; i < 2; i++) begin
       pin_change[i] = -100;
       pin_target[i] = 0;
@@ -283,13 +294,18 @@ class aw_kill_model;
     m.time_hi = aw_time::highest(time_lo_edge, time_hi_edge);
     m.before_edge = start_lo;
     m.latch_edge = start_lo;
+    m.time_lo_edge = time_lo_edge;
+    m.time_hi_edge = time_hi_edge;
     mc_q.push_back(m);
+    count_lo_edge.push_back(time_lo_edge);
+    count_hi_edge.push_back(time_hi_edge);
     if (event_lo_edge < 0) begin
       event_lo_edge = time_lo_edge;
       event_hi_edge = time_hi_edge + 4;
     end
     events.add(8'h01, {8'(cause), 6'd0, scope, target}, (scope == 0) ? 32'hFF03_0000 : 32'hFF03_FFFF, event_lo_edge,
                event_hi_edge);
+    if (events.enabled) m.evt = events.q[$];
     mc_count++;
     irq_kill   = 1;
     last_latch = start_lo;
@@ -367,8 +383,47 @@ class aw_kill_model;
     void'(latch(map[17:16], map[15:0], AW_CAUSE_PIN0 + i, p + 1, p + 4, p, p + 4));
   endfunction
 
+  // Counter 56 of a read completing at APB edge p holds every kill latched by p - 8 and may hold those
+  // latched up to p. A kill that may latch within 8 edges of a COUNTER_CLEAR is left undecided.
+  function void latch_count(longint p, output int lo, output int hi);
+    lo = 0;
+    hi = 0;
+    foreach (count_lo_edge[i]) begin
+      bit cleared = count_cleared >= 0 && count_hi_edge[i] < count_cleared - 8;
+      bit kept = count_cleared < 0 || count_lo_edge[i] > count_cleared + 8;
+      if (cleared) continue;
+      if (count_lo_edge[i] <= p) hi++;
+      if (kept && count_hi_edge[i] <= p - 8) lo++;
+    end
+  endfunction
+
+  // The kill time of a mass-cancel gives the edge at which its kill latched, and the kill event is stamped
+  // from that edge to 4 edges later. Each event not yet read is held to that span as well as its own.
+  function void exact_event_stamps();
+    foreach (mc_q[i]) begin
+      aw_mc_exp m = mc_q[i];
+      longint at = -1;
+      longint unsigned lo;
+      longint unsigned hi;
+      if (!m.seen || m.evt == null || m.evt.seen) continue;
+      for (longint e = m.time_lo_edge; e <= m.time_hi_edge && at < 0; e++)
+        if (aw_time::ptp(e) == m.seen_time) at = e;
+      if (at < 0) continue;
+      lo = aw_time::lowest(at, at + 4);
+      hi = aw_time::highest(at, at + 4);
+      if (lo > m.evt.time_lo) m.evt.time_lo = lo;
+      if (hi < m.evt.time_hi) m.evt.time_hi = hi;
+      if (m.evt.time_lo > m.evt.time_hi)
+        aw_report::fail("model", $sformatf("kill event of scope %0d target %0d has no stamp left by its kill time %0d",
+                                           m.scope, m.target, m.seen_time));
+    end
+  endfunction
+
   function void apb_write(bit [15:0] addr, bit [31:0] data, longint p);
-    if (addr == 16'h0200) clear_counts();
+    if (addr == 16'h0200) begin
+      clear_counts();
+      count_cleared = p;
+    end
     if (addr == 16'h0040) begin
       void'(latch(data[17:16], data[15:0], AW_CAUSE_APB, p + 2, p + 2, p, p + 2));
       pend_valid = 0;
