@@ -149,7 +149,8 @@ class aw_feed_rx_model;
     if (len < 60 || len > (has_tag ? 1518 : 1514)) return AW_RX_LENGTH;
     total = be16(d, ip + 2);
     if (total < 28 || len < ip + total) return AW_RX_LENGTH;
-    if (len > ip + total && len != 60) return AW_RX_LENGTH;
+    // padding is allowed only up to the minimum frame, 60 bytes, or 64 bytes when a tag was inserted after it
+    if (len > ip + total && len != 60 && !(has_tag && len == 64)) return AW_RX_LENGTH;
     udp_len = be16(d, ip + 24);
     if (udp_len != total - 20) return AW_RX_LENGTH;
 

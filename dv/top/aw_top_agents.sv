@@ -436,7 +436,7 @@ class aw_feed_mon;
     if (be16(data, ip - 2) != 16'h0800) return 0;
     total = be16(data, ip + 2);
     if (total < 28 || len < ip + total) return 0;
-    if (len > ip + total && len != 60) return 0;
+    if (len > ip + total && len != 60 && !(ip == 18 && len == 64)) return 0;
     if (be16(data, ip + 24) != total - 20) return 0;
     if (data[ip] != 8'h45 || data[ip+6][5] || {data[ip+6][4:0], data[ip+7]} != 0 || data[ip+9] != 17) return 0;
     sum = 0;
