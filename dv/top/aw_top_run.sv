@@ -121,6 +121,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_slot_free x = new(env);
       t = x;
     end
+    "pin_event_wait": begin
+      aw_test_pin_event_wait x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

@@ -291,3 +291,133 @@ class aw_test_events extends aw_test_credit_base;
     aw_report::measure("event_entries_read", entries_read);
   endtask
 endclass
+
+// pin 0 latching new client kills by PIN_MAP writes while m_me holds back every mass-cancel
+class aw_test_pin_event_wait extends aw_test_events;
+  localparam int PIN_CLIENT = 40;
+  localparam int WRITE_LIMIT = 2000;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  // A write that is still waiting after the limit leaves the case without its stimulus, so it fails.
+  task bounded_write(bit [15:0] addr, bit [31:0] data, string what);
+    bit done = 0;
+    longint start = longint'(ctl.cycle);
+    fork
+      begin
+        env.apb.write(addr, data);
+        done = 1;
+      end
+    join_none
+    repeat (WRITE_LIMIT) if (!done) @(posedge ctl.clk);
+    if (done) begin
+      aw_report::measure($sformatf("%s_cycles", what), env.apb.last_edge - start);
+      return;
+    end
+    aw_report::fail("tb", $sformatf("%s still waiting in pready after %0d cycles with m_me held", what, WRITE_LIMIT));
+    env.me_ready.percent = 100;
+    while (!done) @(posedge ctl.clk);
+    env.me_ready.percent = 0;
+  endtask
+
+  task kill_writes();
+    bit done = 0;
+    longint start = longint'(ctl.cycle);
+    fork
+      begin
+        for (int c = 0; c < 16; c++) kill_cmd(1, c);
+        done = 1;
+      end
+    join_none
+    repeat (WRITE_LIMIT) if (!done) @(posedge ctl.clk);
+    if (done) begin
+      aw_report::measure("kill_cmd_writes_cycles", env.apb.last_edge - start);
+      return;
+    end
+    aw_report::fail("tb", $sformatf("KILL_CMD writes still waiting in pready after %0d cycles with m_me held",
+                                    WRITE_LIMIT));
+    env.me_ready.percent = 100;
+    while (!done) @(posedge ctl.clk);
+    env.me_ready.percent = 0;
+  endtask
+
+  // The scoreboard expects event 0x0A while its mass-cancel is on m_me. The specification does not time that
+  // event against m_me, so with m_me held each one is allowed from its kill time on.
+  function void cancel_events_from_kill_time();
+    foreach (env.kill.events.q[i]) begin
+      aw_evt_exp e = env.kill.events.q[i];
+      if (e.seen || e.code != 8'h0A) continue;
+      foreach (env.kill.mc_q[k]) begin
+        aw_mc_exp m = env.kill.mc_q[k];
+        if (!m.seen || ((e.data ^ {14'd0, m.scope, m.target[15:0]}) & e.data_mask) != 0) continue;
+        if (m.seen_time < e.time_lo) e.time_lo = m.seen_time;
+      end
+    end
+  endfunction
+
+  virtual task body();
+    bit [31:0] v;
+    int lo;
+    int hi;
+    int owed = 0;
+    bring_up();
+    cycles(200);
+    drain_ring();
+
+    // pin 0 on client 40, then m_me held through the kills and the reads
+    env.sb.strict_latency = 0;
+    env.apb.write(16'h0048, (1 << 16) | PIN_CLIENT);
+    cycles(20);
+    env.me_ready.percent = 0;
+    cycles(20);
+    kill_writes();
+
+    cycles(400);
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 1;
+    cycles(100);
+    for (int k = 1; k <= 5; k++)
+      bounded_write(16'h0048, (1 << 16) | (PIN_CLIENT + k), $sformatf("pin0_map_client_%0d", PIN_CLIENT + k));
+    cycles(30);
+
+    env.apb.check(16'h0058, env.kill.client_bits(1), '1, "KILL_CLIENT_HI with m_me held");
+    env.apb.check(16'h0010, env.kill.irq_kill, 32'h1, "IRQ_STATUS.KILL with m_me held");
+    env.apb.read(16'h0100 + 4 * 56, v);
+    env.kill.latch_count(env.apb.last_edge, lo, hi);
+    if (lo != hi)
+      aw_report::fail("tb", $sformatf("counter 56 read at edge %0d meets a kill still latching (%0d to %0d)",
+                                      env.apb.last_edge, lo, hi));
+    if (v < lo || v > hi)
+      aw_report::fail("counter", $sformatf("counter 56 (kills latched) %0d at edge %0d with m_me held, expected %0d",
+                                           v, env.apb.last_edge, lo));
+    foreach (env.kill.mc_q[i]) if (!env.kill.mc_q[i].seen) owed++;
+    aw_report::measure("mass_cancels_owed_at_reads", owed);
+
+    // every owed mass-cancel once m_me is released, and then the kill events against their kill times
+    cycles(270);
+    env.me_ready.percent = 100;
+    cycles(800);
+    foreach (env.kill.mc_q[i]) begin
+      aw_mc_exp m = env.kill.mc_q[i];
+      if (!m.seen)
+        aw_report::fail("masscancel", $sformatf("scope %0d target %0d cause %0d not sent after m_me was released",
+                                                m.scope, m.target, m.cause));
+    end
+    check_kill_regs();
+    env.kill.exact_event_stamps();
+    cancel_events_from_kill_time();
+    drain_ring();
+
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 0;
+    cycles(30);
+    for (int c = 0; c < 16; c++) rearm_kill(1, c);
+    for (int k = 0; k <= 5; k++) rearm_kill(1, PIN_CLIENT + k);
+    env.apb.write(16'h0048, 0);
+    cycles(50);
+    check_kill_regs();
+    drain_ring();
+  endtask
+endclass

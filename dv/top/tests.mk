@@ -446,3 +446,12 @@ top_slot_free_TOP := tb_top
 top_slot_free_DUT := aw_ptr_top
 top_slot_free_SEEDS := 1 2
 top_slot_free_ARGS := +test=slot_free +max_cycles=400000 $(TOP_ARGS)
+
+# a pin kill's event and count while m_me holds back its mass-cancel
+TESTS += top_pin_event_wait
+
+top_pin_event_wait_F := dv/top/top.f
+top_pin_event_wait_TOP := tb_top
+top_pin_event_wait_DUT := aw_ptr_top
+top_pin_event_wait_SEEDS := 1 2
+top_pin_event_wait_ARGS := +test=pin_event_wait +max_cycles=200000 $(TOP_ARGS)
