@@ -18,5 +18,6 @@ package aw_top_pkg;
   `include "aw_top_tests_park.sv"
   `include "aw_top_tests_slot.sv"
   `include "aw_top_tests_claim.sv"
+  `include "aw_top_tests_rx.sv"
   `include "aw_top_run.sv"
 endpackage

@@ -125,6 +125,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_pin_event_wait x = new(env);
       t = x;
     end
+    "rx_tagged_min": begin
+      aw_test_rx_tagged_min x = new(env);
+      t = x;
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("test %s", name);

@@ -455,3 +455,12 @@ top_pin_event_wait_TOP := tb_top
 top_pin_event_wait_DUT := aw_ptr_top
 top_pin_event_wait_SEEDS := 1 2
 top_pin_event_wait_ARGS := +test=pin_event_wait +max_cycles=200000 $(TOP_ARGS)
+
+# a minimum-size frame tagged after its padding, and its neighbours in length
+TESTS += top_rx_tagged_min
+
+top_rx_tagged_min_F := dv/top/top.f
+top_rx_tagged_min_TOP := tb_top
+top_rx_tagged_min_DUT := aw_ptr_top
+top_rx_tagged_min_SEEDS := 1 2
+top_rx_tagged_min_ARGS := +test=rx_tagged_min +max_cycles=200000 $(TOP_ARGS)
