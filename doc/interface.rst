@@ -443,7 +443,8 @@ Every condition is tested against the claims as they stood before the confirming
 counts as its own line's claim or as part of that claim's run. A run reaches the claimed sequence when it covers
 every sequence from its own claim up to one below the claimed sequence. The channel then resyncs at the claimed
 sequence, or at the confirming line's own lower claim whenever the third case holds, even when the first or second
-also holds.
+also holds. In that last case the hole from the resync point up to the confirming packet is declared at once,
+because the claiming line has shown by its claim that it lost those sequences.
 
 A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
 as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
@@ -524,9 +525,9 @@ An accepted jump resyncs the channel at its resync point: the epoch advances, th
 confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any other
 missing packets. The sequences from the resync point up to the accepting packet form a hole revealed at the
 accepting packet's ingress time, which is filled or declared by the rules of Holes and gaps. Only when the
-accepting packet lies at or beyond the resync point plus 1024 is that hole declared at once, so that the accepting
-packet can be judged at the new ``E`` (or the channel resyncs again, cause 2, when the hole exceeds 4,096
-packets). An accepted
+accepting packet lies at or beyond the resync point plus 1024, or the resync point is the confirming line's own
+lower claim, is that hole declared at once, so that the accepting packet can be judged at the new ``E`` (or the
+channel resyncs again, cause 2, when the hole exceeds 4,096 packets). An accepted
 session claim resyncs the channel to the new session in the same way. The claim packets that were dropped and
 every other new-session packet that either line delivered at or above the resync point are then applied, or
 requested and recovered. Every hole record of the old session is removed, a gap of the old session still being
@@ -560,7 +561,7 @@ The hole at ``E`` is declared a gap in any of these cases:
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
   the loss when the other line has stopped but is not yet down;
-- a claim is accepted beyond the window (see above).
+- a claim is accepted beyond the window, or at the confirming line's own lower claim (see Feed sequencing).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
 rule. A gap slot is left for a declaration by the first rule when the free gap slots, each counted only while the
