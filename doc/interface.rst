@@ -411,33 +411,37 @@ with sequence ``S`` and the channel's session is classified against ``E``:
 Each feed line holds a jump claim and a session claim per channel. A forward jump is checked against and recorded
 in the jump claims only, and a session change in the session claims only, so a forged jump of the old session
 never replaces a line's session claim. A claim is made by the first such packet of its line and takes that
-packet's sequence and ingress time. A later packet of the same kind and session on that line that lies below the
-claim, and less than 1,024 below it, moves the claim down to that packet's sequence. The claim keeps its ingress
-time when it moves, so its ageing and the gap it holds open are never measured from later than its first packet.
-A packet above the claim, or 1,024 or more below it, never moves it. A packet of another session replaces it only
-when the claim was made more than the line timeout before that packet. Otherwise the packet is dropped and counted
-and leaves the claim as it is, so a second session change on a line within the line timeout of its first waits
-until that claim is accepted, cleared or old enough.
+packet's sequence and ingress time. A later packet of the same kind and session on that line that lies exactly one
+below the claim moves the claim down to that packet's sequence. A claim that counts for the watchdog keeps its
+ingress time when it moves, so its ageing and the gap it holds open are never measured from later than its first
+packet, and a contradicted claim that moves counts again from that packet (see below). Any other packet of the same
+kind and session on that line, above the claim or further below it, leaves the claim where it is. A packet of
+another session replaces it only when the claim is contradicted or was made more than the line timeout before that
+packet. Otherwise the packet is dropped and counted and leaves the claim as it is, so a second session change on a
+line within the line timeout of its first waits until that claim is accepted, cleared, contradicted or old enough.
+
+A jump claim whose sequence lies below ``E + 1024`` is no longer a jump. It is cleared when a feed packet of its
+channel is judged, before that packet is tested against the claims, so an accepted jump never sets ``E`` below its
+value at the acceptance.
 
 With each claim the arbiter records whether its line was level with ``E`` when the claim was made, and the claim's
 run. A line is level when its highest packet of the current session since the channel's last resync is at least
 ``E - 1``, or when it has delivered none since then. Only packets of the current session below ``E + 1024`` count
 toward that highest packet, so forward jumps and packets of another session never make a line level. A claim that
 moves down keeps its level flag. The run counts sequences from the claim upward that the claiming line has
-delivered without a gap. It is one when the claim is made, grows by one when the line delivers the sequence just
-above the run or when the claim moves down by exactly one, and restarts at one when the claim moves down by more.
-Any other packet leaves it unchanged. A run longer than 3,072 sequences counts as 3,072, so a confirmation through
-a run never makes a hole larger than 4,096 packets.
+delivered without a gap. It is one when the claim is made, and grows by one when the line delivers the sequence just
+above the run or when the claim moves down. Any other packet leaves it unchanged. A run longer than 3,072 sequences
+counts as 3,072, so a confirmation through a run never makes a hole larger than 4,096 packets.
 
-A packet of the other feed line confirms the claim when it is of the same kind (a forward jump for a jump claim,
-a packet of the claimed session for a session claim), lies at or above the claimed sequence and less than 1,024
-above it, and one of the following holds:
+A packet of the other feed line confirms a claim that is not contradicted (see below) when it is of the same kind
+(a forward jump for a jump claim, a packet of the claimed session for a session claim), lies at or above the
+claimed sequence and less than 1,024 above it, and one of the following holds:
 
 - it carries the claimed sequence itself;
 - the claim was made while its line was level, and the confirming line holds no claim of the same kind and
   session above the claimed sequence;
-- the confirming line holds a claim of the same kind and session below the claimed sequence whose run reaches
-  the claimed sequence.
+- the confirming line holds a claim of the same kind and session below the claimed sequence, contradicted or not,
+  whose run reaches the claimed sequence.
 
 Every condition is tested against the claims as they stood before the confirming packet, so that packet never
 counts as its own line's claim or as part of that claim's run. A run reaches the claimed sequence when it covers
@@ -453,7 +457,7 @@ with the claim's by the next packet and recovered like them, or delivered again 
 lags. A confirming packet at the claimed sequence itself is judged again at the new ``E`` and applied, and the
 claiming line's dropped copy of that sequence is not compared with it.
 
-A packet below the other line's claim never confirms it. It is dropped and counted, and it makes, moves or extends
+A packet below the other line's claim never confirms it. It is dropped and counted, and it can make, move or extend
 its own line's claim. A lone packet of one line therefore never sets the resync point below a claim of the other
 line. The point goes below such a claim only to a sequence that both lines delivered, or to the start of a claim
 whose run reaches it. The third case covers a line that lost the first packets of a new session or of a jump and
@@ -466,18 +470,19 @@ The packets given up are neither applied nor requested, and the instruments that
 after the resync until a quote or snapshot restores them.
 
 - A packet that only one line delivered, below the other line's claim, whose own line's run does not reach that
-  claim. This happens when a sequence between them was lost on both lines, or when that line's claim moved down
-  by more than one, so that the sequences it had delivered above its new claim no longer count toward the run.
-- A forged packet 1,024 or more above the first packets of a new session or of a jump makes its line's claim,
-  which the genuine packets then never move, and a confirmation there gives up every sequence below it.
+  claim. This happens when a sequence between them was lost on both lines, or when that line delivered the packet
+  after its own claim and more than one below it, so that the packet neither moved the claim nor joined its run.
+- A forged packet above the first packets of a new session or of a jump, delivered ahead of them, makes its
+  line's claim. The genuine packets move it only when the highest of them lies exactly one below it, and
+  otherwise a confirmation there gives up every sequence below it.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
   follows gives up the claim packets.
 - A forged copy of the claimed sequence on the other line confirms the claim by the first case and is applied.
-- A claim that a forged packet made, or moved down, below the true start sets the resync point at a sequence that
-  no line will deliver. This happens when the claim is accepted there: by the other line from above, when the
-  claim was made level or the forged packet moved it down, by its own line at a successor of the forged packet,
-  or through its run, when the forged packet lies exactly one below its line's first genuine packet so that the
-  run reaches the other line's claim. The forged packet itself is never applied. Its
+- A claim that a forged packet made below the true start, or moved down to one below it, sets the resync point
+  at a sequence that no line will deliver. This happens when the claim is accepted there: by the other line from
+  above when the claim was made level, by its own line at a successor of the forged packet, or through its run,
+  when the forged packet lies exactly one below its line's first genuine packet so that the run reaches the
+  other line's claim. The forged packet itself is never applied. Its
   sequence is requested and never answered, and the channel resyncs when the gap's retries run out. This happens
   ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's reveal (1.021 ms at the defaults), later by the time
   its declaration waits for descriptors set aside and the time its requests wait on ``m_rtx`` behind those of
@@ -490,7 +495,8 @@ the count and becomes the previous packet. A claim that nothing contradicts is a
 first successor that arrives after the line timeout, counted from the claim's ingress time. A contradicted claim
 (see below) is accepted by neither rule. In both cases the accepting packet must not lie below the claim, and the
 channel resyncs at the claim. A forged packet far above the claim breaks the succession for one packet and cannot
-be the accepting one, and a forged pair 1,024 or more below the claim accepts nothing. The accepting packet is
+be the accepting one, and a forged pair below the claim accepts nothing unless its first packet lies exactly one
+below the claim and moves it. The accepting packet is
 dropped and counted as a duplicate, because only its own line delivered it. It leaves the highest sequence seen
 where the resync put it, so the line's next packet reveals the accepting packet's sequence with the claim's and it
 is recovered like them. A forged packet at the claiming line's next sequence can therefore trigger the acceptance
@@ -498,28 +504,30 @@ but is never applied. When the accepting packet lies at or beyond the claim plus
 declared at once (or the channel resyncs, cause 2), and the packet is then dropped in the same way at the new
 ``E``.
 
-Until a claim is accepted or cleared the channel counts as having a gap open since the ingress time of the oldest
-claim still standing, which is the one made first. Quiet claims do not count. Claims of a line that has carried no
-packet of the channel for the line timeout are quieted by the next packet of the other feed line that the arbiter
-judges on the channel, and a contradicted claim is quiet as well. Quiet claims still stand and can be confirmed or
-cleared as before, and a claim quieted by its line's silence can still be accepted as before. The gap is then
-measured from the oldest claim that is not quiet, or closed when none is left. A claim made again in a quiet
-claim's place counts again. A forged claim on a line that stops carrying the channel therefore holds it as gapped
-for no longer than the line timeout and the wait for the other line's next packet of the channel.
+A claim counts for the watchdog from the moment it is made until it is accepted, cleared or quiet, and the channel
+counts as having a gap open since the ingress time of the claim that counts and was made first, or has none when
+no claim counts. A contradicted claim is quiet. Claims of a line that has carried no packet of the channel for the
+line timeout are quieted by the next packet of the other feed line that the arbiter judges on the channel. They
+still stand and can be confirmed, accepted or cleared as before. A claim made in a quiet claim's place counts, and
+so does a contradicted claim that its line renews (see below). A forged claim on a line that stops carrying the
+channel therefore holds it as gapped for no longer than the line timeout and the wait for the other line's next
+packet of the channel.
 
 A line's claims are contradicted, both at once, only by a packet of the current session below ``E + 1024`` that
 the claiming line itself delivers and whose sequence is above every earlier such packet of that line since the
 channel's last resync. Packets of the other line never contradict it, so a line that lags by up to the skew keeps
-delivering the old stream without hiding the change. A contradicted claim is not cleared. It still stands for
-every case of confirmation, as the claim confirmed and as the confirming line's own lower claim, and it still
-moves down and grows its run. It is quiet, and it is never accepted without the other line. The claiming line's
-next packet of the claim's kind and session that does not confirm a claim of the other line makes a contradicted
-claim count again, as if that packet had made it: the claim takes the packet's ingress time, its successor count
-restarts at that packet, and it becomes the newest claim in the order in which claims were made, while it keeps
-its sequence (or moves down to the packet), its level flag and its run. A forged claim on the lagging line is
-contradicted by that line's next genuine packet, even though that packet lies below ``E``, so it no longer holds
-the channel gapped and is never accepted by ageing. A replayed old packet lies below the line's highest sequence
-and contradicts nothing, so replays cannot keep a claim from ageing.
+delivering the old stream without hiding the change. A contradicted claim is not cleared, and it is quiet. It is
+never confirmed by the other line and never accepted by ageing or by the successor count, but it still lends its
+run to its own line's packets under the third case of confirmation. The claiming line's next packet of the claim's
+kind that does not confirm a claim of the other line decides what becomes of it. A packet of the claim's session
+that lies just above the run, or exactly one below the claim, renews it: the claim counts again as if that packet
+had made it, so it takes the packet's ingress time, restarts its successor count at that packet and becomes the
+newest claim in the order in which claims were made, while it keeps its sequence (or moves down by one), its level
+flag and its run, which grows by one. Any other packet of the claim's kind, of its session or of another, replaces
+it at once as if no claim stood. A forged claim on the lagging line is contradicted by that line's next genuine
+packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is never confirmed or
+accepted by ageing, and gives way to that line's next claim. A replayed old packet lies below the line's highest
+sequence and contradicts nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
 confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any other
@@ -1024,9 +1032,9 @@ instrument on a dark channel is rejected STALE.
 A channel has a gap open from the reveal time of its oldest open hole. A hole closes when the table has
 committed the sequence just before the channel's next open hole, or the highest sequence seen when there is
 none, as that was when the hole was filled. A resync removes only the holes below the ``E`` from which the new
-epoch continues. A claim that is waiting for the line timeout counts as a hole opened at the claim's ingress time
-until it is accepted or cleared. While both feed lines hold a claim the older one counts, and when one of them is
-cleared the other one's time takes its place. A channel that has descriptors set aside counts in the same way
+epoch continues. A claim counts as a hole opened at the claim's ingress time while it counts for the watchdog,
+which is until it is accepted, cleared, contradicted or quieted by its line's silence (see Feed sequencing). While
+several claims count, the one made first counts, and when it stops counting the next one's time takes its place. A channel that has descriptors set aside counts in the same way
 from the ingress time of the first of them (see Feed sequencing). The open time of a channel is the oldest of its
 oldest open hole, its claim and its set-aside time.
 
