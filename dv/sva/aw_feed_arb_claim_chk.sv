@@ -19,7 +19,9 @@ module aw_feed_arb_claim_chk (
     input logic contra,
     input logic line_b,
     input logic restart,
-    input logic own_clear,
+    input logic own_quiet,
+    input logic own_contra,
+    input logic other_contra,
     input logic quiet_other,
     input logic feed_pkt,
     input logic [3:0] left,
@@ -33,24 +35,34 @@ module aw_feed_arb_claim_chk (
 
   `include "aw_defs.vh"
 
-  // a line's claims fall only at a resync or at a packet of that line
-  a_clear_own_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (|((~cv_jump_a & $past(
-      cv_jump_a
-  )) | (~cv_sess_a & $past(
+  // session claims fall only at a resync, so a contradicted claim stays
+  // until a new claim replaces it, and jump claims also at a judged feed
+  // packet once E + 1024 has passed them
+  a_clear_only_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) (|((~cv_sess_a & $past(
       cv_sess_a
-  )))) |-> $past(
-      clear || (contra && !line_b)
-  ));
-
-  a_clear_own_b :
-  assert property (@(posedge clk) disable iff (!rst_n) (|((~cv_jump_b & $past(
-      cv_jump_b
   )) | (~cv_sess_b & $past(
       cv_sess_b
   )))) |-> $past(
-      clear || (contra && line_b)
+      clear
   ));
+
+  a_jump_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (|((~cv_jump_a & $past(
+      cv_jump_a
+  )) | (~cv_jump_b & $past(
+      cv_jump_b
+  )))) |-> $past(
+      clear || feed_pkt
+  ));
+
+  // a contradicted claim is never confirmed
+  a_contra_no_confirm :
+  assert property (@(posedge clk) disable iff (!rst_n) confirm |-> !other_contra);
+
+  // a contradicted claim is accepted only by the other line
+  a_contra_no_own_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) (accept && !confirm) |-> !own_contra);
 
   // a silent line's claims are quieted only by a judged feed packet
   a_stale_on_feed :
@@ -127,7 +139,7 @@ module aw_feed_arb_claim_chk (
 
   a_open_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ev_en && (own_clear || quiet_other) && !restart) |->
+      (ev_en && (own_quiet || quiet_other) && !restart) |->
       ((ev_code == AW_HEV_CLAIM_OPEN) == (left != 4'd0)));
 
 endmodule

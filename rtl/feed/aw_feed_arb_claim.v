@@ -24,6 +24,7 @@ module aw_feed_arb_claim (
     input wire feed_pkt_s2,
     output wire accept_s2,
     output wire accept_drop_s2,
+    output wire accept_low_s2,
     output wire [63:0] accept_seq_s2,
     output wire [31:0] accept_sess_s2,
     output wire below_fire_s2,
@@ -64,6 +65,10 @@ module aw_feed_arb_claim (
   // claims of a line that went silent on the channel; they still stand but
   // no longer count as a gap for the watchdog
   reg [NC-1:0] cq_q[0:NK-1];
+
+  // claims contradicted by their own line's packet; quiet as well, and never
+  // accepted without the other line until that line renews them
+  reg [NC-1:0] cx_q[0:NK-1];
 
   // length of the run from the claim that the claiming line has delivered
   // without a gap, so the run ends one below claim + length
@@ -146,6 +151,7 @@ module aw_feed_arb_claim (
   reg [AW_TIME_W-1:0] ctime_s2[0:NK-1];
   reg [NK-1:0] clevel_s2;
   reg [NK-1:0] cq_s2;
+  reg [NK-1:0] cx_s2;
   reg [RUNW-1:0] crun_s2[0:NK-1];
   reg [32:0] dab_lo_s2[0:1];
   reg [32:0] dab_hi_s2[0:1];
@@ -166,6 +172,8 @@ module aw_feed_arb_claim (
   reg [32:0] dbt_lo_s2;
   reg [32:0] dbt_hi_s2;
   reg [AW_SEQ_W-1:0] blow_s2;
+  reg [32:0] dje_lo_s2[0:1];
+  reg [32:0] dje_hi_s2[0:1];
 
   assign dlow_lo_s1 = sub_fast(seq_s1[31:0], blow_s1[31:0]);
 
@@ -188,6 +196,7 @@ module aw_feed_arb_claim (
       ctime_s2[q] <= ctime_s1[q];
       clevel_s2[q] <= |(clevel_q[q] & sel_s1);
       cq_s2[q] <= |(cq_q[q] & sel_s1);
+      cx_s2[q] <= |(cx_q[q] & sel_s1);
       crun_s2[q] <= crun_s1[q];
     end
     // feed A's claim less feed B's and the reverse, per kind
@@ -196,6 +205,11 @@ module aw_feed_arb_claim (
       dab_hi_s2[i] <= sub_fast(cseq_s1[2*i][63:32], cseq_s1[2*i+1][63:32]);
       dba_lo_s2[i] <= sub_fast(cseq_s1[2*i+1][31:0], cseq_s1[2*i][31:0]);
       dba_hi_s2[i] <= sub_fast(cseq_s1[2*i+1][63:32], cseq_s1[2*i][63:32]);
+    end
+    // each line's jump claim less E, in parallel with the line's last less E
+    for (i = 0; i < 2; i = i + 1) begin
+      dje_lo_s2[i] <= sub_fast(cseq_s1[i][31:0], e_s1[31:0]);
+      dje_hi_s2[i] <= sub_fast(cseq_s1[i][63:32], e_s1[63:32]);
     end
     for (i = 0; i < 2; i = i + 1) begin
       lv_s2[i] <= |(lv_q[i] & sel_s1);
@@ -222,6 +236,7 @@ module aw_feed_arb_claim (
   wire [NK-1:0] same;
   wire [NK-1:0] extend;
   wire [NK-1:0] in_run;
+  wire [NK-1:0] one_below;
   wire [1:0] above_last;
   wire [1:0] level;
   wire [1:0] silent;
@@ -229,6 +244,7 @@ module aw_feed_arb_claim (
   wire [1:0] b_below;
   wire [1:0] a_reach;
   wire [1:0] b_reach;
+  wire [1:0] passed;
   genvar slot;
   genvar line;
   genvar kind;
@@ -251,6 +267,8 @@ module aw_feed_arb_claim (
       assign extend[slot] = (dseq_hi_s2[slot] == {32'd0, borrow}) &&
           (dseq_lo_s2[slot][31:0] == {{(32 - RUNW) {1'b0}}, crun_s2[slot]}) &&
           (crun_s2[slot] != RUN_MAX);
+      // the packet lies exactly one below the claim
+      assign one_below[slot] = hi_ones && (dseq_lo_s2[slot][31:0] == 32'hffff_ffff);
       // the packet lies inside the claim's run, so the claiming line has
       // already delivered its sequence
       assign in_run[slot] = (dseq_hi_s2[slot] == {32'd0, borrow}) &&
@@ -271,6 +289,13 @@ module aw_feed_arb_claim (
       assign le_below = dle_hi_s2[line][32] || ((dle_hi_s2[line] == 33'd0) && dle_lo_s2[line][32]);
       assign le_minus_one = (dle_hi_s2[line] == 33'd0) && (dle_lo_s2[line] == {1'b1, 32'hffff_ffff});
       assign level[line] = !lv_s2[line] || !le_below || le_minus_one;
+
+      // the line's jump claim lies below E + 1024, so it is no longer a jump
+      wire je_borrow;
+      assign je_borrow = dje_lo_s2[line][32];
+      assign passed[line] = dje_hi_s2[line][32] || ((dje_hi_s2[line] == 33'd0) && je_borrow) ||
+          ((dje_hi_s2[line] == {32'd0, je_borrow}) &&
+          (dje_lo_s2[line][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}}));
 
       // the line has carried no packet of the channel for the line timeout
       wire lt_ahead;
@@ -294,6 +319,13 @@ module aw_feed_arb_claim (
     end
   endgenerate
 
+  // claims that stand: a jump claim that E + 1024 has passed counts as
+  // cleared, and is cleared at the next judged feed packet
+  wire [NK-1:0] stale;
+  wire [NK-1:0] cvv;
+  assign stale = cv_s2 & {2'b00, passed};
+  assign cvv   = cv_s2 & ~stale;
+
   // the packet's own claim and the other line's claim of the same kind
   wire own_line;
   wire [1:0] own;
@@ -313,7 +345,7 @@ module aw_feed_arb_claim (
   assign own_line = line_b_s2;
   assign own = {new_sess_s2, own_line};
   assign other = {new_sess_s2, !own_line};
-  assign own_claim = cv_s2[own] && sess_eq_s2[own];
+  assign own_claim = cvv[own] && sess_eq_s2[own];
   assign own_below = own_line ? b_below[new_sess_s2] : a_below[new_sess_s2];
   assign own_above = own_line ? a_below[new_sess_s2] : b_below[new_sess_s2];
   assign own_reach = own_line ? b_reach[new_sess_s2] : a_reach[new_sess_s2];
@@ -321,19 +353,21 @@ module aw_feed_arb_claim (
   // A packet below the other line's claim never confirms it, so a lone
   // packet of one line cannot set the resync point below a standing claim.
   // The point goes below the claim only to the start of the packet's own
-  // claim, when that was made off level and its run reaches the other claim.
-  assign run_low = own_claim && !clevel_s2[own] && own_below && own_reach;
-  assign confirm = cv_s2[other] && sess_eq_s2[other] && near[other] && !lower[other] &&
+  // claim, when its run reaches the other claim.
+  assign run_low = own_claim && own_below && own_reach;
+  // a contradicted claim is never confirmed, but it still lends its run
+  assign confirm = cvv[other] && !cx_s2[other] && sess_eq_s2[other] && near[other] && !lower[other] &&
       (same[other] || (clevel_s2[other] && !(own_claim && own_above)) || run_low);
   assign chain_low = confirm && run_low;
 
   // ageing and the successor count accept only at the next successor of the
   // claiming line's previous packet of the claim, and never below the claim,
-  // so that a forged packet far above or below it is never the accepting one
+  // so that a forged packet far above or below it is never the accepting one.
+  // A contradicted claim waits for the other line.
   assign succ = own_claim && next_eq_s2[own];
   assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2;
   assign timed_out = succ && late[own];
-  assign own_accept = (succ_last || timed_out) && !lower[own];
+  assign own_accept = (succ_last || timed_out) && !lower[own] && !cx_s2[own];
 
   // The accepting packet is dropped when only its own line delivered it, or
   // when it confirms from above a sequence that the claiming line already
@@ -341,6 +375,7 @@ module aw_feed_arb_claim (
   // a claim packet, so a forged copy on the lagging line must not stand in
   // for it.
   assign accept_s2 = confirm || own_accept;
+  assign accept_low_s2 = chain_low;
   assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
   assign accept_seq_s2 = (chain_low || !confirm) ? cseq_s2[own] : cseq_s2[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
@@ -356,40 +391,51 @@ module aw_feed_arb_claim (
   assign below_fire_s2 = bv_s2 && below_late;
   assign below_low_s2 = (bv_s2 && !below_low) ? blow_s2 : seq_s2;
 
-  // updates. A claim keeps its first packet's sequence and time, and a later
-  // packet of its kind and session only counts successors and grows the run.
-  // Each kind has its own claim, so a jump of the old session never replaces
-  // a session claim.
+  // updates. A claim keeps its first packet's time, and a later packet of its
+  // kind and session counts successors, grows the run, and moves the claim
+  // down when it lies less than a window below. Each kind has its own claim,
+  // so a jump of the old session never replaces a session claim.
   wire claim_upd;
-  wire keep_first;
+  wire own_again;
+  wire move_down;
+  wire renew;
+  wire [RUNW-1:0] run_up;
   wire young_other;
   wire last_upd;
   wire [NK-1:0] line_slots;
-  wire own_clear;
+  wire own_quiet;
   wire [NK-1:0] other_slots;
   wire [NK-1:0] live;
   wire quiet_other;
+  wire stale_live;
 
   // A packet of another session replaces a claim only once the claim is older
   // than the line timeout. A forged packet of a third session therefore
   // cannot move a young claim up past the packets it stands for.
-  assign young_other = cv_s2[own] && !sess_eq_s2[own] && !late[own];
+  assign young_other = cvv[own] && !sess_eq_s2[own] && !late[own] && !cx_s2[own];
   assign claim_upd  = claim_pkt_s2 && !accept_s2 && !young_other;
-  assign keep_first = own_claim;
+  // a contradicted claim is renewed only by a packet that grows its run, and
+  // any other packet of its kind makes a new claim in its place
+  assign own_again = own_claim && !(cx_s2[own] && !extend[own] && !one_below[own]);
+  assign move_down = own_again && one_below[own];
+  assign renew = own_again && cx_s2[own];
+  assign run_up = (crun_s2[own] == RUN_MAX) ? RUN_MAX : crun_s2[own] + RUN_ONE;
 
-  // a packet of the current session below E + 1024 clears both claims of its
-  // own line only when it lies above every earlier one of that line, so
-  // replays of old packets never clear a claim
+  // a packet of the current session below E + 1024 contradicts both claims
+  // of its own line only when it lies above every earlier one of that line,
+  // so replays of old packets never contradict a claim. The claims stay for
+  // confirmation, so a reordered old packet gives up none of their packets.
   assign last_upd   = contra_s2 && (!lv_s2[own_line] || above_last[own_line]);
   assign line_slots = own_line ? 4'b1010 : 4'b0101;
-  assign own_clear  = last_upd && ((cv_s2 & line_slots) != {NK{1'b0}});
 
   // A packet of one line quiets the other line's claims once that line has
   // carried nothing of the channel for the line timeout. They stay for
   // confirmation and ageing, so no packet they stand for is given up, but
   // they stop holding the channel as gapped.
   assign other_slots = ~line_slots;
-  assign live = cv_s2 & ~cq_s2;
+  assign live = cvv & ~cq_s2;
+  assign stale_live = feed_pkt_s2 && !clear_s2 && ((stale & ~cq_s2) != {NK{1'b0}});
+  assign own_quiet = last_upd && ((live & line_slots) != {NK{1'b0}});
   assign quiet_other = feed_pkt_s2 && !clear_s2 && silent[!own_line] &&
       ((live & other_slots) != {NK{1'b0}});
 
@@ -404,13 +450,14 @@ module aw_feed_arb_claim (
   reg [NK-1:0] first;
   reg [AW_TIME_W-1:0] first_time;
 
-  assign restart = claim_upd && !keep_first;
+  // a renewed claim counts again as the newest, from its renewing packet
+  assign restart = claim_upd && (!own_again || renew);
   assign own_idx = own;
 
   always @(*) begin
     own_bit = {NK{1'b0}};
     own_bit[own_idx] = 1'b1;
-    gone = own_clear ? line_slots : (restart ? own_bit : {NK{1'b0}});
+    gone = own_quiet ? line_slots : (restart ? own_bit : {NK{1'b0}});
     if (quiet_other) begin
       gone = gone | other_slots;
     end
@@ -438,7 +485,7 @@ module aw_feed_arb_claim (
     ev_code_s2 = AW_HEV_CLAIM_OPEN;
     ev_time_s2 = time_s2;
     if (clear_s2) begin
-      ev_en_s2   = |live;
+      ev_en_s2   = |(cv_s2 & ~cq_s2);
       ev_code_s2 = (left != {NK{1'b0}}) ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
       ev_time_s2 = first_time;
     end else if (restart) begin
@@ -446,7 +493,7 @@ module aw_feed_arb_claim (
       if (left != {NK{1'b0}}) begin
         ev_time_s2 = first_time;
       end
-    end else if (own_clear || quiet_other) begin
+    end else if (own_quiet || quiet_other || stale_live) begin
       ev_en_s2   = 1'b1;
       ev_code_s2 = (left != {NK{1'b0}}) ? AW_HEV_CLAIM_OPEN : AW_HEV_CLAIM_CLEAR;
       ev_time_s2 = first_time;
@@ -462,6 +509,7 @@ module aw_feed_arb_claim (
         cv_q[q] <= {NC{1'b0}};
         clevel_q[q] <= {NC{1'b0}};
         cq_q[q] <= {NC{1'b0}};
+        cx_q[q] <= {NC{1'b0}};
       end
       for (i = 0; i < NC; i = i + 1) begin
         for (q = 0; q < NK; q = q + 1) begin
@@ -481,6 +529,16 @@ module aw_feed_arb_claim (
         blow_q[i] <= {AW_SEQ_W{1'b0}};
       end
     end else begin
+      // passed jump claims fall at a judged feed packet, ahead of any claim
+      // that packet makes in their place
+      if (feed_pkt_s2) begin
+        for (q = 0; q < 2; q = q + 1) begin
+          if (stale[q]) begin
+            cv_q[q][chan_s2] <= 1'b0;
+          end
+        end
+      end
+
       // only the claiming line's own packets contradict its claims, and only
       // a change of session clears the session claims at a resync
       if (clear_s2) begin
@@ -493,32 +551,49 @@ module aw_feed_arb_claim (
         lv_q[1][chan_s2] <= 1'b0;
       end else if (contra_s2) begin
         if (last_upd) begin
-          cv_q[{1'b0, own_line}][chan_s2] <= 1'b0;
-          cv_q[{1'b1, own_line}][chan_s2] <= 1'b0;
+          cq_q[{1'b0, own_line}][chan_s2] <= 1'b1;
+          cq_q[{1'b1, own_line}][chan_s2] <= 1'b1;
+          cx_q[{1'b0, own_line}][chan_s2] <= 1'b1;
+          cx_q[{1'b1, own_line}][chan_s2] <= 1'b1;
           lv_q[own_line][chan_s2] <= 1'b1;
           lseq_q[own_line][chan_s2] <= seq_s2;
         end
       end else if (claim_upd) begin
         cv_q[own][chan_s2] <= 1'b1;
         cnext_q[own][chan_s2] <= seq_next_s2;
-        if (keep_first) begin
-          if (!succ) begin
+        if (own_again) begin
+          if (!succ || renew) begin
             ccnt_q[own][chan_s2] <= {CW{1'b0}};
           end else if (ccnt_s2[own] != SUCC_LAST) begin
             ccnt_q[own][chan_s2] <= ccnt_s2[own] + 1'b1;
           end
-          if (extend[own]) begin
-            crun_q[own][chan_s2] <= crun_s2[own] + RUN_ONE;
+
+          // the run grows down only by the sequence just below the claim
+          if (move_down) begin
+            cseq_q[own][chan_s2] <= seq_s2;
+            crun_q[own][chan_s2] <= one_below[own] ? run_up : RUN_ONE;
+          end else if (extend[own]) begin
+            crun_q[own][chan_s2] <= run_up;
+          end
+
+          if (renew) begin
+            ctime_q[own][chan_s2] <= time_s2;
+            cq_q[own][chan_s2]    <= 1'b0;
+            cx_q[own][chan_s2]    <= 1'b0;
           end
         end else begin
           cseq_q[own][chan_s2]   <= seq_s2;
           csess_q[own][chan_s2]  <= sess_s2;
           clevel_q[own][chan_s2] <= level[own_line];
           cq_q[own][chan_s2]     <= 1'b0;
+          cx_q[own][chan_s2]     <= 1'b0;
           crun_q[own][chan_s2]   <= RUN_ONE;
           ctime_q[own][chan_s2]  <= time_s2;
           ccnt_q[own][chan_s2]   <= {CW{1'b0}};
-          // the restarted claim is the newest
+        end
+
+        // the restarted or renewed claim is the newest
+        if (restart) begin
           for (y = 0; y < NK; y = y + 1) begin
             for (q = 0; q < NK; q = q + 1) begin
               if (own_bit[q] && (y != q)) begin

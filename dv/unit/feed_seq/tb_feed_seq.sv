@@ -198,6 +198,7 @@ module tb_feed_seq;
     int unsigned run;
     longint unsigned made;
     bit quiet;
+    bit contra;
   } claim_t;
 
   // sequencing rules of the specification, one descriptor at a time, every
@@ -215,6 +216,7 @@ module tb_feed_seq;
     longint unsigned lseq[2];
     bit bv;
     bit accepted;
+    bit accepted_low;
     bit aged;
     // each line's last packet of the channel, and a clear of a silent line's
     // claims whose event is still owed in this slot
@@ -427,18 +429,38 @@ module tb_feed_seq;
 
     longint unsigned made_count;
 
+    // a jump claim below E + 1024 is no longer a jump
+    function bit passed(chan_ref r, int k);
+      return k < 2 && r.cl[k].v && r.cl[k].seq < r.e + 1024;
+    endfunction
+
+    function bit stands(chan_ref r, int k);
+      return r.cl[k].v && !passed(r, k);
+    endfunction
+
+    // passed jump claims fall at a judged feed packet, and the watchdog hears
+    // of it when one of them counted
+    function void clear_passed(chan_ref r);
+      for (int k = 0; k < 2; k++) begin
+        if (passed(r, k)) begin
+          if (!r.cl[k].quiet) r.stale_ev = 1'b1;
+          r.cl[k].v = 1'b0;
+        end
+      end
+    endfunction
+
     // the standing claim made first, leaving out one slot and one line's slots
     function int first_claim(chan_ref r, int skip_slot, int skip_line);
       int f;
       f = -1;
       for (int k = 0; k < 4; k++)
-      if (r.cl[k].v && !r.cl[k].quiet && k != skip_slot && (k % 2) != skip_line)
+      if (stands(r, k) && !r.cl[k].quiet && k != skip_slot && (k % 2) != skip_line)
         if (f < 0 || r.cl[k].made < r.cl[f].made) f = k;
       return f;
     endfunction
 
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
-                              output bit [31:0] csess, output bit own_line);
+                              output bit [31:0] csess, output bit own_line, output bit low);
       int own;
       int oth;
       bit own_claim;
@@ -448,25 +470,27 @@ module tb_feed_seq;
       bit succ;
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
       oth = ((p.sess != r.sess) ? 2 : 0) + 1 - p.line;
-      own_claim = r.cl[own].v && r.cl[own].sess == p.sess;
+      own_claim = stands(r, own) && r.cl[own].sess == p.sess;
       // only a packet at or above the other line's claim confirms it
       near = p.seq >= r.cl[oth].seq && p.seq - r.cl[oth].seq < 1024;
-      // an own claim made off level whose run reaches the other claim
-      run_low = own_claim && !r.cl[own].level && r.cl[own].seq < r.cl[oth].seq &&
+      // an own lower claim whose run reaches the other claim
+      run_low = own_claim && r.cl[own].seq < r.cl[oth].seq &&
           r.cl[oth].seq - r.cl[own].seq <= r.cl[own].run;
-      confirm = r.cl[oth].v && r.cl[oth].sess == p.sess && near &&
+      // a contradicted claim is never confirmed, but still lends its run
+      confirm = stands(r, oth) && !r.cl[oth].contra && r.cl[oth].sess == p.sess && near &&
           (p.seq == r.cl[oth].seq ||
            (r.cl[oth].level && !(own_claim && r.cl[own].seq > r.cl[oth].seq)) || run_low);
       succ = own_claim && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
+      low = confirm && run_low;
       // the accepting packet is dropped when its own line accepts alone, or
       // when it confirms from inside the claiming line's run above the claim
       own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
       if (confirm) begin
         cs = run_low ? r.cl[own].seq : r.cl[oth].seq;
         csess = r.cl[oth].sess;
-      end else if (succ && p.seq >= r.cl[own].seq &&
+      end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = r.cl[own].seq;
@@ -480,17 +504,41 @@ module tb_feed_seq;
     function void claim_update(int c, packet p);
       chan_ref r;
       int own;
+      bit extend;
+      bit one_below;
       r   = ch[c];
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
-      // a claim younger than the line timeout keeps its session
-      if (r.cl[own].v && r.cl[own].sess != p.sess && p.time_ns - r.cl[own].t <= line_timeout) return;
-      if (r.cl[own].v && r.cl[own].sess == p.sess) begin
-        // a claim keeps its first sequence and time
-        if (p.seq != r.cl[own].next) r.cl[own].cnt = 0;
+      extend = p.seq == r.cl[own].seq + r.cl[own].run && r.cl[own].run != CLAIM_RUN_MAX;
+      one_below = p.seq + 1 == r.cl[own].seq;
+      // a claim younger than the line timeout keeps its session, unless it is
+      // contradicted
+      if (stands(r, own) && r.cl[own].sess != p.sess && !r.cl[own].contra &&
+          p.time_ns - r.cl[own].t <= line_timeout)
+        return;
+      if (stands(r, own) && r.cl[own].sess == p.sess &&
+          !(r.cl[own].contra && !extend && !one_below)) begin
+        // a claim keeps its first time, and moves down by one only
+        if (p.seq != r.cl[own].next || r.cl[own].contra) r.cl[own].cnt = 0;
         else if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
-        if (p.seq == r.cl[own].seq + r.cl[own].run && r.cl[own].run != CLAIM_RUN_MAX)
+        if (one_below) begin
+          if (r.cl[own].run != CLAIM_RUN_MAX) r.cl[own].run++;
+          r.cl[own].seq = p.seq;
+        end else if (extend) begin
           r.cl[own].run++;
+        end
         r.cl[own].next = p.seq + 1;
+        // a contradicted claim counts again from this packet, as the newest
+        if (r.cl[own].contra) begin
+          int f;
+          f = first_claim(r, own, -1);
+          if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[f].t, 0);
+          else hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, p.time_ns, 0);
+          r.stale_ev = 1'b0;
+          r.cl[own].contra = 1'b0;
+          r.cl[own].quiet = 1'b0;
+          r.cl[own].t = p.time_ns;
+          r.cl[own].made = made_count++;
+        end
       end else begin
         int f;
         // the watchdog hears the oldest claim still standing, the one made first
@@ -508,25 +556,28 @@ module tb_feed_seq;
         r.cl[own].cnt = 0;
         r.cl[own].made = made_count++;
         r.cl[own].quiet = 1'b0;
+        r.cl[own].contra = 1'b0;
       end
     endfunction
 
-    // only the claiming line's own packets clear its claim, and only one above
-    // every earlier packet of that line below E + 1024
+    // only the claiming line's own packets contradict its claims, and only one
+    // above every earlier packet of that line below E + 1024
     function void contra(int c, int line, longint unsigned s, longint unsigned t);
       chan_ref r;
       r = ch[c];
       if (r.lv[line] && s <= r.lseq[line]) return;
-      // both claims of the line fall
-      if (r.cl[line].v || r.cl[2+line].v) begin
+      // both claims of the line stand, quiet and contradicted
+      if ((stands(r, line) && !r.cl[line].quiet) || (stands(r, 2 + line) && !r.cl[2+line].quiet)) begin
         int f;
         f = first_claim(r, -1, line);
         if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, s, s, r.cl[f].t, 0);
         else hev(c, AW_HEV_CLAIM_CLEAR, 0, 0, t, 0);
         r.stale_ev = 1'b0;
       end
-      r.cl[line].v = 1'b0;
-      r.cl[2+line].v = 1'b0;
+      r.cl[line].quiet = 1'b1;
+      r.cl[2+line].quiet = 1'b1;
+      r.cl[line].contra = 1'b1;
+      r.cl[2+line].contra = 1'b1;
       r.lv[line] = 1'b1;
       r.lseq[line] = s;
     endfunction
@@ -542,13 +593,14 @@ module tb_feed_seq;
       r = ch[c];
       other = 1 - p.line;
       r.stale_ev = 1'b0;
-      if (((r.cl[other].v && !r.cl[other].quiet) || (r.cl[2+other].v && !r.cl[2+other].quiet)) &&
+      if (((stands(r, other) && !r.cl[other].quiet) || (stands(r, 2 + other) && !r.cl[2+other].quiet)) &&
           p.time_ns >= r.ltime[other] && p.time_ns - r.ltime[other] > line_timeout) begin
         r.cl[other].quiet = 1'b1;
         r.cl[2+other].quiet = 1'b1;
         r.stale_ev = 1'b1;
       end
       r.ltime[p.line] = p.time_ns;
+      clear_passed(r);
     endfunction
 
     // the slot's one claim event, when nothing else in it sent one
@@ -581,8 +633,10 @@ module tb_feed_seq;
       bit line_b;
       bit top;
       bit accepted;
+      bit accepted_low;
       bit aged;
       bit own_line;
+      bit low;
       bit evidence;
       longint unsigned cs;
       bit [31:0] csess;
@@ -640,11 +694,14 @@ module tb_feed_seq;
       end
       accepted   = r.accepted;
       r.accepted = 1'b0;
+      accepted_low = r.accepted_low;
+      r.accepted_low = 1'b0;
       aged       = r.aged;
       r.aged     = 1'b0;
-      // the packet that accepted a claim lies beyond the claim's window: the
-      // hole up to it is declared at once, or resyncs when too large
-      if (accepted && cur && !below && !inwin && !top) begin
+      // the packet that accepted a claim lies beyond the claim's window, or
+      // moved the resync point down to its own line's claim: the hole up to it
+      // is declared at once, or resyncs when too large
+      if (accepted && cur && !below && (!inwin || accepted_low) && !top) begin
         if (p.seq - r.e > AW_GAP_MAX) begin
           resync(c, AW_RSY_GAP_LARGE, p.seq, r.sess, p.time_ns);
           r.aged = aged;
@@ -660,9 +717,10 @@ module tb_feed_seq;
         r.aged = aged;
         return 4;
       end
-      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line)) begin
+      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line, low)) begin
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         r.aged = own_line;
+        r.accepted_low = low;
         return 2;
       end
       // a packet of the other line above the hole's last sequence and below
@@ -1471,11 +1529,11 @@ module tb_feed_seq;
             "claims accepted %0d at %0d, next to apply %0d, declared %0d, old retransmissions dropped %0d",
             model.resyncs[AW_RSY_CLAIM], stub.resync_seq[SKEW_CHAN], stub.next_apply[SKEW_CHAN],
             stub.declared, model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP]);
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[SKEW_CHAN] != SKEW_NEW_FIRST + 1 ||
-            stub.next_apply[SKEW_CHAN] != SKEW_NEW_FIRST + SKEW_NEW || stub.declared != 1 ||
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[SKEW_CHAN] != SKEW_NEW_FIRST ||
+            stub.next_apply[SKEW_CHAN] != SKEW_NEW_FIRST + SKEW_NEW || stub.declared != 2 || model.fills != 1 ||
             model.outcomes[AW_LINE_R][AW_VERDICT_REC_DROP] != 1)
           tb_fail(
-              "expected one claim resync at A's claim, every later new sequence applied once, and the old gap cancelled");
+              "expected one claim resync at B's first new packet, its hole declared at once and filled, every later new sequence applied once, and the old gap cancelled");
         foreach (model.gap_v[k])
         if (model.gap_v[k]) tb_fail($sformatf("gap slot %0d still open", k));
       end
@@ -1545,12 +1603,12 @@ module tb_feed_seq;
         $display("claims accepted %0d of %0d resyncs, declared %0d, resync at %0d %0d %0d %0d",
                  model.resyncs[AW_RSY_CLAIM], all_resyncs, stub.declared, stub.resync_seq[0],
                  stub.resync_seq[1], stub.resync_seq[2], stub.resync_seq[3]);
-        if (model.resyncs[AW_RSY_CLAIM] != 4 || all_resyncs != 4 || stub.declared != 0)
-          tb_fail("expected one claim resync per channel and no declaration");
+        if (model.resyncs[AW_RSY_CLAIM] != 4 || all_resyncs != 4 || stub.declared != 4)
+          tb_fail("expected one claim resync and one declaration per channel");
         for (int c = 0; c < 4; c++) begin
           longint unsigned claim;
           longint unsigned last;
-          claim = ((c < 2) ? 64'd100_000 : 64'd1) + ((c % 2) ? 3 : 1);
+          claim = (c < 2) ? 64'd100_000 : 64'd1;
           last = ((c < 2) ? 64'd100_000 : 64'd1) + CL_NEW;
           if (stub.resync_seq[c] != claim || stub.next_apply[c] != last)
             tb_fail($sformatf("channel %0d resynced at %0d and applied up to %0d, expected %0d and %0d",
@@ -1569,9 +1627,11 @@ module tb_feed_seq;
             all_resyncs != 0 || claim_open_seen != 2)
           tb_fail("expected one jump, one session change, two claims and no resync");
         for (int c = 0; c < 2; c++) begin
-          if (model.ch[c].cl[AW_LINE_B].v || model.ch[c].cl[2+AW_LINE_B].v ||
-              dut.u_arb.u_judge.u_claim.cv_q[1][c] || dut.u_arb.u_judge.u_claim.cv_q[3][c])
-            tb_fail($sformatf("channel %0d: feed B's claim was never cleared", c));
+          if ((model.ch[c].cl[AW_LINE_B].v && !model.ch[c].cl[AW_LINE_B].contra) ||
+              (model.ch[c].cl[2+AW_LINE_B].v && !model.ch[c].cl[2+AW_LINE_B].contra) ||
+              (dut.u_arb.u_judge.u_claim.cv_q[1][c] && !dut.u_arb.u_judge.u_claim.cx_q[1][c]) ||
+              (dut.u_arb.u_judge.u_claim.cv_q[3][c] && !dut.u_arb.u_judge.u_claim.cx_q[3][c]))
+            tb_fail($sformatf("channel %0d: feed B's claim was never contradicted", c));
           if (stub.next_apply[c] != 100 + LC_N)
             tb_fail($sformatf("channel %0d applied up to %0d, sent up to %0d", c,
                               stub.next_apply[c], 100 + LC_N));
@@ -1596,9 +1656,9 @@ module tb_feed_seq;
       "claim_level_forged": begin
         $display("claims accepted %0d at %0d, next to apply %0d", model.resyncs[AW_RSY_CLAIM],
                  stub.resync_seq[0], stub.next_apply[0]);
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 2 ||
-            stub.next_apply[0] != 2 + LF_NEW)
-          tb_fail("expected one claim resync at 2, with the forged packet at 1 never applied");
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || stub.resync_seq[0] != 1 ||
+            stub.next_apply[0] != 2 + LF_NEW || forged_applied != 0)
+          tb_fail("expected one claim resync at the forged 1, that packet never applied and every later packet applied");
       end
       "claim_level_loss": begin
         int all_resyncs;
@@ -1619,16 +1679,19 @@ module tb_feed_seq;
                  model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
                  rtx_frames, stub.next_apply[0]);
         if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
-            stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW)
-          tb_fail("expected one claim resync at 100, no declaration, no request and every new packet applied");
+            stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW ||
+            forged_applied != 0)
+          tb_fail("expected one claim resync at 100, no declaration, no request, the forged packet never applied and every new packet applied");
       end
       "claim_oldest": begin
-        $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B standing %0d",
+        $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B counting %0d",
                  claim_open_seen, last_claim_code[0], last_claim_time[0],
                  model.ch[0].cl[2+AW_LINE_A].t, model.ch[0].cl[2+AW_LINE_A].v,
-                 model.ch[0].cl[AW_LINE_B].v || model.ch[0].cl[2+AW_LINE_B].v);
-        if (!model.ch[0].cl[2+AW_LINE_A].v || model.ch[0].cl[AW_LINE_B].v ||
-            model.ch[0].cl[2+AW_LINE_B].v || claim_open_seen != 3 ||
+                 (model.ch[0].cl[AW_LINE_B].v && !model.ch[0].cl[AW_LINE_B].quiet) ||
+                 (model.ch[0].cl[2+AW_LINE_B].v && !model.ch[0].cl[2+AW_LINE_B].quiet));
+        if (!model.ch[0].cl[2+AW_LINE_A].v ||
+            (model.ch[0].cl[AW_LINE_B].v && !model.ch[0].cl[AW_LINE_B].quiet) ||
+            (model.ch[0].cl[2+AW_LINE_B].v && !model.ch[0].cl[2+AW_LINE_B].quiet) || claim_open_seen != 3 ||
             last_claim_code[0] != AW_HEV_CLAIM_OPEN ||
             last_claim_time[0] != model.ch[0].cl[2+AW_LINE_A].t)
           tb_fail("expected the last claim event to carry the time of A's standing claim");
@@ -1636,7 +1699,8 @@ module tb_feed_seq;
       "claim_run_low", "claim_run_start", "claim_forged_level", "claim_jump_keep", "claim_aged_next",
           "claim_rv4_reorder", "claim_rv4_forged_high", "claim_rv4_third_sess", "claim_rv4_late_old",
           "claim_rv4_first_copy", "claim_rv4_aged_pair", "claim_rv4_lead_lost", "claim_rv4_run_cap",
-          "claim_rv4_silent", "claim_rv4_due":
+          "claim_rv4_silent", "claim_rv4_due", "claim_rv5_move_run", "claim_rv5_move_copy",
+          "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;
@@ -2465,10 +2529,11 @@ module tb_feed_seq;
   // a session change under skew (VF-2): A moves to the new session 300 packets
   // ahead of B. A loses the last old-session packets and the first new one, so
   // B delivers old packets at E while A's claim ages, and B's first new packet
-  // is below A's claim. B is level then, so that packet alone cannot move the
-  // resync point below A's claim, and B's copy of the claim confirms it there.
-  // Both lines lose three old packets early, and their gap is still open at the
-  // change.
+  // is below A's claim. That packet alone cannot move the resync point below
+  // A's claim, but it makes B's own claim, whose run reaches A's claim when B's
+  // copy of it confirms, so the channel resyncs at B's first new packet and its
+  // hole is declared at once. Both lines lose three old packets early, and
+  // their gap is still open at the change.
   localparam int SKEW_CHAN = 20;
   localparam int SKEW_LAG = 300;
   localparam int SKEW_OLD = 1500;
@@ -2491,6 +2556,8 @@ module tb_feed_seq;
     end
     // a late retransmission of the cancelled gap
     put(AW_LINE_R, SKEW_CHAN, 32'h2000, 64'd150, t + 8 * (SKEW_OLD + SKEW_NEW + SKEW_LAG) + 16);
+    // the retransmission of B's first new packet, which only B delivered
+    put(AW_LINE_R, SKEW_CHAN, 32'h2001, SKEW_NEW_FIRST, t + 8 * (SKEW_OLD + SKEW_LAG) + 2_000);
   endtask
 
   // both lines lose the same 500 packets of a channel at full line rate
@@ -3055,9 +3122,9 @@ module tb_feed_seq;
   // 100,000 (channels 0 and 1) or starts a new session at 1 (channels 2 and
   // 3). A loses the first one or the first three packets after the change, so
   // its claim lies above them. B, 20 packets behind and level, delivers them
-  // after A's claim, alone, so they must not move the resync point below the
-  // claim. B's copy of the claim confirms it there, and every later packet
-  // must be applied in order.
+  // after A's claim, and its own claim's run reaches A's claim, so B's copy of
+  // A's claim resyncs the channel at B's first packet. The packets only B
+  // delivered are requested, and every later packet must be applied in order.
   localparam int CL_LAG = 20;
   localparam int CL_OLD = 100;
   localparam int CL_NEW = 200;
@@ -3090,8 +3157,8 @@ module tb_feed_seq;
   // a forged claim on the lagging line (RV2-2): B lags A by 15 us, so every
   // genuine B packet lies below E. One forged B frame makes a jump claim on
   // channel 0 and a session claim on channel 1, and B's next genuine packet,
-  // above every earlier one of B, must clear it. The run lasts well past the
-  // line timeout.
+  // above every earlier one of B, must contradict it, so it never ages and no
+  // longer holds the channel gapped. The run lasts well past the line timeout.
   localparam int LC_LAG = 184;
   localparam int LC_N = 1000;
   localparam int LC_FORGE = 300;
@@ -3114,9 +3181,12 @@ module tb_feed_seq;
 
   // a forged packet below a session claim (RV2-10): the venue starts a new
   // session at 100, A leads B by 20 packets, and a forged packet of the new
-  // session with sequence 0 follows A's first few. B confirms A's claim with
-  // its first new packet, and the channel must resync at 100 with nothing to
-  // request, past the gap timer and its 1 us.
+  // session with sequence 0 follows A's first few. It lies more than one
+  // below A's claim, so it leaves the claim where it is. B confirms A's claim
+  // with its first new packet, and the channel must resync at 100 with
+  // nothing to request, past the gap timer and its 1 us. With FORGE_B the
+  // forged packet is on B, which it never confirms from below. The forged
+  // packet is never applied.
   localparam int CD_LAG = 20;
   localparam int CD_OLD = 100;
   localparam int CD_NEW = 1500;
@@ -3131,7 +3201,7 @@ module tb_feed_seq;
         put(AW_LINE_A, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
             (j < CD_OLD) ? 64'd4901 + j : 64'd100 + j - CD_OLD, t + 16 * k);
       if (k == CD_OLD + 5)
-        put(claim_down_b ? AW_LINE_B : AW_LINE_A, 0, 32'h4f01, 64'd0, t + 16 * k + 8);
+        put_forged(claim_down_b ? AW_LINE_B : AW_LINE_A, 0, 32'h4f01, 64'd0, t + 16 * k + 8);
       j = k - CD_LAG;
       if (j >= 0)
         put(AW_LINE_B, 0, (j < CD_OLD) ? 32'h4f00 : 32'h4f01,
@@ -3139,11 +3209,11 @@ module tb_feed_seq;
     end
   endtask
 
-  // the watchdog's claim time under per-line clearing (RV2-3): A loses p, and
-  // B, 26 packets behind, carries a forged jump 24 packets (about 1 us) before
-  // A moves to a new session, then pauses. B's copy of p clears B's claim
-  // while A's session claim stands, so the last claim event must report A's
-  // claim time.
+  // the watchdog's claim time under per-line contradiction (RV2-3): A loses
+  // p, and B, 26 packets behind, carries a forged jump 24 packets (about 1 us)
+  // before A moves to a new session, then pauses. B's copy of p quiets B's
+  // claim while A's session claim stands, so the last claim event must report
+  // A's claim time.
   localparam int CO_LAG = 26;
   localparam int CO_P = 150;
   localparam int CO_SWITCH = 200;
@@ -3466,8 +3536,9 @@ module tb_feed_seq;
 
   // a forged packet below a session claim on a line that is level (MF-5):
   // B moves to a new session at 2 while A, in step, has lost nothing. A
-  // forged packet of the new session at 1 on A must not confirm B's claim
-  // below it, so the channel resyncs at 2 and 1 is never applied.
+  // forged packet of the new session at 1 on A never confirms B's claim below
+  // it, but it makes A's claim, whose run reaches B's claim when A delivers
+  // 2. The channel resyncs at 1, which is requested and never applied.
   localparam int LF_NEW = 300;
   task automatic sc_claim_level_forged();
     longint unsigned t;
@@ -3479,7 +3550,7 @@ module tb_feed_seq;
     end
     new_at = t + 16 * 100;
     put(AW_LINE_B, 0, 32'h5601, 64'd2, new_at);
-    put(AW_LINE_A, 0, 32'h5601, 64'd1, new_at + 4);
+    put_forged(AW_LINE_A, 0, 32'h5601, 64'd1, new_at + 4);
     for (int k = 2; k < 2 + LF_NEW; k++) begin
       put(AW_LINE_A, 0, 32'h5601, k, new_at + 8 + 16 * (k - 2));
       if (k > 2) put(AW_LINE_B, 0, 32'h5601, k, new_at + 12 + 16 * (k - 2));
@@ -3770,7 +3841,10 @@ module tb_feed_seq;
       "claim_oldest": sc_claim_oldest();
       "claim_down": sc_claim_down();
       "claim_lag": sc_claim_lag();
-      "claim_lower": sc_claim_lower();
+      "claim_lower": begin
+        sc_claim_lower();
+        claim_settle();
+      end
       "forged_evidence": sc_forged_evidence();
       "below_e": sc_below_e();
       "claim_far": sc_claim_far();
@@ -3822,6 +3896,7 @@ module tb_feed_seq;
         bit found;
         claim_scenario(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
+        claim_settle();
       end
     endcase
 

@@ -34,10 +34,11 @@
     end
   endtask
 
-  // a lower packet inside a run (LOW_BREAKS): B loses the last old packets, so
-  // its claim at 2 is made off level, and A, level, lost 2 and claims at 3. A
-  // forged 1 on B after its 2 must not break B's run, so B's 3 confirms A's
-  // claim with that run and the channel resyncs at 2, which is recovered.
+  // a lower packet next to a run (LOW_BREAKS): B loses the last old packets,
+  // so its claim at 2 is made off level, and A, level, lost 2 and claims at
+  // 3. A forged 1 on B after its 2 moves B's claim down and grows its run, so
+  // B's 3 confirms A's claim with that run and the channel resyncs at the
+  // forged 1, whose gap is never filled. The forged packet is never applied.
   localparam int CRL_NEW = 300;
   localparam int CRL_REC_AT = 40_000;
   task automatic sc_claim_run_low();
@@ -80,9 +81,9 @@
   // lines lose 200, A delivers 201, 202 and claims the new session at 3. B,
   // still level while the hole waits, carries a forged 1 of the new session.
   // The hole is declared by the timer, B loses 201 and 202, and its genuine 2
-  // arrives off level but only grows the forged claim's run. A claim made
-  // level never lends its run, so B's 3 confirms A's claim at 3, and 2 is
-  // given up.
+  // grows the forged claim's run. The run reaches A's claim, so B's 3
+  // resyncs the channel at the forged 1, and 1 and 2 are requested and never
+  // filled. The forged packet is never applied.
   localparam int CFL_NEW = 300;
   localparam int CFL_WAIT = 10_000;
   task automatic sc_claim_forged_level();
@@ -458,6 +459,100 @@
     if (late != 0) tb_fail("a first request left after its gap was due");
   endfunction
 
+  // RV5-1: a forged lower packet next to the confirming line's run. A lost
+  // n100 and claims at 101 while level, B lost the last old packet and
+  // claims at 100. A forged 90 on B lies more than one below B's claim and
+  // leaves it, so B's 101 confirms through B's run and the channel resyncs
+  // at 100.
+  localparam int RV5_N = 300;
+  task automatic sc_rv5_move_run();
+    longint unsigned t;
+    rv_sess[0] = 32'h7101;
+    t = cycle;
+    rv_old(0, 32'h7100, t, 0, 199);
+    t = t + 16 * 100 + 200;
+    for (int k = 101; k <= 100 + RV5_N; k++) put(AW_LINE_A, 0, 32'h7101, k, t + 16 * (k - 101));
+    put(AW_LINE_B, 0, 32'h7101, 64'd100, t + 8);
+    put_forged(AW_LINE_B, 0, 32'h7101, 64'd90, t + 12);
+    for (int k = 101; k <= 100 + RV5_N; k++) put(AW_LINE_B, 0, 32'h7101, k, t + 24 + 16 * (k - 101));
+    rv_sort();
+  endtask
+
+  // RV5-2: A delivers n5 to n8, then n1 to n4 and n9 on, so its claim moves
+  // from 5 to 4 only. A forged 6 on B, ahead of B's own packets, confirms
+  // that claim inside A's run, so it must be dropped and 6 recovered from
+  // B's own copy.
+  task automatic sc_rv5_move_copy();
+    longint unsigned t;
+    rv_sess[0] = 32'h7201;
+    t = cycle;
+    rv_old(0, 32'h7200, t, 0, 0);
+    t = t + 16 * 100 + 200;
+    for (int k = 5; k <= 8; k++) put(AW_LINE_A, 0, 32'h7201, k, t + 16 * (k - 5));
+    for (int k = 1; k <= 4; k++) put(AW_LINE_A, 0, 32'h7201, k, t + 64 + 16 * (k - 1));
+    for (int k = 9; k <= RV5_N; k++) put(AW_LINE_A, 0, 32'h7201, k, t + 128 + 16 * (k - 9));
+    put_forged(AW_LINE_B, 0, 32'h7201, 64'd6, t + 120);
+    for (int k = 1; k <= RV5_N; k++) put(AW_LINE_B, 0, 32'h7201, k, t + 120 + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV5-3: A is down. A forged packet of session Z on B is contradicted by
+  // B's next old packet, and the venue changes to N 5 us later, well within
+  // the line timeout. B's n1 must replace the contradicted claim at once, so
+  // the claim is accepted at 1 by the successor count.
+  task automatic sc_rv5_quiet_block();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    rv_sess[0] = 32'h7301;
+    t = cycle;
+    for (int k = 0; k < 100; k++) put(AW_LINE_B, 0, 32'h7300, 64'd100 + k, t + 16 * k);
+    put_forged(AW_LINE_B, 0, 32'h73ff, 64'd7, t + 16 * 60 + 8);
+    t = t + 16 * 100 + 2_000;
+    for (int k = 1; k <= RV5_N; k++) put(AW_LINE_B, 0, 32'h7301, k, t + 16 * k);
+    rv_sort();
+  endtask
+
+  // RV5-4: a forged jump on B at 1,250 is contradicted by B's next packet,
+  // and the stream runs on past it to 2,250. A then carries only channel 12,
+  // and B jumps to 4,250. The claim at 1,250 must not count again, so the
+  // jump is accepted by ageing at 4,250 and E never moves down.
+  localparam int RV5_JUMP_OLD = 2_150;
+  localparam longint unsigned RV5_JUMP_AT = 64'd4_250;
+  localparam int RV5_JUMP_N = 800;
+  task automatic sc_rv5_stale_jump();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    rv_sess[0] = 32'h7400;
+    t = cycle;
+    for (int k = 0; k < RV5_JUMP_OLD; k++) begin
+      put(AW_LINE_A, 0, 32'h7400, 64'd100 + k, t + 16 * k);
+      put(AW_LINE_B, 0, 32'h7400, 64'd100 + k, t + 4 + 16 * k);
+    end
+    put_forged(AW_LINE_B, 0, 32'h7400, 64'd1_250, t + 4 + 16 * 50 + 8);
+    t = t + 16 * RV5_JUMP_OLD;
+    for (int k = 0; k < RV5_JUMP_N; k++) begin
+      put(AW_LINE_B, 0, 32'h7400, RV5_JUMP_AT + k, t + 4 + 16 * k);
+      if (k % 4 == 0) put(AW_LINE_A, 12, 32'h74c0, 64'd100 + k / 4, t + 16 * k);
+    end
+    rv_sort();
+  endtask
+
+  // RV5-5: a forged n3 on B while B is level, contradicted by B's next old
+  // packet. At the change A delivers n1, loses n2 and delivers n3 on, and B
+  // follows 40 ns behind. A's n3 must not confirm the forged claim, so the
+  // channel resyncs at 1 with n2 taken from B.
+  task automatic sc_rv5_predicted();
+    longint unsigned t;
+    rv_sess[0] = 32'h7501;
+    t = cycle;
+    rv_old(0, 32'h7500, t, 0, 0);
+    put_forged(AW_LINE_B, 0, 32'h7501, 64'd3, t + 4 + 16 * 50 + 8);
+    t = t + 16 * 100 + 200;
+    for (int k = 1; k <= RV5_N; k++) if (k != 2) put(AW_LINE_A, 0, 32'h7501, k, t + 16 * k);
+    for (int k = 1; k <= RV5_N; k++) put(AW_LINE_B, 0, 32'h7501, k, t + 40 + 16 * k);
+    rv_sort();
+  endtask
+
   // claim scenarios of this file, by test name
   task automatic claim_scenario(string name, output bit found);
     found = 1'b1;
@@ -477,8 +572,29 @@
       "claim_rv4_run_cap": sc_rv4_run_cap();
       "claim_rv4_silent": sc_rv4_silent();
       "claim_rv4_due": sc_rv4_due();
+      "claim_rv5_move_run": sc_rv5_move_run();
+      "claim_rv5_move_copy": sc_rv5_move_copy();
+      "claim_rv5_quiet_block": sc_rv5_quiet_block();
+      "claim_rv5_stale_jump": sc_rv5_stale_jump();
+      "claim_rv5_predicted": sc_rv5_predicted();
       default: found = 1'b0;
     endcase
+  endtask
+
+  // a resync below a claim leaves a hole that only ptp_time may declare, so
+  // the tests that count requested sequences run until every hole revealed
+  // by then is due
+  task automatic claim_settle();
+    longint unsigned settle_at;
+    if (!(test_name inside {"claim_rv4_reorder", "claim_rv4_forged_high", "claim_rv4_third_sess",
+                            "claim_rv4_late_old", "claim_rv4_first_copy", "claim_rv4_aged_pair",
+                            "claim_rv4_lead_lost", "claim_rv4_run_cap", "claim_forged_level",
+                            "claim_lower", "claim_rv5_move_run", "claim_rv5_move_copy",
+                            "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted"}))
+      return;
+    drain(200);
+    settle_at = ptp_time + cfg_gap_timer + 64'd2_000;
+    while (ptp_time <= settle_at) @(posedge clk);
   endtask
 
   function automatic int claim_all_resyncs();
@@ -501,8 +617,9 @@
       "claim_run_low": begin
         claim_report();
         if (model.resyncs[AW_RSY_CLAIM] != 1 || claim_all_resyncs() != 1 ||
-            stub.resync_seq[0] != 2 || model.fills != 1 || stub.next_apply[0] != 3 + CRL_NEW)
-          tb_fail("expected one claim resync at 2, with 2 recovered and every later packet applied");
+            stub.resync_seq[0] != 1 || stub.declared != 1 || model.fills != 0 ||
+            stub.next_apply[0] != 3 + CRL_NEW)
+          tb_fail("expected one claim resync at the forged 1, its gap declared and never filled");
       end
       "claim_run_start": begin
         claim_report();
@@ -514,8 +631,9 @@
       "claim_forged_level": begin
         claim_report();
         if (model.resyncs[AW_RSY_CLAIM] != 1 || claim_all_resyncs() != 1 ||
-            stub.resync_seq[0] != 3 || stub.declared != 1 || stub.next_apply[0] != 3 + CFL_NEW)
-          tb_fail("expected one claim resync at 3, with 2 given up and every later packet applied");
+            stub.resync_seq[0] != 1 || stub.declared != 2 || model.fills != 0 ||
+            stub.next_apply[0] != 3 + CFL_NEW)
+          tb_fail("expected one claim resync at the forged 1, its gap declared and never filled");
       end
       "claim_jump_keep": begin
         claim_report();
@@ -555,6 +673,27 @@
         rv_check_silent();
       end
       "claim_rv4_due": rv_check_due();
+      "claim_rv5_move_run": begin
+        claim_report();
+        rv_check_kept(0, 100, 100 + RV5_N);
+      end
+      "claim_rv5_move_copy": begin
+        // n1 to n3 lie more than one below A's claim and are given up, as the
+        // specification states
+        claim_report();
+        rv_check_kept(0, 4, RV5_N);
+      end
+      "claim_rv5_quiet_block", "claim_rv5_predicted": begin
+        claim_report();
+        rv_check_kept(0, 1, RV5_N);
+      end
+      "claim_rv5_stale_jump": begin
+        claim_report();
+        if (model.resyncs[AW_RSY_CLAIM] != 1 || claim_all_resyncs() != 1 ||
+            stub.resync_seq[0] != RV5_JUMP_AT)
+          tb_fail("expected one claim resync, at the jump");
+        rv_check_kept(0, RV5_JUMP_AT, RV5_JUMP_AT + RV5_JUMP_N - 1);
+      end
       default: ;
     endcase
   endfunction

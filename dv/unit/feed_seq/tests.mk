@@ -133,8 +133,8 @@ feed_seq_forged_evidence_below_ARGS := +TEST=forged_evidence +BELOW=1
 # the confirming packet lies below the claim
 $(eval $(call feed_seq_test,claim_lower,1 2))
 
-# a forged jump and a forged session claim on the lagging line, cleared by that
-# line's next genuine packet
+# a forged jump and a forged session claim on the lagging line, contradicted by
+# that line's next genuine packet
 $(eval $(call feed_seq_test,claim_lag,1 2))
 
 # a forged packet of the new session below the claiming line's session claim
@@ -228,3 +228,13 @@ $(eval $(call feed_seq_test,claim_rv4_lead_lost,1 2))
 $(eval $(call feed_seq_test,claim_rv4_run_cap,1 2))
 $(eval $(call feed_seq_test,claim_rv4_silent,1 2))
 $(eval $(call feed_seq_test,claim_rv4_due,1 2))
+
+# review cases of the changed claim rules: a forged lower packet next to a run,
+# a forged copy inside a moved claim's run, a contradicted claim of another
+# session, a contradicted jump claim that E has passed, and a contradicted
+# forged claim of the next session
+$(eval $(call feed_seq_test,claim_rv5_move_run,1 2))
+$(eval $(call feed_seq_test,claim_rv5_move_copy,1 2))
+$(eval $(call feed_seq_test,claim_rv5_quiet_block,1 2))
+$(eval $(call feed_seq_test,claim_rv5_stale_jump,1 2))
+$(eval $(call feed_seq_test,claim_rv5_predicted,1 2))
