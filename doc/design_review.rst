@@ -855,9 +855,15 @@ test listed as failing is in ``dv/known_issues.txt``.
        n1, and B delivers the new session a little later, B's copy of A's claim confirms it and every sequence
        below the claim is given up, although both lines delivered it.
      - high
-     - None. Moving a claim down to a lower packet lets a forged lower packet set the resync point at a sequence
-       that no line delivers (CR-3). Stated in the specification as a case that gives up packets.
-     - ``feed_seq_claim_rv4_reorder``, ``feed_seq_claim_rv4_forged_high`` (both fail).
+     - A packet of a claim's kind and session on its own line that lies exactly one below the claim moves the
+       claim down to it and grows its run, and the claim keeps its first ingress time for ageing and the
+       watchdog. This replaces CR-4's rule that every claim keeps its first packet, for that packet only. Any
+       other lower packet leaves the claim (RV5-1, RV5-2). With the forged n300, A's own n299 moves the claim
+       to 299 and B's run from n1 reaches it (RV4-6), so nothing is given up. A line that delivers the new stream
+       out of order by more than one still gives up the packets it delivered more than one below its claim,
+       as the specification states.
+     - ``feed_seq_claim_rv4_reorder``, ``feed_seq_claim_rv4_forged_high`` (both fail before the fix);
+       ``model/feed_msgs.m`` (``MOVE_DOWN``).
    * - RV4-2
      - A packet of another session replaced a line's session claim, so a forged packet of a third session
        between A's n1 and n2 moved A's claim to n2, and B's n2 confirmed it with n1 given up.
@@ -869,9 +875,16 @@ test listed as failing is in ``dv/known_issues.txt``.
      - A reordered o5 that A delivers after its n1 lies above A's highest sequence and clears A's claim, so B's
        higher claim is confirmed and n1 is given up.
      - high
-     - None. The same packet clears a forged claim on a lagging line (``feed_seq_claim_lag``), and the two cases
-       look alike to the arbiter. Stated in the specification.
-     - ``feed_seq_claim_rv4_late_old`` (fails).
+     - A contradicting packet no longer clears its line's claims. A contradicted claim is quiet for the
+       watchdog, is never confirmed by the other line and never accepted by ageing or by the successor count,
+       but it still lends its run under the third case, which keeps n1 here. Its line's next packet of its
+       kind renews it when that packet extends its run or lies one below it, with that packet's ingress time,
+       and replaces it at once otherwise (RV5-3 to RV5-5). A forged claim on a lagging line is contradicted by
+       that line's next genuine packet as before, so it neither holds the channel gapped nor ages, and the
+       line's next claim replaces it.
+     - ``feed_seq_claim_rv4_late_old`` (fails before the fix), ``feed_seq_claim_lag`` (checks the forged claims
+       contradicted in place of cleared), ``feed_seq_claim_oldest``; assertions ``a_clear_only_resync`` and
+       ``a_contra_no_own_accept``; ``model/feed_msgs.m`` (``CONTRA_KEEPS``).
    * - RV4-4
      - A forged copy on the lagging line confirms a claim and is applied while the leading line's genuine first
        copy was dropped as a claim packet.
@@ -892,9 +905,16 @@ test listed as failing is in ``dv/known_issues.txt``.
      - The leading line loses n1 and the level lagging line delivers it afterwards, so n1 is given up. The
        never-answered gap of CR-3 drops the packets queued behind it at the retry resync.
      - high
-     - None. A level claim lends no run because of ``feed_seq_claim_forged_level``. Both cases are stated in the
-       specification.
-     - ``feed_seq_claim_rv4_lead_lost`` (fails), ``feed_seq_claim_run_start``.
+     - The third case of confirmation no longer needs the confirming line's lower claim to have been made off
+       level, so the level lagging line's claim at n1 lends its run and the channel resyncs at n1, which is
+       requested. The hole from that resync point up to the confirming packet is declared at once. Only the
+       lagging line revealed it and the leading line's packets all lie above the highest sequence seen, so it
+       would otherwise wait for its timer, and at full rate with a skew of 300 packets the leading line then
+       ran 1,024 packets ahead of ``E`` and a jump confirmed there gave up every packet below it
+       (``feed_seq_session_skew``, found while fixing). The never-answered gap of CR-3 is unchanged.
+     - ``feed_seq_claim_rv4_lead_lost`` (fails before the fix), ``feed_seq_claim_lower`` and
+       ``feed_seq_session_skew`` (now check the resync at the lagging line's first packet and its declaration),
+       ``feed_seq_claim_run_start``; ``model/feed_msgs.m`` (``LEVEL_RUN``, ``LOW_DECLARE``).
    * - RV4-7
      - The run cap of 2,047 was tighter than the 4,096-packet gap needs. A run of 2,100 from B's off-level
        claim did not reach A's claim at 2,101, and B's n2101 confirmed there with 2,100 packets given up.
@@ -918,6 +938,19 @@ test listed as failing is in ``dv/known_issues.txt``.
      - The specification names these delays. It gives no figure for them yet.
      - ``feed_seq_claim_rv4_due`` (fails: the last of eight first requests ends about 1.9 µs after its due
        time).
+   * - RV4-10
+     - Found while fixing RV4-1 and RV4-6: a forged packet of the new stream that makes a level claim, or lies
+       exactly one below its line's claim or its first genuine packet, now sets the resync point at its own
+       sequence when the other line confirms from above or through the run. Before, a claim made level lent no
+       run and a lower packet moved no claim, so the channel resynced at a genuine sequence.
+     - medium
+     - None. The forged packet is never applied, and its cost is that of CR-3: its sequence is requested and
+       never answered, and the channel resyncs when the gap's retries run out. The alternative gave up genuine
+       packets that a line had delivered intact, which the requirements' invariant does not allow. A forged
+       packet more than one below a claim moves nothing (``feed_seq_claim_down``).
+     - ``feed_seq_claim_forged_level``, ``feed_seq_claim_level_forged`` and ``feed_seq_claim_run_low`` (their
+       checks follow the new rule: the resync at the forged sequence, its gap declared and never filled, the
+       forged packet never applied).
 
 The reviewer also listed ambiguities, now settled in the specification. Forward jumps and packets of another
 session never make a line level. When the third case of confirmation holds, the channel resyncs at the
@@ -925,6 +958,80 @@ confirming line's own lower claim even if another case also holds. The confirmin
 line's claim nor as part of that claim's run. Any packet of the claim's kind and session that is not the next
 successor restarts the successor count, replays included. A session change during an old-session gap still
 drops the old packets queued behind it, which needs a decision by the customer.
+
+Review of the changed claim rules
+---------------------------------
+
+The rules that fixed RV4-1, RV4-3 and RV4-6 were reviewed from the specification alone, in the form in which they
+first moved a claim down by any amount under 1,024 and kept a contradicted claim for every use. In the cases
+below, O is the old session, N the new one and nK sequence K of N.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV5-1
+     - A forged lower packet moved the confirming line's claim down by more than one and restarted its run, so
+       the run no longer reached the other line's claim and the packet only that line delivered was given up.
+       B's n100 was lost this way when a forged (N, 90) followed it.
+     - high
+     - A claim moves down only to a packet exactly one below it, and its run then grows by one. No move
+       restarts a run.
+     - ``feed_seq_claim_rv5_move_run``
+   * - RV5-2
+     - A's claim at n5 moved down to n1 and its run restarted, so a forged n6 on B confirmed it from outside
+       the run and was applied in place of A's dropped copy.
+     - high
+     - As RV5-1: A's n1 to n3 leave the claim, n4 moves it to 4 with the run up to n8, and the forged n6 lies
+       inside that run, so it is dropped and recovered. A's n1 to n3 are given up, as the specification states
+       for packets more than one below their line's claim.
+     - ``feed_seq_claim_rv5_move_copy``
+   * - RV5-3
+     - A contradicted forged session claim kept its line's slot, and the line's genuine packets of the next
+       session were dropped for up to the line timeout, while nothing counted as a gap.
+     - high
+     - A contradicted claim is replaced at once by its line's next packet of its kind that neither extends its
+       run nor lies one below it, whatever its session or age.
+     - ``feed_seq_claim_rv5_quiet_block``
+   * - RV5-4
+     - A contradicted jump claim that ``E`` had passed counted again at its old sequence when its line jumped,
+       and its acceptance moved ``E`` down, so recovered packets were applied a second time.
+     - high
+     - A jump claim below ``E + 1024`` is cleared when a feed packet of its channel is judged, before the
+       packet is tested against the claims. The claim less ``E`` is subtracted in halves at s1, beside the
+       line's last sequence less ``E``, and compared at s2. The contradicted claim is also replaced by the jump
+       (RV5-3).
+     - ``feed_seq_claim_rv5_stale_jump``; assertion ``a_jump_clear``
+   * - RV5-5
+     - A contradicted forged claim of the next session was confirmed by the other line's genuine packet once
+       the session changed, and the packets below it were given up.
+     - high
+     - A contradicted claim is never confirmed. It still lends its run under the third case.
+     - ``feed_seq_claim_rv5_predicted``; assertion ``a_contra_no_confirm``
+   * - RV5-6
+     - The Staleness watchdog section said a claim counts until it is accepted or cleared.
+     - low
+     - It now says a claim counts until it is accepted, cleared, contradicted or quieted by its line's
+       silence.
+     - None (wording)
+   * - RV5-7
+     - One packet could both move a claim, keeping its time, and make a contradicted claim count again, taking
+       the packet's time.
+     - low
+     - A claim that counts keeps its time when it moves, and only a contradicted claim that is renewed takes
+       the renewing packet's time.
+     - None (wording)
+   * - RV5-8
+     - The list of cases that give up packets said a forged packet that moved a claim down let the other line
+       confirm it from above, which a claim made off level does not allow.
+     - low
+     - The list now names the case of a claim made level only.
+     - None (wording)
 
 Timing review
 -------------
