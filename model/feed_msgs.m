@@ -59,6 +59,21 @@ const
   -- true: the packet that accepts a claim of its own line is dropped, and the line's next packet reveals it
   -- with the claim's sequences
   AGED_DROP: true;
+  -- true: the confirming line's own lower claim lends its run whether or not it was made level (with
+  -- CONFIRM_ABOVE)
+  LEVEL_RUN: true;
+  -- true: a packet of a claim's kind and session on its own line, exactly one below the claim, moves the claim
+  -- down to it and grows the run (with CONFIRM_ABOVE)
+  MOVE_DOWN: true;
+  -- true: a contradicting packet keeps its line's claims; they still lend their run, but are never confirmed
+  -- or accepted by their own line, and the line's next packet of their kind renews one (its line timeout
+  -- restarts) when it extends the run or lies one below, and replaces it otherwise; false: it clears them
+  CONTRA_KEEPS: true;
+  -- true: a jump claim below E + W is cleared when a feed packet is judged
+  STALE_JUMP: true;
+  -- true: when the resync point is the confirming line's own lower claim, the hole up to the confirming packet
+  -- is declared at once, as beyond the window
+  LOW_DECLARE: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
@@ -150,6 +165,7 @@ type
   claim_t: record
     valid: boolean;
     aged: boolean;
+    contra: boolean;
     seq: seq_t;
     sess: sess_t;
     level: boolean;
@@ -466,6 +482,7 @@ begin
   for k: kind_t do
     claim[l][k].valid := false;
     claim[l][k].aged := false;
+    claim[l][k].contra := false;
     undefine claim[l][k].seq;
     undefine claim[l][k].sess;
     undefine claim[l][k].level;
@@ -480,6 +497,7 @@ begin
   for o: line_t do
     claim[o][0].valid := false;
     claim[o][0].aged := false;
+    claim[o][0].contra := false;
     undefine claim[o][0].seq;
     undefine claim[o][0].sess;
     undefine claim[o][0].level;
@@ -790,7 +808,7 @@ begin
 end;
 
 -- accept a claim: the channel restarts at ne
-procedure Accept(l: line_t; ps: sess_t; s: seq_t; i: idx_t; ne: seq_t; drop: boolean);
+procedure Accept(l: line_t; ps: sess_t; s: seq_t; i: idx_t; ne: seq_t; drop: boolean; low: boolean);
 begin
   if ps != sess & low1 != NONE & i < LEN then
     if SeqOf(low1) < ne then error "new-session packet skipped by the session resync"; endif;
@@ -808,7 +826,7 @@ begin
   if drop then
     -- the model's own-line acceptances all fall inside the window
     if s >= E + W then error "own-line acceptance beyond the window is not modeled"; endif;
-  elsif s < E + W then
+  elsif s < E + W & !(LOW_DECLARE & low) then
     InWindow(l, s, i);
   elsif WIDE_ACCEPT then
     -- the hole before the accepting packet is declared at once
@@ -840,39 +858,49 @@ begin
   if CONFIRM_ABOVE then
     -- confirmation by the other line, only at or above its claim
     if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps
+       & !(CONTRA_KEEPS & claim[o][k].contra)
        & (ps != sess | claim[o][k].seq >= E + W) & s >= claim[o][k].seq & s - claim[o][k].seq < W then
       own := claim[l][k].valid & claim[l][k].sess = ps;
-      runlow := own & !claim[l][k].level & claim[l][k].seq < claim[o][k].seq & claim[l][k].run >= claim[o][k].seq;
+      runlow := own & (LEVEL_RUN | !claim[l][k].level) & claim[l][k].seq < claim[o][k].seq
+                & claim[l][k].run >= claim[o][k].seq;
       if s = claim[o][k].seq | runlow | (claim[o][k].level & !(own & claim[l][k].seq > claim[o][k].seq)) then
         if runlow then ne := claim[l][k].seq; else ne := claim[o][k].seq; endif;
-        Accept(l, ps, s, i, ne, false);
+        Accept(l, ps, s, i, ne, false, runlow);
         return;
       endif;
     endif;
 
     -- a later packet of the claim's kind and session on its own line: acceptance by the line alone, then the
     -- successor and the run
-    if claim[l][k].valid & claim[l][k].sess = ps then
-      if s > claim[l][k].seq then
+    if claim[l][k].valid & claim[l][k].sess = ps
+       & !(claim[l][k].contra & s != claim[l][k].run & s + 1 != claim[l][k].seq) then
+      if s > claim[l][k].seq & !claim[l][k].contra then
         if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
           if i >= LEN & !AGED_NEXT & !AGED_DROP then forged_ok := true; endif;
-          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP);
+          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP, false);
           return;
         endif;
         if l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1 then
-          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP);
+          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP, false);
           return;
         endif;
         if claim[l][k].aged & !AGED_NEXT then
           error "uncontradicted claim renewed after the line timeout";
         endif;
       endif;
-      if s = claim[l][k].run & s < 15 then
+      if MOVE_DOWN & s + 1 = claim[l][k].seq then
+        claim[l][k].seq := s;
+      elsif s = claim[l][k].run & s < 15 then
         claim[l][k].run := s + 1;
       elsif LOW_BREAKS & s < claim[l][k].run then
         claim[l][k].run := claim[l][k].seq;
       endif;
       if s < 15 then claim[l][k].next := s + 1; endif;
+      -- the line renews a contradicted claim, whose line timeout starts again
+      if claim[l][k].contra then
+        claim[l][k].contra := false;
+        claim[l][k].aged := false;
+      endif;
       return;
     endif;
   else
@@ -887,7 +915,7 @@ begin
            claim[l][k].seq < ne then
           ne := claim[l][k].seq;
         endif;
-        Accept(l, ps, s, i, ne, false);
+        Accept(l, ps, s, i, ne, false, false);
         return;
       endif;
     endif;
@@ -896,11 +924,11 @@ begin
     if claim[l][k].valid & claim[l][k].sess = ps & s > claim[l][k].seq then
       if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
         if i >= LEN & !AGED_NEXT then forged_ok := true; endif;
-        Accept(l, ps, s, i, claim[l][k].seq, false);
+        Accept(l, ps, s, i, claim[l][k].seq, false, false);
         return;
       endif;
       if l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1 then
-        Accept(l, ps, s, i, claim[l][k].seq, false);
+        Accept(l, ps, s, i, claim[l][k].seq, false, false);
         return;
       endif;
       if claim[l][k].aged & !AGED_NEXT then
@@ -923,6 +951,7 @@ begin
 
   claim[l][k].valid := true;
   claim[l][k].aged := false;
+  claim[l][k].contra := false;
   claim[l][k].seq := s;
   claim[l][k].sess := ps;
   claim[l][k].level := !(LEVEL_CONFIRM | CONFIRM_ABOVE) | Level(l);
@@ -980,11 +1009,28 @@ begin
   -- the other line's standing claim, and one of a line whose claim of the new session was made by a forged
   -- packet)
   if i >= 4 & i < LEN & sess = 0
-     & !(CONFIRM_ABOVE & Level(l) & claim[1 - l][KindOf(1)].valid & claim[1 - l][KindOf(1)].sess = 1
+     & !(CONFIRM_ABOVE & !LEVEL_RUN & Level(l) & claim[1 - l][KindOf(1)].valid & claim[1 - l][KindOf(1)].sess = 1
          & s < claim[1 - l][KindOf(1)].seq)
      & !(CONFIRM_ABOVE & claim[l][KindOf(1)].valid & claim[l][KindOf(1)].sess = 1
          & IdxOf(1, claim[l][KindOf(1)].seq) >= LEN) then
     if low1 = NONE then low1 := i; elsif SeqOf(i) < SeqOf(low1) then low1 := i; endif;
+  endif;
+
+  -- a jump claim that E + W has passed
+  if STALE_JUMP & CONFIRM_ABOVE then
+    for o: line_t do
+      if claim[o][0].valid & claim[o][0].sess = sess & claim[o][0].seq < E + W then
+        claim[o][0].valid := false;
+        claim[o][0].aged := false;
+        claim[o][0].contra := false;
+        undefine claim[o][0].seq;
+        undefine claim[o][0].sess;
+        undefine claim[o][0].level;
+        undefine claim[o][0].next;
+        undefine claim[o][0].chain;
+        undefine claim[o][0].run;
+      endif;
+    endfor;
   endif;
 
   -- contradiction of claims
@@ -993,7 +1039,13 @@ begin
       if FIX_CLAIM then ClearClaim(0); ClearClaim(1); else ClearClaim(l); endif;
     endif;
   elsif ps = sess & s < E + W & (!last[l].valid | s > last[l].seq) then
-    ClearClaim(l);
+    if CONTRA_KEEPS & CONFIRM_ABOVE then
+      for k: kind_t do
+        if claim[l][k].valid then claim[l][k].contra := true; endif;
+      endfor;
+    else
+      ClearClaim(l);
+    endif;
     if LATE_COPY | LEVEL_CONFIRM then
       last[l].valid := true;
       last[l].seq := s;
@@ -1281,6 +1333,7 @@ begin
     for k: kind_t do
       claim[l][k].valid := false;
       claim[l][k].aged := false;
+      claim[l][k].contra := false;
     endfor;
   endfor;
   for r: ah_t do
