@@ -415,7 +415,8 @@ packet's sequence and ingress time. A later packet of the same kind and session 
 below the claim moves the claim down to that packet's sequence. A claim that counts for the watchdog keeps its
 ingress time when it moves, so its ageing and the gap it holds open are never measured from later than its first
 packet, and a contradicted claim that moves counts again from that packet (see below). Any other packet of the same
-kind and session on that line, above the claim or further below it, leaves the claim where it is. A packet of
+kind and session on that line, above the claim or further below it, leaves a claim that is not contradicted where
+it is. A packet of
 another session replaces it only when the claim is contradicted or was made more than the line timeout before that
 packet. Otherwise the packet is dropped and counted and leaves the claim as it is, so a second session change on a
 line within the line timeout of its first waits until that claim is accepted, cleared, contradicted or old enough.
