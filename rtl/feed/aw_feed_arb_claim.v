@@ -393,8 +393,8 @@ module aw_feed_arb_claim (
 
   // updates. A claim keeps its first packet's time, and a later packet of its
   // kind and session counts successors, grows the run, and moves the claim
-  // down when it lies less than a window below. Each kind has its own claim,
-  // so a jump of the old session never replaces a session claim.
+  // down when it lies exactly one below. Each kind has its own claim, so a
+  // jump of the old session never replaces a session claim.
   wire claim_upd;
   wire own_again;
   wire move_down;
@@ -571,7 +571,7 @@ module aw_feed_arb_claim (
           // the run grows down only by the sequence just below the claim
           if (move_down) begin
             cseq_q[own][chan_s2] <= seq_s2;
-            crun_q[own][chan_s2] <= one_below[own] ? run_up : RUN_ONE;
+            crun_q[own][chan_s2] <= run_up;
           end else if (extend[own]) begin
             crun_q[own][chan_s2] <= run_up;
           end
