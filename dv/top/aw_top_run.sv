@@ -93,6 +93,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_review x = new(env);
       t = x;
     end
+    "claim_lead_lost": begin
+      aw_test_claim_lead_lost x = new(env);
+      t = x;
+    end
+    "claim_reorder": begin
+      aw_test_claim_reorder x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;

@@ -230,3 +230,197 @@ class aw_test_claim_review extends aw_test;
     else $display("TEST FAILED: %0d feed errors", feed.errors);
   endtask
 endclass
+
+// Channel 12 carries session 7 from sequence 20 to 30 on both lines, so both are level with E, and then
+// changes to session 8 numbered from 1. Each packet carries one quote for an instrument of its own, so
+// that the table shows which packets were applied. The subclass lays out the new stream.
+class aw_test_claim_new_session extends aw_test;
+  string name = "top_claim_new_session";
+  localparam int CHAN = 12;
+  localparam bit [31:0] OLD_SESSION = 7;
+  localparam bit [31:0] NEW_SESSION = 8;
+  localparam longint unsigned OLD_FIRST = 20;
+  localparam longint unsigned OLD_LAST = 30;
+  localparam longint unsigned NEW_LAST = 10;
+  localparam int FRAME_PERIOD = 8;
+
+  aw_feed_pkg::aw_feed_env feed;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  static function int us(real t);
+    return aw_feed_pkg::aw_feed_plan::us(t);
+  endfunction
+
+  // instrument 12 + 32 s is configured on channel 12
+  static function bit [15:0] inst_of(longint unsigned seq);
+    return 16'(CHAN + aw_feed_pkg::AW_FEED_CHANNELS * seq);
+  endfunction
+
+  static function bit [31:0] bid_of(bit [31:0] session, longint unsigned seq);
+    return 32'(1000 * session + 10 * seq);
+  endfunction
+
+  static function void quote(bit [31:0] session, longint unsigned seq, ref bit [7:0] m[$]);
+    bit [7:0] b[32];
+    bit [31:0] bid = bid_of(session, seq);
+    foreach (b[i]) b[i] = 0;
+    b[0] = 1;
+    b[1] = 32;
+    {b[3], b[2]} = inst_of(seq);
+    {b[11], b[10], b[9], b[8]} = bid;
+    {b[15], b[14], b[13], b[12]} = 32'd100;
+    {b[19], b[18], b[17], b[16]} = bid + 5;
+    {b[23], b[22], b[21], b[20]} = 32'd200;
+    foreach (b[i]) m.push_back(b[i]);
+  endfunction
+
+  // one packet on one line at cycle t of the phase, kept for retransmission
+  function void send(int line, bit [31:0] session, longint unsigned seq, longint t);
+    bit [7:0] m[$];
+    aw_feed_pkg::aw_feed_frame f;
+    quote(session, seq, m);
+    f = aw_feed_pkg::aw_feed_build::make(line, CHAN, session, seq, m);
+    feed.rtx_agent.remember(CHAN, session, seq, f);
+    feed.place(line, f, feed.phase_start + t);
+  endfunction
+
+  // the old stream, feed B a quarter of a microsecond behind feed A
+  function void old_stream();
+    for (longint unsigned s = OLD_FIRST; s <= OLD_LAST; s++) begin
+      longint t = us(2 + 0.5 * (s - OLD_FIRST));
+      send(0, OLD_SESSION, s, t);
+      send(1, OLD_SESSION, s, t + us(0.25));
+    end
+  endfunction
+
+  // the new stream from cycle t0, once both lines have delivered the old one
+  virtual function void new_stream(longint t0);
+  endfunction
+
+  function void need(bit ok, string what);
+    aw_feed_pkg::aw_feed_rec_tests::need(feed, ok, what);
+  endfunction
+
+  // Every sequence of the old stream and then every sequence of the new one is committed once and in order,
+  // and the new ones in the channel's last epoch.
+  function void check_applied();
+    longint unsigned want[$];
+    longint unsigned seen[$] = feed.committed_seq[CHAN];
+    int n = seen.size();
+    string got = "";
+    for (longint unsigned s = OLD_FIRST; s <= OLD_LAST; s++) want.push_back(s);
+    for (longint unsigned s = 1; s <= NEW_LAST; s++) want.push_back(s);
+    foreach (seen[i]) got = {got, $sformatf(" %0d/%0d", seen[i], feed.committed_epoch[CHAN][i])};
+    $display("MEASURE %s_committed_packets %0d", name, n);
+    $display("%s: channel %0d committed sequence/epoch:%s", name, CHAN, got);
+    if (seen != want) begin
+      feed.fail($sformatf("channel %0d: committed sequences%s, expected %0d to %0d then 1 to %0d, each once", CHAN,
+                          got, OLD_FIRST, OLD_LAST, NEW_LAST));
+      return;
+    end
+    for (int i = n - int'(NEW_LAST); i < n; i++)
+      if (feed.committed_epoch[CHAN][i] != feed.committed_epoch[CHAN][n-1] ||
+          feed.committed_epoch[CHAN][i] == feed.committed_epoch[CHAN][0])
+        feed.fail($sformatf("channel %0d: new sequence %0d committed in epoch %0d, old stream in %0d, last record in %0d",
+                            CHAN, seen[i], feed.committed_epoch[CHAN][i], feed.committed_epoch[CHAN][0],
+                            feed.committed_epoch[CHAN][n-1]));
+  endfunction
+
+  // every instrument of the new stream holds its new-session quote, written in the channel's current epoch
+  task check_quotes();
+    bit [3:0] epoch = feed.seq.ch[CHAN].epoch;
+    int wrong = 0;
+    if (feed.committed_epoch[CHAN].size() != 0) epoch = feed.committed_epoch[CHAN][$];
+    for (longint unsigned s = 1; s <= NEW_LAST; s++) begin
+      bit [31:0] word[3];
+      bit [31:0] bid = bid_of(NEW_SESSION, s);
+      feed_apb_write(aw_feed_pkg::AW_FEED_INST_ADDR, 32'(inst_of(s)));
+      feed_apb_write(aw_feed_pkg::AW_FEED_INST_CMD, 1);
+      for (int k = 0; k < 3; k++) aw_feed_pkg::aw_feed_tests::apb.read(aw_feed_pkg::AW_FEED_INST_DATA0 + 16'(4 * k), word[k]);
+      if (word[0][0] !== 1'b1 || word[0][2] !== 1'b1 || word[0][3] !== 1'b0 || word[0][7:4] !== epoch ||
+          word[1] !== bid || word[2] !== bid + 5) begin
+        wrong++;
+        feed.fail($sformatf("instrument %0d (sequence %0d): valid %b stale %b epoch %0d bid %0d ask %0d, expected the session %0d quote: valid 1 stale 0 epoch %0d bid %0d ask %0d",
+                            inst_of(s), s, word[0][2], word[0][3], word[0][7:4], word[1], word[2], NEW_SESSION, epoch,
+                            bid, bid + 5));
+      end
+    end
+    $display("MEASURE %s_new_quotes_wrong %0d", name, wrong);
+  endtask
+
+  task feed_apb_write(bit [15:0] addr, bit [31:0] data);
+    aw_feed_pkg::aw_feed_tests::apb.write(addr, data);
+  endtask
+
+  virtual function void reached();
+    aw_feed_pkg::aw_feed_seq_model m = feed.seq;
+    need(m.ch[CHAN].synced && m.ch[CHAN].session == NEW_SESSION, "the channel changed to the new session");
+    foreach (m.claim_points[CHAN][i])
+      $display("MEASURE %s_claim_point_%0d 0x%0h line %0d", name, i, m.claim_points[CHAN][i], m.claim_lines[CHAN][i]);
+  endfunction
+
+  virtual task run();
+    feed = env.feed_env;
+    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
+    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
+    feed.rtx_agent.regs.randomize_fields();
+    feed.n_configured = 1024;
+    feed.rtx_agent.respond = 1;
+    feed.rtx_agent.ready_percent = 60;
+    feed.rtx_agent.rtt_cycles = us(20);
+    feed.start();
+    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    feed.phase_start = feed.cycle + 16;
+    old_stream();
+    new_stream(us(10));
+    aw_feed_pkg::aw_feed_rec_tests::finish(feed);
+    reached();
+    check_applied();
+    check_quotes();
+
+    feed.final_check();
+    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
+    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
+    feed.measure(name);
+    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
+    if (feed.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d feed errors", feed.errors);
+  endtask
+endclass
+
+// Feed A leads into the new session and lost sequences 1 and 2: it delivers 3 to 6 one frame every 8
+// cycles. Feed B then delivers 1 to 10, while feed A goes on with 7 to 10 at the same pace, 4 cycles
+// ahead of feed B's frames.
+class aw_test_claim_lead_lost extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_lead_lost";
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint t1 = t0 + us(1);
+    for (longint unsigned s = 3; s <= 6; s++) send(0, NEW_SESSION, s, t0 + FRAME_PERIOD * (s - 3));
+    for (longint unsigned s = 1; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 1));
+    for (longint unsigned s = 7; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 7));
+  endfunction
+endclass
+
+// Feed A delivers the new session as 2, 1, 3 to 10, one frame every 8 cycles, and feed B then delivers
+// 1 to 10 in order. Neither line loses a packet.
+class aw_test_claim_reorder extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_reorder";
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint unsigned order[$] = '{2, 1};
+    longint t1 = t0 + us(1);
+    for (longint unsigned s = 3; s <= NEW_LAST; s++) order.push_back(s);
+    foreach (order[i]) send(0, NEW_SESSION, order[i], t0 + FRAME_PERIOD * i);
+    for (longint unsigned s = 1; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 1));
+  endfunction
+endclass

@@ -446,3 +446,18 @@ top_slot_free_TOP := tb_top
 top_slot_free_DUT := aw_ptr_top
 top_slot_free_SEEDS := 1 2
 top_slot_free_ARGS := +test=slot_free +max_cycles=400000 $(TOP_ARGS)
+
+# a session change that the leading line starts above lost packets, and one that a line delivers out of order
+TESTS += top_claim_lead_lost top_claim_reorder
+
+top_claim_lead_lost_F := dv/top/top.f
+top_claim_lead_lost_TOP := tb_top
+top_claim_lead_lost_DUT := aw_ptr_top
+top_claim_lead_lost_SEEDS := 1 2
+top_claim_lead_lost_ARGS := +test=claim_lead_lost +max_cycles=400000 $(TOP_ARGS)
+
+top_claim_reorder_F := dv/top/top.f
+top_claim_reorder_TOP := tb_top
+top_claim_reorder_DUT := aw_ptr_top
+top_claim_reorder_SEEDS := 1 2
+top_claim_reorder_ARGS := +test=claim_reorder +max_cycles=400000 $(TOP_ARGS)
