@@ -353,6 +353,8 @@ class aw_feed_claim;
   bit level;
   // the line has delivered every sequence from the claim up to run
   longint unsigned run;
+  // contradicted by the line's own packet: still standing, but quiet and never accepted alone
+  bit contradicted;
 endclass
 
 // missing sequences lo to hi above E
@@ -1223,15 +1225,15 @@ class aw_feed_seq_model;
   endfunction
 
   // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
-  // above the claim and within 1,024 of it. The confirming line's own lower claim, made while that
-  // line was not level and run up to one below c, sets the point below c; that case is tested first,
-  // so it wins over the other two. The claims are taken as they stood before p.
+  // above the claim and within 1,024 of it. The confirming line's own lower claim, run up to one below
+  // c, sets the point below c; that case is tested first, so it wins over the other two. The claims
+  // are taken as they stood before p, and a contradicted claim counts like any other.
   function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
     bit own_same;
     if (c == null || c.session_change != session_change || c.session != p.session) return -1;
     if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
     own_same = own != null && own.session_change == session_change && own.session == p.session;
-    if (own_same && own.seq < c.seq && !own.level && run_end(own) + 1 >= c.seq) return longint'(own.seq);
+    if (own_same && own.seq < c.seq && run_end(own) + 1 >= c.seq) return longint'(own.seq);
     if (p.seq == c.seq) return longint'(c.seq);
     if (c.level && !(own_same && own.seq > c.seq)) return longint'(c.seq);
     return -1;
@@ -1244,15 +1246,17 @@ class aw_feed_seq_model;
   localparam int AW_CLAIM_DROPPED = 1;
   localparam int AW_CLAIM_ACCEPTED = 2;
 
-  // A packet that does not confirm the other line's claim makes or extends its own line's claim,
-  // which may then be accepted without the other line, always at the claim itself. Only that line
-  // delivered the accepting packet, so it is dropped and left below the highest sequence seen, and
-  // the line's next packet reveals it with the claim's sequences.
+  // A packet that does not confirm the other line's claim makes, moves down or extends its own line's
+  // claim, which may then be accepted without the other line, always at the claim itself. Only that
+  // line delivered the accepting packet, so it is dropped and left below the highest sequence seen,
+  // and the line's next packet reveals it with the claim's sequences. A packet of a contradicted
+  // claim makes it count again, as if it had made the claim, and accepts nothing.
   function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
     aw_feed_claim other = st.claim[slot ^ 1];
     longint point = confirm_point(other, mine, p, session_change);
+    bit below;
     if (point >= 0) begin
       // the claiming line delivered this sequence first, so the later copy is not applied in its place
       bit in_run = p.seq > other.seq && p.seq <= other.run;
@@ -1279,11 +1283,24 @@ class aw_feed_seq_model;
       st.claim[slot] = mine;
       return AW_CLAIM_DROPPED;
     end
+    below = p.seq < mine.seq;
     if (p.seq == mine.run + 1) mine.run = p.seq;
+
+    // moving down by one adds the claim's old start to the run, and by more starts the run again
+    if (below && mine.seq - p.seq < AW_FEED_WINDOW) begin
+      if (mine.seq - p.seq > 1) mine.run = p.seq;
+      mine.seq = p.seq;
+    end
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
-    if (p.seq < mine.seq) return AW_CLAIM_DROPPED;
+    if (mine.contradicted) begin
+      mine.contradicted = 0;
+      mine.ingress = p.ingress;
+      mine.successors = 0;
+      return AW_CLAIM_DROPPED;
+    end
+    if (below) return AW_CLAIM_DROPPED;
     // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
     // packet far above the claim never moves E up to itself
     if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
@@ -1520,12 +1537,13 @@ class aw_feed_seq_model;
     outcome[p.line][AW_SEQ_DUPLICATE]++;
   endfunction
 
-  // A current-session packet below E + 1024 clears its own line's claim when it lies above the
+  // A current-session packet below E + 1024 contradicts its own line's claims when it lies above the
   // highest such sequence that line delivered, so replayed old packets and the other line never do.
+  // The claims still stand.
   function void own_line(aw_feed_chan st, aw_feed_pkt p);
     if (!st.line_seq_valid[p.line] || p.seq > st.line_seq[p.line]) begin
-      st.claim[p.line] = null;
-      st.claim[2 + p.line] = null;
+      if (st.claim[p.line] != null) st.claim[p.line].contradicted = 1;
+      if (st.claim[2 + p.line] != null) st.claim[2 + p.line].contradicted = 1;
       st.line_seq[p.line] = p.seq;
       st.line_seq_valid[p.line] = 1;
     end
