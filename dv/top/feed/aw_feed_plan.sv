@@ -217,11 +217,7 @@ class aw_feed_rec_tests;
     finish(env);
     $display("MEASURE %s_joint_losses %0d", name, plan.joint_lost);
     reached(name, env);
-    if (name == "feed_session_gap") begin
-      new_session_whole(env, name, '{2, 3, 6});
-      // feed B lost new sequence 1 and claimed at 2, so feed A's sequence 1 is a claim packet
-      new_session_whole(env, name, '{4}, 2, 199);
-    end
+    if (name == "feed_session_gap") new_session_whole(env, name, '{2, 3, 4, 6});
     if (name == "feed_claim_kinds") new_session_whole(env, name, '{8, 9, 10});
     if (name == "feed_claim_low") new_session_whole(env, name, '{12, 13}, 100);
     if (name == "feed_walk") walk_time(env, plan);
@@ -238,8 +234,8 @@ class aw_feed_rec_tests;
     aw_feed_seq_model m = env.seq;
     case (name)
       "feed_session_gap": begin
-        need(env, m.gaps_declared == 2 && m.gaps_completed == 1,
-             "an old-session gap cancelled by the change, and a new-session loss recovered");
+        need(env, m.gaps_declared == 3 && m.gaps_completed == 2,
+             "an old-session gap cancelled by the change, and two new-session losses recovered");
         need(env, m.resync_cause[AW_RSY_CLAIM] == 4 && m.resyncs == 4, "one accepted session claim per channel");
         need(env, m.recovery_drops >= 3, "late old-session answers dropped");
       end
@@ -353,8 +349,9 @@ class aw_feed_rec_tests;
   // session at 100 us. Channel 2 has no skew. On channel 3 feed A leads by 5 us and loses the last
   // three old packets, so feed B's copies arrive at E while A's claim stands, and both lines lose
   // new sequence 10. On channel 4 feed B leads by 19.999 us and loses new sequence 1, so feed A's
-  // copy confirms below the claim. On channel 6 feed A leads by 5 us, and a 3-packet loss on both
-  // lines 30 us before the change is still waiting for its 80 us round trip.
+  // claim at 1 runs up to feed B's claim and the channel resyncs at 1. On channel 6 feed A leads by
+  // 5 us, and a 3-packet loss on both lines 30 us before the change is still waiting for its 80 us
+  // round trip.
   static function void session_gap(aw_feed_env env, aw_feed_plan plan);
     int chans[4] = '{2, 3, 4, 6};
     int skews[4] = '{0, us(5), 7812, us(5)};
