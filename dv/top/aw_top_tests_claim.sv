@@ -242,6 +242,7 @@ class aw_test_claim_new_session extends aw_test;
   localparam longint unsigned OLD_FIRST = 20;
   localparam longint unsigned OLD_LAST = 30;
   localparam longint unsigned NEW_LAST = 10;
+  // a frame of one quote takes 12 beats, so frames due every 8 cycles leave back to back
   localparam int FRAME_PERIOD = 8;
 
   aw_feed_pkg::aw_feed_env feed;
@@ -391,9 +392,8 @@ class aw_test_claim_new_session extends aw_test;
   endtask
 endclass
 
-// Feed A leads into the new session and lost sequences 1 and 2: it delivers 3 to 6 one frame every 8
-// cycles. Feed B then delivers 1 to 10, while feed A goes on with 7 to 10 at the same pace, 4 cycles
-// ahead of feed B's frames.
+// Feed A leads into the new session and lost sequences 1 and 2: it delivers 3 to 6 back to back. Feed B
+// then delivers 1 to 10, while feed A goes on with 7 to 10 at the same pace, 4 cycles ahead of feed B.
 class aw_test_claim_lead_lost extends aw_test_claim_new_session;
   function new(aw_env env);
     super.new(env);
@@ -408,8 +408,8 @@ class aw_test_claim_lead_lost extends aw_test_claim_new_session;
   endfunction
 endclass
 
-// Feed A delivers the new session as 2, 1, 3 to 10, one frame every 8 cycles, and feed B then delivers
-// 1 to 10 in order. Neither line loses a packet.
+// Feed A delivers the new session as 2, 1, 3 to 10 back to back, and feed B then delivers 1 to 10 in
+// order. Neither line loses a packet.
 class aw_test_claim_reorder extends aw_test_claim_new_session;
   function new(aw_env env);
     super.new(env);
