@@ -1188,15 +1188,16 @@ class aw_feed_seq_model;
   endfunction
 
   // E goes back to the resync point, and the sequences from there up to the accepting packet form an
-  // ordinary hole. Only an accepting packet beyond the point's own window declares that hole at once,
-  // so that the packet can be judged at the new E.
-  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start);
+  // ordinary hole. Only an accepting packet beyond the point's own window, or a resync at the confirming
+  // line's own lower claim, declares that hole at once, so that the packet can be judged at the new E.
+  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start,
+                             bit at_once = 0);
     claims_accepted++;
     claim_points[st.index].push_back(start);
     claim_lines[st.index].push_back(p.line);
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
-    if (p.seq >= window_end(start)) begin
+    if (p.seq >= window_end(start) || at_once) begin
       aw_feed_hole h = new();
       h.lo = start;
       h.hi = p.seq - 1;
@@ -1260,7 +1261,7 @@ class aw_feed_seq_model;
     if (point >= 0) begin
       // the claiming line delivered this sequence first, so the later copy is not applied in its place
       bit in_run = p.seq > other.seq && p.seq <= other.run;
-      accept_claim(st, other, p, longint'(point));
+      accept_claim(st, other, p, longint'(point), point < longint'(other.seq));
       if (in_run) inside_run_drops++;
       return in_run ? AW_CLAIM_ACCEPTED : AW_CLAIM_CONFIRMED;
     end
