@@ -353,7 +353,8 @@ class aw_feed_claim;
   bit level;
   // the line has delivered every sequence from the claim up to run
   longint unsigned run;
-  // contradicted by the line's own packet: still standing, but quiet and never accepted alone
+  // contradicted by the line's own packet: still standing and lending its run, but quiet, never
+  // confirmed and never accepted alone
   bit contradicted;
 endclass
 
@@ -1226,12 +1227,12 @@ class aw_feed_seq_model;
   endfunction
 
   // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
-  // above the claim and within 1,024 of it. The confirming line's own lower claim, run up to one below
-  // c, sets the point below c; that case is tested first, so it wins over the other two. The claims
-  // are taken as they stood before p, and a contradicted claim counts like any other.
+  // above the claim and within 1,024 of it, and c must not be contradicted. The confirming line's own
+  // lower claim, contradicted or not, run up to one below c, sets the point below c; that case is
+  // tested first, so it wins over the other two. The claims are taken as they stood before p.
   function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
     bit own_same;
-    if (c == null || c.session_change != session_change || c.session != p.session) return -1;
+    if (c == null || c.contradicted || c.session_change != session_change || c.session != p.session) return -1;
     if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
     own_same = own != null && own.session_change == session_change && own.session == p.session;
     if (own_same && own.seq < c.seq && run_end(own) + 1 >= c.seq) return longint'(own.seq);
@@ -1247,11 +1248,12 @@ class aw_feed_seq_model;
   localparam int AW_CLAIM_DROPPED = 1;
   localparam int AW_CLAIM_ACCEPTED = 2;
 
-  // A packet that does not confirm the other line's claim makes, moves down or extends its own line's
-  // claim, which may then be accepted without the other line, always at the claim itself. Only that
-  // line delivered the accepting packet, so it is dropped and left below the highest sequence seen,
-  // and the line's next packet reveals it with the claim's sequences. A packet of a contradicted
-  // claim makes it count again, as if it had made the claim, and accepts nothing.
+  // A packet that does not confirm the other line's claim makes, moves down by one or extends its own
+  // line's claim, which may then be accepted without the other line, always at the claim itself. Only
+  // that line delivered the accepting packet, so it is dropped and left below the highest sequence
+  // seen, and the line's next packet reveals it with the claim's sequences. A packet that extends or
+  // moves a contradicted claim renews it, as if it had made the claim, and accepts nothing. Any other
+  // packet of the claim's kind replaces a contradicted claim.
   function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
@@ -1268,6 +1270,10 @@ class aw_feed_seq_model;
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
       refused_confirms++;
+    if (mine != null && mine.contradicted &&
+        !(mine.session == p.session && (p.seq == mine.run + 1 || p.seq + 1 == mine.seq)))
+      mine = null;
+
     // a claim of another session younger than the line timeout stands, and the packet only counts
     if (mine != null && mine.session != p.session && p.ingress - mine.ingress <= line_timeout_ns)
       return AW_CLAIM_DROPPED;
@@ -1287,11 +1293,8 @@ class aw_feed_seq_model;
     below = p.seq < mine.seq;
     if (p.seq == mine.run + 1) mine.run = p.seq;
 
-    // moving down by one adds the claim's old start to the run, and by more starts the run again
-    if (below && mine.seq - p.seq < AW_FEED_WINDOW) begin
-      if (mine.seq - p.seq > 1) mine.run = p.seq;
-      mine.seq = p.seq;
-    end
+    // moving down by one adds the claim's old start to the run
+    if (p.seq + 1 == mine.seq) mine.seq = p.seq;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
@@ -1507,9 +1510,12 @@ class aw_feed_seq_model;
       declare(st, p.ingress, 0);
   endfunction
 
-  // a confirmed claim resyncs the channel, and the confirming packet is judged again in the new epoch
+  // A confirmed claim resyncs the channel, and the confirming packet is judged again in the new epoch.
+  // A jump claim that E + 1024 has passed is no longer a jump, and goes before the packet meets it.
   function void classify(aw_feed_chan st, aw_feed_pkt p);
     int kind;
+    for (int l = 0; l < 2; l++)
+      if (st.claim[l] != null && st.claim[l].seq < window_end(st.expect_seq)) st.claim[l] = null;
     if (p.session != st.session) begin
       kind = claim(st, p, 1);
       if (kind == AW_CLAIM_DROPPED) begin
