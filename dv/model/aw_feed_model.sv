@@ -354,6 +354,9 @@ class aw_feed_claim;
   bit level;
   // the line has delivered every sequence from the claim up to run
   longint unsigned run;
+  // contradicted by the line's own packet: still standing and lending its run, but quiet, never
+  // confirmed and never accepted alone
+  bit contradicted;
 endclass
 
 // missing sequences lo to hi above E
@@ -1187,15 +1190,16 @@ class aw_feed_seq_model;
   endfunction
 
   // E goes back to the resync point, and the sequences from there up to the accepting packet form an
-  // ordinary hole. Only an accepting packet beyond the point's own window declares that hole at once,
-  // so that the packet can be judged at the new E.
-  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start);
+  // ordinary hole. Only an accepting packet beyond the point's own window, or a resync at the confirming
+  // line's own lower claim, declares that hole at once, so that the packet can be judged at the new E.
+  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start,
+                             bit at_once = 0);
     claims_accepted++;
     claim_points[st.index].push_back(start);
     claim_lines[st.index].push_back(p.line);
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
-    if (p.seq >= window_end(start)) begin
+    if (p.seq >= window_end(start) || at_once) begin
       aw_feed_hole h = new();
       h.lo = start;
       h.hi = p.seq - 1;
@@ -1224,15 +1228,15 @@ class aw_feed_seq_model;
   endfunction
 
   // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
-  // above the claim and within 1,024 of it. The confirming line's own lower claim, made while that
-  // line was not level and run up to one below c, sets the point below c; that case is tested first,
-  // so it wins over the other two. The claims are taken as they stood before p.
+  // above the claim and within 1,024 of it, and c must not be contradicted. The confirming line's own
+  // lower claim, contradicted or not, run up to one below c, sets the point below c; that case is
+  // tested first, so it wins over the other two. The claims are taken as they stood before p.
   function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
     bit own_same;
-    if (c == null || c.session_change != session_change || c.session != p.session) return -1;
+    if (c == null || c.contradicted || c.session_change != session_change || c.session != p.session) return -1;
     if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
     own_same = own != null && own.session_change == session_change && own.session == p.session;
-    if (own_same && own.seq < c.seq && !own.level && run_end(own) + 1 >= c.seq) return longint'(own.seq);
+    if (own_same && own.seq < c.seq && run_end(own) + 1 >= c.seq) return longint'(own.seq);
     if (p.seq == c.seq) return longint'(c.seq);
     if (c.level && !(own_same && own.seq > c.seq)) return longint'(c.seq);
     return -1;
@@ -1245,25 +1249,32 @@ class aw_feed_seq_model;
   localparam int AW_CLAIM_DROPPED = 1;
   localparam int AW_CLAIM_ACCEPTED = 2;
 
-  // A packet that does not confirm the other line's claim makes or extends its own line's claim,
-  // which may then be accepted without the other line, always at the claim itself. Only that line
-  // delivered the accepting packet, so it is dropped and left below the highest sequence seen, and
-  // the line's next packet reveals it with the claim's sequences.
+  // A packet that does not confirm the other line's claim makes, moves down by one or extends its own
+  // line's claim, which may then be accepted without the other line, always at the claim itself. Only
+  // that line delivered the accepting packet, so it is dropped and left below the highest sequence
+  // seen, and the line's next packet reveals it with the claim's sequences. A packet that extends or
+  // moves a contradicted claim renews it, as if it had made the claim, and accepts nothing. Any other
+  // packet of the claim's kind replaces a contradicted claim.
   function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
     aw_feed_claim other = st.claim[slot ^ 1];
     longint point = confirm_point(other, mine, p, session_change);
+    bit below;
     if (point >= 0) begin
       // the claiming line delivered this sequence first, so the later copy is not applied in its place
       bit in_run = p.seq > other.seq && p.seq <= other.run;
-      accept_claim(st, other, p, longint'(point));
+      accept_claim(st, other, p, longint'(point), point < longint'(other.seq));
       if (in_run) inside_run_drops++;
       return in_run ? AW_CLAIM_ACCEPTED : AW_CLAIM_CONFIRMED;
     end
     if (other != null && other.session_change == session_change && other.session == p.session &&
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
       refused_confirms++;
+    if (mine != null && mine.contradicted &&
+        !(mine.session == p.session && (p.seq == mine.run + 1 || p.seq + 1 == mine.seq)))
+      mine = null;
+
     // a claim of another session younger than the line timeout stands, and the packet only counts
     if (mine != null && mine.session != p.session && p.ingress - mine.ingress <= line_timeout_ns)
       return AW_CLAIM_DROPPED;
@@ -1280,11 +1291,21 @@ class aw_feed_seq_model;
       st.claim[slot] = mine;
       return AW_CLAIM_DROPPED;
     end
+    below = p.seq < mine.seq;
     if (p.seq == mine.run + 1) mine.run = p.seq;
+
+    // moving down by one adds the claim's old start to the run
+    if (p.seq + 1 == mine.seq) mine.seq = p.seq;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
-    if (p.seq < mine.seq) return AW_CLAIM_DROPPED;
+    if (mine.contradicted) begin
+      mine.contradicted = 0;
+      mine.ingress = p.ingress;
+      mine.successors = 0;
+      return AW_CLAIM_DROPPED;
+    end
+    if (below) return AW_CLAIM_DROPPED;
     // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
     // packet far above the claim never moves E up to itself
     if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
@@ -1490,9 +1511,12 @@ class aw_feed_seq_model;
       declare(st, p.ingress, 0);
   endfunction
 
-  // a confirmed claim resyncs the channel, and the confirming packet is judged again in the new epoch
+  // A confirmed claim resyncs the channel, and the confirming packet is judged again in the new epoch.
+  // A jump claim that E + 1024 has passed is no longer a jump, and goes before the packet meets it.
   function void classify(aw_feed_chan st, aw_feed_pkt p);
     int kind;
+    for (int l = 0; l < 2; l++)
+      if (st.claim[l] != null && st.claim[l].seq < window_end(st.expect_seq)) st.claim[l] = null;
     if (p.session != st.session) begin
       kind = claim(st, p, 1);
       if (kind == AW_CLAIM_DROPPED) begin
@@ -1521,12 +1545,13 @@ class aw_feed_seq_model;
     outcome[p.line][AW_SEQ_DUPLICATE]++;
   endfunction
 
-  // A current-session packet below E + 1024 clears its own line's claim when it lies above the
+  // A current-session packet below E + 1024 contradicts its own line's claims when it lies above the
   // highest such sequence that line delivered, so replayed old packets and the other line never do.
+  // The claims still stand.
   function void own_line(aw_feed_chan st, aw_feed_pkt p);
     if (!st.line_seq_valid[p.line] || p.seq > st.line_seq[p.line]) begin
-      st.claim[p.line] = null;
-      st.claim[2 + p.line] = null;
+      if (st.claim[p.line] != null) st.claim[p.line].contradicted = 1;
+      if (st.claim[2 + p.line] != null) st.claim[2 + p.line].contradicted = 1;
       st.line_seq[p.line] = p.seq;
       st.line_seq_valid[p.line] = 1;
     end
