@@ -293,26 +293,32 @@ hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
 
-A line's claim is cleared only by a packet of the current session below ``E + 1024`` that the claiming line itself
-delivers and that lies above the line's last sequence. The other line's packets never clear it, because under skew
-the lagging line still delivers the old stream after the leading line has moved to a new session or jumped. The
-last sequence is the highest current-session sequence below ``E + 1024`` that the line delivered, kept per line and
-channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A packet above the last
-sequence replaces it, whether or not a claim stands. A resync of the arbiter clears the jump claims, the session claims
-only when it accepts a session claim, and both last sequences, so the first packet of each line after it counts as above. A line is level with ``E`` when it has no last sequence or its
-last sequence is at least ``E - 1``. The difference of the last sequence and ``E`` is formed at s1 in two halves
-for both lines, like the others, and the claim keeps whether its line was level when it was made. A confirming
-packet below the claim needs its own line level, and one at or above the claim needs the claim to have been made
-level, so a lone forged packet on the lagging line neither confirms from below nor becomes a low claim that the
-leading line confirms. Each slot also keeps a chain bit, set when its claim is made and cleared by a later
-packet of a session claim that is not the next successor. The claims of A and B of each kind are subtracted in two
-halves at s1, and at s2 a confirming packet that is its own slot's next successor with the chain bit set resyncs at
-its own claim when that lies below the other line's. A session claim keeps the sequence and ingress time of the first packet its line delivered
-in the new session. A later packet of that session that is not the next successor restarts only the successor count
-and never moves the claim down. A jump claim moves to a packet that is not its next successor. Ageing accepts a
-claim only at its line's next successor, a compare that the successor count already makes. Claims, their successor
-counts and their ingress times are kept per slot in flops and compared in two 32-bit halves across s1 and s2,
-as are all 64-bit sequence and time compares.
+A line's claims are contradicted only by a packet of the current session below ``E + 1024`` that the claiming
+line itself delivers and that lies above the line's last sequence. The other line's packets never contradict them,
+because under skew the lagging line still delivers the old stream after the leading line has moved to a new
+session or jumped. The last sequence is the highest current-session sequence below ``E + 1024`` that the line
+delivered, kept per line and channel in flops with a valid bit, and compared in two 32-bit halves like the claim. A
+packet above the last sequence replaces it, whether or not a claim stands. A resync of the arbiter clears the jump
+claims, the session claims only when it accepts a session claim, and both last sequences, so the first packet of
+each line after it counts as above. A line is level with ``E`` when it has no last sequence or its last sequence
+is at least ``E - 1``. The difference of the last sequence and ``E`` is formed at s1 in two halves for both lines,
+and the claim keeps whether its line was level when it was made.
+
+A contradiction sets a slot's quiet and contradicted bits and clears nothing. A contradicted slot is never
+confirmed and never accepted by its own line, but it still lends its run. The next packet of its kind on its line
+renews it when it extends the run or lies one below the claim, and otherwise makes a new claim in the slot, with
+no wait for the line timeout. Each slot keeps the length of its gap-free run from the claim upward, capped at
+3,072. The packet's difference to its own slot, already formed for the window compare, gives three flags at s2:
+the packet extends the run, lies inside it, or lies exactly one below the claim, which moves the claim down and
+grows the run by one. The claims of A and B of each kind are subtracted in two halves at s1, and at s2 the run
+length is compared with the difference, so a confirming packet whose own claim lies below the other line's and
+reaches it resyncs at its own claim. That resync sets the channel's accepted flag with a low mark, and the next
+slot declares the range from the new ``E`` up to the confirming packet at once, as it does beyond the window.
+Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
+that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
+channel. Ageing accepts a claim only at its line's next successor, a compare that the successor count already
+makes. Claims, their successor counts and their ingress times are kept per slot in flops and compared in two
+32-bit halves across s1 and s2, as are all 64-bit sequence and time compares.
 
 The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
 picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind adds
