@@ -312,7 +312,7 @@ no wait for the line timeout. Each slot keeps the length of its gap-free run fro
 the packet extends the run, lies inside it, or lies exactly one below the claim, which moves the claim down and
 grows the run by one. The claims of A and B of each kind are subtracted in two halves at s1, and at s2 the run
 length is compared with the difference, so a confirming packet whose own claim lies below the other line's and
-reaches it resyncs at its own claim. That resync sets the channel's accepted flag with a low mark, and the next
+reaches it resyncs at its own claim. That resync sets the channel's accepted flag and its low flag, and the next
 slot declares the range from the new ``E`` up to the confirming packet at once, as it does beyond the window.
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
@@ -326,13 +326,14 @@ only a 2:1 mux at s2. A resync clears the session slots too only when its descri
 is only at an accepted session claim.
 
 The watchdog keeps one claim time per channel, so the claim module reports every change of the claims as one claim
-event at s5. A claim that is made or restarted, a line's claims that are cleared while another stands, and a resync
-that keeps session claims send CLAIM_OPEN with the ingress time of the oldest claim still standing. Claims are
+event at s5. A claim that is made, restarted or renewed, a line's claims that are contradicted or quieted while
+another counts, a passed jump claim that falls, and a resync that keeps session claims send CLAIM_OPEN with the
+ingress time of the oldest claim that still counts. Claims are
 judged in ingress-time order, so the oldest is the one made first. Each channel keeps the order in which its
 standing claims were made as a 4 by 4 bit matrix, updated when a claim is made, and s2 picks the slot with no older
 standing slot and muxes its time, which needs no time compare. After a backward step of ``ptp_time`` the claim made
-first can carry the later time, and the watchdog then keeps that later time. A cleared claim with none left, and a
-resync that leaves no claim, send CLAIM_CLEAR. A successor or a later packet of a session claim changes no claim
+first can carry the later time, and the watchdog then keeps that later time. The same changes with no claim left
+that counts, and a resync that leaves none, send CLAIM_CLEAR. A successor or a later packet of a session claim changes no claim
 time and sends nothing.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
