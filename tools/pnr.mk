@@ -46,16 +46,17 @@ PNR_EQ_CMD = rm -rf $(3)/eq && mkdir -p $(3)/eq/in && \
     >$(abspath $(3))/eq/result.txt; }
 
 
-# gate-level simulation of the top at the layout size: the table unit keeps its
-# ports so that the testbench can still watch the commit interface
-GLS_KEEP = aw_inst_tbl
+# gate-level simulation of the top at the layout size: the table unit and the
+# watchdog keep their ports so that the testbench can still watch the commit
+# interface and the watchdog's hole input and outputs
+GLS_KEEP = aw_inst_tbl aw_stale_wd
 GLS_THREADS ?= 1
 
 # $(call GLS_SYNTH_CMD,top,parameters,dir)
 GLS_SYNTH_CMD = gatesyn --run-record $(3)/run.json --top $(1) \
   $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) $(foreach lef,$(SYNTH_LEFS),--lef $(lef)) \
   $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') \
-  --sdc $(SYNTH_SDC) --same-polarity --keep $(GLS_KEEP) --keep-ports --threads $(GLS_THREADS) \
+  --sdc $(SYNTH_SDC) --same-polarity $(foreach module,$(GLS_KEEP),--keep $(module)) --keep-ports --threads $(GLS_THREADS) \
   $(foreach parameter,$(2),-G $(parameter)) -o $(3)/$(1)_gates.v -f $(RTL_F) >$(3)/synth.log 2>&1 \
   && sed -i 's/^module $(1) *(/module $(1)_gates (/' $(3)/$(1)_gates.v \
   && grep -q '^module $(1)_gates (' $(3)/$(1)_gates.v
