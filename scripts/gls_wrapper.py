@@ -59,6 +59,8 @@ def main(argv):
             for i, port in enumerate(ports)]
     out += ["  );", ""]
     out += [f"  wire [63:0] seq_hole_{field} = u_gates.u_stale_wd.seq_hole_{field};" for field in HOLE]
+    out += ["  wire [31:0] wd_open = u_gates.u_stale_wd.wd_open;",
+            "  wire [2047:0] wd_since = u_gates.u_stale_wd.wd_since;"]
     out += ["", f"  {module}_commit_tap u_inst_tbl ();", ""]
     # the netlist keeps no sequencer event nets, so the testbench sees them as unknown
     out += ["  wire [2:0] seq_evt_valid = 3'bxxx;",
