@@ -477,33 +477,30 @@ begin
   endwhile;
 end;
 
+procedure ClearSlot(l: line_t; k: kind_t);
+begin
+  claim[l][k].valid := false;
+  claim[l][k].aged := false;
+  claim[l][k].contra := false;
+  undefine claim[l][k].seq;
+  undefine claim[l][k].sess;
+  undefine claim[l][k].level;
+  undefine claim[l][k].next;
+  undefine claim[l][k].chain;
+  undefine claim[l][k].run;
+end;
+
 procedure ClearClaim(l: line_t);
 begin
   for k: kind_t do
-    claim[l][k].valid := false;
-    claim[l][k].aged := false;
-    claim[l][k].contra := false;
-    undefine claim[l][k].seq;
-    undefine claim[l][k].sess;
-    undefine claim[l][k].level;
-    undefine claim[l][k].next;
-    undefine claim[l][k].chain;
-    undefine claim[l][k].run;
+    ClearSlot(l, k);
   endfor;
 end;
 
 procedure ClearJump();
 begin
   for o: line_t do
-    claim[o][0].valid := false;
-    claim[o][0].aged := false;
-    claim[o][0].contra := false;
-    undefine claim[o][0].seq;
-    undefine claim[o][0].sess;
-    undefine claim[o][0].level;
-    undefine claim[o][0].next;
-    undefine claim[o][0].chain;
-    undefine claim[o][0].run;
+    ClearSlot(o, 0);
   endfor;
 end;
 
@@ -1020,15 +1017,7 @@ begin
   if STALE_JUMP & CONFIRM_ABOVE then
     for o: line_t do
       if claim[o][0].valid & claim[o][0].sess = sess & claim[o][0].seq < E + W then
-        claim[o][0].valid := false;
-        claim[o][0].aged := false;
-        claim[o][0].contra := false;
-        undefine claim[o][0].seq;
-        undefine claim[o][0].sess;
-        undefine claim[o][0].level;
-        undefine claim[o][0].next;
-        undefine claim[o][0].chain;
-        undefine claim[o][0].run;
+        ClearSlot(o, 0);
       endif;
     endfor;
   endif;
