@@ -306,13 +306,12 @@ and counted under the first failing check in this order:
 The checks are applied in this order to every frame. A frame that is not IPv4 is judged on the bytes where the
 IPv4 header would stand, so it is usually counted under LENGTH rather than PROTO.
 
-Entry ``c`` of a line's channel map (registers ``MAP_GROUP``, with the address's first octet in bits 31:24,
-and ``MAP_PORT``) maps an IPv4 destination address
-and UDP destination port to channel ``c``. When several enabled entries match, the lowest-numbered one gives
-the channel. The map is sampled once per frame, at its eighth beat. The ingress time of a packet is ``ptp_time`` at the edge that takes
-its last beat. All three receivers have the same fixed latency (a frame's result is known 6 cycles after its
-last beat), so packets reach the arbiter in ingress-time
-order.
+Entry ``c`` of a line's channel map (registers ``MAP_GROUP``, with the address's first octet in bits 31:24, and
+``MAP_PORT``) maps an IPv4 destination address and UDP destination port to channel ``c``. When several enabled
+entries match, the lowest-numbered one gives the channel. The map is sampled once per frame, at its eighth beat.
+The ingress time of a packet is ``ptp_time`` at the edge that takes its last beat. All three receivers have the
+same fixed latency (a frame's result is known 6 cycles after its last beat), so packets reach the arbiter in
+ingress-time order.
 
 Line state
 ~~~~~~~~~~
@@ -391,9 +390,10 @@ Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packe
 applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at
 2^64 - 1. A channel that reaches that sequence therefore continues only through a session change.
 
-After reset every channel is unsynchronized and at epoch 0, and every line is down until it delivers a packet. The first packet of the channel from feed A or feed B sets the
-channel's session and is applied, and ``E`` becomes its sequence plus one. A later packet from feed A or feed B
-with sequence ``S`` and the channel's session is classified against ``E``:
+After reset every channel is unsynchronized and at epoch 0, and every line is down until it delivers a packet. The
+first packet of the channel from feed A or feed B sets the channel's session and is applied, and ``E`` becomes its
+sequence plus one. A later packet from feed A or feed B with sequence ``S`` and the channel's session is classified
+against ``E``:
 
 .. list-table::
    :header-rows: 1
@@ -413,30 +413,36 @@ with sequence ``S`` and the channel's session is classified against ``E``:
      - session change: dropped, counted and recorded as the line's session claim
 
 Each feed line holds a jump claim and a session claim per channel. A forward jump is checked against and recorded
-in the jump claims only, and a session change in the session claims only, so a forged jump of the old session
-never replaces a line's session claim. A claim is made by the first such packet of its line and takes that
-packet's sequence and ingress time. A later packet of the same kind and session on that line that lies exactly one
-below the claim moves the claim down to that packet's sequence. A claim that counts for the watchdog keeps its
-ingress time when it moves, so its ageing and the gap it holds open are never measured from later than its first
-packet, and a contradicted claim that moves counts again from that packet (see below). Any other packet of the same
-kind and session on that line, above the claim or further below it, leaves a claim that is not contradicted where
-it is. A packet of
-another session replaces it only when the claim is contradicted or was made more than the line timeout before that
-packet. Otherwise the packet is dropped and counted and leaves the claim as it is, so a second session change on a
-line within the line timeout of its first waits until that claim is accepted, cleared, contradicted or old enough.
+in the jump claims only, and a session change in the session claims only, so a forged jump of the old session never
+replaces a line's session claim. A claim is made by the first such packet of its line and takes that packet's
+sequence and ingress time. It also keeps its lowest packet, which is that first packet when the claim is made. A
+later packet of the same kind and session on that line that lies exactly one below the claim moves the claim down
+to that packet's sequence. A packet that lies further below the claim, but less than 1,024 below it, leaves the
+claim where it is and becomes its lowest packet when it lies below the lowest one so far and the claim's span
+allows it (see below). A claim that moves down has a lowest packet at or below its new sequence. A claim that
+counts for the watchdog keeps its ingress time when it moves or takes a lower packet, so its ageing and the gap it
+holds open are never measured from later than its first packet, and a contradicted claim that moves counts again
+from that packet (see below). Any other packet of the same kind and session on that line leaves a claim that is not
+contradicted as it is. A packet of another session replaces it only when the claim is contradicted or was made more
+than the line timeout before that packet. Otherwise the packet is dropped and counted and leaves the claim as it
+is, so a second session change on a line within the line timeout of its first waits until that claim is accepted,
+cleared, contradicted or old enough.
 
-A jump claim whose sequence lies below ``E + 1024`` is no longer a jump. It is cleared when a feed packet of its
-channel is judged, before that packet is tested against the claims, so an accepted jump never sets ``E`` below its
-value at the acceptance.
+A jump claim whose lowest packet lies below ``E + 1024`` is no longer a jump. It is cleared when a feed packet of
+its channel is judged, before that packet is tested against the claims, so an accepted jump never sets ``E`` below
+its value at the acceptance.
 
 With each claim the arbiter records whether its line was level with ``E`` when the claim was made, and the claim's
-run. A line is level when its highest packet of the current session since the channel's last resync is at least
-``E - 1``, or when it has delivered none since then. Only packets of the current session below ``E + 1024`` count
+run. A line is level when its highest packet of the current session since the channel's last resync is at least ``E
+- 1``, or when it has delivered none since then. Only packets of the current session below ``E + 1024`` count
 toward that highest packet, so forward jumps and packets of another session never make a line level. A claim that
 moves down keeps its level flag. The run counts sequences from the claim upward that the claiming line has
-delivered without a gap. It is one when the claim is made, and grows by one when the line delivers the sequence just
-above the run or when the claim moves down. Any other packet leaves it unchanged. A run longer than 3,072 sequences
-counts as 3,072, so a confirmation through a run never makes a hole larger than 4,096 packets.
+delivered without a gap. It is one when the claim is made, and grows by one when the line delivers the sequence
+just above the run or when the claim moves down. Any other packet leaves it unchanged. The claim's span counts the
+sequences from its lowest packet to the top of its run, and never exceeds 3,072. The run stops growing while the
+span is 3,072, a lower packet that would make the span longer does not become the lowest packet, and a claim with a
+span of 3,072 whose lowest packet is the claim itself keeps its run at 3,072 when it moves down. A confirmation
+through a run therefore never makes a hole larger than 4,096 packets.
 
 A packet of the other feed line confirms a claim that is not contradicted (see below) when it is of the same kind
 (a forward jump for a jump claim, a packet of the claimed session for a session claim), lies at or above the
@@ -450,44 +456,48 @@ claimed sequence and less than 1,024 above it, and one of the following holds:
 
 Every condition is tested against the claims as they stood before the confirming packet, so that packet never
 counts as its own line's claim or as part of that claim's run. A run reaches the claimed sequence when it covers
-every sequence from its own claim up to one below the claimed sequence. The channel then resyncs at the claimed
-sequence, or at the confirming line's own lower claim whenever the third case holds, even when the first or second
-also holds. In that last case the hole from the resync point up to the confirming packet is declared at once,
-because the claiming line has shown by its claim that it lost those sequences.
+every sequence from its own claim up to one below the claimed sequence. The channel then resyncs at the claim's
+lowest packet, or at the lowest packet of the confirming line's own lower claim whenever the third case holds, even
+when the first or second also holds. When the confirming line holds a claim of the same kind and session below the
+claimed sequence whose run does not reach it, the channel resyncs at the higher of that lower claim and the
+confirmed claim's lowest packet. In the third case the hole from the resync point up to the confirming packet is
+declared at once, because the claiming line has shown by its claim that it lost those sequences.
 
 A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
 as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
 claim packet, so the later copy on the other line is not applied in its place. The packet's sequence is revealed
 with the claim's by the next packet and recovered like them, or delivered again by the confirming line when it
-lags. A confirming packet at the claimed sequence itself is judged again at the new ``E`` and applied, and the
-claiming line's dropped copy of that sequence is not compared with it.
+lags. A confirming packet at the claimed sequence itself is judged again at the new ``E``, so it is applied, or held
+when the resync point lies below it, and the claiming line's dropped copy of that sequence is not compared with
+it.
 
 A packet below the other line's claim never confirms it. It is dropped and counted, and it can make, move or extend
-its own line's claim. A lone packet of one line therefore never sets the resync point below a claim of the other
-line. The point goes below such a claim only to a sequence that both lines delivered, or to the start of a claim
-whose run reaches it. The third case covers a line that lost the first packets of a new session or of a jump and
-claims above them, while the other line delivers them, before or after that claim: the other line's own claim
-then lies below, and its run reaches the first line's claim. A claim that no packet can confirm under these rules
-is accepted by ageing (see below).
+its own line's claim, or become that claim's lowest packet. A lone packet of one line therefore never sets the
+resync point below a claim of the other line. The point goes below the confirmed claim only to packets that the
+claiming line delivered itself after making it, or to the lowest packet of the confirming line's claim whose run
+reaches it, and never below a lower claim of the confirming line whose run does not. The third case covers a line
+that lost the first packets of a new session or of a jump and claims above them, while the other line delivers
+them, before or after that claim: the other line's own claim then lies below, and its run reaches the first line's
+claim. A claim that no packet can confirm under these rules is accepted by ageing (see below).
 
 The rule gives up genuine packets, or applies a packet that only one line delivered, in the following cases.
 The packets given up are neither applied nor requested, and the instruments that only they updated stay stale
 after the resync until a quote or snapshot restores them.
 
-- A packet that only one line delivered, below the other line's claim, whose own line's run does not reach that
-  claim. This happens when a sequence between them was lost on both lines, or when that line delivered the packet
-  after its own claim and more than one below it, so that the packet neither moved the claim nor joined its run.
-- A forged packet above the first packets of a new session or of a jump, delivered ahead of them, makes its
-  line's claim. The genuine packets move it only when the highest of them lies exactly one below it, and
-  otherwise a confirmation there gives up every sequence below it.
+- A packet that only one line delivered, below the other line's claim, when the resync point is set by the
+  other line: a packet of the confirming line whose run does not reach the claim, because a sequence between them
+  was lost on both lines, and a packet of the claiming line below the confirming line's lower claim.
+- A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span.
+- A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
+  makes its line's claim, and a confirmation there gives up every sequence below it.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
   follows gives up the claim packets.
 - A forged copy of the claimed sequence on the other line confirms the claim by the first case and is applied.
-- A claim that a forged packet made below the true start, or moved down to one below it, sets the resync point
-  at a sequence that no line will deliver. This happens when the claim is accepted there: by the other line from
-  above when the claim was made level, by its own line at a successor of the forged packet, or through its run,
-  when the forged packet lies exactly one below its line's first genuine packet so that the run reaches the
-  other line's claim. The forged packet itself is never applied. Its
+- A forged packet below the true start that makes a line's claim, moves it down or becomes its lowest packet
+  sets the resync point at a sequence that no line will deliver, when that claim sets the resync point. This
+  happens when the other line confirms the claim (from above when the claim was made level), when its own line
+  accepts it at a successor, or when its run lends the resync point to the other line's claim. The forged packet
+  itself is never applied. Its
   sequence is requested and never answered, and the channel resyncs when the gap's retries run out. This happens
   ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's reveal (1.021 ms at the defaults), later by the time
   its declaration waits for descriptors set aside and the time its requests wait on ``m_rtx`` behind those of
@@ -518,8 +528,8 @@ so does a contradicted claim that its line renews (see below). A forged claim on
 channel therefore holds it as gapped for no longer than the line timeout and the wait for the other line's next
 packet of the channel.
 
-A line's claims are contradicted, both at once, only by a packet of the current session below ``E + 1024`` that
-the claiming line itself delivers and whose sequence is above every earlier such packet of that line since the
+A line's claims are contradicted, both at once, only by a packet of the current session below ``E + 1024`` that the
+claiming line itself delivers and whose sequence is above every earlier such packet of that line since the
 channel's last resync. Packets of the other line never contradict it, so a line that lags by up to the skew keeps
 delivering the old stream without hiding the change. A contradicted claim is not cleared, and it is quiet. It is
 never confirmed by the other line and never accepted by ageing or by the successor count, but it still lends its
@@ -528,11 +538,11 @@ kind that does not confirm a claim of the other line decides what becomes of it.
 that lies just above the run, or exactly one below the claim, renews it: the claim counts again as if that packet
 had made it, so it takes the packet's ingress time, restarts its successor count at that packet and becomes the
 newest claim in the order in which claims were made, while it keeps its sequence (or moves down by one), its level
-flag and its run, which grows by one. Any other packet of the claim's kind, of its session or of another, replaces
-it at once as if no claim stood. A forged claim on the lagging line is contradicted by that line's next genuine
-packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is never confirmed or
-accepted by ageing, and gives way to that line's next claim. A replayed old packet lies below the line's highest
-sequence and contradicts nothing, so replays cannot keep a claim from ageing.
+flag, its lowest packet and its run, which grows by one. Any other packet of the claim's kind, of its session or of
+another, replaces it at once as if no claim stood. A forged claim on the lagging line is contradicted by that
+line's next genuine packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is
+never confirmed or accepted by ageing, and gives way to that line's next claim. A replayed old packet lies below
+the line's highest sequence and contradicts nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
 confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any other
@@ -673,10 +683,10 @@ the declaration. A loss of 1,024 packets or more is confirmed as a jump by both 
 a loss on both lines never makes a gap larger than 4,096 packets. Resync cause 2 follows only a claim accepted by
 ageing at a packet of the claiming line more than 4,096 beyond it.
 
-A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the
-buffer reaches seven eighths of 4,096 cells about 73 µs after the gap. The first request leaves 21 µs after the
-reveal, so with a round trip of 50 µs only about 117 minimum-size packets can be merged before the watermark
-resyncs the channel, and a retry at 250 µs is reached only on a channel below about a quarter of line rate. Other channels keep
+A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the buffer
+reaches seven eighths of 4,096 cells about 73 µs after the gap. The first request leaves 21 µs after the reveal, so
+with a round trip of 50 µs only about 117 minimum-size packets can be merged before the watermark resyncs the
+channel, and a retry at 250 µs is reached only on a channel below about a quarter of line rate. Other channels keep
 draining meanwhile.
 
 Descriptors set aside for their channel's advance (see Feed sequencing) keep their cells, and these count toward
@@ -791,12 +801,13 @@ the length is not 64, the side is above 1, byte 3 is not zero, the instrument id
 new or replace order has a zero price or quantity. A frame longer than 8 beats is taken to its ``tlast`` and
 rejected 16 cycles after it.
 
-A well-formed order takes 8 cycles, so well-formed orders are at least 8 cycles apart. After a frame that is
-not exactly 8 beats, ``tready`` is held low for 7 cycles after its last beat. A well-formed order is answered
-exactly 16 cycles after its last beat. A frame whose last beat follows the previous frame's last beat by fewer
-than 8 cycles breaks the sender's one-order-per-8-cycles contract, and is answered in order as soon as its output
-allows, 16 cycles or more after its last beat. Every other frame is answered at exactly 16 cycles. ``tready`` also drops while the output FIFOs could not take every order in flight, and for one
-8-cycle slot when a mass-cancel must be sent, and from then on until it is sent if that slot passes without it. ``tready`` is the only throttle on orders.
+A well-formed order takes 8 cycles, so well-formed orders are at least 8 cycles apart. After a frame that is not
+exactly 8 beats, ``tready`` is held low for 7 cycles after its last beat. A well-formed order is answered exactly
+16 cycles after its last beat. A frame whose last beat follows the previous frame's last beat by fewer than 8
+cycles breaks the sender's one-order-per-8-cycles contract, and is answered in order as soon as its output allows,
+16 cycles or more after its last beat. Every other frame is answered at exactly 16 cycles. ``tready`` also drops
+while the output FIFOs could not take every order in flight, and for one 8-cycle slot when a mass-cancel must be
+sent, and from then on until it is sent if that slot passes without it. ``tready`` is the only throttle on orders.
 
 Decision
 ~~~~~~~~
@@ -1038,19 +1049,19 @@ latch is held back until both have left.
 Staleness watchdog
 ------------------
 
-A channel is dark at an order's sample point when no packet of the channel that passed the receiver checks of
-feed line A or B has an ingress time less than ``LINE_TIMEOUT`` before ``ptp_time`` there. The receiver's result
-is registered 6 edges after the last beat, so a packet counts from the sample point 7 edges after its last beat. Every channel starts dark after reset. An order for an
-instrument on a dark channel is rejected STALE.
+A channel is dark at an order's sample point when no packet of the channel that passed the receiver checks of feed
+line A or B has an ingress time less than ``LINE_TIMEOUT`` before ``ptp_time`` there. The receiver's result is
+registered 6 edges after the last beat, so a packet counts from the sample point 7 edges after its last beat. Every
+channel starts dark after reset. An order for an instrument on a dark channel is rejected STALE.
 
-A channel has a gap open from the reveal time of its oldest open hole. A hole closes when the table has
-committed the sequence just before the channel's next open hole, or the highest sequence seen when there is
-none, as that was when the hole was filled. A resync removes only the holes below the ``E`` from which the new
-epoch continues. A claim counts as a hole opened at the claim's ingress time while it counts for the watchdog,
-which is until it is accepted, cleared, contradicted or quieted by its line's silence (see Feed sequencing). While
-several claims count, the one made first counts, and when it stops counting the next one's time takes its place. A channel that has descriptors set aside counts in the same way
-from the ingress time of the first of them (see Feed sequencing). The open time of a channel is the oldest of its
-oldest open hole, its claim and its set-aside time.
+A channel has a gap open from the reveal time of its oldest open hole. A hole closes when the table has committed
+the sequence just before the channel's next open hole, or the highest sequence seen when there is none, as that was
+when the hole was filled. A resync removes only the holes below the ``E`` from which the new epoch continues. A
+claim counts as a hole opened at the claim's ingress time while it counts for the watchdog, which is until it is
+accepted, cleared, contradicted or quieted by its line's silence (see Feed sequencing). While several claims count,
+the one made first counts, and when it stops counting the next one's time takes its place. A channel that has
+descriptors set aside counts in the same way from the ingress time of the first of them (see Feed sequencing). The
+open time of a channel is the oldest of its oldest open hole, its claim and its set-aside time.
 
 The watchdog keeps 32 hole records per channel. A hole that finds every record of its channel in use is not
 recorded. Instead the channel's overflow mark takes that hole's reveal time, unless it is already set, and the
@@ -1102,9 +1113,9 @@ presented in every cycle in which ``seq_hole_valid`` is high, and two codes are 
      - clear: the channel's last set-aside descriptor has left the store
      - ``seq_hole_chan``; ``seq_hole_time`` carries no meaning
 
-Codes 1 to 5 on the same nets are the hole, resync and claim events from which the watchdog keeps its records. The records of
-one channel alternate, starting with an open. When a channel sets a descriptor aside again before its clear record
-has been presented, the sequencer presents neither record, so the channel keeps its earlier time.
+Codes 1 to 5 on the same nets are the hole, resync and claim events from which the watchdog keeps its records. The
+records of one channel alternate, starting with an open. When a channel sets a descriptor aside again before its
+clear record has been presented, the sequencer presents neither record, so the channel keeps its earlier time.
 
 For a record presented in the cycle ending at edge ``R``:
 
