@@ -417,32 +417,34 @@ in the jump claims only, and a session change in the session claims only, so a f
 replaces a line's session claim. A claim is made by the first such packet of its line and takes that packet's
 sequence and ingress time. It also keeps its lowest packet, which is that first packet when the claim is made. A
 later packet of the same kind and session on that line that lies exactly one below the claim moves the claim down
-to that packet's sequence. A packet that lies further below the claim, but less than 1,024 below it, leaves the
-claim where it is and becomes its lowest packet when it lies below the lowest one so far and the claim's span
-allows it (see below). A claim that moves down has a lowest packet at or below its new sequence. A claim that
-counts for the watchdog keeps its ingress time when it moves or takes a lower packet, so its ageing and the gap it
-holds open are never measured from later than its first packet, and a contradicted claim that moves counts again
-from that packet (see below). Any other packet of the same kind and session on that line leaves a claim that is not
-contradicted as it is. A packet of another session replaces it only when the claim is contradicted or was made more
-than the line timeout before that packet. Otherwise the packet is dropped and counted and leaves the claim as it
-is, so a second session change on a line within the line timeout of its first waits until that claim is accepted,
-cleared, contradicted or old enough.
+to that packet's sequence. A packet that lies further below a claim that is not contradicted, but less than 1,024
+below it, leaves the claim where it is and becomes its lowest packet when it lies below the lowest one so far and
+the claim's span allows it (see below). A claim that moves down has a lowest packet at or below its new sequence. A
+claim that counts for the watchdog keeps its ingress time when it moves or takes a lower packet, so its ageing and
+the gap it holds open are never measured from later than its first packet, and a contradicted claim that moves
+counts again from that packet (see below). Any other packet of the same kind and session on that line leaves a
+claim that is not contradicted as it is. A packet of another session replaces it only when the claim is
+contradicted or was made more than the line timeout before that packet. Otherwise the packet is dropped and counted
+and leaves the claim as it is, so a second session change on a line within the line timeout of its first waits
+until that claim is accepted, cleared, contradicted or old enough.
 
-A jump claim whose lowest packet lies below ``E + 1024`` is no longer a jump. It is cleared when a feed packet of
-its channel is judged, before that packet is tested against the claims, so an accepted jump never sets ``E`` below
-its value at the acceptance.
+A jump claim whose sequence lies below ``E + 1024`` is no longer a jump. It is cleared when a feed packet of its
+channel is judged, before that packet is tested against the claims. When only its lowest packet lies below
+``E + 1024``, the lowest packet moves up to the claim at that moment. An accepted jump therefore never sets ``E``
+below its value at the acceptance.
 
 With each claim the arbiter records whether its line was level with ``E`` when the claim was made, and the claim's
-run. A line is level when its highest packet of the current session since the channel's last resync is at least ``E
-- 1``, or when it has delivered none since then. Only packets of the current session below ``E + 1024`` count
+run. A line is level when its highest packet of the current session since the channel's last resync is at least
+``E - 1``, or when it has delivered none since then. Only packets of the current session below ``E + 1024`` count
 toward that highest packet, so forward jumps and packets of another session never make a line level. A claim that
 moves down keeps its level flag. The run counts sequences from the claim upward that the claiming line has
 delivered without a gap. It is one when the claim is made, and grows by one when the line delivers the sequence
-just above the run or when the claim moves down. Any other packet leaves it unchanged. The claim's span counts the
-sequences from its lowest packet to the top of its run, and never exceeds 3,072. The run stops growing while the
-span is 3,072, a lower packet that would make the span longer does not become the lowest packet, and a claim with a
-span of 3,072 whose lowest packet is the claim itself keeps its run at 3,072 when it moves down. A confirmation
-through a run therefore never makes a hole larger than 4,096 packets.
+just above the run or when the claim moves down. Any other packet leaves it unchanged. A run of 3,072 sequences
+stops growing, and a claim with such a run keeps it at 3,072 when it moves down. The claim's span counts the
+sequences from its lowest packet to the top of its run, and never exceeds 3,072. The run takes precedence: when it
+grows while the span is 3,072, the lowest packet moves up by one, and a lower packet that would make the span
+longer than 3,072 does not become the lowest packet. A confirmation through a run therefore never makes a hole
+larger than 4,096 packets.
 
 A packet of the other feed line confirms a claim that is not contradicted (see below) when it is of the same kind
 (a forward jump for a jump claim, a packet of the claimed session for a session claim), lies at or above the
@@ -459,9 +461,11 @@ counts as its own line's claim or as part of that claim's run. A run reaches the
 every sequence from its own claim up to one below the claimed sequence. The channel then resyncs at the claim's
 lowest packet, or at the lowest packet of the confirming line's own lower claim whenever the third case holds, even
 when the first or second also holds. When the confirming line holds a claim of the same kind and session below the
-claimed sequence whose run does not reach it, the channel resyncs at the higher of that lower claim and the
-confirmed claim's lowest packet. In the third case the hole from the resync point up to the confirming packet is
-declared at once, because the claiming line has shown by its claim that it lost those sequences.
+claimed sequence whose run does not reach it, the channel resyncs at the higher of that lower claim's lowest packet
+and the confirmed claim's lowest packet. Whenever the resync point lies below the claimed sequence, the hole from
+the resync point up to the confirming packet is declared at once. The lines that lead deliver only packets above
+the highest sequence seen, so they could never declare it, and the leading line would otherwise run beyond the
+window.
 
 A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
 as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
@@ -472,52 +476,55 @@ when the resync point lies below it, and the claiming line's dropped copy of tha
 it.
 
 A packet below the other line's claim never confirms it. It is dropped and counted, and it can make, move or extend
-its own line's claim, or become that claim's lowest packet. A lone packet of one line therefore never sets the
-resync point below a claim of the other line. The point goes below the confirmed claim only to packets that the
-claiming line delivered itself after making it, or to the lowest packet of the confirming line's claim whose run
-reaches it, and never below a lower claim of the confirming line whose run does not. The third case covers a line
-that lost the first packets of a new session or of a jump and claims above them, while the other line delivers
-them, before or after that claim: the other line's own claim then lies below, and its run reaches the first line's
-claim. A claim that no packet can confirm under these rules is accepted by ageing (see below).
+its own line's claim, or become that claim's lowest packet. The resync point therefore goes below the confirmed
+claim only to a packet that one of the two lines delivered after making its claim of that kind and session: the
+confirmed claim's lowest packet, the lowest packet of the confirming line's claim whose run reaches it, or the
+higher of the two lines' lowest packets when the confirming line's lower claim does not reach it. The third case
+covers a line that lost the first packets of a new session or of a jump and claims above them, while the other line
+delivers them, before or after that claim: the other line's own claim then lies below, and its run reaches the
+first line's claim. A claim that no packet can confirm under these rules is accepted by ageing (see below).
 
 The rule gives up genuine packets, or applies a packet that only one line delivered, in the following cases.
 The packets given up are neither applied nor requested, and the instruments that only they updated stay stale
 after the resync until a quote or snapshot restores them.
 
-- A packet that only one line delivered, below the other line's claim, when the resync point is set by the
-  other line: a packet of the confirming line whose run does not reach the claim, because a sequence between them
-  was lost on both lines, and a packet of the claiming line below the confirming line's lower claim.
+- A packet that only one line delivered, below the resync point: a packet of the confirming line whose run does not
+  reach the claimed sequence, because a sequence between them was missing on that line (lost on both lines, or
+  delivered by the claiming line only below its claim), and a packet of the claiming line below the confirming
+  line's lowest packet.
 - A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span.
 - A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
-  makes its line's claim, and a confirmation there gives up every sequence below it.
+  makes its line's claim, and a confirmation there gives up every sequence below its lowest packet.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
   follows gives up the claim packets.
-- A forged copy of the claimed sequence on the other line confirms the claim by the first case and is applied.
-- A forged packet below the true start that makes a line's claim, moves it down or becomes its lowest packet
-  sets the resync point at a sequence that no line will deliver, when that claim sets the resync point. This
-  happens when the other line confirms the claim (from above when the claim was made level), when its own line
-  accepts it at a successor, or when its run lends the resync point to the other line's claim. The forged packet
-  itself is never applied. Its
-  sequence is requested and never answered, and the channel resyncs when the gap's retries run out. This happens
-  ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's reveal (1.021 ms at the defaults), later by the time
-  its declaration waits for descriptors set aside and the time its requests wait on ``m_rtx`` behind those of
-  other gaps. The packets queued behind that gap are dropped by the resync.
+- A forged copy of the claimed sequence on the other line confirms the claim by the first case and is applied. So
+  is a copy that the other line delivers after the resync of a sequence that the claiming line delivered first
+  between the resync point and the top of its run, forged or not, because the claiming line's copies were dropped
+  as claim packets.
+- A forged packet below the true start that makes a line's claim, moves it down or becomes its lowest packet sets
+  the resync point at a sequence that no line will deliver, when that claim sets the resync point. This happens
+  when the other line confirms the claim (from above when the claim was made level), when its own line accepts it
+  at a successor, or when its run lends the resync point to the other line's claim. The forged packet itself is
+  never applied. The sequences from it up to the true start are requested and never answered, and the channel
+  resyncs when the gap's retries run out. This happens ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's
+  reveal (1.021 ms at the defaults), later by the time its declaration waits for descriptors set aside and the time
+  its requests wait on ``m_rtx`` behind those of other gaps. The packets queued behind that gap are dropped by the
+  resync.
 
-A claim is also accepted without the other line. When the other line is down, the claim is accepted at the
-claiming line's 16th consecutive successor, where a successor lies one above that line's previous packet of the
-claim. Any other packet of the claim's kind and session on that line, a lower one or a replay included, restarts
-the count and becomes the previous packet. A claim that nothing contradicts is accepted at the claiming line's
-first successor that arrives after the line timeout, counted from the claim's ingress time. A contradicted claim
-(see below) is accepted by neither rule. In both cases the accepting packet must not lie below the claim, and the
-channel resyncs at the claim. A forged packet far above the claim breaks the succession for one packet and cannot
+A claim is also accepted without the other line. When the other line is down, the claim is accepted at the claiming
+line's 16th consecutive successor, where a successor lies one above that line's previous packet of the claim. Any
+other packet of the claim's kind and session on that line, a lower one or a replay included, restarts the count and
+becomes the previous packet. A claim that nothing contradicts is accepted at the claiming line's first successor
+that arrives after the line timeout, counted from the claim's ingress time. A contradicted claim (see below) is
+accepted by neither rule. In both cases the accepting packet must not lie below the claim, and the channel resyncs
+at the claim's lowest packet. A forged packet far above the claim breaks the succession for one packet and cannot
 be the accepting one, and a forged pair below the claim accepts nothing unless its first packet lies exactly one
-below the claim and moves it. The accepting packet is
-dropped and counted as a duplicate, because only its own line delivered it. It leaves the highest sequence seen
-where the resync put it, so the line's next packet reveals the accepting packet's sequence with the claim's and it
-is recovered like them. A forged packet at the claiming line's next sequence can therefore trigger the acceptance
-but is never applied. When the accepting packet lies at or beyond the claim plus 1024, the hole up to it is
-declared at once (or the channel resyncs, cause 2), and the packet is then dropped in the same way at the new
-``E``.
+below the claim and moves it. The accepting packet is dropped and counted as a duplicate, because only its own line
+delivered it. It leaves the highest sequence seen where the resync put it, so the line's next packet reveals the
+accepting packet's sequence with the claim's and it is recovered like them. A forged packet at the claiming line's
+next sequence can therefore trigger the acceptance but is never applied. When the accepting packet lies at or
+beyond the resync point plus 1024, or the resync point lies below the claim, the hole up to it is declared at once
+(or the channel resyncs, cause 2), and the packet is then dropped in the same way at the new ``E``.
 
 A claim counts for the watchdog from the moment it is made until it is accepted, cleared or quiet, and the channel
 counts as having a gap open since the ingress time of the claim that counts and was made first, or has none when
@@ -539,23 +546,24 @@ that lies just above the run, or exactly one below the claim, renews it: the cla
 had made it, so it takes the packet's ingress time, restarts its successor count at that packet and becomes the
 newest claim in the order in which claims were made, while it keeps its sequence (or moves down by one), its level
 flag, its lowest packet and its run, which grows by one. Any other packet of the claim's kind, of its session or of
-another, replaces it at once as if no claim stood. A forged claim on the lagging line is contradicted by that
+another, replaces it at once as if no claim stood, a packet further below the claim included, which therefore does
+not become the contradicted claim's lowest packet. A forged claim on the lagging line is contradicted by that
 line's next genuine packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is
 never confirmed or accepted by ageing, and gives way to that line's next claim. A replayed old packet lies below
 the line's highest sequence and contradicts nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
-confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any other
-missing packets. The sequences from the resync point up to the accepting packet form a hole revealed at the
+confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any
+other missing packets. The sequences from the resync point up to the accepting packet form a hole revealed at the
 accepting packet's ingress time, which is filled or declared by the rules of Holes and gaps. Only when the
-accepting packet lies at or beyond the resync point plus 1024, or the resync point is the confirming line's own
-lower claim, is that hole declared at once, so that the accepting packet can be judged at the new ``E`` (or the
-channel resyncs again, cause 2, when the hole exceeds 4,096 packets). An accepted
-session claim resyncs the channel to the new session in the same way. The claim packets that were dropped and
-every other new-session packet that either line delivered at or above the resync point are then applied, or
-requested and recovered. Every hole record of the old session is removed, a gap of the old session still being
-recovered is cancelled, and a later retransmission of the old session is dropped and counted. If every live feed
-line delivers only packets below ``E`` for the line timeout, the channel resyncs to the lowest of them.
+accepting packet lies at or beyond the resync point plus 1024, or the resync point lies below the claimed sequence,
+is that hole declared at once, so that the accepting packet can be judged at the new ``E`` (or the channel resyncs
+again, cause 2, when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel to the new
+session in the same way. The claim packets that were dropped and every other new-session packet that either line
+delivered at or above the resync point are then applied, or requested and recovered. Every hole record of the old
+session is removed, a gap of the old session still being recovered is cancelled, and a later retransmission of the
+old session is dropped and counted. If every live feed line delivers only packets below ``E`` for the line timeout,
+the channel resyncs to the lowest of them.
 
 Every resync of the arbiter clears the jump claims of both lines. It clears the session claims only when it
 changes the session, which is at an accepted session claim. An accepted jump, a 33rd hole record, a claim range
@@ -586,7 +594,8 @@ The hole at ``E`` is declared a gap in any of these cases:
   the loss when the other line has stopped but is not yet down. The holes are scanned one channel per cycle.
   When nothing of the channel is set aside and the sequencer is otherwise idle, gap recovery accepts the
   declaration within 48 cycles after ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1,040 ns;
-- a claim is accepted beyond the window, or at the confirming line's own lower claim (see Feed sequencing).
+- a claim is accepted beyond the window, or with its resync point below the claimed sequence (see Feed
+  sequencing).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
 rule. A gap slot is left for a declaration by the first rule when the free gap slots, each counted only while the
@@ -681,7 +690,7 @@ above the loss, so the window does not limit it while ``k`` is below 1,024. Pack
 beyond the window meanwhile are dropped as forward jumps, and the lagging line's copies of them are applied after
 the declaration. A loss of 1,024 packets or more is confirmed as a jump by both lines and resyncs the channel, so
 a loss on both lines never makes a gap larger than 4,096 packets. Resync cause 2 follows only a claim accepted by
-ageing at a packet of the claiming line more than 4,096 beyond it.
+ageing at a packet of the claiming line more than 4,096 beyond its resync point.
 
 A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the buffer
 reaches seven eighths of 4,096 cells about 73 µs after the gap. The first request leaves 21 µs after the reveal, so
