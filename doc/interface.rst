@@ -456,33 +456,33 @@ claimed sequence and less than 1,024 above it, and one of the following holds:
 - the confirming line holds a claim of the same kind and session below the claimed sequence, contradicted or not,
   whose run reaches the claimed sequence.
 
-Every condition is tested against the claims as they stood before the confirming packet, so that packet never
-counts as its own line's claim or as part of that claim's run. A run reaches the claimed sequence when it covers
-every sequence from its own claim up to one below the claimed sequence. The channel then resyncs at the claim's
-lowest packet, or at the lowest packet of the confirming line's own lower claim whenever the third case holds, even
-when the first or second also holds. When the confirming line holds a claim of the same kind and session below the
-claimed sequence whose run does not reach it, the channel resyncs at the higher of that lower claim's lowest packet
-and the confirmed claim's lowest packet. Whenever the resync point lies below the claimed sequence, the hole from
-the resync point up to the confirming packet is declared at once. The lines that lead deliver only packets above
-the highest sequence seen, so they could never declare it, and the leading line would otherwise run beyond the
-window.
+Every condition is tested against the claims as they stood before the confirming packet, after the jump claims that
+this packet clears (see above), so that packet never counts as its own line's claim or as part of that claim's run.
+A run reaches the claimed sequence when it covers every sequence from its own claim up to one below the claimed
+sequence. The channel then resyncs at the claim's lowest packet, or at the lowest packet of the confirming line's
+own lower claim whenever the third case holds, even when the first or second also holds. When the confirming line
+holds a claim of the same kind and session below the claimed sequence whose run does not reach it, the channel
+resyncs at the higher of that lower claim's lowest packet and the confirmed claim's lowest packet. Whenever the
+resync point lies below the confirming packet, the hole from the resync point up to that packet is declared at
+once. The line that revealed the hole can never declare it, the leading line's packets lie above the highest
+sequence seen, and the leading line would otherwise run beyond the window.
 
 A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
 as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
 claim packet, so the later copy on the other line is not applied in its place. The packet's sequence is revealed
 with the claim's by the next packet and recovered like them, or delivered again by the confirming line when it
-lags. A confirming packet at the claimed sequence itself is judged again at the new ``E``, so it is applied, or held
-when the resync point lies below it, and the claiming line's dropped copy of that sequence is not compared with
-it.
+lags. A confirming packet at the claimed sequence itself is judged again at the new ``E``, so it is applied, or
+queued behind the declared gap when the resync point lies below it, and the claiming line's dropped copy of that
+sequence is not compared with it.
 
 A packet below the other line's claim never confirms it. It is dropped and counted, and it can make, move or extend
 its own line's claim, or become that claim's lowest packet. The resync point therefore goes below the confirmed
-claim only to a packet that one of the two lines delivered after making its claim of that kind and session: the
-confirmed claim's lowest packet, the lowest packet of the confirming line's claim whose run reaches it, or the
-higher of the two lines' lowest packets when the confirming line's lower claim does not reach it. The third case
-covers a line that lost the first packets of a new session or of a jump and claims above them, while the other line
-delivers them, before or after that claim: the other line's own claim then lies below, and its run reaches the
-first line's claim. A claim that no packet can confirm under these rules is accepted by ageing (see below).
+claim only to the lowest packet of one of the two lines' claims of that kind and session: the confirmed claim's
+own, that of the confirming line's claim whose run reaches it, or the higher of the two when the confirming line's
+lower claim does not reach it. The third case covers a line that lost the first packets of a new session or of a
+jump and claims above them, while the other line delivers them, before or after that claim: the other line's own
+claim then lies below, and its run reaches the first line's claim. A claim that no packet can confirm under these
+rules is accepted by ageing (see below).
 
 The rule gives up genuine packets, or applies a packet that only one line delivered, in the following cases.
 The packets given up are neither applied nor requested, and the instruments that only they updated stay stale
@@ -492,7 +492,8 @@ after the resync until a quote or snapshot restores them.
   reach the claimed sequence, because a sequence between them was missing on that line (lost on both lines, or
   delivered by the claiming line only below its claim), and a packet of the claiming line below the confirming
   line's lowest packet.
-- A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span.
+- A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, and a
+  lowest packet that the span or a jump claim's clear moved up past.
 - A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
   makes its line's claim, and a confirmation there gives up every sequence below its lowest packet.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
@@ -505,11 +506,11 @@ after the resync until a quote or snapshot restores them.
   the resync point at a sequence that no line will deliver, when that claim sets the resync point. This happens
   when the other line confirms the claim (from above when the claim was made level), when its own line accepts it
   at a successor, or when its run lends the resync point to the other line's claim. The forged packet itself is
-  never applied. The sequences from it up to the true start are requested and never answered, and the channel
-  resyncs when the gap's retries run out. This happens ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's
-  reveal (1.021 ms at the defaults), later by the time its declaration waits for descriptors set aside and the time
-  its requests wait on ``m_rtx`` behind those of other gaps. The packets queued behind that gap are dropped by the
-  resync.
+  never applied. The sequences from it up to the true start are requested and never answered. A gap fills only in
+  order, so the genuine sequences of the same gap are given up as well, and the channel resyncs when the gap's
+  retries run out. This happens ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's reveal (1.021 ms at the
+  defaults), later by the time its declaration waits for descriptors set aside and the time its requests wait on
+  ``m_rtx`` behind those of other gaps. The packets queued behind that gap are dropped by the resync.
 
 A claim is also accepted without the other line. When the other line is down, the claim is accepted at the claiming
 line's 16th consecutive successor, where a successor lies one above that line's previous packet of the claim. Any
@@ -522,9 +523,9 @@ be the accepting one, and a forged pair below the claim accepts nothing unless i
 below the claim and moves it. The accepting packet is dropped and counted as a duplicate, because only its own line
 delivered it. It leaves the highest sequence seen where the resync put it, so the line's next packet reveals the
 accepting packet's sequence with the claim's and it is recovered like them. A forged packet at the claiming line's
-next sequence can therefore trigger the acceptance but is never applied. When the accepting packet lies at or
-beyond the resync point plus 1024, or the resync point lies below the claim, the hole up to it is declared at once
-(or the channel resyncs, cause 2), and the packet is then dropped in the same way at the new ``E``.
+next sequence can therefore trigger the acceptance but is never applied. The hole from the resync point up to the
+accepting packet is declared at once whenever the resync point lies below that packet (or the channel resyncs,
+cause 2, when the hole exceeds 4,096 packets), and the packet is then dropped in the same way at the new ``E``.
 
 A claim counts for the watchdog from the moment it is made until it is accepted, cleared or quiet, and the channel
 counts as having a gap open since the ingress time of the claim that counts and was made first, or has none when
@@ -542,28 +543,28 @@ delivering the old stream without hiding the change. A contradicted claim is not
 never confirmed by the other line and never accepted by ageing or by the successor count, but it still lends its
 run to its own line's packets under the third case of confirmation. The claiming line's next packet of the claim's
 kind that does not confirm a claim of the other line decides what becomes of it. A packet of the claim's session
-that lies just above the run, or exactly one below the claim, renews it: the claim counts again as if that packet
-had made it, so it takes the packet's ingress time, restarts its successor count at that packet and becomes the
-newest claim in the order in which claims were made, while it keeps its sequence (or moves down by one), its level
-flag, its lowest packet and its run, which grows by one. Any other packet of the claim's kind, of its session or of
-another, replaces it at once as if no claim stood, a packet further below the claim included, which therefore does
-not become the contradicted claim's lowest packet. A forged claim on the lagging line is contradicted by that
-line's next genuine packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is
-never confirmed or accepted by ageing, and gives way to that line's next claim. A replayed old packet lies below
-the line's highest sequence and contradicts nothing, so replays cannot keep a claim from ageing.
+that lies just above the run, exactly one below the claim, or further below it where it becomes the lowest packet
+by the rules above, renews it: the claim counts again as if that packet had made it, so it takes the packet's
+ingress time, restarts its successor count at that packet and becomes the newest claim in the order in which claims
+were made, while it keeps its sequence (or moves down by one), its level flag, its lowest packet (or takes the
+renewing packet as that) and its run, which grows by one when the packet lies just above the run or one below the
+claim. Any other packet of the claim's kind, of its session or of another, replaces it at once as if no claim
+stood. A forged claim on the lagging line is contradicted by that line's next genuine packet, even though that
+packet lies below ``E``, so it no longer holds the channel gapped, is never confirmed or accepted by ageing, and
+gives way to that line's next claim. A replayed old packet lies below the line's highest sequence and contradicts
+nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
 confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any
 other missing packets. The sequences from the resync point up to the accepting packet form a hole revealed at the
-accepting packet's ingress time, which is filled or declared by the rules of Holes and gaps. Only when the
-accepting packet lies at or beyond the resync point plus 1024, or the resync point lies below the claimed sequence,
-is that hole declared at once, so that the accepting packet can be judged at the new ``E`` (or the channel resyncs
-again, cause 2, when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel to the new
-session in the same way. The claim packets that were dropped and every other new-session packet that either line
-delivered at or above the resync point are then applied, or requested and recovered. Every hole record of the old
-session is removed, a gap of the old session still being recovered is cancelled, and a later retransmission of the
-old session is dropped and counted. If every live feed line delivers only packets below ``E`` for the line timeout,
-the channel resyncs to the lowest of them.
+accepting packet's ingress time, which is filled or declared by the rules of Holes and gaps. That hole is declared
+at once whenever it is not empty (see above), so that the accepting packet can be judged at the new ``E`` (or the
+channel resyncs again, cause 2, when the hole exceeds 4,096 packets). An accepted session claim resyncs the channel
+to the new session in the same way. The claim packets that were dropped and every other new-session packet that
+either line delivered at or above the resync point are then applied, or requested and recovered. Every hole record
+of the old session is removed, a gap of the old session still being recovered is cancelled, and a later
+retransmission of the old session is dropped and counted. If every live feed line delivers only packets below ``E``
+for the line timeout, the channel resyncs to the lowest of them.
 
 Every resync of the arbiter clears the jump claims of both lines. It clears the session claims only when it
 changes the session, which is at an accepted session claim. An accepted jump, a 33rd hole record, a claim range
@@ -594,8 +595,7 @@ The hole at ``E`` is declared a gap in any of these cases:
   the loss when the other line has stopped but is not yet down. The holes are scanned one channel per cycle.
   When nothing of the channel is set aside and the sequencer is otherwise idle, gap recovery accepts the
   declaration within 48 cycles after ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1,040 ns;
-- a claim is accepted beyond the window, or with its resync point below the claimed sequence (see Feed
-  sequencing).
+- a claim is accepted with its resync point below the accepting packet (see Feed sequencing).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
 rule. A gap slot is left for a declaration by the first rule when the free gap slots, each counted only while the
@@ -688,9 +688,9 @@ Recovery limits
 A loss on both feed lines of ``k`` consecutive packets is declared when the other line delivers its first packet
 above the loss, so the window does not limit it while ``k`` is below 1,024. Packets of the leading line that fall
 beyond the window meanwhile are dropped as forward jumps, and the lagging line's copies of them are applied after
-the declaration. A loss of 1,024 packets or more is confirmed as a jump by both lines and resyncs the channel, so
-a loss on both lines never makes a gap larger than 4,096 packets. Resync cause 2 follows only a claim accepted by
-ageing at a packet of the claiming line more than 4,096 beyond its resync point.
+the declaration. A loss of 1,024 packets or more is confirmed as a jump by both lines and resyncs the channel, so a
+loss on both lines never makes a gap larger than 4,096 packets. Resync cause 2 follows only a claim accepted by
+ageing or by the successor count at a packet of the claiming line more than 4,096 beyond its resync point.
 
 A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the buffer
 reaches seven eighths of 4,096 cells about 73 µs after the gap. The first request leaves 21 µs after the reveal, so
