@@ -61,5 +61,10 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .evt_in_pick     (u_rec.evt_in_pick),
     .rej_evt_set     (u_rec.rej_stage_q),
     .rej_evt_held    (u_rec.rej_evt_q),
-    .rej_evt_pick    (u_rec.evt_rej_pick)
+    .rej_evt_pick    (u_rec.evt_rej_pick),
+    .res_new_kill    (res_new_kill),
+    .res_cause       (res_cause),
+    .head_src        (head_src),
+    .head_valid      (u_map.q_valid_q[0]),
+    .inst_rec_in_ready(inst_rec_in_ready)
 );

@@ -56,15 +56,21 @@ module aw_kill_ctl_chk #(
     input logic lines_fire,
     input logic [1:0] pin_new,
     input logic [31:0] kill_evt_data,
-    input logic [1:0] evt_push,
-    input logic [1:0] evt_held,
-    input logic [1:0] evt_in_pick,
+    input logic [2:0] evt_push,
+    input logic [2:0] evt_held,
+    input logic [2:0] evt_in_pick,
     input logic rej_evt_set,
     input logic rej_evt_held,
-    input logic rej_evt_pick
+    input logic rej_evt_pick,
+    input logic res_new_kill,
+    input logic [7:0] res_cause,
+    input logic [1:0] head_src,
+    input logic head_valid,
+    input logic [2:0] inst_rec_in_ready
 );
 
   localparam logic [1:0] SCOPE_INST = 2'd3;
+  localparam logic [7:0] CAUSE_APB = 8'd1;
   localparam logic [7:0] CAUSE_PIN0 = 8'd2;
   localparam logic [7:0] CAUSE_PIN1 = 8'd3;
 
@@ -195,6 +201,32 @@ module aw_kill_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (pin_take[1] && pin_new[1]) |-> ##[1:4] (kc_evt_valid[0] &&
       (kill_evt_data[31:24] == CAUSE_PIN1) && (kill_evt_data[17:16] != SCOPE_INST)));
+
+  // a new instrument kill is reported by its kill event within four cycles
+  // of its map result, whatever m_me and the record queues hold
+  a_inst_evt_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_new_kill && (res_cause == CAUSE_APB)) |-> ##[1:4] (kc_evt_valid[0] &&
+      (kill_evt_data[31:24] == CAUSE_APB) && (kill_evt_data[17:16] == SCOPE_INST)));
+
+  a_pin0_inst_evt_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_new_kill && (res_cause == CAUSE_PIN0)) |-> ##[1:4] (kc_evt_valid[0] &&
+      (kill_evt_data[31:24] == CAUSE_PIN0) && (kill_evt_data[17:16] == SCOPE_INST)));
+
+  a_pin1_inst_evt_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_new_kill && (res_cause == CAUSE_PIN1)) |-> ##[1:4] (kc_evt_valid[0] &&
+      (kill_evt_data[31:24] == CAUSE_PIN1) && (kill_evt_data[17:16] == SCOPE_INST)));
+
+  // the map queue head never waits for room in its instrument record queue
+  a_inst_rec_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_valid && (head_src != 2'd3)) |-> inst_rec_in_ready[head_src]);
+
+  c_inst_rec_queued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      res_new_kill && (inst_rec_in_ready != 3'b111));
 
   // a pending kill event is never overwritten by the next one of its source
   a_pin_evt_kept :

@@ -81,10 +81,23 @@ module aw_kill_ctl #(
   localparam integer SLOT_PIN1 = 5;
   localparam integer SLOT_PIN1_INST = 6;
   localparam integer SLOT_LINES = 7;
-  // the pins report their kill events from their staged records, ahead of
-  // their record queues, and their slots hold only mass-cancels
+  // the pins report their kill events from their staged records and the
+  // instrument kills from their map results, ahead of their record queues,
+  // so their slots hold only mass-cancels
   localparam [N_SLOT-1:0] SLOT_ONE = {{(N_SLOT - 1) {1'b0}}, 1'b1};
-  localparam [N_SLOT-1:0] SLOT_EVT = ~((SLOT_ONE << SLOT_PIN0) | (SLOT_ONE << SLOT_PIN1));
+  localparam [N_SLOT-1:0] SLOT_EVT = ~((SLOT_ONE << SLOT_PIN0) | (SLOT_ONE << SLOT_PIN1) |
+      (SLOT_ONE << SLOT_HOLD) | (SLOT_ONE << SLOT_PIN0_INST) | (SLOT_ONE << SLOT_PIN1_INST));
+
+  // instrument record queues, one per map op source. Kill, rearm and pin map
+  // writes wait while a source has INST_REC_BUSY kills queued or in the map
+  // queue. Two writes can pass before the count shows the first one's op, and
+  // a pin remapped while it rises pushes one more, so a map result never
+  // waits for a mass-cancel.
+  localparam integer N_SRC = 3;
+  localparam integer INST_REC_DEPTH = 4;
+  localparam integer INST_REC_CNT_W = 3;
+  localparam integer INST_REC_BUSY = 2;
+  localparam integer INST_REC_W = INST_W + AW_TIME_W;
 
   // an apb kill waits in pready while the mass-cancel fifo is nearly full
   localparam integer MC_ROOM = 12;
@@ -163,6 +176,16 @@ module aw_kill_ctl #(
   wire [AW_TIME_W-1:0] res_time;
   wire res_new_kill;
   wire [REC_W-1:0] res_rec;
+
+  // instrument records
+  wire [N_SRC-1:0] inst_rec_push;
+  wire [N_SRC-1:0] inst_rec_in_ready;
+  wire [N_SRC-1:0] inst_rec_valid;
+  wire [N_SRC-1:0] inst_rec_take;
+  wire [N_SRC*INST_REC_W-1:0] inst_rec_data;
+  wire [N_SRC*INST_REC_CNT_W-1:0] inst_rec_count;
+  wire [N_SRC-1:0] inst_rec_busy;
+  wire [N_SRC-1:0] inst_op_push;
 
   // records
   reg [N_SLOT-1:0] slot_push;
@@ -420,13 +443,12 @@ module aw_kill_ctl #(
   assign q_push_kind = apb_inst_push ? OP_KILL : OP_REARM;
   assign q_push_inst = apb_inst_push ? ctl_kill_target[INST_W-1:0] : ctl_rearm_target[INST_W-1:0];
 
-  // the queue head starts its read-modify-write once its result has a free
-  // slot
+  // the queue head starts its read-modify-write once its result has room
   always @(*) begin
     case (head_src)
-      SRC_PIN0: head_free = slot_free[SLOT_PIN0_INST];
-      SRC_PIN1: head_free = slot_free[SLOT_PIN1_INST];
-      default:  head_free = slot_free[SLOT_HOLD] && !rr_pend;
+      SRC_PIN0: head_free = inst_rec_in_ready[SRC_PIN0];
+      SRC_PIN1: head_free = inst_rec_in_ready[SRC_PIN1];
+      default:  head_free = inst_rec_in_ready[SRC_APB] && !rr_pend;
     endcase
   end
 
@@ -469,6 +491,69 @@ module aw_kill_ctl #(
     AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, res_inst, res_cause, res_time
   };
 
+  // instrument records by source, kept as instrument and kill time
+  function [REC_W-1:0] inst_record;
+    input [INST_REC_W-1:0] entry;
+    input [AW_CAUSE_W-1:0] cause;
+    begin
+      inst_record = {
+        AW_SCOPE_INST,
+        {(AW_KILL_TARGET_W - INST_W) {1'b0}},
+        entry[AW_TIME_W+:INST_W],
+        cause,
+        entry[AW_TIME_W-1:0]
+      };
+    end
+  endfunction
+
+  assign inst_op_push = {pin_map_push, apb_inst_push};
+
+  genvar src;
+  generate
+    for (src = 0; src < N_SRC; src = src + 1) begin : g_inst_rec
+      localparam [1:0] SRC_ID = src;
+
+      reg  [Q_CNT_W-1:0] op_count_q;
+      wire               op_done;
+
+      // kill ops of the source in the map queue
+      assign op_done = rmw_write && (res_kind == OP_KILL) && (res_src == SRC_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          op_count_q <= {Q_CNT_W{1'b0}};
+        end else if (inst_op_push[src] && !op_done) begin
+          op_count_q <= op_count_q + 1'b1;
+        end else if (op_done && !inst_op_push[src]) begin
+          op_count_q <= op_count_q - 1'b1;
+        end
+      end
+
+      assign inst_rec_push[src] = res_new_kill && (res_src == SRC_ID);
+
+      aw_fifo #(
+          .DEPTH(INST_REC_DEPTH),
+          .WIDTH(INST_REC_W)
+      ) u_inst_rec (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (inst_rec_push[src]),
+          .in_ready (inst_rec_in_ready[src]),
+          .in_data  ({res_inst, res_time}),
+          .out_valid(inst_rec_valid[src]),
+          .out_ready(inst_rec_take[src]),
+          .out_data (inst_rec_data[src*INST_REC_W+:INST_REC_W]),
+          .count    (inst_rec_count[src*INST_REC_CNT_W+:INST_REC_CNT_W])
+      );
+
+      assign inst_rec_busy[src] = ({{(Q_CNT_W - INST_REC_CNT_W) {1'b0}},
+          inst_rec_count[src*INST_REC_CNT_W+:INST_REC_CNT_W]} + op_count_q >=
+          INST_REC_BUSY[Q_CNT_W-1:0]);
+    end
+  endgenerate
+
+  assign inst_rec_take = {slot_free[SLOT_PIN1_INST], slot_free[SLOT_PIN0_INST], slot_free[SLOT_HOLD]};
+
   // records of new latches
   assign pin_slot_free = {slot_free[SLOT_PIN1], slot_free[SLOT_PIN0]};
 
@@ -488,12 +573,18 @@ module aw_kill_ctl #(
       ptp_time
     };
 
-    slot_push[SLOT_HOLD] = res_new_kill && (res_src == SRC_APB);
-    slot_data[SLOT_HOLD*REC_W+:REC_W] = res_rec;
-    slot_push[SLOT_PIN0_INST] = res_new_kill && (res_src == SRC_PIN0);
-    slot_data[SLOT_PIN0_INST*REC_W+:REC_W] = res_rec;
-    slot_push[SLOT_PIN1_INST] = res_new_kill && (res_src == SRC_PIN1);
-    slot_data[SLOT_PIN1_INST*REC_W+:REC_W] = res_rec;
+    slot_push[SLOT_HOLD] = inst_rec_valid[SRC_APB] && inst_rec_take[SRC_APB];
+    slot_data[SLOT_HOLD*REC_W+:REC_W] = inst_record(
+        inst_rec_data[SRC_APB*INST_REC_W+:INST_REC_W], AW_CAUSE_APB
+    );
+    slot_push[SLOT_PIN0_INST] = inst_rec_valid[SRC_PIN0] && inst_rec_take[SRC_PIN0];
+    slot_data[SLOT_PIN0_INST*REC_W+:REC_W] = inst_record(
+        inst_rec_data[SRC_PIN0*INST_REC_W+:INST_REC_W], AW_CAUSE_PIN0
+    );
+    slot_push[SLOT_PIN1_INST] = inst_rec_valid[SRC_PIN1] && inst_rec_take[SRC_PIN1];
+    slot_data[SLOT_PIN1_INST*REC_W+:REC_W] = inst_record(
+        inst_rec_data[SRC_PIN1*INST_REC_W+:INST_REC_W], AW_CAUSE_PIN1
+    );
 
     slot_push[SLOT_PIN0] = pin_rec_valid[0] && pin_slot_free[0];
     slot_data[SLOT_PIN0*REC_W+:REC_W] = pin_rec_data[0+:REC_W];
@@ -509,7 +600,7 @@ module aw_kill_ctl #(
   aw_kill_rec #(
       .N_SLOT  (N_SLOT),
       .N_FIRST (N_FIRST),
-      .N_EVT   (2),
+      .N_EVT   (3),
       .REC_W   (REC_W),
       .SLOT_EVT(SLOT_EVT)
   ) u_rec (
@@ -518,8 +609,8 @@ module aw_kill_ctl #(
       .slot_push(slot_push),
       .slot_data(slot_data),
       .slot_free(slot_free),
-      .evt_push(pin_evt_push),
-      .evt_push_data(pin_evt_data),
+      .evt_push({pin_evt_push, res_new_kill}),
+      .evt_push_data({pin_evt_data, res_rec}),
       .rej_push(rej_new),
       .rej_data({
         AW_SCOPE_CLIENT,
@@ -542,8 +633,8 @@ module aw_kill_ctl #(
   );
 
   // an apb kill or rearm waits in pready while the mass-cancel fifo is nearly
-  // full, the map queue holds its apb share, a pin's record queue is busy, or
-  // a client's reject-rate cause is being judged. A pin map write waits only
+  // full, the map queue holds its apb share, a record queue is busy, or a
+  // client's reject-rate cause is being judged. A pin map write waits only
   // for the map queue and the pins' record queues, because it can make a pin
   // latch again.
   always @(posedge clk or negedge rst_n) begin
@@ -552,8 +643,10 @@ module aw_kill_ctl #(
       kc_pin_room  <= 1'b0;
     end else begin
       kc_kill_room <= (mc_count <= MC_ROOM[4:0]) && (q_count <= Q_APB[Q_CNT_W-1:0]) &&
-          !pin_rec_busy && !probe_first && !probe_first_busy && !(probe_hold && !probe_ready);
-      kc_pin_room <= (q_count <= Q_APB[Q_CNT_W-1:0]) && !pin_rec_busy;
+          !pin_rec_busy && !(|inst_rec_busy) && !probe_first && !probe_first_busy &&
+          !(probe_hold && !probe_ready);
+      kc_pin_room <= (q_count <= Q_APB[Q_CNT_W-1:0]) && !pin_rec_busy &&
+          !inst_rec_busy[SRC_PIN0] && !inst_rec_busy[SRC_PIN1];
     end
   end
 
