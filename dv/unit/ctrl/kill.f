@@ -19,6 +19,8 @@ dv/sva/aw_kill_clear_chk.sv
 dv/sva/aw_kill_clear_binds.sv
 dv/sva/aw_kill_mc_chk.sv
 dv/sva/aw_kill_mc_binds.sv
+dv/sva/aw_kill_pin_chk.sv
+dv/sva/aw_kill_pin_binds.sv
 dv/unit/common/aw_common_tb_pkg.sv
 dv/unit/ctrl/aw_kill_tb_pkg.sv
 dv/unit/ctrl/tb_aw_kill_ctl.sv

@@ -169,6 +169,9 @@ module tb_aw_kill_ctl;
   longint unsigned late_edge = 0;
   latch_t late_latches[$];
   longint unsigned late_evt_edges[$];
+  // instrument kill events, matched by the test that makes the latches
+  longint unsigned late_inst_edges[$];
+  bit [15:0] late_inst_targets[$];
   int unsigned late_latch_count = 0;
   int late_worst = 0;
   bit late_global_q = 0;
@@ -544,15 +547,20 @@ module tb_aw_kill_ctl;
         int found;
         found = -1;
         late_evt_edges.push_back(late_edge);
+        if (kc_evt_data[17:16] == SCOPE_INST) begin
+          late_inst_edges.push_back(late_edge);
+          late_inst_targets.push_back(kc_evt_data[15:0]);
+          found = -2;
+        end
         foreach (late_latches[index]) begin
           if ((found < 0) && (late_latches[index].scope == kc_evt_data[17:16]) &&
               (late_latches[index].target == kc_evt_data[15:0])) begin
             found = index;
           end
         end
-        if (found < 0) begin
+        if (found == -1) begin
           fail($sformatf("kill event %h with no latch seen", kc_evt_data[31:0]));
-        end else begin
+        end else if (found >= 0) begin
           if (int'(late_edge - late_latches[found].latch_edge) > late_worst) begin
             late_worst = int'(late_edge - late_latches[found].latch_edge);
           end
@@ -1832,6 +1840,220 @@ module tb_aw_kill_ctl;
     set_pin_map(0, SCOPE_GLOBAL, 0);
   endtask
 
+  // the edge of the first kill event of an instrument, 0 when none came
+  function automatic longint unsigned inst_evt_edge(bit [15:0] target);
+    foreach (late_inst_targets[index]) begin
+      if (late_inst_targets[index] == target) return late_inst_edges[index];
+    end
+    return 0;
+  endfunction
+
+  // directed: pin 0 names instrument 50 and latches it while m_me takes
+  // nothing and the mass-cancel queue is full, so its mass-cancel waits for
+  // room. Pin 0 is then remapped to instrument 51, either while it stays high
+  // or while it is low, rising again 60 cycles later. The new kill must be
+  // logged within 4 cycles of its latch and counted by counter 56, whatever
+  // m_me holds.
+  task automatic test_pin_inst_late(bit pin_low);
+    longint unsigned map_edge;
+    longint unsigned rise_edge;
+    longint unsigned latch_by;
+    longint unsigned read_edge;
+    longint unsigned evt_edge;
+    longint unsigned wait_start;
+    int reported;
+    int expected;
+    bit hit;
+
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(10);
+    set_pin_map(0, SCOPE_INST, 50);
+    set_pin_map(1, SCOPE_CLIENT, 40);
+    wait_edges(4);
+    late_latches.delete();
+    late_evt_edges.delete();
+    late_inst_edges.delete();
+    late_inst_targets.delete();
+    late_latch_count = 0;
+    late_worst = 0;
+    late_watch = 1;
+    out_room = 6;
+    out_gap = 100;
+    out_wait = 0;
+    out_hold = 1;
+
+    for (int client = 0; client < 16; client++) begin
+      apb_kill_write(SCOPE_CLIENT, 16'(client));
+    end
+    wait_edges(400);
+    set_pin(1, 1'b1);
+    wait_edges(100);
+    for (int step = 0; step < 4; step++) begin
+      set_pin_map(1, SCOPE_CLIENT, 16'(41 + step));
+      wait_edges(4);
+    end
+    wait_edges(20);
+    if (u_dut.mc_count < 14) begin
+      fail($sformatf("mass-cancel queue holds %0d before pin 0 rises", u_dut.mc_count));
+    end
+
+    // instrument 50 latches and its mass-cancel waits for room
+    set_pin(0, 1'b1);
+    wait_edges(200);
+    if (inst_evt_edge(50) == 0) fail("instrument 50 latched with no kill event");
+
+    // instrument 51, named while the pin is high or low
+    if (pin_low) begin
+      set_pin(0, 1'b0);
+      wait_edges(10);
+    end
+    @(negedge clk);
+    wait_start = edge_count;
+    set_pin_map(0, SCOPE_INST, 51);
+    map_edge = edge_count + 1;
+    // set_pin_map takes one negedge of its own before it looks at the room
+    $display("tb_aw_kill_ctl: pin map write naming instrument 51 waited %0d cycles in pready",
+             map_edge - wait_start - 2);
+    latch_by = map_edge + 4;
+    if (pin_low) begin
+      wait_edges(60);
+      set_pin(0, 1'b1);
+      rise_edge = edge_count + 1;
+      latch_by  = rise_edge + 7;
+    end
+    while (edge_count < latch_by + 30) @(posedge clk);
+
+    // the kill is latched, logged within 4 cycles and counted by P + 8
+    push_cmd(CMD_QUERY, SCOPE_INST, 51);
+    while (kc_kq_valid !== 1'b1) @(posedge clk);
+    hit = kc_kq_hit;
+    if (!hit) fail("KILL_INST of instrument 51 reads 0 after its latch");
+    read_edge = edge_count;
+    evt_edge  = inst_evt_edge(51);
+    if (evt_edge == 0) begin
+      fail($sformatf("instrument 51 latched by edge %0d has no kill event by edge %0d", latch_by,
+                     read_edge));
+    end else if (evt_edge > latch_by + 4) begin
+      fail($sformatf("instrument 51 latched by edge %0d logged at edge %0d", latch_by, evt_edge));
+    end
+    expected = 16 + 5 + 2;
+    reported = 0;
+    foreach (late_evt_edges[index]) if (late_evt_edges[index] <= read_edge - 8) reported++;
+    if (reported != expected) begin
+      fail($sformatf(
+           "counter 56 read at edge %0d counts %0d kills, %0d latched by P - 8",
+           read_edge,
+           reported,
+           expected
+           ));
+    end
+    $display("tb_aw_kill_ctl: instrument 51 latched by edge %0d, kill event at edge %0d",
+             latch_by, evt_edge);
+
+    wait_edges(500);
+    out_hold   = 0;
+    mc_percent = 100;
+    set_pin(0, 1'b0);
+    set_pin(1, 1'b0);
+    quiet(40);
+    late_watch = 0;
+    if (u_dut.u_rec.mc_owed_q != '0) fail("mass-cancels still owed after m_me was released");
+    push_rearm(SCOPE_INST, 50);
+    push_rearm(SCOPE_INST, 51);
+    push_rearm(SCOPE_CLIENT, 40);
+    for (int step = 0; step < 4; step++) push_rearm(SCOPE_CLIENT, 16'(41 + step));
+    for (int client = 0; client < 16; client++) push_rearm(SCOPE_CLIENT, 16'(client));
+    quiet(10);
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
+  // directed: two KILL_CMD writes name instruments while the mass-cancel
+  // queue stands at its apb room and both pins latch client kills that fill
+  // its shared room, so the first instrument's mass-cancel waits in its slot.
+  // The second instrument's kill must be logged within 4 cycles of its write
+  // whatever m_me holds. The pins rise at every offset around the writes.
+  task automatic test_apb_inst_late();
+    longint unsigned write_edge[2];
+    longint unsigned evt_edge;
+    bit [15:0] inst;
+    int held;
+
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(10);
+    held = 0;
+    for (int delay = 0; delay < 10; delay++) begin
+      set_pin_map(0, SCOPE_CLIENT, 50);
+      set_pin_map(1, SCOPE_CLIENT, 51);
+      wait_edges(4);
+      late_latches.delete();
+      late_evt_edges.delete();
+      late_inst_edges.delete();
+      late_inst_targets.delete();
+      late_watch = 1;
+      out_room = 0;
+      out_wait = 0;
+      out_hold = 1;
+      for (int client = 0; client < 12; client++) begin
+        apb_kill_write(SCOPE_CLIENT, 16'(client));
+      end
+      wait_edges(20);
+      if (u_dut.mc_count != 12) begin
+        fail($sformatf("mass-cancel queue holds %0d, not 12", u_dut.mc_count));
+      end
+
+      fork
+        begin
+          wait_edges(delay);
+          set_pin(0, 1'b1);
+          set_pin(1, 1'b1);
+        end
+        begin
+          for (int index = 0; index < 2; index++) begin
+            inst = 16'(60 + 2 * delay + index);
+            @(negedge clk);
+            while (!kc_kill_room) @(negedge clk);
+            apb_sched[edge_count+2] = '{CMD_KILL, SCOPE_INST, inst};
+            write_edge[index] = edge_count + 2;
+            wait_edges(3);
+          end
+        end
+      join
+      wait_edges(40);
+      if (u_dut.u_rec.mc_owed_q[2]) held++;
+      for (int index = 0; index < 2; index++) begin
+        inst = 16'(60 + 2 * delay + index);
+        evt_edge = inst_evt_edge(inst);
+        if (evt_edge == 0) begin
+          fail($sformatf("instrument %0d written at edge %0d has no kill event", inst,
+                         write_edge[index]));
+        end else if (evt_edge > write_edge[index] + 5) begin
+          fail($sformatf("instrument %0d written at edge %0d logged at edge %0d", inst,
+                         write_edge[index], evt_edge));
+        end
+      end
+
+      wait_edges(100);
+      out_hold   = 0;
+      mc_percent = 100;
+      set_pin(0, 1'b0);
+      set_pin(1, 1'b0);
+      quiet(40);
+      late_watch = 0;
+      push_rearm(SCOPE_INST, 16'(60 + 2 * delay));
+      push_rearm(SCOPE_INST, 16'(61 + 2 * delay));
+      push_rearm(SCOPE_CLIENT, 50);
+      push_rearm(SCOPE_CLIENT, 51);
+      for (int client = 0; client < 12; client++) push_rearm(SCOPE_CLIENT, 16'(client));
+      quiet(10);
+    end
+    $display("tb_aw_kill_ctl: %0d of 10 runs left an apb instrument mass-cancel in its slot",
+             held);
+    if (held == 0) fail("no run left an apb instrument mass-cancel waiting in its slot");
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
   // cycle watchdog
   initial begin
     int unsigned limit;
@@ -1866,6 +2088,29 @@ module tb_aw_kill_ctl;
     end
     if ($test$plusargs("pinlate")) begin
       test_pin_late();
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
+               checked_events);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("pininst")) begin
+      test_pin_inst_late(0);
+      test_pin_inst_late(1);
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
+               checked_events);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("apbinst")) begin
+      test_apb_inst_late();
       finish_checks();
       $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
                checked_events);

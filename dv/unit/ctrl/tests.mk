@@ -133,3 +133,22 @@ ctrl_kill_pin_late_TOP := tb_aw_kill_ctl
 ctrl_kill_pin_late_DUT := $(ctrl_kill_DUT)
 ctrl_kill_pin_late_SEEDS := 1 2
 ctrl_kill_pin_late_ARGS := +pinlate
+
+# kill controller: pin 0 latches an instrument kill while its earlier
+# instrument kill's mass-cancel waits for room, remapped while high and while
+# low, and the new kill is logged and counted at its latch
+TESTS += ctrl_kill_pin_inst_late
+ctrl_kill_pin_inst_late_F := dv/unit/ctrl/kill.f
+ctrl_kill_pin_inst_late_TOP := tb_aw_kill_ctl
+ctrl_kill_pin_inst_late_DUT := $(ctrl_kill_DUT)
+ctrl_kill_pin_inst_late_SEEDS := 1 2
+ctrl_kill_pin_inst_late_ARGS := +pininst
+
+# kill controller: a KILL_CMD instrument kill latched while the one before it
+# waits in its slot for room in the mass-cancel queue is logged at its latch
+TESTS += ctrl_kill_apb_inst_late
+ctrl_kill_apb_inst_late_F := dv/unit/ctrl/kill.f
+ctrl_kill_apb_inst_late_TOP := tb_aw_kill_ctl
+ctrl_kill_apb_inst_late_DUT := $(ctrl_kill_DUT)
+ctrl_kill_apb_inst_late_SEEDS := 1 2
+ctrl_kill_apb_inst_late_ARGS := +apbinst
