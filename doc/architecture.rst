@@ -1026,14 +1026,23 @@ pin records are staged for one cycle before they are queued, because whether a l
 in its cycle, behind the rearm judgement.
 
 Kill events leave one per cycle and never wait for room in the FIFO, because the kill count and the event
-stamps follow them. They are taken in the order reset or APB, pin 0, pin 1, reject rate, then the other slots.
-A pin's scalar kill reports its event from its staged record, apart from its mass-cancel, which may still wait
-in the pin's record queue. The event is held in a register of its own only while a higher one is taken, so it
-leaves within four cycles of the latch, as an assertion checks. A reject-rate kill keeps its event in a
-register of its own as well. The other slots report their event from the slot as soon as the record enters
-it, and free the slot once both the event and the mass-cancel have left. Their latch waits for the slot: the
-all-lines-down trigger holds back, and the map queue head starts its read-modify-write only when its result
-slot is free.
+stamps follow them. They are taken in the order reset or APB, instrument result, pin 0, pin 1, reject rate,
+then the all-lines-down slot. A pin's scalar kill reports its event from its staged record, apart from its
+mass-cancel, which may still wait in the pin's record queue. An instrument kill reports its event from the map
+result that finds it new, apart from its mass-cancel, in the cycle of the map write. Each of these events is
+held in a register of its own only while a higher one is taken, so it leaves within four cycles of the pin's
+latch or of the map result, as assertions check. A reject-rate kill keeps its event in a register of its own
+as well. The all-lines-down slot reports its event as soon as its record enters it, and frees the slot once
+both the event and the mass-cancel have left. Its latch waits for the slot, so the trigger holds back.
+
+An instrument kill is new only when the map write finds its bit clear, so its event leaves at least four edges
+after the op enters the map queue (the staging edge, the queue head, the read and the write), and later while
+ops ahead of it or risk pipe reads hold the map's read port. Each map op source (APB, pin 0, pin 1) queues the
+records of its new instrument kills, four deep, ahead of its slot, and the queue head starts its
+read-modify-write once its source's record queue has room. Writes to ``KILL_CMD`` and ``REARM`` wait while a
+source has two instrument kills in its record queue or in the map queue, and ``PIN_MAP`` writes while a pin
+has. Two writes can pass before the count shows the first one's op, and a pin remapped while it rises pushes
+one more, so the record queue always has room and a map result never waits for a mass-cancel.
 
 A pin never waits to latch. It arms while its synchronized level is high: once per assertion, again whenever
 ``PIN_MAP`` names another kill, and at the end of initialization, because no pin arms before ``sys_ready``. It
@@ -1056,8 +1065,9 @@ latched at the second write. A global, client or channel rearm is judged in the 
 rearm by the old bit its map write finds, and a target outside its scope's range is refused at once.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
-than 3 ops, while a pin's record queue holds two records, and while a client's reject-rate cause is being judged
-for a rearm. ``kc_pin_room``, which holds ``PIN_MAP`` writes, is low only in the map queue and pin record cases.
+than 3 ops, while a pin's record queue holds two records, while a source has two instrument kills queued or in
+the map queue, and while a client's reject-rate cause is being judged for a rearm. ``kc_pin_room``, which holds
+``PIN_MAP`` writes, is low only in the map queue, pin record and pin instrument kill cases.
 
 The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a pipelined engine fed from the
 decision record of every order, which is presented one edge after the decision point: tick span, capped ticks,
