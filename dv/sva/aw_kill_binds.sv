@@ -25,7 +25,7 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .kc_evt_valid    (kc_evt_valid),
     .reset_kill      (reset_kill),
     .q_push          (q_push),
-    .q_pop           (rmw_write),
+    .q_pop           (u_map.q_pop),
     .q_count         (q_count),
     .map_fill        ({1'b0, u_map.q_base} + {1'b0, u_map.st_count}),
     .mc_in_valid     (u_rec.mc_in_valid),
@@ -43,7 +43,7 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .rej_answer_wait (u_rej.probe_hold && !u_rej.probe_ready),
     .slot_push       (slot_push),
     .slot_free       (slot_free),
-    .rmw_write       (rmw_write),
+    .rmw_write       (res_valid),
     .res_src         (res_src),
     .rr_valid_q      (rr_pend),
     .pin_latch_q     (u_pin.pin_latch_q),
@@ -65,6 +65,6 @@ bind aw_kill_ctl aw_kill_ctl_chk #(
     .res_new_kill    (res_new_kill),
     .res_cause       (res_cause),
     .head_src        (head_src),
-    .head_valid      (u_map.q_valid_q[0]),
+    .head_valid      (u_map.head_valid),
     .inst_rec_in_ready(inst_rec_in_ready)
 );

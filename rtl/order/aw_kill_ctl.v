@@ -167,7 +167,7 @@ module aw_kill_ctl #(
   wire [1:0] head_src;
   reg head_free;
   wire map_init_done;
-  wire rmw_write;
+  wire res_valid;
   wire res_kind;
   wire res_old;
   wire [1:0] res_src;
@@ -393,7 +393,7 @@ module aw_kill_ctl #(
       .probe_first_done (probe_first_done),
       .probe_first_over (probe_first_over),
       .probe_over       (probe_over),
-      .res_rearm        (rmw_write && (res_kind == OP_REARM)),
+      .res_rearm        (res_valid && (res_kind == OP_REARM)),
       .res_old          (res_old),
       .res_inst         (res_inst),
       .rearm_ok         (rearm_ok),
@@ -477,7 +477,7 @@ module aw_kill_ctl #(
       .ctl_kq_inst    (ctl_kq_inst),
       .kc_kq_valid    (kc_kq_valid),
       .kc_kq_hit      (kc_kq_hit),
-      .res_valid      (rmw_write),
+      .res_valid      (res_valid),
       .res_kind       (res_kind),
       .res_old        (res_old),
       .res_src        (res_src),
@@ -486,7 +486,7 @@ module aw_kill_ctl #(
       .res_time       (res_time)
   );
 
-  assign res_new_kill = rmw_write && (res_kind == OP_KILL) && !res_old;
+  assign res_new_kill = res_valid && (res_kind == OP_KILL) && !res_old;
   assign res_rec = {
     AW_SCOPE_INST, {(AW_KILL_TARGET_W - INST_W) {1'b0}}, res_inst, res_cause, res_time
   };
@@ -517,7 +517,7 @@ module aw_kill_ctl #(
       wire               op_done;
 
       // kill ops of the source in the map queue
-      assign op_done = rmw_write && (res_kind == OP_KILL) && (res_src == SRC_ID);
+      assign op_done = res_valid && (res_kind == OP_KILL) && (res_src == SRC_ID);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

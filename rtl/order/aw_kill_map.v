@@ -94,6 +94,13 @@ module aw_kill_map #(
   reg [MAP_ADDR_W-1:0] map_wr_addr;
   reg [MAP_WORD_W-1:0] map_wr_data;
 
+  // queue head, or the first staged op while the queue is empty
+  wire head_valid;
+  reg [1:0] first_src;
+  reg [MAP_ADDR_W-1:0] first_addr;
+  wire [1:0] head_src_now;
+  wire [MAP_ADDR_W-1:0] head_addr;
+
   // read port users
   wire rmw_issue;
   wire kq_issue;
@@ -212,9 +219,27 @@ module aw_kill_map #(
     end
   end
 
+  // an op staged into an empty queue starts its read-modify-write from the
+  // stage, and enters the queue head at the edge its read returns
+  always @(*) begin
+    first_src  = SRC_PIN1;
+    first_addr = st_inst_q[2][INST_W-1:MAP_BIT_W];
+    if (st_valid_q[0]) begin
+      first_src  = SRC_APB;
+      first_addr = st_inst_q[0][INST_W-1:MAP_BIT_W];
+    end else if (st_valid_q[1]) begin
+      first_src  = SRC_PIN0;
+      first_addr = st_inst_q[1][INST_W-1:MAP_BIT_W];
+    end
+  end
+
+  assign head_valid = q_valid_q[0] || (st_valid_q != {N_PORT{1'b0}});
+  assign head_src_now = q_valid_q[0] ? q_src_q[0] : first_src;
+  assign head_addr = q_valid_q[0] ? q_inst_q[0][INST_W-1:MAP_BIT_W] : first_addr;
+
   // the risk pipe owns the read port in its sample cycle, then the queue
   // head once its result has somewhere to go, then an apb query
-  assign rmw_issue = (rmw_state_q == RMW_IDLE) && q_valid_q[0] && head_free && !rp_kc_rd_valid;
+  assign rmw_issue = (rmw_state_q == RMW_IDLE) && head_valid && head_free && !rp_kc_rd_valid;
   assign kq_issue  = kq_pend_q && !rp_kc_rd_valid && !rmw_issue;
 
   always @(*) begin
@@ -223,7 +248,7 @@ module aw_kill_map #(
     if (rp_kc_rd_valid) begin
       map_rd_addr = rp_kc_rd_inst[INST_W-1:MAP_BIT_W];
     end else if (rmw_issue) begin
-      map_rd_addr = q_inst_q[0][INST_W-1:MAP_BIT_W];
+      map_rd_addr = head_addr;
     end
   end
 
@@ -401,13 +426,14 @@ module aw_kill_map #(
   end
 
   assign map_count = q_count_q + st_count;
-  assign head_src = q_src_q[0];
+  assign head_src = head_src_now;
   assign kc_rp_inst_kill = rp_inst_kill_q;
   assign kc_kq_valid = kq_valid_q;
   assign kc_kq_hit = kq_hit_q;
-  assign res_valid = rmw_write;
+  // the result is known from the read word, a cycle ahead of the write
+  assign res_valid = (rmw_state_q == RMW_DATA);
   assign res_kind = q_kind_q[0];
-  assign res_old = rmw_word_q[q_inst_q[0][MAP_BIT_W-1:0]];
+  assign res_old = map_rd_data[q_inst_q[0][MAP_BIT_W-1:0]];
   assign res_src = q_src_q[0];
   assign res_inst = q_inst_q[0];
   assign res_cause = head_cause;
