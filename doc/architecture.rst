@@ -1025,23 +1025,25 @@ after their latch into room kept for them, the others while the FIFO has more th
 pin records are staged for one cycle before they are queued, because whether a latch is new is known only late
 in its cycle, behind the rearm judgement.
 
-Kill events leave one per cycle and never wait for room in the FIFO, because the kill count and the event
-stamps follow them. They are taken in the order reset or APB, instrument result, pin 0, pin 1, reject rate,
-then the all-lines-down slot. A pin's scalar kill reports its event from its staged record, apart from its
-mass-cancel, which may still wait in the pin's record queue. An instrument kill reports its event from the map
-result that finds it new, apart from its mass-cancel, in the cycle of the map write. Each of these events is
-held in a register of its own only while a higher one is taken, so it leaves within four cycles of the pin's
-latch or of the map result, as assertions check. A reject-rate kill keeps its event in a register of its own
-as well. The all-lines-down slot reports its event as soon as its record enters it, and frees the slot once
-both the event and the mass-cancel have left. Its latch waits for the slot, so the trigger holds back.
+Kill events leave one per cycle and never wait for room in the FIFO, because the kill count and the event stamps
+follow them. They are taken in the order reset or APB, instrument result, pin 0, pin 1, reject rate, then the
+all-lines-down slot. A pin's scalar kill reports its event from its staged record, apart from its mass-cancel,
+which may still wait in the pin's record queue. An instrument kill reports its event from the map result that
+finds it new, apart from its mass-cancel. Each of these events is held in a register of its own only while a
+higher one is taken, so it leaves within four cycles of the pin's latch or of the map result, as assertions check.
+A reject-rate kill keeps its event in a register of its own as well. The all-lines-down slot reports its event as
+soon as its record enters it, and frees the slot once both the event and the mass-cancel have left. Its latch
+waits for the slot, so the trigger holds back.
 
-An instrument kill is new only when the map write finds its bit clear, so its event leaves at least four edges
-after the op enters the map queue (the staging edge, the queue head, the read and the write), and later while
-ops ahead of it or risk pipe reads hold the map's read port. Each map op source (APB, pin 0, pin 1) queues the
-records of its new instrument kills, four deep, ahead of its slot, and the queue head starts its
-read-modify-write once its source's record queue has room. Writes to ``KILL_CMD`` and ``REARM`` wait while a
-source has two instrument kills in its record queue or in the map queue, and ``PIN_MAP`` writes while a pin
-has. Two writes can pass before the count shows the first one's op, and a pin remapped while it rises pushes
+An instrument kill is new only when the map finds its bit clear. An op staged while the queue is empty starts its
+read-modify-write from the stage and reaches the queue head at the edge its read returns. The result (a new kill,
+or the old bit that judges a rearm) is taken from the read word in that cycle, a cycle ahead of the write, so the
+event of a new instrument kill is registered two edges after its op is staged. Ops ahead of it in the queue (three
+cycles each) and risk pipe reads, which own the read port in their sample cycle, delay it. Each map op source
+(APB, pin 0, pin 1) queues the records of its new instrument kills, four deep, ahead of its slot, and the queue
+head starts its read-modify-write once its source's record queue has room. Writes to ``KILL_CMD`` and ``REARM``
+wait while a source has two instrument kills in its record queue or in the map queue, and ``PIN_MAP`` writes while
+a pin has. Two writes can pass before the count shows the first one's op, and a pin remapped while it rises pushes
 one more, so the record queue always has room and a map result never waits for a mass-cancel.
 
 A pin never waits to latch. It arms while its synchronized level is high: once per assertion, again whenever
