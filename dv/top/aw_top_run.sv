@@ -133,6 +133,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_pin_event_wait x = new(env);
       t = x;
     end
+    "pin_inst_evt_wait": begin
+      aw_test_pin_inst_evt_wait x = new(env, 0);
+      t = x;
+    end
+    "pin_inst_evt_rise": begin
+      aw_test_pin_inst_evt_wait x = new(env, 1);
+      t = x;
+    end
     "rx_tagged_min": begin
       aw_test_rx_tagged_min x = new(env);
       t = x;

@@ -9,7 +9,7 @@ class aw_test_events extends aw_test_credit_base;
     super.new(env);
   endfunction
 
-  function void match(longint unsigned t, bit [7:0] code, bit [31:0] data);
+  virtual function void match(longint unsigned t, bit [7:0] code, bit [31:0] data);
     aw_evt_exp hit = null;
     if (t < last_time || (t == last_time && code < last_code))
       aw_report::fail("event", $sformatf(
@@ -418,6 +418,193 @@ class aw_test_pin_event_wait extends aw_test_events;
     env.apb.write(16'h0048, 0);
     cycles(50);
     check_kill_regs();
+    drain_ring();
+  endtask
+endclass
+
+// pin 0 remapped from one instrument to another while m_me holds back the first one's mass-cancel, with the
+// pin high through the write or low at the write and rising again after it
+class aw_test_pin_inst_evt_wait extends aw_test_pin_event_wait;
+  localparam int FIRST_INST = 50;
+  localparam int NEXT_INST = 51;
+  localparam int PIN1_CLIENT = 40;
+  bit remap_low;
+  bit next_seen;
+  longint unsigned next_stamp;
+
+  function new(aw_env env, bit remap_low);
+    super.new(env);
+    this.remap_low = remap_low;
+  endfunction
+
+  virtual function void match(longint unsigned t, bit [7:0] code, bit [31:0] data);
+    if (code == 8'h01 && data[17:0] == {2'd3, 16'(NEXT_INST)} && !next_seen) begin
+      next_seen = 1;
+      next_stamp = t;
+    end
+    super.match(t, code, data);
+  endfunction
+
+  // a read still waiting after the limit fails, and m_me is let go so that it ends
+  task bounded_read(bit [15:0] addr, output bit [31:0] v, input string what);
+    bit done = 0;
+    bit [31:0] r;
+    int ready = env.me_ready.percent;
+    fork
+      begin
+        env.apb.read(addr, r);
+        done = 1;
+      end
+    join_none
+    repeat (WRITE_LIMIT) if (!done) @(posedge ctl.clk);
+    if (!done) begin
+      aw_report::fail("tb", $sformatf("%s still waiting in pready after %0d cycles", what, WRITE_LIMIT));
+      env.me_ready.percent = 100;
+      while (!done) @(posedge ctl.clk);
+      env.me_ready.percent = ready;
+    end
+    v = r;
+  endtask
+
+  task check_inst(int inst, string when);
+    bit [31:0] v;
+    bit expected = env.kill.latched(aw_kill_key(3, 16'(inst)));
+    env.apb.write(16'h0060, inst);
+    bounded_read(16'h0064, v, $sformatf("KILL_INST read of instrument %0d", inst));
+    if (v[0] != expected)
+      aw_report::fail("register", $sformatf("KILL_INST of instrument %0d read %0d %s, expected %0d", inst, v[0], when,
+                                            expected));
+  endtask
+
+  task check_kill_count(string when);
+    bit [31:0] v;
+    int lo;
+    int hi;
+    env.apb.read(16'h0100 + 4 * 56, v);
+    env.kill.latch_count(env.apb.last_edge, lo, hi);
+    if (lo != hi)
+      aw_report::fail("tb", $sformatf("counter 56 read at edge %0d meets a kill still latching (%0d to %0d)",
+                                      env.apb.last_edge, lo, hi));
+    if (v < lo || v > hi)
+      aw_report::fail("counter", $sformatf("counter 56 (kills latched) %0d at edge %0d %s, expected %0d", v,
+                                           env.apb.last_edge, when, lo));
+  endtask
+
+  task check_refused_count();
+    bit [31:0] v;
+    env.apb.read(16'h0100 + 4 * 58, v);
+    if (v < env.kill.rearm_refused || v > env.kill.rearm_refused + env.kill.rearm_unsure)
+      aw_report::fail("counter", $sformatf("counter 58 (rearms refused) %0d, expected %0d to %0d", v,
+                                           env.kill.rearm_refused, env.kill.rearm_refused + env.kill.rearm_unsure));
+  endtask
+
+  function aw_mc_exp next_kill();
+    foreach (env.kill.mc_q[i])
+      if (env.kill.mc_q[i].scope == 3 && env.kill.mc_q[i].target == NEXT_INST) return env.kill.mc_q[i];
+    return null;
+  endfunction
+
+  // the stamp of the new instrument's kill event against the kill time of its mass-cancel
+  function void check_next_stamp();
+    aw_mc_exp m = next_kill();
+    longint at = -1;
+    if (m == null || !m.seen) begin
+      aw_report::fail("masscancel", $sformatf("no mass-cancel of instrument %0d to time its kill event", NEXT_INST));
+      return;
+    end
+    if (!next_seen) begin
+      aw_report::fail("event", $sformatf("no kill event of instrument %0d in the ring", NEXT_INST));
+      return;
+    end
+    for (longint e = m.time_lo_edge; e <= m.time_hi_edge && at < 0; e++) if (aw_time::ptp(e) == m.seen_time) at = e;
+    aw_report::measure("inst_event_after_kill_ns", longint'(next_stamp) - longint'(m.seen_time));
+    if (at < 0) return;
+    if (next_stamp < aw_time::lowest(at, at + 4) || next_stamp > aw_time::highest(at, at + 4))
+      aw_report::fail("event", $sformatf("kill event of instrument %0d stamped %0d, %0d ns after its kill time %0d",
+                                         NEXT_INST, next_stamp, longint'(next_stamp) - longint'(m.seen_time),
+                                         m.seen_time));
+  endfunction
+
+  virtual task body();
+    int owed = 0;
+    longint next_latch;
+    bring_up();
+    cycles(200);
+    drain_ring();
+
+    // pin 0 on an instrument, pin 1 on a client, then m_me held through the kills and the reads
+    env.sb.strict_latency = 0;
+    env.apb.write(16'h0048, (3 << 16) | FIRST_INST);
+    env.apb.write(16'h004C, (1 << 16) | PIN1_CLIENT);
+    cycles(20);
+    env.me_ready.percent = 0;
+    cycles(20);
+    kill_writes();
+
+    cycles(400);
+    @(negedge ctl.clk);
+    ctl.kill_pin[1] = 1;
+    cycles(100);
+    for (int k = 1; k <= 4; k++)
+      bounded_write(16'h004C, (1 << 16) | (PIN1_CLIENT + k), $sformatf("pin1_map_client_%0d", PIN1_CLIENT + k));
+    cycles(30);
+
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 1;
+    if (remap_low) begin
+      cycles(180);
+      @(negedge ctl.clk);
+      ctl.kill_pin[0] = 0;
+      cycles(20);
+      bounded_write(16'h0048, (3 << 16) | NEXT_INST, "pin0_map_low");
+      cycles(60);
+      @(negedge ctl.clk);
+      ctl.kill_pin[0] = 1;
+      next_latch = longint'(ctl.cycle) + 8;
+    end else begin
+      cycles(200);
+      bounded_write(16'h0048, (3 << 16) | NEXT_INST, "pin0_map_high");
+      next_latch = env.apb.last_edge + 4;
+    end
+    while (longint'(ctl.cycle) < next_latch + 32) @(posedge ctl.clk);
+    if (next_kill() == null)
+      aw_report::fail("tb", $sformatf("instrument %0d latched no new kill in the model", NEXT_INST));
+
+    check_inst(NEXT_INST, "with m_me held");
+    check_kill_count("with m_me held");
+    foreach (env.kill.mc_q[i]) if (!env.kill.mc_q[i].seen) owed++;
+    aw_report::measure("mass_cancels_owed_at_reads", owed);
+
+    // every owed mass-cancel once m_me is released, and then every event against the model
+    cycles(500);
+    env.me_ready.percent = 100;
+    cycles(800);
+    foreach (env.kill.mc_q[i]) begin
+      aw_mc_exp m = env.kill.mc_q[i];
+      if (!m.seen)
+        aw_report::fail("masscancel", $sformatf("scope %0d target %0d cause %0d not sent after m_me was released",
+                                                m.scope, m.target, m.cause));
+    end
+    check_kill_regs();
+    check_inst(FIRST_INST, "after m_me was released");
+    check_inst(NEXT_INST, "after m_me was released");
+    env.kill.exact_event_stamps();
+    cancel_events_from_kill_time();
+    drain_ring();
+    check_next_stamp();
+
+    // pins down, the client kills rearmed, and the counters against the model
+    @(negedge ctl.clk);
+    ctl.kill_pin = 0;
+    cycles(30);
+    for (int c = 0; c < 16; c++) rearm_kill(1, c);
+    for (int k = 0; k <= 4; k++) rearm_kill(1, PIN1_CLIENT + k);
+    env.apb.write(16'h0048, 0);
+    env.apb.write(16'h004C, 0);
+    cycles(50);
+    check_kill_regs();
+    check_kill_count("at the end");
+    check_refused_count();
     drain_ring();
   endtask
 endclass

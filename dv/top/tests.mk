@@ -456,6 +456,20 @@ top_pin_event_wait_DUT := aw_ptr_top
 top_pin_event_wait_SEEDS := 1 2
 top_pin_event_wait_ARGS := +test=pin_event_wait +max_cycles=200000 $(TOP_ARGS)
 
+TESTS += top_pin_inst_evt_wait top_pin_inst_evt_rise
+
+top_pin_inst_evt_wait_F := dv/top/top.f
+top_pin_inst_evt_wait_TOP := tb_top
+top_pin_inst_evt_wait_DUT := aw_ptr_top
+top_pin_inst_evt_wait_SEEDS := 1 2
+top_pin_inst_evt_wait_ARGS := +test=pin_inst_evt_wait +max_cycles=200000 $(TOP_ARGS)
+
+top_pin_inst_evt_rise_F := dv/top/top.f
+top_pin_inst_evt_rise_TOP := tb_top
+top_pin_inst_evt_rise_DUT := aw_ptr_top
+top_pin_inst_evt_rise_SEEDS := 1 2
+top_pin_inst_evt_rise_ARGS := +test=pin_inst_evt_rise +max_cycles=200000 $(TOP_ARGS)
+
 # a minimum-size frame tagged after its padding, and its neighbours in length
 TESTS += top_rx_tagged_min
 
