@@ -141,6 +141,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_pin_inst_evt_wait x = new(env, 1);
       t = x;
     end
+    "kill_inst_events": begin
+      aw_test_kill_inst_events x = new(env);
+      t = x;
+    end
     "rx_tagged_min": begin
       aw_test_rx_tagged_min x = new(env);
       t = x;

@@ -608,3 +608,53 @@ class aw_test_pin_inst_evt_wait extends aw_test_pin_event_wait;
     drain_ring();
   endtask
 endclass
+
+// instrument kills from KILL_CMD and from a pin, and their rearms, with m_me free, against the event log
+// and the kill and rearm counters
+class aw_test_kill_inst_events extends aw_test_pin_inst_evt_wait;
+  localparam int CMD_INST = 60;
+  localparam int PIN_INST = 61;
+
+  function new(aw_env env);
+    super.new(env, 0);
+  endfunction
+
+  task settle_and_read();
+    cycles(100);
+    env.kill.exact_event_stamps();
+    drain_ring();
+    check_kill_count("with m_me free");
+  endtask
+
+  virtual task body();
+    bring_up();
+    cycles(200);
+    drain_ring();
+
+    // KILL_CMD and REARM pairs
+    kill_cmd(3, CMD_INST);
+    settle_and_read();
+    check_inst(CMD_INST, "after KILL_CMD");
+    rearm_kill(3, CMD_INST);
+    settle_and_read();
+    check_inst(CMD_INST, "after its rearm");
+
+    // pin 0 rising on an instrument, then a REARM pair once it is low
+    env.apb.write(16'h0048, (3 << 16) | PIN_INST);
+    cycles(20);
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 1;
+    settle_and_read();
+    check_inst(PIN_INST, "after pin 0 rose");
+    @(negedge ctl.clk);
+    ctl.kill_pin[0] = 0;
+    cycles(30);
+    rearm_kill(3, PIN_INST);
+    settle_and_read();
+    check_inst(PIN_INST, "after its rearm");
+    env.apb.write(16'h0048, 0);
+
+    check_kill_regs();
+    check_refused_count();
+  endtask
+endclass

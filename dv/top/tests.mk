@@ -470,6 +470,14 @@ top_pin_inst_evt_rise_DUT := aw_ptr_top
 top_pin_inst_evt_rise_SEEDS := 1 2
 top_pin_inst_evt_rise_ARGS := +test=pin_inst_evt_rise +max_cycles=200000 $(TOP_ARGS)
 
+TESTS += top_kill_inst_events
+
+top_kill_inst_events_F := dv/top/top.f
+top_kill_inst_events_TOP := tb_top
+top_kill_inst_events_DUT := aw_ptr_top
+top_kill_inst_events_SEEDS := 1 2
+top_kill_inst_events_ARGS := +test=kill_inst_events +max_cycles=200000 $(TOP_ARGS)
+
 # a minimum-size frame tagged after its padding, and its neighbours in length
 TESTS += top_rx_tagged_min
 
