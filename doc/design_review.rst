@@ -578,6 +578,25 @@ Verification findings
        ``top_auto_kill``, ``top_pin_states``, ``top_reset_mid``, ``top_reset_access``, ``risk_pipe_*``; the
        proofs ``kill_clear``, ``kill_mc``, ``kill_pin`` and ``kill_inst``; assertions ``a_pin0_evt_prompt``,
        ``a_pin1_evt_prompt``, ``a_pin_evt_kept`` and ``a_rej_evt_kept``.
+   * - VF-18
+     - A pin's instrument kill reported its event when its record entered the pin's instrument slot, and the map
+       update started only while that slot was free. While ``m_me`` held the mass-cancel FIFO full behind the
+       pin's earlier instrument kill, a ``PIN_MAP`` write naming another instrument latched it on time (orders
+       and ``KILL_INST`` saw it), but counter 56 missed it and its event 0x01 was stamped when ``m_me`` was
+       released. With ``m_me`` free, every instrument kill event came 6 cycles after its kill time, and every
+       instrument rearm event one edge late. ``KILL_CMD`` instrument kills could wait in the same way.
+     - high
+     - Each instrument kill reports its event from the map result, apart from its mass-cancel, and the map
+       starts an update staged into an empty queue at once, taking the result from the read word. Each source
+       (APB, pin 0, pin 1) keeps a queue of four instrument records in front of its slot, so the map never waits
+       for a mass-cancel, and writes wait in ``pready`` while a source has two instrument kills queued or pending
+       (Kill). The pin latch checker covers the instrument scope.
+     - ``ctrl_kill_pin_inst_late`` and ``ctrl_kill_apb_inst_late`` (unit), ``top_pin_inst_evt_wait``,
+       ``top_pin_inst_evt_rise`` and ``top_kill_inst_events`` (top), all failing before the fix; ``ctrl_kill``,
+       ``ctrl_kill_fixes``, the other ``ctrl_kill_*`` and ``top_pin_*`` tests; the proofs ``kill_clear``,
+       ``kill_mc``, ``kill_pin`` and ``kill_inst``; assertions ``a_inst_evt_prompt``, ``a_pin0_inst_evt_prompt``,
+       ``a_pin1_inst_evt_prompt`` and ``a_inst_rec_room``. An update that waits behind another still takes about
+       6 cycles (README known issues).
 
 Review of the intake, declaration and session plan
 --------------------------------------------------

@@ -1020,15 +1020,17 @@ Sources are:
   threshold (client scope, cause 5), described under Credit and rate;
 - leaving initialization (global, cause ``RESET``).
 
-Each new latch produces exactly one mass-cancel on ``m_me`` and sets ``IRQ_STATUS.KILL``, so ``IRQ_STATUS``
-reads 1 (KILL) once initialization has ended. A kill that is
-already latched produces no second mass-cancel when its source fires again. A target outside its scope's range
-(a client above 63, a channel above 31, an instrument at or above ``N_INST``) latches nothing. A write to
-``KILL_CMD`` or ``REARM`` waits in ``pready`` while the kill controller cannot take it (its queue of mass-cancels
-nearly full, instrument map updates pending, or three mass-cancels of one pin waiting for room in that queue), so
-no kill or rearm is ever lost under back-pressure. A write to ``PIN0_MAP`` or ``PIN1_MAP`` waits in ``pready`` in
-the last two cases. These cases arise only while ``m_me`` holds back mass-cancels or instrument kills are still
-being applied, and they end once these drain. A pin never waits to latch, whatever ``m_me`` and the queues
+Each new latch produces exactly one mass-cancel on ``m_me`` and sets ``IRQ_STATUS.KILL``, so ``IRQ_STATUS`` reads 1
+(KILL) once initialization has ended. A kill that is already latched produces no second mass-cancel when its source
+fires again. A target outside its scope's range (a client above 63, a channel above 31, an instrument at or above
+``N_INST``) latches nothing. A write to ``KILL_CMD`` or ``REARM`` waits in ``pready`` while the kill controller
+cannot take it, so no kill or rearm is ever lost under back-pressure. It waits while the queue of mass-cancels is
+nearly full, while more than three instrument map updates are pending, while a pin has two kill records waiting for
+room in the mass-cancel queue, while one source (the APB writes, pin 0 or pin 1) has two instrument kills waiting
+for that room or still pending as map updates, and while a client's reject-rate cause is being decided. A write to
+``PIN0_MAP`` or ``PIN1_MAP`` waits in ``pready`` only for the map updates, the pins' kill records and the pins' own
+instrument kills. The first four cases arise only while ``m_me`` holds back mass-cancels or instrument kills are
+still being applied, and they end once these drain. A pin never waits to latch, whatever ``m_me`` and the queues
 hold.
 
 A kill is rearmed by two consecutive APB writes to ``REARM``, with no other APB write between them, naming the
