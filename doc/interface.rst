@@ -469,11 +469,10 @@ sequence seen, and the leading line would otherwise run beyond the window.
 
 A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
 as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
-claim packet, so the later copy on the other line is not applied in its place. The packet's sequence is revealed
-with the claim's by the next packet and recovered like them, or delivered again by the confirming line when it
-lags. A confirming packet at the claimed sequence itself is judged again at the new ``E``, so it is applied, or
-queued behind the declared gap when the resync point lies below it, and the claiming line's dropped copy of that
-sequence is not compared with it.
+claim packet, so the later copy on the other line is not applied in its place. The packet's sequence is revealed by
+the next packet and recovered, or delivered again by the confirming line when it lags. A confirming packet at the
+claimed sequence itself is judged again at the new ``E``, so it is applied, or queued behind the declared gap when
+the resync point lies below it, and the claiming line's dropped copy of that sequence is not compared with it.
 
 A packet below the other line's claim never confirms it. It is dropped and counted, and it can make, move or extend
 its own line's claim, or become that claim's lowest packet. The resync point therefore goes below the confirmed
@@ -520,12 +519,12 @@ that arrives after the line timeout, counted from the claim's ingress time. A co
 accepted by neither rule. In both cases the accepting packet must not lie below the claim, and the channel resyncs
 at the claim's lowest packet. A forged packet far above the claim breaks the succession for one packet and cannot
 be the accepting one, and a forged pair below the claim accepts nothing unless its first packet lies exactly one
-below the claim and moves it. The accepting packet is dropped and counted as a duplicate, because only its own line
-delivered it. It leaves the highest sequence seen where the resync put it, so the line's next packet reveals the
-accepting packet's sequence with the claim's and it is recovered like them. A forged packet at the claiming line's
-next sequence can therefore trigger the acceptance but is never applied. The hole from the resync point up to the
-accepting packet is declared at once whenever the resync point lies below that packet (or the channel resyncs,
-cause 2, when the hole exceeds 4,096 packets), and the packet is then dropped in the same way at the new ``E``.
+below the claim and moves it. The hole from the resync point up to the accepting
+packet is declared at once whenever the resync point lies below that packet (or the channel resyncs, cause 2, when
+the hole exceeds 4,096 packets). The accepting packet is then dropped and counted as a duplicate at the new ``E``,
+because only its own line delivered it. It leaves the highest sequence seen below itself, so the line's next
+packet reveals the accepting packet's sequence as a hole of its own, and it is recovered like any missing packet.
+A forged packet at the claiming line's next sequence can therefore trigger the acceptance but is never applied.
 
 A claim counts for the watchdog from the moment it is made until it is accepted, cleared or quiet, and the channel
 counts as having a gap open since the ingress time of the claim that counts and was made first, or has none when
