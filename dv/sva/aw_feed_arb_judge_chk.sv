@@ -110,6 +110,14 @@ module aw_feed_arb_judge_chk (
   a_one_mark :
   assert property (@(posedge clk) disable iff (!rst_n) (act == 3'd3) |-> !owed_s2);
 
+  // a hole declared while its channel has no walk queued or running leaves
+  // in its own slot and is never marked, which sets the bound on its first
+  // request
+  a_mark_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((act == 3'd3) && !walk_s2) |->
+      (op1_en && (op1_code == AW_LOP_GAP_DECLARE) && !ring_we && !owed_s2));
+
   a_fill_after_decl :
   assert property (@(posedge clk) disable iff (!rst_n) (head_take && fill_cand_s2) |-> !owed_s2);
 

@@ -79,6 +79,7 @@ module aw_feed_arb_act #(
     output reg set_sess,
     output reg [31:0] sess_new,
     output reg mark_set,
+    output wire mark_direct_s2,
     output reg do_clear,
     output reg do_drop,
     output reg do_inc,
@@ -264,6 +265,10 @@ module aw_feed_arb_act #(
   reg [AW_SEQ_W-1:0] front_end;
   reg [RW-1:0] front_gap;
   reg [RW-1:0] past_front;
+  reg [RW-1:0] front_held;
+  wire [OW-1:0] hole_len;
+
+  assign hole_len = h_front_hi - e_lo_s2 + OFS_ONE;
 
   always @(*) begin
     // where E goes when the front record is dropped
@@ -275,6 +280,7 @@ module aw_feed_arb_act #(
       front_gap = hp_lo_s2 - e_lo_s2;
     end
     past_front = front_gap - R_ONE;
+    front_held = front_gap - hole_len;
   end
 
   always @(*) begin
@@ -364,18 +370,31 @@ module aw_feed_arb_act #(
       end
 
       ACT_MARK: begin
-        // the hole at E becomes a gap, issued in order by the walk
-        ring_we = 1'b1;
-        ring_gap = 1'b1;
-        ring_slot = e_s2[AW_WINDOW_W-1:0];
-        ring_pay = {{(PAY_W - OW) {1'b0}}, (h_front_hi - e_lo_s2 + OFS_ONE)};
+        // the hole at E becomes a gap. Behind a queued or running walk it is
+        // marked in the ring and issued in order by that walk. Otherwise it
+        // leaves now with the hole's due time, and the walk starts above the
+        // hole and moves only the packets held there.
         upd_e = 1'b1;
         upd_r = 1'b1;
         e_new = front_end;
-        r_new = r_s2 + front_gap;
-        push_walk = !walk_s2;
-        mark_set = 1'b1;
         do_drop = 1'b1;
+        if (walk_s2) begin
+          ring_we = 1'b1;
+          ring_gap = 1'b1;
+          ring_slot = e_s2[AW_WINDOW_W-1:0];
+          ring_pay = {{(PAY_W - OW) {1'b0}}, hole_len};
+          r_new = r_s2 + front_gap;
+          mark_set = 1'b1;
+        end else begin
+          op1_code = AW_LOP_GAP_DECLARE;
+          op1_en = 1'b1;
+          op_seq = e_s2;
+          op_cell = {CELL_W{1'b0}};
+          op_count = {{(CNT_W - OW) {1'b0}}, hole_len};
+          op_sess = sess_c_s2;
+          r_new = front_held;
+          push_walk = (front_held != {RW{1'b0}});
+        end
       end
 
       ACT_VERDICT: begin
@@ -476,6 +495,7 @@ module aw_feed_arb_act #(
   assign take = (act == ACT_VERDICT);
   assign park = stall && !(v_s2 && h_loading && synced_s2);
   assign acted = (act != ACT_NONE);
+  assign mark_direct_s2 = (act == ACT_MARK) && !walk_s2;
   assign accepted_set = (act == ACT_RESYNC) && (rsy_cause == AW_RSY_CLAIM);
 
   // an accepted claim can mark its accepting packet for dropping, and the

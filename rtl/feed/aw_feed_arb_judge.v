@@ -424,6 +424,7 @@ module aw_feed_arb_judge #(
   wire set_sess;
   wire [AW_FSESS_W-1:0] sess_new;
   wire mark_set;
+  wire mark_direct;
   wire [2:0] hev_code;
   wire hev_en;
   wire hev_all;
@@ -509,6 +510,7 @@ module aw_feed_arb_judge #(
       .set_sess(set_sess),
       .sess_new(sess_new),
       .mark_set(mark_set),
+      .mark_direct_s2(mark_direct),
       .do_clear(do_clear),
       .do_drop(do_drop),
       .do_inc(do_inc),
@@ -672,6 +674,8 @@ module aw_feed_arb_judge #(
       .op_sess_s2(op_sess),
       .time_s2(t_s2),
       .thr_ptp(thr_ptp_q),
+      .due_sel_s2(mark_direct),
+      .due_time_s2(h_front_req_time),
       .hp_s2(hp_s2),
       .cause_s2(rsy_cause),
       .hev_en_s2(hev_en),

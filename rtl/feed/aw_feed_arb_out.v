@@ -19,6 +19,8 @@ module aw_feed_arb_out #(
     input wire [31:0] op_sess_s2,
     input wire [63:0] time_s2,
     input wire [32:0] thr_ptp,
+    input wire due_sel_s2,
+    input wire [63:0] due_time_s2,
     input wire [63:0] hp_s2,
     input wire [2:0] cause_s2,
     input wire hev_en_s2,
@@ -65,6 +67,8 @@ module aw_feed_arb_out #(
   reg [AW_TIME_W-1:0] t_s3;
   reg [32:0] req_lo_s3;
   reg [31:0] req_hi_s3;
+  reg due_sel_s3;
+  reg [AW_TIME_W-1:0] due_time_s3;
   reg [AW_SEQ_W-1:0] hp_s3;
   reg [AW_RSY_W-1:0] cause_s3;
   reg hev_s3;
@@ -104,6 +108,8 @@ module aw_feed_arb_out #(
     t_s3 <= time_s2;
     req_lo_s3 <= {1'b0, time_s2[31:0]} + {1'b0, thr_ptp[31:0]};
     req_hi_s3 <= time_s2[63:32] + {31'd0, thr_ptp[32]};
+    due_sel_s3 <= due_sel_s2;
+    due_time_s3 <= due_time_s2;
     hp_s3 <= hp_s2;
     cause_s3 <= cause_s2;
     hev_code_s3 <= hev_code_s2;
@@ -177,8 +183,11 @@ module aw_feed_arb_out #(
     seq_s4 <= seq_s3;
     count_s4 <= count_s3;
     sess_s4 <= sess_s3;
-    // a declaration made by its slot carries the time of its first request
-    if (op1_code_s3 == AW_LOP_GAP_DECLARE) begin
+    // a declaration made by its slot carries the time of its first request,
+    // which a hole declared at once brings from its record
+    if (op1_code_s3 == AW_LOP_GAP_DECLARE && due_sel_s3) begin
+      op_t_s4 <= due_time_s3;
+    end else if (op1_code_s3 == AW_LOP_GAP_DECLARE) begin
       op_t_s4 <= {req_hi_s3 + {31'd0, req_lo_s3[32]}, req_lo_s3[31:0]};
     end else begin
       op_t_s4 <= t_s3;

@@ -11,7 +11,7 @@ module tb_feed_seq;
   localparam int RELEASE_DELAY = 40;
   localparam int RX_DELAY = 4;
   // scan margin and a round of 32 channels, a slot, and the walk that issues
-  // the declaration
+  // a marked declaration
   localparam int DECLARE_LATENCY = 96;
   localparam int NG = AW_N_GAP;
   localparam int unsigned CLAIM_RUN_MAX = AW_CLAIM_RUN_MAX;
@@ -2870,13 +2870,16 @@ module tb_feed_seq;
   // B fills the hole. Then either A sends a packet exactly a window ahead of
   // the new E, which waits for the walk's last step, and a later jump on both
   // lines resyncs the channel, or the jump comes at once, so its accepted
-  // claim resyncs while the walk runs. In the third kind B sends the packet
-  // above the held run, which declares the hole by evidence and marks it,
-  // and the recovery line sends the lost packet as a fill candidate that
-  // waits for the walk to issue the mark. B's own copy follows later, so the
-  // gap is filled whichever copy comes first. The packet's offset is swept
-  // over every cycle of the walk's end or of the mark. The store must drain,
-  // no channel may stay blocked, and every channel must go on.
+  // claim resyncs while the walk runs. In the third kind A also loses the
+  // packet after the held run and holds six more above it, and B's packet
+  // just above that second hole declares it by evidence while the walk runs.
+  // A hole with no walk queued or running is declared at once, so only this
+  // order marks it in the ring. The recovery line sends the lost packet as a
+  // fill candidate that waits for the walk to issue the mark. B's own copy
+  // follows later, so the gap is filled whichever copy comes first. The
+  // packet's offset is swept over every cycle of the walk's end or of the
+  // mark. The store must drain, no channel may stay blocked, and every
+  // channel must go on.
   localparam int RACE_HELD = 6;
   localparam int RACE_SWEEP = 48;
   localparam longint unsigned RACE_JUMP = 64'd100_000;
@@ -2887,6 +2890,7 @@ module tb_feed_seq;
   int race_s1_mark = 0;
   int race_park_mark = 0;
   int race_marks = 0;
+  int race_ring_marks = 0;
   task automatic sc_park_race();
     longint unsigned t;
     longint unsigned tf;
@@ -2909,11 +2913,14 @@ module tb_feed_seq;
         put(AW_LINE_B, c, sess, s0, t + 4);
         for (int k = 1; k <= RACE_HELD; k++) put(AW_LINE_A, c, sess, s0 + 1 + k, t + 8 + 8 * k);
         if (variant == 2) begin
-          tf = t + 8 * (RACE_HELD + 2) + 260;
-          put(AW_LINE_B, c, sess, e, tf);
-          put(AW_LINE_R, c, sess, s0 + 1, tf - 8 + d);
-          put(AW_LINE_B, c, sess, s0 + 1, tf + 100);
-          race_next[c] = e + 1;
+          for (int k = 1; k <= RACE_HELD; k++)
+          put(AW_LINE_A, c, sess, e + k, t + 8 * (RACE_HELD + 2) + 8 * k);
+          tf = t + 8 * (2 * RACE_HELD + 2) + 4;
+          put(AW_LINE_B, c, sess, s0 + 1, tf);
+          put(AW_LINE_B, c, sess, e + 1, tf + 4);
+          put(AW_LINE_R, c, sess, e, tf - 4 + d);
+          put(AW_LINE_B, c, sess, e, tf + 104);
+          race_next[c] = e + RACE_HELD + 1;
           race_episodes++;
           race_marks++;
           t = tf + 400;
@@ -2953,6 +2960,7 @@ module tb_feed_seq;
         if (dut.u_arb.wk_done) race_s1_last++;
         if (dut.u_arb.u_judge.wk_mark_done) race_s1_mark++;
       end
+      if (dut.u_arb.u_judge.mark_set) race_ring_marks++;
       if (race_park_q && dut.u_arb.wk_chan == race_park_chan) begin
         if (dut.u_arb.wk_done) race_park_last++;
         if (dut.u_arb.u_judge.wk_mark_done) race_park_mark++;
@@ -2970,15 +2978,15 @@ module tb_feed_seq;
 
   function automatic void park_race_check();
     $display(
-        "episodes %0d, claim resyncs %0d, declared %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; walk counts changed after a step %0d; store %0d, blocked %h",
-        race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, model.fills, race_s1_last,
-        race_park_last, race_s1_mark, race_park_mark, race_r_folded, dut.u_arb.u_park.fill_q,
-        dut.u_arb.u_park.blocked_q);
+        "episodes %0d, claim resyncs %0d, declared %0d, marked in the ring %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; walk counts changed after a step %0d; store %0d, blocked %h",
+        race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, race_ring_marks, model.fills,
+        race_s1_last, race_park_last, race_s1_mark, race_park_mark, race_r_folded,
+        dut.u_arb.u_park.fill_q, dut.u_arb.u_park.blocked_q);
     if (race_s1_last == 0 || race_park_last == 0 || race_s1_mark == 0 || race_park_mark == 0 ||
         race_r_folded == 0)
       tb_fail("the sweep never met the walk's last step, a mark or a walk count read at a step");
-    if (stub.declared != race_marks || model.fills != race_marks)
-      tb_fail("expected one declaration and one fill per marked episode");
+    if (stub.declared != race_marks || race_ring_marks != race_marks || model.fills != race_marks)
+      tb_fail("expected one declaration marked in the ring and one fill per marked episode");
     if (dut.u_arb.u_park.fill_q != 0 || dut.u_arb.u_park.blocked_q != '0)
       tb_fail("the store did not drain or a channel stayed blocked");
     if (model.resyncs[AW_RSY_CLAIM] != race_episodes - race_marks)
