@@ -33,6 +33,31 @@ module aw_feed_arb_scan (
   wire age_hi_zero;
   wire expired_b;
 
+  // due channels, as the last look found them. The lowest is loaded in the
+  // cycle the request ahead of it is taken, so that none waits for the next
+  // round, and one that cannot declare now is passed over until its next
+  // look.
+  reg [NC-1:0] due_q;
+  reg [AW_CHAN_W-1:0] pick;
+  wire [NC-1:0] looked;
+  wire [NC-1:0] found;
+  wire [NC-1:0] held;
+  wire [NC-1:0] waiting;
+
+  assign looked = {{(NC - 1) {1'b0}}, 1'b1} << chan_b_q;
+  assign found = looked & {NC{cand_b_q && expired_b}};
+  assign held = ({{(NC - 1) {1'b0}}, 1'b1} << req_chan_q) & {NC{req_valid_q}};
+  assign waiting = due_q & ~held & ~skip_mask;
+
+  always @(*) begin
+    pick = {AW_CHAN_W{1'b0}};
+    for (i = NC - 1; i >= 0; i = i - 1) begin
+      if (waiting[i]) begin
+        pick = i[AW_CHAN_W-1:0];
+      end
+    end
+  end
+
   // one channel per cycle; the time port is registered before the subtract
   always @(*) begin
     ftime_a = {AW_TIME_W{1'b0}};
@@ -49,17 +74,17 @@ module aw_feed_arb_scan (
       cand_b_q <= 1'b0;
       req_valid_q <= 1'b0;
       req_chan_q <= {AW_CHAN_W{1'b0}};
+      due_q <= {NC{1'b0}};
     end else begin
       time_q <= ptp_time;
       idx_q <= idx_q + 1'b1;
       sel_q <= {sel_q[NC-2:0], sel_q[NC-1]};
       // no request for a channel that cannot declare now
       cand_b_q <= |(front_valid & ~front_loading & ~skip_mask & sel_q);
-      if (req_take) begin
-        req_valid_q <= 1'b0;
-      end else if (!req_valid_q && cand_b_q && expired_b) begin
-        req_valid_q <= 1'b1;
-        req_chan_q  <= chan_b_q;
+      due_q <= (due_q & ~looked & ~(held & {NC{req_take}})) | found;
+      if (!req_valid_q || req_take) begin
+        req_valid_q <= (waiting != {NC{1'b0}});
+        req_chan_q  <= pick;
       end
     end
   end
