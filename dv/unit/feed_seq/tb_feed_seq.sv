@@ -1580,6 +1580,7 @@ module tb_feed_seq;
       end
       "park_worst": park_worst_check();
       "park_race": park_race_check();
+      "declare_due": declare_due_check();
       "park_full": park_full_check();
       "walk_ahead": begin
         $display("walk counts changed by a slot that read them at a walk step: %0d", race_r_folded);
@@ -2490,6 +2491,107 @@ module tb_feed_seq;
       if (k < 100 || k > 104) put(AW_LINE_A, 18, 32'h18, 64'd900 + k, t + 16 * k);
     end
   endtask
+
+  // the first request of a gap declared by ptp_time, over every phase of the
+  // scan. 320 holes come one at a time, on the 32 channels in turn. A loses
+  // one packet and holds the next, and the recovery line fills the gap soon
+  // after its request, so no advance of the channel is queued or running when
+  // the hole falls due. Every declaration must be taken and every first
+  // request must start within the stated bounds of ptp_time passing the
+  // reveal time plus GAP_TIMER plus 1,040 ns, and the spread of the waits
+  // must cover a whole round of the scan.
+  localparam int DUE_HOLES = 320;
+  localparam int DUE_SPACING = 131;
+  localparam int DUE_FILL = 1300;
+  localparam longint unsigned DUE_TAKE_CYCLES = 64'd42;
+  localparam longint unsigned DUE_BEAT_CYCLES = 64'd49;
+  longint unsigned due_pass_time[NC];
+  longint unsigned due_pass[NC];
+  bit due_open[NC];
+  bit due_passed[NC];
+  longint unsigned due_taken_at = 0;
+  longint unsigned due_take_max = 0;
+  longint unsigned due_beat_min = '1;
+  longint unsigned due_beat_max = 0;
+  int due_requests = 0;
+  int due_stray = 0;
+  bit due_in_frame = 1'b0;
+  longint unsigned due_last[NC];
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "declare_due" && model != null) begin
+      for (int c = 0; c < NC; c++) begin
+        if (!due_open[c] && model.ch[c].holes.size() > 0) begin
+          due_open[c] = 1'b1;
+          due_passed[c] = 1'b0;
+          due_pass_time[c] = model.ch[c].holes[0].t + cfg_gap_timer + 64'd1_040;
+        end
+        if (due_open[c] && !due_passed[c] && ptp_time > due_pass_time[c]) begin
+          due_passed[c] = 1'b1;
+          due_pass[c] = cycle;
+        end
+      end
+      if (dut.u_rec.decl_taken) due_taken_at = cycle;
+      if (m_rtx_tvalid) begin
+        if (!due_in_frame) begin
+          int c;
+          c = dut.u_rec.u_rtx.frame_chan_q;
+          if (due_open[c] && due_passed[c] && due_taken_at >= due_pass[c]) begin
+            due_requests++;
+            if (due_taken_at - due_pass[c] > due_take_max) due_take_max = due_taken_at - due_pass[c];
+            if (cycle - due_pass[c] > due_beat_max) due_beat_max = cycle - due_pass[c];
+            if (cycle - due_pass[c] < due_beat_min) due_beat_min = cycle - due_pass[c];
+          end else due_stray++;
+          due_open[c] = 1'b0;
+        end
+        due_in_frame = !m_rtx_tlast;
+      end
+    end
+  end
+
+  task automatic sc_declare_due();
+    longint unsigned t;
+    cfg_gap_timer = 32'd2_000;
+    t = cycle;
+    for (int k = 0; k < DUE_HOLES; k++) begin
+      int c;
+      bit [31:0] sess;
+      longint unsigned s;
+      longint unsigned at;
+      c = k % NC;
+      sess = 32'hd0e0_0000 + c;
+      s = 64'd100 + 64'd10 * (k / NC);
+      at = t + 2000 + DUE_SPACING * k;
+      put(AW_LINE_A, c, sess, s, at - 40);
+      put(AW_LINE_A, c, sess, s + 2, at);
+      put(AW_LINE_R, c, sess, s + 1, at + DUE_FILL);
+      for (int j = 3; j < 10; j++) put(AW_LINE_A, c, sess, s + j, at + DUE_FILL + 100 + 8 * j);
+      due_last[c] = s + 10;
+    end
+    rv_sort();
+  endtask
+
+  function automatic void declare_due_check();
+    int all_resyncs;
+    all_resyncs = model.gap_resyncs;
+    foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+    $display(
+        "requests %0d of %0d holes, stray frames %0d, declared %0d, fills %0d, resyncs %0d; declarations taken at most %0d cycles and first beats %0d to %0d cycles after the scan time",
+        due_requests, DUE_HOLES, due_stray, stub.declared, model.fills, all_resyncs, due_take_max,
+        due_beat_min, due_beat_max);
+    if (due_requests != DUE_HOLES || due_stray != 0 || stub.declared != DUE_HOLES ||
+        model.fills != DUE_HOLES || all_resyncs != 0)
+      tb_fail("expected one declaration, one first request and one fill for every hole");
+    if (due_take_max > DUE_TAKE_CYCLES || due_beat_max > DUE_BEAT_CYCLES)
+      tb_fail("a declaration or a first request came after its bound");
+    if (due_beat_max - due_beat_min < 64'd31)
+      tb_fail("the holes did not fall due at every phase of the scan");
+    for (int c = 0; c < NC; c++)
+    if (stub.next_apply[c] != due_last[c])
+      tb_fail($sformatf(
+              "channel %0d applied up to %0d, sent up to %0d", c, stub.next_apply[c], due_last[c]
+              ));
+  endfunction
 
   // a jump claim on A confirmed by B beyond the window and within 1,024 of it
   task automatic sc_claim_confirm();
@@ -3834,6 +3936,7 @@ module tb_feed_seq;
       "holes": sc_holes();
       "declare_other": sc_declare_other();
       "declare_ptp": sc_declare_ptp();
+      "declare_due": sc_declare_due();
       "claim_confirm": sc_claim_confirm();
       "claim_succ": sc_claim_succ();
       "session_skew": sc_session_skew();

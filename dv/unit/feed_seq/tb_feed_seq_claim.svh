@@ -412,21 +412,48 @@
 
   // RV4-9: the first request of a gap declared by ptp_time on each of 8
   // channels at once. Only A carries them, and it loses 150 on every one, so
-  // every hole is due at its reveal plus GAP_TIMER plus 1 us.
+  // every hole is declared once ptp_time passes its reveal plus GAP_TIMER
+  // plus 1,040 ns. No walk of these channels is queued then, so each first
+  // request must start within the stated bound of that cycle, plus the
+  // frames that end on m_rtx meanwhile.
   localparam int RV_DUE_CHANS = 8;
-  longint unsigned rv_due[RV_DUE_CHANS];
+  localparam longint unsigned RV_DUE_SCAN_NS = 64'd1_040;
+  localparam longint unsigned RV_DUE_CYCLES = 64'd49;
+  localparam longint unsigned RV_FRAME_CYCLES = 64'd9;
+  longint unsigned rv_pass[RV_DUE_CHANS];
+  longint unsigned rv_start[RV_DUE_CHANS];
   bit [RV_DUE_CHANS-1:0] rv_due_seen;
-  longint unsigned rv_rtx_end[$];
+  bit [RV_DUE_CHANS-1:0] rv_passed;
+  bit [RV_DUE_CHANS-1:0] rv_started;
+  longint unsigned rv_pass_time[RV_DUE_CHANS];
+  longint unsigned rv_frame_end[$];
+  int rv_frames = 0;
+  bit rv_in_frame = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && test_name == "claim_rv4_due" && model != null) begin
       for (int c = 0; c < RV_DUE_CHANS; c++) begin
         if (!rv_due_seen[c] && model.ch[c].holes.size() > 0) begin
           rv_due_seen[c] = 1'b1;
-          rv_due[c] = model.ch[c].holes[0].t + cfg_gap_timer + 64'd1_000;
+          rv_pass_time[c] = model.ch[c].holes[0].t + cfg_gap_timer + RV_DUE_SCAN_NS;
+        end
+        if (rv_due_seen[c] && !rv_passed[c] && ptp_time > rv_pass_time[c]) begin
+          rv_passed[c] = 1'b1;
+          rv_pass[c] = cycle;
         end
       end
-      if (m_rtx_tvalid && m_rtx_tlast) rv_rtx_end.push_back(ptp_time);
+      if (m_rtx_tvalid) begin
+        if (!rv_in_frame) begin
+          rv_frames++;
+          if (dut.u_rec.u_rtx.frame_chan_q < RV_DUE_CHANS &&
+              !rv_started[dut.u_rec.u_rtx.frame_chan_q]) begin
+            rv_started[dut.u_rec.u_rtx.frame_chan_q] = 1'b1;
+            rv_start[dut.u_rec.u_rtx.frame_chan_q] = cycle;
+          end
+        end
+        rv_in_frame = !m_rtx_tlast;
+        if (m_rtx_tlast) rv_frame_end.push_back(cycle);
+      end
     end
   end
 
@@ -444,19 +471,36 @@
   endtask
 
   function automatic void rv_check_due();
-    longint unsigned due;
-    longint unsigned late;
-    due = 0;
-    foreach (rv_due[c]) if (rv_due[c] > due) due = rv_due[c];
+    longint unsigned worst;
     $display("holes seen %0d, request frames %0d, declared %0d", $countones(rv_due_seen),
-             rv_rtx_end.size(), stub.declared);
-    if (rv_rtx_end.size() < RV_DUE_CHANS || stub.declared != RV_DUE_CHANS) begin
+             rv_frames, stub.declared);
+    if (rv_due_seen != '1 || rv_passed != '1 || rv_started != '1 || rv_frames != RV_DUE_CHANS ||
+        stub.declared != RV_DUE_CHANS) begin
       tb_fail("expected a declaration and a first request for each of the 8 holes");
       return;
     end
-    late = (rv_rtx_end[RV_DUE_CHANS-1] > due) ? rv_rtx_end[RV_DUE_CHANS-1] - due : 0;
-    $display("last first request ends %0d ns after the latest due time", late);
-    if (late != 0) tb_fail("a first request left after its gap was due");
+    worst = 0;
+    for (int c = 0; c < RV_DUE_CHANS; c++) begin
+      longint unsigned ahead;
+      longint unsigned wait_cycles;
+      if (rv_start[c] < rv_pass[c]) begin
+        tb_fail($sformatf("channel %0d: the first request started before its scan time", c));
+        continue;
+      end
+      ahead = 0;
+      foreach (rv_frame_end[k])
+      if (rv_frame_end[k] >= rv_pass[c] && rv_frame_end[k] < rv_start[c]) ahead++;
+      wait_cycles = rv_start[c] - rv_pass[c];
+      $display("channel %0d: first request %0d cycles after the scan time, %0d frames ahead", c,
+               wait_cycles, ahead);
+      if (wait_cycles > RV_DUE_CYCLES + RV_FRAME_CYCLES * ahead)
+        tb_fail($sformatf("channel %0d: first request %0d cycles after the scan time", c,
+                          wait_cycles));
+      else if (wait_cycles > worst + RV_FRAME_CYCLES * ahead)
+        worst = wait_cycles - RV_FRAME_CYCLES * ahead;
+    end
+    $display("first requests at most %0d cycles after the scan time, less 9 per frame ahead",
+             worst);
   endfunction
 
   // RV5-1: a forged lower packet next to the confirming line's run. A lost

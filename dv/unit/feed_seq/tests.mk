@@ -238,3 +238,7 @@ $(eval $(call feed_seq_test,claim_rv5_move_copy,1 2))
 $(eval $(call feed_seq_test,claim_rv5_quiet_block,1 2))
 $(eval $(call feed_seq_test,claim_rv5_stale_jump,1 2))
 $(eval $(call feed_seq_test,claim_rv5_predicted,1 2))
+
+# the first request of a gap declared by ptp_time, swept over every phase of
+# the scan
+$(eval $(call feed_seq_test,declare_due,1 2))
