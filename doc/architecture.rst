@@ -193,7 +193,7 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
    * - ``aw_feed_arb_claim``
      - a jump claim and a session claim per feed line and channel, and the channel's run of packets below ``E``
    * - ``aw_feed_arb_scan``
-     - declaration by ``ptp_time``
+     - declaration by ``ptp_time``, the mask of due channels
    * - ``aw_feed_arb_walk``
      - the walk that moves held successors in order through the reorder ring
    * - ``aw_feed_arb_out``, ``aw_feed_arb_ops``
@@ -240,7 +240,7 @@ Evidence declares only while a gap slot is left for it. Gap recovery reports ``r
 free slots and the packet buffer's idle gap lists less those whose ``AW_LOP_GAP_OPEN`` is still on its way, and
 pulses ``rec_decl_taken`` when it opens a slot for a declaration or resyncs on it. Both go through two registers,
 so a slot taken and the declaration that took it reach the arbiter in the same cycle. The judge counts in
-``decl_pend_q`` the declarations it has made (marks and declarations of an accepted claim's range) and gap
+``decl_pend_q`` the declarations it has made (marks, and declarations sent from a slot) and gap
 recovery has not yet taken, and registers one 6-bit compare, ``rec_gap_free > decl_pend_q``, every cycle. A slot
 is two cycles after the one before, so a declaration made at s2 is counted before the next slot reads the flag.
 A declaration in flight is thus counted once, as pending, until the cycle its slot leaves the free count. Freed
@@ -249,26 +249,40 @@ slots reach the count late, which only delays a declaration by evidence to the t
 Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus 1,000
 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time`` reaches it,
 so a declaration by evidence costs no request when the lagging line or a reordered packet fills the gap in time.
-The due time of a marked declaration is formed at s2 from the front reveal time and ``GAP_TIMER`` plus 1,000 (both
-halves summed at s1, the carry added at s2) and kept per channel in a 64-bit register until the walk issues the
-declaration. A channel therefore has at most one declaration marked and not yet issued. A second declaration of
-the channel parks until the walk issues the first (see Deferred intake). A declaration of an accepted claim's range leaves from its
-slot and carries the accepting packet's ingress time plus ``GAP_TIMER`` plus 1,000, summed over s3 and s4 in
-``aw_feed_arb_out``.
+The due time of the hole at ``E`` is formed at s2 from the front reveal time and ``GAP_TIMER`` plus 1,000 (both
+halves summed at s1, the carry added at s2). A declaration that its slot sends takes it into s3 of
+``aw_feed_arb_out``. A marked declaration keeps it per channel in a 64-bit register until the walk issues the
+declaration, so a channel has at most one declaration marked and not yet issued, and a second declaration of the
+channel parks until the walk issues the first (see Deferred intake). A declaration of an accepted claim's range
+also leaves from its slot, and carries the accepting packet's ingress time plus ``GAP_TIMER`` plus 1,000, summed
+over s3 and s4 in ``aw_feed_arb_out``.
 
-The scan visits one channel per cycle and asks for a slot for a channel whose hole is due by ``ptp_time``. Its
+The scan visits one channel per cycle and compares the reveal time of its hole at ``E`` with ``ptp_time``. Its
 threshold is 40 ns above the deadline, so that every descriptor that arrived by the deadline has left the
-receivers. The slot declares only when the intake is empty or the descriptor at its head arrived after the
-deadline. Otherwise that descriptor is judged first and the scan asks again on its next visit. A channel without
-traffic sees its ``AW_LOP_GAP_DECLARE`` within about 64 cycles of the deadline. A declaration writes a gap mark in
-the ring at ``E``, moves ``E`` past the hole and the held run above it, and adds both to the walk count. The walk
-issues the declaration when it reaches the mark, after the moves of earlier packets and before those of later
-ones, and then skips the hole.
+receivers. Each visit sets or clears the channel's bit in a 32-bit mask of due channels. The request register
+takes the lowest channel of the mask in the cycle that the request before it is taken, and passes over that
+channel and every channel that cannot declare at the moment, so channels found due together are asked for in
+consecutive slots and none waits for the next round of visits. The slot declares only when the intake is empty
+or the descriptor at its head arrived after the deadline. Otherwise that descriptor is judged first and the scan
+asks again after its next visit. A channel without traffic is visited within 32 cycles of passing the threshold,
+which sets most of the bound on its first request (see Retransmission requests in the interface
+specification).
+
+A declaration of a channel with no walk queued or running leaves from its slot. The slot sends
+``AW_LOP_GAP_DECLARE`` with the hole's length, its due time and the channel's session, moves ``E`` past the hole
+and the held run above it, and sets the walk count to the held run alone. The walk, queued only when that run is
+not empty, then starts above the hole and moves the run. Behind a queued or running walk the declaration instead
+writes a gap mark in the ring at ``E``, moves ``E`` past the hole and the held run, and adds both to the walk
+count. The walk issues the declaration when it reaches the mark, after the moves of earlier packets and before
+those of later ones, and then skips the hole. A marked declaration therefore waits for every walk queued ahead of
+it. Either way the channel's operations stay in sequence order, because a declaration sent from its slot has no
+move of its channel still to come ahead of it.
 
 A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) parks while its
 channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its mark,
-and the wait ends when the walk issues the declaration at that position. Gap recovery therefore has
-opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
+and the wait ends when the walk issues the declaration at that position. A candidate behind a declaration sent
+from its slot needs no wait, because that declaration is ahead of every later operation of its channel. Gap
+recovery therefore has opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
 gap it declared (DR-09).
 
 The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
@@ -382,8 +396,8 @@ the walk as it stands, no step falls between that decision and the flag being se
 cleared by a later step of the channel's walk. For the same reason a walk count raised at s2 never loses the step
 taken at its s1. ``a_blocked_pending`` in ``aw_feed_arb_chk`` checks that a blocked channel has a walk count or a
 mark left, and ``a_pending_queued`` that a walk count or a mark always has its walk queued. ``feed_seq_park_race``
-moves a resync, a packet a window ahead and a fill candidate across the walk's last step and across its mark, and
-checks that the store drains and every channel goes on.
+moves a resync, a packet a window ahead and a fill candidate across the walk's last step and across a mark made
+while the walk runs, and checks that the store drains and every channel goes on.
 
 A channel is diverted while it is blocked or has entries in the store. On an even cycle, an intake head of a
 diverted channel is appended to the store without a slot. The slot of that cycle goes to the first of:

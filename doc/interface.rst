@@ -584,8 +584,12 @@ The hole at ``E`` is declared a gap in any of these cases:
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
   the loss when the other line has stopped but is not yet down. The holes are scanned one channel per cycle.
-  When nothing of the channel is set aside and the sequencer is otherwise idle, gap recovery accepts the
-  declaration within 48 cycles after ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1,040 ns;
+  When no advance of the channel is queued or running, nothing of the channel is set aside and the sequencer is
+  otherwise idle, gap recovery accepts the declaration within 42 cycles after ``ptp_time`` passes the reveal time
+  plus ``GAP_TIMER`` plus 1,040 ns, and the gap's first request leaves within the bound given under
+  Retransmission requests. When an advance of the channel is queued or running, the declaration is issued by that
+  advance in sequence order, after the moves of the held packets below the hole, so it also waits for every
+  advance queued ahead of it;
 - a claim is accepted beyond the window, or at the confirming line's own lower claim (see Feed sequencing).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
@@ -994,6 +998,15 @@ The first beat of a first request leaves within 16 cycles of the later of its du
 gap recovery accepts the declaration, while ``m_rtx_tready`` is high and no other request is being sent. Owed
 requests are sent oldest gap first. A request that has not started when its gap completes or is cancelled is
 dropped.
+
+A gap declared by ``ptp_time`` (the third rule of Holes and gaps) on a channel with no advance queued or running,
+nothing of the channel set aside and the sequencer otherwise idle has the first beat of its first request on
+``m_rtx`` within 49 cycles after ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1,040 ns, while
+``m_rtx_tready`` is high. Each request frame that ends on ``m_rtx`` in that time adds 9 cycles, the frame's 8
+beats and the cycle in which the next request is taken. ``make test T=feed_seq_declare_due`` measures this bound
+and the 42 cycles of Holes and gaps over every phase of the scan, and ``feed_seq_claim_rv4_due`` checks this bound
+for 8 channels declared together. A gap whose channel has an advance queued or running waits for that advance and
+for those ahead of it, so the bound does not apply to it.
 
 Kill
 ----
