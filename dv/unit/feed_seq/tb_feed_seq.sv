@@ -11,7 +11,7 @@ module tb_feed_seq;
   localparam int RELEASE_DELAY = 40;
   localparam int RX_DELAY = 4;
   // scan margin and a round of 32 channels, a slot, and the walk that issues
-  // the declaration
+  // a marked declaration
   localparam int DECLARE_LATENCY = 96;
   localparam int NG = AW_N_GAP;
   localparam int unsigned CLAIM_RUN_MAX = AW_CLAIM_RUN_MAX;
@@ -1580,6 +1580,7 @@ module tb_feed_seq;
       end
       "park_worst": park_worst_check();
       "park_race": park_race_check();
+      "declare_due": declare_due_check();
       "park_full": park_full_check();
       "walk_ahead": begin
         $display("walk counts changed by a slot that read them at a walk step: %0d", race_r_folded);
@@ -2491,6 +2492,107 @@ module tb_feed_seq;
     end
   endtask
 
+  // the first request of a gap declared by ptp_time, over every phase of the
+  // scan. 320 holes come one at a time, on the 32 channels in turn. A loses
+  // one packet and holds the next, and the recovery line fills the gap soon
+  // after its request, so no advance of the channel is queued or running when
+  // the hole falls due. Every declaration must be taken and every first
+  // request must start within the stated bounds of ptp_time passing the
+  // reveal time plus GAP_TIMER plus 1,040 ns, and the spread of the waits
+  // must cover a whole round of the scan.
+  localparam int DUE_HOLES = 320;
+  localparam int DUE_SPACING = 131;
+  localparam int DUE_FILL = 1300;
+  localparam longint unsigned DUE_TAKE_CYCLES = 64'd42;
+  localparam longint unsigned DUE_BEAT_CYCLES = 64'd49;
+  longint unsigned due_pass_time[NC];
+  longint unsigned due_pass[NC];
+  bit due_open[NC];
+  bit due_passed[NC];
+  longint unsigned due_taken_at = 0;
+  longint unsigned due_take_max = 0;
+  longint unsigned due_beat_min = '1;
+  longint unsigned due_beat_max = 0;
+  int due_requests = 0;
+  int due_stray = 0;
+  bit due_in_frame = 1'b0;
+  longint unsigned due_last[NC];
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "declare_due" && model != null) begin
+      for (int c = 0; c < NC; c++) begin
+        if (!due_open[c] && model.ch[c].holes.size() > 0) begin
+          due_open[c] = 1'b1;
+          due_passed[c] = 1'b0;
+          due_pass_time[c] = model.ch[c].holes[0].t + cfg_gap_timer + 64'd1_040;
+        end
+        if (due_open[c] && !due_passed[c] && ptp_time > due_pass_time[c]) begin
+          due_passed[c] = 1'b1;
+          due_pass[c] = cycle;
+        end
+      end
+      if (dut.u_rec.decl_taken) due_taken_at = cycle;
+      if (m_rtx_tvalid) begin
+        if (!due_in_frame) begin
+          int c;
+          c = dut.u_rec.u_rtx.frame_chan_q;
+          if (due_open[c] && due_passed[c] && due_taken_at >= due_pass[c]) begin
+            due_requests++;
+            if (due_taken_at - due_pass[c] > due_take_max) due_take_max = due_taken_at - due_pass[c];
+            if (cycle - due_pass[c] > due_beat_max) due_beat_max = cycle - due_pass[c];
+            if (cycle - due_pass[c] < due_beat_min) due_beat_min = cycle - due_pass[c];
+          end else due_stray++;
+          due_open[c] = 1'b0;
+        end
+        due_in_frame = !m_rtx_tlast;
+      end
+    end
+  end
+
+  task automatic sc_declare_due();
+    longint unsigned t;
+    cfg_gap_timer = 32'd2_000;
+    t = cycle;
+    for (int k = 0; k < DUE_HOLES; k++) begin
+      int c;
+      bit [31:0] sess;
+      longint unsigned s;
+      longint unsigned at;
+      c = k % NC;
+      sess = 32'hd0e0_0000 + c;
+      s = 64'd100 + 64'd10 * (k / NC);
+      at = t + 2000 + DUE_SPACING * k;
+      put(AW_LINE_A, c, sess, s, at - 40);
+      put(AW_LINE_A, c, sess, s + 2, at);
+      put(AW_LINE_R, c, sess, s + 1, at + DUE_FILL);
+      for (int j = 3; j < 10; j++) put(AW_LINE_A, c, sess, s + j, at + DUE_FILL + 100 + 8 * j);
+      due_last[c] = s + 10;
+    end
+    rv_sort();
+  endtask
+
+  function automatic void declare_due_check();
+    int all_resyncs;
+    all_resyncs = model.gap_resyncs;
+    foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+    $display(
+        "requests %0d of %0d holes, stray frames %0d, declared %0d, fills %0d, resyncs %0d; declarations taken at most %0d cycles and first beats %0d to %0d cycles after the scan time",
+        due_requests, DUE_HOLES, due_stray, stub.declared, model.fills, all_resyncs, due_take_max,
+        due_beat_min, due_beat_max);
+    if (due_requests != DUE_HOLES || due_stray != 0 || stub.declared != DUE_HOLES ||
+        model.fills != DUE_HOLES || all_resyncs != 0)
+      tb_fail("expected one declaration, one first request and one fill for every hole");
+    if (due_take_max > DUE_TAKE_CYCLES || due_beat_max > DUE_BEAT_CYCLES)
+      tb_fail("a declaration or a first request came after its bound");
+    if (due_beat_max - due_beat_min < 64'd31)
+      tb_fail("the holes did not fall due at every phase of the scan");
+    for (int c = 0; c < NC; c++)
+    if (stub.next_apply[c] != due_last[c])
+      tb_fail($sformatf(
+              "channel %0d applied up to %0d, sent up to %0d", c, stub.next_apply[c], due_last[c]
+              ));
+  endfunction
+
   // a jump claim on A confirmed by B beyond the window and within 1,024 of it
   task automatic sc_claim_confirm();
     longint unsigned t;
@@ -2870,13 +2972,16 @@ module tb_feed_seq;
   // B fills the hole. Then either A sends a packet exactly a window ahead of
   // the new E, which waits for the walk's last step, and a later jump on both
   // lines resyncs the channel, or the jump comes at once, so its accepted
-  // claim resyncs while the walk runs. In the third kind B sends the packet
-  // above the held run, which declares the hole by evidence and marks it,
-  // and the recovery line sends the lost packet as a fill candidate that
-  // waits for the walk to issue the mark. B's own copy follows later, so the
-  // gap is filled whichever copy comes first. The packet's offset is swept
-  // over every cycle of the walk's end or of the mark. The store must drain,
-  // no channel may stay blocked, and every channel must go on.
+  // claim resyncs while the walk runs. In the third kind A also loses the
+  // packet after the held run and holds six more above it, and B's packet
+  // just above that second hole declares it by evidence while the walk runs.
+  // A hole with no walk queued or running is declared at once, so only this
+  // order marks it in the ring. The recovery line sends the lost packet as a
+  // fill candidate that waits for the walk to issue the mark. B's own copy
+  // follows later, so the gap is filled whichever copy comes first. The
+  // packet's offset is swept over every cycle of the walk's end or of the
+  // mark. The store must drain, no channel may stay blocked, and every
+  // channel must go on.
   localparam int RACE_HELD = 6;
   localparam int RACE_SWEEP = 48;
   localparam longint unsigned RACE_JUMP = 64'd100_000;
@@ -2887,6 +2992,7 @@ module tb_feed_seq;
   int race_s1_mark = 0;
   int race_park_mark = 0;
   int race_marks = 0;
+  int race_ring_marks = 0;
   task automatic sc_park_race();
     longint unsigned t;
     longint unsigned tf;
@@ -2909,11 +3015,14 @@ module tb_feed_seq;
         put(AW_LINE_B, c, sess, s0, t + 4);
         for (int k = 1; k <= RACE_HELD; k++) put(AW_LINE_A, c, sess, s0 + 1 + k, t + 8 + 8 * k);
         if (variant == 2) begin
-          tf = t + 8 * (RACE_HELD + 2) + 260;
-          put(AW_LINE_B, c, sess, e, tf);
-          put(AW_LINE_R, c, sess, s0 + 1, tf - 8 + d);
-          put(AW_LINE_B, c, sess, s0 + 1, tf + 100);
-          race_next[c] = e + 1;
+          for (int k = 1; k <= RACE_HELD; k++)
+          put(AW_LINE_A, c, sess, e + k, t + 8 * (RACE_HELD + 2) + 8 * k);
+          tf = t + 8 * (2 * RACE_HELD + 2) + 4;
+          put(AW_LINE_B, c, sess, s0 + 1, tf);
+          put(AW_LINE_B, c, sess, e + 1, tf + 4);
+          put(AW_LINE_R, c, sess, e, tf - 4 + d);
+          put(AW_LINE_B, c, sess, e, tf + 104);
+          race_next[c] = e + RACE_HELD + 1;
           race_episodes++;
           race_marks++;
           t = tf + 400;
@@ -2953,6 +3062,7 @@ module tb_feed_seq;
         if (dut.u_arb.wk_done) race_s1_last++;
         if (dut.u_arb.u_judge.wk_mark_done) race_s1_mark++;
       end
+      if (dut.u_arb.u_judge.mark_set) race_ring_marks++;
       if (race_park_q && dut.u_arb.wk_chan == race_park_chan) begin
         if (dut.u_arb.wk_done) race_park_last++;
         if (dut.u_arb.u_judge.wk_mark_done) race_park_mark++;
@@ -2970,15 +3080,15 @@ module tb_feed_seq;
 
   function automatic void park_race_check();
     $display(
-        "episodes %0d, claim resyncs %0d, declared %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; walk counts changed after a step %0d; store %0d, blocked %h",
-        race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, model.fills, race_s1_last,
-        race_park_last, race_s1_mark, race_park_mark, race_r_folded, dut.u_arb.u_park.fill_q,
-        dut.u_arb.u_park.blocked_q);
+        "episodes %0d, claim resyncs %0d, declared %0d, marked in the ring %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; walk counts changed after a step %0d; store %0d, blocked %h",
+        race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, race_ring_marks, model.fills,
+        race_s1_last, race_park_last, race_s1_mark, race_park_mark, race_r_folded,
+        dut.u_arb.u_park.fill_q, dut.u_arb.u_park.blocked_q);
     if (race_s1_last == 0 || race_park_last == 0 || race_s1_mark == 0 || race_park_mark == 0 ||
         race_r_folded == 0)
       tb_fail("the sweep never met the walk's last step, a mark or a walk count read at a step");
-    if (stub.declared != race_marks || model.fills != race_marks)
-      tb_fail("expected one declaration and one fill per marked episode");
+    if (stub.declared != race_marks || race_ring_marks != race_marks || model.fills != race_marks)
+      tb_fail("expected one declaration marked in the ring and one fill per marked episode");
     if (dut.u_arb.u_park.fill_q != 0 || dut.u_arb.u_park.blocked_q != '0)
       tb_fail("the store did not drain or a channel stayed blocked");
     if (model.resyncs[AW_RSY_CLAIM] != race_episodes - race_marks)
@@ -3826,6 +3936,7 @@ module tb_feed_seq;
       "holes": sc_holes();
       "declare_other": sc_declare_other();
       "declare_ptp": sc_declare_ptp();
+      "declare_due": sc_declare_due();
       "claim_confirm": sc_claim_confirm();
       "claim_succ": sc_claim_succ();
       "session_skew": sc_session_skew();
