@@ -982,9 +982,15 @@ test listed as failing is in ``dv/known_issues.txt``.
      - The 1.021 ms bound for a never-answered gap leaves out the request pipeline, the queue behind other gaps
        on ``m_rtx`` and the wait for descriptors set aside.
      - medium
-     - The specification names these delays. It gives no figure for them yet.
-     - ``feed_seq_claim_rv4_due`` (fails: the last of eight first requests ends about 1.9 µs after its due
-       time).
+     - The specification names these delays. A hole declared by the timer on a channel with no advance queued
+       or running now leaves from its own slot instead of waiting as a mark for the shared advance, and the scan
+       keeps a mask of every channel it finds due, so the first request leaves within 49 cycles of the
+       declaration threshold plus 9 cycles per request frame ahead on ``m_rtx`` (Retransmission requests). A
+       declaration behind an advance still waits for the advances queued ahead of it.
+     - ``feed_seq_claim_rv4_due`` (failed before the fix: the last of eight first requests ended about 1.9 µs
+       after its due time, now 170 ns; its check now takes the specification's bound, as the declaration itself
+       comes 40 ns after the due time), ``feed_seq_declare_due`` (320 holes over every scan phase, 17 to 49
+       cycles), ``feed_seq_park_race`` (a mark made while the advance runs); assertion ``a_mark_direct``.
    * - RV4-10
      - Found while fixing RV4-1 and RV4-6: a forged packet of the new stream that makes a level claim, or lies
        exactly one below its line's claim or its first genuine packet, now sets the resync point at its own
