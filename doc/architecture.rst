@@ -312,11 +312,24 @@ no wait for the line timeout. Each slot keeps the length of its gap-free run fro
 the packet extends the run, lies inside it, or lies exactly one below the claim, which moves the claim down and
 grows the run by one. The claims of A and B of each kind are subtracted in two halves at s1, and at s2 the run
 length is compared with the difference, so a confirming packet whose own claim lies below the other line's and
-reaches it resyncs at its own claim. That resync sets the channel's accepted flag and its low flag, and the next
-slot declares the range from the new ``E`` up to the confirming packet at once, as it does beyond the window.
+reaches it resyncs at its own claim's lowest packet.
+
+Each slot also keeps the depth of its lowest packet below the claim, 10 bits, so the lowest packet is the claim
+less the depth. A packet 2 to 1,023 below the claim that lies below the lowest packet takes it when the span from
+there to the top of the run stays within 3,072, and a run that grows in a full span moves the lowest packet up by
+one. To keep 64-bit arithmetic off s2, s1 registers for each slot the low half of the claim less the depth with
+its borrow, the high half less one, and the two limits of the low 10 bits of the packet's difference (1,024 less
+the depth, and the run less 2,048), so s2 only compares and selects. The resync point is a lowest packet: the
+confirmed claim's, the confirming line's lower claim's when its run reaches the claim, or the higher of the two
+when it does not, which s2 tests by comparing the claims' difference with the difference of their depths, also
+registered at s1. Whenever the point lies below the accepted claim, the resync sets the channel's accepted flag
+and its low flag, and the next slot declares the range from the new ``E`` up to the accepting packet at once, as
+it does beyond the window.
+
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
-channel. Ageing accepts a claim only at its line's next successor, a compare that the successor count already
+channel. A jump claim whose lowest packet alone lies below ``E + 1024`` counts with a depth of zero at s2 (the
+difference against 1,024 plus the depth, 11 bits), and its depth is cleared at that packet. Ageing accepts a claim only at its line's next successor, a compare that the successor count already
 makes. Claims, their successor counts and their ingress times are kept per slot in flops and compared in two
 32-bit halves across s1 and s2, as are all 64-bit sequence and time compares.
 

@@ -16,6 +16,13 @@ module aw_feed_arb_claim_chk (
     input logic [63:0] pkt_seq,
     input logic [63:0] other_seq,
     input logic [63:0] own_seq,
+    input logic [63:0] other_low,
+    input logic [63:0] own_low,
+    input logic cut_own,
+    input logic accept_low,
+    input logic [3:0] cv,
+    input logic [39:0] depth,
+    input logic [47:0] run,
     input logic contra,
     input logic line_b,
     input logic restart,
@@ -79,13 +86,41 @@ module aw_feed_arb_claim_chk (
       (clear && keep_sess) |=> ((cv_sess_a == $past(cv_sess_a)) && (cv_sess_b == $past(cv_sess_b))));
 
   // a confirming packet lies at or above the other line's claim, and the
-  // channel resyncs at that claim or at the own line's lower claim
+  // channel resyncs at that claim's lowest packet, at the own line's lower
+  // claim's lowest packet, or at the higher of the two where the lower
+  // claim's run falls short
   a_confirm_from_above :
   assert property (@(posedge clk) disable iff (!rst_n) confirm |-> (pkt_seq >= other_seq));
 
   a_confirm_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-      confirm |-> ((accept_seq == other_seq) || (chain_low && (accept_seq == own_seq))));
+      confirm |-> (chain_low ? (accept_seq == own_low) :
+      (cut_own ? ((accept_seq == own_low) && (own_low >= other_low)) : (accept_seq == other_low))));
+
+  // the hole is declared at once exactly when the point lies below the
+  // accepted claim
+  a_low_declares :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> (accept_low == (accept_seq < (confirm ? other_seq : own_seq))));
+
+  // a lowest packet lies at most 1,023 below its claim, and the span from it
+  // to the top of the run never exceeds 3,072
+  logic [3:0] span_ok;
+  logic [3:0] low_ok;
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      span_ok[q] = !cv[q] || ((13'(depth[q*10+:10]) + 13'(run[q*12+:12])) <= 13'(AW_CLAIM_RUN_MAX));
+    end
+    low_ok[0] = (own_low <= own_seq) && (own_seq - own_low < 64'd1024);
+    low_ok[1] = (other_low <= other_seq) && (other_seq - other_low < 64'd1024);
+    low_ok[3:2] = 2'b11;
+  end
+
+  a_span_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) &span_ok);
+
+  a_low_near :
+  assert property (@(posedge clk) disable iff (!rst_n) &low_ok);
 
   // a chained claim lies below the other line's claim
   a_chain_below :
@@ -97,11 +132,11 @@ module aw_feed_arb_claim_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (confirm && accept_drop) |-> (pkt_seq > other_seq));
 
-  // a claim accepted by its own line resyncs at that claim, and only at a
-  // packet at or above it
+  // a claim accepted by its own line resyncs at its lowest packet, and only
+  // at a packet at or above the claim
   a_own_accept_at_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && !confirm) |-> ((accept_seq == own_seq) && (pkt_seq >= own_seq)));
+      (accept && !confirm) |-> ((accept_seq == own_low) && (pkt_seq >= own_seq)));
 
   // no acceptance resyncs above its accepting packet, so that packet is
   // never dropped as a duplicate

@@ -42,6 +42,9 @@ module aw_feed_arb_claim (
   localparam integer RUNW = AW_CLAIM_RUN_W;
   localparam [RUNW-1:0] RUN_ONE = {{(RUNW - 1) {1'b0}}, 1'b1};
   localparam [RUNW-1:0] RUN_MAX = AW_CLAIM_RUN_MAX[RUNW-1:0];
+  localparam integer DW = AW_CLAIM_DEPTH_W;
+  localparam [DW-1:0] DEPTH_ONE = {{(DW - 1) {1'b0}}, 1'b1};
+  localparam [DW:0] DEPTH_LIM = 1 << DW;
   localparam integer NK = AW_CLAIM_SLOTS;
   localparam integer SUCC_LAST_INT = AW_JUMP_SUCC - 1;
   localparam [CW-1:0] SUCC_LAST = SUCC_LAST_INT[CW-1:0];
@@ -74,6 +77,9 @@ module aw_feed_arb_claim (
   // without a gap, so the run ends one below claim + length
   reg [RUNW-1:0] crun_q[0:NK-1][0:NC-1];
 
+  // depth of the claim's lowest packet below the claim
+  reg [DW-1:0] cdep_q[0:NK-1][0:NC-1];
+
   // order in which the standing claims were made: bit y * NK + x is set when
   // slot y was made before slot x
   reg [NK*NK-1:0] older_q[0:NC-1];
@@ -97,6 +103,7 @@ module aw_feed_arb_claim (
   reg [AW_SEQ_W-1:0] cnext_s1[0:NK-1];
   reg [CW-1:0] ccnt_s1[0:NK-1];
   reg [RUNW-1:0] crun_s1[0:NK-1];
+  reg [DW-1:0] cdep_s1[0:NK-1];
   reg [AW_SEQ_W-1:0] lseq_s1[0:1];
   reg [AW_TIME_W-1:0] ltime_s1[0:1];
   reg [AW_TIME_W-1:0] btime_s1;
@@ -114,6 +121,7 @@ module aw_feed_arb_claim (
       cnext_s1[q] = {AW_SEQ_W{1'b0}};
       ccnt_s1[q]  = {CW{1'b0}};
       crun_s1[q]  = {RUNW{1'b0}};
+      cdep_s1[q]  = {DW{1'b0}};
     end
     lseq_s1[0] = {AW_SEQ_W{1'b0}};
     lseq_s1[1] = {AW_SEQ_W{1'b0}};
@@ -127,6 +135,7 @@ module aw_feed_arb_claim (
         cnext_s1[q] = cnext_s1[q] | (cnext_q[q][i] & {AW_SEQ_W{sel_s1[i]}});
         ccnt_s1[q]  = ccnt_s1[q] | (ccnt_q[q][i] & {CW{sel_s1[i]}});
         crun_s1[q]  = crun_s1[q] | (crun_q[q][i] & {RUNW{sel_s1[i]}});
+        cdep_s1[q]  = cdep_s1[q] | (cdep_q[q][i] & {DW{sel_s1[i]}});
       end
       lseq_s1[0] = lseq_s1[0] | (lseq_q[0][i] & {AW_SEQ_W{sel_s1[i]}});
       lseq_s1[1] = lseq_s1[1] | (lseq_q[1][i] & {AW_SEQ_W{sel_s1[i]}});
@@ -153,6 +162,15 @@ module aw_feed_arb_claim (
   reg [NK-1:0] cq_s2;
   reg [NK-1:0] cx_s2;
   reg [RUNW-1:0] crun_s2[0:NK-1];
+  reg [DW-1:0] cdep_s2[0:NK-1];
+  reg [32:0] clow_lo_s2[0:NK-1];
+  reg [31:0] clow_hi_s2[0:NK-1];
+  reg [DW:0] dep_lim_s2[0:NK-1];
+  reg [DW:0] run_lim_s2[0:NK-1];
+  reg [NK-1:0] room_s2;
+  reg [NK-1:0] dz_s2;
+  reg [DW:0] ddep_ab_s2[0:1];
+  reg [DW:0] ddep_ba_s2[0:1];
   reg [32:0] dab_lo_s2[0:1];
   reg [32:0] dab_hi_s2[0:1];
   reg [32:0] dba_lo_s2[0:1];
@@ -198,6 +216,23 @@ module aw_feed_arb_claim (
       cq_s2[q] <= |(cq_q[q] & sel_s1);
       cx_s2[q] <= |(cx_q[q] & sel_s1);
       crun_s2[q] <= crun_s1[q];
+      cdep_s2[q] <= cdep_s1[q];
+
+      // lowest packet and its limits: a packet at offset x = 1024 - (C - p)
+      // takes the lowest packet when x < 1024 - D and x >= R - 2048. The run
+      // is at most 3,072, so R - 2048 is its low 11 bits whenever bit 11 is
+      // set.
+      clow_lo_s2[q] <= sub_fast(cseq_s1[q][31:0], {{(32 - DW) {1'b0}}, cdep_s1[q]});
+      clow_hi_s2[q] <= cseq_s1[q][63:32] - 32'd1;
+      dep_lim_s2[q] <= DEPTH_LIM - {1'b0, cdep_s1[q]};
+      run_lim_s2[q] <= crun_s1[q][RUNW-1] ? crun_s1[q][DW:0] : {(DW + 1) {1'b0}};
+      room_s2[q] <= ({{(RUNW - DW) {1'b0}}, cdep_s1[q]} + crun_s1[q]) < RUN_MAX;
+      dz_s2[q] <= (cdep_s1[q] == {DW{1'b0}});
+    end
+    // feed A's depth less feed B's and the reverse, per kind
+    for (i = 0; i < 2; i = i + 1) begin
+      ddep_ab_s2[i] <= {1'b0, cdep_s1[2*i]} - {1'b0, cdep_s1[2*i+1]};
+      ddep_ba_s2[i] <= {1'b0, cdep_s1[2*i+1]} - {1'b0, cdep_s1[2*i]};
     end
     // feed A's claim less feed B's and the reverse, per kind
     for (i = 0; i < 2; i = i + 1) begin
@@ -237,6 +272,10 @@ module aw_feed_arb_claim (
   wire [NK-1:0] extend;
   wire [NK-1:0] in_run;
   wire [NK-1:0] one_below;
+  wire [NK-1:0] low_pkt;
+  wire [NK-1:0] low_up;
+  wire [NK-1:0] depth_zero;
+  wire [AW_SEQ_W-1:0] low_seq[0:NK-1];
   wire [1:0] above_last;
   wire [1:0] level;
   wire [1:0] silent;
@@ -244,7 +283,10 @@ module aw_feed_arb_claim (
   wire [1:0] b_below;
   wire [1:0] a_reach;
   wire [1:0] b_reach;
+  wire [1:0] a_high;
+  wire [1:0] b_high;
   wire [1:0] passed;
+  wire [1:0] low_passed;
   genvar slot;
   genvar line;
   genvar kind;
@@ -269,6 +311,20 @@ module aw_feed_arb_claim (
           (crun_s2[slot] != RUN_MAX);
       // the packet lies exactly one below the claim
       assign one_below[slot] = hi_ones && (dseq_lo_s2[slot][31:0] == 32'hffff_ffff);
+
+      // the packet lies 2 to 1023 below the claim, below its lowest packet,
+      // and within the span
+      wire [AW_WINDOW_W:0] offset;
+      assign offset = {1'b0, dseq_lo_s2[slot][AW_WINDOW_W-1:0]};
+      assign low_pkt[slot] = hi_ones && (dseq_lo_s2[slot][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b1}}) &&
+          (offset != {(AW_WINDOW_W + 1) {1'b0}}) && !one_below[slot] &&
+          (low_up[slot] || (offset < dep_lim_s2[slot])) && (offset >= run_lim_s2[slot]);
+
+      // a jump claim whose lowest packet E + 1024 has passed counts with its
+      // lowest packet at the claim
+      assign depth_zero[slot] = dz_s2[slot] || low_up[slot];
+      assign low_seq[slot] = low_up[slot] ? cseq_s2[slot] :
+          {clow_lo_s2[slot][32] ? clow_hi_s2[slot] : cseq_s2[slot][63:32], clow_lo_s2[slot][31:0]};
       // the packet lies inside the claim's run, so the claiming line has
       // already delivered its sequence
       assign in_run[slot] = (dseq_hi_s2[slot] == {32'd0, borrow}) &&
@@ -290,12 +346,19 @@ module aw_feed_arb_claim (
       assign le_minus_one = (dle_hi_s2[line] == 33'd0) && (dle_lo_s2[line] == {1'b1, 32'hffff_ffff});
       assign level[line] = !lv_s2[line] || !le_below || le_minus_one;
 
-      // the line's jump claim lies below E + 1024, so it is no longer a jump
+      // the line's jump claim lies below E + 1024, so it is no longer a jump,
+      // or only its lowest packet does (C - E < 1024 + D), which then moves
+      // up to the claim
       wire je_borrow;
+      wire je_below;
+      wire je_near;
       assign je_borrow = dje_lo_s2[line][32];
-      assign passed[line] = dje_hi_s2[line][32] || ((dje_hi_s2[line] == 33'd0) && je_borrow) ||
-          ((dje_hi_s2[line] == {32'd0, je_borrow}) &&
-          (dje_lo_s2[line][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}}));
+      assign je_below = dje_hi_s2[line][32] || ((dje_hi_s2[line] == 33'd0) && je_borrow);
+      assign je_near = (dje_hi_s2[line] == {32'd0, je_borrow}) &&
+          (dje_lo_s2[line][31:AW_WINDOW_W+1] == {(31 - AW_WINDOW_W) {1'b0}});
+      assign passed[line] = je_below || (je_near && !dje_lo_s2[line][AW_WINDOW_W]);
+      assign low_passed[line] = je_below ||
+          (je_near && (dje_lo_s2[line][AW_WINDOW_W:0] < {1'b1, cdep_s2[line]}));
 
       // the line has carried no packet of the channel for the line timeout
       wire lt_ahead;
@@ -316,6 +379,24 @@ module aw_feed_arb_claim (
           (dba_lo_s2[kind][31:0] <= {{(32 - RUNW) {1'b0}}, crun_s2[2*kind]});
       assign b_reach[kind] = (dab_hi_s2[kind] == {32'd0, dab_lo_s2[kind][32]}) &&
           (dab_lo_s2[kind][31:0] <= {{(32 - RUNW) {1'b0}}, crun_s2[2*kind+1]});
+
+      // a line's lower claim has its lowest packet at or above the other
+      // claim's lowest packet: the claims' distance is at most the other
+      // depth less the own one
+      wire a_fit;
+      wire b_fit;
+      wire [DW:0] a_room;
+      wire [DW:0] b_room;
+      assign a_fit = (dba_hi_s2[kind] == {32'd0, dba_lo_s2[kind][32]}) &&
+          (dba_lo_s2[kind][31:DW+1] == {(31 - DW) {1'b0}});
+      assign b_fit = (dab_hi_s2[kind] == {32'd0, dab_lo_s2[kind][32]}) &&
+          (dab_lo_s2[kind][31:DW+1] == {(31 - DW) {1'b0}});
+      assign a_room = low_up[2*kind] ? {1'b0, cdep_s2[2*kind+1]} : ddep_ba_s2[kind];
+      assign b_room = low_up[2*kind+1] ? {1'b0, cdep_s2[2*kind]} : ddep_ab_s2[kind];
+      assign a_high[kind] = a_fit && !low_up[2*kind+1] && !a_room[DW] &&
+          (dba_lo_s2[kind][DW:0] <= a_room);
+      assign b_high[kind] = b_fit && !low_up[2*kind] && !b_room[DW] &&
+          (dab_lo_s2[kind][DW:0] <= b_room);
     end
   endgenerate
 
@@ -324,6 +405,7 @@ module aw_feed_arb_claim (
   wire [NK-1:0] stale;
   wire [NK-1:0] cvv;
   assign stale = cv_s2 & {2'b00, passed};
+  assign low_up = {2'b00, low_passed};
   assign cvv   = cv_s2 & ~stale;
 
   // the packet's own claim and the other line's claim of the same kind
@@ -334,6 +416,8 @@ module aw_feed_arb_claim (
   wire own_below;
   wire own_above;
   wire own_reach;
+  wire own_high;
+  wire cut_own;
   wire run_low;
   wire confirm;
   wire chain_low;
@@ -349,16 +433,21 @@ module aw_feed_arb_claim (
   assign own_below = own_line ? b_below[new_sess_s2] : a_below[new_sess_s2];
   assign own_above = own_line ? a_below[new_sess_s2] : b_below[new_sess_s2];
   assign own_reach = own_line ? b_reach[new_sess_s2] : a_reach[new_sess_s2];
+  assign own_high = own_line ? b_high[new_sess_s2] : a_high[new_sess_s2];
 
   // A packet below the other line's claim never confirms it, so a lone
   // packet of one line cannot set the resync point below a standing claim.
-  // The point goes below the claim only to the start of the packet's own
-  // claim, when its run reaches the other claim.
+  // The point goes below the claim only to a lowest packet: the claim's own,
+  // or that of the packet's own claim when its run reaches the other claim.
   assign run_low = own_claim && own_below && own_reach;
   // a contradicted claim is never confirmed, but it still lends its run
   assign confirm = cvv[other] && !cx_s2[other] && sess_eq_s2[other] && near[other] && !lower[other] &&
       (same[other] || (clevel_s2[other] && !(own_claim && own_above)) || run_low);
   assign chain_low = confirm && run_low;
+
+  // a lower claim of the confirming line whose run falls short keeps the
+  // resync point from going below its lowest packet
+  assign cut_own = own_claim && own_below && own_high;
 
   // ageing and the successor count accept only at the next successor of the
   // claiming line's previous packet of the claim, and never below the claim,
@@ -375,9 +464,10 @@ module aw_feed_arb_claim (
   // a claim packet, so a forged copy on the lagging line must not stand in
   // for it.
   assign accept_s2 = confirm || own_accept;
-  assign accept_low_s2 = chain_low;
+  // a resync point below the accepted claim has its hole declared at once
+  assign accept_low_s2 = confirm ? (run_low || !depth_zero[other]) : !depth_zero[own];
   assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
-  assign accept_seq_s2 = (chain_low || !confirm) ? cseq_s2[own] : cseq_s2[other];
+  assign accept_seq_s2 = (chain_low || !confirm || cut_own) ? low_seq[own] : low_seq[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
 
   // s2: a run of packets below E, and its lowest sequence
@@ -392,8 +482,9 @@ module aw_feed_arb_claim (
   assign below_low_s2 = (bv_s2 && !below_low) ? blow_s2 : seq_s2;
 
   // updates. A claim keeps its first packet's time, and a later packet of its
-  // kind and session counts successors, grows the run, and moves the claim
-  // down when it lies exactly one below. Each kind has its own claim, so a
+  // kind and session counts successors, grows the run, moves the claim down
+  // when it lies exactly one below, and lowers the lowest packet when it lies
+  // further below. Each kind has its own claim, so a
   // jump of the old session never replaces a session claim.
   wire claim_upd;
   wire own_again;
@@ -519,6 +610,7 @@ module aw_feed_arb_claim (
           cnext_q[q][i] <= {AW_SEQ_W{1'b0}};
           ccnt_q[q][i]  <= {CW{1'b0}};
           crun_q[q][i]  <= {RUNW{1'b0}};
+          cdep_q[q][i]  <= {DW{1'b0}};
         end
         older_q[i] <= {NK * NK{1'b0}};
         lseq_q[0][i] <= {AW_SEQ_W{1'b0}};
@@ -535,6 +627,9 @@ module aw_feed_arb_claim (
         for (q = 0; q < 2; q = q + 1) begin
           if (stale[q]) begin
             cv_q[q][chan_s2] <= 1'b0;
+          end
+          if (low_up[q]) begin
+            cdep_q[q][chan_s2] <= {DW{1'b0}};
           end
         end
       end
@@ -568,12 +663,22 @@ module aw_feed_arb_claim (
             ccnt_q[own][chan_s2] <= ccnt_s2[own] + 1'b1;
           end
 
-          // the run grows down only by the sequence just below the claim
+          // the run grows down only by the sequence just below the claim,
+          // and a packet further below can only lower the lowest packet. The
+          // run takes precedence over the lowest packet in a full span.
           if (move_down) begin
             cseq_q[own][chan_s2] <= seq_s2;
             crun_q[own][chan_s2] <= run_up;
+            cdep_q[own][chan_s2] <= depth_zero[own] ? {DW{1'b0}} : cdep_s2[own] - DEPTH_ONE;
           end else if (extend[own]) begin
             crun_q[own][chan_s2] <= run_up;
+            if (depth_zero[own]) begin
+              cdep_q[own][chan_s2] <= {DW{1'b0}};
+            end else if (!room_s2[own]) begin
+              cdep_q[own][chan_s2] <= cdep_s2[own] - DEPTH_ONE;
+            end
+          end else if (low_pkt[own]) begin
+            cdep_q[own][chan_s2] <= {DW{1'b0}} - dseq_lo_s2[own][DW-1:0];
           end
 
           if (renew) begin
@@ -588,6 +693,7 @@ module aw_feed_arb_claim (
           cq_q[own][chan_s2]     <= 1'b0;
           cx_q[own][chan_s2]     <= 1'b0;
           crun_q[own][chan_s2]   <= RUN_ONE;
+          cdep_q[own][chan_s2]   <= {DW{1'b0}};
           ctime_q[own][chan_s2]  <= time_s2;
           ccnt_q[own][chan_s2]   <= {CW{1'b0}};
         end

@@ -340,6 +340,7 @@ localparam [31:0] AW_SCAN_MARGIN_NS = 32'd40;
 localparam integer AW_CLAIM_CNT_W = 4;
 localparam integer AW_CLAIM_RUN_W = 12;
 localparam integer AW_CLAIM_RUN_MAX = 3072;
+localparam integer AW_CLAIM_DEPTH_W = 10;
 localparam integer AW_CLAIM_SLOTS = 4;
 localparam integer AW_ARB_IN_DEPTH = 8;
 localparam integer AW_PARK_DEPTH = 1024;
