@@ -196,6 +196,7 @@ module tb_feed_seq;
     int cnt;
     bit level;
     int unsigned run;
+    int unsigned depth;
     longint unsigned made;
     bit quiet;
     bit contra;
@@ -429,6 +430,17 @@ module tb_feed_seq;
 
     longint unsigned made_count;
 
+    // a jump claim whose lowest packet lies below E + 1024 has it at the
+    // claim, as it moves up at the next judged feed packet
+    function int unsigned depth(chan_ref r, int k);
+      return (k < 2 && r.cl[k].seq - r.cl[k].depth < r.e + 1024) ? 0 : r.cl[k].depth;
+    endfunction
+
+    // the claim's lowest packet
+    function longint unsigned lowest(chan_ref r, int k);
+      return r.cl[k].seq - depth(r, k);
+    endfunction
+
     // a jump claim below E + 1024 is no longer a jump
     function bit passed(chan_ref r, int k);
       return k < 2 && r.cl[k].v && r.cl[k].seq < r.e + 1024;
@@ -442,6 +454,7 @@ module tb_feed_seq;
     // of it when one of them counted
     function void clear_passed(chan_ref r);
       for (int k = 0; k < 2; k++) begin
+        r.cl[k].depth = depth(r, k);
         if (passed(r, k)) begin
           if (!r.cl[k].quiet) r.stale_ev = 1'b1;
           r.cl[k].v = 1'b0;
@@ -483,18 +496,26 @@ module tb_feed_seq;
       succ = own_claim && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
-      low = confirm && run_low;
+      low = 1'b0;
       // the accepting packet is dropped when its own line accepts alone, or
       // when it confirms from inside the claiming line's run above the claim
       own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
+      // the point is a lowest packet, but never below the lowest packet of a
+      // lower claim of the confirming line whose run falls short, and a
+      // point below the claim has its hole declared at once
       if (confirm) begin
-        cs = run_low ? r.cl[own].seq : r.cl[oth].seq;
+        if (run_low) cs = lowest(r, own);
+        else if (own_claim && r.cl[own].seq < r.cl[oth].seq && lowest(r, own) > lowest(r, oth))
+          cs = lowest(r, own);
+        else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
+        low = cs < r.cl[oth].seq;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
-        cs = r.cl[own].seq;
+        cs = lowest(r, own);
         csess = r.cl[own].sess;
+        low = cs < r.cl[own].seq;
       end else begin
         return 1'b0;
       end
@@ -506,10 +527,14 @@ module tb_feed_seq;
       int own;
       bit extend;
       bit one_below;
+      bit low;
       r   = ch[c];
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
       extend = p.seq == r.cl[own].seq + r.cl[own].run && r.cl[own].run != CLAIM_RUN_MAX;
       one_below = p.seq + 1 == r.cl[own].seq;
+      // 2 to 1023 below the claim, below its lowest packet, within the span
+      low = p.seq + 1 < r.cl[own].seq && r.cl[own].seq - p.seq < 1024 && p.seq < lowest(r, own) &&
+          r.cl[own].seq - p.seq + r.cl[own].run <= CLAIM_RUN_MAX;
       // a claim younger than the line timeout keeps its session, unless it is
       // contradicted
       if (stands(r, own) && r.cl[own].sess != p.sess && !r.cl[own].contra &&
@@ -520,11 +545,17 @@ module tb_feed_seq;
         // a claim keeps its first time, and moves down by one only
         if (p.seq != r.cl[own].next || r.cl[own].contra) r.cl[own].cnt = 0;
         else if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
+        // the run takes precedence over the lowest packet in a full span
+        r.cl[own].depth = depth(r, own);
         if (one_below) begin
           if (r.cl[own].run != CLAIM_RUN_MAX) r.cl[own].run++;
+          if (r.cl[own].depth != 0) r.cl[own].depth--;
           r.cl[own].seq = p.seq;
         end else if (extend) begin
+          if (r.cl[own].depth + r.cl[own].run == CLAIM_RUN_MAX) r.cl[own].depth--;
           r.cl[own].run++;
+        end else if (low) begin
+          r.cl[own].depth = int'(r.cl[own].seq - p.seq);
         end
         r.cl[own].next = p.seq + 1;
         // a contradicted claim counts again from this packet, as the newest
@@ -549,6 +580,7 @@ module tb_feed_seq;
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
         r.cl[own].run = 1;
+        r.cl[own].depth = 0;
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
@@ -1678,10 +1710,18 @@ module tb_feed_seq;
         $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, requests %0d, next to apply %0d",
                  model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
                  rtx_frames, stub.next_apply[0]);
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
-            stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW ||
-            forged_applied != 0)
-          tb_fail("expected one claim resync at 100, no declaration, no request, the forged packet never applied and every new packet applied");
+        if (claim_down_b) begin
+          if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
+              stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW ||
+              forged_applied != 0)
+            tb_fail("expected one claim resync at 100, no declaration, no request, the forged packet never applied and every new packet applied");
+        end else begin
+          if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 0 ||
+              stub.declared != 1 || lo_decl_lo[0].size() != 1 || lo_decl_lo[0][0] != 0 ||
+              lo_decl_count[0][0] != 100 || rtx_frames == 0 || stub.next_apply[0] != 100 + CD_NEW ||
+              forged_applied != 0)
+            tb_fail("expected one claim resync at the forged 0, 0 to 99 declared and requested, the forged packet never applied and every new packet applied");
+        end
       end
       "claim_oldest": begin
         $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B counting %0d",
@@ -3181,12 +3221,13 @@ module tb_feed_seq;
 
   // a forged packet below a session claim (RV2-10): the venue starts a new
   // session at 100, A leads B by 20 packets, and a forged packet of the new
-  // session with sequence 0 follows A's first few. It lies more than one
-  // below A's claim, so it leaves the claim where it is. B confirms A's claim
-  // with its first new packet, and the channel must resync at 100 with
-  // nothing to request, past the gap timer and its 1 us. With FORGE_B the
-  // forged packet is on B, which it never confirms from below. The forged
-  // packet is never applied.
+  // session with sequence 0 follows A's first few. It lies 100 below A's
+  // claim, so it becomes the claim's lowest packet. B confirms A's claim with
+  // its first new packet, and the channel resyncs at the forged 0 and
+  // declares 0 to 99 at once, which no line delivers. With FORGE_B the forged packet
+  // is on B, where it makes B's own claim below A's, whose run does not reach
+  // A's claim, so the channel resyncs at 100 with nothing to request. The
+  // forged packet is never applied.
   localparam int CD_LAG = 20;
   localparam int CD_OLD = 100;
   localparam int CD_NEW = 1500;

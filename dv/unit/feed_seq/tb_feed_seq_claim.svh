@@ -461,9 +461,9 @@
 
   // RV5-1: a forged lower packet next to the confirming line's run. A lost
   // n100 and claims at 101 while level, B lost the last old packet and
-  // claims at 100. A forged 90 on B lies more than one below B's claim and
-  // leaves it, so B's 101 confirms through B's run and the channel resyncs
-  // at 100.
+  // claims at 100. A forged 90 on B becomes the lowest packet of B's claim,
+  // so B's 101 confirms through B's run and the channel resyncs at the
+  // forged 90. 90 to 99 are requested and never filled, and 100 on are kept.
   localparam int RV5_N = 300;
   task automatic sc_rv5_move_run();
     longint unsigned t;
@@ -479,9 +479,10 @@
   endtask
 
   // RV5-2: A delivers n5 to n8, then n1 to n4 and n9 on, so its claim moves
-  // from 5 to 4 only. A forged 6 on B, ahead of B's own packets, confirms
-  // that claim inside A's run, so it must be dropped and 6 recovered from
-  // B's own copy.
+  // from 5 to 4 and keeps 1 as its lowest packet. A forged 6 on B, ahead of
+  // B's own packets, confirms that claim inside A's run, so it must be
+  // dropped and 6 recovered from B's own copy. The channel resyncs at 1 and
+  // declares the hole below the forged 6 at once.
   task automatic sc_rv5_move_copy();
     longint unsigned t;
     rv_sess[0] = 32'h7201;
@@ -552,6 +553,81 @@
     for (int k = 1; k <= RV5_N; k++) put(AW_LINE_B, 0, 32'h7501, k, t + 40 + 16 * k);
     rv_sort();
   endtask
+
+  // lowest packets of a claim: every applied sequence and declared range per
+  // channel, and the claim resync events of gap recovery's event output
+  int lo_applied[NC][longint unsigned];
+  longint unsigned lo_decl_lo[NC][$];
+  int lo_decl_count[NC][$];
+  int lo_claim_events[NC];
+  int lo_other_events;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.arb_lop_valid && dut.rec_lop_ready) begin
+      int c;
+      c = dut.arb_lop_chan;
+      if (dut.arb_lop_code == AW_LOP_RESYNC) lo_applied[c].delete();
+      if (dut.arb_lop_code == AW_LOP_APPLY || dut.arb_lop_code == AW_LOP_MOVE_HELD)
+        lo_applied[c][dut.arb_lop_seq]++;
+      if (dut.arb_lop_code == AW_LOP_GAP_DECLARE) begin
+        lo_decl_lo[c].push_back(dut.arb_lop_seq);
+        lo_decl_count[c].push_back(int'(dut.arb_lop_count));
+      end
+    end
+    if (rst_n && seq_evt_valid[0]) begin
+      if (seq_evt_data[15:8] == 8'(AW_RSY_CLAIM)) lo_claim_events[seq_evt_data[4:0]]++;
+      else lo_other_events++;
+    end
+  end
+
+  // the channel's applied sequences since its last resync are exactly lo to
+  // hi less the declared ones, each applied once, and its declarations
+  // exactly those listed
+  function automatic void lo_check(int c, longint unsigned point, int claim_events,
+                                   longint unsigned lo, longint unsigned hi,
+                                   longint unsigned decl_lo[$], int decl_count[$]);
+    string got;
+    got = "";
+    foreach (lo_decl_lo[c][k]) got = {got, $sformatf(" %0d+%0d", lo_decl_lo[c][k], lo_decl_count[c][k])};
+    $display("channel %0d: resync at %0d, claim resync events %0d, declared%s, applied %0d, next to apply %0d",
+             c, stub.resync_seq[c], lo_claim_events[c], got, lo_applied[c].size(), stub.next_apply[c]);
+    if (claim_events > 0 && stub.resync_seq[c] != point)
+      tb_fail($sformatf("channel %0d resynced at %0d, expected %0d", c, stub.resync_seq[c], point));
+    if (lo_claim_events[c] != claim_events)
+      tb_fail($sformatf("channel %0d: %0d claim resync events, expected %0d", c, lo_claim_events[c],
+                        claim_events));
+    if (lo_decl_lo[c].size() != decl_lo.size())
+      tb_fail($sformatf("channel %0d: %0d declarations, expected %0d", c, lo_decl_lo[c].size(),
+                        decl_lo.size()));
+    else
+      foreach (decl_lo[k])
+      if (lo_decl_lo[c][k] != decl_lo[k] || lo_decl_count[c][k] != decl_count[k])
+        tb_fail($sformatf("channel %0d: declaration %0d at %0d+%0d, expected %0d+%0d", c, k,
+                          lo_decl_lo[c][k], lo_decl_count[c][k], decl_lo[k], decl_count[k]));
+    foreach (lo_applied[c][s]) begin
+      bit declared;
+      declared = 1'b0;
+      foreach (decl_lo[k]) if (s >= decl_lo[k] && s < decl_lo[k] + decl_count[k]) declared = 1'b1;
+      if (lo_applied[c][s] != 1 || s < lo || s > hi || declared)
+        tb_fail($sformatf("channel %0d: %0d applied %0d times", c, s, lo_applied[c][s]));
+    end
+    for (longint unsigned s = lo; s <= hi; s++) begin
+      bit declared;
+      declared = 1'b0;
+      foreach (decl_lo[k]) if (s >= decl_lo[k] && s < decl_lo[k] + decl_count[k]) declared = 1'b1;
+      if (!declared && !lo_applied[c].exists(s))
+        tb_fail($sformatf("channel %0d: %0d neither applied nor requested", c, s));
+    end
+    if (stub.next_apply[c] != hi + 1)
+      tb_fail($sformatf("channel %0d applied up to %0d, expected %0d", c, stub.next_apply[c], hi + 1));
+  endfunction
+
+  function automatic void lo_report();
+    $display("other resync events %0d, fills %0d, requests %0d", lo_other_events, model.fills,
+             rtx_frames);
+    if (lo_other_events != 0) tb_fail("expected no resync but those of accepted claims");
+    if (forged_applied != 0) tb_fail("a forged packet was applied");
+  endfunction
 
   // claim scenarios of this file, by test name
   task automatic claim_scenario(string name, output bit found);
@@ -675,13 +751,14 @@
       "claim_rv4_due": rv_check_due();
       "claim_rv5_move_run": begin
         claim_report();
-        rv_check_kept(0, 100, 100 + RV5_N);
+        if (stub.resync_seq[0] != 90 || rv_decl_lo[0].size() != 1 || rv_decl_lo[0][0] != 90)
+          tb_fail("expected the resync at the forged 90 and 90 on requested");
+        rv_check_kept(0, 90, 100 + RV5_N);
       end
       "claim_rv5_move_copy": begin
-        // n1 to n3 lie more than one below A's claim and are given up, as the
-        // specification states
         claim_report();
-        rv_check_kept(0, 4, RV5_N);
+        if (stub.resync_seq[0] != 1) tb_fail("expected the resync at A's lowest packet, 1");
+        rv_check_kept(0, 1, RV5_N);
       end
       "claim_rv5_quiet_block", "claim_rv5_predicted": begin
         claim_report();
