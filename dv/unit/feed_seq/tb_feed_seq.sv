@@ -1740,7 +1740,9 @@ module tb_feed_seq;
           "claim_rv4_reorder", "claim_rv4_forged_high", "claim_rv4_third_sess", "claim_rv4_late_old",
           "claim_rv4_first_copy", "claim_rv4_aged_pair", "claim_rv4_lead_lost", "claim_rv4_run_cap",
           "claim_rv4_silent", "claim_rv4_due", "claim_rv5_move_run", "claim_rv5_move_copy",
-          "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted":
+          "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
+          "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut", "claim_low_jump",
+          "claim_low_succ":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;

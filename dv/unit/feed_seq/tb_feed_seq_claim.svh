@@ -622,6 +622,169 @@
       tb_fail($sformatf("channel %0d applied up to %0d, expected %0d", c, stub.next_apply[c], hi + 1));
   endfunction
 
+  // session 7 at 20 to 30 on both lines, then session 8 from 1 in the order
+  // 3, 1, 2, 4, 5 and so on, one frame every 8 cycles. A delivers 3, 1, 2, 4,
+  // 5 and 6, then B delivers its copies while A goes on to 10. A's claim
+  // moves from 3 to 2 and keeps 1 as its lowest packet, so B's 3 confirms it,
+  // the channel resyncs at 1 and 1 and 2 are declared at once. B's 3 lies
+  // inside A's run and is dropped, so 3 is requested and recovered, and B's
+  // 1 and 2 fill the first gap. With LOST, B lost 1, so its 2 comes ahead of
+  // the gap's next sequence and 1 and 2 are recovered as well.
+  localparam int LO_CHAN = 13;
+  localparam int LO_LAST = 10;
+  localparam int LO_REC_AT = 20_000;
+  bit lo_lost = 1'b0;
+  task automatic sc_claim_low_reorder();
+    longint unsigned t;
+    longint unsigned order[$];
+    int b;
+    t = cycle;
+    for (int k = 0; k <= 10; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd7, 64'd20 + k, t + 8 * k);
+      put(AW_LINE_B, LO_CHAN, 32'd7, 64'd20 + k, t + 4 + 8 * k);
+    end
+    t = t + 8 * 11 + 100;
+    order = '{3, 1, 2};
+    for (int k = 4; k <= LO_LAST; k++) order.push_back(k);
+    foreach (order[k]) put(AW_LINE_A, LO_CHAN, 32'd8, order[k], t + 8 * k);
+    b = 0;
+    foreach (order[k]) begin
+      if (lo_lost && order[k] == 1) continue;
+      put(AW_LINE_B, LO_CHAN, 32'd8, order[k], t + 44 + 8 * b);
+      b++;
+    end
+    if (lo_lost) begin
+      put(AW_LINE_R, LO_CHAN, 32'd8, 64'd1, t + LO_REC_AT);
+      put(AW_LINE_R, LO_CHAN, 32'd8, 64'd2, t + LO_REC_AT + 8);
+    end
+    put(AW_LINE_R, LO_CHAN, 32'd8, 64'd3, t + LO_REC_AT + 16);
+    rv_sort();
+  endtask
+
+  // the span of 3,072. On both channels A claims a new session at 1,000 with
+  // a run to 4,059, then delivers 988 (span exactly 3,072, so it becomes the
+  // lowest packet), 987 (one more, left out) and 4,060, which grows the run
+  // and moves the lowest packet up to 989. On channel 0 B's 1,000 confirms
+  // the claim, so the channel resyncs at 989 and declares 989 to 999 at once.
+  // On channel 1 B lost the last old packet and claims at 4,061 off level.
+  // A's run reaches that claim, so A's 4,061 confirms it through the run and
+  // the channel resyncs at 989 with 989 to 4,060 declared at once.
+  localparam int LS_BASE = 1_000;
+  localparam int LS_RUN = 3_060;
+  localparam int LS_TAIL = 40;
+  task automatic sc_claim_low_span();
+    longint unsigned t;
+    longint unsigned top;
+    rv_old(0, 32'h7600, cycle, 0, 0);
+    rv_old(1, 32'h7610, cycle + 8, 0, 199);
+    t = cycle + 16 * 100 + 200;
+    top = LS_BASE + LS_RUN;
+    for (int k = 0; k < LS_RUN; k++) begin
+      put(AW_LINE_A, 0, 32'h7601, LS_BASE + k, t + 16 * k);
+      put(AW_LINE_A, 1, 32'h7611, LS_BASE + k, t + 8 + 16 * k);
+    end
+    t = t + 16 * LS_RUN;
+    for (int c = 0; c < 2; c++) begin
+      put(AW_LINE_A, c, 32'h7601 + 16 * c, 64'd988, t + 8 * c);
+      put(AW_LINE_A, c, 32'h7601 + 16 * c, 64'd987, t + 16 + 8 * c);
+      put(AW_LINE_A, c, 32'h7601 + 16 * c, top, t + 32 + 8 * c);
+    end
+    t = t + 64;
+    for (int k = 0; k <= LS_TAIL; k++) put(AW_LINE_B, 0, 32'h7601, LS_BASE + k, t + 16 * k);
+    put(AW_LINE_B, 1, 32'h7611, top + 1, t + 8);
+    for (int k = 1; k <= LS_TAIL; k++) begin
+      put(AW_LINE_A, 1, 32'h7611, top + k, t + 8 + 16 * k);
+      if (k > 1) put(AW_LINE_B, 1, 32'h7611, top + k, t + 12 + 16 * k);
+    end
+    rv_sort();
+  endtask
+
+  // a lower claim of the confirming line whose run falls short. A claims the
+  // new session at 10 and takes 5 as its lowest packet, while B claims below
+  // it, takes a lowest packet two below its claim, and lost the other
+  // sequences up to 10. B's 10 confirms A's claim, and the hole from the
+  // resync point up to 10 is declared at once. On channel 0 B's claim at 8
+  // has its lowest packet at 6, above 5, so the channel resyncs at 6. On
+  // channel 1 B's claim at 4 has it at 2, below 5, so the channel resyncs at
+  // 5.
+  localparam int LC_LAST = 100;
+  task automatic sc_claim_low_cut();
+    longint unsigned t;
+    rv_old(0, 32'h7700, cycle, 0, 0);
+    rv_old(1, 32'h7710, cycle + 8, 0, 0);
+    t = cycle + 16 * 100 + 200;
+    for (int c = 0; c < 2; c++) begin
+      bit [31:0] sess;
+      sess = 32'h7701 + 16 * c;
+      put(AW_LINE_A, c, sess, 64'd10, t + 8 * c);
+      put(AW_LINE_B, c, sess, (c == 0) ? 64'd8 : 64'd4, t + 4 + 8 * c);
+      put(AW_LINE_A, c, sess, 64'd5, t + 16 + 8 * c);
+      put(AW_LINE_B, c, sess, (c == 0) ? 64'd6 : 64'd2, t + 20 + 8 * c);
+      put(AW_LINE_B, c, sess, 64'd10, t + 36 + 8 * c);
+      for (int k = 11; k <= LC_LAST; k++) begin
+        put(AW_LINE_A, c, sess, k, t + 48 + 16 * (k - 11) + 8 * c);
+        put(AW_LINE_B, c, sess, k, t + 52 + 16 * (k - 11) + 8 * c);
+      end
+    end
+    rv_sort();
+  endtask
+
+  // a jump claim with a lowest packet. On both channels A jumps to 5,000 and
+  // takes 4,600 as its lowest packet, B carries the stream on from 200 and
+  // then jumps to 5,000 as well, having lost 4,600 to 4,999. On channel 0
+  // B's 5,000 comes at E = 3,577, where the lowest packet lies below
+  // E + 1,024, so it moves up to the claim and the channel resyncs at 5,000.
+  // On channel 1 it comes at E = 3,576, and the channel resyncs at 4,600 and
+  // declares 4,600 to 4,999 at once. E never goes below its value.
+  localparam int LJ_CLAIM = 5_000;
+  localparam int LJ_LOW = 4_600;
+  localparam int LJ_LAST = 5_100;
+  task automatic sc_claim_low_jump();
+    longint unsigned t;
+    int k;
+    rv_old(0, 32'h7800, cycle, 0, 0);
+    rv_old(1, 32'h7810, cycle + 8, 0, 0);
+    t = cycle + 16 * 100 + 200;
+    for (int c = 0; c < 2; c++) begin
+      put(AW_LINE_A, c, 32'h7800 + 16 * c, LJ_CLAIM, t + 8 * c);
+      put(AW_LINE_A, c, 32'h7800 + 16 * c, LJ_LOW, t + 16 + 8 * c);
+    end
+    t = t + 32;
+    k = 0;
+    for (longint unsigned s = 200; s < LJ_LOW - 1024; s++) begin
+      put(AW_LINE_B, 0, 32'h7800, s, t + 16 * k);
+      put(AW_LINE_B, 1, 32'h7810, s, t + 8 + 16 * k);
+      k++;
+    end
+    put(AW_LINE_B, 0, 32'h7800, LJ_LOW - 1024, t + 16 * k);
+    put(AW_LINE_B, 1, 32'h7810, LJ_CLAIM, t + 8 + 16 * k);
+    k++;
+    for (longint unsigned s = LJ_CLAIM; s <= LJ_LAST; s++) begin
+      put(AW_LINE_B, 0, 32'h7800, s, t + 16 * k + 16);
+      if (s > LJ_CLAIM) put(AW_LINE_B, 1, 32'h7810, s, t + 8 + 16 * k);
+      k++;
+    end
+    rv_sort();
+  endtask
+
+  // an acceptance by the claiming line. B is down, and A jumps to 5,000,
+  // takes 4,990 as its lowest packet and goes on from 5,001. Its 16th
+  // consecutive successor, 5,017, accepts the claim, so the channel resyncs
+  // at 4,990 and declares 4,990 to 5,016 at once. The accepting packet is
+  // dropped, and the next one reveals it.
+  localparam int LA_CLAIM = 5_000;
+  localparam int LA_LOW = 4_990;
+  localparam int LA_LAST = 5_040;
+  task automatic sc_claim_low_succ();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < 100; k++) put(AW_LINE_A, 10, 32'h7900, 64'd100 + k, t + 8 * k);
+    t = t + 800;
+    put(AW_LINE_A, 10, 32'h7900, LA_CLAIM, t);
+    put(AW_LINE_A, 10, 32'h7900, LA_LOW, t + 8);
+    for (int k = 1; k <= LA_LAST - LA_CLAIM; k++) put(AW_LINE_A, 10, 32'h7900, LA_CLAIM + k, t + 8 + 8 * k);
+  endtask
+
   function automatic void lo_report();
     $display("other resync events %0d, fills %0d, requests %0d", lo_other_events, model.fills,
              rtx_frames);
@@ -653,6 +816,15 @@
       "claim_rv5_quiet_block": sc_rv5_quiet_block();
       "claim_rv5_stale_jump": sc_rv5_stale_jump();
       "claim_rv5_predicted": sc_rv5_predicted();
+      "claim_low_reorder": sc_claim_low_reorder();
+      "claim_low_lost": begin
+        lo_lost = 1'b1;
+        sc_claim_low_reorder();
+      end
+      "claim_low_span": sc_claim_low_span();
+      "claim_low_cut": sc_claim_low_cut();
+      "claim_low_jump": sc_claim_low_jump();
+      "claim_low_succ": sc_claim_low_succ();
       default: found = 1'b0;
     endcase
   endtask
@@ -666,7 +838,9 @@
                             "claim_rv4_late_old", "claim_rv4_first_copy", "claim_rv4_aged_pair",
                             "claim_rv4_lead_lost", "claim_rv4_run_cap", "claim_forged_level",
                             "claim_lower", "claim_rv5_move_run", "claim_rv5_move_copy",
-                            "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted"}))
+                            "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
+                            "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut",
+                            "claim_low_jump", "claim_low_succ"}))
       return;
     drain(200);
     settle_at = ptp_time + cfg_gap_timer + 64'd2_000;
@@ -763,6 +937,35 @@
       "claim_rv5_quiet_block", "claim_rv5_predicted": begin
         claim_report();
         rv_check_kept(0, 1, RV5_N);
+      end
+      "claim_low_reorder": begin
+        lo_report();
+        lo_check(LO_CHAN, 1, 1, 1, LO_LAST, '{1, 3}, '{2, 1});
+        if (model.fills != 3) tb_fail("expected 1 and 2 filled from B and 3 recovered");
+      end
+      "claim_low_lost": begin
+        lo_report();
+        lo_check(LO_CHAN, 1, 1, 1, LO_LAST, '{1, 3}, '{2, 1});
+        if (model.fills != 3) tb_fail("expected 1, 2 and 3 recovered");
+      end
+      "claim_low_span": begin
+        lo_report();
+        lo_check(0, 989, 1, 989, LS_BASE + LS_TAIL, '{989}, '{LS_BASE - 989});
+        lo_check(1, 989, 1, 989, LS_BASE + LS_RUN + LS_TAIL, '{989}, '{LS_BASE + LS_RUN + 1 - 989});
+      end
+      "claim_low_cut": begin
+        lo_report();
+        lo_check(0, 6, 1, 6, LC_LAST, '{6}, '{4});
+        lo_check(1, 5, 1, 5, LC_LAST, '{5}, '{5});
+      end
+      "claim_low_jump": begin
+        lo_report();
+        lo_check(0, LJ_CLAIM, 1, LJ_CLAIM, LJ_LAST, '{}, '{});
+        lo_check(1, LJ_LOW, 1, LJ_LOW, LJ_LAST, '{LJ_LOW}, '{LJ_CLAIM - LJ_LOW});
+      end
+      "claim_low_succ": begin
+        lo_report();
+        lo_check(10, LA_LOW, 1, LA_LOW, LA_LAST, '{LA_LOW, LA_CLAIM + 17}, '{LA_CLAIM + 17 - LA_LOW, 1});
       end
       "claim_rv5_stale_jump": begin
         claim_report();

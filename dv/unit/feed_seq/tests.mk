@@ -238,3 +238,11 @@ $(eval $(call feed_seq_test,claim_rv5_move_copy,1 2))
 $(eval $(call feed_seq_test,claim_rv5_quiet_block,1 2))
 $(eval $(call feed_seq_test,claim_rv5_stale_jump,1 2))
 $(eval $(call feed_seq_test,claim_rv5_predicted,1 2))
+
+# lowest packets of a claim
+$(eval $(call feed_seq_test,claim_low_reorder,1 2))
+$(eval $(call feed_seq_test,claim_low_lost,1 2))
+$(eval $(call feed_seq_test,claim_low_span,1 2))
+$(eval $(call feed_seq_test,claim_low_cut,1 2))
+$(eval $(call feed_seq_test,claim_low_jump,1 2))
+$(eval $(call feed_seq_test,claim_low_succ,1 2))
