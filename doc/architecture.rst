@@ -282,13 +282,10 @@ new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync 
 session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
 resync of the arbiter.
 
-An accepted claim resyncs the channel to the claimed session with ``E`` and ``HP`` at the lower of the claimed
-sequence and the accepting packet's, taken from the sign of the difference that the claim compare already forms.
-The accepting packet is judged again in the new epoch, and is applied when it lay below the claim. Above the
-claim but within the window it reveals the range from
-the claim up to itself as a hole with its own ingress time, which is then filled or declared like any other.
-Beyond the window the channel's accepted flag, set by the claim's resync, makes the next slot declare the range
-from ``E`` up to the packet at once. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
+An accepted claim resyncs the channel to the claimed session with ``E`` and ``HP`` at its resync point, a lowest
+packet (see below), which never lies above the accepting packet. The accepting packet is judged again in the new epoch. At the resync point it is applied, and above it the
+channel's accepted flag, set by the claim's resync, makes the next slot declare the range from ``E`` up to the
+packet at once, within the window or beyond it. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
 hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so that the packet is applied at
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
@@ -317,20 +314,20 @@ reaches it resyncs at its own claim's lowest packet.
 Each slot also keeps the depth of its lowest packet below the claim, 10 bits, so the lowest packet is the claim
 less the depth. A packet 2 to 1,023 below the claim that lies below the lowest packet takes it when the span from
 there to the top of the run stays within 3,072, and a run that grows in a full span moves the lowest packet up by
-one. To keep 64-bit arithmetic off s2, s1 registers for each slot the low half of the claim less the depth with
-its borrow, the high half less one, and the two limits of the low 10 bits of the packet's difference (1,024 less
-the depth, and the run less 2,048), so s2 only compares and selects. The resync point is a lowest packet: the
-confirmed claim's, the confirming line's lower claim's when its run reaches the claim, or the higher of the two
-when it does not, which s2 tests by comparing the claims' difference with the difference of their depths, also
-registered at s1. Whenever the point lies below the accepted claim, the resync sets the channel's accepted flag
-and its low flag, and the next slot declares the range from the new ``E`` up to the accepting packet at once, as
-it does beyond the window.
+one. s1 registers for each slot the low 10 bits of the claim less the depth with their borrow, and the two limits
+of the low 10 bits of the packet's difference (1,024 less the depth, and the run less 2,048), so the tests at s2
+only compare. The upper 54 bits of the lowest packet take the borrow at s2, on the data path of the resync point
+only, because a wider subtract at s1 loaded the selected claim and made the subtracts after the channel select the
+latest paths of the unit. The resync point is a lowest packet: the confirmed claim's, the confirming line's lower
+claim's when its run reaches the claim, or the higher of the two when it does not, which s2 tests by comparing the
+claims' difference with the difference of their depths, also registered at s1. A lower packet that can take the
+lowest packet also renews a contradicted claim, as a packet that extends the run or lies one below does.
 
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
 channel. A jump claim whose lowest packet alone lies below ``E + 1024`` counts with a depth of zero at s2 (the
-difference against 1,024 plus the depth, 11 bits), and its depth is cleared at that packet. Ageing accepts a claim only at its line's next successor, a compare that the successor count already
-makes. Claims, their successor counts and their ingress times are kept per slot in flops and compared in two
+difference against 1,024 plus the depth, 11 bits), and its depth is cleared at that packet. Ageing accepts a
+claim only at its line's next successor, a compare that the successor count already makes. Claims, their successor counts and their ingress times are kept per slot in flops and compared in two
 32-bit halves across s1 and s2, as are all 64-bit sequence and time compares.
 
 The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2

@@ -19,7 +19,6 @@ module aw_feed_arb_claim_chk (
     input logic [63:0] other_low,
     input logic [63:0] own_low,
     input logic cut_own,
-    input logic accept_low,
     input logic [3:0] cv,
     input logic [39:0] depth,
     input logic [47:0] run,
@@ -96,12 +95,6 @@ module aw_feed_arb_claim_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       confirm |-> (chain_low ? (accept_seq == own_low) :
       (cut_own ? ((accept_seq == own_low) && (own_low >= other_low)) : (accept_seq == other_low))));
-
-  // the hole is declared at once exactly when the point lies below the
-  // accepted claim
-  a_low_declares :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> (accept_low == (accept_seq < (confirm ? other_seq : own_seq))));
 
   // a lowest packet lies at most 1,023 below its claim, and the span from it
   // to the top of the run never exceeds 3,072

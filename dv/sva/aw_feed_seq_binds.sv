@@ -143,7 +143,6 @@ bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
     .other_low(low_seq[other]),
     .own_low(low_seq[own]),
     .cut_own(cut_own),
-    .accept_low(accept_low_s2),
     .cv(cv_s2),
     .depth({cdep_s2[3], cdep_s2[2], cdep_s2[1], cdep_s2[0]}),
     .run({crun_s2[3], crun_s2[2], crun_s2[1], crun_s2[0]}),

@@ -18,7 +18,6 @@ module aw_feed_arb_act #(
     input wire walk_s2,
     input wire owed_s2,
     input wire accepted_s2,
-    input wire accepted_low_s2,
     input wire aged_s2,
     input wire slot_free_s2,
     input wire [10:0] r_s2,
@@ -195,12 +194,12 @@ module aw_feed_arb_act #(
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&
       (reveal_s2 ? !eq_hp_s2 : (lt_hp_s2 && h_in_hole && h_split));
 
-  // a packet beyond the window of the claim it has just accepted: the hole
-  // from the claim up to it is declared at once, or resyncs when too large.
-  // So is the hole below a packet that moved the resync point down to its own
-  // line's claim, because the claiming line has shown that it lost those
-  // sequences, and the leading line's packets can never declare it.
-  assign far_s2 = accepted_s2 && cur_s2 && !below_s2 && (!inwin_s2 || accepted_low_s2) && !top_s2;
+  // a packet above the resync point of the claim it has just accepted: the
+  // hole from that point up to it is declared at once, or resyncs when too
+  // large. The line that revealed the hole can never declare it, and the
+  // leading line's packets lie above the highest sequence seen, so it would
+  // otherwise wait while the leading line runs beyond the window.
+  assign far_s2 = accepted_s2 && cur_s2 && !below_s2 && !eq_e_s2 && !top_s2;
   assign far_large_s2 = !de_hi_zero || (de_lo_s2[31:CNT_W] != {(32 - CNT_W) {1'b0}}) ||
       (de_lo_s2[CNT_W-1:0] > GAP_MAX);
 

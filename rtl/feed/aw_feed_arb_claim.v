@@ -24,7 +24,6 @@ module aw_feed_arb_claim (
     input wire feed_pkt_s2,
     output wire accept_s2,
     output wire accept_drop_s2,
-    output wire accept_low_s2,
     output wire [63:0] accept_seq_s2,
     output wire [31:0] accept_sess_s2,
     output wire below_fire_s2,
@@ -163,8 +162,7 @@ module aw_feed_arb_claim (
   reg [NK-1:0] cx_s2;
   reg [RUNW-1:0] crun_s2[0:NK-1];
   reg [DW-1:0] cdep_s2[0:NK-1];
-  reg [32:0] clow_lo_s2[0:NK-1];
-  reg [31:0] clow_hi_s2[0:NK-1];
+  reg [DW:0] clow_lo_s2[0:NK-1];
   reg [DW:0] dep_lim_s2[0:NK-1];
   reg [DW:0] run_lim_s2[0:NK-1];
   reg [NK-1:0] room_s2;
@@ -221,9 +219,10 @@ module aw_feed_arb_claim (
       // lowest packet and its limits: a packet at offset x = 1024 - (C - p)
       // takes the lowest packet when x < 1024 - D and x >= R - 2048. The run
       // is at most 3,072, so R - 2048 is its low 11 bits whenever bit 11 is
-      // set.
-      clow_lo_s2[q] <= sub_fast(cseq_s1[q][31:0], {{(32 - DW) {1'b0}}, cdep_s1[q]});
-      clow_hi_s2[q] <= cseq_s1[q][63:32] - 32'd1;
+      // set. Only the low 10 bits of C - D and their borrow are formed here,
+      // and the upper bits take the borrow at s2, because every further load
+      // on the selected claim slows the subtracts that follow the select.
+      clow_lo_s2[q] <= {1'b0, cseq_s1[q][DW-1:0]} - {1'b0, cdep_s1[q]};
       dep_lim_s2[q] <= DEPTH_LIM - {1'b0, cdep_s1[q]};
       run_lim_s2[q] <= crun_s1[q][RUNW-1] ? crun_s1[q][DW:0] : {(DW + 1) {1'b0}};
       room_s2[q] <= ({{(RUNW - DW) {1'b0}}, cdep_s1[q]} + crun_s1[q]) < RUN_MAX;
@@ -323,8 +322,9 @@ module aw_feed_arb_claim (
       // a jump claim whose lowest packet E + 1024 has passed counts with its
       // lowest packet at the claim
       assign depth_zero[slot] = dz_s2[slot] || low_up[slot];
-      assign low_seq[slot] = low_up[slot] ? cseq_s2[slot] :
-          {clow_lo_s2[slot][32] ? clow_hi_s2[slot] : cseq_s2[slot][63:32], clow_lo_s2[slot][31:0]};
+      wire [AW_SEQ_W-DW-1:0] low_hi;
+      assign low_hi = cseq_s2[slot][AW_SEQ_W-1:DW] - {{(AW_SEQ_W - DW - 1) {1'b0}}, clow_lo_s2[slot][DW]};
+      assign low_seq[slot] = low_up[slot] ? cseq_s2[slot] : {low_hi, clow_lo_s2[slot][DW-1:0]};
       // the packet lies inside the claim's run, so the claiming line has
       // already delivered its sequence
       assign in_run[slot] = (dseq_hi_s2[slot] == {32'd0, borrow}) &&
@@ -464,8 +464,6 @@ module aw_feed_arb_claim (
   // a claim packet, so a forged copy on the lagging line must not stand in
   // for it.
   assign accept_s2 = confirm || own_accept;
-  // a resync point below the accepted claim has its hole declared at once
-  assign accept_low_s2 = confirm ? (run_low || !depth_zero[other]) : !depth_zero[own];
   assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
   assign accept_seq_s2 = (chain_low || !confirm || cut_own) ? low_seq[own] : low_seq[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
@@ -505,9 +503,10 @@ module aw_feed_arb_claim (
   // cannot move a young claim up past the packets it stands for.
   assign young_other = cvv[own] && !sess_eq_s2[own] && !late[own] && !cx_s2[own];
   assign claim_upd  = claim_pkt_s2 && !accept_s2 && !young_other;
-  // a contradicted claim is renewed only by a packet that grows its run, and
-  // any other packet of its kind makes a new claim in its place
-  assign own_again = own_claim && !(cx_s2[own] && !extend[own] && !one_below[own]);
+  // a contradicted claim is renewed only by a packet that grows its run or
+  // takes its lowest packet, and any other packet of its kind makes a new
+  // claim in its place
+  assign own_again = own_claim && !(cx_s2[own] && !extend[own] && !one_below[own] && !low_pkt[own]);
   assign move_down = own_again && one_below[own];
   assign renew = own_again && cx_s2[own];
   assign run_up = (crun_s2[own] == RUN_MAX) ? RUN_MAX : crun_s2[own] + RUN_ONE;

@@ -88,7 +88,6 @@ module aw_feed_arb_judge #(
   reg [NC-1:0] ch_walk;
   reg [NC-1:0] ch_owed;
   reg [NC-1:0] ch_accepted;
-  reg [NC-1:0] ch_accepted_low;
   reg [NC-1:0] ch_aged;
   reg [OW-1:0] ch_mark[0:NC-1];
   reg [AW_FSESS_W-1:0] ch_sess[0:NC-1];
@@ -188,7 +187,6 @@ module aw_feed_arb_judge #(
   reg walk_s2;
   reg owed_s2;
   reg accepted_s2;
-  reg accepted_low_s2;
   reg aged_s2;
   reg other_up_s2;
   reg [RW-1:0] r_s2;
@@ -229,7 +227,6 @@ module aw_feed_arb_judge #(
     walk_s2 <= |(ch_walk & sel_s1 & ~(wk_chan_sel &{NC{wk_done}}));
     owed_s2 <= |(ch_owed & sel_s1 & ~(wk_chan_sel &{NC{wk_mark_done}}));
     accepted_s2 <= |(ch_accepted & sel_s1);
-    accepted_low_s2 <= |(ch_accepted_low & sel_s1);
     aged_s2 <= |(ch_aged & sel_s1);
     other_up_s2 <= (head_line == AW_LINE_A) ? line_up[AW_LINE_B] : line_up[AW_LINE_A];
     r_s2 <= r_c_s1 - ((|(wk_chan_sel & sel_s1)) ? wk_r_dec : {RW{1'b0}});
@@ -312,7 +309,6 @@ module aw_feed_arb_judge #(
   // claims and runs below E
   wire c_accept;
   wire c_accept_drop;
-  wire c_accept_low;
   wire feed_take;
   wire [AW_SEQ_W-1:0] c_accept_seq;
   wire [AW_FSESS_W-1:0] c_accept_sess;
@@ -354,7 +350,6 @@ module aw_feed_arb_judge #(
       .feed_pkt_s2(feed_take),
       .accept_s2(c_accept),
       .accept_drop_s2(c_accept_drop),
-      .accept_low_s2(c_accept_low),
       .accept_seq_s2(c_accept_seq),
       .accept_sess_s2(c_accept_sess),
       .below_fire_s2(c_below_fire),
@@ -448,7 +443,6 @@ module aw_feed_arb_judge #(
       .walk_s2(walk_s2),
       .owed_s2(owed_s2),
       .accepted_s2(accepted_s2),
-      .accepted_low_s2(accepted_low_s2),
       .aged_s2(aged_s2),
       .slot_free_s2(slot_free_q),
       .r_s2(r_s2),
@@ -556,7 +550,6 @@ module aw_feed_arb_judge #(
       ch_walk <= {NC{1'b0}};
       ch_owed <= {NC{1'b0}};
       ch_accepted <= {NC{1'b0}};
-      ch_accepted_low <= {NC{1'b0}};
       ch_aged <= {NC{1'b0}};
       for (i = 0; i < NC; i = i + 1) begin
         ch_mark[i] <= {OW{1'b0}};
@@ -587,7 +580,6 @@ module aw_feed_arb_judge #(
       end
       if (acted) begin
         ch_accepted[c_s2] <= accepted_set;
-        ch_accepted_low[c_s2] <= accepted_set && c_accept_low;
         ch_aged[c_s2] <= aged_next;
       end
       if (mark_set) begin
