@@ -217,7 +217,6 @@ module tb_feed_seq;
     longint unsigned lseq[2];
     bit bv;
     bit accepted;
-    bit accepted_low;
     bit aged;
     // each line's last packet of the channel, and a clear of a silent line's
     // claims whose event is still owed in this slot
@@ -473,7 +472,7 @@ module tb_feed_seq;
     endfunction
 
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
-                              output bit [31:0] csess, output bit own_line, output bit low);
+                              output bit [31:0] csess, output bit own_line);
       int own;
       int oth;
       bit own_claim;
@@ -496,26 +495,22 @@ module tb_feed_seq;
       succ = own_claim && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
-      low = 1'b0;
       // the accepting packet is dropped when its own line accepts alone, or
       // when it confirms from inside the claiming line's run above the claim
       own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
       // the point is a lowest packet, but never below the lowest packet of a
-      // lower claim of the confirming line whose run falls short, and a
-      // point below the claim has its hole declared at once
+      // lower claim of the confirming line whose run falls short
       if (confirm) begin
         if (run_low) cs = lowest(r, own);
         else if (own_claim && r.cl[own].seq < r.cl[oth].seq && lowest(r, own) > lowest(r, oth))
           cs = lowest(r, own);
         else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
-        low = cs < r.cl[oth].seq;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
         cs = lowest(r, own);
         csess = r.cl[own].sess;
-        low = cs < r.cl[own].seq;
       end else begin
         return 1'b0;
       end
@@ -541,7 +536,7 @@ module tb_feed_seq;
           p.time_ns - r.cl[own].t <= line_timeout)
         return;
       if (stands(r, own) && r.cl[own].sess == p.sess &&
-          !(r.cl[own].contra && !extend && !one_below)) begin
+          !(r.cl[own].contra && !extend && !one_below && !low)) begin
         // a claim keeps its first time, and moves down by one only
         if (p.seq != r.cl[own].next || r.cl[own].contra) r.cl[own].cnt = 0;
         else if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
@@ -665,10 +660,8 @@ module tb_feed_seq;
       bit line_b;
       bit top;
       bit accepted;
-      bit accepted_low;
       bit aged;
       bit own_line;
-      bit low;
       bit evidence;
       longint unsigned cs;
       bit [31:0] csess;
@@ -726,14 +719,11 @@ module tb_feed_seq;
       end
       accepted   = r.accepted;
       r.accepted = 1'b0;
-      accepted_low = r.accepted_low;
-      r.accepted_low = 1'b0;
       aged       = r.aged;
       r.aged     = 1'b0;
-      // the packet that accepted a claim lies beyond the claim's window, or
-      // moved the resync point down to its own line's claim: the hole up to it
-      // is declared at once, or resyncs when too large
-      if (accepted && cur && !below && (!inwin || accepted_low) && !top) begin
+      // the packet that accepted a claim lies above the resync point: the
+      // hole up to it is declared at once, or resyncs when too large
+      if (accepted && cur && !below && !eq && !top) begin
         if (p.seq - r.e > AW_GAP_MAX) begin
           resync(c, AW_RSY_GAP_LARGE, p.seq, r.sess, p.time_ns);
           r.aged = aged;
@@ -749,10 +739,9 @@ module tb_feed_seq;
         r.aged = aged;
         return 4;
       end
-      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line, low)) begin
+      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line)) begin
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         r.aged = own_line;
-        r.accepted_low = low;
         return 2;
       end
       // a packet of the other line above the hole's last sequence and below
@@ -1517,9 +1506,9 @@ module tb_feed_seq;
         $display("claims accepted %0d, declared at once %0d, gap-too-large resyncs %0d",
                  model.resyncs[AW_RSY_CLAIM], model.far_declares,
                  model.resyncs[AW_RSY_GAP_LARGE]);
-        if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 1 ||
+        if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 2 ||
             model.resyncs[AW_RSY_GAP_LARGE] != 1)
-          tb_fail("expected 3 accepted claims, 1 declaration at once and 1 cause 2 resync");
+          tb_fail("expected 3 accepted claims, 2 declarations at once and 1 cause 2 resync");
       end
       "claim_kinds": begin
         int all_resyncs;
@@ -1742,7 +1731,7 @@ module tb_feed_seq;
           "claim_rv4_silent", "claim_rv4_due", "claim_rv5_move_run", "claim_rv5_move_copy",
           "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
           "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut", "claim_low_jump",
-          "claim_low_succ":
+          "claim_low_succ", "claim_low_renew":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;
@@ -3387,8 +3376,8 @@ module tb_feed_seq;
 
   // B stays up on channel 12 only. A's claims on channels 23 to 25 are
   // accepted at the line timeout by packets 2,000, 10,000 and 500 past them:
-  // the first declares its hole at once, the second resyncs (gap too large)
-  // and the third reveals its hole as usual
+  // the first and the third declare their holes at once, and the second
+  // resyncs (gap too large)
   task automatic sc_claim_far();
     longint unsigned t;
     longint unsigned first[3];

@@ -785,6 +785,28 @@
     for (int k = 1; k <= LA_LAST - LA_CLAIM; k++) put(AW_LINE_A, 10, 32'h7900, LA_CLAIM + k, t + 8 + 8 * k);
   endtask
 
+  // a lower packet renews a contradicted claim. B lost the last old packet
+  // and claims the new session at 21 off level. A claims it at 10 with a run
+  // up to 20, its old 200 contradicts that claim, and its 5 then renews it
+  // with 5 as its lowest packet and the run kept. A's 21 confirms B's claim
+  // through that run, so the channel resyncs at 5 and declares 5 to 20 at
+  // once.
+  localparam int LR_LAST = 60;
+  task automatic sc_claim_low_renew();
+    longint unsigned t;
+    rv_old(0, 32'h7a00, cycle, 0, 199);
+    t = cycle + 16 * 100 + 200;
+    put(AW_LINE_B, 0, 32'h7a01, 64'd21, t + 4);
+    for (int k = 10; k <= 20; k++) put(AW_LINE_A, 0, 32'h7a01, k, t + 8 * (k - 9));
+    put(AW_LINE_A, 0, 32'h7a00, 64'd200, t + 96);
+    put(AW_LINE_A, 0, 32'h7a01, 64'd5, t + 104);
+    for (int k = 21; k <= LR_LAST; k++) begin
+      put(AW_LINE_A, 0, 32'h7a01, k, t + 112 + 8 * (k - 21));
+      if (k > 21) put(AW_LINE_B, 0, 32'h7a01, k, t + 116 + 8 * (k - 21));
+    end
+    rv_sort();
+  endtask
+
   function automatic void lo_report();
     $display("other resync events %0d, fills %0d, requests %0d", lo_other_events, model.fills,
              rtx_frames);
@@ -825,6 +847,7 @@
       "claim_low_cut": sc_claim_low_cut();
       "claim_low_jump": sc_claim_low_jump();
       "claim_low_succ": sc_claim_low_succ();
+      "claim_low_renew": sc_claim_low_renew();
       default: found = 1'b0;
     endcase
   endtask
@@ -840,7 +863,7 @@
                             "claim_lower", "claim_rv5_move_run", "claim_rv5_move_copy",
                             "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
                             "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut",
-                            "claim_low_jump", "claim_low_succ"}))
+                            "claim_low_jump", "claim_low_succ", "claim_low_renew"}))
       return;
     drain(200);
     settle_at = ptp_time + cfg_gap_timer + 64'd2_000;
@@ -966,6 +989,10 @@
       "claim_low_succ": begin
         lo_report();
         lo_check(10, LA_LOW, 1, LA_LOW, LA_LAST, '{LA_LOW, LA_CLAIM + 17}, '{LA_CLAIM + 17 - LA_LOW, 1});
+      end
+      "claim_low_renew": begin
+        lo_report();
+        lo_check(0, 5, 1, 5, LR_LAST, '{5}, '{16});
       end
       "claim_rv5_stale_jump": begin
         claim_report();
