@@ -196,6 +196,7 @@ module tb_feed_seq;
     int cnt;
     bit level;
     int unsigned run;
+    int unsigned depth;
     longint unsigned made;
     bit quiet;
     bit contra;
@@ -216,7 +217,6 @@ module tb_feed_seq;
     longint unsigned lseq[2];
     bit bv;
     bit accepted;
-    bit accepted_low;
     bit aged;
     // each line's last packet of the channel, and a clear of a silent line's
     // claims whose event is still owed in this slot
@@ -429,6 +429,17 @@ module tb_feed_seq;
 
     longint unsigned made_count;
 
+    // a jump claim whose lowest packet lies below E + 1024 has it at the
+    // claim, as it moves up at the next judged feed packet
+    function int unsigned depth(chan_ref r, int k);
+      return (k < 2 && r.cl[k].seq - r.cl[k].depth < r.e + 1024) ? 0 : r.cl[k].depth;
+    endfunction
+
+    // the claim's lowest packet
+    function longint unsigned lowest(chan_ref r, int k);
+      return r.cl[k].seq - depth(r, k);
+    endfunction
+
     // a jump claim below E + 1024 is no longer a jump
     function bit passed(chan_ref r, int k);
       return k < 2 && r.cl[k].v && r.cl[k].seq < r.e + 1024;
@@ -442,6 +453,7 @@ module tb_feed_seq;
     // of it when one of them counted
     function void clear_passed(chan_ref r);
       for (int k = 0; k < 2; k++) begin
+        r.cl[k].depth = depth(r, k);
         if (passed(r, k)) begin
           if (!r.cl[k].quiet) r.stale_ev = 1'b1;
           r.cl[k].v = 1'b0;
@@ -460,7 +472,7 @@ module tb_feed_seq;
     endfunction
 
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
-                              output bit [31:0] csess, output bit own_line, output bit low);
+                              output bit [31:0] csess, output bit own_line);
       int own;
       int oth;
       bit own_claim;
@@ -483,17 +495,21 @@ module tb_feed_seq;
       succ = own_claim && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
-      low = confirm && run_low;
       // the accepting packet is dropped when its own line accepts alone, or
       // when it confirms from inside the claiming line's run above the claim
       own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
+      // the point is a lowest packet, but never below the lowest packet of a
+      // lower claim of the confirming line whose run falls short
       if (confirm) begin
-        cs = run_low ? r.cl[own].seq : r.cl[oth].seq;
+        if (run_low) cs = lowest(r, own);
+        else if (own_claim && r.cl[own].seq < r.cl[oth].seq && lowest(r, own) > lowest(r, oth))
+          cs = lowest(r, own);
+        else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
-        cs = r.cl[own].seq;
+        cs = lowest(r, own);
         csess = r.cl[own].sess;
       end else begin
         return 1'b0;
@@ -506,25 +522,35 @@ module tb_feed_seq;
       int own;
       bit extend;
       bit one_below;
+      bit low;
       r   = ch[c];
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
       extend = p.seq == r.cl[own].seq + r.cl[own].run && r.cl[own].run != CLAIM_RUN_MAX;
       one_below = p.seq + 1 == r.cl[own].seq;
+      // 2 to 1023 below the claim, below its lowest packet, within the span
+      low = p.seq + 1 < r.cl[own].seq && r.cl[own].seq - p.seq < 1024 && p.seq < lowest(r, own) &&
+          r.cl[own].seq - p.seq + r.cl[own].run <= CLAIM_RUN_MAX;
       // a claim younger than the line timeout keeps its session, unless it is
       // contradicted
       if (stands(r, own) && r.cl[own].sess != p.sess && !r.cl[own].contra &&
           p.time_ns - r.cl[own].t <= line_timeout)
         return;
       if (stands(r, own) && r.cl[own].sess == p.sess &&
-          !(r.cl[own].contra && !extend && !one_below)) begin
+          !(r.cl[own].contra && !extend && !one_below && !low)) begin
         // a claim keeps its first time, and moves down by one only
         if (p.seq != r.cl[own].next || r.cl[own].contra) r.cl[own].cnt = 0;
         else if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
+        // the run takes precedence over the lowest packet in a full span
+        r.cl[own].depth = depth(r, own);
         if (one_below) begin
           if (r.cl[own].run != CLAIM_RUN_MAX) r.cl[own].run++;
+          if (r.cl[own].depth != 0) r.cl[own].depth--;
           r.cl[own].seq = p.seq;
         end else if (extend) begin
+          if (r.cl[own].depth + r.cl[own].run == CLAIM_RUN_MAX) r.cl[own].depth--;
           r.cl[own].run++;
+        end else if (low) begin
+          r.cl[own].depth = int'(r.cl[own].seq - p.seq);
         end
         r.cl[own].next = p.seq + 1;
         // a contradicted claim counts again from this packet, as the newest
@@ -549,6 +575,7 @@ module tb_feed_seq;
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
         r.cl[own].run = 1;
+        r.cl[own].depth = 0;
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
@@ -633,10 +660,8 @@ module tb_feed_seq;
       bit line_b;
       bit top;
       bit accepted;
-      bit accepted_low;
       bit aged;
       bit own_line;
-      bit low;
       bit evidence;
       longint unsigned cs;
       bit [31:0] csess;
@@ -694,14 +719,11 @@ module tb_feed_seq;
       end
       accepted   = r.accepted;
       r.accepted = 1'b0;
-      accepted_low = r.accepted_low;
-      r.accepted_low = 1'b0;
       aged       = r.aged;
       r.aged     = 1'b0;
-      // the packet that accepted a claim lies beyond the claim's window, or
-      // moved the resync point down to its own line's claim: the hole up to it
-      // is declared at once, or resyncs when too large
-      if (accepted && cur && !below && (!inwin || accepted_low) && !top) begin
+      // the packet that accepted a claim lies above the resync point: the
+      // hole up to it is declared at once, or resyncs when too large
+      if (accepted && cur && !below && !eq && !top) begin
         if (p.seq - r.e > AW_GAP_MAX) begin
           resync(c, AW_RSY_GAP_LARGE, p.seq, r.sess, p.time_ns);
           r.aged = aged;
@@ -717,10 +739,9 @@ module tb_feed_seq;
         r.aged = aged;
         return 4;
       end
-      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line, low)) begin
+      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line)) begin
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         r.aged = own_line;
-        r.accepted_low = low;
         return 2;
       end
       // a packet of the other line above the hole's last sequence and below
@@ -1485,9 +1506,9 @@ module tb_feed_seq;
         $display("claims accepted %0d, declared at once %0d, gap-too-large resyncs %0d",
                  model.resyncs[AW_RSY_CLAIM], model.far_declares,
                  model.resyncs[AW_RSY_GAP_LARGE]);
-        if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 1 ||
+        if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 2 ||
             model.resyncs[AW_RSY_GAP_LARGE] != 1)
-          tb_fail("expected 3 accepted claims, 1 declaration at once and 1 cause 2 resync");
+          tb_fail("expected 3 accepted claims, 2 declarations at once and 1 cause 2 resync");
       end
       "claim_kinds": begin
         int all_resyncs;
@@ -1679,10 +1700,18 @@ module tb_feed_seq;
         $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, requests %0d, next to apply %0d",
                  model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
                  rtx_frames, stub.next_apply[0]);
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
-            stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW ||
-            forged_applied != 0)
-          tb_fail("expected one claim resync at 100, no declaration, no request, the forged packet never applied and every new packet applied");
+        if (claim_down_b) begin
+          if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
+              stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW ||
+              forged_applied != 0)
+            tb_fail("expected one claim resync at 100, no declaration, no request, the forged packet never applied and every new packet applied");
+        end else begin
+          if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 0 ||
+              stub.declared != 1 || lo_decl_lo[0].size() != 1 || lo_decl_lo[0][0] != 0 ||
+              lo_decl_count[0][0] != 100 || rtx_frames == 0 || stub.next_apply[0] != 100 + CD_NEW ||
+              forged_applied != 0)
+            tb_fail("expected one claim resync at the forged 0, 0 to 99 declared and requested, the forged packet never applied and every new packet applied");
+        end
       end
       "claim_oldest": begin
         $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B counting %0d",
@@ -1701,7 +1730,9 @@ module tb_feed_seq;
           "claim_rv4_reorder", "claim_rv4_forged_high", "claim_rv4_third_sess", "claim_rv4_late_old",
           "claim_rv4_first_copy", "claim_rv4_aged_pair", "claim_rv4_lead_lost", "claim_rv4_run_cap",
           "claim_rv4_silent", "claim_rv4_due", "claim_rv5_move_run", "claim_rv5_move_copy",
-          "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted":
+          "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
+          "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut", "claim_low_jump",
+          "claim_low_succ", "claim_low_renew":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;
@@ -3291,12 +3322,13 @@ module tb_feed_seq;
 
   // a forged packet below a session claim (RV2-10): the venue starts a new
   // session at 100, A leads B by 20 packets, and a forged packet of the new
-  // session with sequence 0 follows A's first few. It lies more than one
-  // below A's claim, so it leaves the claim where it is. B confirms A's claim
-  // with its first new packet, and the channel must resync at 100 with
-  // nothing to request, past the gap timer and its 1 us. With FORGE_B the
-  // forged packet is on B, which it never confirms from below. The forged
-  // packet is never applied.
+  // session with sequence 0 follows A's first few. It lies 100 below A's
+  // claim, so it becomes the claim's lowest packet. B confirms A's claim with
+  // its first new packet, and the channel resyncs at the forged 0 and
+  // declares 0 to 99 at once, which no line delivers. With FORGE_B the forged packet
+  // is on B, where it makes B's own claim below A's, whose run does not reach
+  // A's claim, so the channel resyncs at 100 with nothing to request. The
+  // forged packet is never applied.
   localparam int CD_LAG = 20;
   localparam int CD_OLD = 100;
   localparam int CD_NEW = 1500;
@@ -3454,8 +3486,8 @@ module tb_feed_seq;
 
   // B stays up on channel 12 only. A's claims on channels 23 to 25 are
   // accepted at the line timeout by packets 2,000, 10,000 and 500 past them:
-  // the first declares its hole at once, the second resyncs (gap too large)
-  // and the third reveals its hole as usual
+  // the first and the third declare their holes at once, and the second
+  // resyncs (gap too large)
   task automatic sc_claim_far();
     longint unsigned t;
     longint unsigned first[3];
