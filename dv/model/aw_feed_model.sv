@@ -354,6 +354,8 @@ class aw_feed_claim;
   bit level;
   // the line has delivered every sequence from the claim up to run
   longint unsigned run;
+  // lowest packet of the claim, at or below seq, from which the claim resyncs the channel
+  longint unsigned lowest;
   // contradicted by the line's own packet: still standing and lending its run, but quiet, never
   // confirmed and never accepted alone
   bit contradicted;
@@ -1190,8 +1192,8 @@ class aw_feed_seq_model;
   endfunction
 
   // E goes back to the resync point, and the sequences from there up to the accepting packet form an
-  // ordinary hole. Only an accepting packet beyond the point's own window, or a resync at the confirming
-  // line's own lower claim, declares that hole at once, so that the packet can be judged at the new E.
+  // ordinary hole. Only an accepting packet beyond the point's own window, or a resync point below the
+  // claimed sequence, declares that hole at once, so that the packet can be judged at the new E.
   function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start,
                              bit at_once = 0);
     claims_accepted++;
@@ -1222,24 +1224,35 @@ class aw_feed_seq_model;
     return !st.line_seq_valid[line] || st.line_seq[line] + 1 >= st.expect_seq;
   endfunction
 
-  // end of a claim's run, counted as at most 3,072 sequences
-  static function longint unsigned run_end(aw_feed_claim c);
-    return (c.run - c.seq >= AW_FEED_RUN_MAX) ? c.seq + AW_FEED_RUN_MAX - 1 : c.run;
+  // sequences from the claim to the top of its run, and from its lowest packet to that top; both stop
+  // at 3,072
+  static function longint unsigned run_length(aw_feed_claim c);
+    return c.run - c.seq + 1;
+  endfunction
+
+  static function longint unsigned span(aw_feed_claim c);
+    return c.run - c.lowest + 1;
   endfunction
 
   // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
   // above the claim and within 1,024 of it, and c must not be contradicted. The confirming line's own
-  // lower claim, contradicted or not, run up to one below c, sets the point below c; that case is
-  // tested first, so it wins over the other two. The claims are taken as they stood before p.
+  // lower claim, contradicted or not, run up to one below c, sets the point at its own lowest packet;
+  // that case is tested first, so it wins over the other two. Otherwise the point is c's lowest packet,
+  // or the lowest packet of a lower claim of the confirming line whose run falls short of c when that
+  // is higher. The claims are taken as they stood before p.
   function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
     bit own_same;
+    bit own_below;
+    longint unsigned point;
     if (c == null || c.contradicted || c.session_change != session_change || c.session != p.session) return -1;
     if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
     own_same = own != null && own.session_change == session_change && own.session == p.session;
-    if (own_same && own.seq < c.seq && run_end(own) + 1 >= c.seq) return longint'(own.seq);
-    if (p.seq == c.seq) return longint'(c.seq);
-    if (c.level && !(own_same && own.seq > c.seq)) return longint'(c.seq);
-    return -1;
+    own_below = own_same && own.seq < c.seq;
+    if (own_below && own.run + 1 >= c.seq) return longint'(own.lowest);
+    if (p.seq != c.seq && !(c.level && !(own_same && own.seq > c.seq))) return -1;
+    point = c.lowest;
+    if (own_below && own.lowest > point) point = own.lowest;
+    return longint'(point);
   endfunction
 
   // Outcomes of a forward jump or session change: judged again in the new epoch after it confirmed the
@@ -1249,12 +1262,12 @@ class aw_feed_seq_model;
   localparam int AW_CLAIM_DROPPED = 1;
   localparam int AW_CLAIM_ACCEPTED = 2;
 
-  // A packet that does not confirm the other line's claim makes, moves down by one or extends its own
-  // line's claim, which may then be accepted without the other line, always at the claim itself. Only
-  // that line delivered the accepting packet, so it is dropped and left below the highest sequence
-  // seen, and the line's next packet reveals it with the claim's sequences. A packet that extends or
-  // moves a contradicted claim renews it, as if it had made the claim, and accepts nothing. Any other
-  // packet of the claim's kind replaces a contradicted claim.
+  // A packet that does not confirm the other line's claim makes, moves down by one, extends or lowers
+  // its own line's claim, which may then be accepted without the other line, always at the claim's
+  // lowest packet. Only that line delivered the accepting packet, so it is dropped and left below the
+  // highest sequence seen, and the line's next packet reveals it with the claim's sequences. A packet
+  // that extends or moves a contradicted claim renews it, as if it had made the claim, and accepts
+  // nothing. Any other packet of the claim's kind replaces a contradicted claim.
   function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
@@ -1288,14 +1301,29 @@ class aw_feed_seq_model;
       mine.ingress = p.ingress;
       mine.level = level(st, p.line);
       mine.run = p.seq;
+      mine.lowest = p.seq;
       st.claim[slot] = mine;
       return AW_CLAIM_DROPPED;
     end
     below = p.seq < mine.seq;
-    if (p.seq == mine.run + 1) mine.run = p.seq;
 
-    // moving down by one adds the claim's old start to the run
-    if (p.seq + 1 == mine.seq) mine.seq = p.seq;
+    // The run takes precedence over the lowest packet: a run that grows in a full span moves the
+    // lowest packet up by one.
+    if (p.seq == mine.run + 1 && run_length(mine) < AW_FEED_RUN_MAX) begin
+      if (span(mine) >= AW_FEED_RUN_MAX) mine.lowest++;
+      mine.run = p.seq;
+    end
+
+    // Moving down by one adds the claim's old start to the run, and a full run gives up its top. A
+    // packet further below a contradicted claim replaced it above, so only a standing claim takes it
+    // as its lowest packet.
+    if (p.seq + 1 == mine.seq) begin
+      if (run_length(mine) >= AW_FEED_RUN_MAX) mine.run--;
+      if (mine.lowest == mine.seq) mine.lowest = p.seq;
+      mine.seq = p.seq;
+    end else if (below && mine.seq - p.seq < AW_FEED_WINDOW && p.seq < mine.lowest &&
+                 mine.run - p.seq < AW_FEED_RUN_MAX)
+      mine.lowest = p.seq;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
@@ -1310,7 +1338,7 @@ class aw_feed_seq_model;
     // packet far above the claim never moves E up to itself
     if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
         (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS)) begin
-      accept_claim(st, mine, p, mine.seq);
+      accept_claim(st, mine, p, mine.lowest, mine.lowest < mine.seq);
       return AW_CLAIM_ACCEPTED;
     end
     return AW_CLAIM_DROPPED;
@@ -1512,11 +1540,15 @@ class aw_feed_seq_model;
   endfunction
 
   // A confirmed claim resyncs the channel, and the confirming packet is judged again in the new epoch.
-  // A jump claim that E + 1024 has passed is no longer a jump, and goes before the packet meets it.
+  // A jump claim that E + 1024 has passed is no longer a jump, and goes before the packet meets it. One
+  // whose lowest packet alone it has passed takes its lowest packet up to the claim.
   function void classify(aw_feed_chan st, aw_feed_pkt p);
     int kind;
     for (int l = 0; l < 2; l++)
-      if (st.claim[l] != null && st.claim[l].seq < window_end(st.expect_seq)) st.claim[l] = null;
+      if (st.claim[l] != null) begin
+        if (st.claim[l].seq < window_end(st.expect_seq)) st.claim[l] = null;
+        else if (st.claim[l].lowest < window_end(st.expect_seq)) st.claim[l].lowest = st.claim[l].seq;
+      end
     if (p.session != st.session) begin
       kind = claim(st, p, 1);
       if (kind == AW_CLAIM_DROPPED) begin
