@@ -101,6 +101,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_reorder x = new(env);
       t = x;
     end
+    "claim_low_reorder": begin
+      aw_test_claim_low_reorder x = new(env);
+      t = x;
+    end
+    "claim_low_lost": begin
+      aw_test_claim_low_lost x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;

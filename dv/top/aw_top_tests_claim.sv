@@ -231,12 +231,13 @@ class aw_test_claim_review extends aw_test;
   endtask
 endclass
 
-// Channel 12 carries session 7 from sequence 20 to 30 on both lines, so both are level with E, and then
-// changes to session 8 numbered from 1. Each packet carries one quote for an instrument of its own, so
-// that the table shows which packets were applied. The subclass lays out the new stream.
+// Channel 12, or the one a subclass picks, carries session 7 from sequence 20 to 30 on both lines, so both
+// are level with E, and then changes to session 8 numbered from 1. Each packet carries one quote for an
+// instrument of its own, so that the table shows which packets were applied. The subclass lays out the new
+// stream.
 class aw_test_claim_new_session extends aw_test;
   string name = "top_claim_new_session";
-  localparam int CHAN = 12;
+  int chan = 12;
   localparam bit [31:0] OLD_SESSION = 7;
   localparam bit [31:0] NEW_SESSION = 8;
   localparam longint unsigned OLD_FIRST = 20;
@@ -255,16 +256,16 @@ class aw_test_claim_new_session extends aw_test;
     return aw_feed_pkg::aw_feed_plan::us(t);
   endfunction
 
-  // instrument 12 + 32 s is configured on channel 12
-  static function bit [15:0] inst_of(longint unsigned seq);
-    return 16'(CHAN + aw_feed_pkg::AW_FEED_CHANNELS * seq);
+  // instrument chan + 32 s is configured on the channel
+  function bit [15:0] inst_of(longint unsigned seq);
+    return 16'(chan + aw_feed_pkg::AW_FEED_CHANNELS * seq);
   endfunction
 
   static function bit [31:0] bid_of(bit [31:0] session, longint unsigned seq);
     return 32'(1000 * session + 10 * seq);
   endfunction
 
-  static function void quote(bit [31:0] session, longint unsigned seq, ref bit [7:0] m[$]);
+  function void quote(bit [31:0] session, longint unsigned seq, ref bit [7:0] m[$]);
     bit [7:0] b[32];
     bit [31:0] bid = bid_of(session, seq);
     foreach (b[i]) b[i] = 0;
@@ -283,8 +284,8 @@ class aw_test_claim_new_session extends aw_test;
     bit [7:0] m[$];
     aw_feed_pkg::aw_feed_frame f;
     quote(session, seq, m);
-    f = aw_feed_pkg::aw_feed_build::make(line, CHAN, session, seq, m);
-    feed.rtx_agent.remember(CHAN, session, seq, f);
+    f = aw_feed_pkg::aw_feed_build::make(line, chan, session, seq, m);
+    feed.rtx_agent.remember(chan, session, seq, f);
     feed.place(line, f, feed.phase_start + t);
   endfunction
 
@@ -309,32 +310,32 @@ class aw_test_claim_new_session extends aw_test;
   // and the new ones in the channel's last epoch.
   function void check_applied();
     longint unsigned want[$];
-    longint unsigned seen[$] = feed.committed_seq[CHAN];
+    longint unsigned seen[$] = feed.committed_seq[chan];
     int n = seen.size();
     string got = "";
     for (longint unsigned s = OLD_FIRST; s <= OLD_LAST; s++) want.push_back(s);
     for (longint unsigned s = 1; s <= NEW_LAST; s++) want.push_back(s);
-    foreach (seen[i]) got = {got, $sformatf(" %0d/%0d", seen[i], feed.committed_epoch[CHAN][i])};
+    foreach (seen[i]) got = {got, $sformatf(" %0d/%0d", seen[i], feed.committed_epoch[chan][i])};
     $display("MEASURE %s_committed_packets %0d", name, n);
-    $display("%s: channel %0d committed sequence/epoch:%s", name, CHAN, got);
+    $display("%s: channel %0d committed sequence/epoch:%s", name, chan, got);
     if (seen != want) begin
-      feed.fail($sformatf("channel %0d: committed sequences%s, expected %0d to %0d then 1 to %0d, each once", CHAN,
+      feed.fail($sformatf("channel %0d: committed sequences%s, expected %0d to %0d then 1 to %0d, each once", chan,
                           got, OLD_FIRST, OLD_LAST, NEW_LAST));
       return;
     end
     for (int i = n - int'(NEW_LAST); i < n; i++)
-      if (feed.committed_epoch[CHAN][i] != feed.committed_epoch[CHAN][n-1] ||
-          feed.committed_epoch[CHAN][i] == feed.committed_epoch[CHAN][0])
+      if (feed.committed_epoch[chan][i] != feed.committed_epoch[chan][n-1] ||
+          feed.committed_epoch[chan][i] == feed.committed_epoch[chan][0])
         feed.fail($sformatf("channel %0d: new sequence %0d committed in epoch %0d, old stream in %0d, last record in %0d",
-                            CHAN, seen[i], feed.committed_epoch[CHAN][i], feed.committed_epoch[CHAN][0],
-                            feed.committed_epoch[CHAN][n-1]));
+                            chan, seen[i], feed.committed_epoch[chan][i], feed.committed_epoch[chan][0],
+                            feed.committed_epoch[chan][n-1]));
   endfunction
 
   // every instrument of the new stream holds its new-session quote, written in the channel's current epoch
   task check_quotes();
-    bit [3:0] epoch = feed.seq.ch[CHAN].epoch;
+    bit [3:0] epoch = feed.seq.ch[chan].epoch;
     int wrong = 0;
-    if (feed.committed_epoch[CHAN].size() != 0) epoch = feed.committed_epoch[CHAN][$];
+    if (feed.committed_epoch[chan].size() != 0) epoch = feed.committed_epoch[chan][$];
     for (longint unsigned s = 1; s <= NEW_LAST; s++) begin
       bit [31:0] word[3];
       bit [31:0] bid = bid_of(NEW_SESSION, s);
@@ -358,9 +359,9 @@ class aw_test_claim_new_session extends aw_test;
 
   virtual function void reached();
     aw_feed_pkg::aw_feed_seq_model m = feed.seq;
-    need(m.ch[CHAN].synced && m.ch[CHAN].session == NEW_SESSION, "the channel changed to the new session");
-    foreach (m.claim_points[CHAN][i])
-      $display("MEASURE %s_claim_point_%0d 0x%0h line %0d", name, i, m.claim_points[CHAN][i], m.claim_lines[CHAN][i]);
+    need(m.ch[chan].synced && m.ch[chan].session == NEW_SESSION, "the channel changed to the new session");
+    foreach (m.claim_points[chan][i])
+      $display("MEASURE %s_claim_point_%0d 0x%0h line %0d", name, i, m.claim_points[chan][i], m.claim_lines[chan][i]);
   endfunction
 
   virtual task run();
@@ -422,5 +423,43 @@ class aw_test_claim_reorder extends aw_test_claim_new_session;
     for (longint unsigned s = 3; s <= NEW_LAST; s++) order.push_back(s);
     foreach (order[i]) send(0, NEW_SESSION, order[i], t0 + FRAME_PERIOD * i);
     for (longint unsigned s = 1; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 1));
+  endfunction
+endclass
+
+// Both lines deliver the new session as 3, 1, 2, 4 and on, one frame every 8 cycles, on channel 13. Feed A
+// delivers 3, 1, 2, 4, 5, 6, and feed B then delivers 3, 1, 2, 4 to 10 while feed A goes on with 7 to 10,
+// 4 cycles ahead of it. Feed A's 1 becomes its claim's lowest packet, so the channel resyncs there.
+class aw_test_claim_low_reorder extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_low_reorder";
+    chan = 13;
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint unsigned order[$] = '{3, 1, 2};
+    longint t1 = t0 + us(1);
+    for (longint unsigned s = 4; s <= NEW_LAST; s++) order.push_back(s);
+    for (int i = 0; i < 6; i++) send(0, NEW_SESSION, order[i], t0 + FRAME_PERIOD * i);
+    foreach (order[i]) send(1, NEW_SESSION, order[i], t1 + 4 + FRAME_PERIOD * i);
+    for (longint unsigned s = 7; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 7));
+  endfunction
+endclass
+
+// The set-up of top_claim_low_reorder, but feed B lost new sequence 1 and delivers 2 to 10 in its slots.
+// Sequence 1 exists on feed A only, below feed B's first packet, which confirms feed A's claim at 2.
+class aw_test_claim_low_lost extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_low_lost";
+    chan = 13;
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint unsigned order[6] = '{3, 1, 2, 4, 5, 6};
+    longint t1 = t0 + us(1);
+    foreach (order[i]) send(0, NEW_SESSION, order[i], t0 + FRAME_PERIOD * i);
+    for (longint unsigned s = 2; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 1));
+    for (longint unsigned s = 7; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 7));
   endfunction
 endclass

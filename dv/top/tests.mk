@@ -479,3 +479,17 @@ top_claim_reorder_TOP := tb_top
 top_claim_reorder_DUT := aw_ptr_top
 top_claim_reorder_SEEDS := 1 2
 top_claim_reorder_ARGS := +test=claim_reorder +max_cycles=400000 $(TOP_ARGS)
+
+TESTS += top_claim_low_reorder top_claim_low_lost
+
+top_claim_low_reorder_F := dv/top/top.f
+top_claim_low_reorder_TOP := tb_top
+top_claim_low_reorder_DUT := aw_ptr_top
+top_claim_low_reorder_SEEDS := 1 2
+top_claim_low_reorder_ARGS := +test=claim_low_reorder +max_cycles=400000 $(TOP_ARGS)
+
+top_claim_low_lost_F := dv/top/top.f
+top_claim_low_lost_TOP := tb_top
+top_claim_low_lost_DUT := aw_ptr_top
+top_claim_low_lost_SEEDS := 1 2
+top_claim_low_lost_ARGS := +test=claim_low_lost +max_cycles=400000 $(TOP_ARGS)
