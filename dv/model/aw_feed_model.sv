@@ -1191,17 +1191,16 @@ class aw_feed_seq_model;
     end
   endfunction
 
-  // E goes back to the resync point, and the sequences from there up to the accepting packet form an
-  // ordinary hole. Only an accepting packet beyond the point's own window, or a resync point below the
-  // claimed sequence, declares that hole at once, so that the packet can be judged at the new E.
-  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start,
-                             bit at_once = 0);
+  // E goes back to the resync point, and the sequences from there up to the accepting packet are
+  // declared at once, so that the packet can be judged at the new E. The line that revealed them could
+  // never declare them, and the leading line would run beyond the window meanwhile.
+  function void accept_claim(aw_feed_chan st, aw_feed_claim c, aw_feed_pkt p, longint unsigned start);
     claims_accepted++;
     claim_points[st.index].push_back(start);
     claim_lines[st.index].push_back(p.line);
     if (c.session_change) st.session = c.session;
     resync(st, AW_RSY_CLAIM, start, 1, p.ingress, c.session_change);
-    if (p.seq >= window_end(start) || at_once) begin
+    if (p.seq > start) begin
       aw_feed_hole h = new();
       h.lo = start;
       h.hi = p.seq - 1;
@@ -1234,6 +1233,13 @@ class aw_feed_seq_model;
     return c.run - c.lowest + 1;
   endfunction
 
+  // p, of the claim's kind, session and line, lies more than one and less than 1,024 below claim c and
+  // below its lowest packet, within the span
+  static function bit lowers(aw_feed_claim c, aw_feed_pkt p);
+    return p.seq + 1 < c.seq && c.seq - p.seq < AW_FEED_WINDOW && p.seq < c.lowest &&
+           c.run - p.seq < AW_FEED_RUN_MAX;
+  endfunction
+
   // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
   // above the claim and within 1,024 of it, and c must not be contradicted. The confirming line's own
   // lower claim, contradicted or not, run up to one below c, sets the point at its own lowest packet;
@@ -1264,10 +1270,10 @@ class aw_feed_seq_model;
 
   // A packet that does not confirm the other line's claim makes, moves down by one, extends or lowers
   // its own line's claim, which may then be accepted without the other line, always at the claim's
-  // lowest packet. Only that line delivered the accepting packet, so it is dropped and left below the
-  // highest sequence seen, and the line's next packet reveals it with the claim's sequences. A packet
-  // that extends or moves a contradicted claim renews it, as if it had made the claim, and accepts
-  // nothing. Any other packet of the claim's kind replaces a contradicted claim.
+  // lowest packet. Only that line delivered the accepting packet, so it is dropped above the hole that
+  // the acceptance declares, and the line's next packet reveals its sequence on its own. A packet
+  // that extends, moves or lowers a contradicted claim renews it, as if it had made the claim, and
+  // accepts nothing. Any other packet of the claim's kind replaces a contradicted claim.
   function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
@@ -1277,7 +1283,7 @@ class aw_feed_seq_model;
     if (point >= 0) begin
       // the claiming line delivered this sequence first, so the later copy is not applied in its place
       bit in_run = p.seq > other.seq && p.seq <= other.run;
-      accept_claim(st, other, p, longint'(point), point < longint'(other.seq));
+      accept_claim(st, other, p, longint'(point));
       if (in_run) inside_run_drops++;
       return in_run ? AW_CLAIM_ACCEPTED : AW_CLAIM_CONFIRMED;
     end
@@ -1285,7 +1291,7 @@ class aw_feed_seq_model;
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
       refused_confirms++;
     if (mine != null && mine.contradicted &&
-        !(mine.session == p.session && (p.seq == mine.run + 1 || p.seq + 1 == mine.seq)))
+        !(mine.session == p.session && (p.seq == mine.run + 1 || p.seq + 1 == mine.seq || lowers(mine, p))))
       mine = null;
 
     // a claim of another session younger than the line timeout stands, and the packet only counts
@@ -1314,16 +1320,12 @@ class aw_feed_seq_model;
       mine.run = p.seq;
     end
 
-    // Moving down by one adds the claim's old start to the run, and a full run gives up its top. A
-    // packet further below a contradicted claim replaced it above, so only a standing claim takes it
-    // as its lowest packet.
+    // moving down by one adds the claim's old start to the run, and a full run gives up its top
     if (p.seq + 1 == mine.seq) begin
       if (run_length(mine) >= AW_FEED_RUN_MAX) mine.run--;
       if (mine.lowest == mine.seq) mine.lowest = p.seq;
       mine.seq = p.seq;
-    end else if (below && mine.seq - p.seq < AW_FEED_WINDOW && p.seq < mine.lowest &&
-                 mine.run - p.seq < AW_FEED_RUN_MAX)
-      mine.lowest = p.seq;
+    end else if (lowers(mine, p)) mine.lowest = p.seq;
     if (p.seq == mine.last + 1) mine.successors++;
     else mine.successors = 0;
     mine.last = p.seq;
@@ -1338,7 +1340,7 @@ class aw_feed_seq_model;
     // packet far above the claim never moves E up to itself
     if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
         (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS)) begin
-      accept_claim(st, mine, p, mine.lowest, mine.lowest < mine.seq);
+      accept_claim(st, mine, p, mine.lowest);
       return AW_CLAIM_ACCEPTED;
     end
     return AW_CLAIM_DROPPED;
