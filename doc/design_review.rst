@@ -907,8 +907,8 @@ test listed as failing is in ``dv/known_issues.txt``.
        watchdog. This replaces CR-4's rule that every claim keeps its first packet, for that packet only. Any
        other lower packet leaves the claim (RV5-1, RV5-2). With the forged n300, A's own n299 moves the claim
        to 299 and B's run from n1 reaches it (RV4-6), so nothing is given up. A line that delivers the new stream
-       out of order by more than one still gives up the packets it delivered more than one below its claim,
-       as the specification states.
+       out of order by more than one gave up the packets it delivered more than one below its claim, which the
+       lowest packet now keeps (RV6-0).
      - ``feed_seq_claim_rv4_reorder``, ``feed_seq_claim_rv4_forged_high`` (both fail before the fix);
        ``model/feed_msgs.m`` (``MOVE_DOWN``).
    * - RV4-2
@@ -1000,7 +1000,8 @@ test listed as failing is in ``dv/known_issues.txt``.
      - None. The forged packet is never applied, and its cost is that of CR-3: its sequence is requested and
        never answered, and the channel resyncs when the gap's retries run out. The alternative gave up genuine
        packets that a line had delivered intact, which the requirements' invariant does not allow. A forged
-       packet more than one below a claim moves nothing (``feed_seq_claim_down``).
+       packet more than one below a claim now becomes its lowest packet, with the same cost (RV7-1,
+       ``feed_seq_claim_down``).
      - ``feed_seq_claim_forged_level``, ``feed_seq_claim_level_forged`` and ``feed_seq_claim_run_low`` (their
        checks follow the new rule: the resync at the forged sequence, its gap declared and never filled, the
        forged packet never applied).
@@ -1034,15 +1035,16 @@ below, O is the old session, N the new one and nK sequence K of N.
        B's n100 was lost this way when a forged (N, 90) followed it.
      - high
      - A claim moves down only to a packet exactly one below it, and its run then grows by one. No move
-       restarts a run.
+       restarts a run. A packet further below now becomes the claim's lowest packet and leaves the run as it
+       is (RV6-0), so the forged (N, 90) sets the resync point at 90 and costs its gap (RV7-1).
      - ``feed_seq_claim_rv5_move_run``
    * - RV5-2
      - A's claim at n5 moved down to n1 and its run restarted, so a forged n6 on B confirmed it from outside
        the run and was applied in place of A's dropped copy.
      - high
      - As RV5-1: A's n1 to n3 leave the claim, n4 moves it to 4 with the run up to n8, and the forged n6 lies
-       inside that run, so it is dropped and recovered. A's n1 to n3 are given up, as the specification states
-       for packets more than one below their line's claim.
+       inside that run, so it is dropped and recovered. A's n1 to n3 are now kept as the claim's lowest packet
+       (RV6-0), and the resync is made at n1.
      - ``feed_seq_claim_rv5_move_copy``
    * - RV5-3
      - A contradicted forged session claim kept its line's slot, and the line's genuine packets of the next
@@ -1085,6 +1087,132 @@ below, O is the old session, N the new one and nK sequence K of N.
      - low
      - The list now names the case of a claim made level only.
      - None (wording)
+
+Review of the lowest packet
+---------------------------
+
+A new stream that both lines delivered out of order by more than one was given up below the claim: a claim moved
+only to a packet exactly one below it, so a line that delivered 3, 1, 2 had its 1 dropped without a trace, and
+after the resync at 2 the other line's copy of 1 was a duplicate. Each claim now keeps a lowest packet, and the
+channel resyncs there (Feed sequencing). The first form of that rule was reviewed twice from the specification
+alone, by reviewers with no part in it, and the specification was changed after each review. In the cases below,
+O is the old session, N the new one and nK sequence K of N.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV6-0
+     - Both lines level on O. Each line carries N reordered as n3, n1, n2, n4 and so on, feed A ahead of feed B.
+       A's claim moved to 2, B's n3 confirmed it, and n1 was neither applied nor requested. With n1 lost on B
+       the same happened.
+     - high
+     - A packet of the claim's kind and session on its line, 2 to 1,023 below the claim, below its lowest
+       packet and within its span, becomes the claim's lowest packet. Confirmations and acceptances resync at
+       the lowest packet.
+     - ``feed_seq_claim_low_reorder`` and ``feed_seq_claim_low_lost`` (unit), ``top_claim_low_reorder`` and
+       ``top_claim_low_lost`` (top), all failing before the fix; assertions ``a_low_near`` and ``a_span_cap``.
+   * - RV6-1
+     - A forged lower packet on the line whose run must reach the other line's claim capped the run by the
+       span, so the run stopped short and 2,101 packets that line delivered were given up.
+     - high
+     - The run takes precedence: when it grows with the span at 3,072, the lowest packet moves up by one.
+     - ``feed_seq_claim_low_span`` (a lower packet taken at a span of exactly 3,072 and refused one beyond it, and
+       a run that moves it up).
+   * - RV6-2
+     - After a resync at a lowest packet by the first or second case, the hole up to the confirming packet was
+       left to the timer. The leading line ran beyond the window and a jump resync gave up packets that both
+       lines delivered.
+     - high
+     - The hole from the resync point up to the accepting packet is declared at once whenever it is not empty
+       (see RV7-2, which widened this).
+     - ``feed_seq_claim_low_reorder``, ``feed_seq_claim_far``.
+   * - RV6-3
+     - The confirming line's lower claim that does not reach the claimed sequence limited the resync point by
+       its sequence, which gave up that line's own lowest packet, and the rule could be read two ways.
+     - high
+     - The resync point is the higher of the two claims' lowest packets.
+     - ``feed_seq_claim_low_cut``.
+   * - RV6-4
+     - The successor count and ageing still resynced at the claim, below which the line's lowest packet was
+       given up without a listed case.
+     - high
+     - Every acceptance resyncs at the claim's lowest packet, and the 1,024 and 4,096 limits count from the
+       resync point.
+     - ``feed_seq_claim_low_succ``.
+   * - RV6-5
+     - A later copy on the other line of a sequence that the claiming line delivered first, between the
+       lowest packet and the claim, is applied in place of the dropped first copy, and so is a forged copy.
+     - high
+     - None in the RTL. The specification lists it with the copies inside the run, which the confirming line
+       already delivers again when it lags. Keeping the first copies needs cells held per claim, as for RV4-4.
+     - ``feed_seq_claim_rv4_first_copy`` (the claimed sequence itself; fails, listed).
+   * - RV6-6
+     - A jump claim was cleared when its lowest packet fell below ``E + 1024``, so a forged packet just above
+       the window cost the genuine jump's packets.
+     - medium
+     - A jump claim is cleared by its own sequence. When only its lowest packet falls below ``E + 1024``, the
+       lowest packet moves up to the claim.
+     - ``feed_seq_claim_low_jump``.
+   * - RV6-7
+     - A packet further below a contradicted claim could either become its lowest packet or replace it.
+     - medium
+     - Settled by RV7-3.
+     - ``feed_seq_claim_low_renew``.
+   * - RV6-8
+     - The span cap could be read two ways when a claim with a lowest packet below it moves down.
+     - low
+     - The specification states that a move by one keeps the span and grows the run up to 3,072.
+     - None (wording)
+   * - RV6-9
+     - Sentences that the change made false: where the resync point can go, a lone packet and the resync
+       point, and three entries of the list of given-up cases.
+     - low
+     - Reworded.
+     - None (wording)
+   * - RV7-1
+     - A forged lowest packet starts a gap that never fills. Gaps fill in order, so the genuine sequences of the
+       same gap are given up too, until the retries run out.
+     - high
+     - None in the RTL. The list states it. The alternative gave up reordered genuine packets, which the
+       requirements' invariant does not allow, while the forged packet itself is never applied.
+     - ``feed_seq_claim_down`` (the forged packet below the claim sets the resync point, its gap is declared and
+       never filled, the forged packet is never applied), ``feed_seq_claim_rv5_move_run``.
+   * - RV7-2
+     - A resync at the claim itself, with the confirming packet above it, left a hole that the line that
+       revealed it could never declare, while the leading line's packets lay above the highest sequence seen.
+       At default settings about 1,000 packets that both lines delivered were given up. This predates the
+       lowest packet.
+     - high
+     - After every accepted claim the hole from the resync point up to the accepting packet is declared at once
+       whenever it is not empty. An accepting packet that is dropped is revealed on its own by the next packet,
+       so an acceptance by ageing costs two requests where it cost one.
+     - ``feed_seq_claim_far``, ``feed_seq_claim_low_succ``, ``top_claim_review``, ``feed_sr1``,
+       ``feed_claim_replay``, ``feed_forged_claim``, ``feed_claim_kinds`` (their checks follow the rule).
+   * - RV7-3
+     - A lower packet replaced a contradicted claim, so a line that delivered the new stream reordered after a
+       late old packet lost the run that the third case needed, and packets it delivered were given up.
+     - high
+     - A packet that can become a contradicted claim's lowest packet renews the claim, keeping its run.
+     - ``feed_seq_claim_low_renew`` (fails before the fix).
+   * - RV7-4
+     - Sentences out of step with the changed rules, among them the cause 2 resync, which can follow the
+       successor count too.
+     - low
+     - Reworded.
+     - None (wording)
+   * - RV7-5
+     - With one line down, a loss of about 16 packets or more at full rate has the line's own jump claim
+       accepted by the successor count after about 19.3 µs, before the timer declares the hole at 21 µs, and
+       that resync drops the held packets. Found by the second reviewer outside the change.
+     - medium
+     - None yet. Listed in the README's known issues.
+     - None
 
 Timing review
 -------------
