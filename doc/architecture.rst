@@ -334,8 +334,12 @@ only compare. The upper 54 bits of the lowest packet take the borrow at s2, on t
 only, because a wider subtract at s1 loaded the selected claim and made the subtracts after the channel select the
 latest paths of the unit. The resync point is a lowest packet: the confirmed claim's, the confirming line's lower
 claim's when its run reaches the claim, or the higher of the two when it does not, which s2 tests by comparing the
-claims' difference with the difference of their depths, also registered at s1. A lower packet that can take the
-lowest packet also renews a contradicted claim, as a packet that extends the run or lies one below does.
+claims' difference with the difference of their depths, also registered at s1. When the confirming line's claim
+lies above the confirmed one, the same test made for the confirmed claim picks the lower of the two lowest packets.
+An acceptance by the claiming line resyncs at the lowest packet of the other line's lower claim whenever that
+claim's run reaches it, which the run compare made for confirmation already tells. Both flags only steer the
+select of the resync point and add nothing to the compares. A lower packet that can take the lowest packet also
+renews a contradicted claim, as a packet that extends the run or lies one below does.
 
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its

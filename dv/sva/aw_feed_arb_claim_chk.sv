@@ -19,6 +19,9 @@ module aw_feed_arb_claim_chk (
     input logic [63:0] other_low,
     input logic [63:0] own_low,
     input logic cut_own,
+    input logic own_claim,
+    input logic other_claim,
+    input logic [11:0] other_run,
     input logic [3:0] cv,
     input logic [39:0] depth,
     input logic [47:0] run,
@@ -86,15 +89,22 @@ module aw_feed_arb_claim_chk (
 
   // a confirming packet lies at or above the other line's claim, and the
   // channel resyncs at that claim's lowest packet, at the own line's lower
-  // claim's lowest packet, or at the higher of the two where the lower
-  // claim's run falls short
+  // claim's lowest packet, at the higher of the two where the lower claim's
+  // run falls short, or at the lower of the two where the own claim lies
+  // above
+  logic own_above;
+  logic [63:0] low_min;
+  assign own_above = own_claim && (own_seq > other_seq);
+  assign low_min = (own_low < other_low) ? own_low : other_low;
+
   a_confirm_from_above :
   assert property (@(posedge clk) disable iff (!rst_n) confirm |-> (pkt_seq >= other_seq));
 
   a_confirm_point :
   assert property (@(posedge clk) disable iff (!rst_n)
       confirm |-> (chain_low ? (accept_seq == own_low) :
-      (cut_own ? ((accept_seq == own_low) && (own_low >= other_low)) : (accept_seq == other_low))));
+      (cut_own ? ((accept_seq == own_low) && (own_low >= other_low)) :
+      (own_above ? (accept_seq == low_min) : (accept_seq == other_low)))));
 
   // a lowest packet lies at most 1,023 below its claim, and the span from it
   // to the top of the run never exceeds 3,072
@@ -125,11 +135,16 @@ module aw_feed_arb_claim_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (confirm && accept_drop) |-> (pkt_seq > other_seq));
 
-  // a claim accepted by its own line resyncs at its lowest packet, and only
-  // at a packet at or above the claim
+  // a claim accepted by its own line resyncs at its lowest packet, or at
+  // that of the other line's lower claim whose run reaches it, and only at a
+  // packet at or above the claim
+  logic other_reach;
+  assign other_reach = other_claim && (other_seq < own_seq) && (own_seq - other_seq <= 64'(other_run));
+
   a_own_accept_at_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && !confirm) |-> ((accept_seq == own_low) && (pkt_seq >= own_seq)));
+      (accept && !confirm) |->
+      ((accept_seq == (other_reach ? other_low : own_low)) && (pkt_seq >= own_seq)));
 
   // no acceptance resyncs above its accepting packet, so that packet is
   // never dropped as a duplicate

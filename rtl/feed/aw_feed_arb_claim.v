@@ -417,7 +417,11 @@ module aw_feed_arb_claim (
   wire own_above;
   wire own_reach;
   wire own_high;
+  wire other_high;
+  wire other_reach;
   wire cut_own;
+  wire lend_own;
+  wire take_other;
   wire run_low;
   wire confirm;
   wire chain_low;
@@ -434,6 +438,8 @@ module aw_feed_arb_claim (
   assign own_above = own_line ? a_below[new_sess_s2] : b_below[new_sess_s2];
   assign own_reach = own_line ? b_reach[new_sess_s2] : a_reach[new_sess_s2];
   assign own_high = own_line ? b_high[new_sess_s2] : a_high[new_sess_s2];
+  assign other_high = own_line ? a_high[new_sess_s2] : b_high[new_sess_s2];
+  assign other_reach = own_line ? a_reach[new_sess_s2] : b_reach[new_sess_s2];
 
   // A packet below the other line's claim never confirms it, so a lone
   // packet of one line cannot set the resync point below a standing claim.
@@ -448,6 +454,10 @@ module aw_feed_arb_claim (
   // a lower claim of the confirming line whose run falls short keeps the
   // resync point from going below its lowest packet
   assign cut_own = own_claim && own_below && own_high;
+
+  // a higher claim of the confirming line lends its lowest packet when that
+  // lies below the confirmed claim's
+  assign lend_own = own_claim && own_above && other_high;
 
   // ageing and the successor count accept only at the next successor of the
   // claiming line's previous packet of the claim, and never below the claim,
@@ -465,7 +475,12 @@ module aw_feed_arb_claim (
   // for it.
   assign accept_s2 = confirm || own_accept;
   assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
-  assign accept_seq_s2 = (chain_low || !confirm || cut_own) ? low_seq[own] : low_seq[other];
+  // An acceptance by the claiming line takes the lowest packet of the other
+  // line's lower claim whose run reaches it, contradicted or not. The select
+  // leaves out own_accept, because the point is used only at an acceptance.
+  assign take_other = cvv[other] && sess_eq_s2[other] && own_above && other_reach;
+  assign accept_seq_s2 = (confirm ? (chain_low || cut_own || lend_own) : !take_other) ?
+      low_seq[own] : low_seq[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
 
   // s2: a run of packets below E, and its lowest sequence
