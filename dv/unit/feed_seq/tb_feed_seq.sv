@@ -498,18 +498,26 @@ module tb_feed_seq;
       // the accepting packet is dropped when its own line accepts alone, or
       // when it confirms from inside the claiming line's run above the claim
       own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
-      // the point is a lowest packet, but never below the lowest packet of a
-      // lower claim of the confirming line whose run falls short
+      // the point is a lowest packet, never below the lowest packet of a
+      // lower claim of the confirming line whose run falls short, and the
+      // lower of the two when the confirming line's claim lies above
       if (confirm) begin
         if (run_low) cs = lowest(r, own);
         else if (own_claim && r.cl[own].seq < r.cl[oth].seq && lowest(r, own) > lowest(r, oth))
+          cs = lowest(r, own);
+        else if (own_claim && r.cl[own].seq > r.cl[oth].seq && lowest(r, own) < lowest(r, oth))
           cs = lowest(r, own);
         else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
-        cs = lowest(r, own);
+        // the other line's lower claim whose run reaches this one lends its
+        // lowest packet, contradicted or not
+        if (stands(r, oth) && r.cl[oth].sess == p.sess && r.cl[oth].seq < r.cl[own].seq &&
+            r.cl[own].seq - r.cl[oth].seq <= r.cl[oth].run)
+          cs = lowest(r, oth);
+        else cs = lowest(r, own);
         csess = r.cl[own].sess;
       end else begin
         return 1'b0;
@@ -1732,7 +1740,7 @@ module tb_feed_seq;
           "claim_rv4_silent", "claim_rv4_due", "claim_rv5_move_run", "claim_rv5_move_copy",
           "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
           "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut", "claim_low_jump",
-          "claim_low_succ", "claim_low_renew":
+          "claim_low_succ", "claim_low_renew", "claim_low_above", "claim_low_aged":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;

@@ -851,6 +851,113 @@
     rv_sort();
   endtask
 
+  // a higher claim of the confirming line lends its lowest packet. On
+  // channel 0 B claims the new session at 3 while level, A lost 1 and claims
+  // at 2, and B's 1 becomes the lowest packet of B's claim. B's 2 confirms
+  // A's claim at the claim itself, and the channel resyncs at B's 1, the
+  // lower of the two lowest packets, with 1 declared at once. On channel 1
+  // the claims are at 4 (B) and 3 (A), A's 1 and B's 2 are their lowest
+  // packets, and B's 3 resyncs the channel at A's 1 with 1 and 2 declared.
+  // The declared packets are recovered.
+  localparam int LH_LAST = 60;
+  localparam int LH_REC_AT = 20_000;
+  task automatic sc_claim_low_above();
+    longint unsigned t;
+    rv_old(0, 32'h7b00, cycle, 0, 0);
+    rv_old(1, 32'h7b10, cycle + 8, 0, 0);
+    t = cycle + 16 * 100 + 200;
+    put(AW_LINE_B, 0, 32'h7b01, 64'd3, t);
+    put(AW_LINE_A, 0, 32'h7b01, 64'd2, t + 8);
+    put(AW_LINE_B, 0, 32'h7b01, 64'd1, t + 16);
+    put(AW_LINE_B, 0, 32'h7b01, 64'd2, t + 24);
+
+    put(AW_LINE_B, 1, 32'h7b11, 64'd4, t + 40);
+    put(AW_LINE_A, 1, 32'h7b11, 64'd3, t + 48);
+    put(AW_LINE_A, 1, 32'h7b11, 64'd1, t + 56);
+    put(AW_LINE_B, 1, 32'h7b11, 64'd2, t + 64);
+    put(AW_LINE_B, 1, 32'h7b11, 64'd3, t + 72);
+
+    t = t + 120;
+    for (int k = 3; k <= LH_LAST; k++) begin
+      put(AW_LINE_A, 0, 32'h7b01, k, t + 16 * (k - 3));
+      if (k > 3) put(AW_LINE_B, 0, 32'h7b01, k, t + 4 + 16 * (k - 4));
+      if (k > 3) put(AW_LINE_A, 1, 32'h7b11, k, t + 8 + 16 * (k - 4));
+      if (k > 4) put(AW_LINE_B, 1, 32'h7b11, k, t + 12 + 16 * (k - 5));
+    end
+    put(AW_LINE_R, 0, 32'h7b01, 64'd1, t + LH_REC_AT);
+    put(AW_LINE_R, 1, 32'h7b11, 64'd1, t + LH_REC_AT + 8);
+    put(AW_LINE_R, 1, 32'h7b11, 64'd2, t + LH_REC_AT + 16);
+    rv_sort();
+  endtask
+
+  // an aged claim takes the other line's reaching claim. On both channels B
+  // lost the last old packet, claims the new session at 1 off level and
+  // delivers 2, and then carries only channel 12. A lost 1 and claims at 2.
+  // On channel 1 B's late old 199 contradicts B's claim. Past the line
+  // timeout A's 3, its next successor, accepts A's claim, and B's run
+  // reaches it, so the channel resyncs at 1 and declares 1 and 2 at once.
+  // A's 3 is dropped, revealed by its 4 and recovered with 1 and 2.
+  localparam int LG_LAST = 60;
+  localparam int LG_WAIT = 10_000;
+  localparam int LG_REC_AT = 20_000;
+  task automatic sc_claim_low_aged();
+    longint unsigned t;
+    longint unsigned b_at;
+    int b;
+    cfg_line_timeout = 32'd20_000;
+    rv_old(0, 32'h7c00, cycle, 0, 199);
+    rv_old(1, 32'h7c10, cycle + 8, 0, 199);
+    t = cycle + 16 * 100 + 200;
+    put(AW_LINE_B, 0, 32'h7c01, 64'd1, t);
+    put(AW_LINE_B, 1, 32'h7c11, 64'd1, t + 8);
+    put(AW_LINE_B, 0, 32'h7c01, 64'd2, t + 16);
+    put(AW_LINE_B, 1, 32'h7c11, 64'd2, t + 24);
+    put(AW_LINE_B, 1, 32'h7c10, 64'd199, t + 40);
+    put(AW_LINE_A, 0, 32'h7c01, 64'd2, t + 48);
+    put(AW_LINE_A, 1, 32'h7c11, 64'd2, t + 56);
+
+    b_at = t + 100;
+    t = t + 56 + LG_WAIT;
+    for (int k = 3; k <= LG_LAST; k++) begin
+      put(AW_LINE_A, 0, 32'h7c01, k, t + 16 * (k - 3));
+      put(AW_LINE_A, 1, 32'h7c11, k, t + 8 + 16 * (k - 3));
+    end
+    for (int c = 0; c < 2; c++)
+    for (int k = 1; k <= 3; k++) put(AW_LINE_R, c, 32'h7c01 + 16 * c, k, t + LG_REC_AT + 16 * c + 8 * k);
+    b = 0;
+    for (longint unsigned at = b_at; at < t + LG_REC_AT + 64; at += 64) begin
+      put(AW_LINE_B, 12, 32'h7cc0, 64'd100 + b, at);
+      b++;
+    end
+    rv_sort();
+  endtask
+
+  // every sequence requested on the channel lies in a declared range, and
+  // every declared one was requested
+  bit lo_requested[NC][longint unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_rec.u_rtx.req_valid && dut.u_rec.u_rtx.req_take)
+      for (int k = 0; k < int'(dut.u_rec.u_rtx.req_count); k++)
+        lo_requested[dut.u_rec.u_rtx.req_chan][dut.u_rec.u_rtx.req_first + k] = 1'b1;
+  end
+
+  function automatic void lo_check_requests(int c, longint unsigned decl_lo[$], int decl_count[$]);
+    int count;
+    count = 0;
+    foreach (decl_count[k]) count += decl_count[k];
+    $display("channel %0d: %0d sequences requested", c, lo_requested[c].size());
+    foreach (lo_requested[c][s]) begin
+      bit declared;
+      declared = 1'b0;
+      foreach (decl_lo[k]) if (s >= decl_lo[k] && s < decl_lo[k] + decl_count[k]) declared = 1'b1;
+      if (!declared) tb_fail($sformatf("channel %0d: %0d requested but never declared", c, s));
+    end
+    if (lo_requested[c].size() != count)
+      tb_fail($sformatf("channel %0d: %0d sequences requested, expected %0d", c, lo_requested[c].size(),
+                        count));
+  endfunction
+
   function automatic void lo_report();
     $display("other resync events %0d, fills %0d, requests %0d", lo_other_events, model.fills,
              rtx_frames);
@@ -892,6 +999,8 @@
       "claim_low_jump": sc_claim_low_jump();
       "claim_low_succ": sc_claim_low_succ();
       "claim_low_renew": sc_claim_low_renew();
+      "claim_low_above": sc_claim_low_above();
+      "claim_low_aged": sc_claim_low_aged();
       default: found = 1'b0;
     endcase
   endtask
@@ -907,7 +1016,8 @@
                             "claim_lower", "claim_rv5_move_run", "claim_rv5_move_copy",
                             "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
                             "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut",
-                            "claim_low_jump", "claim_low_succ", "claim_low_renew"}))
+                            "claim_low_jump", "claim_low_succ", "claim_low_renew", "claim_low_above",
+                            "claim_low_aged"}))
       return;
     drain(200);
     settle_at = ptp_time + cfg_gap_timer + 64'd2_000;
@@ -1037,6 +1147,22 @@
       "claim_low_renew": begin
         lo_report();
         lo_check(0, 5, 1, 5, LR_LAST, '{5}, '{16});
+      end
+      "claim_low_above": begin
+        lo_report();
+        lo_check(0, 1, 1, 1, LH_LAST, '{1}, '{1});
+        lo_check_requests(0, '{1}, '{1});
+        lo_check(1, 1, 1, 1, LH_LAST, '{1}, '{2});
+        lo_check_requests(1, '{1}, '{2});
+        if (model.fills != 3) tb_fail("expected 1 recovered on channel 0, and 1 and 2 on channel 1");
+      end
+      "claim_low_aged": begin
+        lo_report();
+        for (int c = 0; c < 2; c++) begin
+          lo_check(c, 1, 1, 1, LG_LAST, '{1, 3}, '{2, 1});
+          lo_check_requests(c, '{1, 3}, '{2, 1});
+        end
+        if (model.fills != 6) tb_fail("expected 1 to 3 recovered on both channels");
       end
       "claim_rv5_stale_jump": begin
         claim_report();
