@@ -491,8 +491,8 @@ after the resync until a quote or snapshot restores them.
 
 - A packet that only one line delivered, below the resync point: a packet of the confirming line whose run does not
   reach the claimed sequence, because a sequence between them was missing on that line (lost on both lines, or
-  delivered by the claiming line only below its claim), and a packet of the claiming line below the lowest packet of the confirming line's lower claim that does not
-reach it.
+  delivered by the claiming line only below its claim), and a packet of the claiming line below the lowest
+  packet of the confirming line's lower claim that does not reach it.
 - A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, and a
   lowest packet that the span or a jump claim's clear moved up past.
 - A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
