@@ -332,13 +332,14 @@ one. s1 registers for each slot the low 10 bits of the claim less the depth with
 of the low 10 bits of the packet's difference (1,024 less the depth, and the run less 2,048), so the tests at s2
 only compare. The upper 54 bits of the lowest packet take the borrow at s2, on the data path of the resync point
 only, because a wider subtract at s1 loaded the selected claim and made the subtracts after the channel select the
-latest paths of the unit. The resync point is a lowest packet: the confirmed claim's, the confirming line's lower
-claim's when its run reaches the claim, or the higher of the two when it does not, which s2 tests by comparing the
-claims' difference with the difference of their depths, also registered at s1. When the confirming line's claim
-lies above the confirmed one, the same test made for the confirmed claim picks the lower of the two lowest packets.
-An acceptance by the claiming line resyncs at the lowest packet of the other line's lower claim whenever that
-claim's run reaches it, which the run compare made for confirmation already tells. Both flags only steer the
-select of the resync point and add nothing to the compares. A lower packet that can take the lowest packet also
+latest paths of the unit. The resync point is a lowest packet: the confirmed claim's, or the lower or the higher
+of the two lines' lowest packets. s2 orders the two by comparing the claims' difference with the difference of
+their depths, also registered at s1, which sets a high flag for the lower claim whose lowest packet lies at or
+above the other's. The confirming line's lower claim gives the higher of the two when its run falls short of the
+claim and the lower when it reaches, and its higher claim gives the lower. An acceptance by the claiming line
+resyncs at the lower of its own lowest packet and that of the other line's lower claim whenever that claim's run
+reaches it, which the run compare made for confirmation already tells. The flags only steer the select of the
+resync point and add nothing to the compares. A lower packet that can take the lowest packet also
 renews a contradicted claim, as a packet that extends the run or lies one below does.
 
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim

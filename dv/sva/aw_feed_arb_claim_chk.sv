@@ -88,10 +88,9 @@ module aw_feed_arb_claim_chk (
       (clear && keep_sess) |=> ((cv_sess_a == $past(cv_sess_a)) && (cv_sess_b == $past(cv_sess_b))));
 
   // a confirming packet lies at or above the other line's claim, and the
-  // channel resyncs at that claim's lowest packet, at the own line's lower
-  // claim's lowest packet, at the higher of the two where the lower claim's
-  // run falls short, or at the lower of the two where the own claim lies
-  // above
+  // channel resyncs at that claim's lowest packet, at the higher of the two
+  // lowest packets where the own line's lower claim's run falls short, or at
+  // the lower of the two where that run reaches or the own claim lies above
   logic own_above;
   logic [63:0] low_min;
   assign own_above = own_claim && (own_seq > other_seq);
@@ -102,7 +101,7 @@ module aw_feed_arb_claim_chk (
 
   a_confirm_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-      confirm |-> (chain_low ? (accept_seq == own_low) :
+      confirm |-> (chain_low ? (accept_seq == low_min) :
       (cut_own ? ((accept_seq == own_low) && (own_low >= other_low)) :
       (own_above ? (accept_seq == low_min) : (accept_seq == other_low)))));
 
@@ -135,16 +134,16 @@ module aw_feed_arb_claim_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (confirm && accept_drop) |-> (pkt_seq > other_seq));
 
-  // a claim accepted by its own line resyncs at its lowest packet, or at
-  // that of the other line's lower claim whose run reaches it, and only at a
-  // packet at or above the claim
+  // a claim accepted by its own line resyncs at its lowest packet, or at the
+  // lower of that and the lowest packet of the other line's lower claim
+  // whose run reaches it, and only at a packet at or above the claim
   logic other_reach;
   assign other_reach = other_claim && (other_seq < own_seq) && (own_seq - other_seq <= 64'(other_run));
 
   a_own_accept_at_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
       (accept && !confirm) |->
-      ((accept_seq == (other_reach ? other_low : own_low)) && (pkt_seq >= own_seq)));
+      ((accept_seq == (other_reach ? low_min : own_low)) && (pkt_seq >= own_seq)));
 
   // no acceptance resyncs above its accepting packet, so that packet is
   // never dropped as a duplicate

@@ -453,11 +453,11 @@ module aw_feed_arb_claim (
 
   // a lower claim of the confirming line whose run falls short keeps the
   // resync point from going below its lowest packet
-  assign cut_own = own_claim && own_below && own_high;
+  assign cut_own = own_claim && own_below && !own_reach && own_high;
 
-  // a higher claim of the confirming line lends its lowest packet when that
-  // lies below the confirmed claim's
-  assign lend_own = own_claim && own_above && other_high;
+  // a lower claim whose run reaches, or a higher claim, of the confirming
+  // line lends its lowest packet when that lies below the confirmed claim's
+  assign lend_own = (chain_low && !own_high) || (own_claim && own_above && other_high);
 
   // ageing and the successor count accept only at the next successor of the
   // claiming line's previous packet of the claim, and never below the claim,
@@ -476,10 +476,11 @@ module aw_feed_arb_claim (
   assign accept_s2 = confirm || own_accept;
   assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
   // An acceptance by the claiming line takes the lowest packet of the other
-  // line's lower claim whose run reaches it, contradicted or not. The select
-  // leaves out own_accept, because the point is used only at an acceptance.
-  assign take_other = cvv[other] && sess_eq_s2[other] && own_above && other_reach;
-  assign accept_seq_s2 = (confirm ? (chain_low || cut_own || lend_own) : !take_other) ?
+  // line's lower claim whose run reaches it, contradicted or not, when that
+  // lies below its own. The select leaves out own_accept, because the point
+  // is used only at an acceptance.
+  assign take_other = cvv[other] && sess_eq_s2[other] && own_above && other_reach && !other_high;
+  assign accept_seq_s2 = (confirm ? (cut_own || lend_own) : !take_other) ?
       low_seq[own] : low_seq[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
 
