@@ -500,9 +500,10 @@ module tb_feed_seq;
       own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
       // the point is a lowest packet, never below the lowest packet of a
       // lower claim of the confirming line whose run falls short, and the
-      // lower of the two when the confirming line's claim lies above
+      // lower of the two when that run reaches or the confirming line's
+      // claim lies above
       if (confirm) begin
-        if (run_low) cs = lowest(r, own);
+        if (run_low) cs = (lowest(r, own) < lowest(r, oth)) ? lowest(r, own) : lowest(r, oth);
         else if (own_claim && r.cl[own].seq < r.cl[oth].seq && lowest(r, own) > lowest(r, oth))
           cs = lowest(r, own);
         else if (own_claim && r.cl[own].seq > r.cl[oth].seq && lowest(r, own) < lowest(r, oth))
@@ -513,9 +514,9 @@ module tb_feed_seq;
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
         // the other line's lower claim whose run reaches this one lends its
-        // lowest packet, contradicted or not
+        // lowest packet when that lies lower, contradicted or not
         if (stands(r, oth) && r.cl[oth].sess == p.sess && r.cl[oth].seq < r.cl[own].seq &&
-            r.cl[own].seq - r.cl[oth].seq <= r.cl[oth].run)
+            r.cl[own].seq - r.cl[oth].seq <= r.cl[oth].run && lowest(r, oth) < lowest(r, own))
           cs = lowest(r, oth);
         else cs = lowest(r, own);
         csess = r.cl[own].sess;
@@ -1740,7 +1741,8 @@ module tb_feed_seq;
           "claim_rv4_silent", "claim_rv4_due", "claim_rv5_move_run", "claim_rv5_move_copy",
           "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
           "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut", "claim_low_jump",
-          "claim_low_succ", "claim_low_renew", "claim_low_above", "claim_low_aged":
+          "claim_low_succ", "claim_low_renew", "claim_low_above", "claim_low_aged",
+          "claim_low_min":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;

@@ -932,6 +932,55 @@
     rv_sort();
   endtask
 
+  // a reaching claim and the claim it reaches resync at the lower of their
+  // lowest packets. On channel 0 B lost the last old packet, claims the new
+  // session at 3 off level with a run to 4, and then carries only channel 12.
+  // A claims at 5 and its 1 becomes the lowest packet and the previous
+  // packet. Past the line timeout A's 6 restarts the succession and A's 7
+  // accepts A's claim. B's run reaches it, so the channel resyncs at A's 1
+  // with 1 to 6 declared at once. A's 7 is dropped, revealed by its 8 and
+  // recovered. On channel 1 A claims at 4 with its 1 as lowest packet, B
+  // claims at 2 and its 4 confirms A's claim with a run that reaches it, so
+  // the channel resyncs at A's 1 and declares 1 to 3.
+  localparam int LM_LAST = 60;
+  localparam int LM_WAIT = 10_000;
+  localparam int LM_REC_AT = 20_000;
+  task automatic sc_claim_low_min();
+    longint unsigned t;
+    longint unsigned b_at;
+    int b;
+    cfg_line_timeout = 32'd20_000;
+    rv_old(0, 32'h7d00, cycle, 0, 199);
+    rv_old(1, 32'h7d10, cycle + 8, 0, 0);
+    t = cycle + 16 * 100 + 200;
+    put(AW_LINE_B, 0, 32'h7d01, 64'd3, t);
+    put(AW_LINE_A, 1, 32'h7d11, 64'd4, t + 8);
+    put(AW_LINE_B, 0, 32'h7d01, 64'd4, t + 16);
+    put(AW_LINE_A, 1, 32'h7d11, 64'd1, t + 24);
+    put(AW_LINE_A, 0, 32'h7d01, 64'd5, t + 32);
+    put(AW_LINE_A, 0, 32'h7d01, 64'd1, t + 40);
+    put(AW_LINE_B, 1, 32'h7d11, 64'd2, t + 48);
+    put(AW_LINE_B, 1, 32'h7d11, 64'd3, t + 56);
+    put(AW_LINE_B, 1, 32'h7d11, 64'd4, t + 64);
+
+    for (int k = 5; k <= LM_LAST; k++) begin
+      put(AW_LINE_A, 1, 32'h7d11, k, t + 120 + 16 * (k - 5));
+      put(AW_LINE_B, 1, 32'h7d11, k, t + 124 + 16 * (k - 5));
+    end
+
+    b_at = t + 100;
+    t = t + 40 + LM_WAIT;
+    for (int k = 6; k <= LM_LAST; k++) put(AW_LINE_A, 0, 32'h7d01, k, t + 16 * (k - 6));
+    for (int k = 1; k <= 7; k++) put(AW_LINE_R, 0, 32'h7d01, k, t + LM_REC_AT + 8 * k);
+    for (int k = 1; k <= 3; k++) put(AW_LINE_R, 1, 32'h7d11, k, t + LM_REC_AT + 64 + 8 * k);
+    b = 0;
+    for (longint unsigned at = b_at; at < t + LM_REC_AT + 128; at += 64) begin
+      put(AW_LINE_B, 12, 32'h7dc0, 64'd100 + b, at);
+      b++;
+    end
+    rv_sort();
+  endtask
+
   // every sequence requested on the channel lies in a declared range, and
   // every declared one was requested
   bit lo_requested[NC][longint unsigned];
@@ -1001,6 +1050,7 @@
       "claim_low_renew": sc_claim_low_renew();
       "claim_low_above": sc_claim_low_above();
       "claim_low_aged": sc_claim_low_aged();
+      "claim_low_min": sc_claim_low_min();
       default: found = 1'b0;
     endcase
   endtask
@@ -1017,7 +1067,7 @@
                             "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
                             "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut",
                             "claim_low_jump", "claim_low_succ", "claim_low_renew", "claim_low_above",
-                            "claim_low_aged"}))
+                            "claim_low_aged", "claim_low_min"}))
       return;
     drain(200);
     settle_at = ptp_time + cfg_gap_timer + 64'd2_000;
@@ -1163,6 +1213,14 @@
           lo_check_requests(c, '{1, 3}, '{2, 1});
         end
         if (model.fills != 6) tb_fail("expected 1 to 3 recovered on both channels");
+      end
+      "claim_low_min": begin
+        lo_report();
+        lo_check(0, 1, 1, 1, LM_LAST, '{1, 7}, '{6, 1});
+        lo_check_requests(0, '{1, 7}, '{6, 1});
+        lo_check(1, 1, 1, 1, LM_LAST, '{1}, '{3});
+        lo_check_requests(1, '{1}, '{3});
+        if (model.fills != 10) tb_fail("expected 1 to 7 recovered on channel 0, and 1 to 3 on channel 1");
       end
       "claim_rv5_stale_jump": begin
         claim_report();
