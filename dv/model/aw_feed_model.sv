@@ -1245,19 +1245,23 @@ class aw_feed_seq_model;
   // lower claim, contradicted or not, run up to one below c, sets the point at its own lowest packet;
   // that case is tested first, so it wins over the other two. Otherwise the point is c's lowest packet,
   // or the lowest packet of a lower claim of the confirming line whose run falls short of c when that
-  // is higher. The claims are taken as they stood before p.
+  // is higher, or that of a higher claim of the confirming line when that is lower. The claims are
+  // taken as they stood before p.
   function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
     bit own_same;
     bit own_below;
+    bit own_above;
     longint unsigned point;
     if (c == null || c.contradicted || c.session_change != session_change || c.session != p.session) return -1;
     if (p.seq < c.seq || p.seq - c.seq >= AW_FEED_WINDOW) return -1;
     own_same = own != null && own.session_change == session_change && own.session == p.session;
     own_below = own_same && own.seq < c.seq;
+    own_above = own_same && own.seq > c.seq;
     if (own_below && own.run + 1 >= c.seq) return longint'(own.lowest);
-    if (p.seq != c.seq && !(c.level && !(own_same && own.seq > c.seq))) return -1;
+    if (p.seq != c.seq && !(c.level && !own_above)) return -1;
     point = c.lowest;
     if (own_below && own.lowest > point) point = own.lowest;
+    if (own_above && own.lowest < point) point = own.lowest;
     return longint'(point);
   endfunction
 
@@ -1269,8 +1273,9 @@ class aw_feed_seq_model;
   localparam int AW_CLAIM_ACCEPTED = 2;
 
   // A packet that does not confirm the other line's claim makes, moves down by one, extends or lowers
-  // its own line's claim, which may then be accepted without the other line, always at the claim's
-  // lowest packet. Only that line delivered the accepting packet, so it is dropped above the hole that
+  // its own line's claim, which may then be accepted without the other line, at the claim's lowest
+  // packet, or at that of the other line's lower claim, contradicted or not, whose run reaches it.
+  // Only that line delivered the accepting packet, so it is dropped above the hole that
   // the acceptance declares, and the line's next packet reveals its sequence on its own. A packet
   // that extends, moves or lowers a contradicted claim renews it, as if it had made the claim, and
   // accepts nothing. Any other packet of the claim's kind replaces a contradicted claim.
@@ -1340,7 +1345,10 @@ class aw_feed_seq_model;
     // packet far above the claim never moves E up to itself
     if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
         (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS)) begin
-      accept_claim(st, mine, p, mine.lowest);
+      if (other != null && other.session_change == session_change && other.session == mine.session &&
+          other.seq < mine.seq && other.run + 1 >= mine.seq)
+        accept_claim(st, mine, p, other.lowest);
+      else accept_claim(st, mine, p, mine.lowest);
       return AW_CLAIM_ACCEPTED;
     end
     return AW_CLAIM_DROPPED;
