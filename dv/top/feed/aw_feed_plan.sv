@@ -260,8 +260,8 @@ class aw_feed_rec_tests;
       "feed_claim_kinds": begin
         need(env, m.resync_cause[AW_RSY_CLAIM] == 4 && m.resyncs == 4,
              "one accepted session claim per channel, and channel 10's jump accepted beside its session claim");
-        need(env, m.jumps >= 2 && m.gaps_declared == 1 && m.gaps_completed == 1,
-             "a forged jump on each claiming line, and the two new packets lost on feed B recovered");
+        need(env, m.jumps >= 2 && m.gaps_declared == 2 && m.gaps_completed == 2,
+             "a forged jump on each claiming line, and the two new packets lost on feed B and the confirming packet recovered");
       end
       "feed_vf1_joint": begin
         need(env, m.gaps_declared == 1 && m.evidence_declarations == 1 && m.requests.size() == 1 &&
@@ -298,7 +298,8 @@ class aw_feed_rec_tests;
       end
       "feed_dr09": need(env, m.gaps_declared == 3, "three gaps declared by the other line's copy");
       "feed_dr11": need(env, m.gaps_declared == 8 && m.gaps_completed == 8, "eight gaps recovered");
-      "feed_sr1": need(env, m.claims_accepted == 1 && m.gaps_declared == 1, "a claim accepted at the timeout");
+      "feed_sr1": need(env, m.claims_accepted == 1 && m.gaps_declared == 2,
+                       "a claim accepted at the timeout, its hole declared at once, and the accepting packet's own hole");
       "feed_sr2": begin
         need(env, m.watermark_resyncs == 2, "watermark resyncs of channels 9 and 10");
         need(env, m.gaps_declared == 3, "gaps 1 and 3 of channel 9 and the gap of channel 10");
@@ -314,7 +315,8 @@ class aw_feed_rec_tests;
       "feed_claim_replay": begin
         need(env, m.claims_accepted == 2 && m.resync_cause[AW_RSY_CLAIM] == 2,
              "a jump claim accepted at the line timeout while the other line replays old packets, and a session claim");
-        need(env, m.gaps_declared == 2 && m.gaps_completed == 2, "the claim's hole and the loss near the last sequence");
+        need(env, m.gaps_declared == 3 && m.gaps_completed == 3,
+             "the claim's hole, the accepting packet's own hole and the loss near the last sequence");
         need(env, m.last_seq_drops == 4, "the last sequence on both lines of two channels");
         need(env, m.resync_cause[AW_RSY_BELOW_E] == 0, "no resync of lines below E");
       end
