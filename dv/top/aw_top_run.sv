@@ -109,6 +109,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_low_lost x = new(env);
       t = x;
     end
+    "claim_high_lends": begin
+      aw_test_claim_high_lends x = new(env);
+      t = x;
+    end
+    "claim_accept_reach": begin
+      aw_test_claim_accept_reach x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;

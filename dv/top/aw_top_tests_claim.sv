@@ -463,3 +463,48 @@ class aw_test_claim_low_lost extends aw_test_claim_new_session;
     for (longint unsigned s = 7; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 7));
   endfunction
 endclass
+
+// Feed A delivers new sequence 8 first and feed B only 5, so each line claims below the other's sight. Feed
+// A's 1 becomes the lowest packet of its claim at 8, and feed A's 5 then confirms feed B's claim by its own
+// sequence, so the channel resyncs at 1 and 1 to 4 are requested. Both lines then deliver 6 to 10.
+class aw_test_claim_high_lends extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_high_lends";
+    chan = 14;
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint t1 = t0 + us(1);
+    send(0, NEW_SESSION, 8, t0);
+    send(1, NEW_SESSION, 5, t0 + 4);
+    for (longint unsigned s = 1; s <= 5; s++) send(0, NEW_SESSION, s, t0 + FRAME_PERIOD * s);
+    for (longint unsigned s = 6; s <= NEW_LAST; s++) begin
+      send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 6));
+      send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 6));
+    end
+  endfunction
+endclass
+
+// Feed A leads into the new session with 1 to 4 lost and claims at 5, and feed B then delivers 1 to 4 and
+// carries nothing more. Feed A's packets come 30 us apart, so 9 is its first successor past the 100 us
+// line timeout and accepts the claim. Feed B's claim at 1 reaches it, so the channel resyncs at 1, and 10
+// reveals the accepting packet's sequence.
+class aw_test_claim_accept_reach extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_accept_reach";
+    chan = 15;
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    for (longint unsigned s = 5; s <= 9; s++) send(0, NEW_SESSION, s, t0 + us(30) * (s - 5));
+    send(0, NEW_SESSION, NEW_LAST, t0 + us(121));
+    for (longint unsigned s = 1; s <= 4; s++) send(1, NEW_SESSION, s, t0 + us(1) + FRAME_PERIOD * (s - 1));
+  endfunction
+
+  virtual task run();
+    env.feed_env.line_timeout_ns = 100000;
+    super.run();
+  endtask
+endclass

@@ -515,3 +515,17 @@ top_claim_low_lost_TOP := tb_top
 top_claim_low_lost_DUT := aw_ptr_top
 top_claim_low_lost_SEEDS := 1 2
 top_claim_low_lost_ARGS := +test=claim_low_lost +max_cycles=400000 $(TOP_ARGS)
+
+TESTS += top_claim_high_lends top_claim_accept_reach
+
+top_claim_high_lends_F := dv/top/top.f
+top_claim_high_lends_TOP := tb_top
+top_claim_high_lends_DUT := aw_ptr_top
+top_claim_high_lends_SEEDS := 1 2
+top_claim_high_lends_ARGS := +test=claim_high_lends +max_cycles=400000 $(TOP_ARGS)
+
+top_claim_accept_reach_F := dv/top/top.f
+top_claim_accept_reach_TOP := tb_top
+top_claim_accept_reach_DUT := aw_ptr_top
+top_claim_accept_reach_SEEDS := 1 2
+top_claim_accept_reach_ARGS := +test=claim_accept_reach +max_cycles=400000 $(TOP_ARGS)
