@@ -117,6 +117,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_accept_reach x = new(env);
       t = x;
     end
+    "claim_accept_min": begin
+      aw_test_claim_accept_min x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;

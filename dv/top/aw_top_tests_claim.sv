@@ -247,6 +247,7 @@ class aw_test_claim_new_session extends aw_test;
   localparam int FRAME_PERIOD = 8;
 
   aw_feed_pkg::aw_feed_env feed;
+  bit feed_b_lost_old_last;
 
   function new(aw_env env);
     super.new(env);
@@ -289,12 +290,19 @@ class aw_test_claim_new_session extends aw_test;
     feed.place(line, f, feed.phase_start + t);
   endfunction
 
+  // a packet lost on both lines, kept for retransmission only
+  function void lose(bit [31:0] session, longint unsigned seq);
+    bit [7:0] m[$];
+    quote(session, seq, m);
+    feed.rtx_agent.remember(chan, session, seq, aw_feed_pkg::aw_feed_build::make(0, chan, session, seq, m));
+  endfunction
+
   // the old stream, feed B a quarter of a microsecond behind feed A
   function void old_stream();
     for (longint unsigned s = OLD_FIRST; s <= OLD_LAST; s++) begin
       longint t = us(2 + 0.5 * (s - OLD_FIRST));
       send(0, OLD_SESSION, s, t);
-      send(1, OLD_SESSION, s, t + us(0.25));
+      if (!(feed_b_lost_old_last && s == OLD_LAST)) send(1, OLD_SESSION, s, t + us(0.25));
     end
   endfunction
 
@@ -501,6 +509,37 @@ class aw_test_claim_accept_reach extends aw_test_claim_new_session;
     for (longint unsigned s = 5; s <= 9; s++) send(0, NEW_SESSION, s, t0 + us(30) * (s - 5));
     send(0, NEW_SESSION, NEW_LAST, t0 + us(121));
     for (longint unsigned s = 1; s <= 4; s++) send(1, NEW_SESSION, s, t0 + us(1) + FRAME_PERIOD * (s - 1));
+  endfunction
+
+  virtual task run();
+    env.feed_env.line_timeout_ns = 100000;
+    super.run();
+  endtask
+endclass
+
+// Feed B lost old sequence 30, so its claim at new sequence 3 is not level, and it delivers 3 and 4 and
+// then nothing more. New sequence 2 is lost on both lines. Feed A claims at 5 and takes 1 as its claim's
+// lowest packet, and its 7 is the first successor past the 100 us line timeout. Feed A keeps its gaps
+// below the line timeout so that it stays up. Feed B's claim reaches feed A's, but feed A's lowest packet
+// lies lower, so the channel resyncs at 1, and 8 reveals 7.
+class aw_test_claim_accept_min extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_accept_min";
+    chan = 16;
+    feed_b_lost_old_last = 1;
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    lose(NEW_SESSION, 2);
+    send(1, NEW_SESSION, 3, t0);
+    send(1, NEW_SESSION, 4, t0 + FRAME_PERIOD);
+    send(0, NEW_SESSION, 5, t0 + us(1));
+    send(0, NEW_SESSION, 1, t0 + us(1) + FRAME_PERIOD);
+    send(0, NEW_SESSION, 6, t0 + us(61));
+    send(0, NEW_SESSION, 7, t0 + us(107));
+    for (longint unsigned s = 8; s <= NEW_LAST; s++)
+      send(0, NEW_SESSION, s, t0 + us(108) + FRAME_PERIOD * (s - 8));
   endfunction
 
   virtual task run();

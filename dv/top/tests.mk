@@ -529,3 +529,11 @@ top_claim_accept_reach_TOP := tb_top
 top_claim_accept_reach_DUT := aw_ptr_top
 top_claim_accept_reach_SEEDS := 1 2
 top_claim_accept_reach_ARGS := +test=claim_accept_reach +max_cycles=400000 $(TOP_ARGS)
+
+TESTS += top_claim_accept_min
+
+top_claim_accept_min_F := dv/top/top.f
+top_claim_accept_min_TOP := tb_top
+top_claim_accept_min_DUT := aw_ptr_top
+top_claim_accept_min_SEEDS := 1 2
+top_claim_accept_min_ARGS := +test=claim_accept_min +max_cycles=400000 $(TOP_ARGS)
