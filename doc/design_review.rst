@@ -1206,6 +1206,33 @@ O is the old session, N the new one and nK sequence K of N.
      - low
      - Reworded.
      - None (wording)
+   * - RV6-10
+     - Found while implementing RV6-4: the third case of confirmation, and an acceptance beside the other line's
+       reaching claim, took the other line's lowest packet even where the confirmed or accepted claim's own lay
+       lower, so that line's packets below it were given up.
+     - high
+     - The resync point is the lower of the two lowest packets in both cases.
+     - ``feed_seq_claim_low_min`` (fails before the fix), ``top_claim_accept_min``.
+   * - MM-1
+     - Found by the message model: the confirming line's own claim lay above the claim it confirmed by the first
+       case, and its lowest packet below, and that packet was given up.
+     - high
+     - The resync point is the lower of the two lowest packets.
+     - ``feed_seq_claim_low_above`` (unit) and ``top_claim_high_lends`` (top), both failing before the fix;
+       ``model/feed_msgs.m``.
+   * - MM-2
+     - Found by the message model: an acceptance by the claiming line ignored the other line's lower claim whose
+       run reaches it, and that claim's packets were given up.
+     - high
+     - The acceptance resyncs at the lower of the two lowest packets, as the third case of confirmation does.
+     - ``feed_seq_claim_low_aged`` (unit) and ``top_claim_accept_reach`` (top), both failing before the fix;
+       ``model/feed_msgs.m``.
+   * - MM-3
+     - Found by the message model on the first form of the rule: a confirming line's lower claim that does not
+       reach set the resync point at its own sequence, below which both lines had delivered a packet.
+     - high
+     - Fixed with RV6-3 (the higher of the two lowest packets).
+     - ``feed_seq_claim_low_cut``.
    * - RV7-5
      - With one line down, a loss of about 16 packets or more at full rate has the line's own jump claim
        accepted by the successor count after about 19.3 µs, before the timer declares the hole at 21 µs, and
