@@ -1,10 +1,12 @@
 const
   W: 3;
-  LEN: 6;
-  F1: 6;
-  F2: 7;
-  F3: 8;
-  NONE: 9;
+  LEN: 7;
+  F1: 7;
+  F2: 8;
+  F3: 9;
+  NONE: 10;
+  -- a claim's span, from its lowest packet to the top of its run, scaled with the window (3,072 for 1,024)
+  SPAN: 3 * W;
   FSEQ: 8;
   FSUCC: 9;
   NAH: 2;
@@ -74,6 +76,18 @@ const
   -- true: when the resync point is the confirming line's own lower claim, the hole up to the confirming packet
   -- is declared at once, as beyond the window
   LOW_DECLARE: true;
+  -- true: a claim keeps its lowest packet, a packet of its line less than W below it (and not one below) that
+  -- lies below the lowest so far and within the span, and confirmations and acceptances resync there, never
+  -- below a lower claim of the confirming line whose run does not reach the claimed sequence; false: the
+  -- resync point is the claim itself
+  LOWEST: true;
+  -- true: the check of the session resync leaves out a confirming line's packets of its own claim when that
+  -- claim lies above the claim it confirms, which the rule gives up although no stated case lists them; false
+  -- shows the case
+  ABOVE_GIVEN_UP: true;
+  -- true: the same check leaves out the other line's packets of its own lower claim when a claim is accepted
+  -- by its own line, which the rule gives up although no stated case lists them; false shows the case
+  AGED_GIVEN_UP: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
@@ -82,13 +96,15 @@ const
 
   -- cut for run time: one channel, one gap slot with two buffer lists, one retry, no late copy on a line,
   -- no forged claim with its successor (FORGE_FAR), one forged low packet of the new session, the first
-  -- request at the declaration and no watermark crossing; line A never dies;
+  -- request at the declaration and no watermark crossing; the new session's packet 4 only while a line
+  -- reorders, and no old-session loss on a line that reorders; line A never dies;
   -- middle splits of a hole, descriptor reuse and message splitting inside a packet are not modeled
 
 type
   seq_t: 0..15;
   sess_t: 0..1;
   idx_t: 0..NONE;
+  new_t: 4..LEN-1;
   line_t: 0..1;
   kind_t: 0..CLAIM_KINDS-1;
   gen_t: 0..3;
@@ -173,6 +189,7 @@ type
     chain: boolean;
     -- one above the top of the run from the claim that the line delivered without a gap
     run: seq_t;
+    low: seq_t;
   end;
 
   -- highest current-session sequence below E + W that a line delivered since the last resync; without
@@ -204,6 +221,7 @@ var
   fsess: sess_t;
   wm_used: boolean;
   rcv: recovery_t;
+  reorder: array [line_t] of boolean;
 
   -- arbiter
   E: seq_t;
@@ -232,12 +250,20 @@ var
   cn: seq_t;
   cf: seq_t;
   low1: idx_t;
+  -- genuine new-session packets each line delivered before the change was accepted
+  sent: array [line_t] of array [new_t] of boolean;
 
--- stream: session 0 carries 1..4, session 1 restarts at 2, line A may forge two packets and
--- either line one packet of session 1 below its true start
+-- stream: session 0 carries 1..4, session 1 restarts at 2 and carries 2..4, line A may forge two packets
+-- and either line one packet of session 1 below its true start
+function InOrder(): boolean;
+begin
+  return !reorder[0] & !reorder[1];
+end;
+
+-- the last packet of the new session is sent only when a line reorders it
 function InStream(i: idx_t): boolean;
 begin
-  if i < LEN then return true; endif;
+  if i < LEN then return i < LEN - 1 | !InOrder(); endif;
   if i = F1 then return f1_sent; endif;
   if i = F2 then return f2_sent; endif;
   if i = F3 then return true; endif;
@@ -259,6 +285,14 @@ begin
   if i = F1 then return FSEQ; endif;
   if i = F2 then return FSUCC; endif;
   return 1;
+end;
+
+-- a line delivers the new session in order, or reordered as 4, 2, 3
+function At(l: line_t; p: idx_t): idx_t;
+begin
+  if p < 4 | !reorder[l] then return p; endif;
+  if p = 4 then return LEN - 1; endif;
+  return p - 1;
 end;
 
 function IdxOf(s: sess_t; n: seq_t): idx_t;
@@ -317,7 +351,7 @@ end;
 -- timeout of packets below E can pass only when E is beyond the whole stream of the session
 function AboveStream(): boolean;
 begin
-  return !exists j: 0..LEN-1 do SessOf(j) = sess & SeqOf(j) + 1 >= E endexists;
+  return !exists j: 0..LEN-1 do InStream(j) & SessOf(j) = sess & SeqOf(j) + 1 >= E endexists;
 end;
 
 -- ghost bookkeeping
@@ -488,6 +522,7 @@ begin
   undefine claim[l][k].next;
   undefine claim[l][k].chain;
   undefine claim[l][k].run;
+  undefine claim[l][k].low;
 end;
 
 procedure ClearClaim(l: line_t);
@@ -804,6 +839,49 @@ begin
   endif;
 end;
 
+-- a line whose claim of the new session a forged packet made may lose its packets
+function Forged(l: line_t): boolean;
+begin
+  return claim[l][KindOf(1)].valid & claim[l][KindOf(1)].sess = 1 & IdxOf(1, claim[l][KindOf(1)].seq) >= LEN;
+end;
+
+-- a genuine new-session packet below the resync point may be given up only when one line alone delivered it
+-- and the other line's claim set the resync point, as the confirming line's packet whose run a sequence that
+-- neither line has delivered breaks, or as the claiming line's packet below the confirming line's lower claim
+procedure GiveUp(l: line_t; point: line_t; ne: seq_t; cs: seq_t; conf: boolean);
+var m: line_t;
+var ok: boolean;
+begin
+  for j: new_t do
+    if SeqOf(j) < ne & exists f: line_t do sent[f][j] & !Forged(f) endexists then
+      ok := false;
+      if sent[0][j] != sent[1][j] then
+        if sent[0][j] then m := 0; else m := 1; endif;
+        if !conf then
+          ok := AGED_GIVEN_UP & m != l & claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1
+                & claim[m][KindOf(1)].seq < cs & SeqOf(j) >= claim[m][KindOf(1)].low;
+        elsif m != point & m != l then
+          ok := true;
+        elsif m != point then
+          ok := (exists g: new_t do
+                   SeqOf(j) < SeqOf(g) & SeqOf(g) < cs & !sent[0][g] & !sent[1][g]
+                 endexists)
+                | (ABOVE_GIVEN_UP & claim[l][KindOf(1)].valid & claim[l][KindOf(1)].sess = 1
+                   & claim[l][KindOf(1)].seq > cs & SeqOf(j) >= claim[l][KindOf(1)].low);
+        endif;
+      endif;
+      if !ok then error "new-session packet skipped by the session resync"; endif;
+    endif;
+  endfor;
+end;
+
+-- the resync point of a line's own claim
+function Point(l: line_t; k: kind_t): seq_t;
+begin
+  if LOWEST then return claim[l][k].low; endif;
+  return claim[l][k].seq;
+end;
+
 -- accept a claim: the channel restarts at ne
 procedure Accept(l: line_t; ps: sess_t; s: seq_t; i: idx_t; ne: seq_t; drop: boolean; low: boolean);
 begin
@@ -818,11 +896,23 @@ begin
     ClearClaim(0);
     ClearClaim(1);
   endif;
-  if ps != sess then low1 := NONE; endif;
+  if ps != sess then
+    low1 := NONE;
+    for o: line_t do
+      for j: new_t do
+        sent[o][j] := false;
+      endfor;
+    endfor;
+  endif;
   Resync(C_CLAIM, ne, ps);
   if drop then
-    -- the model's own-line acceptances all fall inside the window
-    if s >= E + W then error "own-line acceptance beyond the window is not modeled"; endif;
+    -- beyond the window the hole up to the accepting packet is declared at once, and the packet is then
+    -- dropped at the new E
+    if s >= E + W then
+      WdOpen(E, s);
+      hi := s - 1;
+      DeclareRange(E, s - 1);
+    endif;
   elsif s < E + W & !(LOW_DECLARE & low) then
     InWindow(l, s, i);
   elsif WIDE_ACCEPT then
@@ -848,6 +938,7 @@ var k: kind_t;
 var ne: seq_t;
 var own: boolean;
 var runlow: boolean;
+var point: line_t;
 begin
   o := 1 - l;
   k := KindOf(ps);
@@ -856,12 +947,24 @@ begin
     -- confirmation by the other line, only at or above its claim
     if claim[o][k].valid & !(claim[o][k].aged & !FIX_CLAIM) & claim[o][k].sess = ps
        & !(CONTRA_KEEPS & claim[o][k].contra)
-       & (ps != sess | claim[o][k].seq >= E + W) & s >= claim[o][k].seq & s - claim[o][k].seq < W then
+       & (ps != sess | Point(o, k) >= E + W) & s >= claim[o][k].seq & s - claim[o][k].seq < W then
       own := claim[l][k].valid & claim[l][k].sess = ps;
       runlow := own & (LEVEL_RUN | !claim[l][k].level) & claim[l][k].seq < claim[o][k].seq
                 & claim[l][k].run >= claim[o][k].seq;
       if s = claim[o][k].seq | runlow | (claim[o][k].level & !(own & claim[l][k].seq > claim[o][k].seq)) then
-        if runlow then ne := claim[l][k].seq; else ne := claim[o][k].seq; endif;
+        if runlow then
+          point := l;
+          ne := Point(l, k);
+        else
+          point := o;
+          ne := Point(o, k);
+          -- never below a lower claim of the confirming line whose run does not reach the claim
+          if LOWEST & own & claim[l][k].seq < claim[o][k].seq & claim[l][k].seq > ne then
+            point := l;
+            ne := claim[l][k].seq;
+          endif;
+        endif;
+        if ps != sess & i < LEN then GiveUp(l, point, ne, claim[o][k].seq, true); endif;
         Accept(l, ps, s, i, ne, false, runlow);
         return;
       endif;
@@ -872,13 +975,11 @@ begin
     if claim[l][k].valid & claim[l][k].sess = ps
        & !(claim[l][k].contra & s != claim[l][k].run & s + 1 != claim[l][k].seq) then
       if s > claim[l][k].seq & !claim[l][k].contra then
-        if FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next) then
+        if (FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next))
+           | (l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1) then
           if i >= LEN & !AGED_NEXT & !AGED_DROP then forged_ok := true; endif;
-          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP, false);
-          return;
-        endif;
-        if l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1 then
-          Accept(l, ps, s, i, claim[l][k].seq, AGED_DROP, false);
+          if ps != sess & i < LEN then GiveUp(l, l, Point(l, k), claim[l][k].seq, false); endif;
+          Accept(l, ps, s, i, Point(l, k), AGED_DROP, false);
           return;
         endif;
         if claim[l][k].aged & !AGED_NEXT then
@@ -886,9 +987,15 @@ begin
         endif;
       endif;
       if MOVE_DOWN & s + 1 = claim[l][k].seq then
+        if LOWEST & claim[l][k].low = claim[l][k].seq & claim[l][k].run - claim[l][k].low >= SPAN then
+          claim[l][k].run := claim[l][k].run - 1;
+        endif;
         claim[l][k].seq := s;
-      elsif s = claim[l][k].run & s < 15 then
+        if claim[l][k].low > s then claim[l][k].low := s; endif;
+      elsif s = claim[l][k].run & s < 15 & (!LOWEST | claim[l][k].run - claim[l][k].low < SPAN) then
         claim[l][k].run := s + 1;
+      elsif LOWEST & s < claim[l][k].low & claim[l][k].seq - s < W & claim[l][k].run - s <= SPAN then
+        claim[l][k].low := s;
       elsif LOW_BREAKS & s < claim[l][k].run then
         claim[l][k].run := claim[l][k].seq;
       endif;
@@ -955,6 +1062,7 @@ begin
   if AGED_NEXT | OWN_LOWER then claim[l][k].next := s + 1; endif;
   if OWN_LOWER then claim[l][k].chain := true; endif;
   if s < 15 then claim[l][k].run := s + 1; else claim[l][k].run := s; endif;
+  claim[l][k].low := s;
   if CONFIRM_ABOVE & s < 15 then claim[l][k].next := s + 1; endif;
 end;
 
@@ -1005,18 +1113,18 @@ begin
   -- (with CONFIRM_ABOVE, leaving out the packets that the rule gives up: one that a level line delivers below
   -- the other line's standing claim, and one of a line whose claim of the new session was made by a forged
   -- packet)
-  if i >= 4 & i < LEN & sess = 0
-     & !(CONFIRM_ABOVE & !LEVEL_RUN & Level(l) & claim[1 - l][KindOf(1)].valid & claim[1 - l][KindOf(1)].sess = 1
-         & s < claim[1 - l][KindOf(1)].seq)
-     & !(CONFIRM_ABOVE & claim[l][KindOf(1)].valid & claim[l][KindOf(1)].sess = 1
-         & IdxOf(1, claim[l][KindOf(1)].seq) >= LEN) then
+  if !CONFIRM_ABOVE & i >= 4 & i < LEN & sess = 0 then
     if low1 = NONE then low1 := i; elsif SeqOf(i) < SeqOf(low1) then low1 := i; endif;
   endif;
+
+  -- each line's genuine new-session packets; none lies W or more below a claim of its line or beyond its
+  -- span, so no packet meets that stated case
+  if CONFIRM_ABOVE & i >= 4 & i < LEN & sess = 0 then sent[l][i] := true; endif;
 
   -- a jump claim that E + W has passed
   if STALE_JUMP & CONFIRM_ABOVE then
     for o: line_t do
-      if claim[o][0].valid & claim[o][0].sess = sess & claim[o][0].seq < E + W then
+      if claim[o][0].valid & claim[o][0].sess = sess & Point(o, 0) < E + W then
         ClearSlot(o, 0);
       endif;
     endfor;
@@ -1085,17 +1193,18 @@ end;
 -- feed lines
 ruleset l: line_t do
   rule "line delivers"
-    pos[l] < LEN & Carries(l)
+    InStream(pos[l]) & pos[l] < LEN & Carries(l)
   ==>
   var i: idx_t;
   begin
-    i := pos[l];
+    i := At(l, pos[l]);
     pos[l] := pos[l] + 1;
     Feed(l, i);
   end;
 
+  -- cut for run time: a line that reorders loses no old-session packet
   rule "line loses"
-    pos[l] < LEN & Carries(l)
+    InStream(pos[l]) & pos[l] < LEN & Carries(l) & (pos[l] >= 4 | !reorder[l])
   ==>
   begin
     pos[l] := pos[l] + 1;
@@ -1106,13 +1215,17 @@ ruleset l: line_t do
   ==>
   begin
     dup_used := true;
-    Feed(l, pos[l] - 1);
+    Feed(l, At(l, pos[l] - 1));
   end;
 
-  -- the line timeout is far longer than the skew, so the claiming line has caught up
+  -- the line timeout is far longer than the skew and the reordering on a line, so it passes only in a pause of
+  -- the stream, where the claiming line has caught up, a line that still carries the channel has reached the
+  -- same place, and no such line is inside its reordered run
   ruleset k: kind_t do
     rule "line timeout of claim"
       claim[l][k].valid & !claim[l][k].aged & pos[l] >= pos[1 - l]
+      & (!Carries(1 - l) | pos[1 - l] = pos[l])
+      & !exists m: line_t do Carries(m) & reorder[m] & pos[m] > 4 & pos[m] < LEN endexists
     ==>
     begin
       claim[l][k].aged := true;
@@ -1298,10 +1411,13 @@ begin
   endfor;
 end;
 
+ruleset ra: boolean; rb: boolean do
 startstate
 begin
   pos[0] := 0;
   pos[1] := 0;
+  reorder[0] := ra;
+  reorder[1] := rb;
   bst := B_CARRY;
   dup_used := false;
   f1_sent := false;
@@ -1351,6 +1467,12 @@ begin
   cn := 1;
   cf := 1;
   low1 := NONE;
+  for l: line_t do
+    for j: new_t do
+      sent[l][j] := false;
+    endfor;
+  endfor;
+end;
 end;
 
 invariant "stale packet covered by a watchdog hole"
