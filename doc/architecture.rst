@@ -193,7 +193,7 @@ gets one outcome, on port 0 from the arbiter or on port 1 from gap recovery for 
    * - ``aw_feed_arb_claim``
      - a jump claim and a session claim per feed line and channel, and the channel's run of packets below ``E``
    * - ``aw_feed_arb_scan``
-     - declaration by ``ptp_time``
+     - declaration by ``ptp_time``, the mask of due channels
    * - ``aw_feed_arb_walk``
      - the walk that moves held successors in order through the reorder ring
    * - ``aw_feed_arb_out``, ``aw_feed_arb_ops``
@@ -240,7 +240,7 @@ Evidence declares only while a gap slot is left for it. Gap recovery reports ``r
 free slots and the packet buffer's idle gap lists less those whose ``AW_LOP_GAP_OPEN`` is still on its way, and
 pulses ``rec_decl_taken`` when it opens a slot for a declaration or resyncs on it. Both go through two registers,
 so a slot taken and the declaration that took it reach the arbiter in the same cycle. The judge counts in
-``decl_pend_q`` the declarations it has made (marks and declarations of an accepted claim's range) and gap
+``decl_pend_q`` the declarations it has made (marks, and declarations sent from a slot) and gap
 recovery has not yet taken, and registers one 6-bit compare, ``rec_gap_free > decl_pend_q``, every cycle. A slot
 is two cycles after the one before, so a declaration made at s2 is counted before the next slot reads the flag.
 A declaration in flight is thus counted once, as pending, until the cycle its slot leaves the free count. Freed
@@ -249,26 +249,40 @@ slots reach the count late, which only delays a declaration by evidence to the t
 Every declaration carries the due time of its first request, the hole's reveal time plus ``GAP_TIMER`` plus 1,000
 ns, in ``arb_lop_time``. Gap recovery keeps it per slot and sends the first request when ``ptp_time`` reaches it,
 so a declaration by evidence costs no request when the lagging line or a reordered packet fills the gap in time.
-The due time of a marked declaration is formed at s2 from the front reveal time and ``GAP_TIMER`` plus 1,000 (both
-halves summed at s1, the carry added at s2) and kept per channel in a 64-bit register until the walk issues the
-declaration. A channel therefore has at most one declaration marked and not yet issued. A second declaration of
-the channel parks until the walk issues the first (see Deferred intake). A declaration of an accepted claim's range leaves from its
-slot and carries the accepting packet's ingress time plus ``GAP_TIMER`` plus 1,000, summed over s3 and s4 in
-``aw_feed_arb_out``.
+The due time of the hole at ``E`` is formed at s2 from the front reveal time and ``GAP_TIMER`` plus 1,000 (both
+halves summed at s1, the carry added at s2). A declaration that its slot sends takes it into s3 of
+``aw_feed_arb_out``. A marked declaration keeps it per channel in a 64-bit register until the walk issues the
+declaration, so a channel has at most one declaration marked and not yet issued, and a second declaration of the
+channel parks until the walk issues the first (see Deferred intake). A declaration of an accepted claim's range
+also leaves from its slot, and carries the accepting packet's ingress time plus ``GAP_TIMER`` plus 1,000, summed
+over s3 and s4 in ``aw_feed_arb_out``.
 
-The scan visits one channel per cycle and asks for a slot for a channel whose hole is due by ``ptp_time``. Its
+The scan visits one channel per cycle and compares the reveal time of its hole at ``E`` with ``ptp_time``. Its
 threshold is 40 ns above the deadline, so that every descriptor that arrived by the deadline has left the
-receivers. The slot declares only when the intake is empty or the descriptor at its head arrived after the
-deadline. Otherwise that descriptor is judged first and the scan asks again on its next visit. A channel without
-traffic sees its ``AW_LOP_GAP_DECLARE`` within about 64 cycles of the deadline. A declaration writes a gap mark in
-the ring at ``E``, moves ``E`` past the hole and the held run above it, and adds both to the walk count. The walk
-issues the declaration when it reaches the mark, after the moves of earlier packets and before those of later
-ones, and then skips the hole.
+receivers. Each visit sets or clears the channel's bit in a 32-bit mask of due channels. The request register
+takes the lowest channel of the mask in the cycle that the request before it is taken, and passes over that
+channel and every channel that cannot declare at the moment, so channels found due together are asked for in
+consecutive slots and none waits for the next round of visits. The slot declares only when the intake is empty
+or the descriptor at its head arrived after the deadline. Otherwise that descriptor is judged first and the scan
+asks again after its next visit. A channel without traffic is visited within 32 cycles of passing the threshold,
+which sets most of the bound on its first request (see Retransmission requests in the interface
+specification).
+
+A declaration of a channel with no walk queued or running leaves from its slot. The slot sends
+``AW_LOP_GAP_DECLARE`` with the hole's length, its due time and the channel's session, moves ``E`` past the hole
+and the held run above it, and sets the walk count to the held run alone. The walk, queued only when that run is
+not empty, then starts above the hole and moves the run. Behind a queued or running walk the declaration instead
+writes a gap mark in the ring at ``E``, moves ``E`` past the hole and the held run, and adds both to the walk
+count. The walk issues the declaration when it reaches the mark, after the moves of earlier packets and before
+those of later ones, and then skips the hole. A marked declaration therefore waits for every walk queued ahead of
+it. Either way the channel's operations stay in sequence order, because a declaration sent from its slot has no
+move of its channel still to come ahead of it.
 
 A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) parks while its
 channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its mark,
-and the wait ends when the walk issues the declaration at that position. Gap recovery therefore has
-opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
+and the wait ends when the walk issues the declaration at that position. A candidate behind a declaration sent
+from its slot needs no wait, because that declaration is ahead of every later operation of its channel. Gap
+recovery therefore has opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
 gap it declared (DR-09).
 
 The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
@@ -282,13 +296,10 @@ new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync 
 session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
 resync of the arbiter.
 
-An accepted claim resyncs the channel to the claimed session with ``E`` and ``HP`` at the lower of the claimed
-sequence and the accepting packet's, taken from the sign of the difference that the claim compare already forms.
-The accepting packet is judged again in the new epoch, and is applied when it lay below the claim. Above the
-claim but within the window it reveals the range from
-the claim up to itself as a hole with its own ingress time, which is then filled or declared like any other.
-Beyond the window the channel's accepted flag, set by the claim's resync, makes the next slot declare the range
-from ``E`` up to the packet at once. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
+An accepted claim resyncs the channel to the claimed session with ``E`` and ``HP`` at its resync point, a lowest
+packet (see below), which never lies above the accepting packet. The accepting packet is judged again in the new epoch. At the resync point it is applied, and above it the
+channel's accepted flag, set by the claim's resync, makes the next slot declare the range from ``E`` up to the
+packet at once, within the window or beyond it. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
 hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so that the packet is applied at
 the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
 runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
@@ -312,12 +323,25 @@ no wait for the line timeout. Each slot keeps the length of its gap-free run fro
 the packet extends the run, lies inside it, or lies exactly one below the claim, which moves the claim down and
 grows the run by one. The claims of A and B of each kind are subtracted in two halves at s1, and at s2 the run
 length is compared with the difference, so a confirming packet whose own claim lies below the other line's and
-reaches it resyncs at its own claim. That resync sets the channel's accepted flag and its low flag, and the next
-slot declares the range from the new ``E`` up to the confirming packet at once, as it does beyond the window.
+reaches it resyncs at its own claim's lowest packet.
+
+Each slot also keeps the depth of its lowest packet below the claim, 10 bits, so the lowest packet is the claim
+less the depth. A packet 2 to 1,023 below the claim that lies below the lowest packet takes it when the span from
+there to the top of the run stays within 3,072, and a run that grows in a full span moves the lowest packet up by
+one. s1 registers for each slot the low 10 bits of the claim less the depth with their borrow, and the two limits
+of the low 10 bits of the packet's difference (1,024 less the depth, and the run less 2,048), so the tests at s2
+only compare. The upper 54 bits of the lowest packet take the borrow at s2, on the data path of the resync point
+only, because a wider subtract at s1 loaded the selected claim and made the subtracts after the channel select the
+latest paths of the unit. The resync point is a lowest packet: the confirmed claim's, the confirming line's lower
+claim's when its run reaches the claim, or the higher of the two when it does not, which s2 tests by comparing the
+claims' difference with the difference of their depths, also registered at s1. A lower packet that can take the
+lowest packet also renews a contradicted claim, as a packet that extends the run or lies one below does.
+
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
-channel. Ageing accepts a claim only at its line's next successor, a compare that the successor count already
-makes. Claims, their successor counts and their ingress times are kept per slot in flops and compared in two
+channel. A jump claim whose lowest packet alone lies below ``E + 1024`` counts with a depth of zero at s2 (the
+difference against 1,024 plus the depth, 11 bits), and its depth is cleared at that packet. Ageing accepts a
+claim only at its line's next successor, a compare that the successor count already makes. Claims, their successor counts and their ingress times are kept per slot in flops and compared in two
 32-bit halves across s1 and s2, as are all 64-bit sequence and time compares.
 
 The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
@@ -382,8 +406,8 @@ the walk as it stands, no step falls between that decision and the flag being se
 cleared by a later step of the channel's walk. For the same reason a walk count raised at s2 never loses the step
 taken at its s1. ``a_blocked_pending`` in ``aw_feed_arb_chk`` checks that a blocked channel has a walk count or a
 mark left, and ``a_pending_queued`` that a walk count or a mark always has its walk queued. ``feed_seq_park_race``
-moves a resync, a packet a window ahead and a fill candidate across the walk's last step and across its mark, and
-checks that the store drains and every channel goes on.
+moves a resync, a packet a window ahead and a fill candidate across the walk's last step and across a mark made
+while the walk runs, and checks that the store drains and every channel goes on.
 
 A channel is diverted while it is blocked or has entries in the store. On an even cycle, an intake head of a
 diverted channel is appended to the store without a slot. The slot of that cycle goes to the first of:
@@ -1025,15 +1049,26 @@ after their latch into room kept for them, the others while the FIFO has more th
 pin records are staged for one cycle before they are queued, because whether a latch is new is known only late
 in its cycle, behind the rearm judgement.
 
-Kill events leave one per cycle and never wait for room in the FIFO, because the kill count and the event
-stamps follow them. They are taken in the order reset or APB, pin 0, pin 1, reject rate, then the other slots.
-A pin's scalar kill reports its event from its staged record, apart from its mass-cancel, which may still wait
-in the pin's record queue. The event is held in a register of its own only while a higher one is taken, so it
-leaves within four cycles of the latch, as an assertion checks. A reject-rate kill keeps its event in a
-register of its own as well. The other slots report their event from the slot as soon as the record enters
-it, and free the slot once both the event and the mass-cancel have left. Their latch waits for the slot: the
-all-lines-down trigger holds back, and the map queue head starts its read-modify-write only when its result
-slot is free.
+Kill events leave one per cycle and never wait for room in the FIFO, because the kill count and the event stamps
+follow them. They are taken in the order reset or APB, instrument result, pin 0, pin 1, reject rate, then the
+all-lines-down slot. A pin's scalar kill reports its event from its staged record, apart from its mass-cancel,
+which may still wait in the pin's record queue. An instrument kill reports its event from the map result that
+finds it new, apart from its mass-cancel. Each of these events is held in a register of its own only while a
+higher one is taken, so it leaves within four cycles of the pin's latch or of the map result, as assertions check.
+A reject-rate kill keeps its event in a register of its own as well. The all-lines-down slot reports its event as
+soon as its record enters it, and frees the slot once both the event and the mass-cancel have left. Its latch
+waits for the slot, so the trigger holds back.
+
+An instrument kill is new only when the map finds its bit clear. An op staged while the queue is empty starts its
+read-modify-write from the stage and reaches the queue head at the edge its read returns. The result (a new kill,
+or the old bit that judges a rearm) is taken from the read word in that cycle, a cycle ahead of the write, so the
+event of a new instrument kill is registered two edges after its op is staged. Ops ahead of it in the queue (three
+cycles each) and risk pipe reads, which own the read port in their sample cycle, delay it. Each map op source
+(APB, pin 0, pin 1) queues the records of its new instrument kills, four deep, ahead of its slot, and the queue
+head starts its read-modify-write once its source's record queue has room. Writes to ``KILL_CMD`` and ``REARM``
+wait while a source has two instrument kills in its record queue or in the map queue, and ``PIN_MAP`` writes while
+a pin has. Two writes can pass before the count shows the first one's op, and a pin remapped while it rises pushes
+one more, so the record queue always has room and a map result never waits for a mass-cancel.
 
 A pin never waits to latch. It arms while its synchronized level is high: once per assertion, again whenever
 ``PIN_MAP`` names another kill, and at the end of initialization, because no pin arms before ``sys_ready``. It
@@ -1056,8 +1091,9 @@ latched at the second write. A global, client or channel rearm is judged in the 
 rearm by the old bit its map write finds, and a target outside its scope's range is refused at once.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
-than 3 ops, while a pin's record queue holds two records, and while a client's reject-rate cause is being judged
-for a rearm. ``kc_pin_room``, which holds ``PIN_MAP`` writes, is low only in the map queue and pin record cases.
+than 3 ops, while a pin's record queue holds two records, while a source has two instrument kills queued or in
+the map queue, and while a client's reject-rate cause is being judged for a rearm. ``kc_pin_room``, which holds
+``PIN_MAP`` writes, is low only in the map queue, pin record and pin instrument kill cases.
 
 The reject-rate buckets (``aw_kill_rej``) are in flops and updated by a pipelined engine fed from the
 decision record of every order, which is presented one edge after the decision point: tick span, capped ticks,

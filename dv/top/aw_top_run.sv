@@ -101,6 +101,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_reorder x = new(env);
       t = x;
     end
+    "claim_low_reorder": begin
+      aw_test_claim_low_reorder x = new(env);
+      t = x;
+    end
+    "claim_low_lost": begin
+      aw_test_claim_low_lost x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;
@@ -131,6 +139,18 @@ task automatic aw_run_test(string name, aw_env env);
     end
     "pin_event_wait": begin
       aw_test_pin_event_wait x = new(env);
+      t = x;
+    end
+    "pin_inst_evt_wait": begin
+      aw_test_pin_inst_evt_wait x = new(env, 0);
+      t = x;
+    end
+    "pin_inst_evt_rise": begin
+      aw_test_pin_inst_evt_wait x = new(env, 1);
+      t = x;
+    end
+    "kill_inst_events": begin
+      aw_test_kill_inst_events x = new(env);
       t = x;
     end
     "rx_tagged_min": begin

@@ -456,6 +456,28 @@ top_pin_event_wait_DUT := aw_ptr_top
 top_pin_event_wait_SEEDS := 1 2
 top_pin_event_wait_ARGS := +test=pin_event_wait +max_cycles=200000 $(TOP_ARGS)
 
+TESTS += top_pin_inst_evt_wait top_pin_inst_evt_rise
+
+top_pin_inst_evt_wait_F := dv/top/top.f
+top_pin_inst_evt_wait_TOP := tb_top
+top_pin_inst_evt_wait_DUT := aw_ptr_top
+top_pin_inst_evt_wait_SEEDS := 1 2
+top_pin_inst_evt_wait_ARGS := +test=pin_inst_evt_wait +max_cycles=200000 $(TOP_ARGS)
+
+top_pin_inst_evt_rise_F := dv/top/top.f
+top_pin_inst_evt_rise_TOP := tb_top
+top_pin_inst_evt_rise_DUT := aw_ptr_top
+top_pin_inst_evt_rise_SEEDS := 1 2
+top_pin_inst_evt_rise_ARGS := +test=pin_inst_evt_rise +max_cycles=200000 $(TOP_ARGS)
+
+TESTS += top_kill_inst_events
+
+top_kill_inst_events_F := dv/top/top.f
+top_kill_inst_events_TOP := tb_top
+top_kill_inst_events_DUT := aw_ptr_top
+top_kill_inst_events_SEEDS := 1 2
+top_kill_inst_events_ARGS := +test=kill_inst_events +max_cycles=200000 $(TOP_ARGS)
+
 # a minimum-size frame tagged after its padding, and its neighbours in length
 TESTS += top_rx_tagged_min
 
@@ -479,3 +501,17 @@ top_claim_reorder_TOP := tb_top
 top_claim_reorder_DUT := aw_ptr_top
 top_claim_reorder_SEEDS := 1 2
 top_claim_reorder_ARGS := +test=claim_reorder +max_cycles=400000 $(TOP_ARGS)
+
+TESTS += top_claim_low_reorder top_claim_low_lost
+
+top_claim_low_reorder_F := dv/top/top.f
+top_claim_low_reorder_TOP := tb_top
+top_claim_low_reorder_DUT := aw_ptr_top
+top_claim_low_reorder_SEEDS := 1 2
+top_claim_low_reorder_ARGS := +test=claim_low_reorder +max_cycles=400000 $(TOP_ARGS)
+
+top_claim_low_lost_F := dv/top/top.f
+top_claim_low_lost_TOP := tb_top
+top_claim_low_lost_DUT := aw_ptr_top
+top_claim_low_lost_SEEDS := 1 2
+top_claim_low_lost_ARGS := +test=claim_low_lost +max_cycles=400000 $(TOP_ARGS)

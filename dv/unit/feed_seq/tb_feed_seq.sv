@@ -11,7 +11,7 @@ module tb_feed_seq;
   localparam int RELEASE_DELAY = 40;
   localparam int RX_DELAY = 4;
   // scan margin and a round of 32 channels, a slot, and the walk that issues
-  // the declaration
+  // a marked declaration
   localparam int DECLARE_LATENCY = 96;
   localparam int NG = AW_N_GAP;
   localparam int unsigned CLAIM_RUN_MAX = AW_CLAIM_RUN_MAX;
@@ -196,6 +196,7 @@ module tb_feed_seq;
     int cnt;
     bit level;
     int unsigned run;
+    int unsigned depth;
     longint unsigned made;
     bit quiet;
     bit contra;
@@ -216,7 +217,6 @@ module tb_feed_seq;
     longint unsigned lseq[2];
     bit bv;
     bit accepted;
-    bit accepted_low;
     bit aged;
     // each line's last packet of the channel, and a clear of a silent line's
     // claims whose event is still owed in this slot
@@ -429,6 +429,17 @@ module tb_feed_seq;
 
     longint unsigned made_count;
 
+    // a jump claim whose lowest packet lies below E + 1024 has it at the
+    // claim, as it moves up at the next judged feed packet
+    function int unsigned depth(chan_ref r, int k);
+      return (k < 2 && r.cl[k].seq - r.cl[k].depth < r.e + 1024) ? 0 : r.cl[k].depth;
+    endfunction
+
+    // the claim's lowest packet
+    function longint unsigned lowest(chan_ref r, int k);
+      return r.cl[k].seq - depth(r, k);
+    endfunction
+
     // a jump claim below E + 1024 is no longer a jump
     function bit passed(chan_ref r, int k);
       return k < 2 && r.cl[k].v && r.cl[k].seq < r.e + 1024;
@@ -442,6 +453,7 @@ module tb_feed_seq;
     // of it when one of them counted
     function void clear_passed(chan_ref r);
       for (int k = 0; k < 2; k++) begin
+        r.cl[k].depth = depth(r, k);
         if (passed(r, k)) begin
           if (!r.cl[k].quiet) r.stale_ev = 1'b1;
           r.cl[k].v = 1'b0;
@@ -460,7 +472,7 @@ module tb_feed_seq;
     endfunction
 
     function bit claim_accept(chan_ref r, packet p, output longint unsigned cs,
-                              output bit [31:0] csess, output bit own_line, output bit low);
+                              output bit [31:0] csess, output bit own_line);
       int own;
       int oth;
       bit own_claim;
@@ -483,17 +495,21 @@ module tb_feed_seq;
       succ = own_claim && p.seq == r.cl[own].next;
       cs = 0;
       csess = 0;
-      low = confirm && run_low;
       // the accepting packet is dropped when its own line accepts alone, or
       // when it confirms from inside the claiming line's run above the claim
       own_line = !confirm || (p.seq != r.cl[oth].seq && p.seq - r.cl[oth].seq < r.cl[oth].run);
+      // the point is a lowest packet, but never below the lowest packet of a
+      // lower claim of the confirming line whose run falls short
       if (confirm) begin
-        cs = run_low ? r.cl[own].seq : r.cl[oth].seq;
+        if (run_low) cs = lowest(r, own);
+        else if (own_claim && r.cl[own].seq < r.cl[oth].seq && lowest(r, own) > lowest(r, oth))
+          cs = lowest(r, own);
+        else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
-        cs = r.cl[own].seq;
+        cs = lowest(r, own);
         csess = r.cl[own].sess;
       end else begin
         return 1'b0;
@@ -506,25 +522,35 @@ module tb_feed_seq;
       int own;
       bit extend;
       bit one_below;
+      bit low;
       r   = ch[c];
       own = ((p.sess != r.sess) ? 2 : 0) + p.line;
       extend = p.seq == r.cl[own].seq + r.cl[own].run && r.cl[own].run != CLAIM_RUN_MAX;
       one_below = p.seq + 1 == r.cl[own].seq;
+      // 2 to 1023 below the claim, below its lowest packet, within the span
+      low = p.seq + 1 < r.cl[own].seq && r.cl[own].seq - p.seq < 1024 && p.seq < lowest(r, own) &&
+          r.cl[own].seq - p.seq + r.cl[own].run <= CLAIM_RUN_MAX;
       // a claim younger than the line timeout keeps its session, unless it is
       // contradicted
       if (stands(r, own) && r.cl[own].sess != p.sess && !r.cl[own].contra &&
           p.time_ns - r.cl[own].t <= line_timeout)
         return;
       if (stands(r, own) && r.cl[own].sess == p.sess &&
-          !(r.cl[own].contra && !extend && !one_below)) begin
+          !(r.cl[own].contra && !extend && !one_below && !low)) begin
         // a claim keeps its first time, and moves down by one only
         if (p.seq != r.cl[own].next || r.cl[own].contra) r.cl[own].cnt = 0;
         else if (r.cl[own].cnt != AW_JUMP_SUCC - 1) r.cl[own].cnt++;
+        // the run takes precedence over the lowest packet in a full span
+        r.cl[own].depth = depth(r, own);
         if (one_below) begin
           if (r.cl[own].run != CLAIM_RUN_MAX) r.cl[own].run++;
+          if (r.cl[own].depth != 0) r.cl[own].depth--;
           r.cl[own].seq = p.seq;
         end else if (extend) begin
+          if (r.cl[own].depth + r.cl[own].run == CLAIM_RUN_MAX) r.cl[own].depth--;
           r.cl[own].run++;
+        end else if (low) begin
+          r.cl[own].depth = int'(r.cl[own].seq - p.seq);
         end
         r.cl[own].next = p.seq + 1;
         // a contradicted claim counts again from this packet, as the newest
@@ -549,6 +575,7 @@ module tb_feed_seq;
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
         r.cl[own].run = 1;
+        r.cl[own].depth = 0;
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
@@ -633,10 +660,8 @@ module tb_feed_seq;
       bit line_b;
       bit top;
       bit accepted;
-      bit accepted_low;
       bit aged;
       bit own_line;
-      bit low;
       bit evidence;
       longint unsigned cs;
       bit [31:0] csess;
@@ -694,14 +719,11 @@ module tb_feed_seq;
       end
       accepted   = r.accepted;
       r.accepted = 1'b0;
-      accepted_low = r.accepted_low;
-      r.accepted_low = 1'b0;
       aged       = r.aged;
       r.aged     = 1'b0;
-      // the packet that accepted a claim lies beyond the claim's window, or
-      // moved the resync point down to its own line's claim: the hole up to it
-      // is declared at once, or resyncs when too large
-      if (accepted && cur && !below && (!inwin || accepted_low) && !top) begin
+      // the packet that accepted a claim lies above the resync point: the
+      // hole up to it is declared at once, or resyncs when too large
+      if (accepted && cur && !below && !eq && !top) begin
         if (p.seq - r.e > AW_GAP_MAX) begin
           resync(c, AW_RSY_GAP_LARGE, p.seq, r.sess, p.time_ns);
           r.aged = aged;
@@ -717,10 +739,9 @@ module tb_feed_seq;
         r.aged = aged;
         return 4;
       end
-      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line, low)) begin
+      if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line)) begin
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
         r.aged = own_line;
-        r.accepted_low = low;
         return 2;
       end
       // a packet of the other line above the hole's last sequence and below
@@ -1485,9 +1506,9 @@ module tb_feed_seq;
         $display("claims accepted %0d, declared at once %0d, gap-too-large resyncs %0d",
                  model.resyncs[AW_RSY_CLAIM], model.far_declares,
                  model.resyncs[AW_RSY_GAP_LARGE]);
-        if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 1 ||
+        if (model.resyncs[AW_RSY_CLAIM] != 3 || model.far_declares != 2 ||
             model.resyncs[AW_RSY_GAP_LARGE] != 1)
-          tb_fail("expected 3 accepted claims, 1 declaration at once and 1 cause 2 resync");
+          tb_fail("expected 3 accepted claims, 2 declarations at once and 1 cause 2 resync");
       end
       "claim_kinds": begin
         int all_resyncs;
@@ -1580,6 +1601,7 @@ module tb_feed_seq;
       end
       "park_worst": park_worst_check();
       "park_race": park_race_check();
+      "declare_due": declare_due_check();
       "park_full": park_full_check();
       "walk_ahead": begin
         $display("walk counts changed by a slot that read them at a walk step: %0d", race_r_folded);
@@ -1678,10 +1700,18 @@ module tb_feed_seq;
         $display("claims accepted %0d at %0d, resyncs %0d, declared %0d, requests %0d, next to apply %0d",
                  model.resyncs[AW_RSY_CLAIM], stub.resync_seq[0], all_resyncs, stub.declared,
                  rtx_frames, stub.next_apply[0]);
-        if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
-            stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW ||
-            forged_applied != 0)
-          tb_fail("expected one claim resync at 100, no declaration, no request, the forged packet never applied and every new packet applied");
+        if (claim_down_b) begin
+          if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 100 ||
+              stub.declared != 0 || rtx_frames != 0 || stub.next_apply[0] != 100 + CD_NEW ||
+              forged_applied != 0)
+            tb_fail("expected one claim resync at 100, no declaration, no request, the forged packet never applied and every new packet applied");
+        end else begin
+          if (model.resyncs[AW_RSY_CLAIM] != 1 || all_resyncs != 1 || stub.resync_seq[0] != 0 ||
+              stub.declared != 1 || lo_decl_lo[0].size() != 1 || lo_decl_lo[0][0] != 0 ||
+              lo_decl_count[0][0] != 100 || rtx_frames == 0 || stub.next_apply[0] != 100 + CD_NEW ||
+              forged_applied != 0)
+            tb_fail("expected one claim resync at the forged 0, 0 to 99 declared and requested, the forged packet never applied and every new packet applied");
+        end
       end
       "claim_oldest": begin
         $display("claim events %0d, last code %0d time %0d, claim of A at %0d (standing %0d), of B counting %0d",
@@ -1700,7 +1730,9 @@ module tb_feed_seq;
           "claim_rv4_reorder", "claim_rv4_forged_high", "claim_rv4_third_sess", "claim_rv4_late_old",
           "claim_rv4_first_copy", "claim_rv4_aged_pair", "claim_rv4_lead_lost", "claim_rv4_run_cap",
           "claim_rv4_silent", "claim_rv4_due", "claim_rv5_move_run", "claim_rv5_move_copy",
-          "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted":
+          "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
+          "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut", "claim_low_jump",
+          "claim_low_succ", "claim_low_renew":
       claim_check();
       "forged_evidence": begin
         int all_resyncs;
@@ -2491,6 +2523,107 @@ module tb_feed_seq;
     end
   endtask
 
+  // the first request of a gap declared by ptp_time, over every phase of the
+  // scan. 320 holes come one at a time, on the 32 channels in turn. A loses
+  // one packet and holds the next, and the recovery line fills the gap soon
+  // after its request, so no advance of the channel is queued or running when
+  // the hole falls due. Every declaration must be taken and every first
+  // request must start within the stated bounds of ptp_time passing the
+  // reveal time plus GAP_TIMER plus 1,040 ns, and the spread of the waits
+  // must cover a whole round of the scan.
+  localparam int DUE_HOLES = 320;
+  localparam int DUE_SPACING = 131;
+  localparam int DUE_FILL = 1300;
+  localparam longint unsigned DUE_TAKE_CYCLES = 64'd42;
+  localparam longint unsigned DUE_BEAT_CYCLES = 64'd49;
+  longint unsigned due_pass_time[NC];
+  longint unsigned due_pass[NC];
+  bit due_open[NC];
+  bit due_passed[NC];
+  longint unsigned due_taken_at = 0;
+  longint unsigned due_take_max = 0;
+  longint unsigned due_beat_min = '1;
+  longint unsigned due_beat_max = 0;
+  int due_requests = 0;
+  int due_stray = 0;
+  bit due_in_frame = 1'b0;
+  longint unsigned due_last[NC];
+
+  always @(posedge clk) begin
+    if (rst_n && test_name == "declare_due" && model != null) begin
+      for (int c = 0; c < NC; c++) begin
+        if (!due_open[c] && model.ch[c].holes.size() > 0) begin
+          due_open[c] = 1'b1;
+          due_passed[c] = 1'b0;
+          due_pass_time[c] = model.ch[c].holes[0].t + cfg_gap_timer + 64'd1_040;
+        end
+        if (due_open[c] && !due_passed[c] && ptp_time > due_pass_time[c]) begin
+          due_passed[c] = 1'b1;
+          due_pass[c] = cycle;
+        end
+      end
+      if (dut.u_rec.decl_taken) due_taken_at = cycle;
+      if (m_rtx_tvalid) begin
+        if (!due_in_frame) begin
+          int c;
+          c = dut.u_rec.u_rtx.frame_chan_q;
+          if (due_open[c] && due_passed[c] && due_taken_at >= due_pass[c]) begin
+            due_requests++;
+            if (due_taken_at - due_pass[c] > due_take_max) due_take_max = due_taken_at - due_pass[c];
+            if (cycle - due_pass[c] > due_beat_max) due_beat_max = cycle - due_pass[c];
+            if (cycle - due_pass[c] < due_beat_min) due_beat_min = cycle - due_pass[c];
+          end else due_stray++;
+          due_open[c] = 1'b0;
+        end
+        due_in_frame = !m_rtx_tlast;
+      end
+    end
+  end
+
+  task automatic sc_declare_due();
+    longint unsigned t;
+    cfg_gap_timer = 32'd2_000;
+    t = cycle;
+    for (int k = 0; k < DUE_HOLES; k++) begin
+      int c;
+      bit [31:0] sess;
+      longint unsigned s;
+      longint unsigned at;
+      c = k % NC;
+      sess = 32'hd0e0_0000 + c;
+      s = 64'd100 + 64'd10 * (k / NC);
+      at = t + 2000 + DUE_SPACING * k;
+      put(AW_LINE_A, c, sess, s, at - 40);
+      put(AW_LINE_A, c, sess, s + 2, at);
+      put(AW_LINE_R, c, sess, s + 1, at + DUE_FILL);
+      for (int j = 3; j < 10; j++) put(AW_LINE_A, c, sess, s + j, at + DUE_FILL + 100 + 8 * j);
+      due_last[c] = s + 10;
+    end
+    rv_sort();
+  endtask
+
+  function automatic void declare_due_check();
+    int all_resyncs;
+    all_resyncs = model.gap_resyncs;
+    foreach (model.resyncs[k]) all_resyncs += model.resyncs[k];
+    $display(
+        "requests %0d of %0d holes, stray frames %0d, declared %0d, fills %0d, resyncs %0d; declarations taken at most %0d cycles and first beats %0d to %0d cycles after the scan time",
+        due_requests, DUE_HOLES, due_stray, stub.declared, model.fills, all_resyncs, due_take_max,
+        due_beat_min, due_beat_max);
+    if (due_requests != DUE_HOLES || due_stray != 0 || stub.declared != DUE_HOLES ||
+        model.fills != DUE_HOLES || all_resyncs != 0)
+      tb_fail("expected one declaration, one first request and one fill for every hole");
+    if (due_take_max > DUE_TAKE_CYCLES || due_beat_max > DUE_BEAT_CYCLES)
+      tb_fail("a declaration or a first request came after its bound");
+    if (due_beat_max - due_beat_min < 64'd31)
+      tb_fail("the holes did not fall due at every phase of the scan");
+    for (int c = 0; c < NC; c++)
+    if (stub.next_apply[c] != due_last[c])
+      tb_fail($sformatf(
+              "channel %0d applied up to %0d, sent up to %0d", c, stub.next_apply[c], due_last[c]
+              ));
+  endfunction
+
   // a jump claim on A confirmed by B beyond the window and within 1,024 of it
   task automatic sc_claim_confirm();
     longint unsigned t;
@@ -2870,13 +3003,16 @@ module tb_feed_seq;
   // B fills the hole. Then either A sends a packet exactly a window ahead of
   // the new E, which waits for the walk's last step, and a later jump on both
   // lines resyncs the channel, or the jump comes at once, so its accepted
-  // claim resyncs while the walk runs. In the third kind B sends the packet
-  // above the held run, which declares the hole by evidence and marks it,
-  // and the recovery line sends the lost packet as a fill candidate that
-  // waits for the walk to issue the mark. B's own copy follows later, so the
-  // gap is filled whichever copy comes first. The packet's offset is swept
-  // over every cycle of the walk's end or of the mark. The store must drain,
-  // no channel may stay blocked, and every channel must go on.
+  // claim resyncs while the walk runs. In the third kind A also loses the
+  // packet after the held run and holds six more above it, and B's packet
+  // just above that second hole declares it by evidence while the walk runs.
+  // A hole with no walk queued or running is declared at once, so only this
+  // order marks it in the ring. The recovery line sends the lost packet as a
+  // fill candidate that waits for the walk to issue the mark. B's own copy
+  // follows later, so the gap is filled whichever copy comes first. The
+  // packet's offset is swept over every cycle of the walk's end or of the
+  // mark. The store must drain, no channel may stay blocked, and every
+  // channel must go on.
   localparam int RACE_HELD = 6;
   localparam int RACE_SWEEP = 48;
   localparam longint unsigned RACE_JUMP = 64'd100_000;
@@ -2887,6 +3023,7 @@ module tb_feed_seq;
   int race_s1_mark = 0;
   int race_park_mark = 0;
   int race_marks = 0;
+  int race_ring_marks = 0;
   task automatic sc_park_race();
     longint unsigned t;
     longint unsigned tf;
@@ -2909,11 +3046,14 @@ module tb_feed_seq;
         put(AW_LINE_B, c, sess, s0, t + 4);
         for (int k = 1; k <= RACE_HELD; k++) put(AW_LINE_A, c, sess, s0 + 1 + k, t + 8 + 8 * k);
         if (variant == 2) begin
-          tf = t + 8 * (RACE_HELD + 2) + 260;
-          put(AW_LINE_B, c, sess, e, tf);
-          put(AW_LINE_R, c, sess, s0 + 1, tf - 8 + d);
-          put(AW_LINE_B, c, sess, s0 + 1, tf + 100);
-          race_next[c] = e + 1;
+          for (int k = 1; k <= RACE_HELD; k++)
+          put(AW_LINE_A, c, sess, e + k, t + 8 * (RACE_HELD + 2) + 8 * k);
+          tf = t + 8 * (2 * RACE_HELD + 2) + 4;
+          put(AW_LINE_B, c, sess, s0 + 1, tf);
+          put(AW_LINE_B, c, sess, e + 1, tf + 4);
+          put(AW_LINE_R, c, sess, e, tf - 4 + d);
+          put(AW_LINE_B, c, sess, e, tf + 104);
+          race_next[c] = e + RACE_HELD + 1;
           race_episodes++;
           race_marks++;
           t = tf + 400;
@@ -2953,6 +3093,7 @@ module tb_feed_seq;
         if (dut.u_arb.wk_done) race_s1_last++;
         if (dut.u_arb.u_judge.wk_mark_done) race_s1_mark++;
       end
+      if (dut.u_arb.u_judge.mark_set) race_ring_marks++;
       if (race_park_q && dut.u_arb.wk_chan == race_park_chan) begin
         if (dut.u_arb.wk_done) race_park_last++;
         if (dut.u_arb.u_judge.wk_mark_done) race_park_mark++;
@@ -2970,15 +3111,15 @@ module tb_feed_seq;
 
   function automatic void park_race_check();
     $display(
-        "episodes %0d, claim resyncs %0d, declared %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; walk counts changed after a step %0d; store %0d, blocked %h",
-        race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, model.fills, race_s1_last,
-        race_park_last, race_s1_mark, race_park_mark, race_r_folded, dut.u_arb.u_park.fill_q,
-        dut.u_arb.u_park.blocked_q);
+        "episodes %0d, claim resyncs %0d, declared %0d, marked in the ring %0d, fills %0d; slots at a last step %0d, parked just before one %0d, at a mark %0d, parked just before one %0d; walk counts changed after a step %0d; store %0d, blocked %h",
+        race_episodes, model.resyncs[AW_RSY_CLAIM], stub.declared, race_ring_marks, model.fills,
+        race_s1_last, race_park_last, race_s1_mark, race_park_mark, race_r_folded,
+        dut.u_arb.u_park.fill_q, dut.u_arb.u_park.blocked_q);
     if (race_s1_last == 0 || race_park_last == 0 || race_s1_mark == 0 || race_park_mark == 0 ||
         race_r_folded == 0)
       tb_fail("the sweep never met the walk's last step, a mark or a walk count read at a step");
-    if (stub.declared != race_marks || model.fills != race_marks)
-      tb_fail("expected one declaration and one fill per marked episode");
+    if (stub.declared != race_marks || race_ring_marks != race_marks || model.fills != race_marks)
+      tb_fail("expected one declaration marked in the ring and one fill per marked episode");
     if (dut.u_arb.u_park.fill_q != 0 || dut.u_arb.u_park.blocked_q != '0)
       tb_fail("the store did not drain or a channel stayed blocked");
     if (model.resyncs[AW_RSY_CLAIM] != race_episodes - race_marks)
@@ -3181,12 +3322,13 @@ module tb_feed_seq;
 
   // a forged packet below a session claim (RV2-10): the venue starts a new
   // session at 100, A leads B by 20 packets, and a forged packet of the new
-  // session with sequence 0 follows A's first few. It lies more than one
-  // below A's claim, so it leaves the claim where it is. B confirms A's claim
-  // with its first new packet, and the channel must resync at 100 with
-  // nothing to request, past the gap timer and its 1 us. With FORGE_B the
-  // forged packet is on B, which it never confirms from below. The forged
-  // packet is never applied.
+  // session with sequence 0 follows A's first few. It lies 100 below A's
+  // claim, so it becomes the claim's lowest packet. B confirms A's claim with
+  // its first new packet, and the channel resyncs at the forged 0 and
+  // declares 0 to 99 at once, which no line delivers. With FORGE_B the forged packet
+  // is on B, where it makes B's own claim below A's, whose run does not reach
+  // A's claim, so the channel resyncs at 100 with nothing to request. The
+  // forged packet is never applied.
   localparam int CD_LAG = 20;
   localparam int CD_OLD = 100;
   localparam int CD_NEW = 1500;
@@ -3344,8 +3486,8 @@ module tb_feed_seq;
 
   // B stays up on channel 12 only. A's claims on channels 23 to 25 are
   // accepted at the line timeout by packets 2,000, 10,000 and 500 past them:
-  // the first declares its hole at once, the second resyncs (gap too large)
-  // and the third reveals its hole as usual
+  // the first and the third declare their holes at once, and the second
+  // resyncs (gap too large)
   task automatic sc_claim_far();
     longint unsigned t;
     longint unsigned first[3];
@@ -3826,6 +3968,7 @@ module tb_feed_seq;
       "holes": sc_holes();
       "declare_other": sc_declare_other();
       "declare_ptp": sc_declare_ptp();
+      "declare_due": sc_declare_due();
       "claim_confirm": sc_claim_confirm();
       "claim_succ": sc_claim_succ();
       "session_skew": sc_session_skew();

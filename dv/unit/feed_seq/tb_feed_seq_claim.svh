@@ -412,21 +412,48 @@
 
   // RV4-9: the first request of a gap declared by ptp_time on each of 8
   // channels at once. Only A carries them, and it loses 150 on every one, so
-  // every hole is due at its reveal plus GAP_TIMER plus 1 us.
+  // every hole is declared once ptp_time passes its reveal plus GAP_TIMER
+  // plus 1,040 ns. No walk of these channels is queued then, so each first
+  // request must start within the stated bound of that cycle, plus the
+  // frames that end on m_rtx meanwhile.
   localparam int RV_DUE_CHANS = 8;
-  longint unsigned rv_due[RV_DUE_CHANS];
+  localparam longint unsigned RV_DUE_SCAN_NS = 64'd1_040;
+  localparam longint unsigned RV_DUE_CYCLES = 64'd49;
+  localparam longint unsigned RV_FRAME_CYCLES = 64'd9;
+  longint unsigned rv_pass[RV_DUE_CHANS];
+  longint unsigned rv_start[RV_DUE_CHANS];
   bit [RV_DUE_CHANS-1:0] rv_due_seen;
-  longint unsigned rv_rtx_end[$];
+  bit [RV_DUE_CHANS-1:0] rv_passed;
+  bit [RV_DUE_CHANS-1:0] rv_started;
+  longint unsigned rv_pass_time[RV_DUE_CHANS];
+  longint unsigned rv_frame_end[$];
+  int rv_frames = 0;
+  bit rv_in_frame = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && test_name == "claim_rv4_due" && model != null) begin
       for (int c = 0; c < RV_DUE_CHANS; c++) begin
         if (!rv_due_seen[c] && model.ch[c].holes.size() > 0) begin
           rv_due_seen[c] = 1'b1;
-          rv_due[c] = model.ch[c].holes[0].t + cfg_gap_timer + 64'd1_000;
+          rv_pass_time[c] = model.ch[c].holes[0].t + cfg_gap_timer + RV_DUE_SCAN_NS;
+        end
+        if (rv_due_seen[c] && !rv_passed[c] && ptp_time > rv_pass_time[c]) begin
+          rv_passed[c] = 1'b1;
+          rv_pass[c] = cycle;
         end
       end
-      if (m_rtx_tvalid && m_rtx_tlast) rv_rtx_end.push_back(ptp_time);
+      if (m_rtx_tvalid) begin
+        if (!rv_in_frame) begin
+          rv_frames++;
+          if (dut.u_rec.u_rtx.frame_chan_q < RV_DUE_CHANS &&
+              !rv_started[dut.u_rec.u_rtx.frame_chan_q]) begin
+            rv_started[dut.u_rec.u_rtx.frame_chan_q] = 1'b1;
+            rv_start[dut.u_rec.u_rtx.frame_chan_q] = cycle;
+          end
+        end
+        rv_in_frame = !m_rtx_tlast;
+        if (m_rtx_tlast) rv_frame_end.push_back(cycle);
+      end
     end
   end
 
@@ -444,26 +471,43 @@
   endtask
 
   function automatic void rv_check_due();
-    longint unsigned due;
-    longint unsigned late;
-    due = 0;
-    foreach (rv_due[c]) if (rv_due[c] > due) due = rv_due[c];
+    longint unsigned worst;
     $display("holes seen %0d, request frames %0d, declared %0d", $countones(rv_due_seen),
-             rv_rtx_end.size(), stub.declared);
-    if (rv_rtx_end.size() < RV_DUE_CHANS || stub.declared != RV_DUE_CHANS) begin
+             rv_frames, stub.declared);
+    if (rv_due_seen != '1 || rv_passed != '1 || rv_started != '1 || rv_frames != RV_DUE_CHANS ||
+        stub.declared != RV_DUE_CHANS) begin
       tb_fail("expected a declaration and a first request for each of the 8 holes");
       return;
     end
-    late = (rv_rtx_end[RV_DUE_CHANS-1] > due) ? rv_rtx_end[RV_DUE_CHANS-1] - due : 0;
-    $display("last first request ends %0d ns after the latest due time", late);
-    if (late != 0) tb_fail("a first request left after its gap was due");
+    worst = 0;
+    for (int c = 0; c < RV_DUE_CHANS; c++) begin
+      longint unsigned ahead;
+      longint unsigned wait_cycles;
+      if (rv_start[c] < rv_pass[c]) begin
+        tb_fail($sformatf("channel %0d: the first request started before its scan time", c));
+        continue;
+      end
+      ahead = 0;
+      foreach (rv_frame_end[k])
+      if (rv_frame_end[k] >= rv_pass[c] && rv_frame_end[k] < rv_start[c]) ahead++;
+      wait_cycles = rv_start[c] - rv_pass[c];
+      $display("channel %0d: first request %0d cycles after the scan time, %0d frames ahead", c,
+               wait_cycles, ahead);
+      if (wait_cycles > RV_DUE_CYCLES + RV_FRAME_CYCLES * ahead)
+        tb_fail($sformatf("channel %0d: first request %0d cycles after the scan time", c,
+                          wait_cycles));
+      else if (wait_cycles > worst + RV_FRAME_CYCLES * ahead)
+        worst = wait_cycles - RV_FRAME_CYCLES * ahead;
+    end
+    $display("first requests at most %0d cycles after the scan time, less 9 per frame ahead",
+             worst);
   endfunction
 
   // RV5-1: a forged lower packet next to the confirming line's run. A lost
   // n100 and claims at 101 while level, B lost the last old packet and
-  // claims at 100. A forged 90 on B lies more than one below B's claim and
-  // leaves it, so B's 101 confirms through B's run and the channel resyncs
-  // at 100.
+  // claims at 100. A forged 90 on B becomes the lowest packet of B's claim,
+  // so B's 101 confirms through B's run and the channel resyncs at the
+  // forged 90. 90 to 99 are requested and never filled, and 100 on are kept.
   localparam int RV5_N = 300;
   task automatic sc_rv5_move_run();
     longint unsigned t;
@@ -479,9 +523,10 @@
   endtask
 
   // RV5-2: A delivers n5 to n8, then n1 to n4 and n9 on, so its claim moves
-  // from 5 to 4 only. A forged 6 on B, ahead of B's own packets, confirms
-  // that claim inside A's run, so it must be dropped and 6 recovered from
-  // B's own copy.
+  // from 5 to 4 and keeps 1 as its lowest packet. A forged 6 on B, ahead of
+  // B's own packets, confirms that claim inside A's run, so it must be
+  // dropped and 6 recovered from B's own copy. The channel resyncs at 1 and
+  // declares the hole below the forged 6 at once.
   task automatic sc_rv5_move_copy();
     longint unsigned t;
     rv_sess[0] = 32'h7201;
@@ -553,6 +598,266 @@
     rv_sort();
   endtask
 
+  // lowest packets of a claim: every applied sequence and declared range per
+  // channel, and the claim resync events of gap recovery's event output
+  int lo_applied[NC][longint unsigned];
+  longint unsigned lo_decl_lo[NC][$];
+  int lo_decl_count[NC][$];
+  int lo_claim_events[NC];
+  int lo_other_events;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.arb_lop_valid && dut.rec_lop_ready) begin
+      int c;
+      c = dut.arb_lop_chan;
+      if (dut.arb_lop_code == AW_LOP_RESYNC) lo_applied[c].delete();
+      if (dut.arb_lop_code == AW_LOP_APPLY || dut.arb_lop_code == AW_LOP_MOVE_HELD)
+        lo_applied[c][dut.arb_lop_seq]++;
+      if (dut.arb_lop_code == AW_LOP_GAP_DECLARE) begin
+        lo_decl_lo[c].push_back(dut.arb_lop_seq);
+        lo_decl_count[c].push_back(int'(dut.arb_lop_count));
+      end
+    end
+    if (rst_n && seq_evt_valid[0]) begin
+      if (seq_evt_data[15:8] == 8'(AW_RSY_CLAIM)) lo_claim_events[seq_evt_data[4:0]]++;
+      else lo_other_events++;
+    end
+  end
+
+  // the channel's applied sequences since its last resync are exactly lo to
+  // hi less the declared ones, each applied once, and its declarations
+  // exactly those listed
+  function automatic void lo_check(int c, longint unsigned point, int claim_events,
+                                   longint unsigned lo, longint unsigned hi,
+                                   longint unsigned decl_lo[$], int decl_count[$]);
+    string got;
+    got = "";
+    foreach (lo_decl_lo[c][k]) got = {got, $sformatf(" %0d+%0d", lo_decl_lo[c][k], lo_decl_count[c][k])};
+    $display("channel %0d: resync at %0d, claim resync events %0d, declared%s, applied %0d, next to apply %0d",
+             c, stub.resync_seq[c], lo_claim_events[c], got, lo_applied[c].size(), stub.next_apply[c]);
+    if (claim_events > 0 && stub.resync_seq[c] != point)
+      tb_fail($sformatf("channel %0d resynced at %0d, expected %0d", c, stub.resync_seq[c], point));
+    if (lo_claim_events[c] != claim_events)
+      tb_fail($sformatf("channel %0d: %0d claim resync events, expected %0d", c, lo_claim_events[c],
+                        claim_events));
+    if (lo_decl_lo[c].size() != decl_lo.size())
+      tb_fail($sformatf("channel %0d: %0d declarations, expected %0d", c, lo_decl_lo[c].size(),
+                        decl_lo.size()));
+    else
+      foreach (decl_lo[k])
+      if (lo_decl_lo[c][k] != decl_lo[k] || lo_decl_count[c][k] != decl_count[k])
+        tb_fail($sformatf("channel %0d: declaration %0d at %0d+%0d, expected %0d+%0d", c, k,
+                          lo_decl_lo[c][k], lo_decl_count[c][k], decl_lo[k], decl_count[k]));
+    foreach (lo_applied[c][s]) begin
+      bit declared;
+      declared = 1'b0;
+      foreach (decl_lo[k]) if (s >= decl_lo[k] && s < decl_lo[k] + decl_count[k]) declared = 1'b1;
+      if (lo_applied[c][s] != 1 || s < lo || s > hi || declared)
+        tb_fail($sformatf("channel %0d: %0d applied %0d times", c, s, lo_applied[c][s]));
+    end
+    for (longint unsigned s = lo; s <= hi; s++) begin
+      bit declared;
+      declared = 1'b0;
+      foreach (decl_lo[k]) if (s >= decl_lo[k] && s < decl_lo[k] + decl_count[k]) declared = 1'b1;
+      if (!declared && !lo_applied[c].exists(s))
+        tb_fail($sformatf("channel %0d: %0d neither applied nor requested", c, s));
+    end
+    if (stub.next_apply[c] != hi + 1)
+      tb_fail($sformatf("channel %0d applied up to %0d, expected %0d", c, stub.next_apply[c], hi + 1));
+  endfunction
+
+  // session 7 at 20 to 30 on both lines, then session 8 from 1 in the order
+  // 3, 1, 2, 4, 5 and so on, one frame every 8 cycles. A delivers 3, 1, 2, 4,
+  // 5 and 6, then B delivers its copies while A goes on to 10. A's claim
+  // moves from 3 to 2 and keeps 1 as its lowest packet, so B's 3 confirms it,
+  // the channel resyncs at 1 and 1 and 2 are declared at once. B's 3 lies
+  // inside A's run and is dropped, so 3 is requested and recovered, and B's
+  // 1 and 2 fill the first gap. With LOST, B lost 1, so its 2 comes ahead of
+  // the gap's next sequence and 1 and 2 are recovered as well.
+  localparam int LO_CHAN = 13;
+  localparam int LO_LAST = 10;
+  localparam int LO_REC_AT = 20_000;
+  bit lo_lost = 1'b0;
+  task automatic sc_claim_low_reorder();
+    longint unsigned t;
+    longint unsigned order[$];
+    int b;
+    t = cycle;
+    for (int k = 0; k <= 10; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd7, 64'd20 + k, t + 8 * k);
+      put(AW_LINE_B, LO_CHAN, 32'd7, 64'd20 + k, t + 4 + 8 * k);
+    end
+    t = t + 8 * 11 + 100;
+    order = '{3, 1, 2};
+    for (int k = 4; k <= LO_LAST; k++) order.push_back(k);
+    foreach (order[k]) put(AW_LINE_A, LO_CHAN, 32'd8, order[k], t + 8 * k);
+    b = 0;
+    foreach (order[k]) begin
+      if (lo_lost && order[k] == 1) continue;
+      put(AW_LINE_B, LO_CHAN, 32'd8, order[k], t + 44 + 8 * b);
+      b++;
+    end
+    if (lo_lost) begin
+      put(AW_LINE_R, LO_CHAN, 32'd8, 64'd1, t + LO_REC_AT);
+      put(AW_LINE_R, LO_CHAN, 32'd8, 64'd2, t + LO_REC_AT + 8);
+    end
+    put(AW_LINE_R, LO_CHAN, 32'd8, 64'd3, t + LO_REC_AT + 16);
+    rv_sort();
+  endtask
+
+  // the span of 3,072. On both channels A claims a new session at 1,000 with
+  // a run to 4,059, then delivers 988 (span exactly 3,072, so it becomes the
+  // lowest packet), 987 (one more, left out) and 4,060, which grows the run
+  // and moves the lowest packet up to 989. On channel 0 B's 1,000 confirms
+  // the claim, so the channel resyncs at 989 and declares 989 to 999 at once.
+  // On channel 1 B lost the last old packet and claims at 4,061 off level.
+  // A's run reaches that claim, so A's 4,061 confirms it through the run and
+  // the channel resyncs at 989 with 989 to 4,060 declared at once.
+  localparam int LS_BASE = 1_000;
+  localparam int LS_RUN = 3_060;
+  localparam int LS_TAIL = 40;
+  task automatic sc_claim_low_span();
+    longint unsigned t;
+    longint unsigned top;
+    rv_old(0, 32'h7600, cycle, 0, 0);
+    rv_old(1, 32'h7610, cycle + 8, 0, 199);
+    t = cycle + 16 * 100 + 200;
+    top = LS_BASE + LS_RUN;
+    for (int k = 0; k < LS_RUN; k++) begin
+      put(AW_LINE_A, 0, 32'h7601, LS_BASE + k, t + 16 * k);
+      put(AW_LINE_A, 1, 32'h7611, LS_BASE + k, t + 8 + 16 * k);
+    end
+    t = t + 16 * LS_RUN;
+    for (int c = 0; c < 2; c++) begin
+      put(AW_LINE_A, c, 32'h7601 + 16 * c, 64'd988, t + 8 * c);
+      put(AW_LINE_A, c, 32'h7601 + 16 * c, 64'd987, t + 16 + 8 * c);
+      put(AW_LINE_A, c, 32'h7601 + 16 * c, top, t + 32 + 8 * c);
+    end
+    t = t + 64;
+    for (int k = 0; k <= LS_TAIL; k++) put(AW_LINE_B, 0, 32'h7601, LS_BASE + k, t + 16 * k);
+    put(AW_LINE_B, 1, 32'h7611, top + 1, t + 8);
+    for (int k = 1; k <= LS_TAIL; k++) begin
+      put(AW_LINE_A, 1, 32'h7611, top + k, t + 8 + 16 * k);
+      if (k > 1) put(AW_LINE_B, 1, 32'h7611, top + k, t + 12 + 16 * k);
+    end
+    rv_sort();
+  endtask
+
+  // a lower claim of the confirming line whose run falls short. A claims the
+  // new session at 10 and takes 5 as its lowest packet, while B claims below
+  // it, takes a lowest packet two below its claim, and lost the other
+  // sequences up to 10. B's 10 confirms A's claim, and the hole from the
+  // resync point up to 10 is declared at once. On channel 0 B's claim at 8
+  // has its lowest packet at 6, above 5, so the channel resyncs at 6. On
+  // channel 1 B's claim at 4 has it at 2, below 5, so the channel resyncs at
+  // 5.
+  localparam int LC_LAST = 100;
+  task automatic sc_claim_low_cut();
+    longint unsigned t;
+    rv_old(0, 32'h7700, cycle, 0, 0);
+    rv_old(1, 32'h7710, cycle + 8, 0, 0);
+    t = cycle + 16 * 100 + 200;
+    for (int c = 0; c < 2; c++) begin
+      bit [31:0] sess;
+      sess = 32'h7701 + 16 * c;
+      put(AW_LINE_A, c, sess, 64'd10, t + 8 * c);
+      put(AW_LINE_B, c, sess, (c == 0) ? 64'd8 : 64'd4, t + 4 + 8 * c);
+      put(AW_LINE_A, c, sess, 64'd5, t + 16 + 8 * c);
+      put(AW_LINE_B, c, sess, (c == 0) ? 64'd6 : 64'd2, t + 20 + 8 * c);
+      put(AW_LINE_B, c, sess, 64'd10, t + 36 + 8 * c);
+      for (int k = 11; k <= LC_LAST; k++) begin
+        put(AW_LINE_A, c, sess, k, t + 48 + 16 * (k - 11) + 8 * c);
+        put(AW_LINE_B, c, sess, k, t + 52 + 16 * (k - 11) + 8 * c);
+      end
+    end
+    rv_sort();
+  endtask
+
+  // a jump claim with a lowest packet. On both channels A jumps to 5,000 and
+  // takes 4,600 as its lowest packet, B carries the stream on from 200 and
+  // then jumps to 5,000 as well, having lost 4,600 to 4,999. On channel 0
+  // B's 5,000 comes at E = 3,577, where the lowest packet lies below
+  // E + 1,024, so it moves up to the claim and the channel resyncs at 5,000.
+  // On channel 1 it comes at E = 3,576, and the channel resyncs at 4,600 and
+  // declares 4,600 to 4,999 at once. E never goes below its value.
+  localparam int LJ_CLAIM = 5_000;
+  localparam int LJ_LOW = 4_600;
+  localparam int LJ_LAST = 5_100;
+  task automatic sc_claim_low_jump();
+    longint unsigned t;
+    int k;
+    rv_old(0, 32'h7800, cycle, 0, 0);
+    rv_old(1, 32'h7810, cycle + 8, 0, 0);
+    t = cycle + 16 * 100 + 200;
+    for (int c = 0; c < 2; c++) begin
+      put(AW_LINE_A, c, 32'h7800 + 16 * c, LJ_CLAIM, t + 8 * c);
+      put(AW_LINE_A, c, 32'h7800 + 16 * c, LJ_LOW, t + 16 + 8 * c);
+    end
+    t = t + 32;
+    k = 0;
+    for (longint unsigned s = 200; s < LJ_LOW - 1024; s++) begin
+      put(AW_LINE_B, 0, 32'h7800, s, t + 16 * k);
+      put(AW_LINE_B, 1, 32'h7810, s, t + 8 + 16 * k);
+      k++;
+    end
+    put(AW_LINE_B, 0, 32'h7800, LJ_LOW - 1024, t + 16 * k);
+    put(AW_LINE_B, 1, 32'h7810, LJ_CLAIM, t + 8 + 16 * k);
+    k++;
+    for (longint unsigned s = LJ_CLAIM; s <= LJ_LAST; s++) begin
+      put(AW_LINE_B, 0, 32'h7800, s, t + 16 * k + 16);
+      if (s > LJ_CLAIM) put(AW_LINE_B, 1, 32'h7810, s, t + 8 + 16 * k);
+      k++;
+    end
+    rv_sort();
+  endtask
+
+  // an acceptance by the claiming line. B is down, and A jumps to 5,000,
+  // takes 4,990 as its lowest packet and goes on from 5,001. Its 16th
+  // consecutive successor, 5,017, accepts the claim, so the channel resyncs
+  // at 4,990 and declares 4,990 to 5,016 at once. The accepting packet is
+  // dropped, and the next one reveals it.
+  localparam int LA_CLAIM = 5_000;
+  localparam int LA_LOW = 4_990;
+  localparam int LA_LAST = 5_040;
+  task automatic sc_claim_low_succ();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k < 100; k++) put(AW_LINE_A, 10, 32'h7900, 64'd100 + k, t + 8 * k);
+    t = t + 800;
+    put(AW_LINE_A, 10, 32'h7900, LA_CLAIM, t);
+    put(AW_LINE_A, 10, 32'h7900, LA_LOW, t + 8);
+    for (int k = 1; k <= LA_LAST - LA_CLAIM; k++) put(AW_LINE_A, 10, 32'h7900, LA_CLAIM + k, t + 8 + 8 * k);
+  endtask
+
+  // a lower packet renews a contradicted claim. B lost the last old packet
+  // and claims the new session at 21 off level. A claims it at 10 with a run
+  // up to 20, its old 200 contradicts that claim, and its 5 then renews it
+  // with 5 as its lowest packet and the run kept. A's 21 confirms B's claim
+  // through that run, so the channel resyncs at 5 and declares 5 to 20 at
+  // once.
+  localparam int LR_LAST = 60;
+  task automatic sc_claim_low_renew();
+    longint unsigned t;
+    rv_old(0, 32'h7a00, cycle, 0, 199);
+    t = cycle + 16 * 100 + 200;
+    put(AW_LINE_B, 0, 32'h7a01, 64'd21, t + 4);
+    for (int k = 10; k <= 20; k++) put(AW_LINE_A, 0, 32'h7a01, k, t + 8 * (k - 9));
+    put(AW_LINE_A, 0, 32'h7a00, 64'd200, t + 96);
+    put(AW_LINE_A, 0, 32'h7a01, 64'd5, t + 104);
+    for (int k = 21; k <= LR_LAST; k++) begin
+      put(AW_LINE_A, 0, 32'h7a01, k, t + 112 + 8 * (k - 21));
+      if (k > 21) put(AW_LINE_B, 0, 32'h7a01, k, t + 116 + 8 * (k - 21));
+    end
+    rv_sort();
+  endtask
+
+  function automatic void lo_report();
+    $display("other resync events %0d, fills %0d, requests %0d", lo_other_events, model.fills,
+             rtx_frames);
+    if (lo_other_events != 0) tb_fail("expected no resync but those of accepted claims");
+    if (forged_applied != 0) tb_fail("a forged packet was applied");
+  endfunction
+
   // claim scenarios of this file, by test name
   task automatic claim_scenario(string name, output bit found);
     found = 1'b1;
@@ -577,6 +882,16 @@
       "claim_rv5_quiet_block": sc_rv5_quiet_block();
       "claim_rv5_stale_jump": sc_rv5_stale_jump();
       "claim_rv5_predicted": sc_rv5_predicted();
+      "claim_low_reorder": sc_claim_low_reorder();
+      "claim_low_lost": begin
+        lo_lost = 1'b1;
+        sc_claim_low_reorder();
+      end
+      "claim_low_span": sc_claim_low_span();
+      "claim_low_cut": sc_claim_low_cut();
+      "claim_low_jump": sc_claim_low_jump();
+      "claim_low_succ": sc_claim_low_succ();
+      "claim_low_renew": sc_claim_low_renew();
       default: found = 1'b0;
     endcase
   endtask
@@ -590,7 +905,9 @@
                             "claim_rv4_late_old", "claim_rv4_first_copy", "claim_rv4_aged_pair",
                             "claim_rv4_lead_lost", "claim_rv4_run_cap", "claim_forged_level",
                             "claim_lower", "claim_rv5_move_run", "claim_rv5_move_copy",
-                            "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted"}))
+                            "claim_rv5_quiet_block", "claim_rv5_stale_jump", "claim_rv5_predicted",
+                            "claim_low_reorder", "claim_low_lost", "claim_low_span", "claim_low_cut",
+                            "claim_low_jump", "claim_low_succ", "claim_low_renew"}))
       return;
     drain(200);
     settle_at = ptp_time + cfg_gap_timer + 64'd2_000;
@@ -675,17 +992,51 @@
       "claim_rv4_due": rv_check_due();
       "claim_rv5_move_run": begin
         claim_report();
-        rv_check_kept(0, 100, 100 + RV5_N);
+        if (stub.resync_seq[0] != 90 || rv_decl_lo[0].size() != 1 || rv_decl_lo[0][0] != 90)
+          tb_fail("expected the resync at the forged 90 and 90 on requested");
+        rv_check_kept(0, 90, 100 + RV5_N);
       end
       "claim_rv5_move_copy": begin
-        // n1 to n3 lie more than one below A's claim and are given up, as the
-        // specification states
         claim_report();
-        rv_check_kept(0, 4, RV5_N);
+        if (stub.resync_seq[0] != 1) tb_fail("expected the resync at A's lowest packet, 1");
+        rv_check_kept(0, 1, RV5_N);
       end
       "claim_rv5_quiet_block", "claim_rv5_predicted": begin
         claim_report();
         rv_check_kept(0, 1, RV5_N);
+      end
+      "claim_low_reorder": begin
+        lo_report();
+        lo_check(LO_CHAN, 1, 1, 1, LO_LAST, '{1, 3}, '{2, 1});
+        if (model.fills != 3) tb_fail("expected 1 and 2 filled from B and 3 recovered");
+      end
+      "claim_low_lost": begin
+        lo_report();
+        lo_check(LO_CHAN, 1, 1, 1, LO_LAST, '{1, 3}, '{2, 1});
+        if (model.fills != 3) tb_fail("expected 1, 2 and 3 recovered");
+      end
+      "claim_low_span": begin
+        lo_report();
+        lo_check(0, 989, 1, 989, LS_BASE + LS_TAIL, '{989}, '{LS_BASE - 989});
+        lo_check(1, 989, 1, 989, LS_BASE + LS_RUN + LS_TAIL, '{989}, '{LS_BASE + LS_RUN + 1 - 989});
+      end
+      "claim_low_cut": begin
+        lo_report();
+        lo_check(0, 6, 1, 6, LC_LAST, '{6}, '{4});
+        lo_check(1, 5, 1, 5, LC_LAST, '{5}, '{5});
+      end
+      "claim_low_jump": begin
+        lo_report();
+        lo_check(0, LJ_CLAIM, 1, LJ_CLAIM, LJ_LAST, '{}, '{});
+        lo_check(1, LJ_LOW, 1, LJ_LOW, LJ_LAST, '{LJ_LOW}, '{LJ_CLAIM - LJ_LOW});
+      end
+      "claim_low_succ": begin
+        lo_report();
+        lo_check(10, LA_LOW, 1, LA_LOW, LA_LAST, '{LA_LOW, LA_CLAIM + 17}, '{LA_CLAIM + 17 - LA_LOW, 1});
+      end
+      "claim_low_renew": begin
+        lo_report();
+        lo_check(0, 5, 1, 5, LR_LAST, '{5}, '{16});
       end
       "claim_rv5_stale_jump": begin
         claim_report();
