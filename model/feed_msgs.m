@@ -81,13 +81,33 @@ const
   -- below a lower claim of the confirming line whose run does not reach the claimed sequence; false: the
   -- resync point is the claim itself
   LOWEST: true;
+  -- true: the run takes precedence over the span, so a run that grows while the span is full moves the lowest
+  -- packet up by one; false: the run stops growing while the span is full
+  SPAN_RUN: true;
+  -- true: every accepted claim declares the hole from its resync point up to the accepting packet at once when
+  -- it is not empty; false: only beyond the window, or at the confirming line's own lower claim (LOW_DECLARE)
+  DECLARE_ALL: true;
+  -- true: a confirming line's lower claim whose run does not reach the claim sets the resync point at the
+  -- higher of the two lowest packets; false: at the higher of that claim itself and the other's lowest packet
+  HIGHER_LOW: true;
+  -- true: a jump claim is cleared once its own sequence lies below E + W, and its lowest packet moves up to it
+  -- when only that lies below; false: it is cleared once its lowest packet lies below
+  JUMP_LOW_UP: true;
+  -- true: a packet of its line that can become a contradicted claim's lowest packet renews the claim; false: it
+  -- replaces it
+  LOW_RENEWS: true;
+  -- true: a confirming line's claim above the claim it confirms sets the resync point at its lowest packet when
+  -- that lies below the confirmed claim's
+  ABOVE_LENDS: true;
+  -- true: a claim accepted by its own line resyncs at the lowest packet of the other line's lower claim when
+  -- that claim's run reaches it
+  AGED_REACH: true;
   -- true: the check of the session resync leaves out a confirming line's packets of its own claim when that
-  -- claim lies above the claim it confirms, which the rule gives up although no stated case lists them; false
-  -- shows the case
-  ABOVE_GIVEN_UP: true;
+  -- claim lies above the claim it confirms; with ABOVE_LENDS false, false shows the loss
+  ABOVE_GIVEN_UP: false;
   -- true: the same check leaves out the other line's packets of its own lower claim when a claim is accepted
-  -- by its own line, which the rule gives up although no stated case lists them; false shows the case
-  AGED_GIVEN_UP: true;
+  -- by its own line; with AGED_REACH false, false shows the loss
+  AGED_GIVEN_UP: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
@@ -846,28 +866,29 @@ begin
 end;
 
 -- a genuine new-session packet below the resync point may be given up only when one line alone delivered it
--- and the other line's claim set the resync point, as the confirming line's packet whose run a sequence that
--- neither line has delivered breaks, or as the claiming line's packet below the confirming line's lower claim
+-- and the other line's claim set the resync point: the claiming line's packet below the other line's lowest
+-- packet, or the confirming line's packet whose run a sequence missing on that line breaks
 procedure GiveUp(l: line_t; point: line_t; ne: seq_t; cs: seq_t; conf: boolean);
+var c: line_t;
 var m: line_t;
 var ok: boolean;
 begin
+  if conf then c := 1 - l; else c := l; endif;
   for j: new_t do
     if SeqOf(j) < ne & exists f: line_t do sent[f][j] & !Forged(f) endexists then
       ok := false;
       if sent[0][j] != sent[1][j] then
         if sent[0][j] then m := 0; else m := 1; endif;
-        if !conf then
-          ok := AGED_GIVEN_UP & m != l & claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1
-                & claim[m][KindOf(1)].seq < cs & SeqOf(j) >= claim[m][KindOf(1)].low;
-        elsif m != point & m != l then
+        if m = c & point != c then
           ok := true;
-        elsif m != point then
-          ok := (exists g: new_t do
-                   SeqOf(j) < SeqOf(g) & SeqOf(g) < cs & !sent[0][g] & !sent[1][g]
-                 endexists)
-                | (ABOVE_GIVEN_UP & claim[l][KindOf(1)].valid & claim[l][KindOf(1)].sess = 1
-                   & claim[l][KindOf(1)].seq > cs & SeqOf(j) >= claim[l][KindOf(1)].low);
+        elsif m != c & point = c then
+          ok := (conf & exists g: new_t do
+                          SeqOf(j) < SeqOf(g) & SeqOf(g) < cs & !sent[m][g]
+                        endexists)
+                | (ABOVE_GIVEN_UP & conf & claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1
+                   & claim[m][KindOf(1)].seq > cs & SeqOf(j) >= claim[m][KindOf(1)].low)
+                | (AGED_GIVEN_UP & !conf & claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1
+                   & claim[m][KindOf(1)].seq < cs & SeqOf(j) >= claim[m][KindOf(1)].low);
         endif;
       endif;
       if !ok then error "new-session packet skipped by the session resync"; endif;
@@ -880,6 +901,13 @@ function Point(l: line_t; k: kind_t): seq_t;
 begin
   if LOWEST then return claim[l][k].low; endif;
   return claim[l][k].seq;
+end;
+
+-- a packet of the claim's line that becomes its lowest packet: below the lowest so far, less than W below the
+-- claim and within the span
+function LowFits(l: line_t; k: kind_t; s: seq_t): boolean;
+begin
+  return LOWEST & s < claim[l][k].low & claim[l][k].seq - s < W & claim[l][k].run - s <= SPAN;
 end;
 
 -- accept a claim: the channel restarts at ne
@@ -908,12 +936,12 @@ begin
   if drop then
     -- beyond the window the hole up to the accepting packet is declared at once, and the packet is then
     -- dropped at the new E
-    if s >= E + W then
+    if s >= E + W | (DECLARE_ALL & s > E) then
       WdOpen(E, s);
       hi := s - 1;
       DeclareRange(E, s - 1);
     endif;
-  elsif s < E + W & !(LOW_DECLARE & low) then
+  elsif s < E + W & !(LOW_DECLARE & low) & !(DECLARE_ALL & s > E) then
     InWindow(l, s, i);
   elsif WIDE_ACCEPT then
     -- the hole before the accepting packet is declared at once
@@ -958,10 +986,18 @@ begin
         else
           point := o;
           ne := Point(o, k);
-          -- never below a lower claim of the confirming line whose run does not reach the claim
-          if LOWEST & own & claim[l][k].seq < claim[o][k].seq & claim[l][k].seq > ne then
+          -- the confirming line's lower claim that does not reach, and its claim above
+          if LOWEST & own & claim[l][k].seq < claim[o][k].seq then
+            if HIGHER_LOW & claim[l][k].low > ne then
+              point := l;
+              ne := claim[l][k].low;
+            elsif !HIGHER_LOW & claim[l][k].seq > ne then
+              point := l;
+              ne := claim[l][k].seq;
+            endif;
+          elsif LOWEST & ABOVE_LENDS & own & claim[l][k].seq > claim[o][k].seq & claim[l][k].low < ne then
             point := l;
-            ne := claim[l][k].seq;
+            ne := claim[l][k].low;
           endif;
         endif;
         if ps != sess & i < LEN then GiveUp(l, point, ne, claim[o][k].seq, true); endif;
@@ -973,13 +1009,22 @@ begin
     -- a later packet of the claim's kind and session on its own line: acceptance by the line alone, then the
     -- successor and the run
     if claim[l][k].valid & claim[l][k].sess = ps
-       & !(claim[l][k].contra & s != claim[l][k].run & s + 1 != claim[l][k].seq) then
+       & !(claim[l][k].contra & s != claim[l][k].run & s + 1 != claim[l][k].seq
+           & !(LOW_RENEWS & LowFits(l, k, s))) then
       if s > claim[l][k].seq & !claim[l][k].contra then
         if (FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next))
            | (l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1) then
           if i >= LEN & !AGED_NEXT & !AGED_DROP then forged_ok := true; endif;
-          if ps != sess & i < LEN then GiveUp(l, l, Point(l, k), claim[l][k].seq, false); endif;
-          Accept(l, ps, s, i, Point(l, k), AGED_DROP, false);
+          point := l;
+          ne := Point(l, k);
+          -- the other line's lower claim whose run reaches this one
+          if AGED_REACH & claim[o][k].valid & claim[o][k].sess = ps & claim[o][k].seq < claim[l][k].seq
+             & claim[o][k].run >= claim[l][k].seq then
+            point := o;
+            ne := Point(o, k);
+          endif;
+          if ps != sess & i < LEN then GiveUp(l, point, ne, claim[l][k].seq, false); endif;
+          Accept(l, ps, s, i, ne, AGED_DROP, false);
           return;
         endif;
         if claim[l][k].aged & !AGED_NEXT then
@@ -987,14 +1032,19 @@ begin
         endif;
       endif;
       if MOVE_DOWN & s + 1 = claim[l][k].seq then
-        if LOWEST & claim[l][k].low = claim[l][k].seq & claim[l][k].run - claim[l][k].low >= SPAN then
+        if LOWEST & SPAN_RUN & claim[l][k].run - claim[l][k].seq >= SPAN then
+          claim[l][k].run := claim[l][k].run - 1;
+        elsif LOWEST & !SPAN_RUN & claim[l][k].low = claim[l][k].seq & claim[l][k].run - claim[l][k].low >= SPAN then
           claim[l][k].run := claim[l][k].run - 1;
         endif;
         claim[l][k].seq := s;
         if claim[l][k].low > s then claim[l][k].low := s; endif;
-      elsif s = claim[l][k].run & s < 15 & (!LOWEST | claim[l][k].run - claim[l][k].low < SPAN) then
+      elsif s = claim[l][k].run & s < 15 & (!LOWEST | (SPAN_RUN & claim[l][k].run - claim[l][k].seq < SPAN)
+                                           | (!SPAN_RUN & claim[l][k].run - claim[l][k].low < SPAN)) then
+        -- the run takes precedence over the span
+        if LOWEST & claim[l][k].run - claim[l][k].low >= SPAN then claim[l][k].low := claim[l][k].low + 1; endif;
         claim[l][k].run := s + 1;
-      elsif LOWEST & s < claim[l][k].low & claim[l][k].seq - s < W & claim[l][k].run - s <= SPAN then
+      elsif LowFits(l, k, s) then
         claim[l][k].low := s;
       elsif LOW_BREAKS & s < claim[l][k].run then
         claim[l][k].run := claim[l][k].seq;
@@ -1124,8 +1174,14 @@ begin
   -- a jump claim that E + W has passed
   if STALE_JUMP & CONFIRM_ABOVE then
     for o: line_t do
-      if claim[o][0].valid & claim[o][0].sess = sess & Point(o, 0) < E + W then
-        ClearSlot(o, 0);
+      if claim[o][0].valid & claim[o][0].sess = sess then
+        if !JUMP_LOW_UP & Point(o, 0) < E + W then
+          ClearSlot(o, 0);
+        elsif JUMP_LOW_UP & claim[o][0].seq < E + W then
+          ClearSlot(o, 0);
+        elsif JUMP_LOW_UP & claim[o][0].low < E + W then
+          claim[o][0].low := claim[o][0].seq;
+        endif;
       endif;
     endfor;
   endif;
