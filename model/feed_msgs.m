@@ -378,7 +378,7 @@ end;
 procedure GhostSee(i: idx_t; s: seq_t);
 begin
   if i = NONE then error "packet outside the stream accepted"; endif;
-  if i >= LEN & !forged_ok then error "forged packet accepted other than after a claim's line timeout"; endif;
+  if i >= LEN & !forged_ok then error "forged packet accepted other than in a listed case"; endif;
   for j: 0..NONE-1 do
     if InStream(j) & SessOf(j) = sess & SeqOf(j) > hi & SeqOf(j) < s & gst[j] = G_NONE then
       gst[j] := G_MISSING;
@@ -1000,6 +1000,8 @@ begin
             ne := claim[l][k].low;
           endif;
         endif;
+        -- a forged copy of the claimed sequence on the other line is applied, as the specification lists
+        if i >= LEN & s = claim[o][k].seq then forged_ok := true; endif;
         if ps != sess & i < LEN then GiveUp(l, point, ne, claim[o][k].seq, true); endif;
         Accept(l, ps, s, i, ne, false, runlow);
         return;
