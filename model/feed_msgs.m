@@ -880,7 +880,8 @@ begin
       if sent[0][j] != sent[1][j] then
         if sent[0][j] then m := 0; else m := 1; endif;
         if m = c & point != c then
-          ok := true;
+          ok := conf & claim[m][KindOf(1)].valid & claim[1 - m][KindOf(1)].valid
+                & claim[1 - m][KindOf(1)].seq < cs & claim[1 - m][KindOf(1)].run < cs;
         elsif m != c & point = c then
           ok := (conf & exists g: new_t do
                           SeqOf(j) < SeqOf(g) & SeqOf(g) < cs & !sent[m][g]
@@ -983,6 +984,7 @@ begin
         if runlow then
           point := l;
           ne := Point(l, k);
+          if Point(o, k) < ne then point := o; ne := Point(o, k); endif;
         else
           point := o;
           ne := Point(o, k);
@@ -1022,8 +1024,7 @@ begin
           -- the other line's lower claim whose run reaches this one
           if AGED_REACH & claim[o][k].valid & claim[o][k].sess = ps & claim[o][k].seq < claim[l][k].seq
              & claim[o][k].run >= claim[l][k].seq then
-            point := o;
-            ne := Point(o, k);
+            if Point(o, k) < ne then point := o; ne := Point(o, k); endif;
           endif;
           if ps != sess & i < LEN then GiveUp(l, point, ne, claim[l][k].seq, false); endif;
           Accept(l, ps, s, i, ne, AGED_DROP, false);
