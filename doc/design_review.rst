@@ -1233,6 +1233,14 @@ O is the old session, N the new one and nK sequence K of N.
      - high
      - Fixed with RV6-3 (the higher of the two lowest packets).
      - ``feed_seq_claim_low_cut``.
+   * - MM-4
+     - Found by reading while the message model was brought up to the rule: a contradicted claim of the
+       confirming line at the claimed sequence itself lends no lowest packet, so its line's packets below it are
+       given up. The model sends no old-session packet after a line's first new-session packet, so it cannot
+       reach the case.
+     - medium
+     - None yet. The specification lists it.
+     - None
    * - RV7-5
      - With one line down, a loss of about 16 packets or more at full rate has the line's own jump claim
        accepted by the successor count after about 19.3 µs, before the timer declares the hole at 21 µs, and

@@ -495,6 +495,8 @@ after the resync until a quote or snapshot restores them.
   packet of the confirming line's lower claim that does not reach it.
 - A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, and a
   lowest packet that the span or a jump claim's clear moved up past.
+- A packet below a contradicted claim of the confirming line that lies at the claimed sequence itself, because
+  the rules above lend a lowest packet only from a claim below or above it.
 - A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
   makes its line's claim, and a confirmation there gives up every sequence below its lowest packet.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
