@@ -97,18 +97,18 @@ Packet buffer
 ~~~~~~~~~~~~~
 
 Lists are kept in registers (head, tail and count per held list, apply queue and gap list) over link RAMs, and
-every list operation takes three stages: accept and read, register, update. Apply queues and gap lists share
-one list logic (``aw_pkt_queue``) and one next-link RAM, so a pop reads the same link whichever list it takes.
-Held lists (``aw_pkt_held``) also keep a previous link, because MOVE_HELD unlinks a packet from anywhere in its
-list, and both of their link RAMs forward the three writes that may land after an operation has read them. The
-free list is a chain of segments, so a packet, a whole list or the initial set of cells is freed by one write.
-The list block ``aw_pkt_lists`` keeps the three stages and the pops, ``aw_pkt_release`` builds the list frees and
-holds the free queue with its credit, and ``aw_pkt_desc`` holds the descriptor, epoch and next-link RAMs.
-Reset makes the free list one segment over every cell, so the buffer is ready one cycle after reset. A walker
-returns one free cell every two cycles into a prefetch that keeps each receiver's offer full. The walker
-registers whether its current cell ends the chain and the segment, computed from the next state, and addresses
-its link RAMs from a copy of the cell register, so the wide address nets drive none of its own decisions. Each receiver keeps
-one free cell in hand, taken ahead of need.
+every list operation takes three stages: accept and read, register, update. Apply queues and gap lists share one
+list logic (``aw_pkt_queue``) and one next-link RAM, so a pop reads the same link whichever list it takes. Held
+lists (``aw_pkt_held``) also keep a previous link, because MOVE_HELD unlinks a packet from anywhere in its list,
+and both of their link RAMs forward the three writes that may land after an operation has read them. The free list
+is a chain of segments, so a packet, a whole list or the initial set of cells is freed by one write. The list block
+``aw_pkt_lists`` keeps the three stages and the pops, ``aw_pkt_release`` builds the list frees and holds the free
+queue with its credit, and ``aw_pkt_desc`` holds the descriptor, epoch and next-link RAMs. Reset makes the free
+list one segment over every cell, so the buffer is ready one cycle after reset. A walker returns one free cell
+every two cycles into a prefetch that keeps each receiver's offer full. The walker registers whether its current
+cell ends the chain and the segment, computed from the next state, and addresses its link RAMs from a copy of the
+cell register, so the wide address nets drive none of its own decisions. Each receiver keeps one free cell in hand,
+taken ahead of need.
 
 A slot names one of 16 gap lists, two per slot, from GAP_OPEN until GAP_DONE or FREE_GAP, so a slot can take a
 new gap while the list of its last one still waits or drains. Each list in use keeps its channel, a done mark,
@@ -278,12 +278,12 @@ those of later ones, and then skips the hole. A marked declaration therefore wai
 it. Either way the channel's operations stay in sequence order, because a declaration sent from its slot has no
 move of its channel still to come ahead of it.
 
-A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) parks while its
-channel has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its mark,
-and the wait ends when the walk issues the declaration at that position. A candidate behind a declaration sent
-from its slot needs no wait, because that declaration is ahead of every later operation of its channel. Gap
-recovery therefore has opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration fills the
-gap it declared (DR-09).
+A fill candidate (a feed packet below ``E``, or a recovery packet of the channel's session) parks while its channel
+has a declaration marked in the ring and not yet issued. The channel keeps the ring position of its mark, and the
+wait ends when the walk issues the declaration at that position. A candidate behind a declaration sent from its
+slot needs no wait, because that declaration is ahead of every later operation of its channel. Gap recovery
+therefore has opened the gap before it sees the candidate, and the packet whose ingress time caused the declaration
+fills the gap it declared (DR-09).
 
 The walk reads the ring positions from ``E`` less the walk count, one every two cycles. A packet at ``E`` that
 arrives while its channel's walk runs is held and moved by the walk, and its outcome is still ``applied``. A ring
@@ -291,18 +291,19 @@ slot is written only while the walk is less than a window behind it. A packet th
 parks until the walk ends.
 
 A resync drops the held packets with ``AW_LOP_FREE_HELD`` and then sends ``AW_LOP_RESYNC``. It parks until the
-channel's walk has finished, so that every packet the walk still owes is applied before the drop. The resync's slot also sends the watchdog a RESYNC hole event, ahead of any hole event of the
-new epoch. Its ``lo`` and ``hi`` are the new ``E``, or all ones when the resync sets ``E`` lower (an accepted
-session claim, or lines below ``E``), so that every record is removed. ``HP`` is set to the new ``E`` by every
-resync of the arbiter.
+channel's walk has finished, so that every packet the walk still owes is applied before the drop. The resync's slot
+also sends the watchdog a RESYNC hole event, ahead of any hole event of the new epoch. Its ``lo`` and ``hi`` are
+the new ``E``, or all ones when the resync sets ``E`` lower (an accepted session claim, or lines below ``E``), so
+that every record is removed. ``HP`` is set to the new ``E`` by every resync of the arbiter.
 
 An accepted claim resyncs the channel to the claimed session with ``E`` and ``HP`` at its resync point, a lowest
-packet (see below), which never lies above the accepting packet. The accepting packet is judged again in the new epoch. At the resync point it is applied, and above it the
-channel's accepted flag, set by the claim's resync, makes the next slot declare the range from ``E`` up to the
-packet at once, within the window or beyond it. The slot sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN
-hole event for the range, and sets ``E`` and ``HP`` to the packet's sequence, so that the packet is applied at
-the slot after. A range of more than 4,096 packets instead resyncs with cause 2 and ``E`` at the packet. No walk
-runs at that point, because the claim's resync waited for it. Any other action of the channel clears the flag.
+packet (see below), which never lies above the accepting packet. The accepting packet is judged again in the new
+epoch. At the resync point it is applied, and above it the channel's accepted flag, set by the claim's resync,
+makes the next slot declare the range from ``E`` up to the packet at once, within the window or beyond it. The slot
+sends ``AW_LOP_GAP_DECLARE`` itself with the 13-bit count, an OPEN hole event for the range, and sets ``E`` and
+``HP`` to the packet's sequence, so that the packet is applied at the slot after. A range of more than 4,096
+packets instead resyncs with cause 2 and ``E`` at the packet. No walk runs at that point, because the claim's
+resync waited for it. Any other action of the channel clears the flag.
 
 A line's claims are contradicted only by a packet of the current session below ``E + 1024`` that the claiming
 line itself delivers and that lies above the line's last sequence. The other line's packets never contradict them,
@@ -345,9 +346,10 @@ renews a contradicted claim, as a packet that extends the run or lies one below 
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
 channel. A jump claim whose lowest packet alone lies below ``E + 1024`` counts with a depth of zero at s2 (the
-difference against 1,024 plus the depth, 11 bits), and its depth is cleared at that packet. Ageing accepts a
-claim only at its line's next successor, a compare that the successor count already makes. Claims, their successor counts and their ingress times are kept per slot in flops and compared in two
-32-bit halves across s1 and s2, as are all 64-bit sequence and time compares.
+difference against 1,024 plus the depth, 11 bits), and its depth is cleared at that packet. Ageing accepts a claim
+only at its line's next successor, a compare that the successor count already makes. Claims, their successor counts
+and their ingress times are kept per slot in flops and compared in two 32-bit halves across s1 and s2, as are all
+64-bit sequence and time compares.
 
 The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
 picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind adds
@@ -357,13 +359,12 @@ is only at an accepted session claim.
 The watchdog keeps one claim time per channel, so the claim module reports every change of the claims as one claim
 event at s5. A claim that is made, restarted or renewed, a line's claims that are contradicted or quieted while
 another counts, a passed jump claim that falls, and a resync that keeps session claims send CLAIM_OPEN with the
-ingress time of the oldest claim that still counts. Claims are
-judged in ingress-time order, so the oldest is the one made first. Each channel keeps the order in which its
-standing claims were made as a 4 by 4 bit matrix, updated when a claim is made, and s2 picks the slot with no older
-standing slot and muxes its time, which needs no time compare. After a backward step of ``ptp_time`` the claim made
-first can carry the later time, and the watchdog then keeps that later time. The same changes with no claim left
-that counts, and a resync that leaves none, send CLAIM_CLEAR. A successor or a later packet of a session claim changes no claim
-time and sends nothing.
+ingress time of the oldest claim that still counts. Claims are judged in ingress-time order, so the oldest is the
+one made first. Each channel keeps the order in which its standing claims were made as a 4 by 4 bit matrix, updated
+when a claim is made, and s2 picks the slot with no older standing slot and muxes its time, which needs no time
+compare. After a backward step of ``ptp_time`` the claim made first can carry the later time, and the watchdog then
+keeps that later time. The same changes with no claim left that counts, and a resync that leaves none, send
+CLAIM_CLEAR. A successor or a later packet of a session claim changes no claim time and sends nothing.
 
 A packet with sequence 2^64 - 1 is flagged by a 64-bit AND at s1. At s2 it is judged a jump that records no claim,
 accepts none and never starts a channel, and it is never held, because ``E + 1024`` saturates there.
@@ -510,11 +511,11 @@ free. Opens wait in a queue of 32, which is enough because a channel has at most
 register in front of the output holds the next one. Clears are kept as one pending bit per channel and leave only
 while no open waits, lowest channel first, so no clear overtakes its own open. The pop that empties a channel is
 made at the replay's s2, whose hole event leaves at s4. The pending bit is set at s4 and the clear leaves at s5 at
-the earliest, so it always follows the hole event of the slot that popped the last entry. When a channel sets a descriptor aside
-again before its clear has left, the clear is dropped and no open is sent, so the watchdog keeps the earlier time.
-A clear that leaves in the cycle of the new append counts as sent, and the append then sends an open.
-``a_open_wait`` in ``aw_feed_arb_park_chk`` allows an open 64 cycles in the record register, and the unit tests
-saw at most 2 cycles from the append to the record.
+the earliest, so it always follows the hole event of the slot that popped the last entry. When a channel sets a
+descriptor aside again before its clear has left, the clear is dropped and no open is sent, so the watchdog keeps
+the earlier time. A clear that leaves in the cycle of the new append counts as sent, and the append then sends an
+open. ``a_open_wait`` in ``aw_feed_arb_park_chk`` allows an open 64 cycles in the record register, and the unit
+tests saw at most 2 cycles from the append to the record.
 
 The watchdog takes the records from its input registers past the event queue, as it does claims, so they are
 never merged and never lost. The output side keeps, per channel, a set-aside flag, its time, a 9-bit hold counter
@@ -767,20 +768,19 @@ is judged on the bucket it read and does not write back, so the fill stands.
 Exposure engine
 ~~~~~~~~~~~~~~~
 
-The open exposure of every client is in flops, reset to zero. One engine applies releases and reservations in
-the order of their apply edges, so every operation sees all earlier ones. An order holds
-the engine from edge 10 to its write at edge 13: it compares the exposure against the headroom precomputed at
-edges 8 and 9 (exposure plus notional is above the limit exactly when the exposure is above the limit less the
-notional, and always when the notional is above the limit), and adds its notional when the final decision
-accepts it. A release takes two cycles, a low-half and a high-half subtraction whose borrow refuses a release
-larger than the exposure. The high half is subtracted in the first cycle both with and without the low half's
-borrow, so the second cycle only picks one, and the refusal and the write of the exposure array follow a 2:1
-select rather than a 32-bit subtraction. Its report is checked one cycle after its last beat, six cycles before its apply
-edge. It enters the engine at the first free cycle in which it does not run into an order, and not ahead of an
-order whose decision point is before its apply edge. Reports end at least 4 cycles apart and orders 8, so a
-release due at or before an order's decision point always goes first, and one due after it waits at most
-until the order's write. Two releases queue at most. Readback for the ``EXPOSURE`` registers reads the flops
-directly and answers two cycles after the request.
+The open exposure of every client is in flops, reset to zero. One engine applies releases and reservations in the
+order of their apply edges, so every operation sees all earlier ones. An order holds the engine from edge 10 to its
+write at edge 13: it compares the exposure against the headroom precomputed at edges 8 and 9 (exposure plus
+notional is above the limit exactly when the exposure is above the limit less the notional, and always when the
+notional is above the limit), and adds its notional when the final decision accepts it. A release takes two cycles,
+a low-half and a high-half subtraction whose borrow refuses a release larger than the exposure. The high half is
+subtracted in the first cycle both with and without the low half's borrow, so the second cycle only picks one, and
+the refusal and the write of the exposure array follow a 2:1 select rather than a 32-bit subtraction. Its report is
+checked one cycle after its last beat, six cycles before its apply edge. It enters the engine at the first free
+cycle in which it does not run into an order, and not ahead of an order whose decision point is before its apply
+edge. Reports end at least 4 cycles apart and orders 8, so a release due at or before an order's decision point
+always goes first, and one due after it waits at most until the order's write. Two releases queue at most. Readback
+for the ``EXPOSURE`` registers reads the flops directly and answers two cycles after the request.
 
 Both reads of the exposure are registered a cycle ahead, so that the compare and the low-half sum or difference
 start from a flop rather than from a 64-way read. An order's exposure is registered at edge 10, with a release
@@ -1078,22 +1078,24 @@ one more, so the record queue always has room and a map result never waits for a
 A pin never waits to latch. It arms while its synchronized level is high: once per assertion, again whenever
 ``PIN_MAP`` names another kill, and at the end of initialization, because no pin arms before ``sys_ready``. It
 latches at the next edge. A pin held high through reset therefore latches its kill shortly after the reset kill,
-and a remap while the pin is high latches the new target within four edges of the write, while the old target
-keeps no pin cause. A kill that is already latched owes no second mass-cancel. Each pin queues the records of its
-scalar kills, four deep, ahead of its slot, for their mass-cancels only. A pin latches a new kill only after an APB write (a rearm of its
-target or a new map), and writes to ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` wait while a pin's queue holds two
-records (three of its mass-cancels owed, counting the one in its slot). Two writes can pass before the count shows the latch of the first, and the pin may also latch the kill
-it was mapped to before them, so the queue always has room.
+and a remap while the pin is high latches the new target within four edges of the write, while the old target keeps
+no pin cause. A kill that is already latched owes no second mass-cancel. Each pin queues the records of its scalar
+kills, four deep, ahead of its slot, for their mass-cancels only. A pin latches a new kill only after an APB write
+(a rearm of its target or a new map), and writes to ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` wait while a pin's
+queue holds two records (three of its mass-cancels owed, counting the one in its slot). Two writes can pass before
+the count shows the latch of the first, and the pin may also latch the kill it was mapped to before them, so the
+queue always has room.
 
 The instrument map queue takes the APB op and an instrument kill of each pin in the same cycle, staged in that
 order, so a rearm and a pin kill of one instrument in one cycle leave it latched. A pin pushes an instrument kill
 once per target, until a rearm of that instrument is pushed, because a kill in the queue or the map stays latched
-until then. The queue holds 8 ops. ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` writes pass only while it holds at most 3.
-Two writes that pass on one count add at most four ops between them and the pins (one pin remapped twice, with
-the target it had and the other pin's one pending target), so the queue never holds more than seven. A rearm that clears a target in the cycle a source latches it
-again is accepted, and the new latch owes its own mass-cancel. A rearm pair is refused when its target is not
-latched at the second write. A global, client or channel rearm is judged in the cycle of that write, an instrument
-rearm by the old bit its map write finds, and a target outside its scope's range is refused at once.
+until then. The queue holds 8 ops. ``KILL_CMD``, ``REARM`` and ``PIN_MAP`` writes pass only while it holds at most
+3. Two writes that pass on one count add at most four ops between them and the pins (one pin remapped twice, with
+the target it had and the other pin's one pending target), so the queue never holds more than seven. A rearm that
+clears a target in the cycle a source latches it again is accepted, and the new latch owes its own mass-cancel. A
+rearm pair is refused when its target is not latched at the second write. A global, client or channel rearm is
+judged in the cycle of that write, an instrument rearm by the old bit its map write finds, and a target outside its
+scope's range is refused at once.
 
 ``kc_kill_room`` is low while the mass-cancel FIFO holds more than 12 requests, while the map queue holds more
 than 3 ops, while a pin's record queue holds two records, while a source has two instrument kills queued or in
