@@ -453,21 +453,21 @@ claimed sequence and less than 1,024 above it, and one of the following holds:
 - it carries the claimed sequence itself;
 - the claim was made while its line was level, and the confirming line holds no claim of the same kind and
   session above the claimed sequence;
-- the confirming line holds a claim of the same kind and session below the claimed sequence, contradicted or not,
-  whose run reaches the claimed sequence.
+- the confirming line holds a claim of the same kind and session at or below the claimed sequence, contradicted or
+  not, whose run reaches the claimed sequence.
 
 Every condition is tested against the claims as they stood before the confirming packet, after the jump claims that
 this packet clears (see above), so that packet never counts as its own line's claim or as part of that claim's run.
 A run reaches the claimed sequence when it covers every sequence from its own claim up to one below the claimed
-sequence. The channel then resyncs at the claim's lowest packet, or, whenever the third case holds, even when the
-first or second also holds, at the lower of that lowest packet and the lowest packet of the confirming line's own
-lower claim. When the confirming line holds a claim of the same kind and session below the claimed sequence whose
-run does not reach it, the channel resyncs at the higher of that lower claim's lowest packet and the confirmed
-claim's lowest packet. When the confirming line holds such a claim above the claimed sequence, whose lowest packet
-lies below the confirmed claim's, the channel resyncs at that lowest packet. Whenever the resync point lies below
-the confirming packet, the hole from the resync point up to that packet is declared at once. The line that revealed
-the hole can never declare it, the leading line's packets lie above the highest sequence seen, and the leading line
-would otherwise run beyond the window.
+sequence, which a claim at the claimed sequence always does. The channel then resyncs at the claim's lowest packet,
+or, whenever the third case holds, even when the first or second also holds, at the lower of that lowest packet and
+the lowest packet of the confirming line's own claim. When the confirming line holds a claim of the same kind and
+session below the claimed sequence whose run does not reach it, the channel resyncs at the higher of that lower
+claim's lowest packet and the confirmed claim's lowest packet. When the confirming line holds such a claim above
+the claimed sequence, whose lowest packet lies below the confirmed claim's, the channel resyncs at that lowest
+packet. Whenever the resync point lies below the confirming packet, the hole from the resync point up to that
+packet is declared at once. The line that revealed the hole can never declare it, the leading line's packets lie
+above the highest sequence seen, and the leading line would otherwise run beyond the window.
 
 A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
 as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
@@ -479,11 +479,11 @@ the resync point lies below it, and the claiming line's dropped copy of that seq
 A packet below the other line's claim never confirms it. It is dropped and counted, and it can make, move or extend
 its own line's claim, or become that claim's lowest packet. The resync point therefore goes below the confirmed
 claim only to the lowest packet of one of the two lines' claims of that kind and session: the confirmed claim's
-own, or the lower of the two lines' lowest packets when the confirming line's claim reaches it or lies above,
-and the higher of the two when the confirming line's lower claim does not reach it. The third case
-covers a line that lost the first packets of a new session or of a jump and claims above them, while the other line
-delivers them, before or after that claim: the other line's own claim then lies below, and its run reaches the
-first line's claim. A claim that no packet can confirm under these rules is accepted by ageing (see below).
+own, or the lower of the two lines' lowest packets when the confirming line's claim reaches it or lies above, and
+the higher of the two when the confirming line's lower claim does not reach it. The third case covers a line that
+lost the first packets of a new session or of a jump and claims above them, while the other line delivers them,
+before or after that claim: the other line's own claim then lies at or below it, and its run reaches the first
+line's claim. A claim that no packet can confirm under these rules is accepted by ageing (see below).
 
 The rule gives up genuine packets, or applies a packet that only one line delivered, in the following cases.
 The packets given up are neither applied nor requested, and the instruments that only they updated stay stale
@@ -495,8 +495,6 @@ after the resync until a quote or snapshot restores them.
   packet of the confirming line's lower claim that does not reach it.
 - A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, and a
   lowest packet that the span or a jump claim's clear moved up past.
-- A packet below a contradicted claim of the confirming line that lies at the claimed sequence itself, because
-  the rules above lend a lowest packet only from a claim below or above it.
 - A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
   makes its line's claim, and a confirmation there gives up every sequence below its lowest packet.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
@@ -516,21 +514,26 @@ after the resync until a quote or snapshot restores them.
   ``m_rtx`` behind those of other gaps. The packets queued behind that gap are dropped by the resync.
 
 A claim is also accepted without the other line. When the other line is down, the claim is accepted at the claiming
-line's 16th consecutive successor, where a successor lies one above that line's previous packet of the claim. Any
-other packet of the claim's kind and session on that line, a lower one or a replay included, restarts the count and
-becomes the previous packet. A claim that nothing contradicts is accepted at the claiming line's first successor
-that arrives after the line timeout, counted from the claim's ingress time. A contradicted claim (see below) is
-accepted by neither rule. In both cases the accepting packet must not lie below the claim, and the channel resyncs
-at the claim's lowest packet, or at the lower of that lowest packet and the lowest packet of the other line's claim
-of the same kind and session when that claim lies below and its run reaches the accepted claim, contradicted or
-not, as in the third case of confirmation. A forged packet far above the claim breaks the succession for one packet
-and cannot be the accepting one, and a forged pair below the claim accepts nothing unless its first packet lies
-exactly one below the claim and moves it. The hole from the resync point up to the accepting packet is declared at
-once whenever the resync point lies below that packet (or the channel resyncs, cause 2, when the hole exceeds 4,096
-packets). The accepting packet is then dropped and counted as a duplicate at the new ``E``, because only its own
-line delivered it. It leaves the highest sequence seen below itself, so the line's next packet reveals the
-accepting packet's sequence as a hole of its own, and it is recovered like any missing packet. A forged packet at
-the claiming line's next sequence can therefore trigger the acceptance but is never applied.
+line's 16th consecutive successor, where a successor lies one above that line's previous packet of the claim, when
+no packet of the channel is missing at ``E`` as that successor is judged (the highest sequence seen is ``E - 1``).
+While one is missing, further successors do not accept, and the first successor judged with none missing accepts the
+claim, unless ``E`` has meanwhile come within 1,024 of the claim, which clears it. A loss at ``E`` therefore holds
+the acceptance until the gap is recovered or resynced, so a window that overflows behind a loss is never taken for
+a jump, and ageing (below) still bounds the wait by the line timeout. Any other packet of the claim's kind and
+session on that line, a lower one or a replay included, restarts the count and becomes the previous packet. A claim
+that nothing contradicts is accepted at the claiming line's first successor that arrives after the line timeout,
+counted from the claim's ingress time. A contradicted claim (see below) is accepted by neither rule. In both cases
+the accepting packet must not lie below the claim, and the channel resyncs at the claim's lowest packet, or at the
+lower of that lowest packet and the lowest packet of the other line's claim of the same kind and session when that
+claim lies at or below and its run reaches the accepted claim, contradicted or not, as in the third case of
+confirmation. A forged packet far above the claim breaks the succession for one packet and cannot be the accepting
+one, and a forged pair below the claim accepts nothing unless its first packet lies exactly one below the claim and
+moves it. The hole from the resync point up to the accepting packet is declared at once whenever the resync point
+lies below that packet (or the channel resyncs, cause 2, when the hole exceeds 4,096 packets). The accepting packet
+is then dropped and counted as a duplicate at the new ``E``, because only its own line delivered it. It leaves the
+highest sequence seen below itself, so the line's next packet reveals the accepting packet's sequence as a hole of
+its own, and it is recovered like any missing packet. A forged packet at the claiming line's next sequence can
+therefore trigger the acceptance but is never applied.
 
 A claim counts for the watchdog from the moment it is made until it is accepted, cleared or quiet, and the channel
 counts as having a gap open since the ingress time of the claim that counts and was made first, or has none when

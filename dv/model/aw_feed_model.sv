@@ -1242,11 +1242,11 @@ class aw_feed_seq_model;
 
   // Resync point when p, of the other feed line, confirms claim c, or -1. The packet must lie at or
   // above the claim and within 1,024 of it, and c must not be contradicted. The confirming line's own
-  // lower claim, contradicted or not, run up to one below c, sets the point at the lower of the two
-  // lowest packets; that case is tested first, so it wins over the other two. Otherwise the point is
-  // c's lowest packet, or the lowest packet of a lower claim of the confirming line whose run falls
-  // short of c when that is higher, or that of a higher claim of the confirming line when that is
-  // lower. The claims are taken as they stood before p.
+  // claim at or below c, contradicted or not, run up to one below c, sets the point at the lower of
+  // the two lowest packets; that case is tested first, so it wins over the other two. Otherwise the
+  // point is c's lowest packet, or the lowest packet of a lower claim of the confirming line whose run
+  // falls short of c when that is higher, or that of a higher claim of the confirming line when that
+  // is lower. The claims are taken as they stood before p.
   function longint confirm_point(aw_feed_claim c, aw_feed_claim own, aw_feed_pkt p, bit session_change);
     bit own_same;
     bit own_below;
@@ -1257,7 +1257,8 @@ class aw_feed_seq_model;
     own_same = own != null && own.session_change == session_change && own.session == p.session;
     own_below = own_same && own.seq < c.seq;
     own_above = own_same && own.seq > c.seq;
-    if (own_below && own.run + 1 >= c.seq)
+    // a claim at the claimed sequence reaches it and counts as the lower claim
+    if (own_same && own.seq <= c.seq && own.run + 1 >= c.seq)
       return longint'(own.lowest < c.lowest ? own.lowest : c.lowest);
     if (p.seq != c.seq && !(c.level && !own_above)) return -1;
     point = c.lowest;
@@ -1275,8 +1276,9 @@ class aw_feed_seq_model;
 
   // A packet that does not confirm the other line's claim makes, moves down by one, extends or lowers
   // its own line's claim, which may then be accepted without the other line, at the claim's lowest
-  // packet, or at the lower of that and the lowest packet of the other line's lower claim,
-  // contradicted or not, whose run reaches it.
+  // packet, or at the lower of that and the lowest packet of the other line's claim at or below it,
+  // contradicted or not, whose run reaches it. With the other line down, the successor count accepts
+  // only while no packet is missing at E.
   // Only that line delivered the accepting packet, so it is dropped above the hole that
   // the acceptance declares, and the line's next packet reveals its sequence on its own. A packet
   // that extends, moves or lowers a contradicted claim renews it, as if it had made the claim, and
@@ -1345,10 +1347,12 @@ class aw_feed_seq_model;
     if (below) return AW_CLAIM_DROPPED;
     // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
     // packet far above the claim never moves E up to itself
+    // The successor count accepts only while no packet is missing at E.
     if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
-        (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS)) begin
+        (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS &&
+         st.highest < st.expect_seq)) begin
       if (other != null && other.session_change == session_change && other.session == mine.session &&
-          other.seq < mine.seq && other.run + 1 >= mine.seq && other.lowest < mine.lowest)
+          other.seq <= mine.seq && other.run + 1 >= mine.seq && other.lowest < mine.lowest)
         accept_claim(st, mine, p, other.lowest);
       else accept_claim(st, mine, p, mine.lowest);
       return AW_CLAIM_ACCEPTED;

@@ -20,6 +20,9 @@ module aw_feed_arb_claim_chk (
     input logic [63:0] own_low,
     input logic cut_own,
     input logic own_claim,
+    input logic succ_last,
+    input logic timed_out,
+    input logic e_gap,
     input logic other_claim,
     input logic [11:0] other_run,
     input logic [3:0] cv,
@@ -124,9 +127,9 @@ module aw_feed_arb_claim_chk (
   a_low_near :
   assert property (@(posedge clk) disable iff (!rst_n) &low_ok);
 
-  // a chained claim lies below the other line's claim
+  // a chained claim lies at or below the other line's claim
   a_chain_below :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq < other_seq));
+  assert property (@(posedge clk) disable iff (!rst_n) chain_low |-> (own_seq <= other_seq));
 
   // a confirming packet is dropped only when it lies above the claimed
   // sequence, so the copy at the claim itself is still applied
@@ -135,15 +138,21 @@ module aw_feed_arb_claim_chk (
       (confirm && accept_drop) |-> (pkt_seq > other_seq));
 
   // a claim accepted by its own line resyncs at its lowest packet, or at the
-  // lower of that and the lowest packet of the other line's lower claim
-  // whose run reaches it, and only at a packet at or above the claim
+  // lower of that and the lowest packet of the other line's claim at or
+  // below it whose run reaches it, and only at a packet at or above the claim
   logic other_reach;
-  assign other_reach = other_claim && (other_seq < own_seq) && (own_seq - other_seq <= 64'(other_run));
+  assign other_reach = other_claim && (other_seq <= own_seq) && (own_seq - other_seq <= 64'(other_run));
 
   a_own_accept_at_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
       (accept && !confirm) |->
       ((accept_seq == (other_reach ? low_min : own_low)) && (pkt_seq >= own_seq)));
+
+  // with the other line down, the successor count accepts only while no
+  // packet is missing at E; ageing alone accepts while one is
+  a_succ_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (accept && !confirm && e_gap) |-> (timed_out && !succ_last));
 
   // no acceptance resyncs above its accepting packet, so that packet is
   // never dropped as a duplicate

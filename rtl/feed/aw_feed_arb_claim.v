@@ -10,6 +10,7 @@ module aw_feed_arb_claim (
     input wire [4:0] chan_s2,
     input wire line_b_s2,
     input wire other_up_s2,
+    input wire e_gap_s2,
     input wire new_sess_s2,
     input wire [31:0] sess_s2,
     input wire [63:0] seq_s2,
@@ -415,6 +416,7 @@ module aw_feed_arb_claim (
   wire own_claim;
   wire own_below;
   wire own_above;
+  wire own_same;
   wire own_reach;
   wire own_high;
   wire other_high;
@@ -440,12 +442,15 @@ module aw_feed_arb_claim (
   assign own_high = own_line ? b_high[new_sess_s2] : a_high[new_sess_s2];
   assign other_high = own_line ? a_high[new_sess_s2] : b_high[new_sess_s2];
   assign other_reach = own_line ? a_reach[new_sess_s2] : b_reach[new_sess_s2];
+  // the two lines' claims lie at the same sequence
+  assign own_same = !own_below && !own_above;
 
   // A packet below the other line's claim never confirms it, so a lone
   // packet of one line cannot set the resync point below a standing claim.
   // The point goes below the claim only to a lowest packet: the claim's own,
-  // or that of the packet's own claim when its run reaches the other claim.
-  assign run_low = own_claim && own_below && own_reach;
+  // or that of the packet's own claim at or below it when its run reaches
+  // the other claim, which a claim at the same sequence always does.
+  assign run_low = own_claim && (own_below || own_same) && own_reach;
   // a contradicted claim is never confirmed, but it still lends its run
   assign confirm = cvv[other] && !cx_s2[other] && sess_eq_s2[other] && near[other] && !lower[other] &&
       (same[other] || (clevel_s2[other] && !(own_claim && own_above)) || run_low);
@@ -455,16 +460,20 @@ module aw_feed_arb_claim (
   // resync point from going below its lowest packet
   assign cut_own = own_claim && own_below && !own_reach && own_high;
 
-  // a lower claim whose run reaches, or a higher claim, of the confirming
-  // line lends its lowest packet when that lies below the confirmed claim's
+  // a claim at or below whose run reaches, or a higher claim, of the
+  // confirming line lends its lowest packet when that lies below the
+  // confirmed claim's
   assign lend_own = (chain_low && !own_high) || (own_claim && own_above && other_high);
 
   // ageing and the successor count accept only at the next successor of the
   // claiming line's previous packet of the claim, and never below the claim,
   // so that a forged packet far above or below it is never the accepting one.
-  // A contradicted claim waits for the other line.
+  // A contradicted claim waits for the other line. The successor count
+  // accepts only while no packet is missing at E, so that the overflow of the
+  // window behind a loss is not taken for a jump before the loss is declared
+  // and recovered.
   assign succ = own_claim && next_eq_s2[own];
-  assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2;
+  assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2 && !e_gap_s2;
   assign timed_out = succ && late[own];
   assign own_accept = (succ_last || timed_out) && !lower[own] && !cx_s2[own];
 
@@ -476,10 +485,11 @@ module aw_feed_arb_claim (
   assign accept_s2 = confirm || own_accept;
   assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
   // An acceptance by the claiming line takes the lowest packet of the other
-  // line's lower claim whose run reaches it, contradicted or not, when that
-  // lies below its own. The select leaves out own_accept, because the point
-  // is used only at an acceptance.
-  assign take_other = cvv[other] && sess_eq_s2[other] && own_above && other_reach && !other_high;
+  // line's claim at or below it whose run reaches it, contradicted or not,
+  // when that lies below its own. The select leaves out own_accept, because
+  // the point is used only at an acceptance.
+  assign take_other = cvv[other] && sess_eq_s2[other] && (own_above || own_same) && other_reach &&
+      !other_high;
   assign accept_seq_s2 = (confirm ? (cut_own || lend_own) : !take_other) ?
       low_seq[own] : low_seq[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];

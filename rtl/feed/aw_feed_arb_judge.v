@@ -189,6 +189,7 @@ module aw_feed_arb_judge #(
   reg accepted_s2;
   reg aged_s2;
   reg other_up_s2;
+  reg e_gap_s2;
   reg [RW-1:0] r_s2;
   reg [32:0] de_lo_s2;
   reg [32:0] de_hi_s2;
@@ -229,6 +230,9 @@ module aw_feed_arb_judge #(
     accepted_s2 <= |(ch_accepted & sel_s1);
     aged_s2 <= |(ch_aged & sel_s1);
     other_up_s2 <= (head_line == AW_LINE_A) ? line_up[AW_LINE_B] : line_up[AW_LINE_A];
+    // a packet is missing at E: the next sequence above the highest seen
+    // lies above E
+    e_gap_s2 <= (hp_s1 != e_s1);
     r_s2 <= r_c_s1 - ((|(wk_chan_sel & sel_s1)) ? wk_r_dec : {RW{1'b0}});
     de_lo_s2 <= sub_fast(s_s1[31:0], e_s1[31:0]);
     de_hi_s2 <= sub_fast(s_s1[63:32], e_s1[63:32]);
@@ -336,6 +340,7 @@ module aw_feed_arb_judge #(
       .chan_s2(c_s2),
       .line_b_s2(line_s2 == AW_LINE_B),
       .other_up_s2(other_up_s2),
+      .e_gap_s2(e_gap_s2),
       .new_sess_s2(!sess_eq_s2),
       .sess_s2(sess_s2),
       .seq_s2(s_s2),

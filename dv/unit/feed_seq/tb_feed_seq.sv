@@ -485,8 +485,8 @@ module tb_feed_seq;
       own_claim = stands(r, own) && r.cl[own].sess == p.sess;
       // only a packet at or above the other line's claim confirms it
       near = p.seq >= r.cl[oth].seq && p.seq - r.cl[oth].seq < 1024;
-      // an own lower claim whose run reaches the other claim
-      run_low = own_claim && r.cl[own].seq < r.cl[oth].seq &&
+      // an own claim at or below the other claim whose run reaches it
+      run_low = own_claim && r.cl[own].seq <= r.cl[oth].seq &&
           r.cl[oth].seq - r.cl[own].seq <= r.cl[own].run;
       // a contradicted claim is never confirmed, but still lends its run
       confirm = stands(r, oth) && !r.cl[oth].contra && r.cl[oth].sess == p.sess && near &&
@@ -511,11 +511,11 @@ module tb_feed_seq;
         else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
-                   ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line]) ||
+                   ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line] && r.hp == r.e) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
-        // the other line's lower claim whose run reaches this one lends its
-        // lowest packet when that lies lower, contradicted or not
-        if (stands(r, oth) && r.cl[oth].sess == p.sess && r.cl[oth].seq < r.cl[own].seq &&
+        // the other line's claim at or below this one whose run reaches it
+        // lends its lowest packet when that lies lower, contradicted or not
+        if (stands(r, oth) && r.cl[oth].sess == p.sess && r.cl[oth].seq <= r.cl[own].seq &&
             r.cl[own].seq - r.cl[oth].seq <= r.cl[oth].run && lowest(r, oth) < lowest(r, own))
           cs = lowest(r, oth);
         else cs = lowest(r, own);
