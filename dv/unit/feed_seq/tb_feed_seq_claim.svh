@@ -1014,6 +1014,82 @@
     if (forged_applied != 0) tb_fail("a forged packet was applied");
   endfunction
 
+  // a confirming line's claim at the claimed sequence lends its lowest
+  // packet. Session 7 at 20 to 30 on both lines, then B delivers n3, n1 and
+  // its old 31, which is applied at E and contradicts B's claim at 3. A
+  // delivers its old 31 and n3, lost n1 and n2, and claims at 3 while level.
+  // B's n4 confirms A's claim, and B's own claim at 3 reaches it, so the
+  // channel resyncs at B's 1 and declares 1 to 3 at once. Both lines' copies
+  // of 1 and 3 were claim packets, so all three are recovered.
+  localparam int LE_LAST = 10;
+  localparam int LE_REC_AT = 20_000;
+  task automatic sc_claim_low_same();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k <= 10; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd7, 64'd20 + k, t + 8 * k);
+      put(AW_LINE_B, LO_CHAN, 32'd7, 64'd20 + k, t + 4 + 8 * k);
+    end
+    t = t + 8 * 11 + 100;
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd3, t);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd1, t + 8);
+    put(AW_LINE_B, LO_CHAN, 32'd7, 64'd31, t + 16);
+    put(AW_LINE_A, LO_CHAN, 32'd7, 64'd31, t + 24);
+    put(AW_LINE_A, LO_CHAN, 32'd8, 64'd3, t + 32);
+    for (int k = 4; k <= LE_LAST; k++) put(AW_LINE_B, LO_CHAN, 32'd8, k, t + 40 + 8 * (k - 4));
+    for (int k = 4; k <= LE_LAST; k++) put(AW_LINE_A, LO_CHAN, 32'd8, k, t + 100 + 8 * (k - 4));
+    for (int k = 1; k <= 3; k++) put(AW_LINE_R, LO_CHAN, 32'd8, k, t + LE_REC_AT + 8 * k);
+    rv_sort();
+  endtask
+
+  // one line down and a burst loss on the other, at the default registers.
+  // B carries nothing, and A carries 1 to 1,400 one frame every 8 cycles and
+  // loses 101 to 164. The window overflows at 1,125 about 20 us after the
+  // reveal, before the gap timer declares the hole, and the jump claim must
+  // not be accepted while 101 is missing at E. The hole is declared by the
+  // timer and recovered, and the jumped packets are revealed by A's next
+  // packet and recovered the same way.
+  localparam int DL_CHAN = 0;
+  localparam bit [31:0] DL_SESS = 32'h7e01;
+  localparam int DL_LAST = 1_400;
+  localparam int DL_LOSS_LO = 101;
+  localparam int DL_LOSS_N = 64;
+  localparam int DL_ANSWER = 256;
+  longint unsigned dl_rec_at = 0;
+  task automatic sc_claim_down_loss();
+    longint unsigned t;
+    cfg_gap_timer = 32'd20_000;
+    cfg_line_timeout = 32'd1_000_000;
+    // the bench ties the retry timer off, so its default is forced here
+    force dut.cfg_retry_timer = 32'd250_000;
+    t = cycle;
+    for (int k = 1; k <= DL_LAST; k++)
+      if (k < DL_LOSS_LO || k >= DL_LOSS_LO + DL_LOSS_N)
+        put(AW_LINE_A, DL_CHAN, DL_SESS, k, t + 8 * (k - 1));
+  endtask
+
+  // the recovery line answers each request about 0.7 us after it is taken
+  always @(posedge clk) begin
+    if (rst_n && test_name == "claim_down_loss" && dut.u_rec.u_rtx.req_valid &&
+        dut.u_rec.u_rtx.req_take) begin
+      if (dl_rec_at < cycle + DL_ANSWER) dl_rec_at = cycle + DL_ANSWER;
+      for (int k = 0; k < int'(dut.u_rec.u_rtx.req_count); k++) begin
+        put(AW_LINE_R, dut.u_rec.u_rtx.req_chan, DL_SESS, dut.u_rec.u_rtx.req_first + k, dl_rec_at);
+        dl_rec_at += 8;
+      end
+    end
+  end
+
+  // every hole revealed by the end of the run is due and answered
+  task automatic claim_finish();
+    longint unsigned settle_at;
+    drain(200);
+    settle_at = ptp_time + cfg_gap_timer + 64'd2_000;
+    while (ptp_time <= settle_at) @(posedge clk);
+    drain(200);
+    claim_check();
+  endtask
+
   // claim scenarios of this file, by test name
   task automatic claim_scenario(string name, output bit found);
     found = 1'b1;
@@ -1051,6 +1127,14 @@
       "claim_low_above": sc_claim_low_above();
       "claim_low_aged": sc_claim_low_aged();
       "claim_low_min": sc_claim_low_min();
+      "claim_low_same": begin
+        sc_claim_low_same();
+        claim_finish();
+      end
+      "claim_down_loss": begin
+        sc_claim_down_loss();
+        claim_finish();
+      end
       default: found = 1'b0;
     endcase
   endtask
@@ -1221,6 +1305,35 @@
         lo_check(1, 1, 1, 1, LM_LAST, '{1}, '{3});
         lo_check_requests(1, '{1}, '{3});
         if (model.fills != 10) tb_fail("expected 1 to 7 recovered on channel 0, and 1 to 3 on channel 1");
+      end
+      "claim_low_same": begin
+        lo_report();
+        lo_check(LO_CHAN, 1, 1, 1, LE_LAST, '{1}, '{3});
+        lo_check_requests(LO_CHAN, '{1}, '{3});
+        if (model.fills != 3) tb_fail("expected 1 to 3 recovered");
+      end
+      "claim_down_loss": begin
+        int jumps;
+        jumps = model.verdicts[AW_VERDICT_JUMP];
+        lo_report();
+        $display("jumps %0d, applied %0d, recovered %0d, resyncs %0d, request frames %0d", jumps,
+                 stub.applied, model.fills, claim_all_resyncs(), rtx_frames);
+        if (stub.applied + model.fills != DL_LAST)
+          tb_fail($sformatf("%0d applied and %0d recovered, expected %0d in all", stub.applied,
+                            model.fills, DL_LAST));
+        // per sequence only without a resync, which restarts the applied record
+        if (claim_all_resyncs() != 0 || stub.resynced != 0) begin
+          tb_fail($sformatf("channel %0d resynced %0d times, the last at %0d", DL_CHAN, stub.resynced,
+                            stub.resync_seq[DL_CHAN]));
+        end else begin
+          lo_check(DL_CHAN, 0, 0, 1, DL_LAST, '{DL_LOSS_LO, DL_LOSS_LO + 1024}, '{DL_LOSS_N, jumps});
+          lo_check_requests(DL_CHAN, '{DL_LOSS_LO, DL_LOSS_LO + 1024}, '{DL_LOSS_N, jumps});
+        end
+        if (jumps < 1 + AW_JUMP_SUCC)
+          tb_fail($sformatf("%0d packets dropped as forward jumps, expected the claim and its %0d successors at least",
+                            jumps, AW_JUMP_SUCC));
+        if (rtx_frames != 2) tb_fail("expected one request for each of the two gaps");
+        if (dut.cfg_retry_timer != 32'd250_000) tb_fail("the retry timer is not at its default");
       end
       "claim_rv5_stale_jump": begin
         claim_report();

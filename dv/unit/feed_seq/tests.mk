@@ -254,3 +254,9 @@ $(eval $(call feed_seq_test,claim_low_renew,1 2))
 $(eval $(call feed_seq_test,claim_low_above,1 2))
 $(eval $(call feed_seq_test,claim_low_aged,1 2))
 $(eval $(call feed_seq_test,claim_low_min,1 2))
+
+# a confirming line's claim at the claimed sequence, and one line down while
+# the other loses a burst at full rate with the default registers
+$(eval $(call feed_seq_test,claim_low_same,1 2))
+$(eval $(call feed_seq_test,claim_down_loss,1 2))
+feed_seq_claim_down_loss_TIMEOUT := 60
