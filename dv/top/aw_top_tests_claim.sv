@@ -248,6 +248,8 @@ class aw_test_claim_new_session extends aw_test;
 
   aw_feed_pkg::aw_feed_env feed;
   bit feed_b_lost_old_last;
+  // last old sequence applied
+  longint unsigned old_top = OLD_LAST;
 
   function new(aw_env env);
     super.new(env);
@@ -321,14 +323,14 @@ class aw_test_claim_new_session extends aw_test;
     longint unsigned seen[$] = feed.committed_seq[chan];
     int n = seen.size();
     string got = "";
-    for (longint unsigned s = OLD_FIRST; s <= OLD_LAST; s++) want.push_back(s);
+    for (longint unsigned s = OLD_FIRST; s <= old_top; s++) want.push_back(s);
     for (longint unsigned s = 1; s <= NEW_LAST; s++) want.push_back(s);
     foreach (seen[i]) got = {got, $sformatf(" %0d/%0d", seen[i], feed.committed_epoch[chan][i])};
     $display("MEASURE %s_committed_packets %0d", name, n);
     $display("%s: channel %0d committed sequence/epoch:%s", name, chan, got);
     if (seen != want) begin
       feed.fail($sformatf("channel %0d: committed sequences%s, expected %0d to %0d then 1 to %0d, each once", chan,
-                          got, OLD_FIRST, OLD_LAST, NEW_LAST));
+                          got, OLD_FIRST, old_top, NEW_LAST));
       return;
     end
     for (int i = n - int'(NEW_LAST); i < n; i++)
@@ -545,5 +547,159 @@ class aw_test_claim_accept_min extends aw_test_claim_new_session;
   virtual task run();
     env.feed_env.line_timeout_ns = 100000;
     super.run();
+  endtask
+endclass
+
+// Feed B delivers new sequences 3 and 1 and then the old session's last packet 31, which contradicts its
+// claim at 3. Feed A delivers 31 and 3, so its own claim at 3 stands, and feed B's 4 confirms it. Feed B's
+// contradicted claim at the claimed sequence reaches it and lends its lowest packet 1, so the channel
+// resyncs at 1 and 1 to 3 are requested. Neither line delivered 2, and both delivered 3 only as a claim
+// packet.
+class aw_test_claim_same_low extends aw_test_claim_new_session;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_same_low";
+    chan = 13;
+    old_top = OLD_LAST + 1;
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint t1 = t0 + us(1);
+    longint t2 = t0 + us(2);
+    send(1, NEW_SESSION, 3, t0);
+    send(1, NEW_SESSION, 1, t0 + FRAME_PERIOD);
+    send(1, OLD_SESSION, OLD_LAST + 1, t0 + 2 * FRAME_PERIOD);
+    send(0, OLD_SESSION, OLD_LAST + 1, t0 + 6 * FRAME_PERIOD);
+    send(0, NEW_SESSION, 3, t0 + 7 * FRAME_PERIOD);
+    lose(NEW_SESSION, 2);
+    for (longint unsigned s = 4; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 4));
+    for (longint unsigned s = 4; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t2 + FRAME_PERIOD * (s - 4));
+  endfunction
+
+  virtual function void reached();
+    aw_feed_pkg::aw_feed_seq_model m = feed.seq;
+    aw_feed_pkg::aw_feed_rtx rtx = feed.rtx_agent;
+    super.reached();
+    need(m.claim_points[chan].size() == 1 && m.claim_points[chan][0] == 1 && m.claim_lines[chan][0] == 1,
+         "feed B's 4 confirms feed A's claim at 3, and the channel resyncs at feed B's lowest packet 1");
+    need(m.resyncs == 1 && m.resync_cause[aw_feed_pkg::AW_RSY_CLAIM] == 1, "one resync, by the accepted claim");
+    need(m.gaps_declared == 1 && m.gaps_completed == 1 && m.fills == 3,
+         "one gap of 1 to 3, filled by the recovery line");
+    need(m.requests.size() == 1 && m.requests[0].first == 1 && m.requests[0].count == 3,
+         "one request, for 1 to 3");
+    need(rtx.frames == 1 && rtx.matched == 1 && rtx.sent_back == 3, "one request seen on m_rtx and answered");
+  endfunction
+endclass
+
+// One channel on feed A alone at full rate, 60-byte frames back to back with a quote frame every 64 packets,
+// sequences 1 to 1,400 with 101 to 164 lost. Feed B carries nothing and stays down. The window fills about
+// 20 us after the loss, so 1,125 and later are forward jumps whose successors must not accept the claim
+// while 101 is missing. The timer declares 101 to 164, E moves past the held packets, the claim clears, and
+// the sequences dropped as jumps are revealed by the next packet and recovered in turn.
+class aw_test_claim_down_loss extends aw_test;
+  string name = "top_claim_down_loss";
+  localparam int CHAN = 17;
+  localparam longint unsigned LAST = 1400;
+  localparam longint unsigned LOST_FIRST = 101;
+  localparam longint unsigned LOST_LAST = 164;
+  localparam bit [15:0] KILL_AUTO = 16'h006C;
+
+  aw_feed_pkg::aw_feed_env feed;
+  aw_feed_pkg::aw_feed_plan plan;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  static function int us(real t);
+    return aw_feed_pkg::aw_feed_plan::us(t);
+  endfunction
+
+  function void need(bit ok, string what);
+    aw_feed_pkg::aw_feed_rec_tests::need(feed, ok, what);
+  endfunction
+
+  task read_reg(bit [15:0] addr, output bit [31:0] value);
+    aw_feed_pkg::aw_feed_tests::apb.read(addr, value);
+  endtask
+
+  // one frame every 8 cycles; a lost packet leaves its slot empty
+  function void traffic();
+    plan.quote_every = 64;
+    plan.next[CHAN] = 1;
+    for (longint unsigned s = 1; s <= LAST; s++) begin
+      bit lost = s >= LOST_FIRST && s <= LOST_LAST;
+      void'(plan.put(CHAN, 8 * (s - 1), lost, 1));
+    end
+  endfunction
+
+  function void check_applied();
+    longint unsigned seen[$] = feed.committed_seq[CHAN];
+    bit in_order = seen.size() == LAST;
+    foreach (seen[i]) if (seen[i] != i + 1) in_order = 0;
+    $display("MEASURE %s_committed_packets %0d", name, seen.size());
+    if (!in_order)
+      feed.fail($sformatf("channel %0d: %0d packets committed, first %0d, last %0d, expected 1 to %0d once each in order",
+                          CHAN, seen.size(), seen.size() != 0 ? seen[0] : 0, seen.size() != 0 ? seen[$] : 0, LAST));
+  endfunction
+
+  function void reached();
+    aw_feed_pkg::aw_feed_seq_model m = feed.seq;
+    aw_feed_pkg::aw_feed_rtx rtx = feed.rtx_agent;
+    int unsigned asked = 0;
+    foreach (m.requests[i]) asked += m.requests[i].count;
+    need(m.jumps != 0, "packets of feed A dropped as forward jumps behind the loss");
+    need(m.claims_accepted == 0 && m.resyncs == 0, "no claim accepted, no resync");
+    need(m.gaps_declared >= 2 && m.gaps_declared == m.gaps_completed,
+         "the loss and the sequences dropped as jumps declared and recovered");
+    need(m.requests.size() != 0 && m.requests[0].first == LOST_FIRST &&
+         m.requests[0].count == int'(LOST_LAST - LOST_FIRST + 1), "the first request asks for 101 to 164");
+    need(rtx.frames == m.requests.size() && rtx.matched == rtx.frames && rtx.sent_back == asked,
+         "every request seen on m_rtx and answered");
+    need(!m.line_up[1] && feed.sent[1] == 0, "feed B down throughout");
+    $display("MEASURE %s_jumps %0d", name, m.jumps);
+    $display("MEASURE %s_packets_requested %0d", name, asked);
+  endfunction
+
+  virtual task run();
+    bit [31:0] kill_auto;
+    bit [31:0] applied_before;
+    bit [31:0] applied_after;
+    bit [31:0] resyncs_read;
+    feed = env.feed_env;
+    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
+    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
+    feed.rtx_agent.regs.randomize_fields();
+    feed.n_configured = 128;
+    feed.rtx_agent.respond = 1;
+    feed.rtx_agent.ready_percent = 100;
+    feed.rtx_agent.rtt_cycles = us(1);
+    feed.start();
+    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    read_reg(KILL_AUTO, kill_auto);
+    read_reg(aw_feed_pkg::AW_FEED_COUNTER + 16'(4 * aw_feed_pkg::AW_CNT_APPLIED), applied_before);
+    if (kill_auto != 0) feed.fail($sformatf("KILL_AUTO reads 0x%0h, expected its reset value 0", kill_auto));
+    feed.phase_start = feed.cycle + 16;
+    plan = new(feed);
+    traffic();
+    aw_feed_pkg::aw_feed_rec_tests::finish(feed);
+    read_reg(aw_feed_pkg::AW_FEED_COUNTER + 16'(4 * aw_feed_pkg::AW_CNT_APPLIED), applied_after);
+    read_reg(aw_feed_pkg::AW_FEED_COUNTER + 16'(4 * aw_feed_pkg::AW_CNT_RESYNCS), resyncs_read);
+    $display("MEASURE %s_applied_rise %0d", name, applied_after - applied_before);
+    if (applied_after - applied_before != LAST)
+      feed.fail($sformatf("COUNTER[17] rose by %0d, expected %0d", applied_after - applied_before, LAST));
+    if (resyncs_read != 0) feed.fail($sformatf("COUNTER[59] reads %0d, expected no resync", resyncs_read));
+    reached();
+    check_applied();
+
+    feed.final_check();
+    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
+    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
+    foreach (feed.resync_stamp[c])
+      if (feed.resync_stamp[c] >= 0) feed.fail($sformatf("event log: resync (0x04) of channel %0d", c));
+    feed.measure(name);
+    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
+    if (feed.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d feed errors", feed.errors);
   endtask
 endclass

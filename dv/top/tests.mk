@@ -537,3 +537,18 @@ top_claim_accept_min_TOP := tb_top
 top_claim_accept_min_DUT := aw_ptr_top
 top_claim_accept_min_SEEDS := 1 2
 top_claim_accept_min_ARGS := +test=claim_accept_min +max_cycles=400000 $(TOP_ARGS)
+
+# a claim at the claimed sequence that lends its lowest packet, and a burst loss while the other line is down
+TESTS += top_claim_same_low top_claim_down_loss
+
+top_claim_same_low_F := dv/top/top.f
+top_claim_same_low_TOP := tb_top
+top_claim_same_low_DUT := aw_ptr_top
+top_claim_same_low_SEEDS := 1 2
+top_claim_same_low_ARGS := +test=claim_same_low +max_cycles=400000 $(TOP_ARGS)
+
+top_claim_down_loss_F := dv/top/top.f
+top_claim_down_loss_TOP := tb_top
+top_claim_down_loss_DUT := aw_ptr_top
+top_claim_down_loss_SEEDS := 1 2
+top_claim_down_loss_ARGS := +test=claim_down_loss +max_cycles=200000 $(TOP_ARGS)
