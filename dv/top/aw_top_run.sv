@@ -121,6 +121,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_accept_min x = new(env);
       t = x;
     end
+    "claim_same_low": begin
+      aw_test_claim_same_low x = new(env);
+      t = x;
+    end
+    "claim_down_loss": begin
+      aw_test_claim_down_loss x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;
