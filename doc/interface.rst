@@ -384,7 +384,7 @@ When the store is full, a descriptor that must be set aside is dropped and count
 its sequence is recovered like a lost packet. A feed A packet that is followed by a feed B packet of the same
 channel and ingress time is set aside only while two entries are free, and is dropped in the same way otherwise.
 The pair is therefore never split with the feed B packet dropped, and a declaration by the feed B packet's ingress
-time (the second rule of Holes and gaps) is made only when that packet is kept.
+time (the third rule of Holes and gaps) is made only when that packet is kept.
 
 Sequence numbers are compared as unsigned 64-bit numbers and never wrap. A packet with sequence 2^64 - 1 is never
 applied or held: it is dropped and counted as a forward jump and records no claim, and ``E + 1024`` saturates at
@@ -408,7 +408,8 @@ against ``E``:
    * - ``E < S < E + 1024``
      - held in the reorder window, or dropped as a duplicate when that sequence is already held
    * - ``S >= E + 1024``
-     - forward jump: dropped, counted and recorded as the line's jump claim
+     - forward jump: dropped, counted and recorded as the line's jump claim, unless it first declares the hole at
+       ``E`` as a window overflow (see Holes and gaps) and is judged again
    * - other session
      - session change: dropped, counted and recorded as the line's session claim
 
@@ -513,15 +514,15 @@ after the resync until a quote or snapshot restores them.
   defaults), later by the time its declaration waits for descriptors set aside and the time its requests wait on
   ``m_rtx`` behind those of other gaps. The packets queued behind that gap are dropped by the resync.
 
-A claim is also accepted without the other line. When the other line is down, the claim is accepted at the claiming
-line's 16th consecutive successor, where a successor lies one above that line's previous packet of the claim, when
-no packet of the channel is missing at ``E`` as that successor is judged (the highest sequence seen is ``E - 1``).
-While one is missing, further successors do not accept, and the first successor judged with none missing accepts the
-claim, unless ``E`` has meanwhile come within 1,024 of the claim, which clears it. A loss at ``E`` therefore holds
-the acceptance until the gap is recovered or resynced, so a window that overflows behind a loss is never taken for
-a jump, and ageing (below) still bounds the wait by the line timeout. Any other packet of the claim's kind and
-session on that line, a lower one or a replay included, restarts the count and becomes the previous packet. A claim
-that nothing contradicts is accepted at the claiming line's first successor that arrives after the line timeout,
+A claim is also accepted without the other line. When the other line is down as a successor is judged, the claim is
+accepted at the claiming line's 16th consecutive successor, where a successor lies one above that line's previous
+packet of the claim. A jump claim is accepted in this way only while no packet of the channel is missing at ``E``
+(the highest sequence seen is ``E - 1``). While one is missing, the count stays at 16 and the first successor judged
+after the hole at ``E`` has been declared, which moves ``E`` past it, or filled accepts the claim, unless the claim
+has been cleared meanwhile. This covers a window that overflows behind a loss when no gap slot is left for the
+declaration that such an overflow makes (see Holes and gaps). Any other packet of the claim's kind and session on
+that line, a lower one or a replay included, restarts the count and becomes the previous packet. A claim that
+nothing contradicts is accepted at the claiming line's first successor that arrives after the line timeout,
 counted from the claim's ingress time. A contradicted claim (see below) is accepted by neither rule. In both cases
 the accepting packet must not lie below the claim, and the channel resyncs at the claim's lowest packet, or at the
 lower of that lowest packet and the lowest packet of the other line's claim of the same kind and session when that
@@ -597,6 +598,11 @@ The hole at ``E`` is declared a gap in any of these cases:
 - the other feed line (not the one whose packet revealed the hole) delivers a packet of the current session whose
   sequence is above the hole's last sequence and at or below the highest sequence seen, whatever its ingress time,
   while a gap slot is left for the declaration (see below);
+- either feed line delivers a packet of the current session at or beyond ``E + 1024`` (a forward jump) whose
+  sequence is less than 1,024 above the next sequence above the highest seen, so that it would lie in the window
+  with ``E`` there, while a gap slot is left for the declaration. The window then overflows behind the hole, and
+  the packet is judged again after the declaration, so a loss is not taken for a jump while its timer runs. The
+  gap's first request still falls due at the hole's reveal time plus ``GAP_TIMER`` plus 1 µs;
 - the other feed line delivers a packet whose ingress time is later than the reveal time plus ``GAP_TIMER``
   (20 µs by default), and the declaration then takes effect before any packet of that ingress time is judged;
 - ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1 µs, whatever the other line's state, which bounds
@@ -610,7 +616,8 @@ The hole at ``E`` is declared a gap in any of these cases:
 - a claim is accepted with its resync point below the accepting packet (see Feed sequencing).
 
 A packet above the highest sequence seen, a forward jump and sequence 2^64 - 1 never declare a hole by the first
-rule. A gap slot is left for a declaration by the first rule when the free gap slots, each counted only while the
+rule, and sequence 2^64 - 1 never declares one by the second. A gap slot is left for a declaration by the first two
+rules when the free gap slots, each counted only while the
 packet buffer also has an idle gap list for it, outnumber the declarations already made and not yet taken by gap
 recovery. Otherwise the declaration is not made and the hole waits for the other rules, so that a forged packet
 below the highest sequence seen cannot resync the channel for want of a slot. After a declaration the next hole
@@ -698,11 +705,12 @@ Recovery limits
 ~~~~~~~~~~~~~~~
 
 A loss on both feed lines of ``k`` consecutive packets is declared when the other line delivers its first packet
-above the loss, so the window does not limit it while ``k`` is below 1,024. Packets of the leading line that fall
-beyond the window meanwhile are dropped as forward jumps, and the lagging line's copies of them are applied after
-the declaration. A loss of 1,024 packets or more is confirmed as a jump by both lines and resyncs the channel, so a
-loss on both lines never makes a gap larger than 4,096 packets. Resync cause 2 follows only a claim accepted by
-ageing or by the successor count at a packet of the claiming line more than 4,096 beyond its resync point.
+above the loss, so the window does not limit it while ``k`` is below 1,024. A packet of the leading line that would
+fall beyond the window meanwhile declares the hole at once (see Holes and gaps). Only when no gap slot is left is
+it dropped as a forward jump, and the lagging line's copy of it is then applied after the declaration. A loss of
+1,024 packets or more is confirmed as a jump by both lines and resyncs the channel, so a loss on both lines never
+makes a gap larger than 4,096 packets. Resync cause 2 follows only a claim accepted by ageing or by the successor
+count at a packet of the claiming line more than 4,096 beyond its resync point.
 
 A gapped channel's later packets also wait in the packet buffer. When one channel carries a full line, the buffer
 reaches seven eighths of 4,096 cells about 73 µs after the gap. The first request leaves 21 µs after the reveal, so
@@ -1016,7 +1024,7 @@ gap recovery accepts the declaration, while ``m_rtx_tready`` is high and no othe
 requests are sent oldest gap first. A request that has not started when its gap completes or is cancelled is
 dropped.
 
-A gap declared by ``ptp_time`` (the third rule of Holes and gaps) on a channel with no advance queued or running,
+A gap declared by ``ptp_time`` (the fourth rule of Holes and gaps) on a channel with no advance queued or running,
 nothing of the channel set aside and the sequencer otherwise idle has the first beat of its first request on
 ``m_rtx`` within 49 cycles after ``ptp_time`` passes the reveal time plus ``GAP_TIMER`` plus 1,040 ns, while
 ``m_rtx_tready`` is high. Each request frame that ends on ``m_rtx`` in that time adds 9 cycles, the frame's 8

@@ -1278,7 +1278,7 @@ class aw_feed_seq_model;
   // its own line's claim, which may then be accepted without the other line, at the claim's lowest
   // packet, or at the lower of that and the lowest packet of the other line's claim at or below it,
   // contradicted or not, whose run reaches it. With the other line down, the successor count accepts
-  // only while no packet is missing at E.
+  // a jump claim only while no packet is missing at E.
   // Only that line delivered the accepting packet, so it is dropped above the hole that
   // the acceptance declares, and the line's next packet reveals its sequence on its own. A packet
   // that extends, moves or lowers a contradicted claim renews it, as if it had made the claim, and
@@ -1347,10 +1347,10 @@ class aw_feed_seq_model;
     if (below) return AW_CLAIM_DROPPED;
     // ageing accepts only at the successor of the line's previous packet of the claim, so a forged
     // packet far above the claim never moves E up to itself
-    // The successor count accepts only while no packet is missing at E.
+    // The successor count accepts a jump claim only while no packet is missing at E.
     if ((mine.successors != 0 && p.ingress > mine.ingress + line_timeout_ns) ||
         (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS &&
-         st.highest < st.expect_seq)) begin
+         (session_change || st.highest < st.expect_seq))) begin
       if (other != null && other.session_change == session_change && other.session == mine.session &&
           other.seq <= mine.seq && other.run + 1 >= mine.seq && other.lowest < mine.lowest)
         accept_claim(st, mine, p, other.lowest);
@@ -1507,12 +1507,16 @@ class aw_feed_seq_model;
   // hole is declared before the packet is judged, when the arbiter's count at the descriptor's issue edge
   // leaves a slot and an idle gap list is left. Otherwise the hole waits for the timer rules. The block
   // may judge the packet on either side of the declaration, which changes only whether it counts as
-  // applied or held. Returns 1 when the channel waits for its slot count.
+  // applied or held. A packet of either feed line beyond the window and less than 1,024 above the
+  // highest sequence seen plus one shows the window overflowing behind the hole, which is declared in
+  // the same way. Returns 1 when the channel waits for its slot count.
   function bit declare_by_evidence(aw_feed_chan st, aw_feed_pkt p, aw_feed_park resumed = null);
     bit fired = resumed != null && resumed.fired;
     if (p.line == 2 || !st.synced || p.session != st.session) return 0;
-    while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq && st.holes[0].line != p.line &&
-           p.seq > st.holes[0].hi && p.seq < window_end(st.expect_seq) && p.seq <= st.highest) begin
+    while (st.holes.size() != 0 && st.holes[0].lo == st.expect_seq &&
+           ((st.holes[0].line != p.line && p.seq > st.holes[0].hi && p.seq < window_end(st.expect_seq) &&
+             p.seq <= st.highest) ||
+            (p.seq >= window_end(st.expect_seq) && p.seq - st.highest <= AW_FEED_WINDOW))) begin
       if (st.holes[0].hi - st.holes[0].lo + 1 <= AW_FEED_GAP_MAX) begin
         int verdict = slot_verdict(st, p, resumed);
         if (verdict < 0) begin

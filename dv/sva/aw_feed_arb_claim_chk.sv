@@ -148,11 +148,11 @@ module aw_feed_arb_claim_chk (
       (accept && !confirm) |->
       ((accept_seq == (other_reach ? low_min : own_low)) && (pkt_seq >= own_seq)));
 
-  // with the other line down, the successor count accepts only while no
-  // packet is missing at E; ageing alone accepts while one is
+  // with the other line down, the successor count accepts a jump claim only
+  // while no packet is missing at E; ageing alone accepts while one is
   a_succ_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (accept && !confirm && e_gap) |-> (timed_out && !succ_last));
+      (accept && !confirm && e_gap && !new_sess) |-> (timed_out && !succ_last));
 
   // no acceptance resyncs above its accepting packet, so that packet is
   // never dropped as a duplicate

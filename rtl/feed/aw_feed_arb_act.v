@@ -119,6 +119,7 @@ module aw_feed_arb_act #(
   wire inwin_s2;
   wire lt_hp_s2;
   wire eq_hp_s2;
+  wire near_hp_s2;
   wire [OW-1:0] e_lo_s2;
   wire [OW-1:0] hp_lo_s2;
   wire de_hi_zero;
@@ -130,6 +131,8 @@ module aw_feed_arb_act #(
       (de_lo_s2[31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}});
   assign lt_hp_s2 = dh_hi_s2[32] || ((dh_hi_s2 == 33'd0) && dh_lo_s2[32]);
   assign eq_hp_s2 = (dh_hi_s2 == 33'd0) && (dh_lo_s2 == 33'd0);
+  assign near_hp_s2 = !lt_hp_s2 && (dh_hi_s2 == {32'd0, dh_lo_s2[32]}) &&
+      (dh_lo_s2[31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b0}});
   assign s_next_s2 = {s_s2[63:32] + {31'd0, s_inc_lo_s2[32]}, s_inc_lo_s2[31:0]};
   assign e_lo_s2 = e_s2[OW-1:0];
   assign hp_lo_s2 = hp_s2[OW-1:0];
@@ -151,6 +154,7 @@ module aw_feed_arb_act #(
   wire [OW-1:0] front_ofs_s2;
   wire above_front_s2;
   wire evidence_s2;
+  wire overflow_s2;
   wire holes_s2;
   wire far_s2;
   wire far_large_s2;
@@ -190,6 +194,13 @@ module aw_feed_arb_act #(
   assign above_front_s2 = inwin_s2 && !top_s2 && (s_ofs_s2 > front_ofs_s2);
   assign evidence_s2 = cur_s2 && h_front_valid && ((line_s2 == AW_LINE_B) != h_front_line_b) &&
       above_front_s2 && lt_hp_s2 && slot_free_s2;
+  // A packet beyond the window that would lie in it with E at HP shows the
+  // window overflowing behind the hole at E. That hole is declared at once
+  // while a gap slot is left, from either line, and the packet is judged
+  // again, so a loss is never taken for a jump while its timer runs. The
+  // request still waits for the hole's due time.
+  assign overflow_s2 = cur_s2 && h_front_valid && !below_s2 && !inwin_s2 && !top_s2 && near_hp_s2 &&
+      slot_free_s2;
   assign other_decl_s2 = evidence_s2 || (pkt_s2 && feed_s2 && synced_s2 && h_front_valid &&
       (((((line_s2 == AW_LINE_B) != h_front_line_b) || twin_s2) && h_front_late) || h_front_due));
   assign holes_s2 = inwin_cur_s2 && !eq_e_s2 && h_full &&
@@ -231,6 +242,9 @@ module aw_feed_arb_act #(
       end else if (far_s2) begin
         act   = ACT_DECLARE;
         stall = walk_s2;
+      end else if (overflow_s2) begin
+        act   = ACT_MARK;
+        stall = mark_far_s2 || owed_s2;
       end else if (jumpish_s2 && c_accept) begin
         act = ACT_RESYNC;
         rsy_cause = AW_RSY_CLAIM;

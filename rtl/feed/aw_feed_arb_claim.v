@@ -469,11 +469,11 @@ module aw_feed_arb_claim (
   // claiming line's previous packet of the claim, and never below the claim,
   // so that a forged packet far above or below it is never the accepting one.
   // A contradicted claim waits for the other line. The successor count
-  // accepts only while no packet is missing at E, so that the overflow of the
-  // window behind a loss is not taken for a jump before the loss is declared
-  // and recovered.
+  // accepts a jump claim only while no packet is missing at E, so that a
+  // window that overflows behind a loss with no gap slot left is not taken
+  // for a jump before the loss is declared.
   assign succ = own_claim && next_eq_s2[own];
-  assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2 && !e_gap_s2;
+  assign succ_last = succ && (ccnt_s2[own] == SUCC_LAST) && !other_up_s2 && !(e_gap_s2 && !new_sess_s2);
   assign timed_out = succ && late[own];
   assign own_accept = (succ_last || timed_out) && !lower[own] && !cx_s2[own];
 

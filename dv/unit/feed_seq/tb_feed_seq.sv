@@ -241,6 +241,7 @@ module tb_feed_seq;
     int declares;
     int far_declares;
     int evidence_declares;
+    int overflow_declares;
     int below_with_holes;
     int errors;
     longint unsigned gap_timer;
@@ -511,7 +512,7 @@ module tb_feed_seq;
         else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
-                   ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line] && r.hp == r.e) ||
+                   ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line] && (r.hp == r.e || own >= 2)) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
         // the other line's claim at or below this one whose run reaches it
         // lends its lowest packet when that lies lower, contradicted or not
@@ -747,6 +748,15 @@ module tb_feed_seq;
         r.hp = p.seq;
         r.aged = aged;
         return 4;
+      end
+      // a packet beyond the window that would lie in it with E at HP declares
+      // the hole at E at once while a gap slot is left, from either line, and
+      // is judged again. The arbiter's choice is followed where its count lags.
+      if (r.holes.size() > 0 && cur && !top && !below && !inwin && p.seq - r.hp < AW_WINDOW &&
+          slots_left() > 0 && dut_act == 3) begin
+        overflow_declares++;
+        mark(c);
+        return 3;
       end
       if (!top && (!cur || (!below && !inwin)) && claim_accept(r, p, cs, csess, own_line)) begin
         resync(c, AW_RSY_CLAIM, cs, csess, p.time_ns);
