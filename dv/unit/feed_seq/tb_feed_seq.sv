@@ -1625,11 +1625,11 @@ module tb_feed_seq;
       "walk_ahead": begin
         $display("walk counts changed by a slot that read them at a walk step: %0d", race_r_folded);
         $display(
-            "jumps %0d, slots held back for the ring %0d, channel %0d applied up to %0d of %0d",
-            model.verdicts[AW_VERDICT_JUMP], ahead_far_stalls, AHEAD_CHAN,
+            "jumps %0d, declared %0d, slots held back for the ring %0d, channel %0d applied up to %0d of %0d",
+            model.verdicts[AW_VERDICT_JUMP], stub.declared, ahead_far_stalls, AHEAD_CHAN,
             stub.next_apply[AHEAD_CHAN], ahead_next[AHEAD_CHAN]);
-        if (model.verdicts[AW_VERDICT_JUMP] != AHEAD_JUMPS || ahead_far_stalls == 0)
-          tb_fail("expected the live jumps and a packet held back until the walk caught up");
+        if (model.verdicts[AW_VERDICT_JUMP] != 0 || stub.declared != 0 || ahead_far_stalls == 0)
+          tb_fail("expected no jump, no declaration and a packet held back until the walk caught up");
         for (int c = 0; c < NC; c++)
         if (stub.next_apply[c] != ahead_next[c])
           tb_fail(
@@ -2968,17 +2968,18 @@ module tb_feed_seq;
   // an advance with live packets ahead of it: both lines warm up over 32
   // channels, then A loses the packet at E of channel 5 and sends the next
   // 1,023 in a burst, then the live packets of all channels, and B sends the
-  // same stream later. A's first live packets of the channel lie beyond the
-  // window and are jumps; B's fill starts the advance, and A's next packet
-  // of the channel would write the ring a window ahead of the walk.
+  // same stream later. A also loses its first live packets of the channel, so
+  // none of them lies beyond the window, where it would declare the hole at
+  // E. B's fill starts the advance, and A's next packet of the channel lies
+  // just above the new E and would write the ring a window ahead of the walk.
   localparam int AHEAD_CHAN = 5;
   localparam int AHEAD_HELD = 1023;
-  localparam int AHEAD_JUMPS = 24;
+  localparam int AHEAD_LOST = 1;
   localparam int AHEAD_WARM = 64;
   localparam longint unsigned AHEAD_BASE = 64'h0123_4567_0050_0585;
   localparam int AHEAD_LIVE = AHEAD_HELD + 1 + AHEAD_WARM;
   // B's fill comes 4 cycles ahead of A's next packet of the channel
-  localparam int AHEAD_LAG = AHEAD_HELD + AHEAD_CHAN + 32 * AHEAD_JUMPS;
+  localparam int AHEAD_LAG = AHEAD_HELD + AHEAD_CHAN + 32 * AHEAD_LOST;
   localparam int AHEAD_SLOTS = AHEAD_LIVE + 32 * 80;
   longint unsigned ahead_next[NC];
   int ahead_far_stalls = 0;
@@ -3006,7 +3007,9 @@ module tb_feed_seq;
       s = ahead_next[c];
       ahead_next[c]++;
       sess = 32'h5E55_0000 + c;
-      if (s != AHEAD_BASE) put(AW_LINE_A, c, sess, s, t + 8 * k);
+      if (c != AHEAD_CHAN || (s != AHEAD_BASE && (s < AHEAD_BASE + AHEAD_HELD + 1 ||
+                                                  s > AHEAD_BASE + AHEAD_HELD + AHEAD_LOST)))
+        put(AW_LINE_A, c, sess, s, t + 8 * k);
       put(AW_LINE_B, c, sess, s, t + 4 + 8 * (k + (lag ? AHEAD_LAG : 0)));
     end
   endtask

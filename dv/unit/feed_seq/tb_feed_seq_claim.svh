@@ -1044,11 +1044,10 @@
 
   // one line down and a burst loss on the other, at the default registers.
   // B carries nothing, and A carries 1 to 1,400 one frame every 8 cycles and
-  // loses 101 to 164. The window overflows at 1,125 about 20 us after the
-  // reveal, before the gap timer declares the hole, and the jump claim must
-  // not be accepted while 101 is missing at E. The hole is declared by the
-  // timer and recovered, and the jumped packets are revealed by A's next
-  // packet and recovered the same way.
+  // loses 101 to 164. The window overflows at 1,125 about 19.7 us after the
+  // reveal, and that packet declares the hole at once and is applied behind
+  // it, so nothing is dropped as a jump. The hole's one request still waits
+  // for the reveal plus GAP_TIMER plus 1 us.
   localparam int DL_CHAN = 0;
   localparam bit [31:0] DL_SESS = 32'h7e01;
   localparam int DL_LAST = 1_400;
@@ -1067,6 +1066,29 @@
       if (k < DL_LOSS_LO || k >= DL_LOSS_LO + DL_LOSS_N)
         put(AW_LINE_A, DL_CHAN, DL_SESS, k, t + 8 * (k - 1));
   endtask
+
+  // the reveal, the declaration and the first request beat, in ptp_time
+  longint unsigned dl_reveal = 0;
+  longint unsigned dl_decl_at = 0;
+  longint unsigned dl_due_cycle = 0;
+  longint unsigned dl_req_cycle = 0;
+  longint unsigned dl_req_at = 0;
+  always @(posedge clk) begin
+    if (rst_n && test_name == "claim_down_loss") begin
+      if (rx_desc_valid[AW_LINE_A] && rx_desc_chan[AW_LINE_A*AW_CHAN_W+:AW_CHAN_W] == DL_CHAN &&
+          rx_desc_seq[AW_LINE_A*AW_SEQ_W+:AW_SEQ_W] == DL_LOSS_LO + DL_LOSS_N && dl_reveal == 0)
+        dl_reveal = rx_desc_time[AW_LINE_A*AW_TIME_W+:AW_TIME_W];
+      if (dut.arb_lop_valid && dut.rec_lop_ready && dut.arb_lop_code == AW_LOP_GAP_DECLARE &&
+          dut.arb_lop_chan == DL_CHAN && dl_decl_at == 0)
+        dl_decl_at = ptp_time;
+      if (dl_reveal != 0 && dl_due_cycle == 0 && ptp_time >= dl_reveal + cfg_gap_timer + 64'd1_000)
+        dl_due_cycle = cycle;
+      if (m_rtx_tvalid && dl_req_cycle == 0) begin
+        dl_req_cycle = cycle;
+        dl_req_at = ptp_time;
+      end
+    end
+  end
 
   // the recovery line answers each request about 0.7 us after it is taken
   always @(posedge clk) begin
@@ -1314,10 +1336,15 @@
       end
       "claim_down_loss": begin
         int jumps;
+        longint unsigned due;
         jumps = model.verdicts[AW_VERDICT_JUMP];
+        due = dl_reveal + cfg_gap_timer + 64'd1_000;
         lo_report();
         $display("jumps %0d, applied %0d, recovered %0d, resyncs %0d, request frames %0d", jumps,
                  stub.applied, model.fills, claim_all_resyncs(), rtx_frames);
+        $display("declared %0d ns after the reveal (by overflow %0d); first request beat at %0d ns, due at %0d ns, %0d cycles after ptp_time reached it",
+                 dl_decl_at - dl_reveal, model.overflow_declares, dl_req_at - dl_reveal,
+                 due - dl_reveal, dl_req_cycle - dl_due_cycle);
         if (stub.applied + model.fills != DL_LAST)
           tb_fail($sformatf("%0d applied and %0d recovered, expected %0d in all", stub.applied,
                             model.fills, DL_LAST));
@@ -1326,13 +1353,19 @@
           tb_fail($sformatf("channel %0d resynced %0d times, the last at %0d", DL_CHAN, stub.resynced,
                             stub.resync_seq[DL_CHAN]));
         end else begin
-          lo_check(DL_CHAN, 0, 0, 1, DL_LAST, '{DL_LOSS_LO, DL_LOSS_LO + 1024}, '{DL_LOSS_N, jumps});
-          lo_check_requests(DL_CHAN, '{DL_LOSS_LO, DL_LOSS_LO + 1024}, '{DL_LOSS_N, jumps});
+          lo_check(DL_CHAN, 0, 0, 1, DL_LAST, '{DL_LOSS_LO}, '{DL_LOSS_N});
+          lo_check_requests(DL_CHAN, '{DL_LOSS_LO}, '{DL_LOSS_N});
         end
-        if (jumps < 1 + AW_JUMP_SUCC)
-          tb_fail($sformatf("%0d packets dropped as forward jumps, expected the claim and its %0d successors at least",
-                            jumps, AW_JUMP_SUCC));
-        if (rtx_frames != 2) tb_fail("expected one request for each of the two gaps");
+        if (jumps != 0) tb_fail($sformatf("%0d packets dropped as forward jumps, expected none", jumps));
+        if (model.fills != DL_LOSS_N) tb_fail($sformatf("%0d recovered, expected %0d", model.fills, DL_LOSS_N));
+        // the overflow declares ahead of every timer rule
+        if (model.overflow_declares != 1 || dl_reveal == 0 || dl_decl_at == 0 ||
+            dl_decl_at - dl_reveal >= cfg_gap_timer)
+          tb_fail("expected the hole declared once by the window's overflow, before the gap timer");
+        // sent when ptp_time reaches the due time, its first beat within 16 cycles
+        if (rtx_frames != 1) tb_fail($sformatf("%0d request frames, expected one", rtx_frames));
+        if (dl_req_cycle == 0 || dl_due_cycle == 0 || dl_req_at < due || dl_req_cycle > dl_due_cycle + 16)
+          tb_fail("the request did not leave within 16 cycles of the reveal plus GAP_TIMER plus 1 us");
         if (dut.cfg_retry_timer != 32'd250_000) tb_fail("the retry timer is not at its default");
       end
       "claim_rv5_stale_jump": begin
