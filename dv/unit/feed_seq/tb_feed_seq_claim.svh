@@ -1092,8 +1092,8 @@
 
   // the recovery line answers each request about 0.7 us after it is taken
   always @(posedge clk) begin
-    if (rst_n && test_name == "claim_down_loss" && dut.u_rec.u_rtx.req_valid &&
-        dut.u_rec.u_rtx.req_take) begin
+    if (rst_n && test_name inside {"claim_down_loss", "overflow_sustained"} &&
+        dut.u_rec.u_rtx.req_valid && dut.u_rec.u_rtx.req_take) begin
       if (dl_rec_at < cycle + DL_ANSWER) dl_rec_at = cycle + DL_ANSWER;
       for (int k = 0; k < int'(dut.u_rec.u_rtx.req_count); k++) begin
         put(AW_LINE_R, dut.u_rec.u_rtx.req_chan, DL_SESS, dut.u_rec.u_rtx.req_first + k, dl_rec_at);
@@ -1101,6 +1101,82 @@
       end
     end
   end
+
+  // the burst loss of claim_down_loss under sustained traffic: A carries
+  // 6,000 packets at full rate with B down, loses 101 to 164, and the
+  // recovery line answers. The overflow declares the hole once, so no later
+  // hole opens behind it.
+  localparam int OS_LAST = 6_000;
+  task automatic sc_overflow_sustained();
+    longint unsigned t;
+    cfg_gap_timer = 32'd20_000;
+    cfg_line_timeout = 32'd1_000_000;
+    force dut.cfg_retry_timer = 32'd250_000;
+    t = cycle;
+    for (int k = 1; k <= OS_LAST; k++)
+      if (k < DL_LOSS_LO || k >= DL_LOSS_LO + DL_LOSS_N)
+        put(AW_LINE_A, DL_CHAN, DL_SESS, k, t + 8 * k);
+  endtask
+
+  // A leads B by 1,100 packets of one channel and loses 1,500. A's 2,524
+  // overflows the window and declares the hole, and B's 1,500 fills the gap
+  // about 1.5 us later. The gap timer is raised so that B's packets past the
+  // reveal plus GAP_TIMER do not declare the hole first, and the fill then
+  // comes long before the request is due.
+  localparam int OL_CHAN = 3;
+  localparam bit [31:0] OL_SESS = 32'h7e03;
+  localparam int OL_LAST = 3_000;
+  localparam int OL_LOST = 1_500;
+  localparam int OL_LEAD = 1_100;
+  task automatic sc_overflow_lead();
+    longint unsigned t;
+    cfg_gap_timer = 32'd40_000;
+    t = cycle;
+    for (int k = 1; k <= OL_LAST; k++)
+      if (k != OL_LOST) put(AW_LINE_A, OL_CHAN, OL_SESS, k, t + 8 * k);
+    for (int k = 1; k <= OL_LAST; k++) put(AW_LINE_B, OL_CHAN, OL_SESS, k, t + 4 + 8 * (k + OL_LEAD));
+  endtask
+
+  // the burst loss with no gap slot left: channels 1 to 8 each lose their
+  // second packet on A, and the 8 gaps the timer declares are never answered
+  // and never retried. Channel 0 then carries the burst loss with B down. Its
+  // overflow finds no slot, so A's packets from 1,125 on are jumps, and the
+  // 16th successor must not accept the claim while 101 is missing at E. The
+  // timer declares 101 to 164, gap recovery finds no slot and resyncs, cause
+  // 3, with E past the hole and the held packets kept. E then lies at the
+  // claim, which A's next packet clears, and that packet reveals the jumped
+  // packets, whose hole ends the same way.
+  localparam int NS_HELD_GAPS = 8;
+  localparam int NS_START = 4_000;
+  task automatic sc_overflow_noslot();
+    longint unsigned t;
+    cfg_gap_timer = 32'd20_000;
+    t = cycle;
+    for (int c = 1; c <= NS_HELD_GAPS; c++) begin
+      put(AW_LINE_A, c, DL_SESS + c, 64'd1, t + 16 * c);
+      put(AW_LINE_A, c, DL_SESS + c, 64'd3, t + 200 + 16 * c);
+    end
+    t = t + NS_START;
+    for (int k = 1; k <= DL_LAST; k++)
+      if (k < DL_LOSS_LO || k >= DL_LOSS_LO + DL_LOSS_N)
+        put(AW_LINE_A, DL_CHAN, DL_SESS, k, t + 8 * k);
+  endtask
+
+  // resync events by channel and cause
+  int ov_resync_events[NC][8];
+  always @(posedge clk) begin
+    if (rst_n)
+      for (int port = 0; port < 3; port++)
+        if (seq_evt_valid[port] && seq_evt_code[port*8+:8] == 8'h04)
+          ov_resync_events[seq_evt_data[port*32+:5]][seq_evt_data[port*32+8+:3]]++;
+  end
+
+  function automatic int ov_resyncs(int c);
+    int n;
+    n = 0;
+    foreach (ov_resync_events[c][k]) n += ov_resync_events[c][k];
+    return n;
+  endfunction
 
   // every hole revealed by the end of the run is due and answered
   task automatic claim_finish();
@@ -1155,6 +1231,18 @@
       end
       "claim_down_loss": begin
         sc_claim_down_loss();
+        claim_finish();
+      end
+      "overflow_sustained": begin
+        sc_overflow_sustained();
+        claim_finish();
+      end
+      "overflow_lead": begin
+        sc_overflow_lead();
+        claim_finish();
+      end
+      "overflow_noslot": begin
+        sc_overflow_noslot();
         claim_finish();
       end
       default: found = 1'b0;
@@ -1367,6 +1455,71 @@
         if (dl_req_cycle == 0 || dl_due_cycle == 0 || dl_req_at < due || dl_req_cycle > dl_due_cycle + 16)
           tb_fail("the request did not leave within 16 cycles of the reveal plus GAP_TIMER plus 1 us");
         if (dut.cfg_retry_timer != 32'd250_000) tb_fail("the retry timer is not at its default");
+      end
+      "overflow_sustained": begin
+        int jumps;
+        jumps = model.verdicts[AW_VERDICT_JUMP];
+        lo_report();
+        $display("jumps %0d, declared by overflow %0d, applied %0d, recovered %0d, resyncs %0d, resync events %0d",
+                 jumps, model.overflow_declares, stub.applied, model.fills, claim_all_resyncs(),
+                 ov_resyncs(DL_CHAN));
+        if (jumps != 0) tb_fail($sformatf("%0d packets dropped as forward jumps, expected none", jumps));
+        if (claim_all_resyncs() != 0 || stub.resynced != 0 || ov_resyncs(DL_CHAN) != 0)
+          tb_fail("expected no resync");
+        else lo_check(DL_CHAN, 0, 0, 1, OS_LAST, '{DL_LOSS_LO}, '{DL_LOSS_N});
+        if (model.overflow_declares != 1 || model.fills != DL_LOSS_N ||
+            stub.applied + model.fills != OS_LAST)
+          tb_fail($sformatf("expected one declaration by overflow and %0d packets applied once, %0d of them recovered",
+                            OS_LAST, DL_LOSS_N));
+      end
+      "overflow_lead": begin
+        int jumps;
+        jumps = model.verdicts[AW_VERDICT_JUMP];
+        lo_report();
+        $display("jumps %0d, declared by overflow %0d, by evidence %0d, applied %0d, filled %0d, resyncs %0d, request frames %0d",
+                 jumps, model.overflow_declares, model.evidence_declares, stub.applied, model.fills,
+                 claim_all_resyncs(), rtx_frames);
+        if (jumps != 0) tb_fail($sformatf("%0d packets dropped as forward jumps, expected none", jumps));
+        if (claim_all_resyncs() != 0 || stub.resynced != 0 || ov_resyncs(OL_CHAN) != 0)
+          tb_fail("expected no resync");
+        else lo_check(OL_CHAN, 0, 0, 1, OL_LAST, '{OL_LOST}, '{1});
+        if (model.overflow_declares != 1 || model.fills != 1)
+          tb_fail("expected the hole declared by the overflow and filled by B's copy");
+        if (rtx_frames != 0 || lo_requested[OL_CHAN].size() != 0)
+          tb_fail($sformatf("%0d request frames for a gap filled before its due time", rtx_frames));
+      end
+      "overflow_noslot": begin
+        int jumps;
+        jumps = model.verdicts[AW_VERDICT_JUMP];
+        $display("jumps %0d, declared by overflow %0d, gap recovery resyncs %0d, resync events of channel %0d: no slot %0d, claim %0d, all %0d; request frames %0d",
+                 jumps, model.overflow_declares, model.gap_resyncs, DL_CHAN,
+                 ov_resync_events[DL_CHAN][AW_RSY_NO_SLOT], ov_resync_events[DL_CHAN][AW_RSY_CLAIM],
+                 ov_resyncs(DL_CHAN), rtx_frames);
+        if (forged_applied != 0) tb_fail("a forged packet was applied");
+        // the claim and at least its 16 successors are dropped, and none accepts
+        if (jumps < 1 + AW_JUMP_SUCC)
+          tb_fail($sformatf("%0d packets dropped as forward jumps, expected the claim and its %0d successors at least",
+                            jumps, AW_JUMP_SUCC));
+        if (model.overflow_declares != 0 || model.resyncs[AW_RSY_CLAIM] != 0 || lo_claim_events[DL_CHAN] != 0)
+          tb_fail("expected no declaration by overflow and no accepted claim");
+        // both holes are declared by the timer and resync for want of a slot
+        if (model.gap_resyncs != 2 || ov_resync_events[DL_CHAN][AW_RSY_NO_SLOT] != 2 ||
+            ov_resyncs(DL_CHAN) != 2 || stub.resynced != 0)
+          tb_fail("expected two resyncs of channel 0 for want of a gap slot, cause 3, and no other");
+        lo_check(DL_CHAN, 0, 0, 1, DL_LAST, '{DL_LOSS_LO, DL_LOSS_LO + 1024}, '{DL_LOSS_N, jumps});
+        if (lo_requested[DL_CHAN].size() != 0)
+          tb_fail($sformatf("channel %0d: %0d sequences requested without a gap slot", DL_CHAN,
+                            lo_requested[DL_CHAN].size()));
+        // the 8 held gaps keep their slots, each with its first request only
+        for (int c = 1; c <= NS_HELD_GAPS; c++) begin
+          lo_check(c, 0, 0, 1, 3, '{2}, '{1});
+          lo_check_requests(c, '{2}, '{1});
+          if (ov_resyncs(c) != 0) tb_fail($sformatf("channel %0d resynced", c));
+        end
+        if (rtx_frames != NS_HELD_GAPS)
+          tb_fail($sformatf("%0d request frames, expected one for each held gap", rtx_frames));
+        foreach (model.gap_v[k])
+          if (!model.gap_v[k]) tb_fail($sformatf("gap slot %0d was freed", k));
       end
       "claim_rv5_stale_jump": begin
         claim_report();

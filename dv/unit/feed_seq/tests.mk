@@ -260,3 +260,13 @@ $(eval $(call feed_seq_test,claim_low_min,1 2))
 $(eval $(call feed_seq_test,claim_low_same,1 2))
 $(eval $(call feed_seq_test,claim_down_loss,1 2))
 feed_seq_claim_down_loss_TIMEOUT := 60
+
+# a window that overflows behind a loss: the burst loss under 6,000 packets of
+# sustained traffic, a leading line whose lost packet the lagging line fills
+# in the declared gap, and the burst loss with every gap slot held
+$(eval $(call feed_seq_test,overflow_sustained,1 2))
+feed_seq_overflow_sustained_TIMEOUT := 60
+$(eval $(call feed_seq_test,overflow_lead,1 2))
+feed_seq_overflow_lead_TIMEOUT := 60
+$(eval $(call feed_seq_test,overflow_noslot,1 2))
+feed_seq_overflow_noslot_TIMEOUT := 60
