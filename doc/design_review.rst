@@ -1235,18 +1235,104 @@ O is the old session, N the new one and nK sequence K of N.
      - ``feed_seq_claim_low_cut``.
    * - MM-4
      - Found by reading while the message model was brought up to the rule: a contradicted claim of the
-       confirming line at the claimed sequence itself lends no lowest packet, so its line's packets below it are
-       given up. The model sends no old-session packet after a line's first new-session packet, so it cannot
-       reach the case.
-     - medium
-     - None yet. The specification lists it.
-     - None
+       confirming line at the claimed sequence itself lent no lowest packet, so its line's packets below it were
+       neither applied nor requested. B delivers n3, n1 and a reordered o31 that contradicts B's claim, A then
+       claims at n3, and B's n4 confirms A's claim with the resync at 3, so B's n1 is given up and n2 is never
+       requested.
+     - high
+     - A claim at the claimed sequence reaches it, so it counts under the third case of confirmation and the
+       channel resyncs at the lower of the two lowest packets. An acceptance by the claiming line takes the
+       lowest packet of the other line's claim at the same sequence in the same way.
+     - ``feed_seq_claim_low_same`` (unit) and ``top_claim_same_low`` (top), both failing before the fix;
+       assertions ``a_confirm_point`` and ``a_chain_below``.
    * - RV7-5
-     - With one line down, a loss of about 16 packets or more at full rate has the line's own jump claim
-       accepted by the successor count after about 19.3 µs, before the timer declares the hole at 21 µs, and
-       that resync drops the held packets. Found by the second reviewer outside the change.
+     - With one line down, a loss of about 16 packets or more at full rate had the line's own jump claim
+       accepted by the successor count, about 20 µs after the reveal, before the timer declared the hole at
+       21 µs, and that resync dropped the held packets. With 101 to 164 lost out of 1,400, the claim made at
+       1,125 was accepted at 1,141, 101 to 164 were never requested and only 376 packets were applied. Found by
+       the second reviewer outside the change.
+     - high
+     - The first packet beyond the window declares the hole at ``E`` at once (R8-3), so no packet of the case is
+       taken for a jump, and the hole is requested at its due time and recovered. When no gap slot is left for
+       that declaration, the successor count with the other line down accepts a jump claim only while no packet
+       is missing at ``E``.
+     - ``feed_seq_claim_down_loss`` (unit) and ``top_claim_down_loss`` (top), both failing before the fix;
+       assertion ``a_succ_no_gap``.
+
+Review of the window overflow
+-----------------------------
+
+The fixes of MM-4 and RV7-5 were reviewed from the specification alone by a reviewer with no part in them. In the
+first form of the RV7-5 fix, the successor count with the other line down waited while any packet was missing at
+``E``, for claims of both kinds. The review showed that this was not enough, and the rule was replaced by a
+declaration when the window overflows (Holes and gaps), with the wait kept for jump claims when no gap slot is
+left.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-1
+     - With feed B down, A loses o101 and a new session follows at once. The wait held A's session claim until
+       the timer declared o101 about 21 µs later, so about 1,019 new-session packets were dropped as claim packets
+       instead of 16. Their gap outlasts the watermark at a 50 µs round trip, and beyond about 83 µs of
+       ``GAP_TIMER`` it exceeds 4,096 packets.
+     - high
+     - The wait applies to jump claims only. A window overflow never makes a session claim, and the old session's
+       gap is cancelled by the acceptance anyway.
+     - ``feed_seq_claim_low_same`` and the other session claim tests; assertion ``a_succ_no_gap``.
+   * - R8-2
+     - The text said the wait lasted until the gap was recovered or resynced, but a declaration moves ``E`` past
+       the gap, so the wait ends there.
      - medium
-     - None yet. Listed in the README's known issues.
+     - The text states that the count waits until the hole at ``E`` is declared or filled.
+     - None (wording)
+   * - R8-3
+     - With one line down and one channel at full rate, the timer (21 µs) is longer than the window takes to
+       fill (20.97 µs). After each declaration the packets dropped as jumps meanwhile left a hole a few packets
+       larger than the last, so after 2.4 to 15 ms of sustained traffic a hole of 1,024 was taken for a jump and
+       its packets were given up without a request.
+     - high
+     - A packet at or beyond ``E + 1024`` and less than 1,024 above the next sequence above the highest seen
+       declares the hole at ``E`` at once while a gap slot is left, from either line, and is judged again. Its
+       request still falls due at the reveal time plus ``GAP_TIMER`` plus 1 µs, so a reordered copy still fills
+       it first. The wait of the successor count remains for the case in which no slot is left.
+     - ``feed_seq_overflow_sustained``, ``feed_seq_overflow_lead``, ``feed_seq_overflow_noslot``,
+       ``feed_seq_claim_down_loss`` and ``top_claim_down_loss``.
+   * - R8-4
+     - The new text was ambiguous: the clause on ``E`` coming within 1,024 of the claim applies to jump claims
+       only, it did not say when the other line's state is tested, and the bound by ageing needs the claiming
+       line to keep delivering.
+     - medium
+     - The text names jump claims, tests the other line as each successor is judged, and no longer claims a
+       bound by ageing.
+     - None (wording)
+   * - R8-5
+     - The expected result of the MM-4 case named only 1 and 2 as requested, but both lines' copies of 3 were
+       dropped as claim packets, so the hole declared at once is 1 to 3.
+     - low
+     - The tests expect one request for 1 to 3.
+     - ``feed_seq_claim_low_same``, ``top_claim_same_low``.
+   * - R8-6
+     - The list of given-up cases would have needed R8-1 to R8-3.
+     - low
+     - None needed after the fixes of R8-1 and R8-3.
+     - None (wording)
+   * - R8-7
+     - Found by reading the fix of R8-3. A forged packet beyond the window and less than 1,024 above the next
+       sequence above the highest seen declares the holes at ``E`` one after another while it lies beyond the
+       window and gap slots are left, although the lagging line may still fill them. The slots stay taken until
+       the holes are filled, and a timer declaration of another channel meanwhile can find none and resync that
+       channel. A genuine overflow at full rate comes at most about 50 ns before the timer would declare the same
+       hole, so only a forged packet makes the declarations early.
+     - medium
+     - None yet. Listed in the README's known issues. Declaring at most one hole per packet would bound it to one
+       slot per forged packet.
      - None
 
 Timing review
