@@ -592,20 +592,24 @@ class aw_test_claim_same_low extends aw_test_claim_new_session;
 endclass
 
 // One channel on feed A alone at full rate, 60-byte frames back to back with a quote frame every 64 packets,
-// sequences 1 to 1,400 with 101 to 164 lost. Feed B carries nothing and stays down. The window fills about
-// 20 us after the loss, so 1,125 and later are forward jumps whose successors must not accept the claim
-// while 101 is missing. The timer declares 101 to 164, E moves past the held packets, the claim clears, and
-// the sequences dropped as jumps are revealed by the next packet and recovered in turn.
+// sequences 1 to 1,400 with 101 to 164 lost. Feed B carries nothing and stays down. The window fills at 1,125,
+// about 19.7 us after 165 reveals the loss and before the gap timer runs out, so 1,125 declares 101 to 164 at
+// once and is judged again behind the gap, and no packet is a forward jump. The gap's one request still waits
+// for the reveal plus GAP_TIMER plus 1 us, and the recovery line answers it.
 class aw_test_claim_down_loss extends aw_test;
   string name = "top_claim_down_loss";
   localparam int CHAN = 17;
   localparam longint unsigned LAST = 1400;
   localparam longint unsigned LOST_FIRST = 101;
   localparam longint unsigned LOST_LAST = 164;
+  localparam longint unsigned OVERFLOW = LOST_FIRST + 1024;
   localparam bit [15:0] KILL_AUTO = 16'h006C;
 
   aw_feed_pkg::aw_feed_env feed;
   aw_feed_pkg::aw_feed_plan plan;
+  // ptp_time of the block's gap event 0x07 for the channel and of the first beat on m_rtx
+  longint declared_at = -1;
+  longint request_at = -1;
 
   function new(aw_env env);
     super.new(env);
@@ -633,6 +637,17 @@ class aw_test_claim_down_loss extends aw_test;
     end
   endfunction
 
+  // the gap event on the observation nets, and the first request beat
+  task watch();
+    forever begin
+      @(posedge feed.vif[0].clk);
+      if (declared_at < 0 && feed.ctl.seq_evt_valid[2] === 1'b1 &&
+          feed.ctl.seq_evt_code[23:16] == aw_feed_pkg::AW_EVT_GAP_DECLARED && feed.ctl.seq_evt_data[68:64] == CHAN)
+        declared_at = longint'(feed.ctl.ptp_time);
+      if (request_at < 0 && feed.rtx.tvalid === 1'b1) request_at = longint'(feed.ctl.ptp_time);
+    end
+  endtask
+
   function void check_applied();
     longint unsigned seen[$] = feed.committed_seq[CHAN];
     bit in_order = seen.size() == LAST;
@@ -643,22 +658,38 @@ class aw_test_claim_down_loss extends aw_test;
                           CHAN, seen.size(), seen.size() != 0 ? seen[0] : 0, seen.size() != 0 ? seen[$] : 0, LAST));
   endfunction
 
+  // The model's gap and request against the rule, then the block's event and request against the model's
+  // reveal. The first beat must come within the 16 cycles of Retransmission requests of the cycle in which
+  // ptp_time reaches the due time, which allows 17 cycles of ptp_time.
   function void reached();
     aw_feed_pkg::aw_feed_seq_model m = feed.seq;
     aw_feed_pkg::aw_feed_rtx rtx = feed.rtx_agent;
-    int unsigned asked = 0;
-    foreach (m.requests[i]) asked += m.requests[i].count;
-    need(m.jumps != 0, "packets of feed A dropped as forward jumps behind the loss");
+    aw_feed_pkg::aw_feed_gap g = m.all_gaps.size() != 0 ? m.all_gaps[0] : null;
+    longint reveal = g != null ? g.reveal : -1;
+    longint due = reveal + feed.gap_timer_ns + 1000;
+    need(m.jumps == 0, "no packet of feed A dropped as a forward jump");
     need(m.claims_accepted == 0 && m.resyncs == 0, "no claim accepted, no resync");
-    need(m.gaps_declared >= 2 && m.gaps_declared == m.gaps_completed,
-         "the loss and the sequences dropped as jumps declared and recovered");
-    need(m.requests.size() != 0 && m.requests[0].first == LOST_FIRST &&
-         m.requests[0].count == int'(LOST_LAST - LOST_FIRST + 1), "the first request asks for 101 to 164");
-    need(rtx.frames == m.requests.size() && rtx.matched == rtx.frames && rtx.sent_back == asked,
-         "every request seen on m_rtx and answered");
+    need(m.gaps_declared == 1 && m.gaps_completed == 1 && m.evidence_declarations == 1 && m.fills == 64,
+         "one gap, declared by the window's overflow and recovered");
+    need(g != null && g.lo == LOST_FIRST && g.hi == LOST_LAST && !g.by_time && feed.mark_ingress >= 0 &&
+         g.declared == feed.mark_ingress && g.declared < reveal + feed.gap_timer_ns,
+         "the gap of 101 to 164 declared by 1,125 as it is judged, before the gap timer runs out");
+    need(m.requests.size() == 1 && m.requests[0].first == LOST_FIRST &&
+         m.requests[0].count == int'(LOST_LAST - LOST_FIRST + 1) && !m.requests[0].retry && m.requests[0].due == due,
+         "one request, for 101 to 164, due at the reveal plus GAP_TIMER plus 1 us");
+    need(rtx.frames == 1 && rtx.matched == 1 && rtx.sent_back == 64, "one request seen on m_rtx and answered");
     need(!m.line_up[1] && feed.sent[1] == 0, "feed B down throughout");
-    $display("MEASURE %s_jumps %0d", name, m.jumps);
-    $display("MEASURE %s_packets_requested %0d", name, asked);
+    if (g == null) return;
+    if (declared_at < feed.mark_ingress || declared_at >= reveal + feed.gap_timer_ns)
+      feed.fail($sformatf("gap event 0x07 at %0d ns after the reveal, expected at or after 1,125's ingress (%0d ns) and before the gap timer (%0d ns)",
+                          declared_at - reveal, feed.mark_ingress - reveal, feed.gap_timer_ns));
+    if (request_at < due || real'(request_at - due) > 17 * 2.56)
+      feed.fail($sformatf("first request beat at %0d ns after the reveal, due at %0d ns", request_at - reveal,
+                          due - reveal));
+    $display("MEASURE %s_model_declared_after_reveal_ns %0d", name, g.declared - reveal);
+    $display("MEASURE %s_declared_after_reveal_ns %0d", name, declared_at - reveal);
+    $display("MEASURE %s_request_after_reveal_ns %0d", name, request_at - reveal);
+    $display("MEASURE %s_request_after_due_ns %0d", name, request_at - due);
   endfunction
 
   virtual task run();
@@ -666,6 +697,7 @@ class aw_test_claim_down_loss extends aw_test;
     bit [31:0] applied_before;
     bit [31:0] applied_after;
     bit [31:0] resyncs_read;
+    bit [31:0] jumps_read;
     feed = env.feed_env;
     aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
     if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
@@ -682,13 +714,24 @@ class aw_test_claim_down_loss extends aw_test;
     feed.phase_start = feed.cycle + 16;
     plan = new(feed);
     traffic();
+
+    // the overflowing packet's ingress time
+    feed.mark_line = 0;
+    feed.mark_chan = CHAN;
+    feed.mark_session = plan.session[CHAN];
+    feed.mark_seq = OVERFLOW;
+    fork
+      watch();
+    join_none
     aw_feed_pkg::aw_feed_rec_tests::finish(feed);
     read_reg(aw_feed_pkg::AW_FEED_COUNTER + 16'(4 * aw_feed_pkg::AW_CNT_APPLIED), applied_after);
     read_reg(aw_feed_pkg::AW_FEED_COUNTER + 16'(4 * aw_feed_pkg::AW_CNT_RESYNCS), resyncs_read);
+    read_reg(aw_feed_pkg::AW_FEED_COUNTER + 16'(4 * (aw_feed_pkg::AW_CNT_SEQ + aw_feed_pkg::AW_SEQ_JUMP)), jumps_read);
     $display("MEASURE %s_applied_rise %0d", name, applied_after - applied_before);
     if (applied_after - applied_before != LAST)
       feed.fail($sformatf("COUNTER[17] rose by %0d, expected %0d", applied_after - applied_before, LAST));
     if (resyncs_read != 0) feed.fail($sformatf("COUNTER[59] reads %0d, expected no resync", resyncs_read));
+    if (jumps_read != 0) feed.fail($sformatf("feed A forward jumps read %0d, expected none", jumps_read));
     reached();
     check_applied();
 
