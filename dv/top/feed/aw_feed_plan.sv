@@ -522,6 +522,9 @@ class aw_feed_rec_tests;
   // and feed A sends a forged far-future packet of the channel 40 ns later. Ten microseconds on,
   // the channel changes session on both lines. The recovery line repeats old packets throughout,
   // which are all dropped.
+  // Feed A also loses its packets of the channel between its burst and feed B's fill. Each would lie
+  // beyond the full window and declare the hole at E at once. Feed B delivers them later, and they
+  // fill the hole that feed A's next packet of the channel reveals.
   static int walk_chan = 5;
   static longint unsigned walk_first;
 
@@ -548,7 +551,7 @@ class aw_feed_rec_tests;
         plan.session[walk_chan] = 32'h5E55_3000 + walk_chan;
         plan.next[walk_chan] = 1;
       end
-      void'(plan.put(i % 32, t));
+      void'(plan.put(i % 32, t, i % 32 == walk_chan && t < walk_at, 0));
       t += 8;
     end
     for (longint r = 2000; r < t + plan.skew; r += 8) begin
