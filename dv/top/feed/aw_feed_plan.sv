@@ -639,8 +639,8 @@ class aw_feed_rec_tests;
   endfunction
 
   // No frame refused for want of a cell or intake entry, every other channel exact and never
-  // requested, and the walk committed within the bound that feed_walk assumes; the resync's own
-  // bound is checked from the event log in stall_free_bound
+  // requested, and, when the resync leaves the walk whole, the walk committed within the bound that
+  // feed_walk checks; the resync's own bound is checked from the event log in stall_free_bound
   static task stall_free_check(aw_feed_env env, aw_feed_plan plan);
     bit [31:0] no_cell;
     bit [31:0] judged;
@@ -698,6 +698,7 @@ class aw_feed_rec_tests;
     end
     $display("MEASURE feed_stall_free_walked_committed %0d", walked);
     if (start < 0) env.fail("the missing packet that starts the walk was not committed");
+    if (stop < 0) $display("feed_stall_free: the resync cut the walk, so its bound is not measured here");
     if (start >= 0 && stop >= 0) begin
       $display("MEASURE feed_stall_free_walk_cycles %0d", stop - start);
       $display("MEASURE feed_stall_free_walk_bound_cycles %0d", bound);
