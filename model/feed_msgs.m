@@ -1,18 +1,18 @@
 const
   W: 3;
-  LEN: 7;
-  F1: 7;
-  F2: 8;
-  F3: 9;
-  NONE: 10;
+  LEN: 8;
+  F1: 8;
+  F2: 9;
+  F3: 10;
+  NONE: 11;
   -- a claim's span, from its lowest packet to the top of its run, scaled with the window (3,072 for 1,024)
   SPAN: 3 * W;
-  FSEQ: 8;
-  FSUCC: 9;
+  FSEQ: 9;
+  FSUCC: 10;
   NAH: 2;
   NWD: 2;
   NLIST: 2;
-  MAXGAP: 2;
+  MAXGAP: 3;
   MAXRETRY: 1;
   QLEN: 5;
 
@@ -55,7 +55,7 @@ const
   LOW_BREAKS: false;
   -- true: a packet confirms the other line's claim only at or above it, either at the claimed sequence, or
   -- above a claim made level while its own line holds no claim above that one, or continuing its own claim
-  -- made off level whose gap-free run reaches the other claim; every claim keeps its first packet. false:
+  -- at or below the other claim whose gap-free run reaches it; every claim keeps its first packet. false:
   -- the earlier rule set by LEVEL_CONFIRM, OWN_LOWER and LOW_BREAKS
   CONFIRM_ABOVE: true;
   -- true: the packet that accepts a claim of its own line is dropped, and the line's next packet reveals it
@@ -102,22 +102,38 @@ const
   -- true: a claim accepted by its own line resyncs at the lowest packet of the other line's lower claim when
   -- that claim's run reaches it
   AGED_REACH: true;
+  -- true: a confirming line's claim at the claimed sequence counts under the third case, and an acceptance
+  -- by the claiming line takes the other line's claim at its own sequence; false: only a claim below counts
+  REACH_AT: true;
+  -- true: an acceptance by the claiming line also takes the lowest packet of the other line's claim above it
+  -- when that is lower, as a confirmation does; the specification has no such rule
+  AGED_ABOVE: false;
+  -- true: with line B down, the successor count accepts at a successor of the line's previous packet of the
+  -- claim and only while no packet is missing at E; false: at the claim's first successor whatever is missing
+  DOWN_HOLDS: true;
   -- true: the check of the session resync leaves out a confirming line's packets of its own claim when that
   -- claim lies above the claim it confirms; with ABOVE_LENDS false, false shows the loss
   ABOVE_GIVEN_UP: false;
   -- true: the same check leaves out the other line's packets of its own lower claim when a claim is accepted
   -- by its own line; with AGED_REACH false, false shows the loss
   AGED_GIVEN_UP: false;
+  -- true: the same check is left out once a line's contradicted claim of the new session was replaced by its
+  -- own later packet; false shows the loss
+  REPLACED_GIVEN_UP: false;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
   FORGE_FAR: false;
   LATE_COPY: false;
+  -- lines that may deliver the old session's last packet behind their reordered new-session run, which then
+  -- also sends the new session's packet 5: 0 none, 1 line B, 2 either line (one line per run)
+  LATE_OLD: 2;
 
   -- cut for run time: one channel, one gap slot with two buffer lists, one retry, no late copy on a line,
   -- no forged claim with its successor (FORGE_FAR), one forged low packet of the new session, the first
   -- request at the declaration and no watermark crossing; the new session's packet 4 only while a line
-  -- reorders, and no old-session loss on a line that reorders; line A never dies;
+  -- reorders and its packet 5 only while a line sends its old packet late, no old-session loss on a line that
+  -- reorders or while a line sends its old packet late; line A never dies;
   -- middle splits of a hole, descriptor reuse and message splitting inside a packet are not modeled
 
 type
@@ -242,6 +258,7 @@ var
   wm_used: boolean;
   rcv: recovery_t;
   reorder: array [line_t] of boolean;
+  late: array [line_t] of boolean;
 
   -- arbiter
   E: seq_t;
@@ -272,18 +289,22 @@ var
   low1: idx_t;
   -- genuine new-session packets each line delivered before the change was accepted
   sent: array [line_t] of array [new_t] of boolean;
+  -- a line's contradicted claim of the new session was replaced by its own later packet
+  cut: array [line_t] of boolean;
 
--- stream: session 0 carries 1..4, session 1 restarts at 2 and carries 2..4, line A may forge two packets
+-- stream: session 0 carries 1..4, session 1 restarts at 2 and carries 2..5, line A may forge two packets
 -- and either line one packet of session 1 below its true start
 function InOrder(): boolean;
 begin
   return !reorder[0] & !reorder[1];
 end;
 
--- the last packet of the new session is sent only when a line reorders it
+-- the new session's packet 4 is sent only when a line reorders it, and 5 only when a line sends o4 late
 function InStream(i: idx_t): boolean;
 begin
-  if i < LEN then return i < LEN - 1 | !InOrder(); endif;
+  if i < LEN - 2 then return true; endif;
+  if i = LEN - 2 then return !InOrder(); endif;
+  if i = LEN - 1 then return late[0] | late[1]; endif;
   if i = F1 then return f1_sent; endif;
   if i = F2 then return f2_sent; endif;
   if i = F3 then return true; endif;
@@ -307,12 +328,26 @@ begin
   return 1;
 end;
 
--- a line delivers the new session in order, or reordered as 4, 2, 3
+-- a line delivers the new session in order, or reordered as 4, 2, 3, and a line that sends its old packet
+-- late delivers o1 to o3, 4, 2, 3, o4 and 5
 function At(l: line_t; p: idx_t): idx_t;
 begin
-  if p < 4 | !reorder[l] then return p; endif;
-  if p = 4 then return LEN - 1; endif;
+  if late[l] then
+    if p = 3 then return LEN - 2; endif;
+    if p = 6 then return 3; endif;
+    return p;
+  endif;
+  if p < 4 | !reorder[l] | p >= LEN - 1 then return p; endif;
+  if p = 4 then return LEN - 2; endif;
   return p - 1;
+end;
+
+-- a line between the first and the last packet of its reordered run
+function InRun(l: line_t): boolean;
+begin
+  if !reorder[l] | pos[l] >= LEN - 1 then return false; endif;
+  if late[l] then return pos[l] > 3; endif;
+  return pos[l] > 4;
 end;
 
 function IdxOf(s: sess_t; n: seq_t): idx_t;
@@ -865,14 +900,27 @@ begin
   return claim[l][KindOf(1)].valid & claim[l][KindOf(1)].sess = 1 & IdxOf(1, claim[l][KindOf(1)].seq) >= LEN;
 end;
 
+-- a sequence missing on a line lies below the claimed sequence and above the packet or the line's own claim,
+-- so neither the packet nor that claim's run reaches the claimed sequence
+function Broken(m: line_t; j: new_t; cs: seq_t): boolean;
+begin
+  return exists g: new_t do
+    InStream(g) & !sent[m][g] & SeqOf(g) < cs
+    & (SeqOf(j) < SeqOf(g) | (claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1
+                              & claim[m][KindOf(1)].seq < SeqOf(g)))
+  endexists;
+end;
+
 -- a genuine new-session packet below the resync point may be given up only when one line alone delivered it
 -- and the other line's claim set the resync point: the claiming line's packet below the other line's lowest
--- packet, or the confirming line's packet whose run a sequence missing on that line breaks
+-- packet, or the other line's packet whose run a sequence missing on that line breaks, whether that line
+-- confirms or the claiming line accepts alone
 procedure GiveUp(l: line_t; point: line_t; ne: seq_t; cs: seq_t; conf: boolean);
 var c: line_t;
 var m: line_t;
 var ok: boolean;
 begin
+  if REPLACED_GIVEN_UP & (cut[0] | cut[1]) then return; endif;
   if conf then c := 1 - l; else c := l; endif;
   for j: new_t do
     if SeqOf(j) < ne & exists f: line_t do sent[f][j] & !Forged(f) endexists then
@@ -883,9 +931,7 @@ begin
           ok := conf & claim[m][KindOf(1)].valid & claim[1 - m][KindOf(1)].valid
                 & claim[1 - m][KindOf(1)].seq < cs & claim[1 - m][KindOf(1)].run < cs;
         elsif m != c & point = c then
-          ok := (conf & exists g: new_t do
-                          SeqOf(j) < SeqOf(g) & SeqOf(g) < cs & !sent[m][g]
-                        endexists)
+          ok := Broken(m, j, cs)
                 | (ABOVE_GIVEN_UP & conf & claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1
                    & claim[m][KindOf(1)].seq > cs & SeqOf(j) >= claim[m][KindOf(1)].low)
                 | (AGED_GIVEN_UP & !conf & claim[m][KindOf(1)].valid & claim[m][KindOf(1)].sess = 1
@@ -931,6 +977,7 @@ begin
       for j: new_t do
         sent[o][j] := false;
       endfor;
+      cut[o] := false;
     endfor;
   endif;
   Resync(C_CLAIM, ne, ps);
@@ -978,7 +1025,8 @@ begin
        & !(CONTRA_KEEPS & claim[o][k].contra)
        & (ps != sess | Point(o, k) >= E + W) & s >= claim[o][k].seq & s - claim[o][k].seq < W then
       own := claim[l][k].valid & claim[l][k].sess = ps;
-      runlow := own & (LEVEL_RUN | !claim[l][k].level) & claim[l][k].seq < claim[o][k].seq
+      runlow := own & (LEVEL_RUN | !claim[l][k].level)
+                & (claim[l][k].seq < claim[o][k].seq | (REACH_AT & claim[l][k].seq = claim[o][k].seq))
                 & claim[l][k].run >= claim[o][k].seq;
       if s = claim[o][k].seq | runlow | (claim[o][k].level & !(own & claim[l][k].seq > claim[o][k].seq)) then
         if runlow then
@@ -1017,14 +1065,20 @@ begin
            & !(LOW_RENEWS & LowFits(l, k, s))) then
       if s > claim[l][k].seq & !claim[l][k].contra then
         if (FIX_CLAIM & claim[l][k].aged & (!AGED_NEXT | s = claim[l][k].next))
-           | (l = 0 & bst = B_DOWN & s = claim[l][k].seq + 1) then
+           | (l = 0 & bst = B_DOWN & DOWN_HOLDS & s = claim[l][k].next & hi < E)
+           | (l = 0 & bst = B_DOWN & !DOWN_HOLDS & s = claim[l][k].seq + 1) then
           if i >= LEN & !AGED_NEXT & !AGED_DROP then forged_ok := true; endif;
           point := l;
           ne := Point(l, k);
           -- the other line's lower claim whose run reaches this one
-          if AGED_REACH & claim[o][k].valid & claim[o][k].sess = ps & claim[o][k].seq < claim[l][k].seq
+          if AGED_REACH & claim[o][k].valid & claim[o][k].sess = ps
+             & (claim[o][k].seq < claim[l][k].seq | (REACH_AT & claim[o][k].seq = claim[l][k].seq))
              & claim[o][k].run >= claim[l][k].seq then
             if Point(o, k) < ne then point := o; ne := Point(o, k); endif;
+          elsif AGED_ABOVE & LOWEST & claim[o][k].valid & claim[o][k].sess = ps
+                & claim[o][k].seq > claim[l][k].seq & Point(o, k) < ne then
+            point := o;
+            ne := Point(o, k);
           endif;
           if ps != sess & i < LEN then GiveUp(l, point, ne, claim[l][k].seq, false); endif;
           Accept(l, ps, s, i, ne, AGED_DROP, false);
@@ -1106,6 +1160,9 @@ begin
     endif;
   endif;
 
+  if claim[l][k].valid & claim[l][k].contra & claim[l][k].sess = 1 & ps = 1 & sess = 0 then
+    cut[l] := true;
+  endif;
   claim[l][k].valid := true;
   claim[l][k].aged := false;
   claim[l][k].contra := false;
@@ -1261,9 +1318,11 @@ ruleset l: line_t do
     Feed(l, i);
   end;
 
-  -- cut for run time: a line that reorders loses no old-session packet
+  -- cut for run time: a line that reorders loses no old-session packet, and neither line does while one sends
+  -- its old packet late
   rule "line loses"
-    InStream(pos[l]) & pos[l] < LEN & Carries(l) & (pos[l] >= 4 | !reorder[l])
+    InStream(pos[l]) & pos[l] < LEN & Carries(l)
+    & (SessOf(At(l, pos[l])) = 1 | (!reorder[l] & !late[0] & !late[1]))
   ==>
   begin
     pos[l] := pos[l] + 1;
@@ -1284,7 +1343,7 @@ ruleset l: line_t do
     rule "line timeout of claim"
       claim[l][k].valid & !claim[l][k].aged & pos[l] >= pos[1 - l]
       & (!Carries(1 - l) | pos[1 - l] = pos[l])
-      & !exists m: line_t do Carries(m) & reorder[m] & pos[m] > 4 & pos[m] < LEN endexists
+      & !exists m: line_t do Carries(m) & InRun(m) endexists
     ==>
     begin
       claim[l][k].aged := true;
@@ -1470,13 +1529,15 @@ begin
   endfor;
 end;
 
-ruleset ra: boolean; rb: boolean do
+ruleset ra: boolean; rb: boolean; lt: 0..2 do
 startstate
 begin
   pos[0] := 0;
   pos[1] := 0;
   reorder[0] := ra;
   reorder[1] := rb;
+  late[0] := LATE_OLD >= 2 & lt = 0 & ra;
+  late[1] := LATE_OLD >= 1 & lt = 1 & rb;
   bst := B_CARRY;
   dup_used := false;
   f1_sent := false;
@@ -1530,6 +1591,7 @@ begin
     for j: new_t do
       sent[l][j] := false;
     endfor;
+    cut[l] := false;
   endfor;
 end;
 end;
