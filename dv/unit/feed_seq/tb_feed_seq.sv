@@ -512,7 +512,7 @@ module tb_feed_seq;
         else cs = lowest(r, oth);
         csess = r.cl[oth].sess;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
-                   ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line] && (r.hp == r.e || own >= 2)) ||
+                   ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line] && (r.hp == r.e || p.sess != r.sess)) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
         // the other line's claim at or below this one whose run reaches it
         // lends its lowest packet when that lies lower, contradicted or not

@@ -1055,16 +1055,25 @@
   localparam int DL_LOSS_N = 64;
   localparam int DL_ANSWER = 256;
   longint unsigned dl_rec_at = 0;
-  task automatic sc_claim_down_loss();
-    longint unsigned t;
-    cfg_gap_timer = 32'd20_000;
-    cfg_line_timeout = 32'd1_000_000;
-    // the bench ties the retry timer off, so its default is forced here
-    force dut.cfg_retry_timer = 32'd250_000;
-    t = cycle;
-    for (int k = 1; k <= DL_LAST; k++)
+
+  // feed A's packets 1 to last, one every 8 cycles from t, with the burst lost
+  task automatic dl_burst(longint unsigned t, int last);
+    for (int k = 1; k <= last; k++)
       if (k < DL_LOSS_LO || k >= DL_LOSS_LO + DL_LOSS_N)
         put(AW_LINE_A, DL_CHAN, DL_SESS, k, t + 8 * (k - 1));
+  endtask
+
+  // the default timers; the bench ties the retry timer off, so its default
+  // is forced here
+  task automatic dl_defaults();
+    cfg_gap_timer = 32'd20_000;
+    cfg_line_timeout = 32'd1_000_000;
+    force dut.cfg_retry_timer = 32'd250_000;
+  endtask
+
+  task automatic sc_claim_down_loss();
+    dl_defaults();
+    dl_burst(cycle, DL_LAST);
   endtask
 
   // the reveal, the declaration and the first request beat, in ptp_time
@@ -1108,14 +1117,8 @@
   // hole opens behind it.
   localparam int OS_LAST = 6_000;
   task automatic sc_overflow_sustained();
-    longint unsigned t;
-    cfg_gap_timer = 32'd20_000;
-    cfg_line_timeout = 32'd1_000_000;
-    force dut.cfg_retry_timer = 32'd250_000;
-    t = cycle;
-    for (int k = 1; k <= OS_LAST; k++)
-      if (k < DL_LOSS_LO || k >= DL_LOSS_LO + DL_LOSS_N)
-        put(AW_LINE_A, DL_CHAN, DL_SESS, k, t + 8 * k);
+    dl_defaults();
+    dl_burst(cycle + 8, OS_LAST);
   endtask
 
   // A leads B by 1,100 packets of one channel and loses 1,500. A's 2,524
@@ -1156,10 +1159,7 @@
       put(AW_LINE_A, c, DL_SESS + c, 64'd1, t + 16 * c);
       put(AW_LINE_A, c, DL_SESS + c, 64'd3, t + 200 + 16 * c);
     end
-    t = t + NS_START;
-    for (int k = 1; k <= DL_LAST; k++)
-      if (k < DL_LOSS_LO || k >= DL_LOSS_LO + DL_LOSS_N)
-        put(AW_LINE_A, DL_CHAN, DL_SESS, k, t + 8 * k);
+    dl_burst(t + NS_START + 8, DL_LAST);
   endtask
 
   // resync events by channel and cause
