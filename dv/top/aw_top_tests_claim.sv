@@ -201,16 +201,8 @@ class aw_test_claim_review extends aw_test;
 
   virtual task run();
     feed = env.feed_env;
-    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
-    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
-    feed.rtx_agent.regs.randomize_fields();
-    feed.n_configured = 128;
     feed.line_timeout_ns = 100000;
-    feed.rtx_agent.respond = 1;
-    feed.rtx_agent.ready_percent = 60;
-    feed.rtx_agent.rtt_cycles = us(20);
-    feed.start();
-    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    aw_feed_pkg::aw_feed_tests::start_directed(feed, 128, 60, us(20));
     feed.phase_start = feed.cycle + 16;
     plan = new(feed);
     traffic();
@@ -221,13 +213,8 @@ class aw_test_claim_review extends aw_test;
     aw_feed_pkg::aw_feed_rec_tests::finish(feed);
     reached();
 
-    feed.final_check();
-    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
-    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
-    feed.measure(name);
-    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
-    if (feed.errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d feed errors", feed.errors);
+    aw_feed_pkg::aw_feed_tests::end_checks(feed, name);
+    aw_feed_pkg::aw_feed_tests::verdict(feed, name);
   endtask
 endclass
 
@@ -376,15 +363,7 @@ class aw_test_claim_new_session extends aw_test;
 
   virtual task run();
     feed = env.feed_env;
-    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
-    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
-    feed.rtx_agent.regs.randomize_fields();
-    feed.n_configured = 1024;
-    feed.rtx_agent.respond = 1;
-    feed.rtx_agent.ready_percent = 60;
-    feed.rtx_agent.rtt_cycles = us(20);
-    feed.start();
-    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    aw_feed_pkg::aw_feed_tests::start_directed(feed, 1024, 60, us(20));
     feed.phase_start = feed.cycle + 16;
     old_stream();
     new_stream(us(10));
@@ -393,13 +372,8 @@ class aw_test_claim_new_session extends aw_test;
     check_applied();
     check_quotes();
 
-    feed.final_check();
-    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
-    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
-    feed.measure(name);
-    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
-    if (feed.errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d feed errors", feed.errors);
+    aw_feed_pkg::aw_feed_tests::end_checks(feed, name);
+    aw_feed_pkg::aw_feed_tests::verdict(feed, name);
   endtask
 endclass
 
@@ -699,15 +673,7 @@ class aw_test_claim_down_loss extends aw_test;
     bit [31:0] resyncs_read;
     bit [31:0] jumps_read;
     feed = env.feed_env;
-    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
-    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
-    feed.rtx_agent.regs.randomize_fields();
-    feed.n_configured = 128;
-    feed.rtx_agent.respond = 1;
-    feed.rtx_agent.ready_percent = 100;
-    feed.rtx_agent.rtt_cycles = us(1);
-    feed.start();
-    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    aw_feed_pkg::aw_feed_tests::start_directed(feed, 128, 100, us(1));
     read_reg(KILL_AUTO, kill_auto);
     read_reg(aw_feed_pkg::AW_FEED_COUNTER + 16'(4 * aw_feed_pkg::AW_CNT_APPLIED), applied_before);
     if (kill_auto != 0) feed.fail($sformatf("KILL_AUTO reads 0x%0h, expected its reset value 0", kill_auto));
@@ -735,14 +701,9 @@ class aw_test_claim_down_loss extends aw_test;
     reached();
     check_applied();
 
-    feed.final_check();
-    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
-    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
+    aw_feed_pkg::aw_feed_tests::end_checks(feed, name);
     foreach (feed.resync_stamp[c])
       if (feed.resync_stamp[c] >= 0) feed.fail($sformatf("event log: resync (0x04) of channel %0d", c));
-    feed.measure(name);
-    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
-    if (feed.errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d feed errors", feed.errors);
+    aw_feed_pkg::aw_feed_tests::verdict(feed, name);
   endtask
 endclass

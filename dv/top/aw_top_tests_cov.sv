@@ -99,15 +99,7 @@ class aw_test_cov_no_slot extends aw_test;
     aw_feed_pkg::aw_feed_env feed = env.feed_env;
     aw_feed_pkg::aw_feed_plan plan;
     aw_feed_pkg::aw_feed_seq_model m;
-    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
-    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
-    feed.rtx_agent.regs.randomize_fields();
-    feed.n_configured = 128;
-    feed.rtx_agent.respond = 1;
-    feed.rtx_agent.ready_percent = 60;
-    feed.rtx_agent.rtt_cycles = aw_feed_pkg::aw_feed_plan::us(80);
-    feed.start();
-    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    aw_feed_pkg::aw_feed_tests::start_directed(feed, 128, 60, aw_feed_pkg::aw_feed_plan::us(80));
     feed.phase_start = feed.cycle + 16;
     plan = new(feed);
     traffic(plan);
@@ -121,12 +113,7 @@ class aw_test_cov_no_slot extends aw_test;
                                          "eight joint losses declared by evidence, then one more after the slots free");
     aw_feed_pkg::aw_feed_rec_tests::need(feed, m.gaps_completed == 9, "every gap recovered");
 
-    feed.final_check();
-    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
-    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
-    feed.measure(name);
-    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
-    if (feed.errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d feed errors", feed.errors);
+    aw_feed_pkg::aw_feed_tests::end_checks(feed, name);
+    aw_feed_pkg::aw_feed_tests::verdict(feed, name);
   endtask
 endclass

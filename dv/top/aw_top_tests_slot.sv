@@ -102,15 +102,7 @@ class aw_test_slot_free extends aw_test;
     aw_feed_pkg::aw_feed_env feed = env.feed_env;
     aw_feed_pkg::aw_feed_plan plan;
     aw_feed_pkg::aw_feed_seq_model m;
-    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
-    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
-    feed.rtx_agent.regs.randomize_fields();
-    feed.n_configured = 128;
-    feed.rtx_agent.respond = 1;
-    feed.rtx_agent.ready_percent = 60;
-    feed.rtx_agent.rtt_cycles = aw_feed_pkg::aw_feed_plan::us(200);
-    feed.start();
-    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    aw_feed_pkg::aw_feed_tests::start_directed(feed, 128, 60, aw_feed_pkg::aw_feed_plan::us(200));
     feed.phase_start = feed.cycle + 16;
     plan = new(feed);
     traffic(plan);
@@ -121,12 +113,7 @@ class aw_test_slot_free extends aw_test;
     aw_feed_pkg::aw_feed_rec_tests::need(feed, m.resyncs == 0, "no resync");
     aw_feed_pkg::aw_feed_rec_tests::need(feed, m.unpaired_closes == 0, "every gap-closed event belongs to a gap");
 
-    feed.final_check();
-    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
-    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
-    feed.measure(name);
-    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
-    if (feed.errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d feed errors", feed.errors);
+    aw_feed_pkg::aw_feed_tests::end_checks(feed, name);
+    aw_feed_pkg::aw_feed_tests::verdict(feed, name);
   endtask
 endclass

@@ -1041,6 +1041,21 @@ package aw_feed_pkg;
       end
     endtask
 
+    // The agents of a top-level test that builds its own traffic, with every request answered, and the
+    // block's bring-up. Any other knob, such as the line timeout, must be set before the call, because the
+    // bring-up programs the timers.
+    static task start_directed(aw_feed_env env, int n_configured, int ready_percent, int rtt_cycles);
+      apb = new(env.apb_vif);
+      if (env.rtx_agent == null) env.rtx_agent = new(env, env.rtx);
+      env.rtx_agent.regs.randomize_fields();
+      env.n_configured = n_configured;
+      env.rtx_agent.respond = 1;
+      env.rtx_agent.ready_percent = ready_percent;
+      env.rtx_agent.rtt_cycles = rtt_cycles;
+      env.start();
+      bring_up(env);
+    endtask
+
     // asserts the reset in mid-traffic and brings the block up again
     // The reset is asserted 1 ns after a rising edge, so the sample at the following falling edge
     // already sees the block in reset.
@@ -1353,15 +1368,25 @@ package aw_feed_pkg;
       env.start();
       bring_up(env);
       aw_feed_rec_tests::run(name, env);
+      end_checks(env, name);
+      aw_feed_rec_tests::after_events(name, env);
+      verdict(env, name);
+    endtask
+
+    // the closing checks of a test that builds its own traffic
+    static task end_checks(aw_feed_env env, string name);
       env.final_check();
       check_counters(env, name);
       check_events(env, name);
-      aw_feed_rec_tests::after_events(name, env);
+    endtask
+
+    // measures and the verdict line
+    static function void verdict(aw_feed_env env, string name);
       env.measure(name);
       measure_recovery(env, name);
       if (env.errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d feed errors", env.errors);
-    endtask
+    endfunction
 
     static function void measure_recovery(aw_feed_env env, string name);
       $display("MEASURE %s_gaps_declared %0d", name, env.seq.gaps_declared);
