@@ -1,5 +1,22 @@
+// a claim test that builds its own feed traffic
+class aw_test_claim_base extends aw_test;
+  aw_feed_pkg::aw_feed_env feed;
+
+  function new(aw_env env);
+    super.new(env);
+  endfunction
+
+  static function int us(real t);
+    return aw_feed_pkg::aw_feed_plan::us(t);
+  endfunction
+
+  function void need(bit ok, string what);
+    aw_feed_pkg::aw_feed_rec_tests::need(feed, ok, what);
+  endfunction
+endclass
+
 // claim cases of the feed arbiter at the top level, each on its own channels, against the sequencer model
-class aw_test_claim_review extends aw_test;
+class aw_test_claim_review extends aw_test_claim_base;
   string name = "top_claim_review";
   localparam int FORGED_AT = 20;
   localparam int FORGED_ABOVE = 21;
@@ -13,17 +30,12 @@ class aw_test_claim_review extends aw_test;
   localparam int THIRD_SESSION = 29;
   localparam longint unsigned FAR = 1_000_000;
 
-  aw_feed_pkg::aw_feed_env feed;
   aw_feed_pkg::aw_feed_plan plan;
   bit silent_claims[2];
   bit quiet_checked[2];
 
   function new(aw_env env);
     super.new(env);
-  endfunction
-
-  static function int us(real t);
-    return aw_feed_pkg::aw_feed_plan::us(t);
   endfunction
 
   // the channel's next packet on both lines, the lagging line 'skew' cycles after the leading one
@@ -100,8 +112,6 @@ class aw_test_claim_review extends aw_test;
   // Channel 28 is channel 26 without the reordering: feed A loses the last old packet instead.
   function void reorder();
     longint t0 = us(22) + 96;
-    longint unsigned before_last;
-    longint unsigned last_old;
     bit [31:0] renewed;
 
     for (int i = 0; i < 40; i++) void'(pair(REORDER_NEW, us(2 + 0.5 * i) + 96, 0, us(1)));
@@ -112,30 +122,26 @@ class aw_test_claim_review extends aw_test;
     new_session(REORDER_NEW, renewed, 3);
     for (int i = 0; i < 120; i++) void'(pair(REORDER_NEW, t0 + us(1 + 0.5 * i), 0, us(1) + 16));
 
-    t0 = us(22) + 120;
-    for (int i = 0; i < 38; i++) void'(pair(REORDER_OLD, us(2 + 0.5 * i) + 120, 1, us(2)));
-    before_last = plan.next[REORDER_OLD]++;
-    last_old = plan.next[REORDER_OLD]++;
-    plan.put_one(1, REORDER_OLD, before_last, plan.session[REORDER_OLD], t0 - us(1));
-    plan.put_one(1, REORDER_OLD, last_old, plan.session[REORDER_OLD], t0 - us(0.5));
-    plan.put_one(0, REORDER_OLD, before_last, plan.session[REORDER_OLD], t0 + us(1));
-    renewed = 32'h5E55_C000 + REORDER_OLD;
-    plan.put_one(0, REORDER_OLD, 1, renewed, t0 + us(2));
-    plan.put_one(0, REORDER_OLD, last_old, plan.session[REORDER_OLD], t0 + us(2.1));
-    new_session(REORDER_OLD, renewed, 2);
-    for (int i = 0; i < 120; i++) void'(pair(REORDER_OLD, t0 + us(0.5 + 0.5 * i), 1, us(2)));
+    old_behind_new(REORDER_OLD, 120, 1);
+    old_behind_new(LOST_BOTH, 216, 0);
+  endfunction
 
-    t0 = us(22) + 216;
-    for (int i = 0; i < 38; i++) void'(pair(LOST_BOTH, us(2 + 0.5 * i) + 216, 1, us(2)));
-    before_last = plan.next[LOST_BOTH]++;
-    last_old = plan.next[LOST_BOTH]++;
-    plan.put_one(1, LOST_BOTH, before_last, plan.session[LOST_BOTH], t0 - us(1));
-    plan.put_one(1, LOST_BOTH, last_old, plan.session[LOST_BOTH], t0 - us(0.5));
-    plan.put_one(0, LOST_BOTH, before_last, plan.session[LOST_BOTH], t0 + us(1));
-    renewed = 32'h5E55_C000 + LOST_BOTH;
-    plan.put_one(0, LOST_BOTH, 1, renewed, t0 + us(2));
-    new_session(LOST_BOTH, renewed, 2);
-    for (int i = 0; i < 120; i++) void'(pair(LOST_BOTH, t0 + us(0.5 + 0.5 * i), 1, us(2)));
+  // the session change of channels 26 and 28; feed A delivers the last old packet late only with late_last
+  function void old_behind_new(int chan, int offset, bit late_last);
+    longint t0 = us(22) + offset;
+    longint unsigned before_last;
+    longint unsigned last_old;
+    bit [31:0] renewed = 32'h5E55_C000 + chan;
+    for (int i = 0; i < 38; i++) void'(pair(chan, us(2 + 0.5 * i) + offset, 1, us(2)));
+    before_last = plan.next[chan]++;
+    last_old = plan.next[chan]++;
+    plan.put_one(1, chan, before_last, plan.session[chan], t0 - us(1));
+    plan.put_one(1, chan, last_old, plan.session[chan], t0 - us(0.5));
+    plan.put_one(0, chan, before_last, plan.session[chan], t0 + us(1));
+    plan.put_one(0, chan, 1, renewed, t0 + us(2));
+    if (late_last) plan.put_one(0, chan, last_old, plan.session[chan], t0 + us(2.1));
+    new_session(chan, renewed, 2);
+    for (int i = 0; i < 120; i++) void'(pair(chan, t0 + us(0.5 + 0.5 * i), 1, us(2)));
   endfunction
 
   function void keepalive();
@@ -148,10 +154,6 @@ class aw_test_claim_review extends aw_test;
     silent_line();
     reorder();
     keepalive();
-  endfunction
-
-  function void need(bit ok, string what);
-    aw_feed_pkg::aw_feed_rec_tests::need(feed, ok, what);
   endfunction
 
   // A forged claim on a line that stops carrying the channel counts as an open gap from its ingress
@@ -222,7 +224,7 @@ endclass
 // are level with E, and then changes to session 8 numbered from 1. Each packet carries one quote for an
 // instrument of its own, so that the table shows which packets were applied. The subclass lays out the new
 // stream.
-class aw_test_claim_new_session extends aw_test;
+class aw_test_claim_new_session extends aw_test_claim_base;
   string name = "top_claim_new_session";
   int chan = 12;
   localparam bit [31:0] OLD_SESSION = 7;
@@ -233,17 +235,14 @@ class aw_test_claim_new_session extends aw_test;
   // a frame of one quote takes 12 beats, so frames due every 8 cycles leave back to back
   localparam int FRAME_PERIOD = 8;
 
-  aw_feed_pkg::aw_feed_env feed;
   bit feed_b_lost_old_last;
+  // the feed environment's line timeout unless set
+  longint line_timeout_ns;
   // last old sequence applied
   longint unsigned old_top = OLD_LAST;
 
   function new(aw_env env);
     super.new(env);
-  endfunction
-
-  static function int us(real t);
-    return aw_feed_pkg::aw_feed_plan::us(t);
   endfunction
 
   // instrument chan + 32 s is configured on the channel
@@ -295,12 +294,13 @@ class aw_test_claim_new_session extends aw_test;
     end
   endfunction
 
-  // the new stream from cycle t0, once both lines have delivered the old one
-  virtual function void new_stream(longint t0);
+  // new sequences first to last on one line, one frame every FRAME_PERIOD cycles from cycle t
+  function void send_run(int line, longint unsigned first, longint unsigned last, longint t);
+    for (longint unsigned s = first; s <= last; s++) send(line, NEW_SESSION, s, t + FRAME_PERIOD * (s - first));
   endfunction
 
-  function void need(bit ok, string what);
-    aw_feed_pkg::aw_feed_rec_tests::need(feed, ok, what);
+  // the new stream from cycle t0, once both lines have delivered the old one
+  virtual function void new_stream(longint t0);
   endfunction
 
   // Every sequence of the old stream and then every sequence of the new one is committed once and in order,
@@ -363,6 +363,7 @@ class aw_test_claim_new_session extends aw_test;
 
   virtual task run();
     feed = env.feed_env;
+    if (line_timeout_ns != 0) feed.line_timeout_ns = line_timeout_ns;
     aw_feed_pkg::aw_feed_tests::start_directed(feed, 1024, 60, us(20));
     feed.phase_start = feed.cycle + 16;
     old_stream();
@@ -387,9 +388,9 @@ class aw_test_claim_lead_lost extends aw_test_claim_new_session;
 
   virtual function void new_stream(longint t0);
     longint t1 = t0 + us(1);
-    for (longint unsigned s = 3; s <= 6; s++) send(0, NEW_SESSION, s, t0 + FRAME_PERIOD * (s - 3));
-    for (longint unsigned s = 1; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 1));
-    for (longint unsigned s = 7; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 7));
+    send_run(0, 3, 6, t0);
+    send_run(1, 1, NEW_LAST, t1 + 4);
+    send_run(0, 7, NEW_LAST, t1);
   endfunction
 endclass
 
@@ -406,7 +407,7 @@ class aw_test_claim_reorder extends aw_test_claim_new_session;
     longint t1 = t0 + us(1);
     for (longint unsigned s = 3; s <= NEW_LAST; s++) order.push_back(s);
     foreach (order[i]) send(0, NEW_SESSION, order[i], t0 + FRAME_PERIOD * i);
-    for (longint unsigned s = 1; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 1));
+    send_run(1, 1, NEW_LAST, t1);
   endfunction
 endclass
 
@@ -426,7 +427,7 @@ class aw_test_claim_low_reorder extends aw_test_claim_new_session;
     for (longint unsigned s = 4; s <= NEW_LAST; s++) order.push_back(s);
     for (int i = 0; i < 6; i++) send(0, NEW_SESSION, order[i], t0 + FRAME_PERIOD * i);
     foreach (order[i]) send(1, NEW_SESSION, order[i], t1 + 4 + FRAME_PERIOD * i);
-    for (longint unsigned s = 7; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 7));
+    send_run(0, 7, NEW_LAST, t1);
   endfunction
 endclass
 
@@ -443,8 +444,8 @@ class aw_test_claim_low_lost extends aw_test_claim_new_session;
     longint unsigned order[6] = '{3, 1, 2, 4, 5, 6};
     longint t1 = t0 + us(1);
     foreach (order[i]) send(0, NEW_SESSION, order[i], t0 + FRAME_PERIOD * i);
-    for (longint unsigned s = 2; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 1));
-    for (longint unsigned s = 7; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 7));
+    send_run(1, 2, NEW_LAST, t1 + 4 + FRAME_PERIOD);
+    send_run(0, 7, NEW_LAST, t1);
   endfunction
 endclass
 
@@ -462,7 +463,7 @@ class aw_test_claim_high_lends extends aw_test_claim_new_session;
     longint t1 = t0 + us(1);
     send(0, NEW_SESSION, 8, t0);
     send(1, NEW_SESSION, 5, t0 + 4);
-    for (longint unsigned s = 1; s <= 5; s++) send(0, NEW_SESSION, s, t0 + FRAME_PERIOD * s);
+    send_run(0, 1, 5, t0 + FRAME_PERIOD);
     for (longint unsigned s = 6; s <= NEW_LAST; s++) begin
       send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 6));
       send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 6));
@@ -479,18 +480,14 @@ class aw_test_claim_accept_reach extends aw_test_claim_new_session;
     super.new(env);
     name = "top_claim_accept_reach";
     chan = 15;
+    line_timeout_ns = 100000;
   endfunction
 
   virtual function void new_stream(longint t0);
     for (longint unsigned s = 5; s <= 9; s++) send(0, NEW_SESSION, s, t0 + us(30) * (s - 5));
     send(0, NEW_SESSION, NEW_LAST, t0 + us(121));
-    for (longint unsigned s = 1; s <= 4; s++) send(1, NEW_SESSION, s, t0 + us(1) + FRAME_PERIOD * (s - 1));
+    send_run(1, 1, 4, t0 + us(1));
   endfunction
-
-  virtual task run();
-    env.feed_env.line_timeout_ns = 100000;
-    super.run();
-  endtask
 endclass
 
 // Feed B lost old sequence 30, so its claim at new sequence 3 is not level, and it delivers 3 and 4 and
@@ -503,6 +500,7 @@ class aw_test_claim_accept_min extends aw_test_claim_new_session;
     super.new(env);
     name = "top_claim_accept_min";
     chan = 16;
+    line_timeout_ns = 100000;
     feed_b_lost_old_last = 1;
   endfunction
 
@@ -514,14 +512,8 @@ class aw_test_claim_accept_min extends aw_test_claim_new_session;
     send(0, NEW_SESSION, 1, t0 + us(1) + FRAME_PERIOD);
     send(0, NEW_SESSION, 6, t0 + us(61));
     send(0, NEW_SESSION, 7, t0 + us(107));
-    for (longint unsigned s = 8; s <= NEW_LAST; s++)
-      send(0, NEW_SESSION, s, t0 + us(108) + FRAME_PERIOD * (s - 8));
+    send_run(0, 8, NEW_LAST, t0 + us(108));
   endfunction
-
-  virtual task run();
-    env.feed_env.line_timeout_ns = 100000;
-    super.run();
-  endtask
 endclass
 
 // Feed B delivers new sequences 3 and 1 and then the old session's last packet 31, which contradicts its
@@ -546,8 +538,8 @@ class aw_test_claim_same_low extends aw_test_claim_new_session;
     send(0, OLD_SESSION, OLD_LAST + 1, t0 + 6 * FRAME_PERIOD);
     send(0, NEW_SESSION, 3, t0 + 7 * FRAME_PERIOD);
     lose(NEW_SESSION, 2);
-    for (longint unsigned s = 4; s <= NEW_LAST; s++) send(1, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 4));
-    for (longint unsigned s = 4; s <= NEW_LAST; s++) send(0, NEW_SESSION, s, t2 + FRAME_PERIOD * (s - 4));
+    send_run(1, 4, NEW_LAST, t1);
+    send_run(0, 4, NEW_LAST, t2);
   endfunction
 
   virtual function void reached();
@@ -570,7 +562,7 @@ endclass
 // about 19.7 us after 165 reveals the loss and before the gap timer runs out, so 1,125 declares 101 to 164 at
 // once and is judged again behind the gap, and no packet is a forward jump. The gap's one request still waits
 // for the reveal plus GAP_TIMER plus 1 us, and the recovery line answers it.
-class aw_test_claim_down_loss extends aw_test;
+class aw_test_claim_down_loss extends aw_test_claim_base;
   string name = "top_claim_down_loss";
   localparam int CHAN = 17;
   localparam longint unsigned LAST = 1400;
@@ -579,7 +571,6 @@ class aw_test_claim_down_loss extends aw_test;
   localparam longint unsigned OVERFLOW = LOST_FIRST + 1024;
   localparam bit [15:0] KILL_AUTO = 16'h006C;
 
-  aw_feed_pkg::aw_feed_env feed;
   aw_feed_pkg::aw_feed_plan plan;
   // ptp_time of the block's gap event 0x07 for the channel and of the first beat on m_rtx
   longint declared_at = -1;
@@ -587,14 +578,6 @@ class aw_test_claim_down_loss extends aw_test;
 
   function new(aw_env env);
     super.new(env);
-  endfunction
-
-  static function int us(real t);
-    return aw_feed_pkg::aw_feed_plan::us(t);
-  endfunction
-
-  function void need(bit ok, string what);
-    aw_feed_pkg::aw_feed_rec_tests::need(feed, ok, what);
   endfunction
 
   task read_reg(bit [15:0] addr, output bit [31:0] value);
