@@ -343,6 +343,31 @@ class aw_test_pin_event_wait extends aw_test_events;
     env.me_ready.percent = 0;
   endtask
 
+  // m_me held from 20 cycles after the pin maps, through the client kills
+  task hold_me_kills();
+    cycles(20);
+    env.me_ready.percent = 0;
+    cycles(20);
+    kill_writes();
+    cycles(400);
+  endtask
+
+  // the mass-cancels still owed after the reads, then every one sent once m_me is released 'hold' cycles later
+  task release_me(int hold);
+    int owed = 0;
+    foreach (env.kill.mc_q[i]) if (!env.kill.mc_q[i].seen) owed++;
+    aw_report::measure("mass_cancels_owed_at_reads", owed);
+    cycles(hold);
+    env.me_ready.percent = 100;
+    cycles(800);
+    foreach (env.kill.mc_q[i]) begin
+      aw_mc_exp m = env.kill.mc_q[i];
+      if (!m.seen)
+        aw_report::fail("masscancel", $sformatf("scope %0d target %0d cause %0d not sent after m_me was released",
+                                                m.scope, m.target, m.cause));
+    end
+  endtask
+
   // The scoreboard expects event 0x0A while its mass-cancel is on m_me. The specification does not time that
   // event against m_me, so with m_me held each one is allowed from its kill time on.
   function void cancel_events_from_kill_time();
@@ -361,7 +386,6 @@ class aw_test_pin_event_wait extends aw_test_events;
     bit [31:0] v;
     int lo;
     int hi;
-    int owed = 0;
     bring_up();
     cycles(200);
     drain_ring();
@@ -369,12 +393,7 @@ class aw_test_pin_event_wait extends aw_test_events;
     // pin 0 on client 40, then m_me held through the kills and the reads
     env.sb.strict_latency = 0;
     env.apb.write(16'h0048, (1 << 16) | PIN_CLIENT);
-    cycles(20);
-    env.me_ready.percent = 0;
-    cycles(20);
-    kill_writes();
-
-    cycles(400);
+    hold_me_kills();
     @(negedge ctl.clk);
     ctl.kill_pin[0] = 1;
     cycles(100);
@@ -392,19 +411,9 @@ class aw_test_pin_event_wait extends aw_test_events;
     if (v < lo || v > hi)
       aw_report::fail("counter", $sformatf("counter 56 (kills latched) %0d at edge %0d with m_me held, expected %0d",
                                            v, env.apb.last_edge, lo));
-    foreach (env.kill.mc_q[i]) if (!env.kill.mc_q[i].seen) owed++;
-    aw_report::measure("mass_cancels_owed_at_reads", owed);
+    release_me(270);
 
-    // every owed mass-cancel once m_me is released, and then the kill events against their kill times
-    cycles(270);
-    env.me_ready.percent = 100;
-    cycles(800);
-    foreach (env.kill.mc_q[i]) begin
-      aw_mc_exp m = env.kill.mc_q[i];
-      if (!m.seen)
-        aw_report::fail("masscancel", $sformatf("scope %0d target %0d cause %0d not sent after m_me was released",
-                                                m.scope, m.target, m.cause));
-    end
+    // the kill events against their kill times
     check_kill_regs();
     env.kill.exact_event_stamps();
     cancel_events_from_kill_time();
@@ -526,7 +535,6 @@ class aw_test_pin_inst_evt_wait extends aw_test_pin_event_wait;
   endfunction
 
   virtual task body();
-    int owed = 0;
     longint next_latch;
     bring_up();
     cycles(200);
@@ -536,12 +544,7 @@ class aw_test_pin_inst_evt_wait extends aw_test_pin_event_wait;
     env.sb.strict_latency = 0;
     env.apb.write(16'h0048, (3 << 16) | FIRST_INST);
     env.apb.write(16'h004C, (1 << 16) | PIN1_CLIENT);
-    cycles(20);
-    env.me_ready.percent = 0;
-    cycles(20);
-    kill_writes();
-
-    cycles(400);
+    hold_me_kills();
     @(negedge ctl.clk);
     ctl.kill_pin[1] = 1;
     cycles(100);
@@ -572,19 +575,9 @@ class aw_test_pin_inst_evt_wait extends aw_test_pin_event_wait;
 
     check_inst(NEXT_INST, "with m_me held");
     check_kill_count("with m_me held");
-    foreach (env.kill.mc_q[i]) if (!env.kill.mc_q[i].seen) owed++;
-    aw_report::measure("mass_cancels_owed_at_reads", owed);
+    release_me(500);
 
-    // every owed mass-cancel once m_me is released, and then every event against the model
-    cycles(500);
-    env.me_ready.percent = 100;
-    cycles(800);
-    foreach (env.kill.mc_q[i]) begin
-      aw_mc_exp m = env.kill.mc_q[i];
-      if (!m.seen)
-        aw_report::fail("masscancel", $sformatf("scope %0d target %0d cause %0d not sent after m_me was released",
-                                                m.scope, m.target, m.cause));
-    end
+    // every event against the model
     check_kill_regs();
     check_inst(FIRST_INST, "after m_me was released");
     check_inst(NEXT_INST, "after m_me was released");
