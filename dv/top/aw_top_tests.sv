@@ -281,9 +281,14 @@ class aw_test;
     orders_sent++;
   endtask
 
+  // the order that order_stream sends next
+  virtual function aw_frame stream_order();
+    return random_order();
+  endfunction
+
   task order_stream();
     forever begin
-      if (orders_on) send_order(random_order());
+      if (orders_on) send_order(stream_order());
       else @(posedge ctl.clk);
     end
   endtask
@@ -1101,20 +1106,14 @@ class aw_test_kills extends aw_test;
     order_percent_valid = 100;
   endfunction
 
-  function aw_frame good_order();
+  // valid orders on instruments 0 to 29, at the mid price of a quoted one
+  virtual function aw_frame stream_order();
     int i = $urandom_range(0, 29);
     aw_entry e = env.tbl.get(i);
     return make_order(
         $urandom_range(0, 3) == 0 ? 2 : 1, 0, i, e.qvalid ? (e.low + e.high) / 2 : 1000, 1, $urandom_range(0, 47)
     );
   endfunction
-
-  task good_stream();
-    forever begin
-      if (orders_on) send_order(good_order());
-      else @(posedge ctl.clk);
-    end
-  endtask
 
   task pin_pulse(int pin, bit [31:0] map);
     env.apb.write(pin ? 16'h004C : 16'h0048, map);
@@ -1154,7 +1153,7 @@ class aw_test_kills extends aw_test;
     for (int i = 0; i < 32; i++) if (i < 30) quote(i, price_of(i), price_of(i) + 10);
     cycles(2000);
     fork
-      good_stream();
+      order_stream();
     join_none
     orders_on = 1;
 

@@ -47,8 +47,7 @@ class aw_test_cov_overflow extends aw_test_recovery;
     // 40 holes above the gap, each revealed on feed A and filled by feed B two cycles later
     for (int k = 0; k < 40; k++) begin
       bit [63:0] s = env.src.seq[ch];
-      while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
-        @(posedge ctl.clk);
+      wait_lines();
       env.src.seq[ch] = s + 1;
       void'(env.src.send(ch, none, 1, 0));
       env.src.resend(ch, s, none, 0, 1);

@@ -233,8 +233,7 @@ class aw_test_recovery extends aw_test_events;
     // each hole revealed on feed A and filled by feed B two cycles later
     for (int k = 1; k <= 40; k++) begin
       bit [63:0] s = env.src.seq[22];
-      while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
-      @(posedge ctl.clk);
+      wait_lines();
       env.src.seq[22] = s + 1;
       void'(env.src.send(22, none, 1, 0));
       env.src.resend(22, s, none, 0, 1);
@@ -547,11 +546,6 @@ class aw_test_claim_gap_large extends aw_test_events;
     expect_no_rtx = 0;
   endfunction
 
-  task wait_lines_idle();
-    while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
-    @(posedge ctl.clk);
-  endtask
-
   virtual task body();
     int ch = 18;
     bit [63:0] claim;
@@ -564,14 +558,14 @@ class aw_test_claim_gap_large extends aw_test_events;
 
     // channel in step on both lines
     for (int k = 0; k < 4; k++) void'(env.src.send(ch, none));
-    wait_lines_idle();
+    wait_lines();
     cycles(200);
 
     // claim on feed A only, followed by its successors within the line timeout, then silence on the
     // channel until the claim has aged
     claim = env.src.send(ch, none, 1, 0, int'(JUMP));
     for (int k = 1; k < HOLE; k++) void'(env.src.send(ch, none, 1, 0));
-    wait_lines_idle();
+    wait_lines();
     cycles(int'(TIMEOUT_NS * 100 / 256) + 1000);
 
     // ageing accepts only at the claiming line's next successor, which lies HOLE past the claim
@@ -580,7 +574,7 @@ class aw_test_claim_gap_large extends aw_test_events;
     if (accept != claim + HOLE) aw_report::fail("tb", $sformatf("accepting packet 0x%0h, planned 0x%0h", accept, claim + HOLE));
     env.kill.events.add(8'h04, (5 << 8) | ch, 32'hFF1F, t0, t0 + 2000);
     env.kill.events.add(8'h04, (2 << 8) | ch, 32'hFF1F, t0, t0 + 2000);
-    wait_lines_idle();
+    wait_lines();
     cycles(300);
     env.tbl.watch.resync_at(ch, claim);
     env.tbl.watch.resync_at(ch, accept);
@@ -590,7 +584,7 @@ class aw_test_claim_gap_large extends aw_test_events;
     // the channel goes on from the accepting packet on both lines, and the accepting packet's own sequence is
     // requested once the gap timer has run out
     for (int k = 0; k < 8; k++) void'(env.src.send(ch, none));
-    wait_lines_idle();
+    wait_lines();
     cycles(int'(25000 * 100 / 256));
     drain_ring();
     begin
@@ -613,11 +607,6 @@ class aw_test_line_outcomes extends aw_test_events;
     expect_no_rtx = 0;
   endfunction
 
-  task wait_lines_idle();
-    while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
-    @(posedge ctl.clk);
-  endtask
-
   function bit requested(int ch, bit [63:0] seq);
     foreach (env.rtx_log[i]) if (env.rtx_log[i].chan == ch && env.rtx_log[i].first == seq) return 1;
     return 0;
@@ -639,7 +628,7 @@ class aw_test_line_outcomes extends aw_test_events;
       void'(env.src.send(fill_b, none));
       void'(env.src.send(change_b, none));
     end
-    wait_lines_idle();
+    wait_lines();
     cycles(200);
 
     // holes revealed on one line while the other stays silent on the channel, so both are declared by time
@@ -647,7 +636,7 @@ class aw_test_line_outcomes extends aw_test_events;
     void'(env.src.send(fill_a, none, 0, 1));
     lost_b = env.src.send(fill_b, none, 0, 0);
     void'(env.src.send(fill_b, none, 1, 0));
-    wait_lines_idle();
+    wait_lines();
     cycles(9500);
     if (!requested(fill_a, lost_a)) aw_report::fail("rtx", $sformatf("channel %0d: no request for 0x%0h", fill_a, lost_a));
     if (!requested(fill_b, lost_b)) aw_report::fail("rtx", $sformatf("channel %0d: no request for 0x%0h", fill_b, lost_b));
@@ -655,18 +644,18 @@ class aw_test_line_outcomes extends aw_test_events;
     // the silent lines deliver the lost packets late, each the gap's next awaited sequence
     env.src.resend(fill_a, lost_a, none, 1, 0);
     env.src.resend(fill_b, lost_b, none, 0, 1);
-    wait_lines_idle();
+    wait_lines();
     cycles(300);
 
     // feed B starts a new session, and feed A's copy of the same packet confirms it
     env.src.session[change_b] += 1;
     claim = env.src.send(change_b, none, 0, 1);
-    wait_lines_idle();
+    wait_lines();
     cycles(100);
     t0 = env.now;
     env.src.resend(change_b, claim, none, 1, 0);
     env.kill.events.add(8'h04, (5 << 8) | change_b, 32'hFF1F, t0, t0 + 2000);
-    wait_lines_idle();
+    wait_lines();
     cycles(300);
     env.tbl.watch.resync_at(change_b, claim);
     for (int k = 0; k < 4; k++) begin
@@ -674,7 +663,7 @@ class aw_test_line_outcomes extends aw_test_events;
       void'(env.src.send(fill_b, none));
       void'(env.src.send(change_b, none));
     end
-    wait_lines_idle();
+    wait_lines();
     cycles(500);
     drain_ring();
 
