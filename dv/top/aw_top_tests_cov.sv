@@ -47,8 +47,7 @@ class aw_test_cov_overflow extends aw_test_recovery;
     // 40 holes above the gap, each revealed on feed A and filled by feed B two cycles later
     for (int k = 0; k < 40; k++) begin
       bit [63:0] s = env.src.seq[ch];
-      while (env.line_a.q.size() != 0 || env.line_b.q.size() != 0 || env.line_a.busy || env.line_b.busy)
-        @(posedge ctl.clk);
+      wait_lines();
       env.src.seq[ch] = s + 1;
       void'(env.src.send(ch, none, 1, 0));
       env.src.resend(ch, s, none, 0, 1);
@@ -99,15 +98,7 @@ class aw_test_cov_no_slot extends aw_test;
     aw_feed_pkg::aw_feed_env feed = env.feed_env;
     aw_feed_pkg::aw_feed_plan plan;
     aw_feed_pkg::aw_feed_seq_model m;
-    aw_feed_pkg::aw_feed_tests::apb = new(feed.apb_vif);
-    if (feed.rtx_agent == null) feed.rtx_agent = new(feed, feed.rtx);
-    feed.rtx_agent.regs.randomize_fields();
-    feed.n_configured = 128;
-    feed.rtx_agent.respond = 1;
-    feed.rtx_agent.ready_percent = 60;
-    feed.rtx_agent.rtt_cycles = aw_feed_pkg::aw_feed_plan::us(80);
-    feed.start();
-    aw_feed_pkg::aw_feed_tests::bring_up(feed);
+    aw_feed_pkg::aw_feed_tests::start_directed(feed, 128, 60, aw_feed_pkg::aw_feed_plan::us(80));
     feed.phase_start = feed.cycle + 16;
     plan = new(feed);
     traffic(plan);
@@ -121,12 +112,7 @@ class aw_test_cov_no_slot extends aw_test;
                                          "eight joint losses declared by evidence, then one more after the slots free");
     aw_feed_pkg::aw_feed_rec_tests::need(feed, m.gaps_completed == 9, "every gap recovered");
 
-    feed.final_check();
-    aw_feed_pkg::aw_feed_tests::check_counters(feed, name);
-    aw_feed_pkg::aw_feed_tests::check_events(feed, name);
-    feed.measure(name);
-    aw_feed_pkg::aw_feed_tests::measure_recovery(feed, name);
-    if (feed.errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d feed errors", feed.errors);
+    aw_feed_pkg::aw_feed_tests::end_checks(feed, name);
+    aw_feed_pkg::aw_feed_tests::verdict(feed, name);
   endtask
 endclass
