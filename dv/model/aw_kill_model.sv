@@ -1,5 +1,14 @@
+// Cycles from the kill time to the kill event of an instrument, and from its rearm's clear edge to the rearm
+// event. An instrument's map update can wait behind another one, and Event log gives no bound for that yet, so
+// this value is a wide stand-in.
+localparam int AW_INST_EVT_LAG_CYCLES = 32;
+
 function automatic int unsigned aw_kill_key(bit [1:0] scope, bit [15:0] target);
   return (scope == 0) ? 0 : {scope, target};
+endfunction
+
+function automatic int aw_kill_evt_lag(bit [1:0] scope);
+  return (scope == 3) ? AW_INST_EVT_LAG_CYCLES : 4;
 endfunction
 
 class aw_mc_exp;
@@ -301,7 +310,7 @@ class aw_kill_model;
     count_hi_edge.push_back(time_hi_edge);
     if (event_lo_edge < 0) begin
       event_lo_edge = time_lo_edge;
-      event_hi_edge = time_hi_edge + 4;
+      event_hi_edge = time_hi_edge + aw_kill_evt_lag(scope);
     end
     events.add(8'h01, {8'(cause), 6'd0, scope, target}, (scope == 0) ? 32'hFF03_0000 : 32'hFF03_FFFF, event_lo_edge,
                event_hi_edge);
@@ -398,7 +407,8 @@ class aw_kill_model;
   endfunction
 
   // The kill time of a mass-cancel gives the edge at which its kill latched, and the kill event is stamped
-  // from that edge to 4 edges later. Each event not yet read is held to that span as well as its own.
+  // from that edge to 4 edges later, or AW_INST_EVT_LAG_CYCLES for an instrument. Each event not yet read is
+  // held to that span as well as its own.
   function void exact_event_stamps();
     foreach (mc_q[i]) begin
       aw_mc_exp m = mc_q[i];
@@ -409,8 +419,8 @@ class aw_kill_model;
       for (longint e = m.time_lo_edge; e <= m.time_hi_edge && at < 0; e++)
         if (aw_time::ptp(e) == m.seen_time) at = e;
       if (at < 0) continue;
-      lo = aw_time::lowest(at, at + 4);
-      hi = aw_time::highest(at, at + 4);
+      lo = aw_time::lowest(at, at + aw_kill_evt_lag(m.scope));
+      hi = aw_time::highest(at, at + aw_kill_evt_lag(m.scope));
       if (lo > m.evt.time_lo) m.evt.time_lo = lo;
       if (hi < m.evt.time_hi) m.evt.time_hi = hi;
       if (m.evt.time_lo > m.evt.time_hi)
@@ -435,7 +445,7 @@ class aw_kill_model;
         if (pend_present == 2 || now == 2) begin
           rearm_unsure++;
           rearm_status = 2'b11;
-          events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 6, 1);
+          events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 2 + aw_kill_evt_lag(data[17:16]), 1);
           events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 6, 1);
         end else if (pend_present == 1 || now == 1 || !latched(key)) begin
           rearm_refused++;
@@ -444,7 +454,7 @@ class aw_kill_model;
         end else begin
           rearm_accepted++;
           rearm_status = 2'b10;
-          events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 6);
+          events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 2 + aw_kill_evt_lag(data[17:16]));
           if (latched(key)) begin
             spans[key][$].end_lo = p + 1;
             spans[key][$].end_hi = p + 3;

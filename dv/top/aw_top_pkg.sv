@@ -19,5 +19,6 @@ package aw_top_pkg;
   `include "aw_top_tests_slot.sv"
   `include "aw_top_tests_claim.sv"
   `include "aw_top_tests_rx.sv"
+  `include "aw_top_tests_stamp.sv"
   `include "aw_top_run.sv"
 endpackage

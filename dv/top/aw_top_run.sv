@@ -173,6 +173,14 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_kill_inst_events x = new(env);
       t = x;
     end
+    "kill_inst_stamp_sweep": begin
+      aw_test_kill_inst_stamp_sweep x = new(env);
+      t = x;
+    end
+    "kill_inst_stamp_load": begin
+      aw_test_kill_inst_stamp_load x = new(env);
+      t = x;
+    end
     "rx_tagged_min": begin
       aw_test_rx_tagged_min x = new(env);
       t = x;

@@ -552,3 +552,19 @@ top_claim_down_loss_TOP := tb_top
 top_claim_down_loss_DUT := aw_ptr_top
 top_claim_down_loss_SEEDS := 1 2
 top_claim_down_loss_ARGS := +test=claim_down_loss +max_cycles=200000 $(TOP_ARGS)
+
+# instrument kill and rearm event stamps while instrument map updates queue: a KILL_CMD write swept over the
+# pins' instrument latches, and sustained map traffic from every source with m_me ready and at random
+TESTS += top_kill_inst_stamp_sweep top_kill_inst_stamp_load
+
+top_kill_inst_stamp_sweep_F := dv/top/top.f
+top_kill_inst_stamp_sweep_TOP := tb_top
+top_kill_inst_stamp_sweep_DUT := aw_ptr_top
+top_kill_inst_stamp_sweep_SEEDS := 1 2
+top_kill_inst_stamp_sweep_ARGS := +test=kill_inst_stamp_sweep +max_cycles=400000 $(TOP_ARGS)
+
+top_kill_inst_stamp_load_F := dv/top/top.f
+top_kill_inst_stamp_load_TOP := tb_top
+top_kill_inst_stamp_load_DUT := aw_ptr_top
+top_kill_inst_stamp_load_SEEDS := 1 2 3 4
+top_kill_inst_stamp_load_ARGS := +test=kill_inst_stamp_load +max_cycles=400000 $(TOP_ARGS)
