@@ -132,3 +132,8 @@ $(eval $(call top_test,top_claim_accept_min,claim_accept_min,1 2,400000))
 # a claim at the claimed sequence that lends its lowest packet, and a burst loss while the other line is down
 $(eval $(call top_test,top_claim_same_low,claim_same_low,1 2,400000))
 $(eval $(call top_test,top_claim_down_loss,claim_down_loss,1 2,200000))
+
+# instrument kill and rearm event stamps while instrument map updates queue: a KILL_CMD write swept over the
+# pins' instrument latches, and sustained map traffic from every source with m_me ready and at random
+$(eval $(call top_test,top_kill_inst_stamp_sweep,kill_inst_stamp_sweep,1 2,400000))
+$(eval $(call top_test,top_kill_inst_stamp_load,kill_inst_stamp_load,1 2 3 4,400000))
