@@ -7,6 +7,9 @@ const
   NONE: 11;
   -- a claim's span, from its lowest packet to the top of its run, scaled with the window (3,072 for 1,024)
   SPAN: 3 * W;
+  -- reach of a replacing packet above a contradicted claim (1,024 in the design). The rule's own cases lie a
+  -- full window above the claim at W = 3, so it is taken above every distance of the model's stream.
+  LIFT: 2 * W;
   FSEQ: 9;
   FSUCC: 10;
   NAH: 2;
@@ -106,8 +109,8 @@ const
   -- by the claiming line takes the other line's claim at its own sequence; false: only a claim below counts
   REACH_AT: true;
   -- true: an acceptance by the claiming line also takes the lowest packet of the other line's claim above it
-  -- when that is lower, as a confirmation does; the specification has no such rule
-  AGED_ABOVE: false;
+  -- when that is lower, as a confirmation does; false: only the other line's claim at or below it
+  AGED_ABOVE: true;
   -- true: with line B down, the successor count accepts at a successor of the line's previous packet of the
   -- claim and only while no packet is missing at E; false: at the claim's first successor whatever is missing
   DOWN_HOLDS: true;
@@ -120,6 +123,10 @@ const
   -- true: the same check is left out once a line's contradicted claim of the new session was replaced by its
   -- own later packet; false shows the loss
   REPLACED_GIVEN_UP: false;
+  -- true: a packet of a contradicted claim's session above its run, less than LIFT above the claim, makes the
+  -- new claim with the contradicted claim's lowest packet while the span from that packet to the new claim
+  -- stays within SPAN; false: the new claim takes the packet as its lowest
+  REPLACED_KEEPS_LOW: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
@@ -1015,6 +1022,7 @@ var ne: seq_t;
 var own: boolean;
 var runlow: boolean;
 var point: line_t;
+var nl: seq_t;
 begin
   o := 1 - l;
   k := KindOf(ps);
@@ -1163,6 +1171,13 @@ begin
   if claim[l][k].valid & claim[l][k].contra & claim[l][k].sess = 1 & ps = 1 & sess = 0 then
     cut[l] := true;
   endif;
+
+  -- a contradicted claim replaced from above lends its lowest packet to the new claim
+  nl := s;
+  if REPLACED_KEEPS_LOW & LOWEST & claim[l][k].valid & claim[l][k].contra & claim[l][k].sess = ps
+     & s >= claim[l][k].run & s - claim[l][k].seq < LIFT & s + 1 - claim[l][k].low <= SPAN then
+    nl := claim[l][k].low;
+  endif;
   claim[l][k].valid := true;
   claim[l][k].aged := false;
   claim[l][k].contra := false;
@@ -1172,7 +1187,7 @@ begin
   if AGED_NEXT | OWN_LOWER then claim[l][k].next := s + 1; endif;
   if OWN_LOWER then claim[l][k].chain := true; endif;
   if s < 15 then claim[l][k].run := s + 1; else claim[l][k].run := s; endif;
-  claim[l][k].low := s;
+  claim[l][k].low := nl;
   if CONFIRM_ABOVE & s < 15 then claim[l][k].next := s + 1; endif;
 end;
 
