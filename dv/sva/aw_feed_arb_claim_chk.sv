@@ -20,13 +20,17 @@ module aw_feed_arb_claim_chk (
     input logic [63:0] own_low,
     input logic cut_own,
     input logic own_claim,
+    input logic [11:0] own_run,
+    input logic replace,
+    input logic lift,
+    input logic [11:0] lift_depth,
     input logic succ_last,
     input logic timed_out,
     input logic e_gap,
     input logic other_claim,
     input logic [11:0] other_run,
     input logic [3:0] cv,
-    input logic [39:0] depth,
+    input logic [47:0] depth,
     input logic [47:0] run,
     input logic contra,
     input logic line_b,
@@ -108,16 +112,16 @@ module aw_feed_arb_claim_chk (
       (cut_own ? ((accept_seq == own_low) && (own_low >= other_low)) :
       (own_above ? (accept_seq == low_min) : (accept_seq == other_low)))));
 
-  // a lowest packet lies at most 1,023 below its claim, and the span from it
-  // to the top of the run never exceeds 3,072
+  // the span from a lowest packet to the top of its claim's run never
+  // exceeds 3,072
   logic [3:0] span_ok;
   logic [3:0] low_ok;
   always_comb begin
     for (int q = 0; q < 4; q++) begin
-      span_ok[q] = !cv[q] || ((13'(depth[q*10+:10]) + 13'(run[q*12+:12])) <= 13'(AW_CLAIM_RUN_MAX));
+      span_ok[q] = !cv[q] || ((13'(depth[q*12+:12]) + 13'(run[q*12+:12])) <= 13'(AW_CLAIM_RUN_MAX));
     end
-    low_ok[0] = (own_low <= own_seq) && (own_seq - own_low < 64'd1024);
-    low_ok[1] = (other_low <= other_seq) && (other_seq - other_low < 64'd1024);
+    low_ok[0] = (own_low <= own_seq) && (own_seq - own_low < 64'(AW_CLAIM_RUN_MAX));
+    low_ok[1] = (other_low <= other_seq) && (other_seq - other_low < 64'(AW_CLAIM_RUN_MAX));
     low_ok[3:2] = 2'b11;
   end
 
@@ -138,15 +142,32 @@ module aw_feed_arb_claim_chk (
       (confirm && accept_drop) |-> (pkt_seq > other_seq));
 
   // a claim accepted by its own line resyncs at its lowest packet, or at the
-  // lower of that and the lowest packet of the other line's claim at or
-  // below it whose run reaches it, and only at a packet at or above the claim
-  logic other_reach;
-  assign other_reach = other_claim && (other_seq <= own_seq) && (own_seq - other_seq <= 64'(other_run));
+  // lower of that and the lowest packet of the other line's claim above it,
+  // or at or below it when that claim's run reaches it, and only at a packet
+  // at or above the claim
+  logic other_lends;
+  assign other_lends = other_claim &&
+      ((other_seq > own_seq) || (own_seq - other_seq <= 64'(other_run)));
 
   a_own_accept_at_claim :
   assert property (@(posedge clk) disable iff (!rst_n)
       (accept && !confirm) |->
-      ((accept_seq == (other_reach ? low_min : own_low)) && (pkt_seq >= own_seq)));
+      ((accept_seq == (other_lends ? low_min : own_low)) && (pkt_seq >= own_seq)));
+
+  // a contradicted claim hands its lowest packet to the claim that replaces
+  // it only from above its run, less than 1,024 above it and within the span
+  a_lift_from_above :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lift |-> (own_claim && own_contra && (pkt_seq >= own_seq + 64'(own_run)) &&
+      (pkt_seq - own_seq < 64'd1024) && (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX)) &&
+      (64'(lift_depth) == pkt_seq - own_low)));
+
+  // a replacement from above the run of a contradicted claim within reach
+  // always keeps that claim's lowest packet
+  a_lift_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (replace && own_claim && own_contra && (pkt_seq >= own_seq + 64'(own_run)) &&
+      (pkt_seq - own_seq < 64'd1024) && (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX))) |-> lift);
 
   // with the other line down, the successor count accepts a jump claim only
   // while no packet is missing at E; ageing alone accepts while one is

@@ -44,7 +44,9 @@ module aw_feed_arb_claim (
   localparam [RUNW-1:0] RUN_MAX = AW_CLAIM_RUN_MAX[RUNW-1:0];
   localparam integer DW = AW_CLAIM_DEPTH_W;
   localparam [DW-1:0] DEPTH_ONE = {{(DW - 1) {1'b0}}, 1'b1};
-  localparam [DW:0] DEPTH_LIM = 1 << DW;
+  localparam [DW:0] WINDOW_LIM = 1 << AW_WINDOW_W;
+  localparam [DW-1:0] WINDOW_DEPTH = 1 << AW_WINDOW_W;
+  localparam [DW-1:0] SPAN_MAX = AW_CLAIM_RUN_MAX[DW-1:0];
   localparam integer NK = AW_CLAIM_SLOTS;
   localparam integer SUCC_LAST_INT = AW_JUMP_SUCC - 1;
   localparam [CW-1:0] SUCC_LAST = SUCC_LAST_INT[CW-1:0];
@@ -77,7 +79,8 @@ module aw_feed_arb_claim (
   // without a gap, so the run ends one below claim + length
   reg [RUNW-1:0] crun_q[0:NK-1][0:NC-1];
 
-  // depth of the claim's lowest packet below the claim
+  // depth of the claim's lowest packet below the claim, up to 3,071 once a
+  // replaced claim has kept its lowest packet
   reg [DW-1:0] cdep_q[0:NK-1][0:NC-1];
 
   // order in which the standing claims were made: bit y * NK + x is set when
@@ -165,7 +168,7 @@ module aw_feed_arb_claim (
   reg [DW-1:0] cdep_s2[0:NK-1];
   reg [DW:0] clow_lo_s2[0:NK-1];
   reg [DW:0] dep_lim_s2[0:NK-1];
-  reg [DW:0] run_lim_s2[0:NK-1];
+  reg [AW_WINDOW_W:0] run_lim_s2[0:NK-1];
   reg [NK-1:0] room_s2;
   reg [NK-1:0] dz_s2;
   reg [DW:0] ddep_ab_s2[0:1];
@@ -191,6 +194,7 @@ module aw_feed_arb_claim (
   reg [AW_SEQ_W-1:0] blow_s2;
   reg [32:0] dje_lo_s2[0:1];
   reg [32:0] dje_hi_s2[0:1];
+  reg [DW-1:0] jlim_s2[0:1];
 
   assign dlow_lo_s1 = sub_fast(seq_s1[31:0], blow_s1[31:0]);
 
@@ -218,15 +222,16 @@ module aw_feed_arb_claim (
       cdep_s2[q] <= cdep_s1[q];
 
       // lowest packet and its limits: a packet at offset x = 1024 - (C - p)
-      // takes the lowest packet when x < 1024 - D and x >= R - 2048. The run
-      // is at most 3,072, so R - 2048 is its low 11 bits whenever bit 11 is
-      // set. Only the low 10 bits of C - D and their borrow are formed here,
-      // and the upper bits take the borrow at s2, because every further load
-      // on the selected claim slows the subtracts that follow the select.
+      // takes the lowest packet when x < 1024 - D and x >= R - 2048. 1024 - D
+      // is negative for a depth above 1024, which no such packet can lower.
+      // The run is at most 3,072, so R - 2048 is its low 11 bits whenever bit
+      // 11 is set. Only the low 12 bits of C - D and their borrow are formed
+      // here, and the upper bits take the borrow at s2, because every further
+      // load on the selected claim slows the subtracts that follow the select.
       clow_lo_s2[q] <= {1'b0, cseq_s1[q][DW-1:0]} - {1'b0, cdep_s1[q]};
-      dep_lim_s2[q] <= DEPTH_LIM - {1'b0, cdep_s1[q]};
-      run_lim_s2[q] <= crun_s1[q][RUNW-1] ? crun_s1[q][DW:0] : {(DW + 1) {1'b0}};
-      room_s2[q] <= ({{(RUNW - DW) {1'b0}}, cdep_s1[q]} + crun_s1[q]) < RUN_MAX;
+      dep_lim_s2[q] <= WINDOW_LIM - {1'b0, cdep_s1[q]};
+      run_lim_s2[q] <= crun_s1[q][RUNW-1] ? crun_s1[q][AW_WINDOW_W:0] : {(AW_WINDOW_W + 1) {1'b0}};
+      room_s2[q] <= ({1'b0, cdep_s1[q]} + {1'b0, crun_s1[q]}) < {1'b0, RUN_MAX};
       dz_s2[q] <= (cdep_s1[q] == {DW{1'b0}});
     end
     // feed A's depth less feed B's and the reverse, per kind
@@ -241,10 +246,12 @@ module aw_feed_arb_claim (
       dba_lo_s2[i] <= sub_fast(cseq_s1[2*i+1][31:0], cseq_s1[2*i][31:0]);
       dba_hi_s2[i] <= sub_fast(cseq_s1[2*i+1][63:32], cseq_s1[2*i][63:32]);
     end
-    // each line's jump claim less E, in parallel with the line's last less E
+    // each line's jump claim less E, in parallel with the line's last less E,
+    // and the distance 1024 + D at which its lowest packet reaches E + 1024
     for (i = 0; i < 2; i = i + 1) begin
       dje_lo_s2[i] <= sub_fast(cseq_s1[i][31:0], e_s1[31:0]);
       dje_hi_s2[i] <= sub_fast(cseq_s1[i][63:32], e_s1[63:32]);
+      jlim_s2[i] <= cdep_s1[i] + WINDOW_DEPTH;
     end
     for (i = 0; i < 2; i = i + 1) begin
       lv_s2[i] <= |(lv_q[i] & sel_s1);
@@ -273,6 +280,7 @@ module aw_feed_arb_claim (
   wire [NK-1:0] in_run;
   wire [NK-1:0] one_below;
   wire [NK-1:0] low_pkt;
+  wire [NK-1:0] over_run;
   wire [NK-1:0] low_up;
   wire [NK-1:0] depth_zero;
   wire [AW_SEQ_W-1:0] low_seq[0:NK-1];
@@ -318,7 +326,12 @@ module aw_feed_arb_claim (
       assign offset = {1'b0, dseq_lo_s2[slot][AW_WINDOW_W-1:0]};
       assign low_pkt[slot] = hi_ones && (dseq_lo_s2[slot][31:AW_WINDOW_W] == {(32 - AW_WINDOW_W) {1'b1}}) &&
           (offset != {(AW_WINDOW_W + 1) {1'b0}}) && !one_below[slot] &&
-          (low_up[slot] || (offset < dep_lim_s2[slot])) && (offset >= run_lim_s2[slot]);
+          (low_up[slot] || (!dep_lim_s2[slot][DW] && (offset < dep_lim_s2[slot][AW_WINDOW_W:0]))) &&
+          (offset >= run_lim_s2[slot]);
+
+      // the packet lies above the claim's run and less than 1024 above the claim
+      assign over_run[slot] = near[slot] && !lower[slot] &&
+          ({{(RUNW - AW_WINDOW_W) {1'b0}}, dseq_lo_s2[slot][AW_WINDOW_W-1:0]} >= crun_s2[slot]);
 
       // a jump claim whose lowest packet E + 1024 has passed counts with its
       // lowest packet at the claim
@@ -356,10 +369,9 @@ module aw_feed_arb_claim (
       assign je_borrow = dje_lo_s2[line][32];
       assign je_below = dje_hi_s2[line][32] || ((dje_hi_s2[line] == 33'd0) && je_borrow);
       assign je_near = (dje_hi_s2[line] == {32'd0, je_borrow}) &&
-          (dje_lo_s2[line][31:AW_WINDOW_W+1] == {(31 - AW_WINDOW_W) {1'b0}});
-      assign passed[line] = je_below || (je_near && !dje_lo_s2[line][AW_WINDOW_W]);
-      assign low_passed[line] = je_below ||
-          (je_near && (dje_lo_s2[line][AW_WINDOW_W:0] < {1'b1, cdep_s2[line]}));
+          (dje_lo_s2[line][31:DW] == {(32 - DW) {1'b0}});
+      assign passed[line] = je_below || (je_near && (dje_lo_s2[line][DW-1:AW_WINDOW_W] == {(DW - AW_WINDOW_W) {1'b0}}));
+      assign low_passed[line] = je_below || (je_near && (dje_lo_s2[line][DW-1:0] < jlim_s2[line]));
 
       // the line has carried no packet of the channel for the line timeout
       wire lt_ahead;
@@ -485,11 +497,12 @@ module aw_feed_arb_claim (
   assign accept_s2 = confirm || own_accept;
   assign accept_drop_s2 = (own_accept && !confirm) || (confirm && !same[other] && in_run[other]);
   // An acceptance by the claiming line takes the lowest packet of the other
-  // line's claim at or below it whose run reaches it, contradicted or not,
-  // when that lies below its own. The select leaves out own_accept, because
-  // the point is used only at an acceptance.
-  assign take_other = cvv[other] && sess_eq_s2[other] && (own_above || own_same) && other_reach &&
-      !other_high;
+  // line's claim when that lies below its own, contradicted or not: of a
+  // claim at or below it only when that claim's run reaches it, and of a
+  // claim above it always. The select leaves out own_accept, because the
+  // point is used only at an acceptance.
+  assign take_other = cvv[other] && sess_eq_s2[other] &&
+      (own_below ? own_high : (other_reach && !other_high));
   assign accept_seq_s2 = (confirm ? (cut_own || lend_own) : !take_other) ?
       low_seq[own] : low_seq[other];
   assign accept_sess_s2 = confirm ? csess_s2[other] : csess_s2[own];
@@ -512,6 +525,8 @@ module aw_feed_arb_claim (
   // jump of the old session never replaces a session claim.
   wire claim_upd;
   wire own_again;
+  wire [DW-1:0] lift_depth;
+  wire lift;
   wire move_down;
   wire renew;
   wire [RUNW-1:0] run_up;
@@ -535,6 +550,12 @@ module aw_feed_arb_claim (
   assign own_again = own_claim && !(cx_s2[own] && !extend[own] && !one_below[own] && !low_pkt[own]);
   assign move_down = own_again && one_below[own];
   assign renew = own_again && cx_s2[own];
+
+  // A contradicted claim replaced by a packet above its run, less than 1024
+  // above the claim, hands its lowest packet to the new claim while the span
+  // stays within 3,072, so the packets that only it recorded are recovered.
+  assign lift_depth = low_up[own] ? dseq_lo_s2[own][DW-1:0] : (seq_s2[DW-1:0] - clow_lo_s2[own][DW-1:0]);
+  assign lift = own_claim && cx_s2[own] && over_run[own] && (lift_depth < SPAN_MAX);
   assign run_up = (crun_s2[own] == RUN_MAX) ? RUN_MAX : crun_s2[own] + RUN_ONE;
 
   // a packet of the current session below E + 1024 contradicts both claims
@@ -718,7 +739,7 @@ module aw_feed_arb_claim (
           cq_q[own][chan_s2]     <= 1'b0;
           cx_q[own][chan_s2]     <= 1'b0;
           crun_q[own][chan_s2]   <= RUN_ONE;
-          cdep_q[own][chan_s2]   <= {DW{1'b0}};
+          cdep_q[own][chan_s2]   <= lift ? lift_depth : {DW{1'b0}};
           ctime_q[own][chan_s2]  <= time_s2;
           ccnt_q[own][chan_s2]   <= {CW{1'b0}};
         end

@@ -514,10 +514,12 @@ module tb_feed_seq;
       end else if (succ && p.seq >= r.cl[own].seq && !r.cl[own].contra &&
                    ((r.cl[own].cnt == AW_JUMP_SUCC - 1 && !line_up[1-p.line] && (r.hp == r.e || p.sess != r.sess)) ||
                     p.time_ns - r.cl[own].t > line_timeout)) begin
-        // the other line's claim at or below this one whose run reaches it
-        // lends its lowest packet when that lies lower, contradicted or not
-        if (stands(r, oth) && r.cl[oth].sess == p.sess && r.cl[oth].seq <= r.cl[own].seq &&
-            r.cl[own].seq - r.cl[oth].seq <= r.cl[oth].run && lowest(r, oth) < lowest(r, own))
+        // the other line's claim above this one, or at or below it with a run
+        // that reaches it, lends its lowest packet when that lies lower,
+        // contradicted or not
+        if (stands(r, oth) && r.cl[oth].sess == p.sess &&
+            (r.cl[oth].seq > r.cl[own].seq || r.cl[own].seq - r.cl[oth].seq <= r.cl[oth].run) &&
+            lowest(r, oth) < lowest(r, own))
           cs = lowest(r, oth);
         else cs = lowest(r, own);
         csess = r.cl[own].sess;
@@ -577,6 +579,14 @@ module tb_feed_seq;
         end
       end else begin
         int f;
+        int unsigned keep;
+        // a contradicted claim replaced from above its run, less than 1024
+        // above it, hands its lowest packet on while the span allows
+        keep = 0;
+        if (stands(r, own) && r.cl[own].sess == p.sess && r.cl[own].contra &&
+            p.seq >= r.cl[own].seq + r.cl[own].run && p.seq - r.cl[own].seq < 1024 &&
+            p.seq - lowest(r, own) < CLAIM_RUN_MAX)
+          keep = int'(p.seq - lowest(r, own));
         // the watchdog hears the oldest claim still standing, the one made first
         f = first_claim(r, own, -1);
         if (f >= 0) hev(c, AW_HEV_CLAIM_OPEN, p.seq, p.seq, r.cl[f].t, 0);
@@ -585,7 +595,7 @@ module tb_feed_seq;
         r.cl[own].v = 1'b1;
         r.cl[own].level = level(r, p.line);
         r.cl[own].run = 1;
-        r.cl[own].depth = 0;
+        r.cl[own].depth = keep;
         r.cl[own].seq = p.seq;
         r.cl[own].sess = p.sess;
         r.cl[own].t = p.time_ns;
