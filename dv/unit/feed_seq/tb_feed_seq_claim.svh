@@ -1042,6 +1042,90 @@
     rv_sort();
   endtask
 
+  // a contradicted claim replaced from above keeps its lowest packet. Session
+  // 7 at 20 to 30 on both lines, then A delivers its old 31, loses n2 to n4
+  // and delivers n5. B lost 31 and n4, claims the new session at 2 off level
+  // with a run to 3, and its late old 31 contradicts that claim. B's n5 makes
+  // the claim at 5 in its place with 2 kept as its lowest packet, and A's n5
+  // confirms it at the claim, so the channel resyncs at 2 and declares 2 to 4
+  // at once, and they are recovered. With REACH, A first delivers n4 and n3,
+  // so A's claim moves down to 3 with a run that reaches 5, and the channel
+  // resyncs at the lower of the two lowest packets, 2.
+  localparam int RP_LAST = 10;
+  localparam int RP_REC_AT = 20_000;
+  bit rp_reach = 1'b0;
+  task automatic sc_claim_replaced();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k <= 10; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd7, 64'd20 + k, t + 8 * k);
+      put(AW_LINE_B, LO_CHAN, 32'd7, 64'd20 + k, t + 4 + 8 * k);
+    end
+    t = t + 8 * 11 + 100;
+    put(AW_LINE_A, LO_CHAN, 32'd7, 64'd31, t);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd2, t + 8);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd3, t + 16);
+    put(AW_LINE_B, LO_CHAN, 32'd7, 64'd31, t + 24);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd5, t + 32);
+    if (rp_reach) begin
+      put(AW_LINE_A, LO_CHAN, 32'd8, 64'd4, t + 40);
+      put(AW_LINE_A, LO_CHAN, 32'd8, 64'd3, t + 48);
+    end
+    put(AW_LINE_A, LO_CHAN, 32'd8, 64'd5, t + 56);
+    for (int k = 6; k <= RP_LAST; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd8, k, t + 64 + 8 * (k - 6));
+      put(AW_LINE_B, LO_CHAN, 32'd8, k, t + 68 + 8 * (k - 6));
+    end
+    for (int k = 2; k <= 4; k++) put(AW_LINE_R, LO_CHAN, 32'd8, k, t + RP_REC_AT + 8 * k);
+    rv_sort();
+  endtask
+
+  // an acceptance takes the lower lowest packet of the other line's claim
+  // above it. Session 7 at 20 to 30 on both lines. B delivers its old 31 and
+  // claims the new session at 3 while level, A claims it at 4 off level and
+  // takes n2 as its lowest packet, and A's late old 31 contradicts A's claim.
+  // B's n4 grows its run, and past the line timeout B's n5, its next
+  // successor, accepts B's claim. A's claim lies above it with its lowest
+  // packet at 2, so the channel resyncs at 2 and declares 2 to 4 at once. B's
+  // n5 is dropped, A lost its own, and B's n6 reveals 5. All four are
+  // recovered. A carries channel 12 meanwhile.
+  localparam int RA_LAST = 10;
+  localparam int RA_WAIT = 10_000;
+  localparam int RA_REC_AT = 20_000;
+  task automatic sc_claim_accept_above();
+    longint unsigned t;
+    longint unsigned a_at;
+    int a;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    for (int k = 0; k <= 10; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd7, 64'd20 + k, t + 8 * k);
+      put(AW_LINE_B, LO_CHAN, 32'd7, 64'd20 + k, t + 4 + 8 * k);
+    end
+    t = t + 8 * 11 + 100;
+    put(AW_LINE_B, LO_CHAN, 32'd7, 64'd31, t);
+    put(AW_LINE_A, LO_CHAN, 32'd8, 64'd4, t + 8);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd3, t + 16);
+    put(AW_LINE_A, LO_CHAN, 32'd8, 64'd2, t + 24);
+    put(AW_LINE_A, LO_CHAN, 32'd7, 64'd31, t + 32);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd4, t + 40);
+
+    a_at = t + 100;
+    t = t + 40 + RA_WAIT;
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd5, t);
+    for (int k = 6; k <= RA_LAST; k++) begin
+      put(AW_LINE_B, LO_CHAN, 32'd8, k, t + 16 * (k - 5));
+      put(AW_LINE_A, LO_CHAN, 32'd8, k, t + 8 + 16 * (k - 5));
+    end
+    for (int k = 2; k <= 5; k++) put(AW_LINE_R, LO_CHAN, 32'd8, k, t + RA_REC_AT + 8 * k);
+    a = 0;
+    for (longint unsigned at = a_at; at < t; at += 64) begin
+      put(AW_LINE_A, 12, 32'h7cc0, 64'd100 + a, at);
+      a++;
+    end
+    rv_sort();
+  endtask
+
   // one line down and a burst loss on the other, at the default registers.
   // B carries nothing, and A carries 1 to 1,400 one frame every 8 cycles and
   // loses 101 to 164. The window overflows at 1,125 about 19.7 us after the
@@ -1227,6 +1311,15 @@
       "claim_low_min": sc_claim_low_min();
       "claim_low_same": begin
         sc_claim_low_same();
+        claim_finish();
+      end
+      "claim_replaced_low", "claim_replaced_reach": begin
+        rp_reach = name == "claim_replaced_reach";
+        sc_claim_replaced();
+        claim_finish();
+      end
+      "claim_accept_above": begin
+        sc_claim_accept_above();
         claim_finish();
       end
       "claim_down_loss": begin
@@ -1421,6 +1514,18 @@
         lo_check(LO_CHAN, 1, 1, 1, LE_LAST, '{1}, '{3});
         lo_check_requests(LO_CHAN, '{1}, '{3});
         if (model.fills != 3) tb_fail("expected 1 to 3 recovered");
+      end
+      "claim_replaced_low", "claim_replaced_reach": begin
+        lo_report();
+        lo_check(LO_CHAN, 2, 1, 2, RP_LAST, '{2}, '{3});
+        lo_check_requests(LO_CHAN, '{2}, '{3});
+        if (model.fills != 3) tb_fail("expected 2 to 4 recovered");
+      end
+      "claim_accept_above": begin
+        lo_report();
+        lo_check(LO_CHAN, 2, 1, 2, RA_LAST, '{2, 5}, '{3, 1});
+        lo_check_requests(LO_CHAN, '{2, 5}, '{3, 1});
+        if (model.fills != 4) tb_fail("expected 2 to 5 recovered");
       end
       "claim_down_loss": begin
         int jumps;

@@ -261,6 +261,14 @@ $(eval $(call feed_seq_test,claim_low_same,1 2))
 $(eval $(call feed_seq_test,claim_down_loss,1 2))
 feed_seq_claim_down_loss_TIMEOUT := 60
 
+# a contradicted claim replaced from above its run keeps its lowest packet,
+# alone and with a confirming line's claim whose run reaches the new claim,
+# and an acceptance takes the lower lowest packet of the other line's claim
+# above it
+$(eval $(call feed_seq_test,claim_replaced_low,1 2))
+$(eval $(call feed_seq_test,claim_replaced_reach,1 2))
+$(eval $(call feed_seq_test,claim_accept_above,1 2))
+
 # a window that overflows behind a loss: the burst loss under 6,000 packets of
 # sustained traffic, a leading line whose lost packet the lagging line fills
 # in the declared gap, and the burst loss with every gap slot held
