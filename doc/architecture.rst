@@ -326,30 +326,36 @@ grows the run by one. The claims of A and B of each kind are subtracted in two h
 length is compared with the difference, so a confirming packet whose own claim lies below the other line's and
 reaches it resyncs at its own claim's lowest packet.
 
-Each slot also keeps the depth of its lowest packet below the claim, 10 bits, so the lowest packet is the claim
+Each slot also keeps the depth of its lowest packet below the claim, 12 bits, so the lowest packet is the claim
 less the depth. A packet 2 to 1,023 below the claim that lies below the lowest packet takes it when the span from
 there to the top of the run stays within 3,072, and a run that grows in a full span moves the lowest packet up by
-one. s1 registers for each slot the low 10 bits of the claim less the depth with their borrow, and the two limits
-of the low 10 bits of the packet's difference (1,024 less the depth, and the run less 2,048), so the tests at s2
-only compare. The upper 54 bits of the lowest packet take the borrow at s2, on the data path of the resync point
-only, because a wider subtract at s1 loaded the selected claim and made the subtracts after the channel select the
-latest paths of the unit. The resync point is a lowest packet: the confirmed claim's, or the lower or the higher
-of the two lines' lowest packets. s2 orders the two by comparing the claims' difference with the difference of
-their depths, also registered at s1, which sets a high flag for the lower claim whose lowest packet lies at or
-above the other's. The confirming line's lower claim gives the higher of the two when its run falls short of the
-claim and the lower when it reaches, and its higher claim gives the lower. An acceptance by the claiming line
-resyncs at the lower of its own lowest packet and that of the other line's lower claim whenever that claim's run
-reaches it, which the run compare made for confirmation already tells. The flags only steer the select of the
-resync point and add nothing to the compares. A lower packet that can take the lowest packet also
-renews a contradicted claim, as a packet that extends the run or lies one below does.
+one. The depth exceeds 1,023 only after a contradicted claim was replaced from above, and no lower packet then
+takes it. s1 registers for each slot the low 12 bits of the claim less the depth with their borrow, and the two
+limits of the low 10 bits of the packet's difference (1,024 less the depth, negative for a deeper lowest packet,
+and the run less 2,048), so the tests at s2 only compare. The upper 52 bits of the lowest packet take the borrow at
+s2, on the data path of the resync point only, because a wider subtract at s1 loaded the selected claim and made
+the subtracts after the channel select the latest paths of the unit. The resync point is a lowest packet: the
+confirmed claim's, or the lower or the higher of the two lines' lowest packets. s2 orders the two by comparing the
+claims' difference with the difference of their depths, also registered at s1, which sets a high flag for the lower
+claim whose lowest packet lies at or above the other's. The confirming line's lower claim gives the higher of the
+two when its run falls short of the claim and the lower when it reaches, and its higher claim gives the lower. An
+acceptance by the claiming line resyncs at the lower of its own lowest packet and that of the other line's lower
+claim whenever that claim's run reaches it, which the run compare made for confirmation already tells, and of the
+other line's higher claim whenever its lowest packet lies lower, which the high flag of the accepted claim tells.
+The flags only steer the select of the resync point and add nothing to the compares. A lower packet that can take
+the lowest packet also renews a contradicted claim, as a packet that extends the run or lies one below does. A
+packet that replaces a contradicted claim from above its run, less than 1,024 above the claim, writes the new
+slot's depth as the packet less the old lowest packet, a 12-bit subtract of the packet and the registered low bits
+of the lowest packet. That subtract and the span test steer only the depth written in the replace branch, in
+parallel with the flags that choose the branch.
 
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
 channel. A jump claim whose lowest packet alone lies below ``E + 1024`` counts with a depth of zero at s2 (the
-difference against 1,024 plus the depth, 11 bits), and its depth is cleared at that packet. Ageing accepts a claim
-only at its line's next successor, a compare that the successor count already makes. Claims, their successor counts
-and their ingress times are kept per slot in flops and compared in two 32-bit halves across s1 and s2, as are all
-64-bit sequence and time compares.
+difference against 1,024 plus the depth, 12 bits, the sum registered at s1), and its depth is cleared at that
+packet. Ageing accepts a claim only at its line's next successor, a compare that the successor count already makes.
+Claims, their successor counts and their ingress times are kept per slot in flops and compared in two 32-bit halves
+across s1 and s2, as are all 64-bit sequence and time compares.
 
 The four claims of a channel sit in slots indexed by kind and line. All four are read and compared at s1, and s2
 picks the packet's own slot and the other line's slot of the same kind by the session compare, so the kind adds

@@ -1245,6 +1245,31 @@ O is the old session, N the new one and nK sequence K of N.
        lowest packet of the other line's claim at the same sequence in the same way.
      - ``feed_seq_claim_low_same`` (unit) and ``top_claim_same_low`` (top), both failing before the fix;
        assertions ``a_confirm_point`` and ``a_chain_below``.
+   * - MM-5
+     - Found by the message model once a line could send the old session's last packet late: a contradicted claim
+       replaced by its line's next packet of the session lent nothing to the new claim, so the packets that only
+       the replaced claim recorded set no resync point. B delivers n2 (a claim) and n3, its late o4 contradicts
+       the claim, and B's n5 replaces it. A lost n2 to n4, and A's n5 confirms B's claim at 5, so the channel
+       resynced at 5 and B's n2 and n3 were given up. When A's own claim at 3 reaches 5, the resync was at 3 and
+       B's n2 was given up.
+     - high
+     - A packet of the contradicted claim's session above the top of its run and less than 1,024 above the claim
+       makes the new claim with the contradicted claim's lowest packet, while the span from it to the new claim
+       is at most 3,072. The depth of a lowest packet grows to 12 bits. The case resyncs at 2, and 2 to 4 are
+       requested and recovered.
+     - ``feed_seq_claim_replaced_low`` and ``feed_seq_claim_replaced_reach``, both failing before the fix;
+       assertions ``a_lift_from_above`` and ``a_lift_taken``; ``model/feed_msgs.m`` (``REPLACED_KEEPS_LOW``).
+   * - MM-6
+     - Found by the message model: an acceptance by the claiming line took the other line's claim only at or
+       below it, never above, as a confirmation does. A claims at n4 with n2 as its lowest packet and its late o4
+       contradicts the claim. B claims at n3 and delivers n4, and past the line timeout B's n5 accepts B's claim,
+       so the channel resynced at 3 and A's n2 was given up.
+     - high
+     - An acceptance also resyncs at the lowest packet of the other line's claim of the same kind and session
+       above it, contradicted or not, when that lies below its own. The case resyncs at 2, and 2 to 5 are
+       requested and recovered.
+     - ``feed_seq_claim_accept_above``, failing before the fix; assertion ``a_own_accept_at_claim``;
+       ``model/feed_msgs.m`` (``AGED_ABOVE``).
    * - RV7-5
      - With one line down, a loss of about 16 packets or more at full rate had the line's own jump claim
        accepted by the successor count, about 20 µs after the reveal, before the timer declared the hole at

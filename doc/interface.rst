@@ -413,21 +413,21 @@ against ``E``:
    * - other session
      - session change: dropped, counted and recorded as the line's session claim
 
-Each feed line holds a jump claim and a session claim per channel. A forward jump is checked against and recorded
-in the jump claims only, and a session change in the session claims only, so a forged jump of the old session never
+Each feed line holds a jump claim and a session claim per channel. A forward jump is checked against and recorded in
+the jump claims only, and a session change in the session claims only, so a forged jump of the old session never
 replaces a line's session claim. A claim is made by the first such packet of its line and takes that packet's
-sequence and ingress time. It also keeps its lowest packet, which is that first packet when the claim is made. A
-later packet of the same kind and session on that line that lies exactly one below the claim moves the claim down
-to that packet's sequence. A packet that lies further below a claim that is not contradicted, but less than 1,024
-below it, leaves the claim where it is and becomes its lowest packet when it lies below the lowest one so far and
-the claim's span allows it (see below). A claim that moves down has a lowest packet at or below its new sequence. A
-claim that counts for the watchdog keeps its ingress time when it moves or takes a lower packet, so its ageing and
-the gap it holds open are never measured from later than its first packet, and a contradicted claim that moves
-counts again from that packet (see below). Any other packet of the same kind and session on that line leaves a
-claim that is not contradicted as it is. A packet of another session replaces it only when the claim is
-contradicted or was made more than the line timeout before that packet. Otherwise the packet is dropped and counted
-and leaves the claim as it is, so a second session change on a line within the line timeout of its first waits
-until that claim is accepted, cleared, contradicted or old enough.
+sequence and ingress time. It also keeps its lowest packet, which is that first packet when the claim is made,
+unless the claim replaces a contradicted claim from above (see below). A later packet of the same kind and session
+on that line that lies exactly one below the claim moves the claim down to that packet's sequence. A packet that
+lies further below a claim that is not contradicted, but less than 1,024 below it, leaves the claim where it is and
+becomes its lowest packet when it lies below the lowest one so far and the claim's span allows it (see below). A
+claim that moves down has a lowest packet at or below its new sequence. A claim that counts for the watchdog keeps
+its ingress time when it moves or takes a lower packet, so its ageing and the gap it holds open are never measured
+from later than its first packet, and a contradicted claim that moves counts again from that packet (see below). Any
+other packet of the same kind and session on that line leaves a claim that is not contradicted as it is. A packet of
+another session replaces it only when the claim is contradicted or was made more than the line timeout before that
+packet. Otherwise the packet is dropped and counted and leaves the claim as it is, so a second session change on a
+line within the line timeout of its first waits until that claim is accepted, cleared, contradicted or old enough.
 
 A jump claim whose sequence lies below ``E + 1024`` is no longer a jump. It is cleared when a feed packet of its
 channel is judged, before that packet is tested against the claims. When only its lowest packet lies below
@@ -494,8 +494,9 @@ after the resync until a quote or snapshot restores them.
   reach the claimed sequence, because a sequence between them was missing on that line (lost on both lines, or
   delivered by the claiming line only below its claim), and a packet of the claiming line below the lowest
   packet of the confirming line's lower claim that does not reach it.
-- A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, and a
-  lowest packet that the span or a jump claim's clear moved up past.
+- A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, a lowest
+  packet that the span or a jump claim's clear moved up past, and the packets of a contradicted claim that its line
+  replaced by a packet 1,024 or more above that claim or beyond the span.
 - A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
   makes its line's claim, and a confirmation there gives up every sequence below its lowest packet.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
@@ -522,19 +523,20 @@ after the hole at ``E`` has been declared, which moves ``E`` past it, or filled 
 has been cleared meanwhile. This covers a window that overflows behind a loss when no gap slot is left for the
 declaration that such an overflow makes (see Holes and gaps). Any other packet of the claim's kind and session on
 that line, a lower one or a replay included, restarts the count and becomes the previous packet. A claim that
-nothing contradicts is accepted at the claiming line's first successor that arrives after the line timeout,
-counted from the claim's ingress time. A contradicted claim (see below) is accepted by neither rule. In both cases
-the accepting packet must not lie below the claim, and the channel resyncs at the claim's lowest packet, or at the
-lower of that lowest packet and the lowest packet of the other line's claim of the same kind and session when that
-claim lies at or below and its run reaches the accepted claim, contradicted or not, as in the third case of
-confirmation. A forged packet far above the claim breaks the succession for one packet and cannot be the accepting
-one, and a forged pair below the claim accepts nothing unless its first packet lies exactly one below the claim and
-moves it. The hole from the resync point up to the accepting packet is declared at once whenever the resync point
-lies below that packet (or the channel resyncs, cause 2, when the hole exceeds 4,096 packets). The accepting packet
-is then dropped and counted as a duplicate at the new ``E``, because only its own line delivered it. It leaves the
-highest sequence seen below itself, so the line's next packet reveals the accepting packet's sequence as a hole of
-its own, and it is recovered like any missing packet. A forged packet at the claiming line's next sequence can
-therefore trigger the acceptance but is never applied.
+nothing contradicts is accepted at the claiming line's first successor that arrives after the line timeout, counted
+from the claim's ingress time. A contradicted claim (see below) is accepted by neither rule. In both cases the
+accepting packet must not lie below the claim, and the channel resyncs at the claim's lowest packet, or at the lower
+of that lowest packet and the lowest packet of the other line's claim of the same kind and session, contradicted or
+not, when that claim lies above the accepted claim, or lies at or below it and its run reaches it as in the third
+case of confirmation. A confirming line's claim above the confirmed one lends its lowest packet in the same way. A
+forged packet far above the claim breaks the succession for one packet and cannot be the accepting one, and a forged
+pair below the claim accepts nothing unless its first packet lies exactly one below the claim and moves it. The hole
+from the resync point up to the accepting packet is declared at once whenever the resync point lies below that
+packet (or the channel resyncs, cause 2, when the hole exceeds 4,096 packets). The accepting packet is then dropped
+and counted as a duplicate at the new ``E``, because only its own line delivered it. It leaves the highest sequence
+seen below itself, so the line's next packet reveals the accepting packet's sequence as a hole of its own, and it is
+recovered like any missing packet. A forged packet at the claiming line's next sequence can therefore trigger the
+acceptance but is never applied.
 
 A claim counts for the watchdog from the moment it is made until it is accepted, cleared or quiet, and the channel
 counts as having a gap open since the ingress time of the claim that counts and was made first, or has none when
@@ -546,22 +548,27 @@ channel therefore holds it as gapped for no longer than the line timeout and the
 packet of the channel.
 
 A line's claims are contradicted, both at once, only by a packet of the current session below ``E + 1024`` that the
-claiming line itself delivers and whose sequence is above every earlier such packet of that line since the
-channel's last resync. Packets of the other line never contradict it, so a line that lags by up to the skew keeps
-delivering the old stream without hiding the change. A contradicted claim is not cleared, and it is quiet. It is
-never confirmed by the other line and never accepted by ageing or by the successor count, but it still lends its
-run to its own line's packets under the third case of confirmation. The claiming line's next packet of the claim's
-kind that does not confirm a claim of the other line decides what becomes of it. A packet of the claim's session
-that lies just above the run, exactly one below the claim, or further below it where it becomes the lowest packet
-by the rules above, renews it: the claim counts again as if that packet had made it, so it takes the packet's
-ingress time, restarts its successor count at that packet and becomes the newest claim in the order in which claims
-were made, while it keeps its sequence (or moves down by one), its level flag, its lowest packet (or takes the
-renewing packet as that) and its run, which grows by one when the packet lies just above the run or one below the
-claim. Any other packet of the claim's kind, of its session or of another, replaces it at once as if no claim
-stood. A forged claim on the lagging line is contradicted by that line's next genuine packet, even though that
-packet lies below ``E``, so it no longer holds the channel gapped, is never confirmed or accepted by ageing, and
-gives way to that line's next claim. A replayed old packet lies below the line's highest sequence and contradicts
-nothing, so replays cannot keep a claim from ageing.
+claiming line itself delivers and whose sequence is above every earlier such packet of that line since the channel's
+last resync. Packets of the other line never contradict it, so a line that lags by up to the skew keeps delivering
+the old stream without hiding the change. A contradicted claim is not cleared, and it is quiet. It is never
+confirmed by the other line and never accepted by ageing or by the successor count, but it still lends its run to
+its own line's packets under the third case of confirmation. The claiming line's next packet of the claim's kind
+that does not confirm a claim of the other line decides what becomes of it. A packet of the claim's session that
+lies just above the run, exactly one below the claim, or further below it where it becomes the lowest packet by the
+rules above, renews it: the claim counts again as if that packet had made it, so it takes the packet's ingress time,
+restarts its successor count at that packet and becomes the newest claim in the order in which claims were made,
+while it keeps its sequence (or moves down by one), its level flag, its lowest packet (or takes the renewing packet
+as that) and its run, which grows by one when the packet lies just above the run or one below the claim. Any other
+packet of the claim's kind, of its session or of another, replaces it at once as if no claim stood, with one
+exception. When that packet is of the claim's session, lies above the top of the contradicted claim's run and less
+than 1,024 above the claim, the new claim keeps the contradicted claim's lowest packet as its own, provided the span
+from that lowest packet to the new claim is at most 3,072. The new claim is otherwise made as if no claim stood (its
+own sequence, ingress time and level flag, a run of one and a new successor count), so it counts for the watchdog,
+can be confirmed and ages as a new claim. The packets that only the contradicted claim's line delivered below it
+then still set the resync point. A forged claim on the lagging line is contradicted by that line's next genuine
+packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is never confirmed or
+accepted by ageing, and gives way to that line's next claim. A replayed old packet lies below the line's highest
+sequence and contradicts nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
 confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any
