@@ -370,7 +370,8 @@ module aw_feed_arb_claim (
       assign je_below = dje_hi_s2[line][32] || ((dje_hi_s2[line] == 33'd0) && je_borrow);
       assign je_near = (dje_hi_s2[line] == {32'd0, je_borrow}) &&
           (dje_lo_s2[line][31:DW] == {(32 - DW) {1'b0}});
-      assign passed[line] = je_below || (je_near && (dje_lo_s2[line][DW-1:AW_WINDOW_W] == {(DW - AW_WINDOW_W) {1'b0}}));
+      assign passed[line] = je_below ||
+          (je_near && (dje_lo_s2[line][DW-1:AW_WINDOW_W] == {(DW - AW_WINDOW_W) {1'b0}}));
       assign low_passed[line] = je_below || (je_near && (dje_lo_s2[line][DW-1:0] < jlim_s2[line]));
 
       // the line has carried no packet of the channel for the line timeout
@@ -554,7 +555,8 @@ module aw_feed_arb_claim (
   // A contradicted claim replaced by a packet above its run, less than 1024
   // above the claim, hands its lowest packet to the new claim while the span
   // stays within 3,072, so the packets that only it recorded are recovered.
-  assign lift_depth = low_up[own] ? dseq_lo_s2[own][DW-1:0] : (seq_s2[DW-1:0] - clow_lo_s2[own][DW-1:0]);
+  assign lift_depth = low_up[own] ? dseq_lo_s2[own][DW-1:0] :
+      (seq_s2[DW-1:0] - clow_lo_s2[own][DW-1:0]);
   assign lift = own_claim && cx_s2[own] && over_run[own] && (lift_depth < SPAN_MAX);
   assign run_up = (crun_s2[own] == RUN_MAX) ? RUN_MAX : crun_s2[own] + RUN_ONE;
 
