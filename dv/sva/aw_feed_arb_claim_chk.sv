@@ -24,6 +24,8 @@ module aw_feed_arb_claim_chk (
     input logic replace,
     input logic lift,
     input logic [11:0] lift_depth,
+    input logic [63:0] own_time,
+    input logic [31:0] line_timeout,
     input logic succ_last,
     input logic timed_out,
     input logic e_gap,
@@ -154,19 +156,23 @@ module aw_feed_arb_claim_chk (
       (accept && !confirm) |->
       ((accept_seq == (other_lends ? low_min : own_low)) && (pkt_seq >= own_seq)));
 
-  // a contradicted claim hands its lowest packet to the claim that replaces
-  // it only from above its run, less than 1,024 above it and within the span
+  // a contradicted claim no older than the line timeout hands its lowest
+  // packet to the claim that replaces it only from above its run, less than
+  // 1,024 above it and within the span
+  logic own_young;
+  assign own_young = (pkt_time - own_time) <= 64'(line_timeout);
+
   a_lift_from_above :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lift |-> (own_claim && own_contra && (pkt_seq >= own_seq + 64'(own_run)) &&
+      lift |-> (own_claim && own_contra && own_young && (pkt_seq >= own_seq + 64'(own_run)) &&
       (pkt_seq - own_seq < 64'd1024) && (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX)) &&
       (64'(lift_depth) == pkt_seq - own_low)));
 
-  // a replacement from above the run of a contradicted claim within reach
-  // always keeps that claim's lowest packet
+  // a replacement from above the run of a young contradicted claim within
+  // reach always keeps that claim's lowest packet
   a_lift_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (replace && own_claim && own_contra && (pkt_seq >= own_seq + 64'(own_run)) &&
+      (replace && own_claim && own_contra && own_young && (pkt_seq >= own_seq + 64'(own_run)) &&
       (pkt_seq - own_seq < 64'd1024) && (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX))) |-> lift);
 
   // with the other line down, the successor count accepts a jump claim only

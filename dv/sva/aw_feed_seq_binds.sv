@@ -148,6 +148,8 @@ bind aw_feed_arb_claim aw_feed_arb_claim_chk u_aw_feed_arb_claim_chk (
     .replace(claim_upd && !own_again),
     .lift(lift),
     .lift_depth(lift_depth),
+    .own_time(ctime_s2[own]),
+    .line_timeout(cfg_line_timeout),
     .succ_last(succ_last),
     .timed_out(timed_out),
     .e_gap(e_gap_s2),

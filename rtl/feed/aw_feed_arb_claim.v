@@ -555,9 +555,12 @@ module aw_feed_arb_claim (
   // A contradicted claim replaced by a packet above its run, less than 1024
   // above the claim, hands its lowest packet to the new claim while the span
   // stays within 3,072, so the packets that only it recorded are recovered.
+  // Only a claim younger than the line timeout hands it on, because a forged
+  // claim contradicted long ago would otherwise set the resync point below
+  // the new session's first packet.
   assign lift_depth = low_up[own] ? dseq_lo_s2[own][DW-1:0] :
       (seq_s2[DW-1:0] - clow_lo_s2[own][DW-1:0]);
-  assign lift = own_claim && cx_s2[own] && over_run[own] && (lift_depth < SPAN_MAX);
+  assign lift = own_claim && cx_s2[own] && !late[own] && over_run[own] && (lift_depth < SPAN_MAX);
   assign run_up = (crun_s2[own] == RUN_MAX) ? RUN_MAX : crun_s2[own] + RUN_ONE;
 
   // a packet of the current session below E + 1024 contradicts both claims
