@@ -1080,6 +1080,37 @@
     rv_sort();
   endtask
 
+  // a contradicted claim older than the line timeout hands nothing on. A
+  // forged n0 on B is contradicted by B's next old packet, and the old
+  // session runs on for longer than the line timeout. At the change B loses
+  // n1 and its n2 replaces the forged claim with a claim at 2 and a lowest
+  // packet of its own. A's n1 claims below it, and A's n2 confirms B's claim
+  // with A's run, so the channel resyncs at 1, never at the forged 0, and
+  // only 1 is declared and recovered.
+  localparam int RG_LAST = 10;
+  localparam int RG_OLD = 400;
+  localparam int RG_REC_AT = 20_000;
+  task automatic sc_claim_replaced_aged();
+    longint unsigned t;
+    cfg_line_timeout = 32'd20_000;
+    t = cycle;
+    for (int k = 0; k < RG_OLD; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd7, 64'd20 + k, t + 64 * k);
+      put(AW_LINE_B, LO_CHAN, 32'd7, 64'd20 + k, t + 4 + 64 * k);
+    end
+    put_forged(AW_LINE_B, LO_CHAN, 32'd8, 64'd0, t + 8);
+    t = t + 64 * RG_OLD + 100;
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd2, t);
+    put(AW_LINE_A, LO_CHAN, 32'd8, 64'd1, t + 8);
+    put(AW_LINE_A, LO_CHAN, 32'd8, 64'd2, t + 16);
+    for (int k = 3; k <= RG_LAST; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd8, k, t + 24 + 8 * (k - 3));
+      put(AW_LINE_B, LO_CHAN, 32'd8, k, t + 28 + 8 * (k - 3));
+    end
+    put(AW_LINE_R, LO_CHAN, 32'd8, 64'd1, t + RG_REC_AT);
+    rv_sort();
+  endtask
+
   // an acceptance takes the lower lowest packet of the other line's claim
   // above it. Session 7 at 20 to 30 on both lines. B delivers its old 31 and
   // claims the new session at 3 while level, A claims it at 4 off level and
@@ -1322,6 +1353,10 @@
         sc_claim_accept_above();
         claim_finish();
       end
+      "claim_replaced_aged": begin
+        sc_claim_replaced_aged();
+        claim_finish();
+      end
       "claim_down_loss": begin
         sc_claim_down_loss();
         claim_finish();
@@ -1520,6 +1555,12 @@
         lo_check(LO_CHAN, 2, 1, 2, RP_LAST, '{2}, '{3});
         lo_check_requests(LO_CHAN, '{2}, '{3});
         if (model.fills != 3) tb_fail("expected 2 to 4 recovered");
+      end
+      "claim_replaced_aged": begin
+        lo_report();
+        lo_check(LO_CHAN, 1, 1, 1, RG_LAST, '{1}, '{1});
+        lo_check_requests(LO_CHAN, '{1}, '{1});
+        if (model.fills != 1) tb_fail("expected 1 recovered");
       end
       "claim_accept_above": begin
         lo_report();

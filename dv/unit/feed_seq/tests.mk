@@ -269,6 +269,10 @@ $(eval $(call feed_seq_test,claim_replaced_low,1 2))
 $(eval $(call feed_seq_test,claim_replaced_reach,1 2))
 $(eval $(call feed_seq_test,claim_accept_above,1 2))
 
+# a contradicted forged claim older than the line timeout, replaced at the
+# session change, hands on no lowest packet
+$(eval $(call feed_seq_test,claim_replaced_aged,1 2))
+
 # a window that overflows behind a loss: the burst loss under 6,000 packets of
 # sustained traffic, a leading line whose lost packet the lagging line fills
 # in the declared gap, and the burst loss with every gap slot held
