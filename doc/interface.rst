@@ -453,7 +453,7 @@ claimed sequence and less than 1,024 above it, and one of the following holds:
 
 - it carries the claimed sequence itself;
 - the claim was made while its line was level, and the confirming line holds no claim of the same kind and
-  session above the claimed sequence;
+  session above the claimed sequence, contradicted or not;
 - the confirming line holds a claim of the same kind and session at or below the claimed sequence, contradicted or
   not, whose run reaches the claimed sequence.
 
@@ -464,11 +464,11 @@ sequence, which a claim at the claimed sequence always does. The channel then re
 or, whenever the third case holds, even when the first or second also holds, at the lower of that lowest packet and
 the lowest packet of the confirming line's own claim. When the confirming line holds a claim of the same kind and
 session below the claimed sequence whose run does not reach it, the channel resyncs at the higher of that lower
-claim's lowest packet and the confirmed claim's lowest packet. When the confirming line holds such a claim above
-the claimed sequence, whose lowest packet lies below the confirmed claim's, the channel resyncs at that lowest
-packet. Whenever the resync point lies below the confirming packet, the hole from the resync point up to that
-packet is declared at once. The line that revealed the hole can never declare it, the leading line's packets lie
-above the highest sequence seen, and the leading line would otherwise run beyond the window.
+claim's lowest packet and the confirmed claim's lowest packet. When the confirming line holds such a claim above the
+claimed sequence, contradicted or not, whose lowest packet lies below the confirmed claim's, the channel resyncs at
+that lowest packet. Whenever the resync point lies below the confirming packet, the hole from the resync point up to
+that packet is declared at once. The line that revealed the hole can never declare it, the leading line's packets
+lie above the highest sequence seen, and the leading line would otherwise run beyond the window.
 
 A confirming packet that lies above the claimed sequence and inside the claiming line's run is dropped and counted
 as a duplicate after the resync. The claiming line delivered that sequence first and its copy was dropped as a
@@ -493,10 +493,23 @@ after the resync until a quote or snapshot restores them.
 - A packet that only one line delivered, below the resync point: a packet of the confirming line whose run does not
   reach the claimed sequence, because a sequence between them was missing on that line (lost on both lines, or
   delivered by the claiming line only below its claim), and a packet of the claiming line below the lowest
-  packet of the confirming line's lower claim that does not reach it.
-- A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, a lowest
-  packet that the span or a jump claim's clear moved up past, and the packets of a contradicted claim that its line
-  replaced by a packet 1,024 or more above that claim or beyond the span.
+  packet of the confirming line's lower claim that does not reach it. This holds even when the confirming packet
+  is also its own line's successor after the line timeout, whose acceptance would take the lower lowest packet,
+  and when the claiming line's claim was contradicted and replaced from above, which keeps its lowest packet only
+  when that line's packet above the run is judged before the other line's copy.
+- A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, and a
+  lowest packet that the span or a jump claim's clear moved up past.
+- The packets that only a contradicted claim's line delivered below it, when its line replaces it by a packet
+  that does not keep its lowest packet: a packet between the lowest packet and the claim that does not renew it, a
+  packet inside its run (a line duplicate of a run packet), a packet 1,024 or more above the claim or beyond the
+  span, a packet of another session, and any packet once the claim is older than the line timeout. For example,
+  line B delivers n5, n2, a late old packet and n3, and line A, which lost n2, confirms B's claim at 3 with its
+  own n3, so n2 is given up. A forged packet of one of these kinds on the claiming line does the same, and so
+  does a forged old-session packet just above that line's highest one, which contradicts its genuine claim,
+  followed by such a packet.
+- At an acceptance whose resync point is the lower lowest packet of the other line's claim, a hole of more than
+  4,096 packets resyncs the channel (cause 2) and gives up the whole hole, including the packets that the
+  accepted claim's own lowest packet would have kept.
 - A forged packet 1,024 or more above the first packets of a new session or of a jump, delivered ahead of them,
   makes its line's claim, and a confirmation there gives up every sequence below its lowest packet.
 - A forged pair far above a claim that has aged accepts it beyond the window, and the resync of cause 2 that
@@ -506,13 +519,16 @@ after the resync until a quote or snapshot restores them.
   between the resync point and the top of its run, forged or not, because the claiming line's copies were dropped
   as claim packets.
 - A forged packet below the true start that makes a line's claim, moves it down or becomes its lowest packet sets
-  the resync point at a sequence that no line will deliver, when that claim sets the resync point. This happens
-  when the other line confirms the claim (from above when the claim was made level), when its own line accepts it
-  at a successor, or when its run lends the resync point to the other line's claim. The forged packet itself is
-  never applied. The sequences from it up to the true start are requested and never answered. A gap fills only in
-  order, so the genuine sequences of the same gap are given up as well, and the channel resyncs when the gap's
-  retries run out. This happens ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's reveal (1.021 ms at the
-  defaults), later by the time its declaration waits for descriptors set aside and the time its requests wait on
+  the resync point at a sequence that no line will deliver, when that claim sets the resync point. This happens when
+  the other line confirms the claim (from above when the claim was made level), when its own line accepts it at a
+  successor, when its run lends the resync point to the other line's claim, when it lies above a claim that the
+  other line accepts or that its own line's packet confirms and lends its lowest packet, contradicted or not, and
+  when its line's next genuine packet above it replaces it within the line timeout of its ingress time and keeps its
+  lowest packet. A forged claim repeated within every line timeout keeps that last path open. The forged packet
+  itself is never applied. The sequences from it up to the true start are requested and never answered. A gap fills
+  only in order, so the genuine sequences of the same gap are given up as well, and the channel resyncs when the
+  gap's retries run out. This happens ``GAP_TIMER + 1 µs + 4 x RETRY_TIMER`` after the hole's reveal (1.021 ms at
+  the defaults), later by the time its declaration waits for descriptors set aside and the time its requests wait on
   ``m_rtx`` behind those of other gaps. The packets queued behind that gap are dropped by the resync.
 
 A claim is also accepted without the other line. When the other line is down as a successor is judged, the claim is
@@ -524,7 +540,9 @@ has been cleared meanwhile. This covers a window that overflows behind a loss wh
 declaration that such an overflow makes (see Holes and gaps). Any other packet of the claim's kind and session on
 that line, a lower one or a replay included, restarts the count and becomes the previous packet. A claim that
 nothing contradicts is accepted at the claiming line's first successor that arrives after the line timeout, counted
-from the claim's ingress time. A contradicted claim (see below) is accepted by neither rule. In both cases the
+from the claim's ingress time. A contradicted claim (see below) is accepted by neither rule. A packet that confirms
+the other line's claim is not tested as an acceptance of its own line's claim, so that confirmation alone sets the
+resync point. In both cases the
 accepting packet must not lie below the claim, and the channel resyncs at the claim's lowest packet, or at the lower
 of that lowest packet and the lowest packet of the other line's claim of the same kind and session, contradicted or
 not, when that claim lies above the accepted claim, or lies at or below it and its run reaches it as in the third
@@ -561,14 +579,16 @@ while it keeps its sequence (or moves down by one), its level flag, its lowest p
 as that) and its run, which grows by one when the packet lies just above the run or one below the claim. Any other
 packet of the claim's kind, of its session or of another, replaces it at once as if no claim stood, with one
 exception. When that packet is of the claim's session, lies above the top of the contradicted claim's run and less
-than 1,024 above the claim, the new claim keeps the contradicted claim's lowest packet as its own, provided the span
-from that lowest packet to the new claim is at most 3,072. The new claim is otherwise made as if no claim stood (its
-own sequence, ingress time and level flag, a run of one and a new successor count), so it counts for the watchdog,
-can be confirmed and ages as a new claim. The packets that only the contradicted claim's line delivered below it
-then still set the resync point. A forged claim on the lagging line is contradicted by that line's next genuine
-packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is never confirmed or
-accepted by ageing, and gives way to that line's next claim. A replayed old packet lies below the line's highest
-sequence and contradicts nothing, so replays cannot keep a claim from ageing.
+than 1,024 above the claim, and arrives no later than the line timeout after the contradicted claim's ingress time
+(the time it was made or last renewed), the new claim keeps the contradicted claim's lowest packet as its own,
+provided the span from that lowest packet to the new claim is at most 3,072. The new claim is otherwise made as if
+no claim stood (its own sequence, ingress time and level flag, a run of one and a new successor count), so it counts
+for the watchdog, can be confirmed and ages as a new claim. The packets that only the contradicted claim's line
+delivered below it then still set the resync point. A forged claim on the lagging line is contradicted by that
+line's next genuine packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is
+never confirmed or accepted by ageing, and gives way to that line's next claim. Once the line timeout has passed,
+that claim keeps nothing of the forged one. A replayed old packet lies below the line's highest sequence and
+contradicts nothing, so replays cannot keep a claim from ageing.
 
 An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
 confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any
