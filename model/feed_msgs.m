@@ -125,7 +125,8 @@ const
   REPLACED_GIVEN_UP: false;
   -- true: a packet of a contradicted claim's session above its run, less than LIFT above the claim, makes the
   -- new claim with the contradicted claim's lowest packet while the span from that packet to the new claim
-  -- stays within SPAN; false: the new claim takes the packet as its lowest
+  -- stays within SPAN and the claim's line timeout has not passed; false: the new claim takes the packet as
+  -- its lowest
   REPLACED_KEEPS_LOW: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
@@ -1172,9 +1173,10 @@ begin
     cut[l] := true;
   endif;
 
-  -- a contradicted claim replaced from above lends its lowest packet to the new claim
+  -- a contradicted claim within its line timeout, replaced from above, lends its lowest packet to the new claim
   nl := s;
-  if REPLACED_KEEPS_LOW & LOWEST & claim[l][k].valid & claim[l][k].contra & claim[l][k].sess = ps
+  if REPLACED_KEEPS_LOW & LOWEST & claim[l][k].valid & claim[l][k].contra & !claim[l][k].aged
+     & claim[l][k].sess = ps
      & s >= claim[l][k].run & s - claim[l][k].seq < LIFT & s + 1 - claim[l][k].low <= SPAN then
     nl := claim[l][k].low;
   endif;
