@@ -1360,6 +1360,91 @@ left.
        slot per forged packet.
      - None
 
+Review of the replaced claim and the acceptance beside a claim above
+--------------------------------------------------------------------
+
+The fixes of MM-5 and MM-6 were reviewed from the specification alone by a reviewer with no part in them. Every
+case was worked by hand from the text. Only R9-2 was changed in the RTL, and the others are stated in the
+specification or listed as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9-1
+     - A contradicted claim keeps its lowest packet only when replaced from above its run. B delivers n5, n2, a
+       late old packet and n3, so n3 replaces B's claim at 3 with 3 as its lowest packet, and A, which lost n2,
+       confirms it with its own n3. The channel resyncs at 3 and n2 is given up, where it resyncs at 2 without
+       the late packet. A line duplicate inside the run does the same.
+     - high
+     - None yet. Named in the specification's list of given-up packets and in the README's known issues.
+       Handing the lowest packet on from every packet of the session above it, within the span, would close it.
+     - None
+   * - R9-2
+     - A forged session claim at n0 on B, contradicted at once and standing until the change, kept 0 as the
+       lowest packet of B's claim at n2 after B lost n1. A's n2 confirmed it, the channel resynced at 0, and the
+       gap waited for a sequence that no line carries until its retries ran out, about 1 ms of the new session.
+     - high
+     - A contradicted claim hands its lowest packet on only within the line timeout of its ingress time, the
+       age that ageing already forms. A forged claim repeated within every line timeout still hands it on, which
+       the forged-packet entry of the specification names.
+     - ``feed_seq_claim_replaced_aged`` (fails on the previous RTL at 0); ``feed_seq_claim_replaced_low`` and
+       ``feed_seq_claim_replaced_reach`` for a young claim; assertions ``a_lift_from_above`` and
+       ``a_lift_taken``.
+   * - R9-3
+     - A forged pair on the other line, a claim above the accepted claim with a forged lowest packet below the
+       true start, sets an acceptance's resync point. The confirmation sentence that the acceptance copies already
+       lets it through.
+     - high
+     - None yet. Named in the forged-packet entry of the specification's list.
+     - None
+   * - R9-4
+     - One packet can both confirm the other line's claim and accept its own aged claim. A's claim at 6 with
+       lowest 2, B's claim at 3 whose run breaks at 4, and B's n6 after the line timeout give 3 by the
+       confirmation and 2 by the acceptance.
+     - medium
+     - The specification states what the RTL does: the confirmation is tested first and sets the resync point,
+       here 3, so A's n2 is given up, which the list of given-up packets names.
+     - None (wording)
+   * - R9-5
+     - The second case of confirmation and the claim-above sentence did not say whether a contradicted claim
+       counts, and the R2 model case with A's n6 gave 2 or 3 by the reading.
+     - medium
+     - Both count a contradicted claim, as the RTL does. In that case A's n6 does not confirm, replaces A's
+       claim at 6 keeping 2, and B's n6 confirms it at 2.
+     - None (wording)
+   * - R9-6
+     - A packet of the claim's session 1,024 or more above it, or a packet of another session, forged or not,
+       replaces a contradicted claim outright, and the MM-5 loss returns. A forged old packet just above the
+       line's highest contradicts a genuine claim without any late packet.
+     - medium
+     - None yet. Named in the specification's list of given-up packets.
+     - None
+   * - R9-7
+     - The lower lowest packet of the other line's claim can make an acceptance's hole exceed 4,096, so the
+       cause 2 resync gives up packets that the accepted claim's own point kept.
+     - low
+     - None yet. Named in the specification's list of given-up packets. It needs a reordering of about 900 on
+       one line.
+     - None
+   * - R9-8
+     - The hole that a lower resync point adds needs a free gap slot. With none, the channel resyncs again and
+       gives up the hole, spending one more epoch advance.
+     - low
+     - None yet. Listed in the README's known issues.
+     - None
+   * - R9-9
+     - With A's n5 judged before B's n5 in the MM-5 case, B's n5 confirms A's claim and takes the higher of the
+       two lowest packets, so n2 and n3 are given up. In the other order they are kept.
+     - low
+     - None yet. Named in the specification's list of given-up packets and in the README's known issues.
+     - None
+
 Timing review
 -------------
 
