@@ -157,23 +157,23 @@ module aw_feed_arb_claim_chk (
       ((accept_seq == (other_lends ? low_min : own_low)) && (pkt_seq >= own_seq)));
 
   // a contradicted claim no older than the line timeout hands its lowest
-  // packet to the claim that replaces it only from above its run, less than
-  // 1,024 above it and within the span
+  // packet to the claim that replaces it only from above that lowest packet,
+  // less than 1,024 from the claim and within the span
   logic own_young;
+  logic own_near;
   assign own_young = (pkt_time - own_time) <= 64'(line_timeout);
+  assign own_near = (pkt_seq >= own_seq) ? (pkt_seq - own_seq < 64'd1024) : (own_seq - pkt_seq < 64'd1024);
 
   a_lift_from_above :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lift |-> (own_claim && own_contra && own_young && (pkt_seq >= own_seq + 64'(own_run)) &&
-      (pkt_seq - own_seq < 64'd1024) && (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX)) &&
-      (64'(lift_depth) == pkt_seq - own_low)));
+      lift |-> (own_claim && own_contra && own_young && own_near && (pkt_seq > own_low) &&
+      (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX)) && (64'(lift_depth) == pkt_seq - own_low)));
 
-  // a replacement from above the run of a young contradicted claim within
-  // reach always keeps that claim's lowest packet
+  // such a replacement always keeps the lowest packet
   a_lift_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (replace && own_claim && own_contra && own_young && (pkt_seq >= own_seq + 64'(own_run)) &&
-      (pkt_seq - own_seq < 64'd1024) && (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX))) |-> lift);
+      (replace && own_claim && own_contra && own_young && own_near && (pkt_seq > own_low) &&
+      (pkt_seq - own_low < 64'(AW_CLAIM_RUN_MAX))) |-> lift);
 
   // with the other line down, the successor count accepts a jump claim only
   // while no packet is missing at E; ageing alone accepts while one is

@@ -280,7 +280,6 @@ module aw_feed_arb_claim (
   wire [NK-1:0] in_run;
   wire [NK-1:0] one_below;
   wire [NK-1:0] low_pkt;
-  wire [NK-1:0] over_run;
   wire [NK-1:0] low_up;
   wire [NK-1:0] depth_zero;
   wire [AW_SEQ_W-1:0] low_seq[0:NK-1];
@@ -328,10 +327,6 @@ module aw_feed_arb_claim (
           (offset != {(AW_WINDOW_W + 1) {1'b0}}) && !one_below[slot] &&
           (low_up[slot] || (!dep_lim_s2[slot][DW] && (offset < dep_lim_s2[slot][AW_WINDOW_W:0]))) &&
           (offset >= run_lim_s2[slot]);
-
-      // the packet lies above the claim's run and less than 1024 above the claim
-      assign over_run[slot] = near[slot] && !lower[slot] &&
-          ({{(RUNW - AW_WINDOW_W) {1'b0}}, dseq_lo_s2[slot][AW_WINDOW_W-1:0]} >= crun_s2[slot]);
 
       // a jump claim whose lowest packet E + 1024 has passed counts with its
       // lowest packet at the claim
@@ -552,15 +547,18 @@ module aw_feed_arb_claim (
   assign move_down = own_again && one_below[own];
   assign renew = own_again && cx_s2[own];
 
-  // A contradicted claim replaced by a packet above its run, less than 1024
-  // above the claim, hands its lowest packet to the new claim while the span
-  // stays within 3,072, so the packets that only it recorded are recovered.
-  // Only a claim younger than the line timeout hands it on, because a forged
+  // A contradicted claim replaced by a packet above its lowest packet and
+  // less than 1024 from the claim hands that lowest packet to the new claim
+  // while the span stays within 3,072, so the packets that only it recorded
+  // are recovered. Within 1024 of the claim the depth's low 12 bits tell a
+  // packet above the lowest one (1 to 3,071) from one at or below it. Only
+  // a claim younger than the line timeout hands it on, because a forged
   // claim contradicted long ago would otherwise set the resync point below
   // the new session's first packet.
   assign lift_depth = low_up[own] ? dseq_lo_s2[own][DW-1:0] :
       (seq_s2[DW-1:0] - clow_lo_s2[own][DW-1:0]);
-  assign lift = own_claim && cx_s2[own] && !late[own] && over_run[own] && (lift_depth < SPAN_MAX);
+  assign lift = own_claim && cx_s2[own] && !late[own] && near[own] &&
+      (lift_depth != {DW{1'b0}}) && (lift_depth < SPAN_MAX);
   assign run_up = (crun_s2[own] == RUN_MAX) ? RUN_MAX : crun_s2[own] + RUN_ONE;
 
   // a packet of the current session below E + 1024 contradicts both claims

@@ -580,14 +580,14 @@ module tb_feed_seq;
       end else begin
         int f;
         int unsigned keep;
-        // a contradicted claim younger than the line timeout, replaced from
-        // above its run, less than 1024 above it, hands its lowest packet on
-        // while the span allows
+        // a contradicted claim younger than the line timeout, replaced by a
+        // packet above its lowest packet and less than 1024 from the claim,
+        // hands that lowest packet on while the span allows
         keep = 0;
         if (stands(r, own) && r.cl[own].sess == p.sess && r.cl[own].contra &&
             p.time_ns - r.cl[own].t <= line_timeout &&
-            p.seq >= r.cl[own].seq + r.cl[own].run && p.seq - r.cl[own].seq < 1024 &&
-            p.seq - lowest(r, own) < CLAIM_RUN_MAX)
+            ((p.seq >= r.cl[own].seq) ? (p.seq - r.cl[own].seq < 1024) : (r.cl[own].seq - p.seq < 1024)) &&
+            p.seq > lowest(r, own) && p.seq - lowest(r, own) < CLAIM_RUN_MAX)
           keep = int'(p.seq - lowest(r, own));
         // the watchdog hears the oldest claim still standing, the one made first
         f = first_claim(r, own, -1);
