@@ -1080,6 +1080,37 @@
     rv_sort();
   endtask
 
+  // a contradicted claim replaced from below keeps its lowest packet. Session
+  // 7 at 20 to 30 on both lines, then A delivers its old 31 and B, which lost
+  // it, claims the new session at 5, takes n2 as its lowest packet, and its
+  // late old 31 contradicts that claim. B's n3 lies between the lowest packet
+  // and the claim, so it makes the claim at 3 in its place with 2 kept. A
+  // lost n2, and its n3 confirms B's claim at the claim, so the channel
+  // resyncs at 2 and declares 2 at once, and 2 is recovered.
+  localparam int RB_LAST = 10;
+  localparam int RB_REC_AT = 20_000;
+  task automatic sc_claim_replaced_below();
+    longint unsigned t;
+    t = cycle;
+    for (int k = 0; k <= 10; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd7, 64'd20 + k, t + 8 * k);
+      put(AW_LINE_B, LO_CHAN, 32'd7, 64'd20 + k, t + 4 + 8 * k);
+    end
+    t = t + 8 * 11 + 100;
+    put(AW_LINE_A, LO_CHAN, 32'd7, 64'd31, t);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd5, t + 8);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd2, t + 16);
+    put(AW_LINE_B, LO_CHAN, 32'd7, 64'd31, t + 24);
+    put(AW_LINE_B, LO_CHAN, 32'd8, 64'd3, t + 32);
+    put(AW_LINE_A, LO_CHAN, 32'd8, 64'd3, t + 40);
+    for (int k = 4; k <= RB_LAST; k++) begin
+      put(AW_LINE_A, LO_CHAN, 32'd8, k, t + 48 + 8 * (k - 4));
+      if (k != 5) put(AW_LINE_B, LO_CHAN, 32'd8, k, t + 52 + 8 * (k - 4));
+    end
+    put(AW_LINE_R, LO_CHAN, 32'd8, 64'd2, t + RB_REC_AT);
+    rv_sort();
+  endtask
+
   // a contradicted claim older than the line timeout hands nothing on. A
   // forged n0 on B is contradicted by B's next old packet, and the old
   // session runs on for longer than the line timeout. At the change B loses
@@ -1357,6 +1388,10 @@
         sc_claim_replaced_aged();
         claim_finish();
       end
+      "claim_replaced_below": begin
+        sc_claim_replaced_below();
+        claim_finish();
+      end
       "claim_down_loss": begin
         sc_claim_down_loss();
         claim_finish();
@@ -1555,6 +1590,12 @@
         lo_check(LO_CHAN, 2, 1, 2, RP_LAST, '{2}, '{3});
         lo_check_requests(LO_CHAN, '{2}, '{3});
         if (model.fills != 3) tb_fail("expected 2 to 4 recovered");
+      end
+      "claim_replaced_below": begin
+        lo_report();
+        lo_check(LO_CHAN, 2, 1, 2, RB_LAST, '{2}, '{1});
+        lo_check_requests(LO_CHAN, '{2}, '{1});
+        if (model.fills != 1) tb_fail("expected 2 recovered");
       end
       "claim_replaced_aged": begin
         lo_report();

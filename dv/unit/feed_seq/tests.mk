@@ -273,6 +273,10 @@ $(eval $(call feed_seq_test,claim_accept_above,1 2))
 # session change, hands on no lowest packet
 $(eval $(call feed_seq_test,claim_replaced_aged,1 2))
 
+# a contradicted claim replaced by a packet between its lowest packet and the
+# claim keeps that lowest packet
+$(eval $(call feed_seq_test,claim_replaced_below,1 2))
+
 # a window that overflows behind a loss: the burst loss under 6,000 packets of
 # sustained traffic, a leading line whose lost packet the lagging line fills
 # in the declared gap, and the burst loss with every gap slot held
