@@ -1364,7 +1364,7 @@ Review of the replaced claim and the acceptance beside a claim above
 --------------------------------------------------------------------
 
 The fixes of MM-5 and MM-6 were reviewed from the specification alone by a reviewer with no part in them. Every
-case was worked by hand from the text. Only R9-2 was changed in the RTL, and the others are stated in the
+case was worked by hand from the text. R9-1 and R9-2 were changed in the RTL, and the others are stated in the
 specification or listed as known issues.
 
 .. list-table::
@@ -1382,9 +1382,11 @@ specification or listed as known issues.
        confirms it with its own n3. The channel resyncs at 3 and n2 is given up, where it resyncs at 2 without
        the late packet. A line duplicate inside the run does the same.
      - high
-     - None yet. Named in the specification's list of given-up packets and in the README's known issues.
-       Handing the lowest packet on from every packet of the session above it, within the span, would close it.
-     - None
+     - Every packet of the claim's session above the contradicted claim's lowest packet and less than 1,024 from
+       the claim hands that lowest packet on within the span, not only one above the run. The low 12 bits of the
+       new depth tell such a packet from one at or below the lowest packet.
+     - ``feed_seq_claim_replaced_below`` (fails on the previous RTL at 3); assertions ``a_lift_from_above`` and
+       ``a_lift_taken``.
    * - R9-2
      - A forged session claim at n0 on B, contradicted at once and standing until the change, kept 0 as the
        lowest packet of B's claim at n2 after B lost n1. A's n2 confirmed it, the channel resynced at 0, and the

@@ -495,18 +495,17 @@ after the resync until a quote or snapshot restores them.
   delivered by the claiming line only below its claim), and a packet of the claiming line below the lowest
   packet of the confirming line's lower claim that does not reach it. This holds even when the confirming packet
   is also its own line's successor after the line timeout, whose acceptance would take the lower lowest packet,
-  and when the claiming line's claim was contradicted and replaced from above, which keeps its lowest packet only
-  when that line's packet above the run is judged before the other line's copy.
+  and when the claiming line's claim was contradicted and replaced, which keeps its lowest packet only when that
+  line's replacing packet is judged before the other line's copy.
 - A packet that a line delivered after its own claim, 1,024 or more below it or beyond the claim's span, and a
   lowest packet that the span or a jump claim's clear moved up past.
 - The packets that only a contradicted claim's line delivered below it, when its line replaces it by a packet
-  that does not keep its lowest packet: a packet between the lowest packet and the claim that does not renew it, a
-  packet inside its run (a line duplicate of a run packet), a packet 1,024 or more above the claim or beyond the
-  span, a packet of another session, and any packet once the claim is older than the line timeout. For example,
-  line B delivers n5, n2, a late old packet and n3, and line A, which lost n2, confirms B's claim at 3 with its
-  own n3, so n2 is given up. A forged packet of one of these kinds on the claiming line does the same, and so
-  does a forged old-session packet just above that line's highest one, which contradicts its genuine claim,
-  followed by such a packet.
+  that does not keep its lowest packet: a packet 1,024 or more above or below the claim or beyond the span, a
+  packet of another session, and any packet once the claim is older than the line timeout. For example, line B
+  delivers n2, n3 and a late old packet, carries nothing of the channel for longer than the line timeout and then
+  delivers n5, and line A, which lost n2 to n4, confirms B's claim at 5 with its own n5, so n2 and n3 are given
+  up. A forged packet of one of these kinds on the claiming line does the same, and so does a forged old-session
+  packet just above that line's highest one, which contradicts its genuine claim, followed by such a packet.
 - At an acceptance whose resync point is the lower lowest packet of the other line's claim, a hole of more than
   4,096 packets resyncs the channel (cause 2) and gives up the whole hole, including the packets that the
   accepted claim's own lowest packet would have kept.
@@ -578,17 +577,18 @@ restarts its successor count at that packet and becomes the newest claim in the 
 while it keeps its sequence (or moves down by one), its level flag, its lowest packet (or takes the renewing packet
 as that) and its run, which grows by one when the packet lies just above the run or one below the claim. Any other
 packet of the claim's kind, of its session or of another, replaces it at once as if no claim stood, with one
-exception. When that packet is of the claim's session, lies above the top of the contradicted claim's run and less
-than 1,024 above the claim, and arrives no later than the line timeout after the contradicted claim's ingress time
-(the time it was made or last renewed), the new claim keeps the contradicted claim's lowest packet as its own,
-provided the span from that lowest packet to the new claim is at most 3,072. The new claim is otherwise made as if
-no claim stood (its own sequence, ingress time and level flag, a run of one and a new successor count), so it counts
-for the watchdog, can be confirmed and ages as a new claim. The packets that only the contradicted claim's line
-delivered below it then still set the resync point. A forged claim on the lagging line is contradicted by that
-line's next genuine packet, even though that packet lies below ``E``, so it no longer holds the channel gapped, is
-never confirmed or accepted by ageing, and gives way to that line's next claim. Once the line timeout has passed,
-that claim keeps nothing of the forged one. A replayed old packet lies below the line's highest sequence and
-contradicts nothing, so replays cannot keep a claim from ageing.
+exception. When that packet is of the claim's session, lies above the contradicted claim's lowest packet and less
+than 1,024 above or below the claim (inside the run, between the lowest packet and the claim, or above the run), and
+arrives no later than the line timeout after the contradicted claim's ingress time (the time it was made or last
+renewed), the new claim keeps the contradicted claim's lowest packet as its own, provided the span from that lowest
+packet to the new claim is at most 3,072. The new claim is otherwise made as if no claim stood (its own sequence,
+ingress time and level flag, a run of one and a new successor count), so it counts for the watchdog, can be
+confirmed and ages as a new claim. The packets that only the contradicted claim's line delivered below it then still
+set the resync point. A forged claim on the lagging line is contradicted by that line's next genuine packet, even
+though that packet lies below ``E``, so it no longer holds the channel gapped, is never confirmed or accepted by
+ageing, and gives way to that line's next claim. Once the line timeout has passed, that claim keeps nothing of the
+forged one. A replayed old packet lies below the line's highest sequence and contradicts nothing, so replays cannot
+keep a claim from ageing.
 
 An accepted jump resyncs the channel at its resync point: the epoch advances, the held packets are dropped, and a
 confirming packet is judged again in the new epoch. The claim packets that were dropped are recovered like any
