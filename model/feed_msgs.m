@@ -123,11 +123,17 @@ const
   -- true: the same check is left out once a line's contradicted claim of the new session was replaced by its
   -- own later packet; false shows the loss
   REPLACED_GIVEN_UP: false;
+  -- true: the same check is left out once such a claim was replaced after its line timeout, which keeps no
+  -- lowest packet; false shows that loss
+  AGED_REPLACED_GIVEN_UP: true;
   -- true: a packet of a contradicted claim's session above its run, less than LIFT above the claim, makes the
   -- new claim with the contradicted claim's lowest packet while the span from that packet to the new claim
   -- stays within SPAN and the claim's line timeout has not passed; false: the new claim takes the packet as
   -- its lowest
   REPLACED_KEEPS_LOW: true;
+  -- true: with REPLACED_KEEPS_LOW, a packet above the lowest packet and below the top of the run, less than LIFT
+  -- below the claim, keeps it as well; false: only a packet above the run
+  REPLACED_BELOW_KEEPS_LOW: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
@@ -299,6 +305,8 @@ var
   sent: array [line_t] of array [new_t] of boolean;
   -- a line's contradicted claim of the new session was replaced by its own later packet
   cut: array [line_t] of boolean;
+  -- the same after the contradicted claim's line timeout
+  aged_cut: boolean;
 
 -- stream: session 0 carries 1..4, session 1 restarts at 2 and carries 2..5, line A may forge two packets
 -- and either line one packet of session 1 below its true start
@@ -929,6 +937,7 @@ var m: line_t;
 var ok: boolean;
 begin
   if REPLACED_GIVEN_UP & (cut[0] | cut[1]) then return; endif;
+  if AGED_REPLACED_GIVEN_UP & aged_cut then return; endif;
   if conf then c := 1 - l; else c := l; endif;
   for j: new_t do
     if SeqOf(j) < ne & exists f: line_t do sent[f][j] & !Forged(f) endexists then
@@ -987,6 +996,7 @@ begin
       endfor;
       cut[o] := false;
     endfor;
+    aged_cut := false;
   endif;
   Resync(C_CLAIM, ne, ps);
   if drop then
@@ -1171,13 +1181,17 @@ begin
 
   if claim[l][k].valid & claim[l][k].contra & claim[l][k].sess = 1 & ps = 1 & sess = 0 then
     cut[l] := true;
+    if claim[l][k].aged then aged_cut := true; endif;
   endif;
 
-  -- a contradicted claim within its line timeout, replaced from above, lends its lowest packet to the new claim
+  -- a contradicted claim within its line timeout, replaced by a packet above its lowest packet, lends that
+  -- lowest packet to the new claim
   nl := s;
   if REPLACED_KEEPS_LOW & LOWEST & claim[l][k].valid & claim[l][k].contra & !claim[l][k].aged
      & claim[l][k].sess = ps
-     & s >= claim[l][k].run & s - claim[l][k].seq < LIFT & s + 1 - claim[l][k].low <= SPAN then
+     & ((s >= claim[l][k].run & s - claim[l][k].seq < LIFT & s + 1 - claim[l][k].low <= SPAN)
+        | (REPLACED_BELOW_KEEPS_LOW & s > claim[l][k].low & s < claim[l][k].run & claim[l][k].seq < s + LIFT
+           & s + 1 - claim[l][k].low <= SPAN)) then
     nl := claim[l][k].low;
   endif;
   claim[l][k].valid := true;
@@ -1610,6 +1624,7 @@ begin
     endfor;
     cut[l] := false;
   endfor;
+  aged_cut := false;
 end;
 end;
 
