@@ -329,7 +329,7 @@ reaches it resyncs at its own claim's lowest packet.
 Each slot also keeps the depth of its lowest packet below the claim, 12 bits, so the lowest packet is the claim
 less the depth. A packet 2 to 1,023 below the claim that lies below the lowest packet takes it when the span from
 there to the top of the run stays within 3,072, and a run that grows in a full span moves the lowest packet up by
-one. The depth exceeds 1,023 only after a contradicted claim was replaced from above, and no lower packet then
+one. The depth exceeds 1,023 only after a contradicted claim was replaced, and no lower packet then
 takes it. s1 registers for each slot the low 12 bits of the claim less the depth with their borrow, and the two
 limits of the low 10 bits of the packet's difference (1,024 less the depth, negative for a deeper lowest packet,
 and the run less 2,048), so the tests at s2 only compare. The upper 52 bits of the lowest packet take the borrow at
@@ -344,10 +344,13 @@ claim whenever that claim's run reaches it, which the run compare made for confi
 other line's higher claim whenever its lowest packet lies lower, which the high flag of the accepted claim tells.
 The flags only steer the select of the resync point and add nothing to the compares. A lower packet that can take
 the lowest packet also renews a contradicted claim, as a packet that extends the run or lies one below does. A
-packet that replaces a contradicted claim from above its run, less than 1,024 above the claim, writes the new
-slot's depth as the packet less the old lowest packet, a 12-bit subtract of the packet and the registered low bits
-of the lowest packet. That subtract and the span test steer only the depth written in the replace branch, in
-parallel with the flags that choose the branch.
+packet that replaces a contradicted claim less than the line timeout after its ingress time, above its lowest
+packet and less than 1,024 from the claim, writes the new slot's depth as the packet less the old lowest packet, a
+12-bit subtract of the packet and the registered low bits of the lowest packet. Within 1,024 of the claim a result
+of 1 to 3,071 marks a packet above the lowest packet and within the span, and 0 or 3,072 and more one at or below
+it or beyond the span, so no wider compare is needed. The age is the same compare that ageing uses. That subtract,
+its tests and the age steer only the depth written in the replace branch, in parallel with the flags that choose
+the branch.
 
 Each line's jump claim less ``E`` is also formed at s1 in halves, beside the last sequence less ``E``. A jump claim
 that ``E + 1024`` has passed counts as cleared at s2, and its slot is cleared at the next judged feed packet of its
