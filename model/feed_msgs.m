@@ -7,6 +7,9 @@ const
   NONE: 11;
   -- a claim's span, from its lowest packet to the top of its run, scaled with the window (3,072 for 1,024)
   SPAN: 3 * W;
+  -- reach of a replacing packet above a contradicted claim (1,024 in the design). The rule's own cases lie a
+  -- full window above the claim at W = 3, so it is taken above every distance of the model's stream.
+  LIFT: 2 * W;
   FSEQ: 9;
   FSUCC: 10;
   NAH: 2;
@@ -106,8 +109,8 @@ const
   -- by the claiming line takes the other line's claim at its own sequence; false: only a claim below counts
   REACH_AT: true;
   -- true: an acceptance by the claiming line also takes the lowest packet of the other line's claim above it
-  -- when that is lower, as a confirmation does; the specification has no such rule
-  AGED_ABOVE: false;
+  -- when that is lower, as a confirmation does; false: only the other line's claim at or below it
+  AGED_ABOVE: true;
   -- true: with line B down, the successor count accepts at a successor of the line's previous packet of the
   -- claim and only while no packet is missing at E; false: at the claim's first successor whatever is missing
   DOWN_HOLDS: true;
@@ -120,6 +123,17 @@ const
   -- true: the same check is left out once a line's contradicted claim of the new session was replaced by its
   -- own later packet; false shows the loss
   REPLACED_GIVEN_UP: false;
+  -- true: the same check is left out once such a claim was replaced after its line timeout, which keeps no
+  -- lowest packet; false shows that loss
+  AGED_REPLACED_GIVEN_UP: true;
+  -- true: a packet of a contradicted claim's session above its run, less than LIFT above the claim, makes the
+  -- new claim with the contradicted claim's lowest packet while the span from that packet to the new claim
+  -- stays within SPAN and the claim's line timeout has not passed; false: the new claim takes the packet as
+  -- its lowest
+  REPLACED_KEEPS_LOW: true;
+  -- true: with REPLACED_KEEPS_LOW, a packet above the lowest packet and below the top of the run, less than LIFT
+  -- below the claim, keeps it as well; false: only a packet above the run
+  REPLACED_BELOW_KEEPS_LOW: true;
   -- the watermark crossing and the late copy on one line are cut for run time; true checks them as well
   WATERMARK: false;
   -- line A's forged far-future sequence and its successor are cut for run time; true checks them as well
@@ -291,6 +305,8 @@ var
   sent: array [line_t] of array [new_t] of boolean;
   -- a line's contradicted claim of the new session was replaced by its own later packet
   cut: array [line_t] of boolean;
+  -- the same after the contradicted claim's line timeout
+  aged_cut: boolean;
 
 -- stream: session 0 carries 1..4, session 1 restarts at 2 and carries 2..5, line A may forge two packets
 -- and either line one packet of session 1 below its true start
@@ -921,6 +937,7 @@ var m: line_t;
 var ok: boolean;
 begin
   if REPLACED_GIVEN_UP & (cut[0] | cut[1]) then return; endif;
+  if AGED_REPLACED_GIVEN_UP & aged_cut then return; endif;
   if conf then c := 1 - l; else c := l; endif;
   for j: new_t do
     if SeqOf(j) < ne & exists f: line_t do sent[f][j] & !Forged(f) endexists then
@@ -979,6 +996,7 @@ begin
       endfor;
       cut[o] := false;
     endfor;
+    aged_cut := false;
   endif;
   Resync(C_CLAIM, ne, ps);
   if drop then
@@ -1015,6 +1033,7 @@ var ne: seq_t;
 var own: boolean;
 var runlow: boolean;
 var point: line_t;
+var nl: seq_t;
 begin
   o := 1 - l;
   k := KindOf(ps);
@@ -1162,6 +1181,18 @@ begin
 
   if claim[l][k].valid & claim[l][k].contra & claim[l][k].sess = 1 & ps = 1 & sess = 0 then
     cut[l] := true;
+    if claim[l][k].aged then aged_cut := true; endif;
+  endif;
+
+  -- a contradicted claim within its line timeout, replaced by a packet above its lowest packet, lends that
+  -- lowest packet to the new claim
+  nl := s;
+  if REPLACED_KEEPS_LOW & LOWEST & claim[l][k].valid & claim[l][k].contra & !claim[l][k].aged
+     & claim[l][k].sess = ps
+     & ((s >= claim[l][k].run & s - claim[l][k].seq < LIFT & s + 1 - claim[l][k].low <= SPAN)
+        | (REPLACED_BELOW_KEEPS_LOW & s > claim[l][k].low & s < claim[l][k].run & claim[l][k].seq < s + LIFT
+           & s + 1 - claim[l][k].low <= SPAN)) then
+    nl := claim[l][k].low;
   endif;
   claim[l][k].valid := true;
   claim[l][k].aged := false;
@@ -1172,7 +1203,7 @@ begin
   if AGED_NEXT | OWN_LOWER then claim[l][k].next := s + 1; endif;
   if OWN_LOWER then claim[l][k].chain := true; endif;
   if s < 15 then claim[l][k].run := s + 1; else claim[l][k].run := s; endif;
-  claim[l][k].low := s;
+  claim[l][k].low := nl;
   if CONFIRM_ABOVE & s < 15 then claim[l][k].next := s + 1; endif;
 end;
 
@@ -1593,6 +1624,7 @@ begin
     endfor;
     cut[l] := false;
   endfor;
+  aged_cut := false;
 end;
 end;
 
