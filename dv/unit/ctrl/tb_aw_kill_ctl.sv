@@ -169,6 +169,7 @@ module tb_aw_kill_ctl;
   longint unsigned late_edge = 0;
   latch_t late_latches[$];
   longint unsigned late_evt_edges[$];
+  bit [31:0] late_evt_data[$];
   // instrument kill events, matched by the test that makes the latches
   longint unsigned late_inst_edges[$];
   bit [15:0] late_inst_targets[$];
@@ -547,6 +548,7 @@ module tb_aw_kill_ctl;
         int found;
         found = -1;
         late_evt_edges.push_back(late_edge);
+        late_evt_data.push_back(kc_evt_data[31:0]);
         if (kc_evt_data[17:16] == SCOPE_INST) begin
           late_inst_edges.push_back(late_edge);
           late_inst_targets.push_back(kc_evt_data[15:0]);
@@ -2054,6 +2056,292 @@ module tb_aw_kill_ctl;
     set_pin_map(1, SCOPE_GLOBAL, 0);
   endtask
 
+  // edge of the one kill event with this cause, scope and target, or 0 when
+  // there is none or more than one
+  function automatic longint unsigned evt_edge_of(bit [7:0] cause, bit [1:0] scope,
+                                                  bit [15:0] target);
+    longint unsigned found;
+    int count;
+    found = 0;
+    count = 0;
+    foreach (late_evt_data[index]) begin
+      if (late_evt_data[index] == {cause, 6'd0, scope, target}) begin
+        found = late_evt_edges[index];
+        count++;
+      end
+    end
+    if (count > 1) begin
+      fail($sformatf("%0d kill events of cause %0d scope %0d target %0d", count, cause, scope,
+                     target));
+    end
+    return (count == 1) ? found : 0;
+  endfunction
+
+  // an expected kill event, at most lag edges after edge from
+  task automatic expect_evt(bit [7:0] cause, bit [1:0] scope, bit [15:0] target,
+                            longint unsigned from, int lag);
+    longint unsigned evt_edge;
+    evt_edge = evt_edge_of(cause, scope, target);
+    if (evt_edge == 0) begin
+      fail($sformatf("no kill event of cause %0d scope %0d target %0d", cause, scope, target));
+    end else if ((evt_edge < from) || (evt_edge > from + lag)) begin
+      fail($sformatf("kill event of cause %0d scope %0d target %0d at edge %0d, expected by %0d",
+                     cause, scope, target, evt_edge, from + lag));
+    end
+  endtask
+
+  // mass-cancels taken, and the edges that show client and channel latches
+  longint unsigned mc_seen_edge[bit [17:0]];
+  longint unsigned latch_seen_edge[bit [17:0]];
+  bit [63:0] seen_client_q = '0;
+  bit [31:0] seen_chan_q = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && (kc_mc_valid === 1'b1) && (rp_mc_ready === 1'b1)) begin
+      mc_seen_edge[{kc_mc_scope, kc_mc_target}] = edge_count;
+    end
+    if (rst_n) begin
+      for (int target = 0; target < 64; target++) begin
+        if (kc_kill_client[target] && !seen_client_q[target]) begin
+          latch_seen_edge[{SCOPE_CLIENT, 16'(target)}] = edge_count;
+        end
+      end
+      for (int target = 0; target < 32; target++) begin
+        if (kc_kill_chan[target] && !seen_chan_q[target]) begin
+          latch_seen_edge[{SCOPE_CHANNEL, 16'(target)}] = edge_count;
+        end
+      end
+    end
+    seen_client_q = kc_kill_client;
+    seen_chan_q   = kc_kill_chan;
+  end
+
+  // every mass-cancel taken since the lists were cleared has its kill event
+  task automatic expect_mc_events();
+    foreach (mc_seen_edge[key]) begin
+      bit found;
+      found = 0;
+      foreach (late_evt_data[index]) begin
+        if (late_evt_data[index][17:0] == key) found = 1;
+      end
+      if (!found) begin
+        fail($sformatf("mass-cancel of scope %0d target %0d has no kill event", key[17:16],
+                       key[15:0]));
+      end
+    end
+  endtask
+
+  function automatic longint unsigned latch_edge_of(bit [1:0] scope, bit [15:0] target);
+    return latch_seen_edge.exists({scope, target}) ? latch_seen_edge[{scope, target}] : 0;
+  endfunction
+
+  // map results of new instrument kills, by instrument
+  longint unsigned res_seen_edge[bit [15:0]];
+
+  always @(posedge clk) begin
+    if (rst_n && (u_dut.res_new_kill === 1'b1)) begin
+      res_seen_edge[16'(u_dut.res_inst)] = edge_count;
+    end
+  end
+
+  // directed: the kill event port meets a new instrument kill's map result
+  // and both pins' staged kills in one cycle, and pin 1 stages another kill
+  // in the next. Pin 1 names instrument 0x43 and is high for one cycle, is
+  // remapped to client 2 while low and rises with pin 0 (channel 0) a few
+  // cycles later, then is remapped to client 3 while it stays high. A KILL_CMD
+  // write of a latched instrument ahead of the pin's map op, and a risk pipe
+  // read, delay the map result across the pins' kills. Every kill must be
+  // reported once with its data within four edges of its latch on the kill
+  // state, or of its map result for the instrument, and every mass-cancel
+  // taken needs its event.
+  task automatic test_pin_evt_pair();
+    localparam bit [15:0] INST = 16'h43;
+    localparam bit [15:0] HELD_INST = 16'h44;
+    localparam bit [15:0] CHAN = 16'd0;
+    localparam bit [15:0] FIRST = 16'd2;
+    localparam bit [15:0] SECOND = 16'd3;
+    longint unsigned base;
+    longint unsigned write_edge;
+    longint unsigned rise_edge;
+    int passed_over;
+    int hits;
+    int runs;
+
+    push_rearm(SCOPE_GLOBAL, 0);
+    push_cmd(CMD_KILL, SCOPE_INST, HELD_INST);
+    quiet(10);
+    hits = 0;
+    runs = 0;
+    for (int rise = -1; rise < 2; rise++) begin
+      for (int lead = 0; lead < 4; lead++) begin
+        for (int read = 0; read < 7; read++) begin
+          runs++;
+          set_pin_map(0, SCOPE_CHANNEL, CHAN);
+          set_pin_map(1, SCOPE_INST, INST);
+          wait_edges(4);
+          late_latches.delete();
+          late_evt_edges.delete();
+          late_evt_data.delete();
+          mc_seen_edge.delete();
+          latch_seen_edge.delete();
+          res_seen_edge.delete();
+          late_watch = 1;
+
+          // pin 1 high for one cycle latches the instrument
+          // the map write to client 2 comes three cycles after the kill write
+          @(negedge clk);
+          base = edge_count + 1;
+          apb_sched[base+1+lead] = '{CMD_KILL, SCOPE_INST, HELD_INST};
+          if (read != 0) rp_sched[base+2+read] = INST_W'(HELD_INST);
+          @(negedge clk);
+          kill_pin[1] = 1'b1;
+          @(negedge clk);
+          kill_pin[1] = 1'b0;
+
+          // both pins rise as late as one cycle before the map write lands,
+          // and pin 1 is remapped in the cycle after it arms
+          write_edge = base + 4 + lead;
+          rise_edge  = longint'(write_edge) + longint'(rise);
+          while (edge_count + 1 < rise_edge + 3) begin
+            @(negedge clk);
+            if (edge_count + 1 == write_edge) begin
+              if (!kc_pin_room) fail("pin map write to client 2 would wait in pready");
+              cfg_pin_scope[3:2] = SCOPE_CLIENT;
+              cfg_pin_target[16+:16] = FIRST;
+            end
+            if (edge_count + 1 == rise_edge) kill_pin = 2'b11;
+          end
+          while (!kc_pin_room) @(negedge clk);
+          cfg_pin_target[16+:16] = SECOND;
+
+          // pin 1 staged and passed over in two cycles running
+          passed_over = 0;
+          repeat (12) begin
+            @(posedge clk);
+            if ((u_dut.u_rec.evt_push[2] === 1'b1) && (u_dut.u_rec.evt_in_pick[2] === 1'b0)) begin
+              passed_over++;
+              if (passed_over == 2) hits++;
+            end else begin
+              passed_over = 0;
+            end
+          end
+          wait_edges(40);
+
+          if (!res_seen_edge.exists(INST)) fail("no map result of instrument 0x43");
+          expect_evt(CAUSE_PIN1, SCOPE_INST, INST, res_seen_edge.exists(INST) ?
+                     res_seen_edge[INST] : 0, 4);
+          expect_evt(CAUSE_PIN0, SCOPE_CHANNEL, CHAN, latch_edge_of(SCOPE_CHANNEL, CHAN), 4);
+          expect_evt(CAUSE_PIN1, SCOPE_CLIENT, FIRST, latch_edge_of(SCOPE_CLIENT, FIRST), 4);
+          expect_evt(CAUSE_PIN1, SCOPE_CLIENT, SECOND, latch_edge_of(SCOPE_CLIENT, SECOND), 4);
+          expect_mc_events();
+          if (mc_seen_edge.size() != 4) begin
+            fail($sformatf("%0d mass-cancels taken in the run, 4 kills made",
+                           mc_seen_edge.size()));
+          end
+
+          set_pin(0, 1'b0);
+          set_pin(1, 1'b0);
+          quiet(20);
+          late_watch = 0;
+          push_rearm(SCOPE_INST, INST);
+          push_rearm(SCOPE_CHANNEL, CHAN);
+          push_rearm(SCOPE_CLIENT, FIRST);
+          push_rearm(SCOPE_CLIENT, SECOND);
+          quiet(10);
+        end
+      end
+    end
+    $display("tb_aw_kill_ctl: %0d of %0d runs staged pin 1 kills in two cycles running %s", hits,
+             runs, "behind other events");
+    if (hits == 0) fail("no run staged pin 1 kills in two cycles running behind other events");
+    push_rearm(SCOPE_INST, HELD_INST);
+    quiet(10);
+    set_pin_map(0, SCOPE_GLOBAL, 0);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
+  // directed: two clients of size-zero buckets are killed by the reject rate
+  // in two cycles running (an order and a short frame right behind it), and
+  // pin 1 stages a client kill at every cycle around them. Every kill must
+  // be reported once with its data, within four edges of its latch on the
+  // kill state, and every mass-cancel taken needs its event.
+  task automatic test_rej_evt_pair();
+    bit [15:0] first;
+    bit [15:0] second;
+    bit [15:0] pin_client;
+    longint unsigned rej_edge[$];
+    int hits;
+
+    push_rearm(SCOPE_GLOBAL, 0);
+    quiet(10);
+    hits = 0;
+    for (int delay = 0; delay < 12; delay++) begin
+      first = 16'(10 + delay);
+      second = 16'(30 + delay);
+      pin_client = 16'(50 + delay);
+      set_rej(first, 0, 1);
+      set_rej(second, 0, 1);
+      set_pin_map(1, SCOPE_CLIENT, pin_client);
+      wait_edges(4);
+      late_latches.delete();
+      late_evt_edges.delete();
+      late_evt_data.delete();
+      mc_seen_edge.delete();
+      latch_seen_edge.delete();
+      late_watch = 1;
+      rej_edge.delete();
+
+      fork
+        begin
+          push_dec(6'(first), 1, 0);
+          push_dec(6'(second), 1, 14);
+        end
+        begin
+          wait_edges(delay);
+          set_pin(1, 1'b1);
+        end
+        begin
+          repeat (30) begin
+            @(posedge clk);
+            if (u_dut.u_rec.rej_push === 1'b1) rej_edge.push_back(edge_count);
+            if ((rej_edge.size() == 2) && (rej_edge[1] == rej_edge[0] + 1) &&
+                (edge_count == rej_edge[0] + 2) && ((u_dut.u_rec.evt_in_owed != 3'b000) ||
+                (u_dut.u_rec.evt_owed_q[1:0] != 2'b00))) begin
+              hits++;
+            end
+          end
+        end
+      join
+      drain_decs();
+
+      if (!kc_kill_client[first] || !kc_kill_client[second]) begin
+        fail($sformatf("clients %0d and %0d not both killed by the reject rate", first, second));
+      end
+      expect_evt(CAUSE_REJECT, SCOPE_CLIENT, first, latch_edge_of(SCOPE_CLIENT, first), 4);
+      expect_evt(CAUSE_REJECT, SCOPE_CLIENT, second, latch_edge_of(SCOPE_CLIENT, second), 4);
+      expect_evt(CAUSE_PIN1, SCOPE_CLIENT, pin_client, latch_edge_of(SCOPE_CLIENT, pin_client), 4);
+      expect_mc_events();
+      if (mc_seen_edge.size() != 3) begin
+        fail($sformatf("%0d mass-cancels taken in the run, 3 kills made", mc_seen_edge.size()));
+      end
+
+      set_pin(1, 1'b0);
+      quiet(20);
+      late_watch = 0;
+    end
+    $display("tb_aw_kill_ctl: %0d of 12 runs met reject-rate kills in two cycles running %s", hits,
+             "with another event");
+    if (hits == 0) fail("no run met reject-rate kills in two cycles running with another event");
+    for (int c = 0; c < 64; c++) cfg_rej_rate[32*c+:32] = '0;
+    for (int delay = 0; delay < 12; delay++) begin
+      push_rearm(SCOPE_CLIENT, 16'(10 + delay));
+      push_rearm(SCOPE_CLIENT, 16'(30 + delay));
+      push_rearm(SCOPE_CLIENT, 16'(50 + delay));
+    end
+    quiet(10);
+    set_pin_map(1, SCOPE_GLOBAL, 0);
+  endtask
+
   // cycle watchdog
   initial begin
     int unsigned limit;
@@ -2113,6 +2401,28 @@ module tb_aw_kill_ctl;
       test_apb_inst_late();
       finish_checks();
       $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
+               checked_events);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("pinevt")) begin
+      test_pin_evt_pair();
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
+               checked_events);
+      if (errors != 0) begin
+        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("rejevt")) begin
+      test_rej_evt_pair();
+      finish_checks();
+      $display("tb_aw_kill_ctl: %0d reject-rate kills, %0d kill events checked", rej_kills,
                checked_events);
       if (errors != 0) begin
         $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);

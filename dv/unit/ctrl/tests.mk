@@ -152,3 +152,21 @@ ctrl_kill_apb_inst_late_TOP := tb_aw_kill_ctl
 ctrl_kill_apb_inst_late_DUT := $(ctrl_kill_DUT)
 ctrl_kill_apb_inst_late_SEEDS := 1 2
 ctrl_kill_apb_inst_late_ARGS := +apbinst
+
+# kill controller: a map result and both pins' kills reach the kill event
+# port in one cycle, and pin 1 stages another kill in the next
+TESTS += ctrl_kill_pin_evt_pair
+ctrl_kill_pin_evt_pair_F := dv/unit/ctrl/kill.f
+ctrl_kill_pin_evt_pair_TOP := tb_aw_kill_ctl
+ctrl_kill_pin_evt_pair_DUT := $(ctrl_kill_DUT)
+ctrl_kill_pin_evt_pair_SEEDS := 1 2
+ctrl_kill_pin_evt_pair_ARGS := +pinevt
+
+# kill controller: reject-rate kills of two clients in two cycles running,
+# with a pin 1 kill at every cycle around them
+TESTS += ctrl_kill_rej_evt_pair
+ctrl_kill_rej_evt_pair_F := dv/unit/ctrl/kill.f
+ctrl_kill_rej_evt_pair_TOP := tb_aw_kill_ctl
+ctrl_kill_rej_evt_pair_DUT := $(ctrl_kill_DUT)
+ctrl_kill_rej_evt_pair_SEEDS := 1 2
+ctrl_kill_rej_evt_pair_ARGS := +rejevt
