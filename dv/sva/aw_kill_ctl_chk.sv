@@ -58,9 +58,10 @@ module aw_kill_ctl_chk #(
     input logic [31:0] kill_evt_data,
     input logic [2:0] evt_push,
     input logic [2:0] evt_held,
+    input logic [2:0] evt_full,
     input logic [2:0] evt_in_pick,
     input logic rej_evt_set,
-    input logic rej_evt_held,
+    input logic rej_evt_full,
     input logic rej_evt_pick,
     input logic res_new_kill,
     input logic [7:0] res_cause,
@@ -228,15 +229,21 @@ module aw_kill_ctl_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       res_new_kill && (inst_rec_in_ready != 3'b111));
 
-  // a pending kill event is never overwritten by the next one of its source
+  // a kill event never meets a full queue of its input
   a_pin_evt_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) (evt_push & evt_held & ~evt_in_pick) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (evt_push & evt_full & ~evt_in_pick) == '0);
 
   a_rej_evt_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) rej_evt_set |-> !rej_evt_held || rej_evt_pick);
+  assert property (@(posedge clk) disable iff (!rst_n) rej_evt_set |-> !rej_evt_full || rej_evt_pick);
 
   c_pin_evt_held :
   cover property (@(posedge clk) disable iff (!rst_n) evt_held != '0);
+
+  c_evt_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_full != '0);
+
+  c_rej_evt_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rej_evt_full);
 
   // a pin map write passes only with room for what the pin may latch
   c_pin_room_low :

@@ -47,7 +47,15 @@ module aw_kill_rec #(
   // kill events hold scope, target and cause
   localparam integer EVT_W = REC_W - AW_TIME_W;
 
+  // kill events wait in a queue per input, head at entry 0. An input reported
+  // apart can push in the cycle after one of its events was passed over, and
+  // the reject-rate input can push in two cycles running, so each queue holds
+  // two. The event port proof checks that no push meets a full queue.
+  localparam integer EVT_DEPTH = 2;
+  localparam integer REJ_EVT_DEPTH = 2;
+
   integer                 i;
+  integer                 k;
 
   // record slots
   reg     [   N_SLOT-1:0] evt_owed_q;
@@ -57,8 +65,12 @@ module aw_kill_rec #(
   // reject-rate records
   reg                     rej_stage_q;
   reg     [    REC_W-1:0] rej_stage_data_q;
-  reg                     rej_evt_q;
-  reg     [    REC_W-1:0] rej_evt_data_q;
+  reg     [REJ_EVT_DEPTH-1:0] rej_wait_q;
+  reg     [    EVT_W-1:0] rej_wait_data_q  [0:REJ_EVT_DEPTH-1];
+  wire                    rej_evt_held;
+  wire                    rej_evt_full;
+  wire    [REJ_EVT_DEPTH-1:0] rej_above;
+  wire    [REJ_EVT_DEPTH-1:0] rej_below;
   wire                    rej_q_valid;
   wire                    rej_q_ready;
   wire                    rej_q_in_ready;
@@ -67,8 +79,15 @@ module aw_kill_rec #(
 
   // kill events reported apart from their slots, pending from the cycle
   // of their push
-  reg     [    N_EVT-1:0] evt_held_q;
-  reg     [    EVT_W-1:0] evt_held_data_q  [ 0:N_EVT-1];
+  reg     [N_EVT*EVT_DEPTH-1:0] evt_wait_q;
+  reg     [    EVT_W-1:0] evt_wait_data_q  [0:N_EVT*EVT_DEPTH-1];
+  reg     [N_EVT*EVT_DEPTH-1:0] evt_wait_next;
+  reg     [EVT_DEPTH-1:0] evt_wait;
+  reg     [EVT_DEPTH-1:0] evt_above;
+  reg     [EVT_DEPTH-1:0] evt_below;
+  reg     [    N_EVT-1:0] evt_pop;
+  reg     [    N_EVT-1:0] evt_held;
+  reg     [    N_EVT-1:0] evt_full;
   reg     [    N_EVT-1:0] evt_in_owed;
   reg     [    EVT_W-1:0] evt_in_data      [ 0:N_EVT-1];
   reg     [    N_EVT-1:0] evt_in_pick;
@@ -88,8 +107,11 @@ module aw_kill_rec #(
 
   always @(*) begin
     for (i = 0; i < N_EVT; i = i + 1) begin
-      evt_in_owed[i] = evt_push[i] || evt_held_q[i];
-      evt_in_data[i] = evt_held_q[i] ? evt_held_data_q[i] : evt_push_data[i*REC_W+AW_TIME_W+:EVT_W];
+      evt_held[i] = evt_wait_q[i*EVT_DEPTH];
+      evt_full[i] = evt_wait_q[i*EVT_DEPTH+EVT_DEPTH-1];
+      evt_in_owed[i] = evt_push[i] || evt_held[i];
+      evt_in_data[i] = evt_held[i] ? evt_wait_data_q[i*EVT_DEPTH] :
+          evt_push_data[i*REC_W+AW_TIME_W+:EVT_W];
     end
   end
 
@@ -109,10 +131,10 @@ module aw_kill_rec #(
       end
     end
 
-    if (rej_evt_q) begin
+    if (rej_evt_held) begin
       evt_pick = {N_SLOT{1'b0}};
       evt_rej_pick = 1'b1;
-      evt_data = rej_evt_data_q;
+      evt_data = {rej_wait_data_q[0], {AW_TIME_W{1'b0}}};
     end
 
     for (i = N_EVT - 1; i >= 0; i = i - 1) begin
@@ -174,7 +196,6 @@ module aw_kill_rec #(
     if (!rst_n) begin
       evt_owed_q <= {N_SLOT{1'b0}};
       mc_owed_q  <= {N_SLOT{1'b0}};
-      rej_evt_q  <= 1'b0;
     end else begin
       for (i = 0; i < N_SLOT; i = i + 1) begin
         if (slot_push[i]) begin
@@ -189,36 +210,77 @@ module aw_kill_rec #(
           end
         end
       end
-      if (rej_stage_q) begin
-        rej_evt_q <= 1'b1;
-      end else if (evt_rej_pick) begin
-        rej_evt_q <= 1'b0;
+    end
+  end
+
+  // an event reported apart waits only behind an earlier pick. A picked head
+  // moves its queue down by one, and a push goes to the first free entry, or
+  // straight to the port while the queue is empty. Free entries load the
+  // push data every cycle, so the data enables see only the pick.
+  always @(*) begin
+    for (i = 0; i < N_EVT; i = i + 1) begin
+      evt_wait = evt_wait_q[i*EVT_DEPTH+:EVT_DEPTH];
+      evt_above = {1'b0, evt_wait[EVT_DEPTH-1:1]};
+      evt_below = {evt_wait[EVT_DEPTH-2:0], 1'b1};
+      evt_pop[i] = evt_held[i] && evt_in_pick[i];
+      if (evt_pop[i]) begin
+        evt_wait_next[i*EVT_DEPTH+:EVT_DEPTH] = evt_above | ({EVT_DEPTH{evt_push[i]}} & evt_wait);
+      end else begin
+        evt_wait_next[i*EVT_DEPTH+:EVT_DEPTH] = evt_wait |
+            ({EVT_DEPTH{evt_push[i] && !evt_in_pick[i]}} & evt_below);
       end
     end
   end
 
-  // an event reported apart waits here only while an earlier one is picked
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evt_held_q <= {N_EVT{1'b0}};
+      evt_wait_q <= {(N_EVT * EVT_DEPTH) {1'b0}};
     end else begin
-      for (i = 0; i < N_EVT; i = i + 1) begin
-        if (evt_held_q[i]) begin
-          if (evt_in_pick[i]) begin
-            evt_held_q[i] <= evt_push[i];
-          end
-        end else begin
-          evt_held_q[i] <= evt_push[i] && !evt_in_pick[i];
-        end
-      end
+      evt_wait_q <= evt_wait_next;
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < N_EVT; i = i + 1) begin
-      if (!evt_held_q[i] || evt_in_pick[i]) begin
-        evt_held_data_q[i] <= evt_push_data[i*REC_W+AW_TIME_W+:EVT_W];
+      for (k = 0; k < EVT_DEPTH - 1; k = k + 1) begin
+        if (evt_pop[i] && evt_wait_q[i*EVT_DEPTH+k+1]) begin
+          evt_wait_data_q[i*EVT_DEPTH+k] <= evt_wait_data_q[i*EVT_DEPTH+k+1];
+        end else if (evt_pop[i] || !evt_wait_q[i*EVT_DEPTH+k]) begin
+          evt_wait_data_q[i*EVT_DEPTH+k] <= evt_push_data[i*REC_W+AW_TIME_W+:EVT_W];
+        end
       end
+      if (evt_pop[i] || !evt_full[i]) begin
+        evt_wait_data_q[i*EVT_DEPTH+EVT_DEPTH-1] <= evt_push_data[i*REC_W+AW_TIME_W+:EVT_W];
+      end
+    end
+  end
+
+  // reject-rate kill events, from the staged record
+  assign rej_evt_held = rej_wait_q[0];
+  assign rej_evt_full = rej_wait_q[REJ_EVT_DEPTH-1];
+  assign rej_above = {1'b0, rej_wait_q[REJ_EVT_DEPTH-1:1]};
+  assign rej_below = {rej_wait_q[REJ_EVT_DEPTH-2:0], 1'b1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rej_wait_q <= {REJ_EVT_DEPTH{1'b0}};
+    end else if (evt_rej_pick) begin
+      rej_wait_q <= rej_above | ({REJ_EVT_DEPTH{rej_stage_q}} & rej_wait_q);
+    end else begin
+      rej_wait_q <= rej_wait_q | ({REJ_EVT_DEPTH{rej_stage_q}} & rej_below);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < REJ_EVT_DEPTH - 1; k = k + 1) begin
+      if (evt_rej_pick && rej_wait_q[k+1]) begin
+        rej_wait_data_q[k] <= rej_wait_data_q[k+1];
+      end else if (evt_rej_pick || !rej_wait_q[k]) begin
+        rej_wait_data_q[k] <= rej_stage_data_q[REC_W-1:AW_TIME_W];
+      end
+    end
+    if (evt_rej_pick || !rej_evt_full) begin
+      rej_wait_data_q[REJ_EVT_DEPTH-1] <= rej_stage_data_q[REC_W-1:AW_TIME_W];
     end
   end
 
@@ -229,9 +291,6 @@ module aw_kill_rec #(
       if (slot_free[i]) begin
         data_q[i] <= slot_data[i*REC_W+:REC_W];
       end
-    end
-    if (rej_stage_q) begin
-      rej_evt_data_q <= rej_stage_data_q;
     end
   end
 
