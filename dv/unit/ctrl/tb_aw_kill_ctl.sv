@@ -2078,10 +2078,15 @@ module tb_aw_kill_ctl;
   endfunction
 
   // an expected kill event, at most lag edges after edge from
+  int expect_worst = 0;
+
   task automatic expect_evt(bit [7:0] cause, bit [1:0] scope, bit [15:0] target,
                             longint unsigned from, int lag);
     longint unsigned evt_edge;
     evt_edge = evt_edge_of(cause, scope, target);
+    if ((evt_edge >= from) && (from != 0) && (int'(evt_edge - from) > expect_worst)) begin
+      expect_worst = int'(evt_edge - from);
+    end
     if (evt_edge == 0) begin
       fail($sformatf("no kill event of cause %0d scope %0d target %0d", cause, scope, target));
     end else if ((evt_edge < from) || (evt_edge > from + lag)) begin
@@ -2253,6 +2258,8 @@ module tb_aw_kill_ctl;
     end
     $display("tb_aw_kill_ctl: %0d of %0d runs staged pin 1 kills in two cycles running %s", hits,
              runs, "behind other events");
+    $display("tb_aw_kill_ctl: latest kill event %0d edges after its latch or map result",
+             expect_worst);
     if (hits == 0) fail("no run staged pin 1 kills in two cycles running behind other events");
     push_rearm(SCOPE_INST, HELD_INST);
     quiet(10);
@@ -2331,6 +2338,7 @@ module tb_aw_kill_ctl;
     end
     $display("tb_aw_kill_ctl: %0d of 12 runs met reject-rate kills in two cycles running %s", hits,
              "with another event");
+    $display("tb_aw_kill_ctl: latest kill event %0d edges after its latch", expect_worst);
     if (hits == 0) fail("no run met reject-rate kills in two cycles running with another event");
     for (int c = 0; c < 64; c++) cfg_rej_rate[32*c+:32] = '0;
     for (int delay = 0; delay < 12; delay++) begin
