@@ -1437,3 +1437,41 @@ These paths were found long in logic, not only in fan-out, by reading the full-s
      - ``risk_pipe_credit``, ``risk_pipe_reports``, ``risk_pipe_random``, ``top_credit``; unit synthesis of
        ``aw_credit_expo`` (``expo_q`` worst +995.1 ps); ``make pnr-synth PNR_ONE=u_risk_pipe`` (+294 ps
        estimated).
+
+Review of the kill event port
+-----------------------------
+
+These faults were found by a formal search of ``aw_kill_ctl`` under the top level's input rates. The kill event
+port (``kc_evt_valid[0]``, code 0x01) reports one event a cycle. The inputs reported apart from their record slots
+(the instrument map result and the staged records of pins 0 and 1) and the reject-rate input each held one waiting
+event, and a push while one waited lost an event that no counter saw, although its mass-cancel was sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - KE-1
+     - Pin 1 names instrument 0x43 and latches it. Its map result reaches the port in the cycle that pin 0's
+       channel 0 kill and pin 1's client 2 kill (after a ``PIN1_MAP`` write) are staged, and a second
+       ``PIN1_MAP`` write makes pin 1 stage client 3 in the next cycle. The port takes the map result, then
+       pin 0, and pin 1's second push meets its waiting event, so one of the two client kills is never logged.
+     - high
+     - Each input reported apart has a queue of two events, head first, which the pick reads as it read the
+       single waiting event before. A push goes to the first free entry, or to the port while the queue is
+       empty. No APB write waits longer.
+     - ``ctrl_kill_pin_evt_pair`` (the map result swept across the pins' kills by a ``KILL_CMD`` write and a
+       risk pipe read, 84 alignments of which 7 meet the case); ``kill_evt_kept`` (bounded, depth 28) and
+       ``kill_evt_kept_cover``; assertion ``a_pin_evt_kept`` (no push meets a full queue).
+   * - KE-2
+     - Two clients pass their ``REJECT_RATE`` in two cycles running (an order and a short frame one cycle
+       behind it), and any event above the reject-rate input, here a pin 1 client kill, takes the port in the
+       cycle after the first is judged. The second reject-rate event overwrote the first.
+     - high
+     - The reject-rate input has its own queue of two events, filled from the staged record.
+     - ``ctrl_kill_rej_evt_pair`` (pin 1 rising at 12 offsets around the pair, one of which meets the case);
+       ``kill_evt_kept`` and ``kill_evt_kept_cover``; assertion ``a_rej_evt_kept``.

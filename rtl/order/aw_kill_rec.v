@@ -47,10 +47,12 @@ module aw_kill_rec #(
   // kill events hold scope, target and cause
   localparam integer EVT_W = REC_W - AW_TIME_W;
 
-  // kill events wait in a queue per input, head at entry 0. An input reported
-  // apart can push in the cycle after one of its events was passed over, and
-  // the reject-rate input can push in two cycles running, so each queue holds
-  // two. The event port proof checks that no push meets a full queue.
+  // kill events wait in a queue per input, head at entry 0. A pin stages new
+  // kills in two cycles running at most, because each new target needs an
+  // APB write, and the reject-rate input gets two in a row only from an
+  // order and the short frame behind it, so two entries are kept. The map
+  // result waits only behind the reset and apb slots and never uses its
+  // second entry.
   localparam integer EVT_DEPTH = 2;
   localparam integer REJ_EVT_DEPTH = 2;
 
