@@ -1276,18 +1276,21 @@ class aw_feed_seq_model;
 
   // A packet that does not confirm the other line's claim makes, moves down by one, extends or lowers
   // its own line's claim, which may then be accepted without the other line, at the claim's lowest
-  // packet, or at the lower of that and the lowest packet of the other line's claim at or below it,
-  // contradicted or not, whose run reaches it. With the other line down, the successor count accepts
-  // a jump claim only while no packet is missing at E.
+  // packet, or at the lower of that and the lowest packet of the other line's claim, contradicted or
+  // not, when that claim lies above it or at or below it with a run that reaches it. With the other
+  // line down, the successor count accepts a jump claim only while no packet is missing at E.
   // Only that line delivered the accepting packet, so it is dropped above the hole that
   // the acceptance declares, and the line's next packet reveals its sequence on its own. A packet
   // that extends, moves or lowers a contradicted claim renews it, as if it had made the claim, and
-  // accepts nothing. Any other packet of the claim's kind replaces a contradicted claim.
+  // accepts nothing. Any other packet of the claim's kind replaces a contradicted claim. The new
+  // claim keeps the old one's lowest packet when the packet is of the old claim's session, lies above
+  // its run and less than 1,024 above it, and the span from that lowest packet stays within 3,072.
   function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
     aw_feed_claim mine = st.claim[slot];
     aw_feed_claim other = st.claim[slot ^ 1];
     longint point = confirm_point(other, mine, p, session_change);
+    longint unsigned kept = p.seq;
     bit below;
     if (point >= 0) begin
       // the claiming line delivered this sequence first, so the later copy is not applied in its place
@@ -1300,8 +1303,12 @@ class aw_feed_seq_model;
         (p.seq >= other.seq ? p.seq - other.seq : other.seq - p.seq) < AW_FEED_WINDOW)
       refused_confirms++;
     if (mine != null && mine.contradicted &&
-        !(mine.session == p.session && (p.seq == mine.run + 1 || p.seq + 1 == mine.seq || lowers(mine, p))))
+        !(mine.session == p.session && (p.seq == mine.run + 1 || p.seq + 1 == mine.seq || lowers(mine, p)))) begin
+      if (mine.session == p.session && p.seq > mine.run && p.seq - mine.seq < AW_FEED_WINDOW &&
+          p.seq - mine.lowest < AW_FEED_RUN_MAX)
+        kept = mine.lowest;
       mine = null;
+    end
 
     // a claim of another session younger than the line timeout stands, and the packet only counts
     if (mine != null && mine.session != p.session && p.ingress - mine.ingress <= line_timeout_ns)
@@ -1316,7 +1323,7 @@ class aw_feed_seq_model;
       mine.ingress = p.ingress;
       mine.level = level(st, p.line);
       mine.run = p.seq;
-      mine.lowest = p.seq;
+      mine.lowest = kept;
       st.claim[slot] = mine;
       return AW_CLAIM_DROPPED;
     end
@@ -1352,7 +1359,7 @@ class aw_feed_seq_model;
         (!line_up[1-p.line] && mine.successors >= AW_FEED_CLAIM_SUCCESSORS &&
          (session_change || st.highest < st.expect_seq))) begin
       if (other != null && other.session_change == session_change && other.session == mine.session &&
-          other.seq <= mine.seq && other.run + 1 >= mine.seq && other.lowest < mine.lowest)
+          (other.seq > mine.seq || other.run + 1 >= mine.seq) && other.lowest < mine.lowest)
         accept_claim(st, mine, p, other.lowest);
       else accept_claim(st, mine, p, mine.lowest);
       return AW_CLAIM_ACCEPTED;
