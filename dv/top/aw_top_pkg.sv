@@ -18,6 +18,7 @@ package aw_top_pkg;
   `include "aw_top_tests_park.sv"
   `include "aw_top_tests_slot.sv"
   `include "aw_top_tests_claim.sv"
+  `include "aw_top_tests_replace.sv"
   `include "aw_top_tests_rx.sv"
   `include "aw_top_run.sv"
 endpackage

@@ -129,6 +129,18 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_down_loss x = new(env);
       t = x;
     end
+    "claim_replaced_low": begin
+      aw_test_claim_replaced_low x = new(env);
+      t = x;
+    end
+    "claim_replaced_reach": begin
+      aw_test_claim_replaced_reach x = new(env);
+      t = x;
+    end
+    "claim_accept_above": begin
+      aw_test_claim_accept_above x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;

@@ -552,3 +552,24 @@ top_claim_down_loss_TOP := tb_top
 top_claim_down_loss_DUT := aw_ptr_top
 top_claim_down_loss_SEEDS := 1 2
 top_claim_down_loss_ARGS := +test=claim_down_loss +max_cycles=200000 $(TOP_ARGS)
+
+# contradicted claims that keep or lend their lowest packet
+TESTS += top_claim_replaced_low top_claim_replaced_reach top_claim_accept_above
+
+top_claim_replaced_low_F := dv/top/top.f
+top_claim_replaced_low_TOP := tb_top
+top_claim_replaced_low_DUT := aw_ptr_top
+top_claim_replaced_low_SEEDS := 1 2
+top_claim_replaced_low_ARGS := +test=claim_replaced_low +max_cycles=400000 $(TOP_ARGS)
+
+top_claim_replaced_reach_F := dv/top/top.f
+top_claim_replaced_reach_TOP := tb_top
+top_claim_replaced_reach_DUT := aw_ptr_top
+top_claim_replaced_reach_SEEDS := 1 2
+top_claim_replaced_reach_ARGS := +test=claim_replaced_reach +max_cycles=400000 $(TOP_ARGS)
+
+top_claim_accept_above_F := dv/top/top.f
+top_claim_accept_above_TOP := tb_top
+top_claim_accept_above_DUT := aw_ptr_top
+top_claim_accept_above_SEEDS := 1 2
+top_claim_accept_above_ARGS := +test=claim_accept_above +max_cycles=400000 $(TOP_ARGS)
