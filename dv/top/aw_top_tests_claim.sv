@@ -300,7 +300,7 @@ class aw_test_claim_new_session extends aw_test;
   endfunction
 
   // the old stream, feed B a quarter of a microsecond behind feed A
-  function void old_stream();
+  virtual function void old_stream();
     for (longint unsigned s = OLD_FIRST; s <= OLD_LAST; s++) begin
       longint t = us(2 + 0.5 * (s - OLD_FIRST));
       send(0, OLD_SESSION, s, t);

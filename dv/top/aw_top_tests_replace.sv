@@ -1,9 +1,10 @@
-// Contradicted claims that keep or lend their lowest packet. The new session restarts at 2, as in the message
-// model's cases, so that 2 to 5 are the sequences at stake. Old sequence 31 is the old session's last packet,
+// Contradicted claims that keep, lend or lose their lowest packet. The new session restarts at 2, as in the
+// message model's cases, so that 2 to 5 are the sequences at stake, unless a test restarts it at 1. Old sequence 31 is the old session's last packet,
 // which one line delivers late behind its own new-session packets.
 class aw_test_claim_replace extends aw_test_claim_new_session;
-  localparam longint unsigned NEW_FIRST = 2;
-  localparam longint unsigned POINT = 2;
+  // first new sequence committed, and the resync point
+  longint unsigned new_first = 2;
+  longint unsigned point = 2;
   // line of the packet that confirms or accepts the claim
   int resync_line;
   // gaps the recovery line fills: first sequence and count of each request
@@ -19,23 +20,24 @@ class aw_test_claim_replace extends aw_test_claim_new_session;
     return us(0.25 * k);
   endfunction
 
-  // old 20 to 31 and then new 2 to 10 committed once each and in order, the new ones in the last epoch
+  // old 20 to the last old packet and then new_first to 10 committed once each and in order, the new ones in
+  // the last epoch
   function void check_new_applied();
     longint unsigned want[$];
     longint unsigned seen[$] = feed.committed_seq[chan];
     int n = seen.size();
     string got = "";
     for (longint unsigned s = OLD_FIRST; s <= old_top; s++) want.push_back(s);
-    for (longint unsigned s = NEW_FIRST; s <= NEW_LAST; s++) want.push_back(s);
+    for (longint unsigned s = new_first; s <= NEW_LAST; s++) want.push_back(s);
     foreach (seen[i]) got = {got, $sformatf(" %0d/%0d", seen[i], feed.committed_epoch[chan][i])};
     $display("MEASURE %s_committed_packets %0d", name, n);
     $display("%s: channel %0d committed sequence/epoch:%s", name, chan, got);
     if (seen != want) begin
       feed.fail($sformatf("channel %0d: committed sequences%s, expected %0d to %0d then %0d to %0d, each once", chan,
-                          got, OLD_FIRST, old_top, NEW_FIRST, NEW_LAST));
+                          got, OLD_FIRST, old_top, new_first, NEW_LAST));
       return;
     end
-    for (int i = n - int'(NEW_LAST - NEW_FIRST + 1); i < n; i++)
+    for (int i = n - int'(NEW_LAST - new_first + 1); i < n; i++)
       if (feed.committed_epoch[chan][i] != feed.committed_epoch[chan][n-1] ||
           feed.committed_epoch[chan][i] == feed.committed_epoch[chan][0])
         feed.fail($sformatf("channel %0d: new sequence %0d committed in epoch %0d, old stream in %0d, last record in %0d",
@@ -47,7 +49,7 @@ class aw_test_claim_replace extends aw_test_claim_new_session;
     bit [3:0] epoch = feed.seq.ch[chan].epoch;
     int wrong = 0;
     if (feed.committed_epoch[chan].size() != 0) epoch = feed.committed_epoch[chan][$];
-    for (longint unsigned s = NEW_FIRST; s <= NEW_LAST; s++) begin
+    for (longint unsigned s = new_first; s <= NEW_LAST; s++) begin
       bit [31:0] word[3];
       bit [31:0] bid = bid_of(NEW_SESSION, s);
       feed_apb_write(aw_feed_pkg::AW_FEED_INST_ADDR, 32'(inst_of(s)));
@@ -64,7 +66,7 @@ class aw_test_claim_replace extends aw_test_claim_new_session;
     $display("MEASURE %s_new_quotes_wrong %0d", name, wrong);
   endtask
 
-  // One accepted claim at 2 and one resync, of cause 5, then exactly the listed gaps requested once and filled
+  // One accepted claim at the resync point and one resync, of cause 5, then exactly the listed gaps requested once and filled
   // by the recovery line. A request the block leaves out is never answered, so a gap that waits for it shows
   // as a missing sequence as well.
   virtual function void reached();
@@ -78,9 +80,9 @@ class aw_test_claim_replace extends aw_test_claim_new_session;
       foreach (m.requests[i])
         if (m.requests[i].first != gap_first[i] || m.requests[i].count != gap_count[i] || m.requests[i].retry)
           requests_match = 0;
-    need(m.claim_points[chan].size() == 1 && m.claim_points[chan][0] == POINT &&
+    need(m.claim_points[chan].size() == 1 && m.claim_points[chan][0] == point &&
          m.claim_lines[chan][0] == resync_line,
-         $sformatf("feed %s's packet resyncs the channel at 2", resync_line == 0 ? "A" : "B"));
+         $sformatf("feed %s's packet resyncs the channel at %0d", resync_line == 0 ? "A" : "B", point));
     need(m.resyncs == 1 && m.resync_cause[aw_feed_pkg::AW_RSY_CLAIM] == 1, "one resync, by the accepted claim");
     need(m.gaps_declared == gap_first.size() && m.gaps_completed == gap_first.size() && m.fills == asked,
          "every gap filled by the recovery line");
@@ -232,6 +234,73 @@ class aw_test_claim_accept_above extends aw_test_claim_replace;
 
   virtual task run();
     env.feed_env.line_timeout_ns = 100000;
+    super.run();
+  endtask
+endclass
+
+// Feed B carries a forged session 8 claim at 0 between its old 20 and 21, and its 21 contradicts it at once. The
+// line timeout is 20 us and the new stream starts 22.4 us after the forged packet, while both lines are still up.
+// Feed B loses new 1 and delivers 2, which replaces the aged contradicted claim with a claim at 2 that keeps
+// nothing of it. Feed A delivers 1 (its claim) and 2, which confirms feed B's claim through feed A's run, so the
+// channel resyncs at 1 and 1 alone is requested. Sequence 0 is never requested. Both lines then deliver 3 to 10.
+class aw_test_claim_replaced_aged extends aw_test_claim_replace;
+  localparam real FORGED_US = 2.4;
+  localparam real NEW_US = 24.8;
+  localparam longint LINE_TIMEOUT_NS = 20000;
+
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_replaced_aged";
+    chan = 21;
+    resync_line = 0;
+    new_first = 1;
+    point = 1;
+    old_top = OLD_LAST;
+    gap_first = '{1};
+    gap_count = '{1};
+  endfunction
+
+  virtual function void old_stream();
+    bit [7:0] m[$];
+    for (longint unsigned s = OLD_FIRST; s <= OLD_LAST; s++) begin
+      longint t = us(2 + 0.5 * (s - OLD_FIRST));
+      send(0, OLD_SESSION, s, t);
+      send(1, OLD_SESSION, s, t + us(0.25));
+
+      // forged claim, never kept for retransmission
+      if (s == OLD_FIRST) begin
+        quote(NEW_SESSION, 0, m);
+        feed.place(1, aw_feed_pkg::aw_feed_build::make(1, chan, NEW_SESSION, 0, m), feed.phase_start + us(FORGED_US));
+      end
+    end
+  endfunction
+
+  virtual function void reached();
+    longint resync_at = -1;
+    bit down_before = 0;
+    super.reached();
+    foreach (feed.seq.events[i]) begin
+      if (resync_at < 0 && feed.seq.events[i].code == aw_feed_pkg::AW_EVT_RESYNC) resync_at = feed.seq.events[i].at;
+      if (resync_at < 0 && feed.seq.events[i].code == aw_feed_pkg::AW_EVT_LINE_DOWN) down_before = 1;
+    end
+    need(resync_at >= 0 && !down_before, "both feed lines stay up until the change");
+    need(feed.seq.session_claims == 3, "three session claim packets: the forged 0, feed B's 2 and feed A's 1");
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint start = us(NEW_US);
+    longint t1 = start + step(3);
+    send(1, NEW_SESSION, 2, start);
+    send(0, NEW_SESSION, 1, start + step(1));
+    send(0, NEW_SESSION, 2, start + step(2));
+    for (longint unsigned s = 3; s <= NEW_LAST; s++) begin
+      send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 3));
+      send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 3));
+    end
+  endfunction
+
+  virtual task run();
+    env.feed_env.line_timeout_ns = LINE_TIMEOUT_NS;
     super.run();
   endtask
 endclass

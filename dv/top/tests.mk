@@ -573,3 +573,12 @@ top_claim_accept_above_TOP := tb_top
 top_claim_accept_above_DUT := aw_ptr_top
 top_claim_accept_above_SEEDS := 1 2
 top_claim_accept_above_ARGS := +test=claim_accept_above +max_cycles=400000 $(TOP_ARGS)
+
+# a forged contradicted claim older than the line timeout that hands nothing on
+TESTS += top_claim_replaced_aged
+
+top_claim_replaced_aged_F := dv/top/top.f
+top_claim_replaced_aged_TOP := tb_top
+top_claim_replaced_aged_DUT := aw_ptr_top
+top_claim_replaced_aged_SEEDS := 1 2
+top_claim_replaced_aged_ARGS := +test=claim_replaced_aged +max_cycles=400000 $(TOP_ARGS)
