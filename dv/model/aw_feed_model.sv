@@ -1284,8 +1284,9 @@ class aw_feed_seq_model;
   // that extends, moves or lowers a contradicted claim renews it, as if it had made the claim, and
   // accepts nothing. Any other packet of the claim's kind replaces a contradicted claim. The new
   // claim keeps the old one's lowest packet when the packet is of the old claim's session, lies above
-  // its run and less than 1,024 above it, arrives no later than the line timeout after the old claim's
-  // ingress time, and the span from that lowest packet stays within 3,072. An older contradicted claim
+  // that lowest packet and less than 1,024 from the claim (between the lowest packet and the claim,
+  // inside the run or above it), arrives no later than the line timeout after the old claim's ingress
+  // time, and the span from that lowest packet stays within 3,072. An older contradicted claim
   // may be a forged one planted long before, so it hands nothing on.
   function int claim(aw_feed_chan st, aw_feed_pkt p, bit session_change);
     int slot = 2 * session_change + p.line;
@@ -1306,8 +1307,9 @@ class aw_feed_seq_model;
       refused_confirms++;
     if (mine != null && mine.contradicted &&
         !(mine.session == p.session && (p.seq == mine.run + 1 || p.seq + 1 == mine.seq || lowers(mine, p)))) begin
-      if (mine.session == p.session && p.ingress - mine.ingress <= line_timeout_ns && p.seq > mine.run &&
-          p.seq - mine.seq < AW_FEED_WINDOW && p.seq - mine.lowest < AW_FEED_RUN_MAX)
+      if (mine.session == p.session && p.ingress - mine.ingress <= line_timeout_ns && p.seq > mine.lowest &&
+          (p.seq >= mine.seq ? p.seq - mine.seq : mine.seq - p.seq) < AW_FEED_WINDOW &&
+          p.seq - mine.lowest < AW_FEED_RUN_MAX)
         kept = mine.lowest;
       mine = null;
     end
