@@ -145,6 +145,10 @@ task automatic aw_run_test(string name, aw_env env);
       aw_test_claim_replaced_aged x = new(env);
       t = x;
     end
+    "claim_replaced_below": begin
+      aw_test_claim_replaced_below x = new(env);
+      t = x;
+    end
     "line_outcomes": begin
       aw_test_line_outcomes x = new(env);
       t = x;

@@ -238,6 +238,36 @@ class aw_test_claim_accept_above extends aw_test_claim_replace;
   endtask
 endclass
 
+// Feed A delivers old 31 in time, loses new 2 and then delivers 3. Feed B delivers 5 (its claim) and 2 (the claim's
+// lowest packet), then 31 late, which contradicts that claim, and 3, which lies between the lowest packet and
+// the claim and replaces it with a level claim at 3 that keeps 2 as its lowest packet. Feed A's 3 confirms that
+// claim at its own sequence, so the channel resyncs at 2, and 2 alone is requested. Both lines then deliver 4
+// to 10.
+class aw_test_claim_replaced_below extends aw_test_claim_replace;
+  function new(aw_env env);
+    super.new(env);
+    name = "top_claim_replaced_below";
+    chan = 22;
+    resync_line = 0;
+    gap_first = '{2};
+    gap_count = '{1};
+  endfunction
+
+  virtual function void new_stream(longint t0);
+    longint t1 = t0 + step(6);
+    send(0, OLD_SESSION, OLD_LAST + 1, t0);
+    send(1, NEW_SESSION, 5, t0 + step(1));
+    send(1, NEW_SESSION, 2, t0 + step(2));
+    send(1, OLD_SESSION, OLD_LAST + 1, t0 + step(3));
+    send(1, NEW_SESSION, 3, t0 + step(4));
+    send(0, NEW_SESSION, 3, t0 + step(5));
+    for (longint unsigned s = 4; s <= NEW_LAST; s++) begin
+      send(0, NEW_SESSION, s, t1 + FRAME_PERIOD * (s - 4));
+      send(1, NEW_SESSION, s, t1 + 4 + FRAME_PERIOD * (s - 4));
+    end
+  endfunction
+endclass
+
 // Feed B carries a forged session 8 claim at 0 between its old 20 and 21, and its 21 contradicts it at once. The
 // line timeout is 20 us and the new stream starts 22.4 us after the forged packet, while both lines are still up.
 // Feed B loses new 1 and delivers 2, which replaces the aged contradicted claim with a claim at 2 that keeps

@@ -582,3 +582,12 @@ top_claim_replaced_aged_TOP := tb_top
 top_claim_replaced_aged_DUT := aw_ptr_top
 top_claim_replaced_aged_SEEDS := 1 2
 top_claim_replaced_aged_ARGS := +test=claim_replaced_aged +max_cycles=400000 $(TOP_ARGS)
+
+# a contradicted claim replaced between its lowest packet and the claim, which keeps that packet
+TESTS += top_claim_replaced_below
+
+top_claim_replaced_below_F := dv/top/top.f
+top_claim_replaced_below_TOP := tb_top
+top_claim_replaced_below_DUT := aw_ptr_top
+top_claim_replaced_below_SEEDS := 1 2
+top_claim_replaced_below_ARGS := +test=claim_replaced_below +max_cycles=400000 $(TOP_ARGS)
