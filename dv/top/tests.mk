@@ -137,3 +137,11 @@ $(eval $(call top_test,top_claim_down_loss,claim_down_loss,1 2,200000))
 # pins' instrument latches, and sustained map traffic from every source with m_me ready and at random
 $(eval $(call top_test,top_kill_inst_stamp_sweep,kill_inst_stamp_sweep,1 2,400000))
 $(eval $(call top_test,top_kill_inst_stamp_load,kill_inst_stamp_load,1 2 3 4,400000))
+
+# contradicted claims that keep or lend their lowest packet, one older than the line timeout that hands nothing
+# on, and one replaced between its lowest packet and the claim
+$(eval $(call top_test,top_claim_replaced_low,claim_replaced_low,1 2,400000))
+$(eval $(call top_test,top_claim_replaced_reach,claim_replaced_reach,1 2,400000))
+$(eval $(call top_test,top_claim_accept_above,claim_accept_above,1 2,400000))
+$(eval $(call top_test,top_claim_replaced_aged,claim_replaced_aged,1 2,400000))
+$(eval $(call top_test,top_claim_replaced_below,claim_replaced_below,1 2,400000))
