@@ -23,7 +23,7 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 4
 # the longest proofs start first, so that the short ones fill the other jobs
 FORMAL_FIRST := $(addprefix dv/formal/,pkt_free.sby credit_ledger.sby kill_pin.sby credit_limit.sby \
-  order_latency.sby)
+  order_latency.sby kill_evt_lag.sby kill_evt_lag_cover.sby)
 FORMAL_PROOFS ?= $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(wildcard dv/formal/*.sby))
 
 # synthesis: full size at the top's default parameters unless SYNTH_PARAMS
