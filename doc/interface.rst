@@ -1544,9 +1544,20 @@ The event ring holds 1,024 entries, each stamped with ``ptp_time`` at the event'
 oldest entry through ``EVT_TIME_LO``, ``EVT_TIME_HI``, ``EVT_CODE`` and ``EVT_DATA`` and removes it with a write
 to ``EVT_POP``. The oldest entry changes only by ``EVT_POP``, so its four registers always belong to one entry. A
 write to ``EVT_POP`` on an empty ring does nothing. Events of one cycle are all logged, in the order of their
-codes, and each is stamped with ``ptp_time`` of the cycle in which its unit reported it (at most 4 cycles after
-the event). When the ring is full, a new event is dropped and counter 63 counts it. An event is also dropped and
-counted when its port already has four events waiting for the ring, or sixteen cycles with events are waiting.
+codes, and each is stamped with ``ptp_time`` of the cycle in which its unit reported it. That is at most 4 cycles
+after the event, apart from two waits in the kill controller:
+
+- It reports its kill events (0x01) one a cycle, first those of APB and reset kills, then instrument kills, pin 0,
+  pin 1, reject-rate kills and the all-lines-down kill, and the events of one input in the order of their
+  latches. A kill event is stamped one cycle later for each other kill event reported ahead of it while it waits.
+- An instrument kill or rearm updates the instrument map, one update at a time, and its event is stamped up to 5
+  cycles later for each update queued ahead of its own: 3 cycles for that update, one for an order's read of the
+  map and one for an instrument rearm's result that meet it. At most seven updates are queued ahead of one. An
+  instrument kill is therefore stamped at most 40 cycles after its kill time, and the event of an instrument
+  rearm (0x02 or 0x03) at most 42 cycles after the APB edge of its second write.
+
+When the ring is full, a new event is dropped and counter 63 counts it. An event is also dropped and counted when
+its port already has four events waiting for the ring, or sixteen cycles with events are waiting.
 
 .. list-table::
    :header-rows: 1

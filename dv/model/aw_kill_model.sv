@@ -1,7 +1,6 @@
 // Cycles from the kill time to the kill event of an instrument, and from its rearm's clear edge to the rearm
-// event. An instrument's map update can wait behind another one, and Event log gives no bound for that yet, so
-// this value is a wide stand-in.
-localparam int AW_INST_EVT_LAG_CYCLES = 32;
+// event, while its map update waits behind others (Event log).
+localparam int AW_INST_EVT_LAG_CYCLES = 40;
 
 function automatic int unsigned aw_kill_key(bit [1:0] scope, bit [15:0] target);
   return (scope == 0) ? 0 : {scope, target};
@@ -446,11 +445,11 @@ class aw_kill_model;
           rearm_unsure++;
           rearm_status = 2'b11;
           events.add(8'h02, data[17:0], 32'h3_FFFF, p, p + 2 + aw_kill_evt_lag(data[17:16]), 1);
-          events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 6, 1);
+          events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 2 + aw_kill_evt_lag(data[17:16]), 1);
         end else if (pend_present == 1 || now == 1 || !latched(key)) begin
           rearm_refused++;
           rearm_status = 2'b01;
-          events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 6);
+          events.add(8'h03, data[17:0], 32'h3_FFFF, p, p + 2 + aw_kill_evt_lag(data[17:16]));
         end else begin
           rearm_accepted++;
           rearm_status = 2'b10;
