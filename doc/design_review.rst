@@ -1587,3 +1587,17 @@ event, and a push while one waited lost an event that no counter saw, although i
      - The reject-rate input has its own queue of two events, filled from the staged record.
      - ``ctrl_kill_rej_evt_pair`` (pin 1 rising at 12 offsets around the pair, one of which meets the case);
        ``kill_evt_kept`` and ``kill_evt_kept_cover``; assertion ``a_rej_evt_kept``.
+   * - KE-3
+     - Event log held every event to 4 cycles. A read of every event source found three waits that pass it: a
+       reject-rate or all-lines-down kill event behind other kill events on the port (5 and 6 cycles in a
+       bench of the unit, 7 and 8 in a bounded search), an instrument rearm whose map update loses its issue
+       cycle to an order's map read (5), and an instrument kill or rearm whose map update waits behind others
+       (up to 9 measured at the top level, 19 in a bounded search).
+     - medium
+     - Event log states the waits: one cycle for each kill event reported ahead, and up to 5 cycles for each
+       instrument map update queued ahead, at most seven, so at most 40 cycles after an instrument kill's kill
+       time and 42 after an instrument rearm's second write. Derived from the RTL, with no proof of the figures
+       (README known issues).
+     - ``top_kill_inst_stamp_sweep`` and ``top_kill_inst_stamp_load`` (the kill model holds instrument events
+       to the bounds); ``kill_evt_lag`` (bounded, depth 30, kill events within 19 cycles and rearm events within
+       16) and ``kill_evt_lag_cover``.
