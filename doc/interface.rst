@@ -417,17 +417,18 @@ Each feed line holds a jump claim and a session claim per channel. A forward jum
 the jump claims only, and a session change in the session claims only, so a forged jump of the old session never
 replaces a line's session claim. A claim is made by the first such packet of its line and takes that packet's
 sequence and ingress time. It also keeps its lowest packet, which is that first packet when the claim is made,
-unless the claim replaces a contradicted claim from above (see below). A later packet of the same kind and session
-on that line that lies exactly one below the claim moves the claim down to that packet's sequence. A packet that
-lies further below a claim that is not contradicted, but less than 1,024 below it, leaves the claim where it is and
-becomes its lowest packet when it lies below the lowest one so far and the claim's span allows it (see below). A
-claim that moves down has a lowest packet at or below its new sequence. A claim that counts for the watchdog keeps
-its ingress time when it moves or takes a lower packet, so its ageing and the gap it holds open are never measured
-from later than its first packet, and a contradicted claim that moves counts again from that packet (see below). Any
-other packet of the same kind and session on that line leaves a claim that is not contradicted as it is. A packet of
-another session replaces it only when the claim is contradicted or was made more than the line timeout before that
-packet. Otherwise the packet is dropped and counted and leaves the claim as it is, so a second session change on a
-line within the line timeout of its first waits until that claim is accepted, cleared, contradicted or old enough.
+unless the claim replaces a contradicted claim and keeps its lowest packet (see below). A later packet of the same
+kind and session on that line that lies exactly one below the claim moves the claim down to that packet's sequence.
+A packet that lies further below a claim that is not contradicted, but less than 1,024 below it, leaves the claim
+where it is and becomes its lowest packet when it lies below the lowest one so far and the claim's span allows it
+(see below). A claim that moves down has a lowest packet at or below its new sequence. A claim that counts for the
+watchdog keeps its ingress time when it moves or takes a lower packet, so its ageing and the gap it holds open are
+never measured from later than its first packet, and a contradicted claim that moves counts again from that packet
+(see below). Any other packet of the same kind and session on that line leaves a claim that is not contradicted as
+it is. A packet of another session replaces it only when the claim is contradicted or was made more than the line
+timeout before that packet. Otherwise the packet is dropped and counted and leaves the claim as it is, so a second
+session change on a line within the line timeout of its first waits until that claim is accepted, cleared,
+contradicted or old enough.
 
 A jump claim whose sequence lies below ``E + 1024`` is no longer a jump. It is cleared when a feed packet of its
 channel is judged, before that packet is tested against the claims. When only its lowest packet lies below
@@ -541,19 +542,18 @@ that line, a lower one or a replay included, restarts the count and becomes the 
 nothing contradicts is accepted at the claiming line's first successor that arrives after the line timeout, counted
 from the claim's ingress time. A contradicted claim (see below) is accepted by neither rule. A packet that confirms
 the other line's claim is not tested as an acceptance of its own line's claim, so that confirmation alone sets the
-resync point. In both cases the
-accepting packet must not lie below the claim, and the channel resyncs at the claim's lowest packet, or at the lower
-of that lowest packet and the lowest packet of the other line's claim of the same kind and session, contradicted or
-not, when that claim lies above the accepted claim, or lies at or below it and its run reaches it as in the third
-case of confirmation. A confirming line's claim above the confirmed one lends its lowest packet in the same way. A
-forged packet far above the claim breaks the succession for one packet and cannot be the accepting one, and a forged
-pair below the claim accepts nothing unless its first packet lies exactly one below the claim and moves it. The hole
-from the resync point up to the accepting packet is declared at once whenever the resync point lies below that
-packet (or the channel resyncs, cause 2, when the hole exceeds 4,096 packets). The accepting packet is then dropped
-and counted as a duplicate at the new ``E``, because only its own line delivered it. It leaves the highest sequence
-seen below itself, so the line's next packet reveals the accepting packet's sequence as a hole of its own, and it is
-recovered like any missing packet. A forged packet at the claiming line's next sequence can therefore trigger the
-acceptance but is never applied.
+resync point. In both cases the accepting packet must not lie below the claim, and the channel resyncs at the
+claim's lowest packet, or at the lower of that lowest packet and the lowest packet of the other line's claim of the
+same kind and session, contradicted or not, when that claim lies above the accepted claim, or lies at or below it
+and its run reaches it as in the third case of confirmation. A confirming line's claim above the confirmed one lends
+its lowest packet in the same way. A forged packet far above the claim breaks the succession for one packet and
+cannot be the accepting one, and a forged pair below the claim accepts nothing unless its first packet lies exactly
+one below the claim and moves it. The hole from the resync point up to the accepting packet is declared at once
+whenever the resync point lies below that packet (or the channel resyncs, cause 2, when the hole exceeds 4,096
+packets). The accepting packet is then dropped and counted as a duplicate at the new ``E``, because only its own
+line delivered it. It leaves the highest sequence seen below itself, so the line's next packet reveals the accepting
+packet's sequence as a hole of its own, and it is recovered like any missing packet. A forged packet at the claiming
+line's next sequence can therefore trigger the acceptance but is never applied.
 
 A claim counts for the watchdog from the moment it is made until it is accepted, cleared or quiet, and the channel
 counts as having a gap open since the ingress time of the claim that counts and was made first, or has none when
