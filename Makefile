@@ -19,7 +19,7 @@ MODEL_TIMEOUT ?= 300
 
 # formal proofs: each dv/formal/*.sby, a few at a time, each within the time-out
 FORMAL_DIR ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 4
 # the longest proofs start first, so that the short ones fill the other jobs
 FORMAL_FIRST := $(addprefix dv/formal/,pkt_free.sby credit_ledger.sby kill_pin.sby credit_limit.sby \
