@@ -1199,6 +1199,16 @@ module tb_aw_kill_ctl;
     quiet(8);
   endtask
 
+  // the verdict of a directed test, after its summary line
+  task automatic end_directed(string summary);
+    $display("%s", summary);
+    if (errors != 0) begin
+      $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
   task automatic finish_checks();
     drain_cmds();
     mc_percent = 100;
@@ -2375,79 +2385,45 @@ module tb_aw_kill_ctl;
       test_pin_owed();
       test_pin_backlog();
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d reads checked", checked_mcs, checked_reads);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d mass-cancels, %0d reads checked",
+                             checked_mcs, checked_reads));
     end
     if ($test$plusargs("pinlate")) begin
       test_pin_late();
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
-               checked_events);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked",
+                             checked_mcs, checked_events));
     end
     if ($test$plusargs("pininst")) begin
       test_pin_inst_late(0);
       test_pin_inst_late(1);
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
-               checked_events);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked",
+                             checked_mcs, checked_events));
     end
     if ($test$plusargs("apbinst")) begin
       test_apb_inst_late();
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
-               checked_events);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked",
+                             checked_mcs, checked_events));
     end
     if ($test$plusargs("pinevt")) begin
       test_pin_evt_pair();
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked", checked_mcs,
-               checked_events);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d mass-cancels, %0d kill events checked",
+                             checked_mcs, checked_events));
     end
     if ($test$plusargs("rejevt")) begin
       test_rej_evt_pair();
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d reject-rate kills, %0d kill events checked", rej_kills,
-               checked_events);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d reject-rate kills, %0d kill events checked",
+                             rej_kills, checked_events));
     end
     if ($test$plusargs("rejwr")) begin
       test_rej_write_corner();
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d reject-rate kills, %0d rearm results checked", rej_kills,
-               checked_results);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d reject-rate kills, %0d rearm results checked",
+                             rej_kills, checked_results));
     end
     if ($test$plusargs("fixes")) begin
       test_pin_remap();
@@ -2462,13 +2438,8 @@ module tb_aw_kill_ctl;
       end
       test_pin_reset();
       finish_checks();
-      $display("tb_aw_kill_ctl: %0d mass-cancels, %0d rearm results checked", checked_mcs,
-               checked_results);
-      if (errors != 0) begin
-        $fatal(1, "tb_aw_kill_ctl: %0d errors", errors);
-      end
-      $display("TEST PASSED");
-      $finish;
+      end_directed($sformatf("tb_aw_kill_ctl: %0d mass-cancels, %0d rearm results checked",
+                             checked_mcs, checked_results));
     end
     test_scopes();
     test_map_edges();
